@@ -1,0 +1,219 @@
+Unit interfaces
+===============
+
+This chapter fixes the ports between the units of both variants. The types are
+in ``ats_pkg``. Every unit takes ``clk`` and the active-low asynchronous reset
+``rst_n`` (already synchronized by the top), and the shared frame timing
+``frame`` (``frame_t``) from the one ``ats_frame_timer`` of the chip. A port
+named ``x_valid`` with no ``x_ready`` can never be refused: the receiver must
+take it in that cycle.
+
+Frame timing
+------------
+
+Every chip runs one 33-cycle frame. Cycle 32 is the control slot, and cycles 0
+to 31 are data slots 0 to 31 (``frame.data_slot_index``). The FI ingress
+datapath advances only on data slots. A link with phase ``p`` (the plane number
+in an FI, the link number modulo 8 in a PE) starts a cell read and a cell
+transmission only in data slots whose index is ``p`` modulo 8, so each link
+moves at most one cell per eight data slots and four cells per frame. A cell
+whose eight beats reach the control slot simply pauses for that cycle.
+
+Because the plane phases differ, the FI starts at most one cell read per data
+slot, and in any data slot plane ``p`` reads beat ``(s - p) mod 8`` of its cell,
+so the eight planes always read eight different beats.
+
+Plane link (``ats_link``)
+-------------------------
+
+One instance per plane in the FI and one per link in the PE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``link_cfg_t``
+     - Identity, enable, CRC error limit and window, entry refresh interval.
+   * - ``link_pcs_tx``
+     - out
+     - ``pcs_beat_t``
+     - Beat to the PCS, one per cycle or none.
+   * - ``pcs_link_rx``, ``pcs_link_lock``
+     - in
+     - ``pcs_beat_t``, logic
+     - Beat from the PCS and its lock indication.
+   * - ``tx_cell_ready``
+     - out
+     - logic
+     - The transmit buffer can take one whole cell.
+   * - ``tx_beat_valid``, ``tx_beat``
+     - in
+     - logic, ``cell_beat_t``
+     - Beats of one cell, header first with the CRC field zero, in order, gaps
+       allowed. A producer starts a cell only while ``tx_cell_ready`` is high.
+   * - ``tx_entry_valid``, ``tx_entry``, ``tx_entry_ready``
+     - in, in, out
+     - ``ctrl_entry_t``
+     - Addressed entries to pack into control beats.
+   * - ``tx_local``
+     - in
+     - ``link_local_t``
+     - Link-local state to advertise (pause in an FI, reachability and
+       multicast allowance in a PE), refreshed by the link itself.
+   * - ``rx_beat_valid``, ``rx_beat``
+     - out
+     - logic, ``cell_beat_t``
+     - A received cell whose CRC was good, as eight beats on consecutive
+       cycles. Cells with a bad CRC are never delivered.
+   * - ``rx_entry_valid``, ``rx_entry``
+     - out
+     - logic, ``ctrl_entry_t``
+     - Received addressed entries, at most one per cycle. The link holds them in
+       an eight-entry queue and drops on overflow (counted).
+   * - ``rx_local``, ``peer``
+     - out
+     - ``link_local_t``, ``peer_identity_t``
+     - The last link-local state and hello identity received.
+   * - ``state``
+     - out
+     - ``link_state_e``
+     - DOWN, TRAINING or UP.
+   * - ``events``
+     - out
+     - ``link_events_t``
+     - One-cycle pulses for the statistics.
+
+The link computes the cell CRC over the eight beats in its transmit buffer and
+writes it into the header before sending beat 0. Cells and addressed entries
+are sent only while the link is UP. Cells still in the transmit buffer when the
+link leaves UP are dropped.
+
+FI units
+--------
+
+Packer and VOQ buffer manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ats_fi_packer`` takes the four host ports and writes chunks into the cell
+buffer of ``ats_fi_voq_bm``. The two are designed together and their shared
+port is private to them. Toward the rest of the FI they present:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``bm_sched_seg_valid``, ``bm_sched_seg``
+     - out
+     - ``seg_enqueue_t``
+     - A whole segment was spliced onto a queue tail (at most one per cycle).
+   * - ``sched_bm_deq_valid``, ``sched_bm_deq``
+     - in
+     - ``dequeue_req_t``
+     - Dequeue the head cell of a queue. The scheduler only dequeues from a
+       queue that holds a spliced cell it has not yet dequeued. One per cycle,
+       back to back on one queue allowed.
+   * - ``bm_sched_deq_valid``, ``bm_sched_deq``
+     - out
+     - ``dequeue_rsp_t``
+     - The dequeued cell, in request order, a fixed latency after the request.
+   * - ``spray_bm_read_valid``, ``spray_bm_read``
+     - in
+     - ``cell_read_t`` per plane
+     - Start reading a cell for plane ``p``, only in a data slot of phase ``p``.
+   * - ``bm_spray_beat_valid``, ``bm_spray_beat``
+     - out
+     - ``cell_beat_t`` per plane
+     - Beat ``b`` of a read started in data slot ``s`` comes out in data slot
+       ``s + BM_READ_LATENCY + b`` (control slots skipped).
+   * - ``spray_bm_free_valid``, ``spray_bm_free``
+     - in
+     - ``cell_read_t``
+     - Return a cell to the free list after its read or discard, at most one
+       per cycle.
+
+VOQ scheduler (``ats_fi_voq_sched``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sched_spray_desc_valid``, ``sched_spray_desc``
+     - out
+     - ``cell_desc_t``
+     - At most one cell per data slot, issued only against credit.
+   * - ``spray_sched_room``
+     - in
+     - logic per destination FI
+     - The plane that the destination's allocator picks next has room.
+   * - ``spray_sched_planes_up``
+     - in
+     - count
+     - Healthy planes, for the issue rate limit of four cells per frame each.
+   * - ``spray_sched_discard_valid``, ``spray_sched_discard``
+     - in
+     - ``discard_note_t``
+     - A unicast cell discarded at a dead plane, to be named in a discard entry.
+   * - ``hub_sched_entry_valid``, ``hub_sched_entry``
+     - in
+     - ``ctrl_entry_t``
+     - Grant entries addressed to this FI.
+   * - ``sched_hub_entry_valid``, ``sched_hub_entry``, ``hub_sched_entry_ready``
+     - out, out, in
+     - ``ctrl_entry_t``
+     - Request, status and discard entries to send.
+
+Spray allocator and plane queues (``ats_fi_spray``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The spray owns one round-robin pointer per destination over the healthy-plane
+mask (local link UP and PE reachability), the plane queues, the per-plane cell
+read at the plane phase, the header stamp and the release. Its plane side
+drives ``ats_link`` ``tx_beat`` directly, with ``header_stamp_t`` merged into
+beat 0.
+
+Entry hub (``ats_fi_entry_rx``, ``ats_fi_entry_tx``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ats_fi_entry_rx`` merges the received addressed entries of every plane and
+sends grants to the scheduler and requests, status and discards to the credit
+scheduler, at most one entry per cycle to each. ``ats_fi_entry_tx`` spreads the
+entries of the scheduler and the credit scheduler over the links that are UP
+and whose PE reaches the target FI, in round robin.
+
+Resequencer, egress and credit scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ats_fi_reseq`` and ``ats_fi_egress`` take the ``rx_beat`` streams of every
+plane link. ``ats_fi_credit_sched`` takes the request, status and discard
+entries from ``ats_fi_entry_rx``, gives grant entries to ``ats_fi_entry_tx``,
+and takes one ``credit_end_t`` per cycle from the egress for every unicast cell
+written into the egress buffer, dropped, or declared lost, together with the
+unicast occupancy per class.
+
+PE units
+--------
+
+``ats_pe_ingress`` holds one ``ats_link`` per link, the header check, the
+route and group tables, the elastic buffers and the control entry switch.
+``ats_pe_buffer`` takes at most ``ceil(NUM_LINKS/8)`` cell writes starting per
+cycle and feeds one prefetch buffer per output. ``ats_pe_out_sched`` chooses,
+per output, the class and queue of the next cell.
+
+CSR
+---
+
+``ats_csr`` is an APB4 slave. It drives ``fi_cfg_t`` or ``pe_cfg_t``, issues
+``table_req_t`` requests to the unit that owns a table, and collects the event
+pulses of every unit into counters.

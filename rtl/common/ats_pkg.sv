@@ -1,0 +1,469 @@
+// Antsirabe-PPS shared definitions
+
+package ats_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Fabric dimensions (full size; the tops take NUM_FI, NUM_PLANES, NUM_LINKS
+  // and buffer sizes as parameters, bounded by these)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAX_FI = 64;
+  localparam int unsigned MAX_PLANES = 8;
+  localparam int unsigned MAX_LINKS = 64;
+  localparam int unsigned NUM_HOST_PORTS = 4;
+  localparam int unsigned NUM_CLASSES = 8;
+  localparam int unsigned NUM_WEIGHTED_CLASSES = 6;
+  localparam int unsigned FIRST_STRICT_CLASS = 6;
+  localparam int unsigned NUM_GROUPS = 4096;
+
+  localparam int unsigned FI_ID_WIDTH = 6;
+  localparam int unsigned PLANE_ID_WIDTH = 3;
+  localparam int unsigned LINK_ID_WIDTH = 6;
+  localparam int unsigned CLASS_WIDTH = 3;
+  localparam int unsigned HOST_PORT_WIDTH = 2;
+  localparam int unsigned GROUP_WIDTH = 12;
+  localparam int unsigned DEST_WIDTH = 12;
+  localparam int unsigned SEQ_WIDTH = 12;
+  localparam int unsigned EPOCH_WIDTH = 2;
+  localparam int unsigned CREDIT_COUNT_WIDTH = 14;
+  localparam int unsigned SEG_LEN_WIDTH = 7;
+
+  // Cell buffer pointers are sized for the full 32,768-cell VOQ buffer; smaller
+  // builds keep the upper bits zero
+  localparam int unsigned VOQ_BUFFER_CELLS = 32768;
+  localparam int unsigned CELL_PTR_WIDTH = 15;
+  localparam int unsigned NUM_UNICAST_VOQS = MAX_FI * NUM_CLASSES;
+
+  // Plane queue bound N - ceil(N/K) of the buffered-demultiplexer analysis
+  localparam int unsigned PLANE_QUEUE_DEPTH = MAX_FI - (MAX_FI + MAX_PLANES - 1) / MAX_PLANES;
+
+  // Size sets
+  localparam int unsigned FULL_NUM_FI = 64;
+  localparam int unsigned FULL_NUM_PLANES = 8;
+  localparam int unsigned FULL_VOQ_CELLS = 32768;
+  localparam int unsigned FULL_EGRESS_CELLS = 1024;
+  localparam int unsigned FULL_PE_LINKS = 64;
+  localparam int unsigned FULL_PE_CELLS = 4096;
+
+  localparam int unsigned PNR_NUM_FI = 64;
+  localparam int unsigned PNR_NUM_PLANES = 8;
+  localparam int unsigned PNR_VOQ_CELLS = 1024;
+  localparam int unsigned PNR_EGRESS_CELLS = 1024;
+  localparam int unsigned PNR_PE_LINKS = 16;
+  localparam int unsigned PNR_PE_CELLS = 1024;
+
+  localparam int unsigned TB_NUM_FI = 4;
+  localparam int unsigned TB_NUM_PLANES = 4;
+  localparam int unsigned TB_VOQ_CELLS = 1024;
+  localparam int unsigned TB_EGRESS_CELLS = 1024;
+  localparam int unsigned TB_PE_LINKS = 4;
+  localparam int unsigned TB_PE_CELLS = 256;
+
+  // ---------------------------------------------------------------------------
+  // Host interface sideband (AXI4-Stream tuser)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HOST_USER_WIDTH = 16;
+
+  typedef struct packed {
+    logic [DEST_WIDTH-1:0]  dest;
+    logic                   mcast;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+  } host_rx_user_t;
+
+  typedef struct packed {
+    logic [3:0]                 reserved;
+    logic                       mcast;
+    logic [HOST_PORT_WIDTH-1:0] src_port;
+    logic [FI_ID_WIDTH-1:0]     src_fi;
+    logic [CLASS_WIDTH-1:0]     traffic_class;
+  } host_tx_user_t;
+
+  // APB
+  localparam int unsigned APB_ADDR_WIDTH = 16;
+  localparam int unsigned APB_DATA_WIDTH = 32;
+
+  // ---------------------------------------------------------------------------
+  // Cell geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CELL_BYTES = 256;
+  localparam int unsigned CHUNK_BYTES = 16;
+  localparam int unsigned CHUNK_WIDTH = 128;
+  localparam int unsigned CELL_COLUMNS = 16;
+  localparam int unsigned PAYLOAD_CHUNKS = 15;
+  localparam int unsigned CHUNK_INDEX_WIDTH = 4;
+  localparam int unsigned MAX_PACKET_ENDS = 4;
+  localparam int unsigned BEAT_WIDTH = 256;
+  localparam int unsigned BEATS_PER_CELL = 8;
+  localparam int unsigned BEAT_INDEX_WIDTH = 3;
+
+  localparam int unsigned HOST_DATA_WIDTH = 512;
+  localparam int unsigned HOST_KEEP_WIDTH = HOST_DATA_WIDTH / 8;
+  localparam int unsigned HOST_CHUNKS = HOST_DATA_WIDTH / CHUNK_WIDTH;
+  localparam int unsigned MIN_PACKET_BYTES = 64;
+  localparam int unsigned MAX_PACKET_BYTES = 9216;
+  localparam int unsigned PACKET_LEN_WIDTH = 14;
+
+  // ---------------------------------------------------------------------------
+  // Link frame
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FRAME_CYCLES = 33;
+  localparam int unsigned CONTROL_SLOT_CYCLE = 32;
+  localparam int unsigned DATA_SLOTS_PER_FRAME = 32;
+  localparam int unsigned CELLS_PER_FRAME = DATA_SLOTS_PER_FRAME / BEATS_PER_CELL;
+  localparam int unsigned LINK_SILENCE_LIMIT = 48;
+  localparam int unsigned LINK_DOWN_REMOVE_LIMIT = 64;
+
+  typedef struct packed {
+    logic [5:0] frame_cycle;
+    logic       control_slot;
+    logic       data_slot;
+    logic [4:0] data_slot_index;
+  } frame_t;
+
+  // ---------------------------------------------------------------------------
+  // Cell header (beat 0 bits [127:0]; CRC computed with the crc field zero)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CELL_NONE    = 2'd0,
+    CELL_UNICAST = 2'd1,
+    CELL_MCAST   = 2'd2,
+    CELL_RSVD    = 2'd3
+  } cell_type_e;
+
+  typedef struct packed {
+    logic [CHUNK_INDEX_WIDTH-1:0] last_chunk;
+    logic [3:0]                   last_bytes;
+  } packet_end_t;
+
+  typedef struct packed {
+    logic [31:0]                        crc;
+    logic [7:0]                         reserved;
+    packet_end_t [MAX_PACKET_ENDS-1:0]  ends;
+    logic [2:0]                         num_ends;
+    logic [CHUNK_INDEX_WIDTH-1:0]       num_chunks;
+    logic                               cont;
+    logic [SEG_LEN_WIDTH-1:0]           seg_len;
+    logic                               seg_end;
+    logic                               seg_start;
+    logic [EPOCH_WIDTH-1:0]             epoch;
+    logic [SEQ_WIDTH-1:0]               seq;
+    logic [DEST_WIDTH-1:0]              dest;
+    logic [HOST_PORT_WIDTH-1:0]         src_port;
+    logic [FI_ID_WIDTH-1:0]             src_fi;
+    logic [CLASS_WIDTH-1:0]             traffic_class;
+    cell_type_e                         cell_type;
+  } cell_header_t;
+
+  localparam int unsigned HEADER_CRC_LSB = 96;
+
+  // ---------------------------------------------------------------------------
+  // Plane link beats
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  valid;
+    logic                  control;
+    logic                  sop;
+    logic [BEAT_WIDTH-1:0] data;
+  } pcs_beat_t;
+
+  typedef struct packed {
+    logic                  sop;
+    logic                  eop;
+    logic [BEAT_WIDTH-1:0] data;
+  } cell_beat_t;
+
+  typedef enum logic [1:0] {
+    LINK_DOWN     = 2'd0,
+    LINK_TRAINING = 2'd1,
+    LINK_UP       = 2'd2
+  } link_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Control entries: four 56-bit entries per control beat, CRC in bits
+  // [255:224] computed over the beat with those bits zero
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ENTRY_WIDTH = 56;
+  localparam int unsigned ENTRY_BODY_WIDTH = 52;
+  localparam int unsigned ENTRIES_PER_BEAT = 4;
+  localparam int unsigned CONTROL_CRC_LSB = 224;
+
+  typedef enum logic [3:0] {
+    ENTRY_NONE    = 4'd0,
+    ENTRY_HELLO   = 4'd1,
+    ENTRY_PAUSE   = 4'd2,
+    ENTRY_REACH   = 4'd3,
+    ENTRY_ALLOW   = 4'd4,
+    ENTRY_REQUEST = 4'd8,
+    ENTRY_STATUS  = 4'd9,
+    ENTRY_GRANT   = 4'd10,
+    ENTRY_DISCARD = 4'd11
+  } entry_type_e;
+
+  typedef struct packed {
+    entry_type_e                 entry_type;
+    logic [ENTRY_BODY_WIDTH-1:0] body;
+  } ctrl_entry_t;
+
+  // Addressed entries (switched by the PE on dst_fi)
+  localparam int unsigned ENTRY_PAYLOAD_WIDTH = 34;
+
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0]         dst_fi;
+    logic [FI_ID_WIDTH-1:0]         src_fi;
+    logic [CLASS_WIDTH-1:0]         traffic_class;
+    logic [2:0]                     flags;
+    logic [ENTRY_PAYLOAD_WIDTH-1:0] payload;
+  } addr_entry_t;
+
+  typedef struct packed {
+    logic [5:0]                    reserved;
+    logic [CREDIT_COUNT_WIDTH-1:0] req_total;
+    logic [CREDIT_COUNT_WIDTH-1:0] seg_end;
+  } request_payload_t;
+
+  typedef struct packed {
+    logic [7:0]                    reserved;
+    logic [CREDIT_COUNT_WIDTH-1:0] ret_total;
+    logic [SEQ_WIDTH-1:0]          next_seq;
+  } status_payload_t;
+
+  typedef struct packed {
+    logic [19:0]                   reserved;
+    logic [CREDIT_COUNT_WIDTH-1:0] grant_total;
+  } grant_payload_t;
+
+  typedef struct packed {
+    logic [8:0]           reserved;
+    logic                 b_valid;
+    logic [SEQ_WIDTH-1:0] seq_b;
+    logic [SEQ_WIDTH-1:0] seq_a;
+  } discard_payload_t;
+
+  // Link-local entries (consumed by the link at the far end)
+  typedef struct packed {
+    logic [30:0]               reserved;
+    link_state_e               state;
+    logic                      is_pe;
+    logic [FI_ID_WIDTH-1:0]    node_id;
+    logic [PLANE_ID_WIDTH-1:0] plane_id;
+    logic [LINK_ID_WIDTH-1:0]  link_id;
+  } hello_body_t;
+
+  typedef struct packed {
+    logic [43:0]            reserved;
+    logic [NUM_CLASSES-1:0] paused;
+  } pause_body_t;
+
+  typedef struct packed {
+    logic [18:0] reserved;
+    logic        half;
+    logic [31:0] reachable;
+  } reach_body_t;
+
+  typedef struct packed {
+    logic [37:0]                   reserved;
+    logic [CREDIT_COUNT_WIDTH-1:0] allow_total;
+  } allow_body_t;
+
+  // Link-local state offered to, and learnt from, the far end
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0]        paused;
+    logic [MAX_FI-1:0]             reachable;
+    logic [CREDIT_COUNT_WIDTH-1:0] allow_total;
+  } link_local_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      is_pe;
+    logic [FI_ID_WIDTH-1:0]    node_id;
+    logic [PLANE_ID_WIDTH-1:0] plane_id;
+    logic [LINK_ID_WIDTH-1:0]  link_id;
+  } peer_identity_t;
+
+  // ---------------------------------------------------------------------------
+  // Link configuration and events
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                      enable;
+    logic                      is_pe;
+    logic [FI_ID_WIDTH-1:0]    node_id;
+    logic [PLANE_ID_WIDTH-1:0] plane_id;
+    logic [LINK_ID_WIDTH-1:0]  link_id;
+    logic                      check_peer;
+    logic [FI_ID_WIDTH-1:0]    expect_node_id;
+    logic [PLANE_ID_WIDTH-1:0] expect_plane_id;
+    logic [7:0]                crc_error_limit;
+    logic [15:0]               crc_error_window;
+    logic [15:0]               refresh_interval;
+  } link_cfg_t;
+
+  typedef struct packed {
+    logic cell_sent;
+    logic control_sent;
+    logic cell_received;
+    logic control_received;
+    logic crc_error;
+    logic went_down;
+    logic went_up;
+    logic entry_dropped;
+  } link_events_t;
+
+  // ---------------------------------------------------------------------------
+  // FI internal descriptors
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   mcast;
+    logic [FI_ID_WIDTH-1:0] dst_fi;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+  } voq_id_t;
+
+  // Whole segment spliced onto a queue tail
+  typedef struct packed {
+    voq_id_t                  voq;
+    logic [SEG_LEN_WIDTH-1:0] cells;
+    logic [GROUP_WIDTH-1:0]   group;
+  } seg_enqueue_t;
+
+  // Head-of-queue dequeue issued by the scheduler
+  typedef struct packed {
+    voq_id_t voq;
+  } dequeue_req_t;
+
+  typedef struct packed {
+    voq_id_t                   voq;
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    logic                      seg_start;
+    logic                      seg_end;
+  } dequeue_rsp_t;
+
+  // Cell handed to the spray allocator, and on to a plane queue
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    cell_type_e                cell_type;
+    logic [CLASS_WIDTH-1:0]    traffic_class;
+    logic [DEST_WIDTH-1:0]     dest;
+    logic [SEQ_WIDTH-1:0]      seq;
+    logic [EPOCH_WIDTH-1:0]    epoch;
+    logic [SEG_LEN_WIDTH-1:0]  seg_len;
+    logic                      seg_start;
+    logic                      seg_end;
+  } cell_desc_t;
+
+  // Cell buffer read by a plane link, and the release after it
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+  } cell_read_t;
+
+  // Cell header fields the link overwrites when it sends a cell
+  typedef struct packed {
+    logic [SEQ_WIDTH-1:0]     seq;
+    logic [EPOCH_WIDTH-1:0]   epoch;
+    logic [SEG_LEN_WIDTH-1:0] seg_len;
+  } header_stamp_t;
+
+  // Unicast cells discarded at a dead plane link, named to their destination
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0] dst_fi;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+    logic [SEQ_WIDTH-1:0]   seq;
+  } discard_note_t;
+
+  // Credit ends at the egress (cell written, dropped or declared lost)
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0] src_fi;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+  } credit_end_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the CSR block (reset values are in the register map)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WEIGHT_WIDTH = 8;
+  localparam int unsigned TIMER_WIDTH = 16;
+  localparam int unsigned CELL_COUNT_WIDTH = 16;
+
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0]                                  node_id;
+    logic [MAX_PLANES-1:0]                                   plane_enable;
+    logic                                                    check_peer;
+    logic [7:0]                                              crc_error_limit;
+    logic [TIMER_WIDTH-1:0]                                  crc_error_window;
+    logic [TIMER_WIDTH-1:0]                                  refresh_interval;
+    logic [TIMER_WIDTH-1:0]                                  quiet_time;
+    logic [SEG_LEN_WIDTH-1:0]                                seg_len_limit;
+    logic [TIMER_WIDTH-1:0]                                  idle_close_cycles;
+    logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0]            class_threshold;
+    logic [2:0]                                              voq_alpha_shift;
+    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0]       sched_weight;
+    logic [CREDIT_COUNT_WIDTH-1:0]                           request_window;
+    logic [TIMER_WIDTH-1:0]                                  grant_lifetime;
+    logic [CREDIT_COUNT_WIDTH-1:0]                           credit_pool;
+    logic [NUM_CLASSES-1:0][CREDIT_COUNT_WIDTH-1:0]          class_limit;
+    logic [CREDIT_COUNT_WIDTH-1:0]                           total_limit;
+    logic [CREDIT_COUNT_WIDTH-1:0]                           source_cap;
+    logic [TIMER_WIDTH-1:0]                                  loss_timeout;
+    logic [TIMER_WIDTH-1:0]                                  mcast_timeout;
+    logic [NUM_HOST_PORTS-1:0][HOST_PORT_WIDTH-1:0]          port_map;
+    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0]       egress_weight;
+    logic [CELL_COUNT_WIDTH-1:0]                             mcast_pause_threshold;
+    logic [CELL_COUNT_WIDTH-1:0]                             mcast_resume_threshold;
+    logic [TIMER_WIDTH-1:0]                                  epoch_min_interval;
+  } fi_cfg_t;
+
+  typedef struct packed {
+    logic [PLANE_ID_WIDTH-1:0]                               plane_id;
+    logic [MAX_LINKS-1:0]                                    link_enable;
+    logic                                                    check_peer;
+    logic [7:0]                                              crc_error_limit;
+    logic [TIMER_WIDTH-1:0]                                  crc_error_window;
+    logic [TIMER_WIDTH-1:0]                                  refresh_interval;
+    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0]       out_weight;
+    logic [2:0]                                              alpha_shift;
+    logic [CELL_COUNT_WIDTH-1:0]                             mcast_cap;
+  } pe_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration tables reached through indirect access
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    TABLE_ROUTE        = 4'd0,
+    TABLE_GROUP        = 4'd1,
+    TABLE_SOURCE_WEIGHT = 4'd2,
+    TABLE_PORT_MAP     = 4'd3
+  } table_id_e;
+
+  typedef struct packed {
+    logic        write;
+    table_id_e   table_id;
+    logic [15:0] index;
+    logic [31:0] wdata;
+  } table_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+  } table_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic strict_class(input logic [CLASS_WIDTH-1:0] traffic_class);
+    return traffic_class >= CLASS_WIDTH'(FIRST_STRICT_CLASS);
+  endfunction
+
+  // Modular cumulative counter: a is ahead of b by 1 to half the range
+  function automatic logic count_ahead(input logic [CREDIT_COUNT_WIDTH-1:0] a,
+                                       input logic [CREDIT_COUNT_WIDTH-1:0] b);
+    logic [CREDIT_COUNT_WIDTH-1:0] diff;
+    diff = a - b;
+    return (diff != '0) && !diff[CREDIT_COUNT_WIDTH-1];
+  endfunction
+
+  // Sequence number a comes after b within half the sequence space
+  function automatic logic seq_after(input logic [SEQ_WIDTH-1:0] a,
+                                     input logic [SEQ_WIDTH-1:0] b);
+    logic [SEQ_WIDTH-1:0] diff;
+    diff = a - b;
+    return (diff != '0) && !diff[SEQ_WIDTH-1];
+  endfunction
+
+  // ---- unit sections (one per owner) ----
+
+endpackage
