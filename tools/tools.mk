@@ -1,0 +1,44 @@
+# House tool commands
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+NPROC ?= $(shell nproc)
+
+# Tool versions
+TOOL_VERSION_COMMANDS := 'gatesyn --version' 'laypnr -version' 'poppy --version' 'eqcheck --version'
+
+# Simulator
+# A failed assertion, $error and $fatal each print one of these at the start of a line.
+SIM_FAIL_PATTERN := ^(ERROR|FATAL):|\[ProcAssertFail\]
+SIM_THREADS ?= 1
+
+.PHONY: sim-run sim-fail-pattern tool-versions
+
+sim-run:
+	@test -n "$(SIM_TOP)" -a -f "$(SIM_FILELIST)" || { echo "sim-run: SIM_TOP and SIM_FILELIST must be set" >&2; exit 2; }
+	poppy sim --threads $(SIM_THREADS) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
+
+sim-fail-pattern:
+	@printf '%s\n' '$(SIM_FAIL_PATTERN)'
+
+tool-versions:
+	@for command in $(TOOL_VERSION_COMMANDS); do printf '%-20s ' "$${command%% *}"; $$command 2>&1 | head -1; done
+
+# Elaboration check
+# $(call ELAB_COMMAND,top,filelist,defines,black boxes,trusted files)
+# Assertions are dropped by these rules, and the trusted files are the macro
+# models, which are read for their ports only.
+ELAB_COMMAND = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(foreach name,$(3),-D $(name)) $(foreach name,$(4),--blackbox $(name)) \
+  $(foreach name,$(5),--ours $(name)) -f $(2)
+
+# Lines of the check that count as findings even where it exits 0
+ELAB_FINDING_PATTERN := ^(Warning|ERROR):
+
+# Synthesis
+# $(call SYNTH_COMMAND,top,filelist,sdc,out folder,defines,libraries,parameters)
+SYNTH_COMMAND = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) $(NPROC) '$(5)' '$(6)' '$(7)'
+
+# A constraint that could not be applied is only a warning, so it is caught here
+SYNTH_FAILURE_PATTERN := ^ERROR:|\[SDC-[0-9]+\]
+SYNTH_ESTIMATE_PATTERN := ^Note: \[FLOW-040\]
+SYNTH_MISSED_PATTERN := ^Note: \[FLOW-040\].* is missed by
