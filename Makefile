@@ -1,0 +1,262 @@
+# Antsirabe-PPS checks and builds
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.ONESHELL:
+.DEFAULT_GOAL := help
+
+ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD := $(ROOT)/build
+NPROC := $(shell nproc)
+
+# Builds for lint and elab, as filelist:top, where top * takes every module of
+# the filelist's own files in turn. A listed build whose filelist is missing
+# fails.
+LINT_BUILDS ?= rtl/common/common.f:*
+
+# Shipped builds, checked once their filelist exists and reported until then
+SHIPPED_BUILDS := rtl/fi.f:ats_fi_top rtl/pe.f:ats_pe_top
+
+# Design inputs
+CHECKERS_FILELIST := dv/checkers/checkers.f
+MACRO_FILELIST := rtl/sim/sim_macros.f
+MACRO_DEFINE := ATS_ASAP7_MACROS
+CLOCK_GATE_MODULES ?=
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+VERILATOR_CHECKER_WAIVERS := rtl/lint/verilator_checkers.vlt
+SLANG_OPTIONS := rtl/lint/slang.args
+
+# Macro models and names
+MACRO_MODELS := $(shell grep -v -E '^\s*(#|//|$$)' $(MACRO_FILELIST) 2>/dev/null)
+MACROS := $(sort $(shell sed -n -E 's/^\s*module\s+(fake(ram|regfile)[A-Za-z0-9_]*).*/\1/p' $(MACRO_MODELS) /dev/null))
+
+# Synthesis inputs
+SYNTH_BUILDS ?= $(SHIPPED_BUILDS)
+SYNTH_PARAMETERS ?=
+SYNTH_SDC := syn/constraints.sdc
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_CELL_LIBS := $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+SYNTH_MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+include $(ROOT)/tools/tools.mk
+
+.PHONY: help lint elab test ci model formal mutants coverage synth pnr versions clean
+
+help:
+	@echo "Targets: lint elab test ci synth model formal mutants coverage pnr versions clean"
+
+# Shell helpers
+# modules_of FILELIST lists the modules of the files that a filelist names
+# itself. start_job LABEL COMMAND runs a command in the background, at most
+# NPROC at a time, with its log in build/TARGET/LABEL.log.
+define SHELL_HELPERS
+modules_of() {
+  grep -v -E '^\s*([-+#]|//|$$)' "$$1" | xargs sed -n -E 's/^\s*module\s+(automatic\s+|static\s+)?([A-Za-z_][A-Za-z0-9_$$]*).*/\2/p'
+}
+check_entries() {
+  missing=0
+  for entry in $(LINT_BUILDS); do
+    if [ ! -f "$${entry%%:*}" ]; then
+      echo "FAIL  $${entry%%:*} is listed in LINT_BUILDS but missing"
+      missing=1
+    fi
+  done
+  for entry in $(filter-out $(LINT_BUILDS),$(SHIPPED_BUILDS)); do
+    if [ -f "$${entry%%:*}" ]; then
+      builds+=("$$entry")
+    else
+      echo "MISSING  $${entry%%:*} ($${entry#*:}) does not exist yet and was not checked"
+    fi
+  done
+  for entry in $(LINT_BUILDS); do
+    [ -f "$${entry%%:*}" ] && builds+=("$$entry")
+  done
+  return $$missing
+}
+tops_of() {
+  if [ "$${1#*:}" = "*" ]; then modules_of "$${1%%:*}"; else echo "$${1#*:}"; fi
+}
+start_job() {
+  local label=$$1; shift
+  while [ $$(jobs -rp | wc -l) -ge $(NPROC) ]; do wait -n || true; done
+  (
+    log=$(BUILD)/$@/$$label.log
+    echo "# $$*" > "$$log"
+    if "$$@" >> "$$log" 2>&1; then
+      echo "PASS  $$label"
+    else
+      touch $(BUILD)/$@/$$label.failed
+      details=$$(grep -m 5 -E '%(Error|Warning)|error:|warning:|$(ELAB_FINDING_PATTERN)' "$$log" | sed 's/^/      /' || true)
+      printf 'FAIL  %s (log build/%s/%s.log)\n%s\n' "$$label" "$@" "$$label" "$$details"
+    fi
+  ) &
+}
+endef
+
+# Lint with Verilator and slang
+# Libraries are linted without the checkers, whose binds name modules of the
+# whole design.
+lint:
+	@cd $(ROOT)
+	$(SHELL_HELPERS)
+	rm -rf $(BUILD)/lint
+	mkdir -p $(BUILD)/lint
+	failures=0
+	builds=()
+	check_entries || failures=$$((failures + 1))
+	libraries="$(foreach file,$(MACRO_MODELS),-v $(file))"
+	checkers=""
+	if [ -f $(CHECKERS_FILELIST) ]; then checkers="-f $(CHECKERS_FILELIST)"; else echo "MISSING  $(CHECKERS_FILELIST), so no build was linted with its checkers"; fi
+	for entry in "$${builds[@]}"; do
+	  filelist=$${entry%%:*}
+	  name=$$(basename $${filelist%.f})
+	  configs="plain macros"
+	  extras="none $${checkers:+checkers}"
+	  if [ "$${entry#*:}" = "*" ]; then configs="plain"; extras="none"; fi
+	  for top in $$(tops_of "$$entry"); do
+	    for config in $$configs; do
+	      defines=""
+	      [ $$config = macros ] && defines="+define+$(MACRO_DEFINE)"
+	      for extra in $$extras; do
+	        label=$$name.$$top.$$config
+	        files="$$libraries $$defines -f $$filelist"
+	        waivers="$(VERILATOR_WAIVERS)"
+	        if [ $$extra = checkers ]; then
+	          label=$$label.checkers
+	          files="$$files $$checkers"
+	          waivers="$$waivers $(VERILATOR_CHECKER_WAIVERS)"
+	        fi
+	        start_job verilator.$$label verilator --lint-only -Wall $$waivers $$files --top-module $$top
+	        start_job slang.$$label slang -f $(SLANG_OPTIONS) $$files --top $$top
+	      done
+	    done
+	  done
+	done
+	wait
+	failures=$$((failures + $$(ls $(BUILD)/lint | grep -c '\.failed$$' || true)))
+	if [ $${#builds[@]} -eq 0 ]; then echo "FAIL  no build to lint"; failures=$$((failures + 1)); fi
+	echo "lint: $$(ls $(BUILD)/lint | grep -c '\.log$$' || true) runs, $$failures failure(s)"
+	[ $$failures -eq 0 ]
+
+# Elaboration check by the synthesis tool's lint
+# A run fails on its exit code or on any line that counts as a finding.
+elab:
+	@cd $(ROOT)
+	$(SHELL_HELPERS)
+	rm -rf $(BUILD)/elab
+	mkdir -p $(BUILD)/elab
+	failures=0
+	builds=()
+	check_entries || failures=$$((failures + 1))
+	judged() {
+	  local output status=0
+	  output=$$("$$@" 2>&1) || status=$$?
+	  printf '%s\n' "$$output"
+	  [ $$status -eq 0 ] && ! grep -q -E '$(ELAB_FINDING_PATTERN)' <<< "$$output"
+	}
+	for entry in "$${builds[@]}"; do
+	  filelist=$${entry%%:*}
+	  name=$$(basename $${filelist%.f})
+	  configs="plain macros"
+	  [ "$${entry#*:}" = "*" ] && configs="plain"
+	  for top in $$(tops_of "$$entry"); do
+	    for config in $$configs; do
+	      if [ $$config = macros ]; then
+	        start_job $$name.$$top.$$config judged $(call ELAB_COMMAND,$$top,$$filelist,$(MACRO_DEFINE),$(CLOCK_GATE_MODULES) $(MACROS),$(MACRO_MODELS))
+	      else
+	        start_job $$name.$$top.$$config judged $(call ELAB_COMMAND,$$top,$$filelist,,$(CLOCK_GATE_MODULES) $(MACROS),$(MACRO_MODELS))
+	      fi
+	    done
+	  done
+	done
+	wait
+	failures=$$((failures + $$(ls $(BUILD)/elab | grep -c '\.failed$$' || true)))
+	if [ $${#builds[@]} -eq 0 ]; then echo "FAIL  no build to check"; failures=$$((failures + 1)); fi
+	echo "elab: $$(ls $(BUILD)/elab | grep -c '\.log$$' || true) runs, $$failures failure(s)"
+	[ $$failures -eq 0 ]
+
+# Simulation
+test:
+	@cd $(ROOT)
+	python3 scripts/run_tests.py $(TEST_ARGS)
+
+# Continuous integration
+# The closing line of the tests is printed again at the end, so that it is the
+# last line of the run whatever ran after the tests.
+ci:
+	@cd $(ROOT)
+	status=0
+	start=$$SECONDS
+	rm -f $(BUILD)/test/result.txt
+	echo "== lint"
+	$(MAKE) --no-print-directory lint || status=$$?
+	if [ $$status -eq 0 ]; then
+	  echo "== test"
+	  $(MAKE) --no-print-directory test || status=$$?
+	fi
+	if [ $$status -eq 0 ]; then
+	  echo "== elab"
+	  $(MAKE) --no-print-directory elab || status=$$?
+	fi
+	echo "== ci ended with status $$status after $$((SECONDS - start)) s"
+	if [ -f $(BUILD)/test/result.txt ]; then
+	  cat $(BUILD)/test/result.txt
+	else
+	  echo "ci: the tests left no result"
+	  echo "0 passed, 0 failed"
+	fi
+	exit $$status
+
+# Synthesis of each shipped build
+synth:
+	@cd $(ROOT)
+	if [ ! -d "$(PLATFORM_DIR)/lib/NLDM" ]; then echo "FAIL  ASAP7 platform not found at '$(PLATFORM_DIR)' (set FLOW_HOME or PLATFORM_DIR)"; exit 1; fi
+	if [ $(words $(SYNTH_CELL_LIBS)) -ne 5 ]; then echo "FAIL  expected 5 slow-corner cell libraries, found: $(SYNTH_CELL_LIBS)"; exit 1; fi
+	for lib in $(SYNTH_MACRO_LIBS); do [ -f $$lib ] || { echo "FAIL  macro library $$lib not found"; exit 1; }; done
+	failures=0
+	for entry in $(SYNTH_BUILDS); do
+	  filelist=$${entry%%:*}
+	  top=$${entry#*:}
+	  out=$(BUILD)/synth/$$top
+	  if [ ! -f $$filelist ]; then echo "FAIL  $$top: $$filelist is missing"; failures=$$((failures + 1)); continue; fi
+	  rm -rf $$out
+	  mkdir -p $$out
+	  echo "synth $$top from $$filelist"
+	  start=$$SECONDS
+	  $(call SYNTH_COMMAND,$$top,$$filelist,$(SYNTH_SDC),$$out,$(MACRO_DEFINE),$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_PARAMETERS)) > $$out/synth.log 2>&1 && status=0 || status=$$?
+	  area=$$(sed -n -E 's/^area ([0-9.]+)$$/\1/p' $$out/summary.txt 2>/dev/null || true)
+	  slack=$$(sed -n -E 's/^worst_slack (-?[0-9.]+)$$/\1/p' $$out/summary.txt 2>/dev/null || true)
+	  grep -E '$(SYNTH_ESTIMATE_PATTERN)' $$out/synth.log | sed 's/^/      /' || true
+	  if [ $$status -ne 0 ] || grep -q -E '$(SYNTH_FAILURE_PATTERN)' $$out/synth.log; then
+	    echo "FAIL  $$top: synthesis failed (log build/synth/$$top/synth.log)"
+	    grep -E '$(SYNTH_FAILURE_PATTERN)' $$out/synth.log | head -5 | sed 's/^/      /' || true
+	    failures=$$((failures + 1))
+	  elif [ -z "$$area" ] || [ -z "$$slack" ]; then
+	    echo "FAIL  $$top: no area or worst slack in build/synth/$$top/summary.txt"
+	    failures=$$((failures + 1))
+	  elif grep -q -E '$(SYNTH_MISSED_PATTERN)' $$out/synth.log || [ "$${slack#-}" != "$$slack" ]; then
+	    echo "FAIL  $$top: area $$area um2, worst slack $$slack ps, clock missed ($$((SECONDS - start)) s)"
+	    failures=$$((failures + 1))
+	  else
+	    echo "PASS  $$top: area $$area um2, worst slack $$slack ps ($$((SECONDS - start)) s)"
+	  fi
+	done
+	echo "synth: $$failures failure(s)"
+	[ $$failures -eq 0 ]
+
+# Model checking and formal proofs
+model formal:
+	@cd $(ROOT)
+	if [ ! -f $@/run.sh ]; then echo "$@: $@/run.sh is missing, so nothing was run"; exit 1; fi
+	bash $@/run.sh
+
+mutants coverage pnr:
+	@echo "$@: not built yet"
+	exit 1
+
+versions: tool-versions
+	@verilator --version
+	slang --version | head -1
+
+clean:
+	rm -rf $(BUILD)

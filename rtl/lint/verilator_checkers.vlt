@@ -1,0 +1,7 @@
+`verilator_config
+
+// Reset in checker properties
+// A bound checker samples rst_n in "disable iff", which Verilator counts as a
+// synchronous use of the asynchronous reset. The same builds are linted
+// without checkers, where this warning stays on.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"

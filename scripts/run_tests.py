@@ -1,0 +1,502 @@
+#!/usr/bin/env python3
+"""Testbench runner"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
+SIMULATORS = ("verilator", "sim")
+TEST_KEYS = {"sims", "plusargs", "known", "timeout"}
+DEFAULT_TIMEOUT = 300
+BUILD_TIMEOUT = 1800
+SIM_COMPILE_ALLOWANCE = 120
+PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
+VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
+
+# Verilator build options. Lint is a target of its own, so warnings are not
+# fatal here. Random initial state stands in for X, which Verilator lacks.
+VERILATOR_OPTIONS = [
+    "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+VERILATOR_OPT_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Line coverage also counts each arm of a branch as a point of its own
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+
+
+class ListError(Exception):
+    pass
+
+
+@dataclass
+class Test:
+    name: str
+    top: str
+    filelist: str
+    source: str
+    sims: tuple = SIMULATORS
+    plusargs: list = field(default_factory=list)
+    known: str = ""
+    timeout: int = DEFAULT_TIMEOUT
+
+    @property
+    def seed(self):
+        for arg in self.plusargs:
+            match = re.fullmatch(r"\+seed=(\d+)", arg)
+            if match:
+                return max(1, int(match.group(1)))
+        return 1
+
+
+@dataclass
+class Result:
+    test: Test
+    sim: str
+    status: str
+    seconds: float
+    reason: str = ""
+    log: str = ""
+
+
+# Test lists
+
+def parse_test_line(words, source):
+    if len(words) < 3:
+        raise ListError(f"{source}: expected '<name> <top> <filelist.f> [key=value ...]'")
+    test = Test(name=words[0], top=words[1], filelist=words[2], source=source)
+    for word in words[3:]:
+        key, sep, value = word.partition("=")
+        if not sep or key not in TEST_KEYS:
+            raise ListError(f"{source}: unknown field '{word}'")
+        if key == "sims":
+            sims = tuple(s for s in value.split(",") if s)
+            bad = [s for s in sims if s not in SIMULATORS]
+            if bad or not sims:
+                raise ListError(f"{source}: unknown simulator in '{word}'")
+            test.sims = sims
+        elif key == "plusargs":
+            test.plusargs = value.split()
+        elif key == "known":
+            if not value.strip():
+                raise ListError(f"{source}: known= needs a reason")
+            test.known = value.strip()
+        elif key == "timeout":
+            if not value.isdigit() or int(value) == 0:
+                raise ListError(f"{source}: bad timeout '{value}'")
+            test.timeout = int(value)
+    return test
+
+
+def read_test_lists(root):
+    tests, errors = [], []
+    for path in sorted(root.glob("dv/**/tests.txt")):
+        relative = path.relative_to(root)
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            source = f"{relative}:{number}"
+            try:
+                words = shlex.split(line, comments=True)
+            except ValueError as error:
+                errors.append(f"{source}: {error}")
+                continue
+            if not words:
+                continue
+            try:
+                tests.append(parse_test_line(words, source))
+            except ListError as error:
+                errors.append(str(error))
+    names, unique = {}, []
+    for test in tests:
+        if test.name in names:
+            errors.append(f"{test.source}: test name '{test.name}' already used at {names[test.name]}")
+        else:
+            names[test.name] = test.source
+            unique.append(test)
+    return unique, errors
+
+
+# Filelists
+
+def flatten_filelist(path, root, seen=()):
+    """Return the filelist's lines with every path made absolute."""
+    path = Path(path)
+    if not path.is_file():
+        raise ListError(f"filelist {path} not found")
+    if path in seen:
+        raise ListError(f"filelist {path} includes itself")
+    lines = []
+
+    def absolute(name, base):
+        name = os.path.expandvars(name)
+        return str(Path(name) if os.path.isabs(name) else (base / name).resolve())
+
+    words = []
+    for line in path.read_text().splitlines():
+        line = re.sub(r"//.*|#.*", "", line)
+        words.extend(line.split())
+    index = 0
+    while index < len(words):
+        word = words[index]
+        index += 1
+        if word in ("-f", "-F", "-v", "-y"):
+            if index >= len(words):
+                raise ListError(f"{path}: {word} without a file")
+            target = words[index]
+            index += 1
+            base = path.parent if word == "-F" else root
+            target = absolute(target, base)
+            if word in ("-f", "-F"):
+                lines.extend(flatten_filelist(target, root, seen + (path,)))
+            elif not os.path.exists(target):
+                raise ListError(f"{path}: {target} not found")
+            else:
+                lines.append(f"{word} {target}")
+        elif word.startswith("+incdir+"):
+            dirs = [absolute(d, root) for d in word[len("+incdir+"):].split("+") if d]
+            for directory in dirs:
+                if not os.path.isdir(directory):
+                    raise ListError(f"{path}: include folder {directory} not found")
+            lines.append("+incdir+" + "+".join(dirs))
+        elif word.startswith("+define+") or word.startswith("+libext+"):
+            lines.append(word)
+        elif word.startswith(("-", "+")):
+            raise ListError(f"{path}: option '{word}' not understood")
+        else:
+            source = absolute(word, root)
+            if not os.path.isfile(source):
+                raise ListError(f"{path}: source {word} not found")
+            lines.append(source)
+    return lines
+
+
+def write_filelist(test, root, directory):
+    # Keep one copy of each line, because both shipped builds pull the
+    # common library
+    lines = list(dict.fromkeys(flatten_filelist(root / test.filelist, root)))
+    directory.mkdir(parents=True, exist_ok=True)
+    target = directory / "files.f"
+    text = "\n".join(lines) + "\n"
+    if not target.exists() or target.read_text() != text:
+        target.write_text(text)
+    return target
+
+
+# Processes
+
+LIVE_PROCESSES = set()
+
+
+def stop_all(signal_number, frame):
+    for process in list(LIVE_PROCESSES):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    print(f"\nStopped by signal {signal_number}", flush=True)
+    os._exit(1)
+
+
+def run_logged(command, cwd, log_path, timeout, env=None):
+    """Run a command with its output in a log; return (exit code, timed out)."""
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(str(c) for c in command) + "\n")
+        log.flush()
+        process = subprocess.Popen(
+            [str(c) for c in command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL, start_new_session=True, env=env)
+        LIVE_PROCESSES.add(process)
+        try:
+            return process.wait(timeout=timeout), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return -1, True
+        finally:
+            LIVE_PROCESSES.discard(process)
+
+
+def first_match(pattern, text):
+    for line in text.splitlines():
+        if pattern.search(line):
+            return line.strip()
+    return None
+
+
+def judge(exit_code, timed_out, timeout, log_path, fail_pattern):
+    """Return the reason a run failed, or an empty string if it passed."""
+    if timed_out:
+        return f"timed out after {timeout} s"
+    text = Path(log_path).read_text(errors="replace")
+    bad_line = first_match(fail_pattern, text)
+    if bad_line:
+        return bad_line
+    if exit_code != 0:
+        hint = first_match(re.compile(r"error", re.IGNORECASE), text)
+        return f"exit code {exit_code}" + (f": {hint}" if hint else "")
+    if not PASS_LINE.search(text):
+        return "no TEST PASSED line"
+    return ""
+
+
+# Runner
+
+class Runner:
+    def __init__(self, root, out_dir, jobs, coverage):
+        self.root = root
+        self.out_dir = out_dir
+        self.jobs = jobs
+        self.coverage = coverage
+        self.build_locks = {}
+        self.build_results = {}
+        self.lock = threading.Lock()
+        self.print_lock = threading.Lock()
+        self.build_jobs = 1
+        self.sim_fail_pattern = self.read_sim_fail_pattern()
+
+    def say(self, text):
+        with self.print_lock:
+            print(text, flush=True)
+
+    def read_sim_fail_pattern(self):
+        command = ["make", "-s", "-f", str(TOOLS_MAKEFILE), "sim-fail-pattern"]
+        result = subprocess.run(command, capture_output=True, text=True, cwd=REPO)
+        pattern = result.stdout.strip()
+        if result.returncode != 0 or not pattern:
+            raise ListError(f"could not read the simulator's failure pattern: {result.stderr.strip()}")
+        return re.compile(pattern)
+
+    def build_key(self, test):
+        text = f"{test.top}\n{test.filelist}\n{self.coverage}"
+        return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+
+    def verilator_build(self, test):
+        """Build once per top and filelist; return (binary, error)."""
+        key = self.build_key(test)
+        with self.lock:
+            lock = self.build_locks.setdefault(key, threading.Lock())
+        with lock:
+            if key in self.build_results:
+                return self.build_results[key]
+            directory = self.out_dir / "verilator" / "_build" / key
+            start = time.monotonic()
+            try:
+                filelist = write_filelist(test, self.root, directory)
+            except ListError as error:
+                self.build_results[key] = (None, str(error), None)
+                return self.build_results[key]
+            command = ["verilator", *VERILATOR_OPTIONS]
+            if self.coverage:
+                command += COVERAGE_OPTIONS
+            make_flags = VERILATOR_OPT_LEVELS
+            env = None
+            # Share the compiled Verilator runtime between builds
+            if shutil.which("ccache"):
+                make_flags += " OBJCACHE=ccache"
+                env = dict(os.environ, CCACHE_DIR=str(self.out_dir / "ccache"))
+            command += [
+                "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
+                "-o", "simv", "-j", str(self.build_jobs), "-MAKEFLAGS", make_flags,
+            ]
+            log_path = directory / "build.log"
+            exit_code, timed_out = run_logged(command, self.root, log_path, BUILD_TIMEOUT, env)
+            seconds = time.monotonic() - start
+            binary = directory / "obj" / "simv"
+            if timed_out:
+                error = f"build timed out after {BUILD_TIMEOUT} s"
+            elif exit_code != 0 or not binary.exists():
+                text = log_path.read_text(errors="replace")
+                error = "build failed: " + (first_match(VERILATOR_FAIL, text) or f"exit code {exit_code}")
+            else:
+                error = ""
+            self.say(f"       built {test.top} for verilator ({seconds:.1f} s)"
+                     + (f": {error}" if error else ""))
+            self.build_results[key] = (None if error else binary, error, log_path)
+            return self.build_results[key]
+
+    def run_verilator(self, test, directory):
+        binary, error, build_log = self.verilator_build(test)
+        if error:
+            return error, build_log
+        log_path = directory / "run.log"
+        command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
+        if self.coverage:
+            command.append(f"+verilator+coverage+file+{directory / 'coverage.dat'}")
+        command += test.plusargs
+        exit_code, timed_out = run_logged(command, self.root, log_path, test.timeout)
+        return judge(exit_code, timed_out, test.timeout, log_path, VERILATOR_FAIL), log_path
+
+    def run_simulator(self, test, directory):
+        try:
+            filelist = write_filelist(test, self.root, directory)
+        except ListError as error:
+            return str(error), None
+        log_path = directory / "run.log"
+        command = [
+            "make", "-s", "--no-print-directory", "-f", TOOLS_MAKEFILE, "sim-run",
+            f"SIM_TOP={test.top}", f"SIM_FILELIST={filelist}", f"SIM_SEED={test.seed}",
+            f"SIM_PLUSARGS={' '.join(test.plusargs)}",
+        ]
+        # The simulator compiles and runs in one step, so allow for the compile
+        limit = test.timeout + SIM_COMPILE_ALLOWANCE
+        exit_code, timed_out = run_logged(command, self.root, log_path, limit)
+        return judge(exit_code, timed_out, limit, log_path, self.sim_fail_pattern), log_path
+
+    def run(self, test, sim):
+        # Runs start in the root, because testbenches open their data files
+        # by paths from there. Logs and coverage go to the test's own folder.
+        start = time.monotonic()
+        directory = self.out_dir / sim / test.name
+        if directory.exists():
+            shutil.rmtree(directory)
+        directory.mkdir(parents=True)
+        try:
+            if sim == "verilator":
+                reason, log_path = self.run_verilator(test, directory)
+            else:
+                reason, log_path = self.run_simulator(test, directory)
+        except Exception as error:  # a crash of the runner fails the test
+            reason, log_path = f"runner error: {error!r}", None
+        seconds = time.monotonic() - start
+        if reason:
+            status = "KNOWN" if test.known else "FAIL"
+        else:
+            status = "PASS"
+        log = str(Path(log_path).relative_to(REPO)) if log_path and Path(log_path).is_relative_to(REPO) else str(log_path or "")
+        return Result(test, sim, status, seconds, reason, log)
+
+
+# Reports
+
+def print_summary(results, list_errors, skipped):
+    failed = [r for r in results if r.status == "FAIL"]
+    known = [r for r in results if r.status == "KNOWN"]
+    known_passing = [r for r in results if r.status == "PASS" and r.test.known]
+    print("\nSummary")
+    for error in list_errors:
+        print(f"  FAIL  {error}")
+    for result in failed:
+        print(f"  FAIL  {result.sim} {result.test.name}: {result.reason}")
+        if result.log:
+            print(f"        log {result.log}")
+    for result in known:
+        print(f"  known issue  {result.sim} {result.test.name}: {result.reason}")
+        print(f"        listed as: {result.test.known}")
+    for result in known_passing:
+        print(f"  known issue now passes  {result.sim} {result.test.name} (listed as: {result.test.known})")
+    for note in skipped:
+        print(f"  not run  {note}")
+    if known:
+        print(f"{len(known)} known issue{'s' if len(known) != 1 else ''}, not counted as failed")
+    passed = sum(1 for r in results if r.status == "PASS")
+    return passed, len(failed) + len(list_errors)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the testbenches listed in dv/**/tests.txt.")
+    parser.add_argument("--sim", choices=("verilator", "sim", "both"), default="both")
+    parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--list", action="store_true", help="list the tests and exit")
+    parser.add_argument("--root", default=str(REPO), help="folder whose dv/**/tests.txt is read")
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--out", default=str(REPO / "build" / "test"), help="build and log folder")
+    args = parser.parse_args()
+    signal.signal(signal.SIGINT, stop_all)
+    signal.signal(signal.SIGTERM, stop_all)
+
+    # Keep the settings of a calling make away from the builds' own make
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        os.environ.pop(name, None)
+
+    root = Path(args.root).resolve()
+    out_dir = Path(args.out).resolve()
+    coverage = os.environ.get("COVERAGE", "0") not in ("", "0")
+    result_file = out_dir / "result.txt"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    result_file.unlink(missing_ok=True)
+
+    def close(passed, failed):
+        line = f"{passed} passed, {failed} failed"
+        result_file.write_text(line + "\n")
+        print(line, flush=True)
+
+    tests, list_errors = read_test_lists(root)
+    if args.filter:
+        pattern = re.compile(args.filter)
+        tests = [t for t in tests if pattern.search(t.name)]
+    chosen = SIMULATORS if args.sim == "both" else (args.sim,)
+
+    if args.list:
+        for test in tests:
+            notes = f" known: {test.known}" if test.known else ""
+            print(f"{test.name:32} {test.top:28} {test.filelist} [{','.join(test.sims)}]{notes}")
+        for error in list_errors:
+            print(f"error: {error}")
+        return 0 if tests and not list_errors else 1
+
+    runs = [(t, s) for t in tests for s in chosen if s in t.sims]
+    skipped = [f"{t.name} in {s}: listed for {','.join(t.sims)} only"
+               for t in tests for s in chosen if s not in t.sims]
+    if not runs:
+        print(f"No test found in {root}/dv/**/tests.txt" + (f" matching '{args.filter}'" if args.filter else ""))
+        for error in list_errors:
+            print(f"error: {error}")
+        close(0, len(list_errors))
+        return 1
+
+    try:
+        runner = Runner(root, out_dir, max(1, args.jobs), coverage)
+    except ListError as error:
+        print(f"error: {error}")
+        close(0, len(runs))
+        return 1
+    # Start every Verilator build first, so that no worker waits on a build
+    # while another could start
+    keys, first, rest = set(), [], []
+    for test, sim in runs:
+        key = runner.build_key(test) if sim == "verilator" else None
+        if key and key not in keys:
+            keys.add(key)
+            first.append((test, sim))
+        else:
+            rest.append((test, sim))
+    runs = first + sorted(rest, key=lambda run: run[1] == "verilator")
+    runner.build_jobs = max(1, runner.jobs // max(1, min(len(keys), runner.jobs)))
+    print(f"Running {len(runs)} tests ({len(tests)} testbenches, {'/'.join(chosen)}) "
+          f"on {runner.jobs} jobs{', with coverage' if coverage else ''}", flush=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
+        futures = [pool.submit(runner.run, t, s) for t, s in runs]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            extra = ""
+            if result.status == "KNOWN":
+                extra = f" known issue: {result.test.known}"
+            elif result.status == "FAIL":
+                extra = f": {result.reason}"
+            elif result.test.known:
+                extra = " known issue now passes"
+            runner.say(f"[{len(results)}/{len(runs)}] {result.status} {result.sim} "
+                       f"{result.test.name} ({result.seconds:.1f} s){extra}")
+
+    results.sort(key=lambda r: (r.test.name, r.sim))
+    passed, failed = print_summary(results, list_errors, skipped)
+    close(passed, failed)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
