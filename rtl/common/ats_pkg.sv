@@ -135,22 +135,22 @@ package ats_pkg;
   } packet_end_t;
 
   typedef struct packed {
-    logic [31:0]                        crc;
-    logic [7:0]                         reserved;
-    packet_end_t [MAX_PACKET_ENDS-1:0]  ends;
-    logic [2:0]                         num_ends;
-    logic [CHUNK_INDEX_WIDTH-1:0]       num_chunks;
-    logic                               cont;
-    logic [SEG_LEN_WIDTH-1:0]           seg_len;
-    logic                               seg_end;
-    logic                               seg_start;
-    logic [EPOCH_WIDTH-1:0]             epoch;
-    logic [SEQ_WIDTH-1:0]               seq;
-    logic [DEST_WIDTH-1:0]              dest;
-    logic [HOST_PORT_WIDTH-1:0]         src_port;
-    logic [FI_ID_WIDTH-1:0]             src_fi;
-    logic [CLASS_WIDTH-1:0]             traffic_class;
-    cell_type_e                         cell_type;
+    logic [31:0]                       crc;
+    logic [7:0]                        reserved;
+    packet_end_t [MAX_PACKET_ENDS-1:0] ends;
+    logic [2:0]                        num_ends;
+    logic [CHUNK_INDEX_WIDTH-1:0]      num_chunks;
+    logic                              cont;
+    logic [SEG_LEN_WIDTH-1:0]          seg_len;
+    logic                              seg_end;
+    logic                              seg_start;
+    logic [EPOCH_WIDTH-1:0]            epoch;
+    logic [SEQ_WIDTH-1:0]              seq;
+    logic [DEST_WIDTH-1:0]             dest;
+    logic [HOST_PORT_WIDTH-1:0]        src_port;
+    logic [FI_ID_WIDTH-1:0]            src_fi;
+    logic [CLASS_WIDTH-1:0]            traffic_class;
+    cell_type_e                        cell_type;
   } cell_header_t;
 
   localparam int unsigned HEADER_CRC_LSB = 96;
@@ -324,9 +324,7 @@ package ats_pkg;
   } seg_enqueue_t;
 
   // Head-of-queue dequeue issued by the scheduler
-  typedef struct packed {
-    voq_id_t voq;
-  } dequeue_req_t;
+  typedef struct packed {voq_id_t voq;} dequeue_req_t;
 
   typedef struct packed {
     voq_id_t                   voq;
@@ -349,9 +347,7 @@ package ats_pkg;
   } cell_desc_t;
 
   // Cell buffer read by a plane link, and the release after it
-  typedef struct packed {
-    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
-  } cell_read_t;
+  typedef struct packed {logic [CELL_PTR_WIDTH-1:0] cell_ptr;} cell_read_t;
 
   // Cell header fields the link overwrites when it sends a cell
   typedef struct packed {
@@ -381,53 +377,53 @@ package ats_pkg;
   localparam int unsigned CELL_COUNT_WIDTH = 16;
 
   typedef struct packed {
-    logic [FI_ID_WIDTH-1:0]                                  node_id;
-    logic [MAX_PLANES-1:0]                                   plane_enable;
-    logic                                                    check_peer;
-    logic [7:0]                                              crc_error_limit;
-    logic [TIMER_WIDTH-1:0]                                  crc_error_window;
-    logic [TIMER_WIDTH-1:0]                                  refresh_interval;
-    logic [TIMER_WIDTH-1:0]                                  quiet_time;
-    logic [SEG_LEN_WIDTH-1:0]                                seg_len_limit;
-    logic [TIMER_WIDTH-1:0]                                  idle_close_cycles;
-    logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0]            class_threshold;
-    logic [2:0]                                              voq_alpha_shift;
-    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0]       sched_weight;
-    logic [CREDIT_COUNT_WIDTH-1:0]                           request_window;
-    logic [TIMER_WIDTH-1:0]                                  grant_lifetime;
-    logic [CREDIT_COUNT_WIDTH-1:0]                           credit_pool;
-    logic [NUM_CLASSES-1:0][CREDIT_COUNT_WIDTH-1:0]          class_limit;
-    logic [CREDIT_COUNT_WIDTH-1:0]                           total_limit;
-    logic [CREDIT_COUNT_WIDTH-1:0]                           source_cap;
-    logic [TIMER_WIDTH-1:0]                                  loss_timeout;
-    logic [TIMER_WIDTH-1:0]                                  mcast_timeout;
-    logic [NUM_HOST_PORTS-1:0][HOST_PORT_WIDTH-1:0]          port_map;
-    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0]       egress_weight;
-    logic [CELL_COUNT_WIDTH-1:0]                             mcast_pause_threshold;
-    logic [CELL_COUNT_WIDTH-1:0]                             mcast_resume_threshold;
-    logic [TIMER_WIDTH-1:0]                                  epoch_min_interval;
+    logic [FI_ID_WIDTH-1:0]                            node_id;
+    logic [MAX_PLANES-1:0]                             plane_enable;
+    logic                                              check_peer;
+    logic [7:0]                                        crc_error_limit;
+    logic [TIMER_WIDTH-1:0]                            crc_error_window;
+    logic [TIMER_WIDTH-1:0]                            refresh_interval;
+    logic [TIMER_WIDTH-1:0]                            quiet_time;
+    logic [SEG_LEN_WIDTH-1:0]                          seg_len_limit;
+    logic [TIMER_WIDTH-1:0]                            idle_close_cycles;
+    logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0]      class_threshold;
+    logic [2:0]                                        voq_alpha_shift;
+    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0] sched_weight;
+    logic [CREDIT_COUNT_WIDTH-1:0]                     request_window;
+    logic [TIMER_WIDTH-1:0]                            grant_lifetime;
+    logic [CREDIT_COUNT_WIDTH-1:0]                     credit_pool;
+    logic [NUM_CLASSES-1:0][CREDIT_COUNT_WIDTH-1:0]    class_limit;
+    logic [CREDIT_COUNT_WIDTH-1:0]                     total_limit;
+    logic [CREDIT_COUNT_WIDTH-1:0]                     source_cap;
+    logic [TIMER_WIDTH-1:0]                            loss_timeout;
+    logic [TIMER_WIDTH-1:0]                            mcast_timeout;
+    logic [NUM_HOST_PORTS-1:0][HOST_PORT_WIDTH-1:0]    port_map;
+    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0] egress_weight;
+    logic [CELL_COUNT_WIDTH-1:0]                       mcast_pause_threshold;
+    logic [CELL_COUNT_WIDTH-1:0]                       mcast_resume_threshold;
+    logic [TIMER_WIDTH-1:0]                            epoch_min_interval;
   } fi_cfg_t;
 
   typedef struct packed {
-    logic [PLANE_ID_WIDTH-1:0]                               plane_id;
-    logic [MAX_LINKS-1:0]                                    link_enable;
-    logic                                                    check_peer;
-    logic [7:0]                                              crc_error_limit;
-    logic [TIMER_WIDTH-1:0]                                  crc_error_window;
-    logic [TIMER_WIDTH-1:0]                                  refresh_interval;
-    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0]       out_weight;
-    logic [2:0]                                              alpha_shift;
-    logic [CELL_COUNT_WIDTH-1:0]                             mcast_cap;
+    logic [PLANE_ID_WIDTH-1:0]                         plane_id;
+    logic [MAX_LINKS-1:0]                              link_enable;
+    logic                                              check_peer;
+    logic [7:0]                                        crc_error_limit;
+    logic [TIMER_WIDTH-1:0]                            crc_error_window;
+    logic [TIMER_WIDTH-1:0]                            refresh_interval;
+    logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0] out_weight;
+    logic [2:0]                                        alpha_shift;
+    logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
   } pe_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Configuration tables reached through indirect access
   // ---------------------------------------------------------------------------
   typedef enum logic [3:0] {
-    TABLE_ROUTE        = 4'd0,
-    TABLE_GROUP        = 4'd1,
+    TABLE_ROUTE         = 4'd0,
+    TABLE_GROUP         = 4'd1,
     TABLE_SOURCE_WEIGHT = 4'd2,
-    TABLE_PORT_MAP     = 4'd3
+    TABLE_PORT_MAP      = 4'd3
   } table_id_e;
 
   typedef struct packed {
@@ -437,9 +433,7 @@ package ats_pkg;
     logic [31:0] wdata;
   } table_req_t;
 
-  typedef struct packed {
-    logic [31:0] rdata;
-  } table_rsp_t;
+  typedef struct packed {logic [31:0] rdata;} table_rsp_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -457,13 +451,191 @@ package ats_pkg;
   endfunction
 
   // Sequence number a comes after b within half the sequence space
-  function automatic logic seq_after(input logic [SEQ_WIDTH-1:0] a,
-                                     input logic [SEQ_WIDTH-1:0] b);
+  function automatic logic seq_after(input logic [SEQ_WIDTH-1:0] a, input logic [SEQ_WIDTH-1:0] b);
     logic [SEQ_WIDTH-1:0] diff;
     diff = a - b;
     return (diff != '0) && !diff[SEQ_WIDTH-1];
   endfunction
 
   // ---- unit sections (one per owner) ----
+
+  // ---- pe ----
+  // Cell written into the PE shared buffer
+  typedef struct packed {
+    logic                     mcast;
+    logic [CLASS_WIDTH-1:0]   traffic_class;
+    logic [LINK_ID_WIDTH-1:0] out_link;
+  } pe_cell_desc_t;
+
+  // Queue chosen by the PE output scheduler
+  typedef struct packed {
+    logic                   mcast;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+  } pe_pick_t;
+
+  // Unicast route entry, one per destination FI (table word: bit 31 valid,
+  // bits 5:0 output link)
+  localparam int unsigned PE_ROUTE_VALID_BIT = 31;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [LINK_ID_WIDTH-1:0] out_link;
+  } pe_route_t;
+
+  typedef struct packed {
+    logic cell_accepted;
+    logic header_drop;
+    logic down_drop;
+    logic elastic_drop;
+    logic full_drop;
+    logic entry_route_drop;
+    logic entry_overflow_drop;
+  } pe_input_events_t;
+
+  typedef struct packed {
+    logic cell_sent;
+    logic cell_discarded;
+    logic entry_drop;
+  } pe_output_events_t;
+  // ---- end pe ----
+
+  // ---- fi_packer ----
+  // Packer to VOQ buffer manager, private to the two units
+  localparam int unsigned FI_MAX_QUEUES = MAX_FI * NUM_CLASSES + NUM_CLASSES;
+  localparam int unsigned BM_READ_LATENCY = 3;
+  localparam int unsigned BM_DEQ_LATENCY = 2;
+  localparam int unsigned MAX_PACKET_CELLS = 40;
+  localparam int unsigned PACKER_SEG_LEN_MAX = 88;
+
+  // Chunk and header writes of one host port in one cycle (column 0 is the header)
+  typedef struct packed {
+    logic [CELL_COLUMNS-1:0]                     valid;
+    logic [CELL_COLUMNS-1:0][CELL_PTR_WIDTH-1:0] cell_ptr;
+    logic [CELL_COLUMNS-1:0][CHUNK_WIDTH-1:0]    data;
+  } packer_bm_write_t;
+
+  // Next cell inside a pending segment
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    logic [CELL_PTR_WIDTH-1:0] next_ptr;
+  } packer_bm_link_t;
+
+  // Whole segment handed over for splicing
+  typedef struct packed {
+    voq_id_t                   voq;
+    logic [CELL_PTR_WIDTH-1:0] head;
+    logic [CELL_PTR_WIDTH-1:0] tail;
+    logic [SEG_LEN_WIDTH-1:0]  cells;
+    logic [GROUP_WIDTH-1:0]    group;
+  } packer_bm_splice_t;
+
+  // Packer internals shared by its submodules
+  localparam int unsigned PACKER_TIME_WIDTH = 17;
+  localparam int unsigned FI_QUEUE_WIDTH = 10;
+
+  // Open-cell table entry of one host port and queue
+  typedef struct packed {
+    logic                              active;
+    logic [CELL_PTR_WIDTH-1:0]         cell_ptr;
+    logic [CHUNK_INDEX_WIDTH-1:0]      fill;
+    logic                              cont;
+    logic                              seg_start;
+    logic [SEG_LEN_WIDTH-1:0]          seg_count;
+    logic [CELL_PTR_WIDTH-1:0]         seg_head;
+    logic [2:0]                        num_ends;
+    packet_end_t [MAX_PACKET_ENDS-1:0] ends;
+    logic [DEST_WIDTH-1:0]             dest;
+    logic [PACKER_TIME_WIDTH-1:0]      stamp;
+  } packer_entry_t;
+
+  // One step of a host port's pipeline: a beat, an idle close, or both
+  typedef struct packed {
+    logic                      beat;
+    logic                      first;
+    logic                      last;
+    logic                      cancel;
+    logic [2:0]                chunks;
+    logic [3:0]                end_bytes;
+    logic [FI_QUEUE_WIDTH-1:0] queue_index;
+    logic [DEST_WIDTH-1:0]     dest;
+    logic                      close;
+    logic [FI_QUEUE_WIDTH-1:0] close_queue;
+  } packer_op_t;
+
+  // Closed cell: its header and, at a segment end, the splice
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    cell_header_t              header;
+    logic                      splice_valid;
+    packer_bm_splice_t         splice;
+  } packer_close_t;
+
+  // Chunk placement of one beat
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0]    cell_x;
+    logic [CELL_PTR_WIDTH-1:0]    cell_y;
+    logic [CHUNK_INDEX_WIDTH-1:0] fill_x;
+    logic [2:0]                   chunks;
+    logic                         link_valid;
+    packer_bm_link_t              link;
+  } packer_place_t;
+  // ---- end fi_packer ----
+
+  // ---- fi_voq_sched / fi_spray ----
+  // Plane allocation for one committed cell, ahead of its descriptor
+  typedef struct packed {
+    logic                     mcast;
+    logic [FI_ID_WIDTH-1:0]   dst_fi;
+    logic [CLASS_WIDTH-1:0]   traffic_class;
+    logic                     seg_start;
+    logic [SEG_LEN_WIDTH-1:0] seg_cells;
+  } spray_alloc_t;
+
+  // Head multicast segment of one class, for the allowance check
+  typedef struct packed {
+    logic                     valid;
+    logic [GROUP_WIDTH-1:0]   group;
+    logic [SEG_LEN_WIDTH-1:0] cells;
+  } mcast_head_t;
+
+  // Plane queue entry
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    logic                      mcast;
+    logic [FI_ID_WIDTH-1:0]    dst_fi;
+    logic [CLASS_WIDTH-1:0]    traffic_class;
+    header_stamp_t             stamp;
+  } spray_entry_t;
+  // ---- end fi_voq_sched / fi_spray ----
+
+  // ---- fi_egress ----
+  // Next sequence number a source reports for one class (status entry)
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0] src_fi;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+    logic [SEQ_WIDTH-1:0]   next_seq;
+  } source_status_t;
+
+  // Unicast cells a source discarded at a dead plane (discard entry)
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0] src_fi;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+    logic                   b_valid;
+    logic [SEQ_WIDTH-1:0]   seq_b;
+    logic [SEQ_WIDTH-1:0]   seq_a;
+  } source_discard_t;
+
+  // Egress event pulses for the statistics
+  typedef struct packed {
+    logic                      cell_written;
+    logic                      cell_dropped;
+    logic                      mcast_dropped;
+    logic [NUM_HOST_PORTS-1:0] packet_sent;
+    logic                      packet_discarded;
+    logic                      loss_declared;
+    logic                      mcast_timeout;
+    logic                      gap_error;
+  } fi_egress_events_t;
+  // ---- end fi_egress ----
 
 endpackage

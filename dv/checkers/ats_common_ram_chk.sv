@@ -1,0 +1,34 @@
+// RAM usage checker
+
+module ats_common_ram_chk #(
+    parameter int DEPTH = 64,
+    parameter int ADDR_WIDTH = $clog2(DEPTH)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  rd_en,
+    input logic [ADDR_WIDTH-1:0] rd_addr,
+    input logic                  wr_en,
+    input logic [ADDR_WIDTH-1:0] wr_addr
+);
+
+  // Same-address read and write must be bypassed by the user
+  a_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en && wr_en |-> rd_addr != wr_addr)
+  else $error("ram: read and write of address %0d in one cycle", rd_addr);
+
+  // Addresses in range
+  a_rd_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> 32'(rd_addr) < DEPTH)
+  else $error("ram: read address %0d out of range", rd_addr);
+
+  a_wr_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> 32'(wr_addr) < DEPTH)
+  else $error("ram: write address %0d out of range", wr_addr);
+
+  // Known enables
+  a_enables_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({rd_en, wr_en}))
+  else $error("ram: unknown enable");
+
+endmodule

@@ -1,0 +1,2 @@
++define+ATS_ASAP7_MACROS
+-f dv/unit/common/ats_fifo_tb.f

@@ -1,0 +1,68 @@
+// One-read one-write RAM wrapper
+
+module ats_ram_1r1w #(
+    parameter int DATA_WIDTH = 32,
+    parameter int DEPTH = 64,
+    parameter int ADDR_WIDTH = $clog2(DEPTH),
+`ifdef ATS_ASAP7_MACROS
+    parameter bit USE_MACROS = 1'b1
+`else
+    parameter bit USE_MACROS = 1'b0
+`endif
+) (
+    input  logic                  clk,
+    input  logic                  rd_en,
+    input  logic [ADDR_WIDTH-1:0] rd_addr,
+    output logic [DATA_WIDTH-1:0] rd_data,
+    input  logic                  wr_en,
+    input  logic [ADDR_WIDTH-1:0] wr_addr,
+    input  logic [DATA_WIDTH-1:0] wr_data
+);
+
+  localparam int MACRO_MIN_BITS = 4097;
+
+  if (DEPTH < 2) begin : gen_depth_check
+    $error("ats_ram_1r1w needs DEPTH >= 2");
+  end
+
+  if (USE_MACROS && DATA_WIDTH * DEPTH >= MACRO_MIN_BITS) begin : gen_macro
+    ats_ram_1r1w_asap7 #(
+        .DATA_WIDTH(DATA_WIDTH),
+        .DEPTH     (DEPTH),
+        .ADDR_WIDTH(ADDR_WIDTH)
+    ) u_asap7 (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
+  end else begin : gen_flops
+    logic [DATA_WIDTH-1:0] mem_q[DEPTH];
+    logic [DATA_WIDTH-1:0] rd_data_q;
+    logic [DATA_WIDTH-1:0] read_word;
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (wr_en) mem_q[wr_addr] <= wr_data;
+    end
+
+    // Read port, old data on a same-address write. The loop leaves no entry
+    // past the end for depths that are not a power of two.
+    always_comb begin
+      read_word = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (rd_addr == ADDR_WIDTH'(i)) read_word = mem_q[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_data_q <= read_word;
+    end
+
+    assign rd_data = rd_data_q;
+  end
+
+endmodule
