@@ -638,4 +638,9 @@ package ats_pkg;
   } fi_egress_events_t;
   // ---- end fi_egress ----
 
+  // ---- csr ----
+  // Error status bits, one per event (register chapter, error status table)
+  localparam int unsigned CSR_ERR_BITS = 7;
+  // ---- end csr ----
+
 endpackage
