@@ -72,9 +72,9 @@ Until every sweep has finished, the chip is initializing:
 * every ``tready`` toward the hosts is low and every ``tvalid`` toward the
   hosts is low,
 * every plane link transmits nothing and stays DOWN,
-* APB reads return zero with ``pslverr`` low, and APB writes are accepted and
-  take effect (configuration registers are flops and need no sweep), except
-  writes to indirect tables, which complete with ``pslverr`` high,
+* APB accesses to registers complete normally, because registers are flops
+  and need no sweep, but a table command is refused and sets
+  ``TBL_STATUS.ERROR``,
 * the ``INIT_DONE`` bit of the ``STATUS`` register reads 0.
 
 An APB access in the first cycle after reset ends is accepted as above. The
@@ -488,5 +488,9 @@ disabled, when no beat of any kind arrives for 48 cycles, or when
 ``CRC_ERR_LIMIT`` CRC errors arrive within ``CRC_ERR_WINDOW`` cycles. A link
 that goes DOWN stays DOWN for at least one frame. The FI removes a plane from
 every allocator within 64 cycles of its link leaving UP.
+
+.. include:: spec/link.rst
+
+.. include:: spec/registers.rst
 
 .. include:: spec/credit.rst

@@ -240,7 +240,7 @@ package ats_pkg;
 
   // Link-local entries (consumed by the link at the far end)
   typedef struct packed {
-    logic [30:0]               reserved;
+    logic [33:0]               reserved;
     link_state_e               state;
     logic                      is_pe;
     logic [FI_ID_WIDTH-1:0]    node_id;

@@ -1,0 +1,145 @@
+// FI entry hub, receive side
+
+module ats_fi_entry_rx
+  import ats_pkg::*;
+#(
+    parameter int NUM_PLANES = 8,
+    parameter int FIFO_DEPTH = 4
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [FI_ID_WIDTH-1:0] node_id,
+    input  logic        [ NUM_PLANES-1:0] rx_entry_valid,
+    input  ctrl_entry_t [ NUM_PLANES-1:0] rx_entry,
+    output logic                          hub_sched_entry_valid,
+    output ctrl_entry_t                   hub_sched_entry,
+    output logic                          hub_credit_entry_valid,
+    output ctrl_entry_t                   hub_credit_entry,
+    output logic        [ NUM_PLANES-1:0] event_foreign,
+    output logic        [ NUM_PLANES-1:0] event_overflow
+);
+
+  localparam int unsigned INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
+
+  logic [NUM_PLANES-1:0] to_sched;
+  logic [NUM_PLANES-1:0] to_credit;
+  logic [NUM_PLANES-1:0] sched_in_ready;
+  logic [NUM_PLANES-1:0] credit_in_ready;
+  logic [NUM_PLANES-1:0] sched_out_valid;
+  logic [NUM_PLANES-1:0] credit_out_valid;
+  ctrl_entry_t [NUM_PLANES-1:0] sched_out_entry;
+  ctrl_entry_t [NUM_PLANES-1:0] credit_out_entry;
+  logic [NUM_PLANES-1:0] sched_gnt;
+  logic [NUM_PLANES-1:0] credit_gnt;
+  logic [INDEX_WIDTH-1:0] sched_gnt_index;
+  logic [INDEX_WIDTH-1:0] credit_gnt_index;
+  logic sched_gnt_valid;
+  logic credit_gnt_valid;
+
+  // Sort each plane's entries by type and destination
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      logic mine;
+      mine = rx_entry_valid[p] && (rx_entry[p].body[DST_FI_LSB+:FI_ID_WIDTH] == node_id);
+      to_sched[p] = mine && (rx_entry[p].entry_type == ENTRY_GRANT);
+      to_credit[p] = mine && (rx_entry[p].entry_type == ENTRY_REQUEST ||
+                              rx_entry[p].entry_type == ENTRY_STATUS ||
+                              rx_entry[p].entry_type == ENTRY_DISCARD);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
+    /* verilator lint_off PINCONNECTEMPTY */
+    // The FIFO fill levels are not needed
+    ats_fifo_flop #(
+        .WIDTH($bits(ctrl_entry_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_sched_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (to_sched[p]),
+        .in_ready (sched_in_ready[p]),
+        .in_data  (rx_entry[p]),
+        .out_valid(sched_out_valid[p]),
+        .out_ready(sched_gnt[p]),
+        .out_data (sched_out_entry[p]),
+        .count    ()
+    );
+
+    ats_fifo_flop #(
+        .WIDTH($bits(ctrl_entry_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_credit_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (to_credit[p]),
+        .in_ready (credit_in_ready[p]),
+        .in_data  (rx_entry[p]),
+        .out_valid(credit_out_valid[p]),
+        .out_ready(credit_gnt[p]),
+        .out_data (credit_out_entry[p]),
+        .count    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Merge the planes in round robin
+  ats_arb_rr #(
+      .N(NUM_PLANES)
+  ) u_sched_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (sched_out_valid),
+      .advance  (1'b1),
+      .gnt      (sched_gnt),
+      .gnt_index(sched_gnt_index),
+      .gnt_valid(sched_gnt_valid)
+  );
+
+  ats_arb_rr #(
+      .N(NUM_PLANES)
+  ) u_credit_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (credit_out_valid),
+      .advance  (1'b1),
+      .gnt      (credit_gnt),
+      .gnt_index(credit_gnt_index),
+      .gnt_valid(credit_gnt_valid)
+  );
+
+  logic sched_valid_q;
+  logic credit_valid_q;
+  ctrl_entry_t sched_entry_q;
+  ctrl_entry_t credit_entry_q;
+  logic [NUM_PLANES-1:0] foreign_q;
+  logic [NUM_PLANES-1:0] overflow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_valid_q <= 1'b0;
+      credit_valid_q <= 1'b0;
+      foreign_q <= '0;
+      overflow_q <= '0;
+    end else begin
+      sched_valid_q <= sched_gnt_valid;
+      credit_valid_q <= credit_gnt_valid;
+      foreign_q <= rx_entry_valid & ~to_sched & ~to_credit;
+      overflow_q <= (to_sched & ~sched_in_ready) | (to_credit & ~credit_in_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_gnt_valid) sched_entry_q <= sched_out_entry[sched_gnt_index];
+    if (credit_gnt_valid) credit_entry_q <= credit_out_entry[credit_gnt_index];
+  end
+
+  assign hub_sched_entry_valid = sched_valid_q;
+  assign hub_sched_entry = sched_entry_q;
+  assign hub_credit_entry_valid = credit_valid_q;
+  assign hub_credit_entry = credit_entry_q;
+  assign event_foreign = foreign_q;
+  assign event_overflow = overflow_q;
+
+endmodule

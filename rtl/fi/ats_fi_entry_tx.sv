@@ -1,0 +1,160 @@
+// FI entry hub, transmit side
+
+module ats_fi_entry_tx
+  import ats_pkg::*;
+#(
+    parameter int NUM_FI = 64,
+    parameter int NUM_PLANES = 8
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     sched_hub_entry_valid,
+    input  ctrl_entry_t                              sched_hub_entry,
+    output logic                                     hub_sched_entry_ready,
+    input  logic                                     credit_hub_entry_valid,
+    input  ctrl_entry_t                              credit_hub_entry,
+    output logic                                     hub_credit_entry_ready,
+    input  link_state_e [NUM_PLANES-1:0]             link_state,
+    input  logic        [NUM_PLANES-1:0][MAX_FI-1:0] link_reachable,
+    input  logic        [NUM_PLANES-1:0]             tx_entry_ready,
+    output logic        [NUM_PLANES-1:0]             tx_entry_valid,
+    output ctrl_entry_t [NUM_PLANES-1:0]             tx_entry,
+    output logic                                     event_no_plane
+);
+
+  localparam int unsigned INPUT_DEPTH = 2;
+  localparam int unsigned INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
+
+  // Input registers, so the sources see a registered ready
+  logic sched_valid;
+  logic credit_valid;
+  logic sched_take;
+  logic credit_take;
+  ctrl_entry_t sched_entry;
+  ctrl_entry_t credit_entry;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The FIFO fill levels are not needed
+  ats_fifo_flop #(
+      .WIDTH($bits(ctrl_entry_t)),
+      .DEPTH(INPUT_DEPTH)
+  ) u_sched_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_hub_entry_valid),
+      .in_ready (hub_sched_entry_ready),
+      .in_data  (sched_hub_entry),
+      .out_valid(sched_valid),
+      .out_ready(sched_take),
+      .out_data (sched_entry),
+      .count    ()
+  );
+
+  ats_fifo_flop #(
+      .WIDTH($bits(ctrl_entry_t)),
+      .DEPTH(INPUT_DEPTH)
+  ) u_credit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (credit_hub_entry_valid),
+      .in_ready (hub_credit_entry_ready),
+      .in_data  (credit_hub_entry),
+      .out_valid(credit_valid),
+      .out_ready(credit_take),
+      .out_data (credit_entry),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Route stage
+  logic route_valid_q;
+  ctrl_entry_t route_entry_q;
+  logic [FI_ID_WIDTH-1:0] route_dst_fi;
+  logic route_leave;
+  logic route_load;
+  logic credit_last_q;
+  logic [NUM_PLANES-1:0] eligible;
+  logic [NUM_PLANES-1:0] open;
+  logic [NUM_PLANES-1:0] plane_gnt;
+  // The one-hot grant drives the planes, so the index is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INDEX_WIDTH-1:0] plane_gnt_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic plane_gnt_valid;
+  logic in_range;
+
+  // Planes that are UP and whose PE reaches the destination
+  assign route_dst_fi = route_entry_q.body[DST_FI_LSB+:FI_ID_WIDTH];
+  assign in_range = (32'(route_dst_fi) < NUM_FI);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      eligible[p] = route_valid_q && in_range && (link_state[p] == LINK_UP) &&
+          link_reachable[p][route_dst_fi];
+    end
+  end
+
+  assign open = eligible & tx_entry_ready;
+
+  ats_arb_rr #(
+      .N(NUM_PLANES)
+  ) u_plane_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (open),
+      .advance  (route_valid_q),
+      .gnt      (plane_gnt),
+      .gnt_index(plane_gnt_index),
+      .gnt_valid(plane_gnt_valid)
+  );
+
+  assign tx_entry_valid = route_valid_q ? plane_gnt : '0;
+  assign tx_entry = {NUM_PLANES{route_entry_q}};
+
+  // Leave when sent, or drop when no plane can take the entry
+  assign route_leave = route_valid_q && (plane_gnt_valid || eligible == '0);
+  assign route_load = !route_valid_q || route_leave;
+
+  // Alternate between the two sources
+  always_comb begin
+    sched_take  = 1'b0;
+    credit_take = 1'b0;
+    if (route_load) begin
+      if (sched_valid && credit_valid) begin
+        sched_take  = credit_last_q;
+        credit_take = !credit_last_q;
+      end else begin
+        sched_take  = sched_valid;
+        credit_take = credit_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_valid_q <= 1'b0;
+      credit_last_q <= 1'b0;
+    end else begin
+      if (route_load) route_valid_q <= sched_take || credit_take;
+      if (sched_take || credit_take) credit_last_q <= credit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_take || credit_take) route_entry_q <= credit_take ? credit_entry : sched_entry;
+  end
+
+  logic no_plane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_plane_q <= 1'b0;
+    end else begin
+      no_plane_q <= route_valid_q && (eligible == '0);
+    end
+  end
+
+  assign event_no_plane = no_plane_q;
+
+endmodule

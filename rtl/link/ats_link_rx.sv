@@ -1,0 +1,281 @@
+// Plane link receiver: framing, CRC check and cell delivery
+
+module ats_link_rx
+  import ats_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  pcs_beat_t                        pcs_link_rx,
+    input  logic                             pcs_link_lock,
+    input  logic                             rx_accept,
+    output logic                             rx_lock_r1,
+    output logic                             rx_beat_seen_r1,
+    output logic       [                1:0] rx_error_count,
+    output logic                             control_valid_r3,
+    output logic       [CONTROL_CRC_LSB-1:0] control_body_r3,
+    output logic                             rx_beat_valid,
+    output cell_beat_t                       rx_beat,
+    output logic                             cell_received,
+    output logic                             control_received
+);
+
+  import ats_crc32_pkg::crc32_update256;
+
+  localparam int unsigned SLOTS = 2;
+  localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
+
+  // ---------------------------------------------------------------------------
+  // Capture the PCS beat
+  // ---------------------------------------------------------------------------
+  logic valid_r1;
+  logic control_r1;
+  logic sop_r1;
+  logic [BEAT_WIDTH-1:0] data_r1;
+  logic lock_r1;
+  logic beat_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_r1 <= 1'b0;
+      valid_r1 <= 1'b0;
+      control_r1 <= 1'b0;
+      sop_r1 <= 1'b0;
+    end else begin
+      lock_r1 <= pcs_link_lock;
+      valid_r1 <= pcs_link_rx.valid;
+      control_r1 <= pcs_link_rx.control;
+      sop_r1 <= pcs_link_rx.sop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pcs_link_rx.valid) data_r1 <= pcs_link_rx.data;
+  end
+
+  assign beat_r1 = valid_r1 && lock_r1;
+  assign rx_lock_r1 = lock_r1;
+  assign rx_beat_seen_r1 = beat_r1;
+
+  // ---------------------------------------------------------------------------
+  // Framing from valid, control and sop only
+  // ---------------------------------------------------------------------------
+  logic in_cell_q;
+  logic [BEAT_INDEX_WIDTH-1:0] next_beat_q;
+  logic control_in_cell_q;
+  logic discard_q;
+
+  logic take_cell;
+  logic take_control;
+  logic [BEAT_INDEX_WIDTH-1:0] take_beat;
+  logic framing_error;
+  logic in_cell_next;
+  logic [BEAT_INDEX_WIDTH-1:0] next_beat_next;
+  logic control_in_cell_next;
+  logic discard_next;
+
+  // A cell may be interrupted by one control beat (the control slot); an
+  // idle cycle, a second control beat, a sop or loss of lock cuts it. The
+  // rest of a cut cell is dropped quietly until the next sop or idle cycle.
+  always_comb begin
+    take_cell = 1'b0;
+    take_control = 1'b0;
+    take_beat = '0;
+    framing_error = 1'b0;
+    in_cell_next = in_cell_q;
+    next_beat_next = next_beat_q;
+    control_in_cell_next = control_in_cell_q;
+    discard_next = discard_q;
+    if (!beat_r1) begin
+      discard_next = in_cell_q;
+      if (in_cell_q) begin
+        framing_error = 1'b1;
+        in_cell_next  = 1'b0;
+      end
+    end else if (control_r1) begin
+      take_control = 1'b1;
+      if (in_cell_q && control_in_cell_q) begin
+        framing_error = 1'b1;
+        in_cell_next  = 1'b0;
+        discard_next  = 1'b1;
+      end else if (in_cell_q) begin
+        control_in_cell_next = 1'b1;
+      end
+    end else if (sop_r1) begin
+      framing_error = in_cell_q;
+      take_cell = 1'b1;
+      take_beat = '0;
+      in_cell_next = 1'b1;
+      next_beat_next = 3'd1;
+      control_in_cell_next = 1'b0;
+      discard_next = 1'b0;
+    end else if (in_cell_q) begin
+      take_cell = 1'b1;
+      take_beat = next_beat_q;
+      next_beat_next = next_beat_q + 1'b1;
+      in_cell_next = (next_beat_q != LAST_BEAT);
+    end else if (!discard_q) begin
+      framing_error = 1'b1;
+      discard_next  = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_cell_q <= 1'b0;
+      next_beat_q <= '0;
+      control_in_cell_q <= 1'b0;
+      discard_q <= 1'b0;
+    end else begin
+      in_cell_q <= in_cell_next;
+      next_beat_q <= next_beat_next;
+      control_in_cell_q <= control_in_cell_next;
+      discard_q <= discard_next;
+    end
+  end
+
+  logic cell_r2;
+  logic control_r2;
+  logic [BEAT_INDEX_WIDTH-1:0] beat_r2;
+  logic [BEAT_WIDTH-1:0] data_r2;
+  logic framing_error_r2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_r2 <= 1'b0;
+      control_r2 <= 1'b0;
+      beat_r2 <= '0;
+      framing_error_r2 <= 1'b0;
+    end else begin
+      cell_r2 <= take_cell;
+      control_r2 <= take_control;
+      framing_error_r2 <= framing_error;
+      if (take_cell) beat_r2 <= take_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_cell || take_control) data_r2 <= data_r1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CRC, cell store and check
+  // ---------------------------------------------------------------------------
+  logic [BEAT_WIDTH-1:0] crc_data;
+  logic [31:0] crc_seed;
+  logic [31:0] crc_value;
+  logic [31:0] run_crc_q;
+  logic [31:0] header_crc_q;
+  logic [31:0] header_crc;
+  logic store_slot_q;
+  logic cell_end;
+  logic cell_good;
+  logic control_good;
+  logic [BEAT_WIDTH-1:0] cell_mem_q[SLOTS][BEATS_PER_CELL];
+
+  // One XOR tree serves cell beats and control beats
+  always_comb begin
+    crc_data = data_r2;
+    if (control_r2) begin
+      crc_data[CONTROL_CRC_LSB+:32] = '0;
+    end else if (beat_r2 == '0) begin
+      crc_data[HEADER_CRC_LSB+:32] = '0;
+    end
+  end
+
+  assign crc_seed = (control_r2 || beat_r2 == '0) ? 32'h0 : run_crc_q;
+  assign crc_value = crc32_update256(crc_seed, crc_data);
+  assign header_crc = (beat_r2 == '0) ? data_r2[HEADER_CRC_LSB+:32] : header_crc_q;
+  assign cell_end = cell_r2 && (beat_r2 == LAST_BEAT);
+  assign cell_good = cell_end && (crc_value == header_crc);
+  assign control_good = control_r2 && (crc_value == data_r2[CONTROL_CRC_LSB+:32]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_crc_q <= '0;
+      header_crc_q <= '0;
+      store_slot_q <= 1'b0;
+    end else begin
+      if (cell_r2) run_crc_q <= crc_value;
+      if (cell_r2 && beat_r2 == '0) header_crc_q <= data_r2[HEADER_CRC_LSB+:32];
+      if (cell_good && rx_accept) store_slot_q <= !store_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_r2) cell_mem_q[store_slot_q][beat_r2] <= data_r2;
+  end
+
+  logic crc_error_r3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_error_r3 <= 1'b0;
+      control_valid_r3 <= 1'b0;
+      control_received <= 1'b0;
+    end else begin
+      crc_error_r3 <= (cell_end && !cell_good) || (control_r2 && !control_good);
+      control_valid_r3 <= control_good;
+      control_received <= control_good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (control_good) control_body_r3 <= data_r2[CONTROL_CRC_LSB-1:0];
+  end
+
+  assign rx_error_count = 2'(framing_error_r2) + 2'(crc_error_r3);
+
+  // ---------------------------------------------------------------------------
+  // Deliver a good cell on eight consecutive cycles
+  // ---------------------------------------------------------------------------
+  logic deliver_active_q;
+  logic deliver_slot_q;
+  logic [BEAT_INDEX_WIDTH-1:0] deliver_beat_q;
+  logic rx_beat_valid_q;
+  logic rx_beat_sop_q;
+  logic rx_beat_eop_q;
+  logic [BEAT_WIDTH-1:0] rx_beat_data_q;
+  logic cell_received_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deliver_active_q <= 1'b0;
+      deliver_slot_q   <= 1'b0;
+      deliver_beat_q   <= '0;
+      cell_received_q  <= 1'b0;
+    end else begin
+      cell_received_q <= cell_good && rx_accept;
+      if (cell_good && rx_accept) begin
+        deliver_active_q <= 1'b1;
+        deliver_slot_q   <= store_slot_q;
+        deliver_beat_q   <= '0;
+      end else if (deliver_active_q) begin
+        deliver_active_q <= (deliver_beat_q != LAST_BEAT);
+        deliver_beat_q   <= deliver_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_beat_valid_q <= 1'b0;
+      rx_beat_sop_q   <= 1'b0;
+      rx_beat_eop_q   <= 1'b0;
+    end else begin
+      rx_beat_valid_q <= deliver_active_q;
+      if (deliver_active_q) begin
+        rx_beat_sop_q <= (deliver_beat_q == '0);
+        rx_beat_eop_q <= (deliver_beat_q == LAST_BEAT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deliver_active_q) rx_beat_data_q <= cell_mem_q[deliver_slot_q][deliver_beat_q];
+  end
+
+  assign rx_beat_valid = rx_beat_valid_q;
+  assign rx_beat = '{sop: rx_beat_sop_q, eop: rx_beat_eop_q, data: rx_beat_data_q};
+  assign cell_received = cell_received_q;
+
+endmodule
