@@ -26,12 +26,23 @@ module ats_common_frame_timer_chk (
       data_slot |-> 6'(data_slot_index) == frame_cycle)
   else $error("frame_timer: data_slot_index %0d at cycle %0d", data_slot_index, frame_cycle);
 
+  // Keep the previous cycle's count
+  logic [5:0] previous_q;
+  logic       previous_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_q       <= '0;
+      previous_valid_q <= 1'b0;
+    end else begin
+      previous_q       <= frame_cycle;
+      previous_valid_q <= 1'b1;
+    end
+  end
+
   a_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 frame_cycle == (($past(
-      frame_cycle
-  ) == 6'd32) ? 6'd0 : $past(
-      frame_cycle
-  ) + 6'd1))
-  else $error("frame_timer: step from %0d to %0d", $past(frame_cycle), frame_cycle);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_valid_q |-> frame_cycle == ((previous_q == 6'd32) ? 6'd0 : previous_q + 6'd1))
+  else $error("frame_timer: step from %0d to %0d", previous_q, frame_cycle);
 
 endmodule

@@ -6,18 +6,23 @@ module ats_reset_sync (
     output logic rst_n_sync
 );
 
-  logic [1:0] sync_q;
+  logic first_q;
+  logic second_q;
 
-  // Assert at once, release after two edges. The enable drops once both
-  // stages are high, which leaves the shift unchanged.
+  // Assert at once, release after two edges. The stages shift on every edge
+  // because a synchronizer takes no enable.
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      sync_q <= '0;
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      if (!sync_q[1]) sync_q <= {sync_q[0], 1'b1};
+      first_q  <= 1'b1;
+      second_q <= first_q;
     end
   end
 
-  assign rst_n_sync = sync_q[1];
+  // Gate the output with the input too, so that reset is seen at once even
+  // before the first clock edge
+  assign rst_n_sync = second_q && rst_n_async;
 
 endmodule

@@ -1,0 +1,432 @@
+Plane element design
+====================
+
+The plane element (PE) is an output-queued switch with one shared cell buffer.
+Every link delivers good cells into a small elastic buffer, a header check
+routes each unicast cell to an output link, and the cell is written into the
+shared buffer at the input's own phase. Each output link has one queue per
+class for unicast and one for multicast, a scheduler that chooses the next
+queue, and a one-cell prefetch buffer that feeds the link's transmitter.
+Addressed control entries take a separate path through the control entry
+switch.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ats_pe_core``
+     - Reset synchronizer, frame timer, ingress, buffer and output scheduler.
+       Tests use it alone, with ``cfg`` and the table port driven directly.
+   * - ``ats_pe_top``
+     - Chip ports, the CSR block and the core. Not in the build yet, see
+       below.
+   * - ``ats_pe_ingress``
+     - One ``ats_link`` and one ``ats_pe_input`` per link, the route table,
+       the control entry switch and the reachability vector
+   * - ``ats_pe_input``
+     - Header check, drop events and the two-cell elastic buffer of one link
+   * - ``ats_pe_route_table``
+     - Route entries in flops and the table port
+   * - ``ats_pe_entry_switch``
+     - Input entry queues, one arbiter and one entry queue per output
+   * - ``ats_pe_buffer``
+     - Lanes, beat steering and the group start multiplexers, around:
+   * - ``ats_pe_buffer_alloc``
+     - Free rings, free counts and the write group choice
+   * - ``ats_pe_buffer_group``
+     - Eight slice RAMs of one group, its access pipeline, reference counts
+       and next pointers
+   * - ``ats_pe_buffer_queues``
+     - Head, tail and count of every queue
+   * - ``ats_pe_buffer_read_arb``
+     - Read conflict resolution between outputs
+   * - ``ats_pe_buffer_output``
+     - Pick intake, read request, prefetch buffer and unload of one output
+   * - ``ats_pe_out_sched``
+     - Class choice and pacing of every output
+
+Ingress
+-------
+
+A link hands over a good cell as eight beats on consecutive cycles. The header
+check looks at beat 0 in the cycle it arrives. A cell is kept when its type is
+unicast, bits 11:6 of its destination are zero, the route entry of its
+destination FI is valid and names a link below ``NUM_LINKS``, and that link is
+UP. A cell that fails the check raises ``header_drop``, and a good cell whose
+output is not UP raises ``down_drop``. Multicast cells fail the header check
+until the multicast path is built. The class field has no invalid value, so
+no cell is dropped for its class.
+
+A kept cell goes into the elastic buffer of its input, a ``ats_ram_1r1w`` of
+sixteen beats holding two cells. The input starts the cell's write into the
+shared buffer in the next data slot of its phase (link number mod 8) after
+beat 0 is stored, and reads beat ``b`` from the elastic buffer so that it
+reaches the buffer one cycle after the start plus ``b``. The link delivers at
+most one cell per eight data slots of the peer, and phase slots come every
+eight or nine cycles, so a cell waits at most nine cycles and two slots are
+enough. A cell that finds both slots in use is dropped with ``elastic_drop``,
+and a bound assertion says this never happens with a peer that keeps its
+phase.
+
+The route table holds one entry per link in flops, reset to FI ``d`` on link
+``d``, and answers every input's lookup in the same cycle. Table requests are
+always accepted and answered one cycle later with the entry as it stands after
+the request. Another table, or an index at or above ``NUM_LINKS``, reads as
+zero and ignores writes.
+
+Control entry switch
+--------------------
+
+Every link's receiver gives at most one addressed entry per cycle. The switch
+looks up the entry's destination FI in the route table and queues it with its
+output link in a four-entry queue of its input. An entry without a valid route,
+or whose output is not UP, is dropped with ``entry_route_drop``, and one that
+finds the input queue full with ``entry_overflow_drop``.
+
+Each output has an arbiter over the inputs whose queue head names it. Up to
+16 links it is a one-cycle round-robin arbiter (``ats_arb_rr``). Beyond 16 it
+is the registered two-level arbiter ``ats_arb_rr_tree``, and its winner is
+taken only while that input still requests the output, because the winner was
+chosen a cycle earlier. The winner moves into the output's eight-entry queue,
+or is dropped with ``entry_drop`` when that queue is full. The queue offers its
+head to the link's ``tx_entry`` port only while the link is UP, and is flushed
+without a count while the link is not UP.
+
+Every link advertises the same reachability vector in ``tx_local``: bit ``d``
+is set while the route of FI ``d`` is valid and its link is UP. The vector is
+registered. ``tx_local.paused`` and ``tx_local.allow_total`` are zero.
+
+Shared buffer
+-------------
+
+The buffer holds ``PE_CELLS`` cells in ``PE_CELLS / 64`` groups of 64 rows.
+A group is eight slice RAMs (``ats_ram_1rw #(256, 64)``), one per beat. An
+access that starts in group ``g`` runs down a pipeline of eight stages, and
+stage ``b`` drives slice ``b`` one cycle later than stage ``b - 1``. Two
+accesses that start in one group on different cycles never meet in a slice,
+so a group takes one new access every cycle.
+
+Writes
+~~~~~~
+
+In a data slot of phase ``p`` the inputs ``p``, ``p + 8``, ``p + 16`` and so
+on may start a write. Input ``p + 8j`` uses lane ``j``, so there are
+``ceil(NUM_LINKS / 8)`` lanes and at most that many writes start per cycle.
+Each lane carries eight beat buses, one per slice, and the beat bus of slice
+``b`` is taken from the input whose phase started ``b + 1`` cycles earlier.
+The slice write data is then a multiplexer over lanes only.
+
+The groups are split into one segment per lane. In every cycle lane ``j`` is
+offered the candidate of segment ``(j + r) mod lanes``, where ``r`` steps by
+one per cycle, so every input reaches every segment. Each segment keeps one
+candidate group with a free row, found in the cycle before from the group
+after the previous candidate, so writes rotate through the groups. A group
+that is written in the cycle of the search stays a candidate only if it has a
+second free row, because its count register does not show that write yet.
+A lane whose segment has no candidate drops the cell and raises
+``full_drop``. With one lane every group is offered to every write, so the
+first drop comes when all ``PE_CELLS`` rows hold cells. With more lanes a
+drop can come while another segment still has a free row.
+
+Reads
+~~~~~
+
+A read may use any group in which no write starts in that cycle. When two
+outputs want one group, the output that lost in the previous cycle wins, and
+between equals a pointer that moves by one output every cycle decides. All
+pairs of outputs are compared at once, so the logic depth grows with the
+logarithm of ``NUM_LINKS`` and there is no priority chain. A loser keeps its
+request and tries again in the next cycle.
+
+Queues
+~~~~~~
+
+Every output has sixteen queues, unicast and multicast for each class, kept
+as linked lists. A queue has head, tail and count registers, and every row has
+a next pointer held beside its group. Cells written in one cycle are linked in
+lane order, so a lane whose queue also takes an earlier lane's cell in the same
+cycle links behind that cell. One flow always uses one lane, so every flow
+stays in order.
+
+Each row also has a reference count. A write sets it to one and a read start
+takes one away. The row returns to its group's free ring when the count
+reaches zero, in the cycle after the read started, and a later write can only
+use it in a later slice cycle than the read.
+
+Prefetch and unload
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler gives an output a pick (class and kind) when the output has no
+request and no dequeue in progress. The output stores the queue's head cell
+and requests its group. Slice ``b`` of the read lands in prefetch slot ``b``
+two cycles after the read start plus ``b``. A read may start once the cell
+ahead of it has started leaving the prefetch, and a cell starts leaving once
+its beat 0 has landed and the link shows ``tx_cell_ready``. It leaves as eight
+beats on consecutive cycles, with the header CRC field set to zero for the
+link to fill. While the link is not UP the cell is discarded at the same pace
+and ``cell_discarded`` is raised, so a down output drains its queues.
+
+.. list-table:: One cell through the buffer, earliest cycles
+   :header-rows: 1
+
+   * - Cycle
+     - Write side
+     - Read side
+   * - ``t``
+     - Input starts in its phase slot. Row taken from the free ring, cell
+       linked to its queue
+     -
+   * - ``t + 1`` to ``t + 8``
+     - Slice ``b`` written in ``t + 1 + b``
+     - Pick of the cell in ``t + 1``
+   * - ``t + 2``
+     -
+     - Request wins
+   * - ``t + 3``
+     -
+     - Slice 0 read, next pointer and reference count read, row freed, head
+       moved
+   * - ``t + 5``
+     -
+     - Beat 0 in the prefetch and on its way to the link
+
+The next read of an output may win from the cycle its previous cell starts
+leaving until five cycles later without idling a link that takes cells back to
+back, so a read can lose up to five conflicts in a row.
+
+RAMs and their operations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 64 links there are 8 lanes and 64 groups. Every link moves four cells per
+33 cycles, so 7.76 cells are written and 7.76 read per cycle on average, at
+most 8 writes start per cycle, and each group starts at most one access per
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Kind and size
+     - Instances
+     - Operations per cycle, worst case
+   * - Slice RAM
+     - ``ats_ram_1rw``, 64 x 256
+     - 8 per group
+     - One read or one write, from the access at that stage
+   * - Elastic buffer
+     - ``ats_ram_1r1w``, 16 x 256 (flops)
+     - 1 per input
+     - One write (arrival) and one read (departure), never the same beat
+   * - Free ring
+     - Flops, 64 x 6 with head, tail and count
+     - 1 per group
+     - One pop (write start) and one push (row freed)
+   * - Next pointers
+     - Flops, 64 x ``log2(PE_CELLS)``
+     - 1 per group
+     - One write per lane into any group (8 at 64 links, never the same row),
+       one read (the read start of that group)
+   * - Reference counts
+     - Flops, 64 x 7
+     - 1 per group
+     - One read-modify-write, by the access that starts in the group
+   * - Queue registers
+     - Flops, head, tail and count
+     - 16 per output
+     - Up to one enqueue per lane into one queue, one dequeue per output
+   * - Route table
+     - Flops, 7 bits per link
+     - 1
+     - One table write, and one cell and one entry lookup per input
+
+The next pointers are the only storage written from anywhere: an enqueue
+writes the pointer of its queue's tail, which can sit in any group. They are
+flops with one write port per lane. At 64 links that is 4,096 entries of 12
+bits with eight write ports, which costs more area than a RAM would but has
+no conflict to resolve.
+
+Output scheduler
+----------------
+
+Each output may take one pick per eight data slots, counted from its phase
+slot, which matches the rate of its link. Classes 7 and 6 go first in that
+order. Classes 0 to 5 share by weighted round robin counted in cells
+(``ats_arb_wrr`` with ``cfg.out_weight``, where a weight of zero counts as
+one), and a weight change takes effect at the next turn of a class.
+
+Within a class, unicast and multicast take turns when both are eligible.
+Unicast is never paused. A multicast queue is eligible while it holds cells
+and its class is not paused by the output link's ``rx_local.paused``, and
+while a multicast segment is open only that segment's class may send
+multicast, whatever the pause says. A segment is open from its first
+multicast pick until a pick whose head cell closes it
+(``buffer_sched_mc_seg_end``).
+
+Timing
+------
+
+These are the longer paths and how they are kept short:
+
+* The write start: the lane multiplexer, the candidate group (registered in the
+  cycle before), the free ring head, the tail of the lane's queue and the next
+  pointer write all happen in the start cycle. The candidate search itself is
+  a rotating search over at most 16 groups of one segment.
+* Read conflicts: every pair of outputs is compared in parallel, so the depth
+  is a comparison, an OR over the outputs and the write mask of the group.
+* The beat crossbars: on the write side a beat is steered first by phase (8
+  inputs) and then by lane (``NUM_LINKS / 8``), and on the read side each
+  prefetch slot chooses among the groups' slice outputs.
+* The entry switch arbiters are one cycle up to 16 links and registered
+  two-level trees beyond.
+
+No synthesis run has timed the PE yet, so these paths are not measured.
+
+Core ports toward the CSR block
+-------------------------------
+
+Besides the chip's link ports, ``ats_pe_core`` has these ports, which
+``ats_pe_top`` connects to the CSR block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rst_n_sync``
+     - out
+     - logic
+     - Reset after the synchronizer, for the CSR block
+   * - ``cfg``
+     - in
+     - ``pe_cfg_t``
+     - Configuration
+   * - ``table_req_valid``, ``table_req``, ``table_req_ready``
+     - in, in, out
+     - ``table_req_t``
+     - Route table access
+   * - ``table_rsp_valid``, ``table_rsp``
+     - out
+     - ``table_rsp_t``
+     - Response, one cycle after a request is taken
+   * - ``init_done``
+     - out
+     - logic
+     - High from one cycle after reset, because no table needs a sweep yet
+   * - ``link_state``
+     - out
+     - ``link_state_e`` per link
+     - State of every link
+   * - ``link_events``
+     - out
+     - ``link_events_t`` per link
+     - The links' own event pulses
+   * - ``input_events``
+     - out
+     - ``pe_input_events_t`` per link
+     - One-cycle pulses of the input side, below
+   * - ``output_events``
+     - out
+     - ``pe_output_events_t`` per link
+     - One-cycle pulses of the output side, below
+
+.. list-table:: Event pulses
+   :header-rows: 1
+
+   * - Field
+     - Raised when
+   * - ``cell_accepted``
+     - A good cell passed the header check and went into the elastic buffer
+   * - ``header_drop``
+     - A cell failed the header check
+   * - ``down_drop``
+     - A cell was dropped because its output link was not UP
+   * - ``elastic_drop``
+     - A cell found both elastic slots in use
+   * - ``full_drop``
+     - A unicast cell found no free row (error)
+   * - ``entry_route_drop``
+     - An entry had no valid route or its output was not UP
+   * - ``entry_overflow_drop``
+     - An entry found its input queue full
+   * - ``cell_sent``
+     - A cell started toward an UP output link
+   * - ``cell_discarded``
+     - A cell was discarded because its output link was not UP
+   * - ``entry_drop``
+     - An entry found the output entry queue full
+
+Assertions
+----------
+
+The bound checkers hold these properties as concurrent assertions:
+
+* Every row is free or queued: the free counts plus the queue counts equal
+  ``PE_CELLS``, and a shadow of held rows agrees with the queue counts.
+* A write takes a row that is not held and a group that has a free row, and a
+  freed row was held.
+* At most one access starts in a group per cycle, and a read never starts in
+  a group that a write starts in.
+* A read that meets no write and no other output's grant in its group is
+  granted (no output is idle while its prefetch could be filled).
+* Writes start only in the input's phase slot and name an existing output.
+* A dequeue is from a queue with cells, and a pick names a queue with cells.
+* A prefetch beat is loaded before it leaves and is not overwritten before it
+  has left, a cell leaves as eight consecutive beats, and it starts only while
+  the link is UP and has room.
+* A read start finds a reference and a write start finds none.
+* The link delivers whole cells, and the elastic buffer never overflows.
+* An output takes at most one pick per eight data slots, strict classes come
+  first, a paused multicast class starts no segment, and multicast segments do
+  not interleave.
+* Each input entry is granted by at most one output, an entry toward a link
+  that stays UP is held until the link takes it, and only addressed entries
+  reach a link.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``pe_buffer_4``, ``pe_buffer_16``
+     - Random writes from every input at full rate with random picks and link
+       backpressure, a reset in mid-traffic, one input per output at full rate
+       (latency bound, so no output idles), all inputs to one output, buffer
+       full with no picks at three loads (exactly ``PE_CELLS`` cells taken,
+       and at 4 links no drop before that), one output down. Every cell's data
+       is compared with a model.
+   * - ``pe_out_sched``
+     - Weighted shares against the weights (within 1%), weight zero, an idle
+       class, pacing of exactly four picks per frame, strict classes over
+       weighted ones, multicast alternation, pause at a segment boundary,
+       reset in mid-traffic.
+   * - ``pe_entry_switch_64``, ``pe_entry_switch_16``
+     - The entry switch alone with the two-level arbiters (64 links) and the
+       one-cycle arbiters (16 links): entries from every input to random FIs
+       and then all to one FI, with random link backpressure. Every entry is
+       matched in order per input and FI, and every missing one must be
+       counted as a drop.
+   * - ``pe_core_4``, ``pe_core_16``
+     - ``ats_pe_core`` with an FI-side ``ats_link`` on every port, each FI
+       with its own frame offset: training, route table reads, unicast cells
+       between every pair with data and order checked, bad cells and entries
+       counted, control entries switched to the right FI, reachability after
+       training, after a route is removed and while a link is down, and a
+       link lost in mid-traffic and retrained.
+
+Not built yet
+-------------
+
+* Multicast: the group table, the allowance toward the FIs, the replication
+  engine and the segment entries on the multicast queues. Multicast cells are
+  dropped by the header check, the multicast queues stay empty, and
+  ``buffer_sched_mc_seg_end`` is tied high in the core. The scheduler's
+  multicast rules are tested in its own testbench only.
+* Dynamic thresholds per output and class, and the multicast cap.
+* ``ats_pe_top``: the CSR block does not exist yet, so the top is not in
+  ``rtl/pe.f``.

@@ -1,0 +1,109 @@
+// Checker binds for the PE
+
+bind ats_pe_buffer ats_pe_buffer_chk #(
+    .NUM_LINKS        (NUM_LINKS),
+    .PE_CELLS         (PE_CELLS),
+    .CELL_GROUPS      (CELL_GROUPS),
+    .LANES            (LANES),
+    .ROW_WIDTH        (ROW_WIDTH),
+    .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
+    .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH),
+    .COUNT_WIDTH      (COUNT_WIDTH),
+    .QUEUES_PER_OUTPUT(QUEUES_PER_OUTPUT),
+    .QUEUE_INDEX_WIDTH(QUEUE_INDEX_WIDTH)
+) u_buffer_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frame           (frame),
+    .start_valid     (ingress_buffer_start_valid),
+    .start           (ingress_buffer_start),
+    .lane_grant      (lane_grant),
+    .lane_group      (lane_group),
+    .lane_row        (lane_row),
+    .write_mask      (write_mask),
+    .free_count      (free_count),
+    .group_free_valid(group_free_valid),
+    .group_free_row  (group_free_row),
+    .read_valid      (read_valid),
+    .arb_req         (arb_req),
+    .arb_group       (arb_group),
+    .arb_grant       (arb_grant),
+    .deq_valid       (deq_valid),
+    .deq_index       (deq_index),
+    .queue_count     (queue_count),
+    .pick_valid      (sched_buffer_pick_valid),
+    .pick            (sched_buffer_pick),
+    .uc_ready        (buffer_sched_uc_ready),
+    .mc_ready        (buffer_sched_mc_ready)
+);
+
+bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
+    .HISTORY(HISTORY)
+) u_output_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot_valid (slot_valid_q),
+    .hist_valid (hist_valid_q),
+    .unload_now (unload_now),
+    .unload_beat(unload_beat),
+    .arb_grant  (arb_output_grant),
+    .arb_req    (output_arb_req),
+    .beat_valid (output_link_beat_valid),
+    .beat       (output_link_beat),
+    .cell_ready (link_output_cell_ready),
+    .link_up    (link_output_up),
+    .pick_ready (output_sched_pick_ready),
+    .deq_valid  (deq_valid_q)
+);
+
+bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
+    .REFCOUNT_WIDTH(REFCOUNT_WIDTH)
+) u_group_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .read_start  (read_start),
+    .write_start (write_start),
+    .refcount_now(refcount_now)
+);
+
+bind ats_pe_out_sched ats_pe_out_sched_chk #(
+    .NUM_LINKS(NUM_LINKS)
+) u_out_sched_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .frame     (frame),
+    .uc_ready  (buffer_sched_uc_ready),
+    .mc_ready  (buffer_sched_mc_ready),
+    .mc_seg_end(buffer_sched_mc_seg_end),
+    .paused    (link_sched_paused),
+    .pick_valid(sched_buffer_pick_valid),
+    .pick      (sched_buffer_pick),
+    .pick_ready(buffer_sched_pick_ready)
+);
+
+bind ats_pe_input ats_pe_input_chk u_input_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .beat_valid  (link_input_beat_valid),
+    .beat        (link_input_beat),
+    .arrive_keep (arrive_keep_q),
+    .arrive_beat (arrive_beat_q),
+    .start_now   (start_now),
+    .read_active (read_active_q),
+    .read_beat   (read_beat_q),
+    .elastic_drop(input_elastic_drop)
+);
+
+bind ats_pe_entry_switch ats_pe_entry_switch_chk #(
+    .NUM_LINKS(NUM_LINKS)
+) u_entry_switch_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .grant_to_input(grant_to_input),
+    .in_valid      (in_valid),
+    .in_pop        (in_pop),
+    .out_valid     (switch_link_entry_valid),
+    .out_entry     (switch_link_entry),
+    .out_ready     (link_switch_entry_ready),
+    .link_up       (link_switch_up)
+);

@@ -1,0 +1,537 @@
+// PE shared buffer testbench
+
+// The model updates its queues in order inside one clocked process
+/* verilator lint_off BLKSEQ */
+module ats_pe_buffer_tb;
+  import ats_pkg::*;
+  import ats_common_tb_pkg::*;
+
+`ifdef ATS_PE_TB_LINKS
+  localparam int NUM_LINKS = `ATS_PE_TB_LINKS;
+`else
+  localparam int NUM_LINKS = 4;
+`endif
+  localparam int PE_CELLS = 64 * NUM_LINKS;
+  localparam int PHASES = 8;
+  localparam int MAX_CYCLES = 400000;
+  localparam int CELL_BITS = BEATS_PER_CELL * BEAT_WIDTH;
+  localparam int LATENCY_LIMIT = 80;
+
+  localparam int MODE_UNIFORM = 0;
+  localparam int MODE_PERMUTE = 1;
+  localparam int MODE_HOT = 2;
+
+  logic clk;
+  // Checkers sample the reset synchronously in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  frame_t frame;
+
+  logic [NUM_LINKS-1:0] start_valid;
+  pe_cell_desc_t [NUM_LINKS-1:0] start;
+  logic [NUM_LINKS-1:0][BEAT_WIDTH-1:0] beat;
+  logic [NUM_LINKS-1:0] full_drop;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_ready;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_ready;
+  logic [NUM_LINKS-1:0] pick_valid;
+  pe_pick_t [NUM_LINKS-1:0] pick;
+  logic [NUM_LINKS-1:0] pick_ready;
+  logic [NUM_LINKS-1:0] link_up;
+  logic [NUM_LINKS-1:0] cell_ready;
+  logic [NUM_LINKS-1:0] out_valid;
+  cell_beat_t [NUM_LINKS-1:0] out_beat;
+  logic [NUM_LINKS-1:0] cell_sent;
+  logic [NUM_LINKS-1:0] cell_discarded;
+
+  // Scenario knobs
+  bit traffic_on;
+  bit picks_on;
+  int mode;
+  int load_percent;
+  int ready_percent;
+  int permute_shift;
+  int hot_output;
+  int fixed_class;
+
+  // Model
+  tb_random rng;
+  int errors;
+  longint cycle;
+  int next_id;
+  logic [CELL_BITS-1:0] cell_data[int];
+  int cell_start[int];
+  int expect_q[NUM_LINKS][NUM_CLASSES][$];
+  int unpicked[NUM_LINKS][NUM_CLASSES];
+  int picked_q[NUM_LINKS][$];
+  int accepted;
+  int dropped;
+  int delivered;
+  int discarded;
+  int delivered_per_output[NUM_LINKS];
+  int max_latency;
+  int first_drop_accepted;
+  int conflicts;
+
+  // Drivers and link models
+  logic [CELL_BITS-1:0] drive_data[NUM_LINKS];
+  int pending_id[NUM_LINKS];
+  int drive_beat[NUM_LINKS];
+  int collect_beat[NUM_LINKS];
+  logic [CELL_BITS-1:0] collect_data[NUM_LINKS];
+  int held[NUM_LINKS];
+  logic [2:0] pick_rotate_q[NUM_LINKS];
+
+  // Clock and frame
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  ats_frame_timer u_frame_timer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_cycle    (frame.frame_cycle),
+      .control_slot   (frame.control_slot),
+      .data_slot      (frame.data_slot),
+      .data_slot_index(frame.data_slot_index)
+  );
+
+  ats_pe_buffer #(
+      .NUM_LINKS(NUM_LINKS),
+      .PE_CELLS (PE_CELLS)
+  ) dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .frame                     (frame),
+      .ingress_buffer_start_valid(start_valid),
+      .ingress_buffer_start      (start),
+      .ingress_buffer_beat       (beat),
+      .buffer_ingress_full_drop  (full_drop),
+      .buffer_sched_uc_ready     (uc_ready),
+      .buffer_sched_mc_ready     (mc_ready),
+      .sched_buffer_pick_valid   (pick_valid),
+      .sched_buffer_pick         (pick),
+      .buffer_sched_pick_ready   (pick_ready),
+      .link_buffer_up            (link_up),
+      .link_buffer_cell_ready    (cell_ready),
+      .buffer_link_beat_valid    (out_valid),
+      .buffer_link_beat          (out_beat),
+      .buffer_cell_sent          (cell_sent),
+      .buffer_cell_discarded     (cell_discarded)
+  );
+
+  // Scheduler model: any ready class, starting from a random one
+  always_comb begin
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      pick_valid[out] = picks_on && rst_n && (uc_ready[out] != '0);
+      pick[out] = '{mcast: 1'b0, traffic_class: '0};
+      for (int step = NUM_CLASSES - 1; step >= 0; step--) begin
+        logic [2:0] class_index;
+        class_index = pick_rotate_q[out] + 3'(step);
+        if (uc_ready[out][class_index]) pick[out].traffic_class = class_index;
+      end
+    end
+  end
+
+  function automatic bit phase_next(int link);
+    if (frame.control_slot) return (link % PHASES) == 0;
+    if (frame.data_slot_index == 5'd31) return 1'b0;
+    return ((int'(frame.data_slot_index) + 1) % PHASES) == (link % PHASES);
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic void clear_model();
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        expect_q[out][class_index].delete();
+        unpicked[out][class_index] = 0;
+      end
+      picked_q[out].delete();
+      drive_beat[out] = -1;
+      collect_beat[out] = 0;
+      held[out] = 0;
+    end
+  endfunction
+
+  function automatic int outstanding();
+    int total;
+    total = 0;
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        total += expect_q[out][class_index].size();
+      end
+    end
+    return total;
+  endfunction
+
+  // Cell under test: random beats, with its id in beat 0 below the CRC field
+  function automatic int new_cell(int in_link);
+    logic [CELL_BITS-1:0] data;
+    for (int index = 0; index < BEATS_PER_CELL; index++)
+    data[index*BEAT_WIDTH+:BEAT_WIDTH] = rng.bits256();
+    data[63:32] = 32'(next_id);
+    data[31:0] = 32'(in_link);
+    cell_data[next_id] = data;
+    cell_start[next_id] = int'(cycle) + 1;
+    next_id++;
+    return next_id - 1;
+  endfunction
+
+  // Check a delivered or discarded cell against the head of its queue
+  function automatic void take_cell(int out, bit sent, logic [CELL_BITS-1:0] data);
+    int class_index;
+    int id;
+    logic [CELL_BITS-1:0] expected;
+    if (picked_q[out].size() == 0) begin
+      fail($sformatf("output %0d: cell without a pick", out));
+      return;
+    end
+    class_index = picked_q[out].pop_front();
+    if (expect_q[out][class_index].size() == 0) begin
+      fail($sformatf("output %0d: cell of empty class %0d", out, class_index));
+      return;
+    end
+    id = expect_q[out][class_index].pop_front();
+    if (sent) begin
+      expected = cell_data[id];
+      expected[HEADER_CRC_LSB+:32] = '0;
+      if (data !== expected) begin
+        fail($sformatf(
+             "output %0d class %0d: cell %0d data mismatch (got id %0d)",
+             out,
+             class_index,
+             id,
+             data[63:32]
+             ));
+      end
+      if (int'(cycle) - cell_start[id] > max_latency) max_latency = int'(cycle) - cell_start[id];
+      delivered++;
+      delivered_per_output[out]++;
+    end else begin
+      discarded++;
+    end
+    cell_data.delete(id);
+    cell_start.delete(id);
+  endfunction
+
+  // Everything happens on the clock edge, in a fixed order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid <= '0;
+      cell_ready  <= '0;
+      for (int link = 0; link < NUM_LINKS; link++) pick_rotate_q[link] <= '0;
+    end else begin
+      cycle++;
+
+      // Starts seen in this cycle, queued in ascending input order
+      for (int in_link = 0; in_link < NUM_LINKS; in_link++) begin
+        if (start_valid[in_link]) begin
+          int id;
+          id = pending_id[in_link];
+          if (full_drop[in_link]) begin
+            if (dropped == 0) first_drop_accepted = accepted;
+            dropped++;
+            cell_data.delete(id);
+            cell_start.delete(id);
+          end else begin
+            expect_q[int'(start[in_link].out_link)][start[in_link].traffic_class].push_back(id);
+            unpicked[int'(start[in_link].out_link)][start[in_link].traffic_class]++;
+            accepted++;
+          end
+        end else if (full_drop[in_link]) begin
+          fail($sformatf("input %0d: drop without a start", in_link));
+        end
+      end
+
+      // Picks taken in this cycle
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        if (pick_valid[out] && pick_ready[out]) begin
+          if (unpicked[out][pick[out].traffic_class] == 0) begin
+            fail($sformatf(
+                 "output %0d: class %0d shown ready with nothing queued",
+                 out,
+                 pick[out].traffic_class
+                 ));
+          end else begin
+            unpicked[out][pick[out].traffic_class]--;
+            picked_q[out].push_back(int'(pick[out].traffic_class));
+          end
+        end
+        if (dut.arb_req[out] && !dut.arb_grant[out]) conflicts++;
+      end
+
+      // Cells leaving toward the links
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        if (out_valid[out]) begin
+          if (out_beat[out].sop != (collect_beat[out] == 0))
+            fail($sformatf("output %0d: bad sop", out));
+          if (out_beat[out].eop != (collect_beat[out] == BEATS_PER_CELL - 1)) begin
+            fail($sformatf("output %0d: bad eop", out));
+          end
+          if (out_beat[out].sop && !cell_ready[out])
+            fail($sformatf("output %0d: start while not ready", out));
+          collect_data[out][collect_beat[out]*BEAT_WIDTH+:BEAT_WIDTH] = out_beat[out].data;
+          collect_beat[out]++;
+          if (collect_beat[out] == BEATS_PER_CELL) begin
+            collect_beat[out] = 0;
+            take_cell(out, 1'b1, collect_data[out]);
+            if (link_up[out]) held[out]++;
+          end
+        end else if (collect_beat[out] != 0) begin
+          fail($sformatf("output %0d: gap inside a cell", out));
+          collect_beat[out] = 0;
+        end
+        if (cell_sent[out] != (out_valid[out] && out_beat[out].sop)) begin
+          fail($sformatf("output %0d: sent event without a cell start", out));
+        end
+        if (cell_discarded[out]) begin
+          if (link_up[out]) fail($sformatf("output %0d: discard while up", out));
+          take_cell(out, 1'b0, '0);
+        end
+      end
+
+      // Link models: two cells of room, one cell leaves per phase slot
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        bit busy;
+        if (!link_up[out]) held[out] = 0;
+        if (frame.data_slot && (int'(frame.data_slot_index) % PHASES) == (out % PHASES) && held[out] > 0) begin
+          held[out]--;
+        end
+        busy = (held[out] >= 2) || (collect_beat[out] != 0 && held[out] >= 1);
+        cell_ready[out] <= link_up[out] && !busy && rng.chance(ready_percent);
+        pick_rotate_q[out] <= 3'(rng.next());
+      end
+
+      // Input drivers: beats of started cells, then new starts
+      for (int in_link = 0; in_link < NUM_LINKS; in_link++) begin
+        if (drive_beat[in_link] >= 0) begin
+          beat[in_link] <= drive_data[in_link][drive_beat[in_link]*BEAT_WIDTH+:BEAT_WIDTH];
+          drive_beat[in_link]++;
+          if (drive_beat[in_link] == BEATS_PER_CELL) drive_beat[in_link] = -1;
+        end else begin
+          beat[in_link] <= rng.bits256();
+        end
+        start_valid[in_link] <= 1'b0;
+        if (traffic_on && phase_next(in_link) && rng.chance(load_percent)) begin
+          int out;
+          int id;
+          case (mode)
+            MODE_PERMUTE: out = (in_link + permute_shift) % NUM_LINKS;
+            MODE_HOT: out = hot_output;
+            default: out = int'(rng.range(0, NUM_LINKS - 1));
+          endcase
+          id = new_cell(in_link);
+          start_valid[in_link] <= 1'b1;
+          start[in_link] <= '{
+              mcast: 1'b0,
+              traffic_class: (fixed_class >= 0) ? 3'(fixed_class) : 3'(rng.next()),
+              out_link: LINK_ID_WIDTH'(out)
+          };
+          drive_data[in_link] = cell_data[id];
+          drive_beat[in_link] = 0;
+          pending_id[in_link] = id;
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  initial begin
+    #1;
+    wait (cycle >= longint'(MAX_CYCLES));
+    $fatal(1, "watchdog: %0d cycles", MAX_CYCLES);
+  end
+
+  // Reset edges fall between clock edges, away from the sampling points
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    // Cells inside the buffer are lost with the reset
+    accepted -= outstanding();
+    clear_model();
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Stop traffic and wait until every accepted cell has left
+  task automatic drain(string name);
+    int waited;
+    traffic_on = 1'b0;
+    picks_on = 1'b1;
+    link_up = '1;
+    waited = 0;
+    while ((outstanding() != 0 || drive_beat_busy()) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    run(20);
+    if (outstanding() != 0) fail($sformatf("%s: %0d cells never left", name, outstanding()));
+    $display(
+        "[%0d] %s: accepted %0d dropped %0d delivered %0d discarded %0d max latency %0d conflicts %0d",
+        cycle, name, accepted, dropped, delivered, discarded, max_latency, conflicts);
+  endtask
+
+  function automatic bit drive_beat_busy();
+    for (int link = 0; link < NUM_LINKS; link++) if (drive_beat[link] >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void reset_counts();
+    accepted = 0;
+    dropped = 0;
+    delivered = 0;
+    discarded = 0;
+    max_latency = 0;
+    first_drop_accepted = -1;
+    for (int out = 0; out < NUM_LINKS; out++) delivered_per_output[out] = 0;
+  endfunction
+
+  // Scenarios
+  task automatic scenario_random();
+    reset_counts();
+    mode = MODE_UNIFORM;
+    load_percent = 80;
+    ready_percent = 85;
+    fixed_class = -1;
+    traffic_on = 1'b1;
+    picks_on = 1'b1;
+    run(3000);
+    $display("[%0d] random: reset in mid-traffic", cycle);
+    reset_dut(3);
+    traffic_on = 1'b1;
+    run(3000);
+    drain("random");
+    if (accepted < 200 || delivered != accepted) fail("random: too little traffic or cells lost");
+    if (conflicts == 0) fail("random: no read conflict happened");
+  endtask
+
+  task automatic scenario_permute();
+    reset_counts();
+    mode = MODE_PERMUTE;
+    permute_shift = 1;
+    load_percent = 100;
+    ready_percent = 100;
+    fixed_class = -1;
+    traffic_on = 1'b1;
+    picks_on = 1'b1;
+    run(6000);
+    drain("permute");
+    // Each output drains at the link rate, so the latency stays bounded
+    if (max_latency > LATENCY_LIMIT) begin
+      fail($sformatf("permute: latency %0d above %0d, an output idled", max_latency, LATENCY_LIMIT
+           ));
+    end
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      if (delivered_per_output[out] < 700) begin
+        fail($sformatf("permute: output %0d sent only %0d cells", out, delivered_per_output[out]));
+      end
+    end
+  endtask
+
+  task automatic scenario_hot();
+    reset_counts();
+    mode = MODE_HOT;
+    hot_output = NUM_LINKS - 1;
+    load_percent = 100;
+    ready_percent = 100;
+    fixed_class = 2;
+    traffic_on = 1'b1;
+    picks_on = 1'b1;
+    // Short enough that the backlog stays below the buffer size
+    run(480);
+    drain("hot");
+    if (dropped != 0) fail("hot: drops before the buffer was full");
+    if (delivered != accepted) fail("hot: cells lost");
+  endtask
+
+  task automatic scenario_full();
+    // Below full load, so the last free row can go in any slot
+    int loads[3] = '{90, 60, 35};
+    foreach (loads[index]) begin
+      reset_counts();
+      mode = MODE_UNIFORM;
+      load_percent = loads[index];
+      ready_percent = 100;
+      fixed_class = -1;
+      traffic_on = 1'b1;
+      picks_on = 1'b0;
+      run(PE_CELLS * 6 + 500);
+      traffic_on = 1'b0;
+      run(20);
+      $display("[%0d] full at %0d%%: accepted %0d, first drop after %0d, dropped %0d", cycle,
+               load_percent, accepted, first_drop_accepted, dropped);
+      if (accepted != PE_CELLS)
+        fail($sformatf("full: %0d cells taken, expected %0d", accepted, PE_CELLS));
+      if (dropped == 0) fail("full: no drop");
+      // With one lane every group is offered to every write
+      if (NUM_LINKS <= PHASES && first_drop_accepted != PE_CELLS) begin
+        fail($sformatf("full: first drop with %0d cells held", first_drop_accepted));
+      end
+      drain("full");
+    end
+  endtask
+
+  task automatic scenario_down();
+    reset_counts();
+    mode = MODE_UNIFORM;
+    load_percent = 70;
+    ready_percent = 100;
+    fixed_class = -1;
+    traffic_on = 1'b1;
+    picks_on = 1'b1;
+    run(1500);
+    link_up[0] = 1'b0;
+    run(1500);
+    link_up[0] = 1'b1;
+    run(1000);
+    drain("down");
+    if (discarded == 0) fail("down: nothing discarded on the down link");
+    if (delivered + discarded != accepted) fail("down: cells lost");
+  endtask
+
+  initial begin
+    string test;
+    rng = new(plusarg_seed(7));
+    errors = 0;
+    cycle = 0;
+    next_id = 0;
+    traffic_on = 1'b0;
+    picks_on = 1'b0;
+    link_up = '1;
+    mode = MODE_UNIFORM;
+    load_percent = 0;
+    ready_percent = 100;
+    fixed_class = -1;
+    start = '0;
+    beat = '0;
+    rst_n = 1'b0;
+    clear_model();
+    reset_counts();
+    conflicts = 0;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    $display("ats_pe_buffer_tb: %0d links, %0d cells, test %s", NUM_LINKS, PE_CELLS, test);
+    reset_dut(4);
+
+    if (test == "all" || test == "random") scenario_random();
+    if (test == "all" || test == "permute") scenario_permute();
+    if (test == "all" || test == "hot") scenario_hot();
+    if (test == "all" || test == "full") scenario_full();
+    if (test == "all" || test == "down") scenario_down();
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on BLKSEQ */

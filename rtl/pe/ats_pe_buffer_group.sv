@@ -1,0 +1,134 @@
+// PE buffer row group
+
+module ats_pe_buffer_group
+  import ats_pkg::*;
+#(
+    parameter int GROUP_INDEX = 0,
+    parameter int LANES = 1,
+    parameter int PORT_WIDTH = 2,
+    parameter int GROUP_INDEX_WIDTH = 2,
+    parameter int ROWS = 64,
+    parameter int ROW_WIDTH = $clog2(ROWS),
+    parameter int PTR_WIDTH = GROUP_INDEX_WIDTH + ROW_WIDTH,
+    parameter int REFCOUNT_WIDTH = LINK_ID_WIDTH + 1
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    // access start, slice 0 runs next cycle
+    input  logic                                                      start_valid,
+    input  logic                                                      start_write,
+    input  logic [     ROW_WIDTH-1:0]                                 start_row,
+    input  logic [    PORT_WIDTH-1:0]                                 start_port,
+    // write beats per slice and lane
+    input  logic [BEATS_PER_CELL-1:0][     LANES-1:0][BEAT_WIDTH-1:0] lane_group_beat,
+    // link writes from the queues
+    input  logic [         LANES-1:0]                                 queue_link_valid,
+    input  logic [         LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_ptr,
+    input  logic [         LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_next,
+    // slice read data, one cycle after each slice access
+    output logic [BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0]                 group_slice_rdata,
+    // slice 0 results of a read
+    output logic                                                      group_read_valid,
+    output logic [     PTR_WIDTH-1:0]                                 group_read_next,
+    output logic                                                      group_free_valid,
+    output logic [     ROW_WIDTH-1:0]                                 group_free_row
+);
+
+  // Access pipeline, stage b drives slice b
+  logic [BEATS_PER_CELL-1:0] stage_valid_q;
+  logic [BEATS_PER_CELL-1:0] stage_write_q;
+  logic [ROW_WIDTH-1:0] stage_row_q[BEATS_PER_CELL];
+  logic [PORT_WIDTH-1:0] stage_port_q[BEATS_PER_CELL];
+
+  // Per-row reference counts and next pointers
+  logic [REFCOUNT_WIDTH-1:0] refcount_q[ROWS];
+  logic [PTR_WIDTH-1:0] link_q[ROWS];
+
+  logic [REFCOUNT_WIDTH-1:0] refcount_now;
+  logic read_start;
+  logic write_start;
+
+  // Shift the access pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+      stage_write_q <= '0;
+      for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
+        stage_row_q[beat]  <= '0;
+        stage_port_q[beat] <= '0;
+      end
+    end else begin
+      if (start_valid || stage_valid_q != '0) begin
+        stage_valid_q <= {stage_valid_q[BEATS_PER_CELL-2:0], start_valid};
+        stage_write_q <= {stage_write_q[BEATS_PER_CELL-2:0], start_write};
+      end
+      if (start_valid) begin
+        stage_row_q[0]  <= start_row;
+        stage_port_q[0] <= start_port;
+      end
+      for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
+        if (stage_valid_q[beat-1]) begin
+          stage_row_q[beat]  <= stage_row_q[beat-1];
+          stage_port_q[beat] <= stage_port_q[beat-1];
+        end
+      end
+    end
+  end
+
+  // Slice RAMs
+  for (genvar beat = 0; beat < BEATS_PER_CELL; beat++) begin : gen_slice
+    logic [BEAT_WIDTH-1:0] wdata;
+
+    // A write slice only ever sees the lanes, so the port index is a lane
+    always_comb begin
+      wdata = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (int'(stage_port_q[beat]) == lane) wdata = lane_group_beat[beat][lane];
+      end
+    end
+
+    ats_ram_1rw #(
+        .DATA_WIDTH(BEAT_WIDTH),
+        .DEPTH     (ROWS)
+    ) u_slice (
+        .clk  (clk),
+        .en   (stage_valid_q[beat]),
+        .we   (stage_write_q[beat]),
+        .addr (stage_row_q[beat]),
+        .wdata(wdata),
+        .rdata(group_slice_rdata[beat])
+    );
+  end
+
+  // Slice 0 of a read takes the next pointer and drops one reference
+  assign read_start = stage_valid_q[0] && !stage_write_q[0];
+  assign write_start = stage_valid_q[0] && stage_write_q[0];
+  assign refcount_now = refcount_q[stage_row_q[0]];
+
+  assign group_read_valid = read_start;
+  assign group_read_next = link_q[stage_row_q[0]];
+  assign group_free_valid = read_start && (refcount_now == REFCOUNT_WIDTH'(1));
+  assign group_free_row = stage_row_q[0];
+
+  // Reference counts. Every cell is written with one reference, because
+  // only unicast cells are written so far.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int row = 0; row < ROWS; row++) refcount_q[row] <= '0;
+    end else begin
+      if (write_start) refcount_q[stage_row_q[0]] <= REFCOUNT_WIDTH'(1);
+      if (read_start) refcount_q[stage_row_q[0]] <= refcount_now - 1'b1;
+    end
+  end
+
+  // Next pointers, one write port per lane; lanes never name the same row
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (queue_link_valid[lane] &&
+          (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == GROUP_INDEX_WIDTH'(GROUP_INDEX))) begin
+        link_q[queue_link_ptr[lane][ROW_WIDTH-1:0]] <= queue_link_next[lane];
+      end
+    end
+  end
+
+endmodule

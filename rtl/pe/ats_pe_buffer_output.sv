@@ -1,0 +1,197 @@
+// PE buffer output port and prefetch
+
+module ats_pe_buffer_output
+  import ats_pkg::*;
+#(
+    parameter int CELL_GROUPS = 4,
+    parameter int GROUP_INDEX_WIDTH = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1,
+    parameter int ROW_WIDTH = 6,
+    parameter int PTR_WIDTH = GROUP_INDEX_WIDTH + ROW_WIDTH,
+    parameter int QUEUES_PER_OUTPUT = 2 * NUM_CLASSES,
+    parameter int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT)
+) (
+    input logic clk,
+    input logic rst_n,
+    // pick from the scheduler
+    input logic sched_output_pick_valid,
+    input pe_pick_t sched_output_pick,
+    output logic output_sched_pick_ready,
+    input logic [QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_output_head,
+    // read request
+    output logic output_arb_req,
+    output logic [GROUP_INDEX_WIDTH-1:0] output_arb_group,
+    output logic [ROW_WIDTH-1:0] output_arb_row,
+    input logic arb_output_grant,
+    // dequeue, one cycle after the grant
+    output logic output_queue_deq_valid,
+    output logic [QUEUE_INDEX_WIDTH-1:0] output_queue_deq_index,
+    output logic [GROUP_INDEX_WIDTH-1:0] output_queue_deq_group,
+    // slice read data of every group
+    input logic [CELL_GROUPS-1:0][BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0] group_output_rdata,
+    // output link
+    input logic link_output_up,
+    input logic link_output_cell_ready,
+    output logic output_link_beat_valid,
+    output cell_beat_t output_link_beat,
+    output logic output_cell_sent,
+    output logic output_cell_discarded
+);
+
+  localparam int HISTORY = BEATS_PER_CELL + 1;
+  localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
+
+  // Picked queue and its head cell
+  logic req_valid_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] req_index_q;
+  logic [PTR_WIDTH-1:0] req_ptr_q;
+
+  // Dequeue stage
+  logic deq_valid_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] deq_index_q;
+  logic [GROUP_INDEX_WIDTH-1:0] deq_group_q;
+
+  // A read whose cell has not started leaving the prefetch
+  logic pending_q;
+
+  // Reads in flight, entry d started slice 0 d cycles ago
+  logic [HISTORY-1:0] hist_valid_q;
+  logic [GROUP_INDEX_WIDTH-1:0] hist_group_q[HISTORY];
+
+  // Prefetch buffer, one slot per beat. Only slot 0 gates the unload, the
+  // other flags are watched by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BEATS_PER_CELL-1:0] slot_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BEAT_WIDTH-1:0] slot_data_q[BEATS_PER_CELL];
+
+  // Unload toward the link
+  logic unload_active_q;
+  logic unload_send_q;
+  logic [BEAT_INDEX_WIDTH-1:0] unload_beat_q;
+
+  logic pick_take;
+  logic unload_start;
+  logic [BEAT_INDEX_WIDTH-1:0] unload_beat;
+  logic unload_now;
+  logic [QUEUE_INDEX_WIDTH-1:0] pick_index;
+  logic [BEAT_WIDTH-1:0] beat_data;
+
+  // Take a pick once the previous head has left its queue
+  assign output_sched_pick_ready = !req_valid_q && !deq_valid_q;
+  assign pick_take = sched_output_pick_valid && output_sched_pick_ready;
+  assign pick_index = {sched_output_pick.mcast, sched_output_pick.traffic_class};
+
+  // Start the next cell toward the link, or discard it while the link is down
+  assign unload_start = !unload_active_q && slot_valid_q[0] &&
+      (!link_output_up || link_output_cell_ready);
+
+  // A read may start once the cell ahead of it has started leaving
+  assign output_arb_req = req_valid_q && (!pending_q || unload_start);
+  assign output_arb_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
+  assign output_arb_row = req_ptr_q[ROW_WIDTH-1:0];
+
+  // Request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_index_q <= '0;
+      req_ptr_q   <= '0;
+    end else begin
+      if (pick_take || arb_output_grant) req_valid_q <= pick_take;
+      if (pick_take) begin
+        req_index_q <= pick_index;
+        req_ptr_q   <= queue_output_head[pick_index];
+      end
+    end
+  end
+
+  // Dequeue stage and pending read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_valid_q <= 1'b0;
+      deq_index_q <= '0;
+      deq_group_q <= '0;
+      pending_q   <= 1'b0;
+    end else begin
+      if (arb_output_grant || deq_valid_q) deq_valid_q <= arb_output_grant;
+      if (arb_output_grant) begin
+        deq_index_q <= req_index_q;
+        deq_group_q <= output_arb_group;
+      end
+      if (arb_output_grant || unload_start) pending_q <= arb_output_grant;
+    end
+  end
+
+  assign output_queue_deq_valid = deq_valid_q;
+  assign output_queue_deq_index = deq_index_q;
+  assign output_queue_deq_group = deq_group_q;
+
+  // Read history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid_q <= '0;
+      for (int age = 0; age < HISTORY; age++) hist_group_q[age] <= '0;
+    end else begin
+      if (arb_output_grant || hist_valid_q != '0) begin
+        hist_valid_q <= {hist_valid_q[HISTORY-2:0], arb_output_grant};
+      end
+      if (arb_output_grant) hist_group_q[0] <= output_arb_group;
+      for (int age = 1; age < HISTORY; age++) begin
+        if (hist_valid_q[age-1]) hist_group_q[age] <= hist_group_q[age-1];
+      end
+    end
+  end
+
+  // Unload sequence
+  assign unload_now  = unload_start || unload_active_q;
+  assign unload_beat = unload_active_q ? unload_beat_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unload_active_q <= 1'b0;
+      unload_send_q   <= 1'b0;
+      unload_beat_q   <= '0;
+    end else begin
+      if (unload_now) begin
+        unload_active_q <= (unload_beat != LAST_BEAT);
+        unload_beat_q   <= unload_beat + 1'b1;
+      end
+      if (unload_start) unload_send_q <= link_output_up;
+    end
+  end
+
+  // Prefetch slots, slice b of the read that started b + 1 cycles ago
+  for (genvar beat = 0; beat < BEATS_PER_CELL; beat++) begin : gen_slot
+    logic load;
+    logic unload;
+    assign load   = hist_valid_q[beat+1];
+    assign unload = unload_now && (int'(unload_beat) == beat);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid_q[beat] <= 1'b0;
+      end else begin
+        if (load || unload) slot_valid_q[beat] <= load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) slot_data_q[beat] <= group_output_rdata[hist_group_q[beat+1]][beat];
+    end
+  end
+
+  // Beat to the link, with the header CRC field zero for the link to fill
+  always_comb begin
+    beat_data = slot_data_q[unload_beat];
+    if (unload_beat == '0) beat_data[HEADER_CRC_LSB+:32] = '0;
+  end
+
+  assign output_link_beat_valid = unload_start ? link_output_up : (unload_active_q && unload_send_q);
+  assign output_link_beat.sop = (unload_beat == '0);
+  assign output_link_beat.eop = (unload_beat == LAST_BEAT);
+  assign output_link_beat.data = beat_data;
+
+  assign output_cell_sent = unload_start && link_output_up;
+  assign output_cell_discarded = unload_start && !link_output_up;
+
+endmodule

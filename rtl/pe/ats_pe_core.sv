@@ -1,0 +1,168 @@
+// PE core
+
+module ats_pe_core
+  import ats_pkg::*;
+#(
+    parameter int NUM_LINKS = 4,
+    parameter int PE_CELLS  = 256
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output logic                              rst_n_sync,
+    // plane links
+    output pcs_beat_t         [NUM_LINKS-1:0] pe_pcs_tx,
+    input  pcs_beat_t         [NUM_LINKS-1:0] pcs_pe_rx,
+    input  logic              [NUM_LINKS-1:0] pcs_pe_lock,
+    // configuration and tables
+    input  pe_cfg_t                           cfg,
+    input  logic                              table_req_valid,
+    input  table_req_t                        table_req,
+    output logic                              table_req_ready,
+    output logic                              table_rsp_valid,
+    output table_rsp_t                        table_rsp,
+    // status and events
+    output logic                              init_done,
+    output link_state_e       [NUM_LINKS-1:0] link_state,
+    output link_events_t      [NUM_LINKS-1:0] link_events,
+    output pe_input_events_t  [NUM_LINKS-1:0] input_events,
+    output pe_output_events_t [NUM_LINKS-1:0] output_events
+);
+
+  logic core_rst_n;
+  logic init_done_q;
+  frame_t frame;
+
+  logic [NUM_LINKS-1:0] start_valid;
+  pe_cell_desc_t [NUM_LINKS-1:0] start;
+  logic [NUM_LINKS-1:0][BEAT_WIDTH-1:0] beat;
+  logic [NUM_LINKS-1:0] full_drop;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_ready;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_ready;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_seg_end;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] paused;
+  logic [NUM_LINKS-1:0] pick_valid;
+  pe_pick_t [NUM_LINKS-1:0] pick;
+  logic [NUM_LINKS-1:0] pick_ready;
+  logic [NUM_LINKS-1:0] up;
+  logic [NUM_LINKS-1:0] cell_ready;
+  logic [NUM_LINKS-1:0] out_beat_valid;
+  cell_beat_t [NUM_LINKS-1:0] out_beat;
+  logic [NUM_LINKS-1:0] cell_sent;
+  logic [NUM_LINKS-1:0] cell_discarded;
+  logic [NUM_LINKS-1:0] entry_drop;
+
+  ats_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (core_rst_n)
+  );
+
+  assign rst_n_sync = core_rst_n;
+
+  ats_frame_timer u_frame_timer (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .frame_cycle    (frame.frame_cycle),
+      .control_slot   (frame.control_slot),
+      .data_slot      (frame.data_slot),
+      .data_slot_index(frame.data_slot_index)
+  );
+
+  // Every table here is in flops and needs no sweep, so the core is ready
+  // one cycle after reset ends
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      if (!init_done_q) init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done = init_done_q;
+
+  ats_pe_ingress #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_ingress (
+      .clk                       (clk),
+      .rst_n                     (core_rst_n),
+      .frame                     (frame),
+      .cfg                       (cfg),
+      .init_done                 (init_done_q),
+      .pe_pcs_tx                 (pe_pcs_tx),
+      .pcs_pe_rx                 (pcs_pe_rx),
+      .pcs_pe_lock               (pcs_pe_lock),
+      .table_req_valid           (table_req_valid),
+      .table_req                 (table_req),
+      .table_req_ready           (table_req_ready),
+      .table_rsp_valid           (table_rsp_valid),
+      .table_rsp                 (table_rsp),
+      .ingress_buffer_start_valid(start_valid),
+      .ingress_buffer_start      (start),
+      .ingress_buffer_beat       (beat),
+      .buffer_ingress_full_drop  (full_drop),
+      .buffer_link_beat_valid    (out_beat_valid),
+      .buffer_link_beat          (out_beat),
+      .link_buffer_cell_ready    (cell_ready),
+      .link_buffer_up            (up),
+      .link_sched_paused         (paused),
+      .link_state                (link_state),
+      .link_events               (link_events),
+      .input_events              (input_events),
+      .output_entry_drop         (entry_drop)
+  );
+
+  ats_pe_buffer #(
+      .NUM_LINKS(NUM_LINKS),
+      .PE_CELLS (PE_CELLS)
+  ) u_buffer (
+      .clk                       (clk),
+      .rst_n                     (core_rst_n),
+      .frame                     (frame),
+      .ingress_buffer_start_valid(start_valid),
+      .ingress_buffer_start      (start),
+      .ingress_buffer_beat       (beat),
+      .buffer_ingress_full_drop  (full_drop),
+      .buffer_sched_uc_ready     (uc_ready),
+      .buffer_sched_mc_ready     (mc_ready),
+      .sched_buffer_pick_valid   (pick_valid),
+      .sched_buffer_pick         (pick),
+      .buffer_sched_pick_ready   (pick_ready),
+      .link_buffer_up            (up),
+      .link_buffer_cell_ready    (cell_ready),
+      .buffer_link_beat_valid    (out_beat_valid),
+      .buffer_link_beat          (out_beat),
+      .buffer_cell_sent          (cell_sent),
+      .buffer_cell_discarded     (cell_discarded)
+  );
+
+  // Multicast cells are not written yet, so the multicast queues stay empty
+  // and every multicast cell would close its own segment
+  assign mc_seg_end = '1;
+
+  ats_pe_out_sched #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_out_sched (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .frame                  (frame),
+      .cfg_out_weight         (cfg.out_weight),
+      .buffer_sched_uc_ready  (uc_ready),
+      .buffer_sched_mc_ready  (mc_ready),
+      .buffer_sched_mc_seg_end(mc_seg_end),
+      .link_sched_paused      (paused),
+      .sched_buffer_pick_valid(pick_valid),
+      .sched_buffer_pick      (pick),
+      .buffer_sched_pick_ready(pick_ready)
+  );
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      output_events[link] = '{
+          cell_sent: cell_sent[link],
+          cell_discarded: cell_discarded[link],
+          entry_drop: entry_drop[link]
+      };
+    end
+  end
+
+endmodule

@@ -1,0 +1,187 @@
+// PE ingress
+
+module ats_pe_ingress
+  import ats_pkg::*;
+#(
+    parameter int NUM_LINKS = 4
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  frame_t                                            frame,
+    // Weights and buffer settings belong to other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pe_cfg_t                                           cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                              init_done,
+    // plane links
+    output pcs_beat_t        [NUM_LINKS-1:0]                  pe_pcs_tx,
+    input  pcs_beat_t        [NUM_LINKS-1:0]                  pcs_pe_rx,
+    input  logic             [NUM_LINKS-1:0]                  pcs_pe_lock,
+    // route table access
+    input  logic                                              table_req_valid,
+    input  table_req_t                                        table_req,
+    output logic                                              table_req_ready,
+    output logic                                              table_rsp_valid,
+    output table_rsp_t                                        table_rsp,
+    // cell writes into the shared buffer
+    output logic             [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
+    output pe_cell_desc_t    [NUM_LINKS-1:0]                  ingress_buffer_start,
+    output logic             [NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
+    input  logic             [NUM_LINKS-1:0]                  buffer_ingress_full_drop,
+    // cells from the shared buffer to each output link
+    input  logic             [NUM_LINKS-1:0]                  buffer_link_beat_valid,
+    input  cell_beat_t       [NUM_LINKS-1:0]                  buffer_link_beat,
+    output logic             [NUM_LINKS-1:0]                  link_buffer_cell_ready,
+    output logic             [NUM_LINKS-1:0]                  link_buffer_up,
+    output logic             [NUM_LINKS-1:0][NUM_CLASSES-1:0] link_sched_paused,
+    // state and events
+    output link_state_e      [NUM_LINKS-1:0]                  link_state,
+    output link_events_t     [NUM_LINKS-1:0]                  link_events,
+    output pe_input_events_t [NUM_LINKS-1:0]                  input_events,
+    output logic             [NUM_LINKS-1:0]                  output_entry_drop
+);
+
+  pe_route_t [MAX_FI-1:0] route_table;
+  logic [NUM_LINKS-1:0] up;
+  logic [MAX_LINKS-1:0] up_all;
+  logic [MAX_FI-1:0] reachable_q;
+  link_local_t tx_local;
+
+  logic [NUM_LINKS-1:0] rx_beat_valid;
+  cell_beat_t [NUM_LINKS-1:0] rx_beat;
+  logic [NUM_LINKS-1:0] rx_entry_valid;
+  ctrl_entry_t [NUM_LINKS-1:0] rx_entry;
+  logic [NUM_LINKS-1:0] tx_entry_valid;
+  ctrl_entry_t [NUM_LINKS-1:0] tx_entry;
+  logic [NUM_LINKS-1:0] tx_entry_ready;
+  logic [NUM_LINKS-1:0] entry_route_drop;
+  logic [NUM_LINKS-1:0] entry_overflow_drop;
+
+  ats_pe_route_table #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_route_table (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_req_valid(table_req_valid),
+      .table_req      (table_req),
+      .table_req_ready(table_req_ready),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp      (table_rsp),
+      .route_table    (route_table)
+  );
+
+  // Reachability: a destination is reached while its routed output is up
+  assign up_all = MAX_LINKS'(up);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reachable_q <= '0;
+    end else begin
+      for (int fi = 0; fi < MAX_FI; fi++) begin
+        logic reach;
+        reach = route_table[fi].valid && (int'(route_table[fi].out_link) < NUM_LINKS) &&
+            up_all[route_table[fi].out_link];
+        if (reach != reachable_q[fi]) reachable_q[fi] <= reach;
+      end
+    end
+  end
+
+  // Multicast allowance stays zero until the PE takes multicast
+  assign tx_local = '{paused: '0, reachable: reachable_q, allow_total: '0};
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : gen_link
+    link_cfg_t link_cfg;
+    // A PE takes only pause from its peers; the identity is checked inside the link
+    /* verilator lint_off UNUSEDSIGNAL */
+    peer_identity_t peer;
+    link_local_t rx_local;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // A PE link checks that its peer is FI number link on this plane
+    assign link_cfg = '{
+            enable: cfg.link_enable[link] && init_done,
+            is_pe: 1'b1,
+            node_id: '0,
+            plane_id: cfg.plane_id,
+            link_id: LINK_ID_WIDTH'(link),
+            check_peer: cfg.check_peer,
+            expect_node_id: FI_ID_WIDTH'(link),
+            expect_plane_id: cfg.plane_id,
+            crc_error_limit: cfg.crc_error_limit,
+            crc_error_window: cfg.crc_error_window,
+            refresh_interval: cfg.refresh_interval
+        };
+
+    ats_link u_link (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .frame         (frame),
+        .cfg           (link_cfg),
+        .link_pcs_tx   (pe_pcs_tx[link]),
+        .pcs_link_rx   (pcs_pe_rx[link]),
+        .pcs_link_lock (pcs_pe_lock[link]),
+        .tx_cell_ready (link_buffer_cell_ready[link]),
+        .tx_beat_valid (buffer_link_beat_valid[link]),
+        .tx_beat       (buffer_link_beat[link]),
+        .tx_entry_valid(tx_entry_valid[link]),
+        .tx_entry      (tx_entry[link]),
+        .tx_entry_ready(tx_entry_ready[link]),
+        .tx_local      (tx_local),
+        .rx_beat_valid (rx_beat_valid[link]),
+        .rx_beat       (rx_beat[link]),
+        .rx_entry_valid(rx_entry_valid[link]),
+        .rx_entry      (rx_entry[link]),
+        .rx_local      (rx_local),
+        .peer          (peer),
+        .state         (link_state[link]),
+        .events        (link_events[link])
+    );
+
+    assign up[link] = (link_state[link] == LINK_UP);
+    assign link_sched_paused[link] = rx_local.paused;
+
+    ats_pe_input #(
+        .NUM_LINKS (NUM_LINKS),
+        .LINK_INDEX(link)
+    ) u_input (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .frame                   (frame),
+        .link_input_beat_valid   (rx_beat_valid[link]),
+        .link_input_beat         (rx_beat[link]),
+        .route_input_table       (route_table),
+        .link_input_up           (up),
+        .input_buffer_start_valid(ingress_buffer_start_valid[link]),
+        .input_buffer_start      (ingress_buffer_start[link]),
+        .input_buffer_beat       (ingress_buffer_beat[link]),
+        .input_cell_accepted     (input_events[link].cell_accepted),
+        .input_header_drop       (input_events[link].header_drop),
+        .input_down_drop         (input_events[link].down_drop),
+        .input_elastic_drop      (input_events[link].elastic_drop)
+    );
+
+    assign input_events[link].full_drop = buffer_ingress_full_drop[link];
+    assign input_events[link].entry_route_drop = entry_route_drop[link];
+    assign input_events[link].entry_overflow_drop = entry_overflow_drop[link];
+  end
+
+  assign link_buffer_up = up;
+
+  ats_pe_entry_switch #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_entry_switch (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .link_switch_entry_valid(rx_entry_valid),
+      .link_switch_entry      (rx_entry),
+      .route_switch_table     (route_table),
+      .link_switch_up         (up),
+      .switch_link_entry_valid(tx_entry_valid),
+      .switch_link_entry      (tx_entry),
+      .link_switch_entry_ready(tx_entry_ready),
+      .switch_route_drop      (entry_route_drop),
+      .switch_overflow_drop   (entry_overflow_drop),
+      .switch_queue_drop      (output_entry_drop)
+  );
+
+endmodule

@@ -1,0 +1,152 @@
+// Plane element top
+
+module ats_pe_top
+  import ats_pkg::*;
+#(
+    parameter int NUM_LINKS = FULL_PE_LINKS,
+    parameter int PE_CELLS  = FULL_PE_CELLS
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // plane links
+    output pcs_beat_t [       NUM_LINKS-1:0] pe_pcs_tx,
+    input  pcs_beat_t [       NUM_LINKS-1:0] pcs_pe_rx,
+    input  logic      [       NUM_LINKS-1:0] pcs_pe_lock,
+    // APB4 slave
+    input  logic                             apb_psel,
+    input  logic                             apb_penable,
+    input  logic                             apb_pwrite,
+    input  logic      [  APB_ADDR_WIDTH-1:0] apb_paddr,
+    input  logic      [  APB_DATA_WIDTH-1:0] apb_pwdata,
+    input  logic      [APB_DATA_WIDTH/8-1:0] apb_pstrb,
+    input  logic      [                 2:0] apb_pprot,
+    output logic      [  APB_DATA_WIDTH-1:0] apb_prdata,
+    output logic                             apb_pready,
+    output logic                             apb_pslverr,
+    output logic                             irq
+);
+
+  logic rst_n_sync;
+  pe_cfg_t cfg;
+  logic table_req_valid;
+  table_req_t table_req;
+  logic table_req_ready;
+  logic table_rsp_valid;
+  table_rsp_t table_rsp;
+  logic init_done;
+  link_state_e [NUM_LINKS-1:0] link_state;
+  link_events_t [NUM_LINKS-1:0] link_events;
+  pe_input_events_t [NUM_LINKS-1:0] input_events;
+  pe_output_events_t [NUM_LINKS-1:0] output_events;
+
+  // The core holds the reset synchronizer, and the CSR block uses its output
+  ats_pe_core #(
+      .NUM_LINKS(NUM_LINKS),
+      .PE_CELLS (PE_CELLS)
+  ) u_core (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rst_n_sync     (rst_n_sync),
+      .pe_pcs_tx      (pe_pcs_tx),
+      .pcs_pe_rx      (pcs_pe_rx),
+      .pcs_pe_lock    (pcs_pe_lock),
+      .cfg            (cfg),
+      .table_req_valid(table_req_valid),
+      .table_req      (table_req),
+      .table_req_ready(table_req_ready),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp      (table_rsp),
+      .init_done      (init_done),
+      .link_state     (link_state),
+      .link_events    (link_events),
+      .input_events   (input_events),
+      .output_events  (output_events)
+  );
+
+  // Links train only once the chip is initialized and enabled
+  pe_cfg_t                      csr_cfg;
+  fi_cfg_t                      csr_fi_cfg_unused;
+  logic                         ctrl_enable;
+  link_cfg_t [   NUM_LINKS-1:0] csr_link_cfg_unused;
+  logic                         csr_init_done;
+  logic      [            31:0] csr_table_wdata_hi;
+  logic      [CSR_ERR_BITS-1:0] err_event;
+  logic                         count_hdr_drop;
+  logic                         count_entry_drop;
+  logic      [   NUM_LINKS-1:0] header_drop;
+  logic      [   NUM_LINKS-1:0] down_drop;
+  logic      [   NUM_LINKS-1:0] full_drop;
+  logic      [   NUM_LINKS-1:0] entry_drop;
+  logic      [   NUM_LINKS-1:0] crc_error;
+  logic      [   NUM_LINKS-1:0] went_down;
+
+  always_comb begin
+    cfg = csr_cfg;
+    cfg.link_enable = csr_cfg.link_enable & {MAX_LINKS{ctrl_enable && init_done && csr_init_done}};
+  end
+
+  // Event summaries
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      header_drop[link] = input_events[link].header_drop || input_events[link].elastic_drop;
+      down_drop[link] = input_events[link].down_drop;
+      full_drop[link] = input_events[link].full_drop;
+      entry_drop[link]  = input_events[link].entry_route_drop
+                          || input_events[link].entry_overflow_drop
+                          || output_events[link].entry_drop || link_events[link].entry_dropped;
+      crc_error[link] = link_events[link].crc_error;
+      went_down[link] = link_events[link].went_down;
+    end
+  end
+
+  assign count_hdr_drop = |{header_drop, down_drop};
+  assign count_entry_drop = |entry_drop;
+  assign err_event = {
+    1'b0, |down_drop, |full_drop, |entry_drop, |crc_error, |went_down, |header_drop
+  };
+
+  ats_csr #(
+      .IS_PE    (1'b1),
+      .NUM_FI   (NUM_LINKS),
+      .NUM_LINKS(NUM_LINKS),
+      .PE_CELLS (PE_CELLS)
+  ) u_csr (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .irq                (irq),
+      .fi_cfg             (csr_fi_cfg_unused),
+      .pe_cfg             (csr_cfg),
+      .ctrl_enable        (ctrl_enable),
+      .link_cfg           (csr_link_cfg_unused),
+      .csr_table_req_valid(table_req_valid),
+      .csr_table_req      (table_req),
+      .csr_table_wdata_hi (csr_table_wdata_hi),
+      .csr_table_req_ready(table_req_ready),
+      .table_csr_rsp_valid(table_rsp_valid),
+      .table_csr_rsp      (table_rsp),
+      .table_csr_rdata_hi (32'd0),
+      .init_done          (init_done),
+      .csr_init_done      (csr_init_done),
+      .link_state         (link_state),
+      .link_events        (link_events),
+      .err_event          (err_event),
+      .count_pkt_drop     (1'b0),
+      .count_hdr_drop     (count_hdr_drop),
+      .count_entry_drop   (count_entry_drop)
+  );
+
+  // Outputs the CSR block drives for the other variant
+  logic unused_csr;
+  assign unused_csr = ^{csr_fi_cfg_unused, csr_link_cfg_unused, csr_table_wdata_hi};
+
+endmodule
