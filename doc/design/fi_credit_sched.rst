@@ -1,0 +1,276 @@
+Egress credit scheduler
+=======================
+
+``ats_fi_credit_sched`` is the destination side of the credit protocol in the
+FI. It takes the REQUEST, STATUS and DISCARD entries that sources address to
+this FI, keeps the counts of every flow (source FI and class), grants credit
+for whole segments within the credit pool and the limits, and sends the
+cumulative grant total of every flow back in GRANT entries. It decides at most
+one grant per cycle.
+
+Flow state
+----------
+
+A flow is numbered ``8 * source + class``, so the full size has 512 flows. Its
+state is kept in RAM, split by the path that writes it, so that every RAM has
+one writer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Writer
+     - Fields
+   * - Taken counts (two copies)
+     - entry path
+     - request total R, segment end E, returned total, next sequence number
+   * - End counts (two copies)
+     - credit-end path
+     - cells whose credit ended, cumulative
+   * - Grant state
+     - grant path
+     - grant total G, DWRR deficit, end count at the last flush
+   * - Grant totals
+     - grant path
+     - copy of G read for GRANT entries
+   * - Source weight
+     - table port
+     - weight of table 2, reset 1
+
+A count is taken only when it is ahead of the count already held by 1 to
+8,191, so stale, repeated and reordered entries have no effect. The credits
+outstanding of a flow are derived, never stored:
+``G - returned - (ended - ended at the last flush)``, all modulo 2^14. The
+second copy of each count RAM gives the grant path a read port of its own.
+
+The pool count and the per-class counts of credit outstanding are registers.
+They rise by the amount of each grant and fall by each return and credit end.
+The room under the pool, the total limit and each class limit is kept in a
+register, so the decision only compares.
+
+Grant decision
+--------------
+
+A grant raises G to R when R fits, else to E when E is ahead of G and fits,
+and never to any other value. A target fits when its amount is within the
+pool room, the total room (credits outstanding plus egress unicast occupancy
+under ``TOTAL_LIMIT``), the class room and the source cap (credits outstanding
+of the flow under ``SOURCE_CAP``).
+
+Classes 7 and 6 are strict priority, with round robin over the sources of each.
+Classes 0 to 5 are served by deficit round robin over all their flows, with the
+deficit counted in cells. Each flow receives a quantum of ``weight * 16`` cells
+once per round, and is served while its deficit is positive. A grant subtracts
+its whole amount, so the deficit may go negative and the debt is carried to
+later rounds. A round ends when no weighted flow with a request still has a
+positive deficit, and every flow is then marked for a new quantum. A weight
+written through the table is read when the flow next receives its quantum, so
+a change takes effect at the next round. The weight moves no credit count. A
+flow that has no request left keeps a debt and drops a surplus.
+
+A flow whose target does not fit the shared room (pool, total or class) takes
+the hold. While the hold is set, no other flow of the same or a lower priority
+is granted, so a large segment is never starved by small ones. The hold is
+released when its flow is granted or no longer waits on shared room. A flow
+whose smallest target exceeds a static limit, or its own cap, never takes the
+hold. Such a flow waits until its credits end; a target above
+``SOURCE_CAP``, ``CREDIT_POOL`` or a limit is never granted, so the request
+window of the sources must stay below them.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - One round-robin tree per class (groups of 8 sources, registered group
+       winners). Class 7, then class 6, then round robin over the weighted
+       classes.
+   * - P1
+     - Recheck the pick against the current flow bits. Read the grant state,
+       the taken counts, the end count and the weight.
+   * - P2
+     - Bypass, then compute the amounts to E and R, the credits outstanding,
+       the cap room and the deficit with a new quantum.
+   * - P3
+     - Compare with the rooms, decide, write the grant state, update the
+       counts, the rooms, the flow bits and the hold.
+
+The flow bits (request pending, in the round, quantum due) are flops and are
+read at P1 and P3. The read-after-write hazards are handled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hazard
+     - Handling
+   * - Same flow at P1 and P2
+     - The younger pick is dropped at P1. The flow keeps its request and is
+       picked again.
+   * - Same flow at P1 and P3
+     - The read is suppressed and P2 takes the written grant state from a
+       register (bypass).
+   * - Entry or credit-end write to the flow in the read cycle
+     - Read suppressed, written value taken by bypass.
+   * - Entry or credit-end write to the flow after the read
+     - The older counts are used. They can only make the grant smaller or the
+       outstanding count larger, so the decision stays safe. A request
+       written after the read keeps the flow pending.
+   * - Flow bits changed by an older decision
+     - Read at P3 from the flops, after the older decision has written them.
+
+The decision stage is the long path: a 15-bit compare, the amount select and
+one subtract into each room register. The part of each room that does not
+depend on the decision is summed in parallel. This has been checked by reading
+the logic only; synthesis timing has not been run on this unit.
+
+Credit ends and limits
+----------------------
+
+A credit end is counted in the end RAM two cycles after it arrives and
+released to the pool and the rooms two cycles later, after the egress
+occupancy has shown the cell. The sum of credits outstanding and occupancy
+therefore never dips below its true value, and the limits hold. A STATUS entry
+with a returned total ahead releases the difference at once.
+
+GRANT entries
+-------------
+
+Every grant writes its flow into a changed set: a FIFO of flow numbers with one
+bit per flow, so a flow is queued once however often it changes. A refresh
+sweep starts every ``REFRESH`` cycles and visits one flow per cycle, sending an
+entry for every flow that has been granted since its last flush. Changed flows
+go first, but a running sweep takes every other slot, so one sweep takes at
+most ``2 * NUM_FI * 8`` cycles under load. The refresh interval is therefore met
+when ``NUM_FI * 8`` is within ``REFRESH``, which holds for up to 32 FIs at the
+reset value of 256. At 64 FIs a sweep lasts at least 512 cycles, and you must
+set ``REFRESH`` to 512 or more to keep the stated interval.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``fi_cfg_t``
+     - ``credit_pool``, ``class_limit``, ``total_limit``, ``source_cap``,
+       ``refresh_interval``, ``node_id``
+   * - ``hub_credit_entry_valid``, ``hub_credit_entry``
+     - in
+     - ``ctrl_entry_t``
+     - REQUEST, STATUS and DISCARD entries, at most one per cycle
+   * - ``egress_credit_end_valid``, ``egress_credit_end``
+     - in
+     - ``credit_end_t``
+     - One credit end per cycle
+   * - ``egress_credit_occupancy``
+     - in
+     - 8 x 16 bits
+     - Unicast cells held in the egress buffer per class
+   * - ``credit_hub_entry_valid``, ``credit_hub_entry``,
+       ``credit_hub_entry_ready``
+     - out, out, in
+     - ``ctrl_entry_t``
+     - GRANT entries
+   * - ``credit_reseq_status_valid``, ``credit_reseq_status``
+     - out
+     - ``source_status_t``
+     - A next sequence number that was taken (ahead of the last one), two
+       cycles after its entry. It cannot be refused.
+   * - ``credit_reseq_discard_valid``, ``credit_reseq_discard``
+     - out
+     - ``source_discard_t``
+     - Every DISCARD entry taken, two cycles after it. It cannot be refused.
+   * - ``table_req_valid``, ``table_req``, ``table_req_ready``
+     - in, in, out
+     - ``table_req_t``
+     - Table 2 commands. Ready is low during initialization and a flush.
+   * - ``table_rsp_valid``, ``table_rsp``
+     - out
+     - ``table_rsp_t``
+     - Two cycles after the command, the entry as it now stands
+   * - ``flush_valid``, ``flush_source``, ``flush_ready``
+     - in, in, out
+     - FI number
+     - Drop every flow of one source and return its credit to the pool
+   * - ``init_done``
+     - out
+     - logic
+     - The initialization sweep of ``NUM_FI * 8`` cycles has finished
+   * - ``entry_dropped``
+     - out
+     - logic
+     - An entry arrived in a flush cycle and was not taken
+
+Entries and credit ends are ignored until ``init_done``. Entries from a source
+at or above ``NUM_FI`` are ignored.
+
+Flush and session restart
+-------------------------
+
+The session handshake and the reclaim of an unreachable source are not built.
+The chapter of the specification that defines the session flags was not
+available when this unit was written, so the entry flags are ignored and no
+session state is kept. What is built is the flush hook that the restart and
+the reclaim will use. A flush freezes the source (its entries are dropped and
+its flows are not picked), waits for the grant path to drain, then clears the
+eight flows one per cycle. Each clear releases the flow's credits outstanding
+from the pool and the class count, zeroes R, E, the returned total, the next
+sequence number, G and the deficit, and records the current end count as the
+new base. The grant totals of zero are sent in GRANT entries.
+
+The egress must not send a credit end for a cell of the flushed session after
+the flush, because the flush has already released that credit. This contract
+is to be fixed in the specification together with the quiet time.
+
+Verification
+------------
+
+The unit tests are in ``dv/unit/fi_credit_sched`` and run with
+``make test`` (or the runner with the filter ``^fi_credit``). The testbench
+holds a source and egress model of its own and checks every cycle, from that
+model alone, that the pool, the total and class limits and the source cap are
+never exceeded, that every GRANT total lands on a requested segment end or
+the request total and never moves back, and that status and discard reports
+match the entries sent. At the end of each test every credit must have ended
+or been returned, and the whole pool must then be granted to one flow again,
+which shows that no credit was lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``fi_credit_random``, ``fi_credit_random7``
+     - 32 flows with bursty random segments, stale and repeated entries,
+       returns, discards, random output ready
+   * - ``fi_credit_reset``
+     - As above, with a reset in mid-traffic
+   * - ``fi_credit_dwrr``
+     - Weights 1:1:2:4 in class 2, shares within 2% over 20,000 cells
+   * - ``fi_credit_weight``
+     - As above, then weights 4:2:1:1 written with credits outstanding
+   * - ``fi_credit_strict``
+     - Classes 7, 6 and 0 backlogged: no lower class is granted while a
+       higher one waits
+   * - ``fi_credit_refresh``
+     - Unchanged grants repeated at the refresh interval
+   * - ``fi_credit_flush``
+     - One source flushed in mid-traffic
+
+The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
+equals the sum of credits outstanding (from its own per-flow model), that the
+class counts add up to the pool count, that no count underflows, that every
+grant fits the pool, the limits and the cap, that a grant lands on E or R, and
+the GRANT entry handshake.
+
+The tests run at ``NUM_FI = 4`` only.

@@ -1,0 +1,813 @@
+// Egress credit scheduler testbench
+
+`timescale 1ns / 1ps
+
+module ats_fi_credit_sched_tb;
+  import ats_pkg::*;
+
+  localparam int NUM_FI = 4;
+  localparam int NUM_FLOWS = NUM_FI * NUM_CLASSES;
+  localparam int CNT_MOD = 1 << CREDIT_COUNT_WIDTH;
+  localparam int SEQ_MOD = 1 << SEQ_WIDTH;
+  localparam int NODE = 5;
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  fi_cfg_t cfg;
+  logic hub_credit_entry_valid;
+  ctrl_entry_t hub_credit_entry;
+  logic egress_credit_end_valid;
+  credit_end_t egress_credit_end;
+  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] egress_credit_occupancy;
+  logic credit_hub_entry_valid;
+  ctrl_entry_t credit_hub_entry;
+  logic credit_hub_entry_ready;
+  logic credit_reseq_status_valid;
+  source_status_t credit_reseq_status;
+  logic credit_reseq_discard_valid;
+  source_discard_t credit_reseq_discard;
+  logic table_req_valid;
+  table_req_t table_req;
+  logic table_req_ready;
+  logic table_rsp_valid;
+  table_rsp_t table_rsp;
+  logic flush_valid;
+  logic [FI_ID_WIDTH-1:0] flush_source;
+  logic flush_ready;
+  logic init_done;
+  logic entry_dropped;
+
+  ats_fi_credit_sched #(
+      .NUM_FI(NUM_FI)
+  ) dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg                       (cfg),
+      .hub_credit_entry_valid    (hub_credit_entry_valid),
+      .hub_credit_entry          (hub_credit_entry),
+      .egress_credit_end_valid   (egress_credit_end_valid),
+      .egress_credit_end         (egress_credit_end),
+      .egress_credit_occupancy   (egress_credit_occupancy),
+      .credit_hub_entry_valid    (credit_hub_entry_valid),
+      .credit_hub_entry          (credit_hub_entry),
+      .credit_hub_entry_ready    (credit_hub_entry_ready),
+      .credit_reseq_status_valid (credit_reseq_status_valid),
+      .credit_reseq_status       (credit_reseq_status),
+      .credit_reseq_discard_valid(credit_reseq_discard_valid),
+      .credit_reseq_discard      (credit_reseq_discard),
+      .table_req_valid           (table_req_valid),
+      .table_req                 (table_req),
+      .table_req_ready           (table_req_ready),
+      .table_rsp_valid           (table_rsp_valid),
+      .table_rsp                 (table_rsp),
+      .flush_valid               (flush_valid),
+      .flush_source              (flush_source),
+      .flush_ready               (flush_ready),
+      .init_done                 (init_done),
+      .entry_dropped             (entry_dropped)
+  );
+
+  always #1 clk = !clk;
+
+  // Source model per flow, in unbounded counts
+  int req_total[NUM_FLOWS];
+  int seg_ends[NUM_FLOWS][$];
+  int grant_seen[NUM_FLOWS];
+  int sent[NUM_FLOWS];
+  int ended[NUM_FLOWS];
+  int returned[NUM_FLOWS];
+  int backlog[NUM_FLOWS];
+  int window[NUM_FLOWS];
+  int granted_cells[NUM_FLOWS];
+  int refreshes[NUM_FLOWS];
+  bit sent_request[NUM_FLOWS];
+  bit sent_status[NUM_FLOWS];
+  bit frozen[NUM_FLOWS];
+  int last_seq_reported[NUM_FLOWS];
+  ctrl_entry_t history[NUM_FLOWS][$];
+
+  // Cells in flight to the egress and cells held there
+  typedef struct {
+    int flow;
+    longint   due;
+  } cell_t;
+  cell_t in_flight[$];
+  int occupancy[NUM_CLASSES];
+  int occupancy_rise[NUM_CLASSES];
+
+  source_status_t expect_status[$];
+  source_discard_t expect_discard[$];
+  bit check_reports;
+
+  int errors = 0;
+  longint cycle = 0;
+  int seed = 1;
+  string test_name;
+  int stale_sent = 0;
+  int returns_sent = 0;
+  int grants_seen = 0;
+  int entry_ready_percent = 100;
+  int send_percent = 100;
+  int drain_percent = 30;
+  int segment_max = 16;
+  int min_flight = 4;
+  bit traffic_on;
+  bit bursty;
+
+  function automatic int flow_of(int source, int traffic_class);
+    return source * NUM_CLASSES + traffic_class;
+  endfunction
+
+  function automatic void error(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void set_defaults();
+    cfg = '0;
+    cfg.node_id = FI_ID_WIDTH'(NODE);
+    cfg.refresh_interval = 16'd256;
+    cfg.credit_pool = 14'd352;
+    cfg.total_limit = 14'd512;
+    cfg.source_cap = 14'd176;
+    for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd512;
+  endfunction
+
+  function automatic void reset_models();
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      req_total[f] = 0;
+      seg_ends[f].delete();
+      grant_seen[f] = 0;
+      sent[f] = 0;
+      ended[f] = 0;
+      returned[f] = 0;
+      backlog[f] = 0;
+      window[f] = 64;
+      granted_cells[f] = 0;
+      refreshes[f] = 0;
+      sent_request[f] = 1;
+      sent_status[f] = 1;
+      frozen[f] = 0;
+      last_seq_reported[f] = 0;
+      history[f].delete();
+    end
+    in_flight.delete();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      occupancy[c] = 0;
+      occupancy_rise[c] = 0;
+    end
+    expect_status.delete();
+    expect_discard.delete();
+  endfunction
+
+  function automatic int seg_end_field(int f);
+    foreach (seg_ends[f][i]) if (seg_ends[f][i] > grant_seen[f]) return seg_ends[f][i];
+    return req_total[f];
+  endfunction
+
+  function automatic ctrl_entry_t make_entry(entry_type_e kind, int f,
+                                             logic [ENTRY_PAYLOAD_WIDTH-1:0] payload);
+    addr_entry_t body;
+    body = '{
+        dst_fi: FI_ID_WIDTH'(NODE),
+        src_fi: FI_ID_WIDTH'(f / NUM_CLASSES),
+        traffic_class: CLASS_WIDTH'(f % NUM_CLASSES),
+        flags: '0,
+        payload: payload
+    };
+    return '{entry_type: kind, body: ENTRY_BODY_WIDTH'(body)};
+  endfunction
+
+  function automatic ctrl_entry_t request_entry(int f);
+    request_payload_t payload;
+    payload = '{
+        reserved: '0,
+        req_total: CREDIT_COUNT_WIDTH'(req_total[f] % CNT_MOD),
+        seg_end: CREDIT_COUNT_WIDTH'(seg_end_field(f) % CNT_MOD)
+    };
+    return make_entry(ENTRY_REQUEST, f, ENTRY_PAYLOAD_WIDTH'(payload));
+  endfunction
+
+  function automatic ctrl_entry_t status_entry(int f);
+    status_payload_t payload;
+    payload = '{
+        reserved: '0,
+        ret_total: CREDIT_COUNT_WIDTH'(returned[f] % CNT_MOD),
+        next_seq: SEQ_WIDTH'(sent[f] % SEQ_MOD)
+    };
+    return make_entry(ENTRY_STATUS, f, ENTRY_PAYLOAD_WIDTH'(payload));
+  endfunction
+
+  // Expected reports for an entry the scheduler takes
+  function automatic void expect_reports(ctrl_entry_t entry);
+    addr_entry_t body;
+    int f;
+    body = addr_entry_t'(entry.body);
+    f = int'(body.src_fi) * NUM_CLASSES + int'(body.traffic_class);
+    if (!check_reports) return;
+    if (entry.entry_type == ENTRY_STATUS) begin
+      status_payload_t payload;
+      payload = status_payload_t'(body.payload);
+      if (seq_after(payload.next_seq, SEQ_WIDTH'(last_seq_reported[f]))) begin
+        last_seq_reported[f] = int'(payload.next_seq);
+        expect_status.push_back('{src_fi: body.src_fi, traffic_class: body.traffic_class,
+                                next_seq: payload.next_seq});
+      end
+    end else if (entry.entry_type == ENTRY_DISCARD) begin
+      discard_payload_t payload;
+      payload = discard_payload_t'(body.payload);
+      expect_discard.push_back('{src_fi: body.src_fi, traffic_class: body.traffic_class,
+                               b_valid: payload.b_valid, seq_b: payload.seq_b,
+                               seq_a: payload.seq_a});
+    end
+  endfunction
+
+  // Take a grant entry
+  function automatic void take_grant(ctrl_entry_t entry);
+    addr_entry_t body;
+    grant_payload_t payload;
+    int f;
+    int delta;
+    int total;
+    body = addr_entry_t'(entry.body);
+    payload = grant_payload_t'(body.payload);
+    if (entry.entry_type != ENTRY_GRANT) error($sformatf("entry type %0d", entry.entry_type));
+    if (int'(body.src_fi) != NODE) error("grant entry without this node as its source");
+    if (int'(body.dst_fi) >= NUM_FI) error("grant entry to a source that does not exist");
+    f = int'(body.dst_fi) * NUM_CLASSES + int'(body.traffic_class);
+    delta = (int'(payload.grant_total) - grant_seen[f] % CNT_MOD + CNT_MOD) % CNT_MOD;
+    if (frozen[f]) return;
+    if (delta == 0) begin
+      refreshes[f]++;
+      return;
+    end
+    if (delta >= CNT_MOD / 2) begin
+      error($sformatf("flow %0d grant total went back by %0d", f, CNT_MOD - delta));
+      return;
+    end
+    total = grant_seen[f] + delta;
+    if (total > req_total[f])
+      error($sformatf("flow %0d granted %0d beyond its request %0d", f, total, req_total[f]));
+    if (total != req_total[f]) begin
+      bit found = 0;
+      foreach (seg_ends[f][i]) if (seg_ends[f][i] == total) found = 1;
+      if (!found) error($sformatf("flow %0d grant %0d is not a segment end", f, total));
+    end
+    while (seg_ends[f].size() > 0 && seg_ends[f][0] <= total) void'(seg_ends[f].pop_front());
+    granted_cells[f] += delta;
+    grants_seen++;
+    grant_seen[f]   = total;
+    sent_request[f] = 0;
+  endfunction
+
+  // Conservation and limits, from the model alone
+  function automatic void check_limits();
+    int pool;
+    int total;
+    int by_class[NUM_CLASSES];
+    pool = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) by_class[c] = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      int outstanding;
+      if (frozen[f]) continue;
+      outstanding = grant_seen[f] - ended[f] - returned[f];
+      if (outstanding < 0) error($sformatf("flow %0d has %0d credits outstanding", f, outstanding));
+      if (ended[f] > sent[f]) error($sformatf("flow %0d ended more cells than it sent", f));
+      if (sent[f] + returned[f] > grant_seen[f])
+        error($sformatf("flow %0d sent beyond its grant", f));
+      if (outstanding > int'(cfg.source_cap)) error($sformatf("flow %0d over its cap", f));
+      pool += outstanding;
+      by_class[f%NUM_CLASSES] += outstanding;
+    end
+    if (pool > int'(cfg.credit_pool)) error($sformatf("pool exceeded: %0d", pool));
+    total = pool;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      total += occupancy[c];
+      if (by_class[c] + occupancy[c] > int'(cfg.class_limit[c]))
+        error($sformatf("class %0d limit exceeded", c));
+    end
+    if (total > int'(cfg.total_limit)) error($sformatf("total limit exceeded: %0d", total));
+  endfunction
+
+  // Drive one cycle of sources, fabric and egress
+  task automatic step();
+    int f;
+    ctrl_entry_t entry;
+    bit have_entry;
+    hub_credit_entry_valid  <= 1'b0;
+    egress_credit_end_valid <= 1'b0;
+    have_entry = 0;
+
+    // Sources go idle and come back
+    if (bursty) begin
+      f = $urandom_range(NUM_FLOWS - 1);
+      if (backlog[f] == 0 && $urandom_range(99) < 10) backlog[f] = 1 + $urandom_range(200);
+      else if (backlog[f] > 1000) backlog[f] = $urandom_range(100);
+    end
+
+    // Grow requests within the window
+    if (traffic_on) begin
+      for (int i = 0; i < NUM_FLOWS; i++) begin
+        if (!frozen[i] && backlog[i] > 0 && req_total[i] - grant_seen[i] < window[i]) begin
+          int size;
+          size = 1 + $urandom_range(segment_max - 1);
+          if (size > backlog[i]) size = backlog[i];
+          backlog[i] -= size;
+          req_total[i] += size;
+          seg_ends[i].push_back(req_total[i]);
+          sent_request[i] = 0;
+        end
+      end
+    end
+
+    // One entry: news first, sometimes a stale or repeated one
+    f = $urandom_range(NUM_FLOWS - 1);
+    if (!frozen[f] && history[f].size() > 0 && $urandom_range(99) < 8) begin
+      entry = history[f][$urandom_range(history[f].size()-1)];
+      have_entry = 1;
+      stale_sent++;
+    end else begin
+      for (int k = 0; k < NUM_FLOWS && !have_entry; k++) begin
+        int g;
+        g = (f + k) % NUM_FLOWS;
+        if (frozen[g]) continue;
+        if (!sent_request[g]) begin
+          entry = request_entry(g);
+          sent_request[g] = 1;
+          have_entry = 1;
+        end else if (!sent_status[g]) begin
+          entry = status_entry(g);
+          sent_status[g] = 1;
+          have_entry = 1;
+        end
+      end
+      if (!have_entry && $urandom_range(99) < 5 && !frozen[f]) begin
+        discard_payload_t payload;
+        payload = '{
+            reserved: '0,
+            b_valid: 1'($urandom_range(1)),
+            seq_b: SEQ_WIDTH'($urandom),
+            seq_a: SEQ_WIDTH'($urandom)
+        };
+        entry = make_entry(ENTRY_DISCARD, f, ENTRY_PAYLOAD_WIDTH'(payload));
+        have_entry = 1;
+      end else if (!have_entry && $urandom_range(99) < 10 && !frozen[f]) begin
+        entry = ($urandom_range(1) == 0) ? request_entry(f) : status_entry(f);
+        have_entry = 1;
+      end
+      if (have_entry) begin
+        history[f].push_back(entry);
+        if (history[f].size() > 4) void'(history[f].pop_front());
+      end
+    end
+    if (have_entry) begin
+      hub_credit_entry_valid <= 1'b1;
+      hub_credit_entry <= entry;
+      expect_reports(entry);
+    end
+
+    // Return unused credit of an idle flow, or send a cell against credit
+    f = $urandom_range(NUM_FLOWS - 1);
+    if (traffic_on && bursty && !frozen[f] && $urandom_range(
+            99
+        ) < 5 && grant_seen[f] - sent[f] - returned[f] > 0) begin
+      int unused;
+      unused = grant_seen[f] - sent[f] - returned[f];
+      returned[f] += unused;
+      backlog[f] += unused;
+      sent_status[f] = 0;
+      returns_sent++;
+    end else if (traffic_on && $urandom_range(99) < send_percent) begin
+      for (int k = 0; k < NUM_FLOWS; k++) begin
+        int g;
+        g = (f + k) % NUM_FLOWS;
+        if (!frozen[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
+          in_flight.push_back('{flow : g, due: cycle + min_flight + $urandom_range(20)});
+          sent[g]++;
+          sent_status[g] = 0;
+          break;
+        end
+      end
+    end
+
+    // Credit end of the oldest cell that is due, occupancy one cycle later
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      occupancy[c] += occupancy_rise[c];
+      occupancy_rise[c] = 0;
+    end
+    if (in_flight.size() > 0 && in_flight[0].due <= cycle) begin
+      cell_t arrival;
+      arrival = in_flight.pop_front();
+      if (!frozen[arrival.flow]) begin
+        egress_credit_end_valid <= 1'b1;
+        egress_credit_end <= '{
+            src_fi: FI_ID_WIDTH'(arrival.flow / NUM_CLASSES),
+            traffic_class: CLASS_WIDTH'(arrival.flow % NUM_CLASSES)
+        };
+        ended[arrival.flow]++;
+        occupancy_rise[arrival.flow%NUM_CLASSES]++;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (occupancy[c] > 0 && $urandom_range(99) < drain_percent) occupancy[c]--;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      egress_credit_occupancy[c] <= CELL_COUNT_WIDTH'(occupancy[c]);
+    end
+    credit_hub_entry_ready <= ($urandom_range(99) < entry_ready_percent);
+  endtask
+
+  // Monitor the outputs every cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (credit_hub_entry_valid && credit_hub_entry_ready) take_grant(credit_hub_entry);
+      if (credit_reseq_status_valid) begin
+        if (!check_reports) begin
+        end else if (expect_status.size() == 0) begin
+          error("unexpected status report");
+        end else begin
+          source_status_t want;
+          want = expect_status.pop_front();
+          if (want != credit_reseq_status) error("status report differs");
+        end
+      end
+      if (credit_reseq_discard_valid) begin
+        if (!check_reports) begin
+        end else if (expect_discard.size() == 0) begin
+          error("unexpected discard report");
+        end else begin
+          source_discard_t want;
+          want = expect_discard.pop_front();
+          if (want != credit_reseq_discard) error("discard report differs");
+        end
+      end
+      check_limits();
+    end
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      step();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    hub_credit_entry_valid <= 1'b0;
+    egress_credit_end_valid <= 1'b0;
+    table_req_valid <= 1'b0;
+    flush_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    reset_models();
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+    $display("init done at cycle %0d", cycle);
+  endtask
+
+  task automatic idle_inputs();
+    hub_credit_entry_valid  <= 1'b0;
+    egress_credit_end_valid <= 1'b0;
+  endtask
+
+  task automatic table_write(int f, int weight);
+    idle_inputs();
+    table_req_valid <= 1'b1;
+    table_req <= '{
+        write: 1'b1,
+        table_id: TABLE_SOURCE_WEIGHT,
+        index: 16'(f),
+        wdata: 32'(weight)
+    };
+    @(posedge clk);
+    while (!table_req_ready) @(posedge clk);
+    table_req_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic table_read_check(int f, int weight);
+    idle_inputs();
+    table_req_valid <= 1'b1;
+    table_req <= '{write: 1'b0, table_id: TABLE_SOURCE_WEIGHT, index: 16'(f), wdata: '0};
+    @(posedge clk);
+    while (!table_req_ready) @(posedge clk);
+    table_req_valid <= 1'b0;
+    @(negedge clk);
+    while (!table_rsp_valid) @(negedge clk);
+    if (int'(table_rsp.rdata) != weight)
+      error($sformatf("weight of flow %0d reads %0d, want %0d", f, table_rsp.rdata, weight));
+  endtask
+
+  // Let every cell end and every occupancy drain, then check no credit is left
+  task automatic drain(int limit);
+    int waited;
+    traffic_on = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 0;
+    waited = 0;
+    // Cells granted and not yet sent are sent by the sources
+    traffic_on = 1;
+    send_percent = 100;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      window[f] = 0;
+    end
+    while (waited < limit) begin
+      bit busy;
+      busy = in_flight.size() > 0;
+      for (int f = 0; f < NUM_FLOWS; f++) begin
+        if (!frozen[f] && (grant_seen[f] != ended[f] + returned[f] || req_total[f] != grant_seen[f]))
+          busy = 1;
+      end
+      if (!busy) break;
+      run(1);
+      waited++;
+    end
+    run(400);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      if (grant_seen[f] != ended[f] + returned[f] || req_total[f] != grant_seen[f]) begin
+        $display("flow %0d: R %0d G %0d sent %0d ended %0d returned %0d", f, req_total[f],
+                 grant_seen[f], sent[f], ended[f], returned[f]);
+      end
+      if (!frozen[f] && grant_seen[f] != ended[f] + returned[f]) begin
+        error($sformatf(
+              "flow %0d left with %0d credits after the drain",
+              f,
+              grant_seen[f] - ended[f] - returned[f]
+              ));
+      end
+    end
+    $display("drained after %0d cycles", waited);
+  endtask
+
+  // The whole pool can be granted again to one flow: no credit was lost
+  task automatic full_pool_check(int f);
+    int earlier;
+    int got;
+    traffic_on = 1;
+    send_percent = 0;
+    window[f] = 1 << 20;
+    earlier = grant_seen[f];
+    cfg.total_limit = 14'd512;
+    cfg.source_cap = 14'd512;
+    for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd512;
+    req_total[f] += int'(cfg.credit_pool);
+    seg_ends[f].push_back(req_total[f]);
+    sent_request[f] = 0;
+    run(200);
+    got = grant_seen[f] - earlier;
+    if (got != int'(cfg.credit_pool))
+      error($sformatf("after the drain flow %0d got %0d of a pool of %0d", f, got, cfg.credit_pool
+            ));
+    else $display("full pool of %0d granted again after the drain", got);
+    send_percent = 100;
+  endtask
+
+  // Scenarios
+  task automatic test_random(bit with_reset);
+    cfg.credit_pool = 14'd64;
+    cfg.total_limit = 14'd96;
+    cfg.source_cap  = 14'd40;
+    for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd48;
+    entry_ready_percent = 70;
+    traffic_on = 1;
+    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 1 << 30;
+    bursty = 1;
+    send_percent = 60;
+    for (int phase = 0; phase < 4; phase++) begin
+      run(5000);
+      $display("cycle %0d: %0d grants, %0d stale entries, %0d returns", cycle, grants_seen,
+               stale_sent, returns_sent);
+      if (with_reset && phase == 1) begin
+        $display("reset in mid-traffic");
+        do_reset();
+        traffic_on = 1;
+        for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = $urandom_range(100);
+      end
+    end
+    begin
+      int cells;
+      cells = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) cells += granted_cells[f];
+      $display("%0d cells granted in all", cells);
+      if (cells < 3000) error($sformatf("only %0d cells granted", cells));
+    end
+    if (stale_sent < 100) error("too few stale entries sent");
+    if (returns_sent < 5) error("too few returns");
+    bursty = 0;
+    entry_ready_percent = 100;
+    drain(20000);
+    full_pool_check(flow_of(1, 3));
+  endtask
+
+  task automatic measure_shares(int traffic_class, int weights[4], int cells);
+    int start [4];
+    int total;
+    for (int s = 0; s < 4; s++) start[s] = granted_cells[flow_of(s, traffic_class)];
+    total = 0;
+    while (total < cells) begin
+      run(100);
+      total = 0;
+      for (int s = 0; s < 4; s++) total += granted_cells[flow_of(s, traffic_class)] - start[s];
+    end
+    begin
+      int weight_sum;
+      weight_sum = 0;
+      for (int s = 0; s < 4; s++) weight_sum += weights[s];
+      for (int s = 0; s < 4; s++) begin
+        real share;
+        real want;
+        share = real'(granted_cells[flow_of(s, traffic_class)] - start[s]) / real'(total);
+        want  = real'(weights[s]) / real'(weight_sum);
+        $display("source %0d weight %0d: share %0.4f, expected %0.4f", s, weights[s], share, want);
+        if (share < want * 0.98 || share > want * 1.02)
+          error($sformatf("source %0d share %0.4f outside 2%% of %0.4f", s, share, want));
+      end
+    end
+  endtask
+
+  task automatic test_dwrr(bit change);
+    int weights[4];
+    weights = '{1, 1, 2, 4};
+    cfg.credit_pool = 14'd48;
+    segment_max = 8;
+    for (int s = 0; s < 4; s++) begin
+      table_write(flow_of(s, 2), weights[s]);
+      table_read_check(flow_of(s, 2), weights[s]);
+    end
+    table_read_check(flow_of(0, 3), 1);
+    traffic_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      backlog[flow_of(s, 2)] = 1 << 30;
+      window[flow_of(s, 2)]  = 32;
+    end
+    run(2000);
+    measure_shares(2, weights, 20000);
+    if (change) begin
+      // Change the weights with credits outstanding
+      weights = '{4, 2, 1, 1};
+      for (int s = 0; s < 4; s++) table_write(flow_of(s, 2), weights[s]);
+      run(3000);
+      measure_shares(2, weights, 20000);
+    end
+    drain(20000);
+    full_pool_check(flow_of(2, 2));
+  endtask
+
+  task automatic test_strict();
+    int start[NUM_CLASSES];
+    cfg.credit_pool = 14'd32;
+    segment_max = 6;
+    traffic_on = 1;
+    backlog[flow_of(1, 7)] = 1 << 30;
+    backlog[flow_of(2, 6)] = 1 << 30;
+    backlog[flow_of(3, 0)] = 1 << 30;
+    backlog[flow_of(0, 0)] = 1 << 30;
+    for (int f = 0; f < NUM_FLOWS; f++) window[f] = 128;
+    run(300);
+    for (int c = 0; c < NUM_CLASSES; c++) start[c] = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) start[f%NUM_CLASSES] += granted_cells[f];
+    run(4000);
+    begin
+      int now[NUM_CLASSES];
+      for (int c = 0; c < NUM_CLASSES; c++) now[c] = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) now[f%NUM_CLASSES] += granted_cells[f];
+      $display("class 7 %0d, class 6 %0d, class 0 %0d cells", now[7] - start[7], now[6] - start[6],
+               now[0] - start[0]);
+      if (now[7] - start[7] < 1000) error("class 7 starved");
+      if (now[6] != start[6] || now[0] != start[0])
+        error("a lower class was granted while class 7 waited");
+    end
+    // Class 7 stops: class 6 takes over, class 0 still waits
+    backlog[flow_of(1, 7)] = 0;
+    run(500);
+    for (int c = 0; c < NUM_CLASSES; c++) start[c] = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) start[f%NUM_CLASSES] += granted_cells[f];
+    run(3000);
+    begin
+      int now[NUM_CLASSES];
+      for (int c = 0; c < NUM_CLASSES; c++) now[c] = 0;
+      for (int f = 0; f < NUM_FLOWS; f++) now[f%NUM_CLASSES] += granted_cells[f];
+      $display("class 6 %0d, class 0 %0d cells", now[6] - start[6], now[0] - start[0]);
+      if (now[6] - start[6] < 1000) error("class 6 starved");
+      if (now[0] != start[0]) error("class 0 was granted while class 6 waited");
+    end
+    backlog[flow_of(2, 6)] = 0;
+    run(3000);
+    if (granted_cells[flow_of(3, 0)] == 0 || granted_cells[flow_of(0, 0)] == 0)
+      error("class 0 never served");
+    drain(20000);
+    full_pool_check(flow_of(0, 5));
+  endtask
+
+  task automatic test_refresh();
+    int earlier[NUM_FLOWS];
+    cfg.refresh_interval = 16'd100;
+    traffic_on = 1;
+    for (int f = 0; f < 6; f++) begin
+      backlog[f*5] = 12;
+    end
+    send_percent = 0;
+    run(300);
+    for (int f = 0; f < NUM_FLOWS; f++) earlier[f] = refreshes[f];
+    run(2000);
+    for (int f = 0; f < 6; f++) begin
+      int n;
+      n = refreshes[f*5] - earlier[f*5];
+      $display("flow %0d: grant %0d repeated %0d times in 2000 cycles", f * 5, grant_seen[f*5], n);
+      if (grant_seen[f*5] == 0) error($sformatf("flow %0d never granted", f * 5));
+      if (n < 2000 / (int'(cfg.refresh_interval) + NUM_FLOWS) - 1)
+        error($sformatf("flow %0d refreshed %0d times", f * 5, n));
+    end
+    send_percent = 100;
+    drain(20000);
+    full_pool_check(flow_of(3, 1));
+  endtask
+
+  task automatic test_flush();
+    int victim;
+    victim = 2;
+    cfg.credit_pool = 14'd64;
+    traffic_on = 1;
+    check_reports = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 1 << 30;
+    run(3000);
+    // The source restarts: its cells in flight are dropped without a credit end
+    for (int c = 0; c < NUM_CLASSES; c++) frozen[flow_of(victim, c)] = 1;
+    idle_inputs();
+    flush_valid  <= 1'b1;
+    flush_source <= FI_ID_WIDTH'(victim);
+    @(posedge clk);
+    while (!flush_ready) @(posedge clk);
+    flush_valid <= 1'b0;
+    run(40);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int f;
+      f = flow_of(victim, c);
+      req_total[f] = 0;
+      seg_ends[f].delete();
+      grant_seen[f] = 0;
+      sent[f] = 0;
+      ended[f] = 0;
+      returned[f] = 0;
+      history[f].delete();
+      sent_request[f] = 1;
+      sent_status[f] = 1;
+      frozen[f] = 0;
+    end
+    run(3000);
+    drain(20000);
+    full_pool_check(flow_of(victim, 4));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    $display("credit scheduler test %s, seed %0d", test_name, seed);
+    set_defaults();
+    check_reports = 1;
+    traffic_on = 0;
+    credit_hub_entry_ready = 1'b1;
+    egress_credit_occupancy = '0;
+    table_req_valid = 1'b0;
+    table_req = '0;
+    flush_valid = 1'b0;
+    flush_source = '0;
+    hub_credit_entry_valid = 1'b0;
+    hub_credit_entry = '0;
+    egress_credit_end_valid = 1'b0;
+    egress_credit_end = '0;
+    do_reset();
+    case (test_name)
+      "random": test_random(0);
+      "reset": test_random(1);
+      "dwrr": test_dwrr(0);
+      "weight": test_dwrr(1);
+      "strict": test_strict();
+      "refresh": test_refresh();
+      "flush": test_flush();
+      default: error({"unknown test ", test_name});
+    endcase
+    idle_inputs();
+    repeat (10) @(posedge clk);
+    if (check_reports && (expect_status.size() > 0 || expect_discard.size() > 0)) begin
+      error(
+          $sformatf(
+          "%0d status and %0d discard reports missing", expect_status.size(), expect_discard.size()
+          ));
+    end
+    if (errors != 0) begin
+      $display("%0d errors", errors);
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,508 @@
+// Credit scheduler grant check
+
+module ats_fi_credit_sched_grant
+  import ats_pkg::*;
+  import ats_fi_credit_sched_pkg::*;
+#(
+    parameter int NUM_FI = 64,
+    parameter int NUM_FLOWS = NUM_FI * NUM_CLASSES,
+    parameter int FLOW_WIDTH = $clog2(NUM_FLOWS)
+) (
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    // Only the credit limits of the configuration are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fi_cfg_t                                                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                   enable,
+    input  logic                                                   init_valid,
+    input  logic          [  FLOW_WIDTH-1:0]                       init_flow,
+    // pick from the selection, and cycles it must not be taken
+    input  logic                                                   pick_valid,
+    input  logic          [  FLOW_WIDTH-1:0]                       pick_flow,
+    output logic                                                   pick_take,
+    input  logic                                                   bubble,
+    // flush of one flow, in place of a pick
+    input  logic                                                   flush_op_valid,
+    input  logic          [  FLOW_WIDTH-1:0]                       flush_op_flow,
+    // selection state
+    output logic          [  FLOW_WIDTH-1:0]                       check_flow,
+    input  logic                                                   check_eligible,
+    output logic          [  FLOW_WIDTH-1:0]                       decide_flow,
+    input  logic                                                   decide_fresh,
+    output logic                                                   update_valid,
+    output logic          [  FLOW_WIDTH-1:0]                       update_flow,
+    output logic                                                   update_clear_pending,
+    output logic                                                   update_clear_active,
+    output logic                                                   update_clear_fresh,
+    output logic                                                   update_set_active,
+    // counts taken from the source
+    output logic                                                   taken_rd_en,
+    output logic          [  FLOW_WIDTH-1:0]                       taken_rd_flow,
+    input  credit_taken_t                                          taken_rd_data,
+    input  logic                                                   taken_wr_valid,
+    input  logic          [  FLOW_WIDTH-1:0]                       taken_wr_flow,
+    input  credit_taken_t                                          taken_wr_data,
+    // credit ends
+    output logic                                                   ended_rd_en,
+    output logic          [  FLOW_WIDTH-1:0]                       ended_rd_flow,
+    input  logic          [         CNT-1:0]                       ended_rd_data,
+    input  logic                                                   ended_wr_valid,
+    input  logic          [  FLOW_WIDTH-1:0]                       ended_wr_flow,
+    input  logic          [         CNT-1:0]                       ended_wr_data,
+    // source weight
+    output logic                                                   weight_rd_en,
+    output logic          [  FLOW_WIDTH-1:0]                       weight_rd_flow,
+    input  logic          [WEIGHT_WIDTH-1:0]                       weight_rd_data,
+    // credit given back
+    input  logic                                                   return_valid,
+    input  logic          [ CLASS_WIDTH-1:0]                       return_class,
+    input  logic          [         CNT-1:0]                       return_amount,
+    input  logic                                                   release_valid,
+    input  logic          [ CLASS_WIDTH-1:0]                       release_class,
+    input  logic          [ NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] egress_credit_occupancy,
+    // new grant totals
+    output logic                                                   grant_wr_valid,
+    output logic          [  FLOW_WIDTH-1:0]                       grant_wr_flow,
+    output logic          [         CNT-1:0]                       grant_wr_total,
+    output logic                                                   grant_wr_flush
+);
+
+  localparam int USED_WIDTH = CNT + 2;
+  localparam int ROOM_WIDTH = CELL_COUNT_WIDTH + 3;
+
+  typedef enum logic [1:0] {
+    OP_NONE  = 2'd0,
+    OP_CHECK = 2'd1,
+    OP_FLUSH = 2'd2
+  } op_e;
+
+  // Stage registers
+  op_e p1_op_q;
+  logic [FLOW_WIDTH-1:0] p1_flow_q;
+  op_e p2_op_q;
+  logic [FLOW_WIDTH-1:0] p2_flow_q;
+  logic p2_grant_bypass_q;
+  logic p2_taken_bypass_q;
+  logic p2_ended_bypass_q;
+  op_e p3_op_q;
+  logic [FLOW_WIDTH-1:0] p3_flow_q;
+  logic p3_dirty_q;
+  logic [1:0] p3_ended_hits_q;
+  logic [CNT-1:0] p3_grant_total_q;
+  logic signed [DEFICIT_WIDTH-1:0] p3_deficit_q;
+  logic signed [DEFICIT_WIDTH-1:0] p3_deficit_fresh_q;
+  logic [CNT-1:0] p3_ended_q;
+  logic [CNT-1:0] p3_ended_base_q;
+  logic [CNT-1:0] p3_req_total_q;
+  logic [CNT-1:0] p3_seg_end_q;
+  logic p3_req_ahead_q;
+  logic p3_end_ahead_q;
+  logic [CNT-1:0] p3_req_amount_q;
+  logic [CNT-1:0] p3_end_amount_q;
+  logic signed [USED_WIDTH-1:0] p3_cap_room_q;
+  logic [CNT-1:0] p3_outstanding_q;
+  logic p3_static_ok_q;
+
+  // Bypass of the last writes
+  credit_grant_state_t grant_last_data_q;
+  credit_taken_t taken_last_data_q;
+  logic [CNT-1:0] ended_last_data_q;
+
+  // Accounting
+  logic [USED_WIDTH-1:0] pool_used_q;
+  logic [NUM_CLASSES-1:0][USED_WIDTH-1:0] class_out_q;
+  logic signed [ROOM_WIDTH-1:0] pool_room_q;
+  logic signed [ROOM_WIDTH-1:0] total_room_q;
+  logic signed [ROOM_WIDTH-1:0] class_room_q[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] occupancy_q;
+  logic [CELL_COUNT_WIDTH+2:0] occupancy_sum_q;
+  logic release_pool_valid_q;
+  logic [CNT:0] release_pool_q;
+  logic [NUM_CLASSES-1:0][CNT:0] release_class_q;
+
+  // Hold on shared room
+  logic hold_valid_q;
+  logic [FLOW_WIDTH-1:0] hold_flow_q;
+  logic [1:0] hold_level_q;
+
+  credit_grant_state_t grant_rd_data;
+  credit_grant_state_t grant_wr_data;
+  logic grant_ram_wr;
+  logic [FLOW_WIDTH-1:0] grant_ram_wr_flow;
+  logic p1_live;
+  logic p1_kill;
+  logic p1_grant_collides;
+  logic p1_taken_collides;
+  logic p1_ended_collides;
+
+  // Stage 0: take the pick
+  assign pick_take = enable && pick_valid && !bubble && !flush_op_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_op_q <= OP_NONE;
+    end else begin
+      p1_op_q <= flush_op_valid ? OP_FLUSH : (pick_take ? OP_CHECK : OP_NONE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_op_valid || pick_take) p1_flow_q <= flush_op_valid ? flush_op_flow : pick_flow;
+  end
+
+  // Stage 1: recheck the pick against current state and read the flow. A
+  // pick of the flow one stage ahead is dropped and picked again later,
+  // because its result is not known before the read.
+  assign check_flow = p1_flow_q;
+  assign p1_kill = (p1_op_q == OP_CHECK) &&
+      (!check_eligible || (p2_op_q != OP_NONE && p2_flow_q == p1_flow_q));
+  assign p1_live = (p1_op_q != OP_NONE) && !p1_kill;
+
+  assign p1_grant_collides = grant_ram_wr && grant_ram_wr_flow == p1_flow_q;
+  assign p1_taken_collides = taken_wr_valid && taken_wr_flow == p1_flow_q;
+  assign p1_ended_collides = ended_wr_valid && ended_wr_flow == p1_flow_q;
+
+  assign taken_rd_en = p1_live && !p1_taken_collides;
+  assign taken_rd_flow = p1_flow_q;
+  assign ended_rd_en = p1_live && !p1_ended_collides;
+  assign ended_rd_flow = p1_flow_q;
+  assign weight_rd_en = p1_live;
+  assign weight_rd_flow = p1_flow_q;
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH($bits(credit_grant_state_t)),
+      .DEPTH     (NUM_FLOWS)
+  ) u_grant_state (
+      .clk    (clk),
+      .rd_en  (p1_live && !p1_grant_collides),
+      .rd_addr(p1_flow_q),
+      .rd_data(grant_rd_data),
+      .wr_en  (grant_ram_wr),
+      .wr_addr(grant_ram_wr_flow),
+      .wr_data(grant_wr_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_op_q <= OP_NONE;
+    end else begin
+      p2_op_q <= p1_live ? p1_op_q : OP_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_live) begin
+      p2_flow_q         <= p1_flow_q;
+      p2_grant_bypass_q <= p1_grant_collides;
+      p2_taken_bypass_q <= p1_taken_collides;
+      p2_ended_bypass_q <= p1_ended_collides;
+    end
+  end
+
+  // Writes met at the read, kept for the stage after
+  always_ff @(posedge clk) begin
+    if (grant_ram_wr) grant_last_data_q <= grant_wr_data;
+    if (taken_wr_valid) taken_last_data_q <= taken_wr_data;
+    if (ended_wr_valid) ended_last_data_q <= ended_wr_data;
+  end
+
+  // Stage 2: amounts, outstanding credit and the deficit with a new quantum
+  credit_grant_state_t                     p2_grant;
+  // The copy carries the next sequence number too, which is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  credit_taken_t                           p2_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [          CNT-1:0] p2_ended;
+  logic                [          CNT-1:0] p2_outstanding;
+  logic                [          CNT-1:0] p2_req_amount;
+  logic                [          CNT-1:0] p2_end_amount;
+  logic                                    p2_req_ahead;
+  logic                                    p2_end_ahead;
+  logic                [          CNT-1:0] p2_min_amount;
+  logic                [  CLASS_WIDTH-1:0] p2_class;
+  logic signed         [DEFICIT_WIDTH-1:0] p2_quantum;
+  logic                                    p2_hit_now;
+  logic                                    p2_ended_now;
+
+  assign p2_grant = p2_grant_bypass_q ? grant_last_data_q : grant_rd_data;
+  assign p2_taken = p2_taken_bypass_q ? taken_last_data_q : taken_rd_data;
+  assign p2_ended = p2_ended_bypass_q ? ended_last_data_q : ended_rd_data;
+  assign p2_class = p2_flow_q[CLASS_WIDTH-1:0];
+
+  assign p2_outstanding = p2_grant.grant_total - p2_taken.ret_total - (p2_ended - p2_grant.ended_base);
+  assign p2_req_amount = p2_taken.req_total - p2_grant.grant_total;
+  assign p2_end_amount = p2_taken.seg_end - p2_grant.grant_total;
+  assign p2_req_ahead = count_ahead(p2_taken.req_total, p2_grant.grant_total);
+  assign p2_end_ahead = count_ahead(p2_taken.seg_end, p2_grant.grant_total);
+  assign p2_min_amount = p2_end_ahead ? p2_end_amount : p2_req_amount;
+  assign p2_quantum = DEFICIT_WIDTH'({weight_rd_data, QUANTUM_SHIFT'(0)});
+
+  // Counts that moved after the read
+  assign p2_hit_now = taken_wr_valid && taken_wr_flow == p2_flow_q;
+  assign p2_ended_now = ended_wr_valid && ended_wr_flow == p2_flow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_op_q <= OP_NONE;
+    end else begin
+      p3_op_q <= p2_op_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_op_q != OP_NONE) begin
+      p3_flow_q <= p2_flow_q;
+      p3_dirty_q <= p2_hit_now;
+      p3_ended_hits_q <= {1'b0, p2_ended_now};
+      p3_grant_total_q <= p2_grant.grant_total;
+      p3_deficit_q <= p2_grant.deficit;
+      p3_deficit_fresh_q <= p2_grant.deficit + p2_quantum;
+      p3_ended_q <= p2_ended;
+      p3_ended_base_q <= p2_grant.ended_base;
+      p3_req_total_q <= p2_taken.req_total;
+      p3_seg_end_q <= p2_taken.seg_end;
+      p3_req_ahead_q <= p2_req_ahead;
+      p3_end_ahead_q <= p2_end_ahead;
+      p3_req_amount_q <= p2_req_amount;
+      p3_end_amount_q <= p2_end_amount;
+      p3_outstanding_q <= p2_outstanding;
+      p3_cap_room_q <= USED_WIDTH'(cfg.source_cap) - USED_WIDTH'(p2_outstanding);
+      p3_static_ok_q     <= p2_min_amount <= cfg.credit_pool && p2_min_amount <= cfg.total_limit &&
+          p2_min_amount <= cfg.class_limit[p2_class] && p2_min_amount <= cfg.source_cap;
+    end
+  end
+
+  // Stage 3: decide, write back and account
+  logic                            p3_check;
+  logic                            p3_flush;
+  logic        [  CLASS_WIDTH-1:0] p3_class;
+  logic                            p3_weighted;
+  logic signed [DEFICIT_WIDTH-1:0] p3_deficit_now;
+  logic                            p3_allowed;
+  logic                            p3_held_off;
+  logic                            p3_req_fits;
+  logic                            p3_end_fits;
+  logic                            p3_min_own_fits;
+  logic                            p3_grant;
+  logic                            p3_shared_wait;
+  logic                            p3_own_block;
+  logic                            p3_dirty;
+  logic        [              1:0] p3_ended_hits;
+  logic        [          CNT-1:0] p3_amount;
+  logic        [          CNT-1:0] p3_grant_new;
+  logic        [          CNT-1:0] p3_release;
+  logic                            p3_still_pending;
+  logic signed [DEFICIT_WIDTH-1:0] p3_deficit_new;
+  logic                            p3_deficit_used;
+
+  function automatic logic fits_room(input logic [CNT-1:0] amount,
+                                     input logic signed [ROOM_WIDTH-1:0] room);
+    return $signed({3'b000, CELL_COUNT_WIDTH'(amount)}) <= room;
+  endfunction
+
+  assign p3_check = (p3_op_q == OP_CHECK);
+  assign p3_flush = (p3_op_q == OP_FLUSH);
+  assign p3_class = p3_flow_q[CLASS_WIDTH-1:0];
+  assign p3_weighted = !strict_class(p3_class);
+  assign decide_flow = p3_flow_q;
+  assign p3_deficit_now = decide_fresh ? p3_deficit_fresh_q : p3_deficit_q;
+  assign p3_allowed = !p3_weighted || (p3_deficit_now > 0);
+  assign p3_held_off = hold_valid_q && hold_flow_q != p3_flow_q && class_level(
+      p3_class
+  ) <= hold_level_q;
+
+  assign p3_req_fits = p3_req_ahead_q && $signed(
+      {2'b00, p3_req_amount_q}
+  ) <= p3_cap_room_q && fits_room(
+      p3_req_amount_q, pool_room_q
+  ) && fits_room(
+      p3_req_amount_q, total_room_q
+  ) && fits_room(
+      p3_req_amount_q, class_room_q[p3_class]
+  );
+  assign p3_end_fits = p3_end_ahead_q && $signed(
+      {2'b00, p3_end_amount_q}
+  ) <= p3_cap_room_q && fits_room(
+      p3_end_amount_q, pool_room_q
+  ) && fits_room(
+      p3_end_amount_q, total_room_q
+  ) && fits_room(
+      p3_end_amount_q, class_room_q[p3_class]
+  );
+  assign p3_min_own_fits = $signed(
+      {2'b00, p3_end_ahead_q ? p3_end_amount_q : p3_req_amount_q}
+  ) <= p3_cap_room_q;
+
+  assign p3_grant = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
+      (p3_req_fits || p3_end_fits);
+  assign p3_shared_wait = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
+      !p3_req_fits && !p3_end_fits && p3_static_ok_q && p3_min_own_fits;
+  assign p3_own_block = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
+      !p3_req_fits && !p3_end_fits && !(p3_static_ok_q && p3_min_own_fits);
+
+  // The larger target that fits
+  assign p3_amount = p3_req_fits ? p3_req_amount_q : p3_end_amount_q;
+  assign p3_grant_new = !p3_grant ? p3_grant_total_q : (p3_req_fits ? p3_req_total_q : p3_seg_end_q);
+  assign p3_still_pending = count_ahead(p3_req_total_q, p3_grant_new);
+
+  // Counts moved after the read
+  assign p3_dirty = p3_dirty_q || (taken_wr_valid && taken_wr_flow == p3_flow_q);
+  assign p3_ended_hits = p3_ended_hits_q + 2'(ended_wr_valid && ended_wr_flow == p3_flow_q);
+  assign p3_release = p3_outstanding_q - CNT'(p3_ended_hits);
+
+  // Deficit in cells. A flow that empties keeps a debt and drops a surplus.
+  always_comb begin
+    p3_deficit_used = p3_weighted && p3_check && !p3_held_off && p3_req_ahead_q &&
+        !p3_shared_wait && !p3_own_block;
+    p3_deficit_new = p3_deficit_q;
+    if (p3_deficit_used) begin
+      p3_deficit_new = p3_deficit_now - (p3_grant ? $signed(DEFICIT_WIDTH'(p3_amount)) : '0);
+    end
+    if (p3_check && !p3_still_pending && !p3_dirty && p3_deficit_new > 0) p3_deficit_new = '0;
+  end
+
+  always_comb begin
+    grant_ram_wr = 1'b0;
+    grant_ram_wr_flow = p3_flow_q;
+    grant_wr_data = '{grant_total: p3_grant_new, deficit: p3_deficit_new, ended_base: '0};
+    if (init_valid) begin
+      grant_ram_wr = 1'b1;
+      grant_ram_wr_flow = init_flow;
+      grant_wr_data = '0;
+    end else if (p3_flush) begin
+      grant_ram_wr = 1'b1;
+      grant_wr_data = '{
+          grant_total: '0,
+          deficit: '0,
+          ended_base: p3_ended_q + CNT'(p3_ended_hits)
+      };
+    end else if (p3_check) begin
+      grant_ram_wr = 1'b1;
+      grant_wr_data.ended_base = p3_ended_base_q;
+    end
+  end
+
+  // Selection state
+  assign update_valid = p3_check;
+  assign update_flow = p3_flow_q;
+  assign update_clear_pending = !p3_still_pending && !p3_dirty;
+  assign update_clear_active = p3_weighted && (!p3_allowed || p3_own_block ||
+      (p3_grant && p3_deficit_new <= 0));
+  assign update_clear_fresh = p3_deficit_used && decide_fresh;
+  // A flow that waits on shared room stays in the round, even when a check of
+  // it that was decided after its pick cleared it, so that it can claim the hold
+  assign update_set_active = p3_shared_wait;
+
+  // Report the new total
+  assign grant_wr_valid = p3_grant || p3_flush;
+  assign grant_wr_flow = p3_flow_q;
+  assign grant_wr_total = p3_flush ? '0 : p3_grant_new;
+  assign grant_wr_flush = p3_flush;
+
+  // Hold the shared room for a flow that waits on it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_flow_q  <= '0;
+      hold_level_q <= LEVEL_WEIGHTED;
+    end else begin
+      if (hold_valid_q && hold_flow_q == p3_flow_q && (p3_flush || (p3_check && !p3_shared_wait))) begin
+        hold_valid_q <= 1'b0;
+      end else if (p3_shared_wait && (!hold_valid_q || class_level(p3_class) > hold_level_q)) begin
+        hold_valid_q <= 1'b1;
+        hold_flow_q  <= p3_flow_q;
+        hold_level_q <= class_level(p3_class);
+      end
+    end
+  end
+
+  // Releases and occupancy, registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pool_valid_q <= 1'b0;
+      release_pool_q       <= '0;
+      release_class_q      <= '0;
+      occupancy_q          <= '0;
+      occupancy_sum_q      <= '0;
+    end else begin
+      logic [CELL_COUNT_WIDTH+2:0] sum;
+      release_pool_valid_q <= return_valid || release_valid;
+      if (return_valid || release_valid || release_pool_valid_q) begin
+        release_pool_q <= (return_valid ? (CNT + 1)'(return_amount) : '0) +
+            (CNT + 1)'(release_valid);
+        for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+          release_class_q[traffic_class] <=
+              ((return_valid && return_class == CLASS_WIDTH'(traffic_class)) ?
+               (CNT + 1)'(return_amount) : '0) +
+              (CNT + 1)'(release_valid && release_class == CLASS_WIDTH'(traffic_class));
+        end
+      end
+      if (occupancy_q != egress_credit_occupancy) occupancy_q <= egress_credit_occupancy;
+      sum = '0;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        sum = sum + (CELL_COUNT_WIDTH + 3)'(occupancy_q[traffic_class]);
+      end
+      if (sum != occupancy_sum_q) occupancy_sum_q <= sum;
+    end
+  end
+
+  // Counts and rooms. The part of each room that does not depend on the
+  // decision is summed alongside it, and the decision only subtracts.
+  logic signed [ ROOM_WIDTH-1:0]                 delta;
+  logic signed [ ROOM_WIDTH-1:0]                 pool_room_base;
+  logic signed [ ROOM_WIDTH-1:0]                 total_room_base;
+  logic signed [ ROOM_WIDTH-1:0]                 class_room_base [NUM_CLASSES];
+  logic        [ USED_WIDTH-1:0]                 pool_used_base;
+  logic        [NUM_CLASSES-1:0][USED_WIDTH-1:0] class_out_base;
+
+  always_comb begin
+    delta = '0;
+    if (p3_grant) delta = ROOM_WIDTH'(p3_amount);
+    else if (p3_flush) delta = -$signed(ROOM_WIDTH'(p3_release));
+  end
+
+  always_comb begin
+    logic [USED_WIDTH-1:0] release_pool;
+    release_pool = release_pool_valid_q ? USED_WIDTH'(release_pool_q) : '0;
+    pool_used_base = pool_used_q - release_pool;
+    pool_room_base = $signed(ROOM_WIDTH'(cfg.credit_pool)) - $signed(ROOM_WIDTH'(pool_used_q)) +
+        $signed(ROOM_WIDTH'(release_pool));
+    total_room_base = $signed(ROOM_WIDTH'(cfg.total_limit)) - $signed(ROOM_WIDTH'(pool_used_q)) -
+        $signed(ROOM_WIDTH'(occupancy_sum_q)) + $signed(ROOM_WIDTH'(release_pool));
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      logic [USED_WIDTH-1:0] class_release;
+      class_release = release_pool_valid_q ? USED_WIDTH'(release_class_q[traffic_class]) : '0;
+      class_out_base[traffic_class] = class_out_q[traffic_class] - class_release;
+      class_room_base[traffic_class] = $signed(ROOM_WIDTH'(cfg.class_limit[traffic_class])) -
+          $signed(ROOM_WIDTH'(class_out_q[traffic_class])) -
+          $signed(ROOM_WIDTH'(occupancy_q[traffic_class])) + $signed(ROOM_WIDTH'(class_release));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_used_q  <= '0;
+      class_out_q  <= '0;
+      pool_room_q  <= '0;
+      total_room_q <= '0;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        class_room_q[traffic_class] <= '0;
+      end
+    end else begin
+      pool_used_q  <= pool_used_base + USED_WIDTH'(delta);
+      pool_room_q  <= pool_room_base - delta;
+      total_room_q <= total_room_base - delta;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        if (p3_class == CLASS_WIDTH'(traffic_class)) begin
+          class_out_q[traffic_class]  <= class_out_base[traffic_class] + USED_WIDTH'(delta);
+          class_room_q[traffic_class] <= class_room_base[traffic_class] - delta;
+        end else begin
+          class_out_q[traffic_class]  <= class_out_base[traffic_class];
+          class_room_q[traffic_class] <= class_room_base[traffic_class];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+// Egress credit scheduler definitions
+
+package ats_fi_credit_sched_pkg;
+
+  import ats_pkg::*;
+
+  localparam int unsigned CNT = CREDIT_COUNT_WIDTH;
+
+  // Deficit in cells, signed; a weight of w adds w << QUANTUM_SHIFT per round
+  localparam int unsigned DEFICIT_WIDTH = 17;
+  localparam int unsigned QUANTUM_SHIFT = 4;
+
+  // Priority levels for the shared-room hold
+  localparam logic [1:0] LEVEL_WEIGHTED = 2'd0;
+  localparam logic [1:0] LEVEL_CLASS6 = 2'd1;
+  localparam logic [1:0] LEVEL_CLASS7 = 2'd2;
+
+  // Counts taken from the source, owned by the entry path
+  typedef struct packed {
+    logic [CNT-1:0]       req_total;
+    logic [CNT-1:0]       seg_end;
+    logic [CNT-1:0]       ret_total;
+    logic [SEQ_WIDTH-1:0] next_seq;
+  } credit_taken_t;
+
+  // Grant state, owned by the grant path
+  typedef struct packed {
+    logic [CNT-1:0]                  grant_total;
+    logic signed [DEFICIT_WIDTH-1:0] deficit;
+    logic [CNT-1:0]                  ended_base;
+  } credit_grant_state_t;
+
+  function automatic logic [1:0] class_level(input logic [CLASS_WIDTH-1:0] traffic_class);
+    if (traffic_class == 3'd7) return LEVEL_CLASS7;
+    if (traffic_class == 3'd6) return LEVEL_CLASS6;
+    return LEVEL_WEIGHTED;
+  endfunction
+
+endpackage
