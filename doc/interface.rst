@@ -491,6 +491,8 @@ every allocator within 64 cycles of its link leaving UP.
 
 .. include:: spec/link.rst
 
+.. include:: spec/pe.rst
+
 .. include:: spec/registers.rst
 
 .. include:: spec/credit.rst
