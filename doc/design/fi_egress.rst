@@ -1,0 +1,444 @@
+FI resequencer and egress design
+================================
+
+The egress path of the FI writes every good cell of its plane links into one
+egress buffer, puts the cells of each unicast flow back in order, rebuilds
+packets per flow or per multicast plane, and sends them on the four host ports.
+It is two units. ``ats_fi_egress`` takes the plane links, owns the buffer, the
+reassembly and the host ports, and instantiates ``ats_fi_reseq``, which owns
+the order of the cells. The port between the two is private to them, so the
+top connects ``ats_fi_egress`` only. The behaviour at the ports is specified in
+the FI egress chapter of the specification, and this note covers how it is
+built.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ats_fi_egress``
+     - The parts below, the initialization done signal and the events
+   * - ``ats_fi_egress_write``
+     - Per-plane staging, write slots, header checks and the write tracker
+   * - ``ats_fi_egress_alloc``
+     - One free list per bank, the bank of each write, final read grants and
+       the frees
+   * - ``ats_fi_egress_buffer``
+     - The slice RAMs and the read trackers
+   * - ``ats_fi_egress_read_arb``
+     - Up to two read visits a cycle from the four host ports
+   * - ``ats_fi_egress_reasm``
+     - Cell header store, per-context reassembly, the chains and the enqueue
+       FIFO
+   * - ``ats_fi_egress_queue``
+     - Thirty-two port and class queues of descriptors
+   * - ``ats_fi_egress_walk``
+     - Per port: class choice and the walk of a descriptor's cells
+   * - ``ats_fi_egress_pack``
+     - Per port: return slots, repacking into words, the word FIFO and the
+       AXI4-Stream master
+   * - ``ats_fi_egress_account``
+     - Unicast occupancy, multicast counts and pause, credit end merge
+   * - ``ats_fi_reseq``
+     - The parts below, the clearing sweep and the output merge
+   * - ``ats_fi_reseq_store``
+     - Tails, links, the two head banks and the busy, fresh and link flags
+   * - ``ats_fi_reseq_append``
+     - The unicast append pipeline and its repair
+   * - ``ats_fi_reseq_release``
+     - The release engine and the expected-number copies
+   * - ``ats_fi_reseq_sweep``
+     - The loss sweep, the block and report RAMs
+   * - ``ats_fi_reseq_mcast``
+     - Multicast contexts, epochs, timeouts and the multicast event FIFO
+
+Types private to the pair are in ``ats_fi_egress_pkg``. The shared package has
+a section for the source reports and discard notes that come from the credit
+scheduler and for the event pulses.
+
+Ports
+-----
+
+.. list-table:: ``ats_fi_egress`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``frame``
+     - in
+     - ``frame_t``
+     - Taken by convention, not used
+   * - ``cfg``
+     - in
+     - ``fi_cfg_t``
+     - ``node_id``, ``port_map``, ``egress_weight``, ``loss_timeout``,
+       ``mcast_timeout``, ``mcast_pause_threshold``,
+       ``mcast_resume_threshold`` and ``total_limit``
+   * - ``link_egress_beat_valid``, ``link_egress_beat``
+     - in
+     - logic, ``cell_beat_t`` per plane
+     - ``rx_beat_valid`` and ``rx_beat`` of each plane link
+   * - ``fi_host_t*``
+     - out, in
+     - as the interface specification
+     - The four host port masters
+   * - ``egress_credit_end_valid``, ``egress_credit_end``
+     - out
+     - logic, ``credit_end_t``
+     - One credit end a cycle: a unicast cell written or dropped, or a
+       declared loss
+   * - ``egress_credit_held``
+     - out
+     - 8 x 16 bits
+     - Unicast cells held in the buffer per class
+   * - ``credit_reseq_status_valid``, ``credit_reseq_status``
+     - in
+     - logic, ``source_status_t``
+     - Next sequence number reported by a source for one class
+   * - ``credit_reseq_discard_valid``, ``credit_reseq_discard``
+     - in
+     - logic, ``source_discard_t``
+     - Discard entries, taken but not used yet
+   * - ``egress_link_paused``
+     - out
+     - 8 bits
+     - Multicast pause per class for ``tx_local.paused`` of every link
+   * - ``init_done``
+     - out
+     - logic
+     - The clearing sweeps are done
+   * - ``events``
+     - out
+     - ``fi_egress_events_t``
+     - One-cycle pulses for the statistics
+
+The private port carries a ``reseq_cell_t`` for every cell written (cell
+number, plane, type, source, class, sequence number, epoch and segment flags)
+and returns a ``reseq_release_t`` for every cell in context order, with flags
+for cells missing before it and for a cell to free unused. A release without a
+cell closes a context's open packet. Declared losses come back as
+``credit_end_t`` with a ready, because they give way to the credit ends of the
+write.
+
+Cell write
+----------
+
+Each plane's beats enter a nine-entry flop FIFO. Plane ``p`` may start a cell
+in cycles ``p`` mod 8 of a free-running counter, so the cells that finish on
+several planes in one cycle start their writes in different cycles. A cell
+whose first beat arrives in cycle ``a`` starts between ``a + 1`` and ``a + 8``,
+and its beats leave the FIFO one a cycle from then. At most eight beats of a
+plane wait at a time, which is the worst case of the staging, and the ninth
+entry covers the push in the cycle of a full FIFO. The bound checker asserts
+that the staging never refuses a beat.
+
+In the start cycle (stage W) the header of beat 0 is checked, a cell is
+allocated and the first beat leaves the FIFO. The write tracker then takes beat
+``b`` from the same FIFO in cycle ``s + b`` and writes it into slice ``b`` in
+cycle ``s + 1 + b``. The cell's record goes to the resequencer, its header
+fields to the header store and its credit end to the account in cycle
+``s + 1``.
+
+Egress buffer
+-------------
+
+The buffer is ``EGRESS_CELLS / 256`` banks of eight 256-bit slices, each slice
+an ``ats_ram_1rw`` of 256 rows (one ASAP7 256x256 macro). A cell is a bank and
+a row, and its beat ``b`` is in slice ``b``. A write or a read that starts in
+cycle ``s`` uses slice ``b`` in cycle ``s + 1 + b``, so accesses that start in
+different cycles never meet, and accesses that start together meet on every
+slice. Per cycle one write and up to two reads may start, in three different
+banks.
+
+Two read streams are needed because the four host ports can together drain
+256 bytes a cycle while a cell holds 240, and because a packet that starts
+after other data in its first cell makes that cell be read again. With one
+read a cycle the ports fall behind at full load. The reads are chosen a cycle
+ahead, in different banks. The write then takes the next bank from a rotating
+pointer that has a free cell and no read. Only when every free cell is in a
+read's bank does that read give way (the later one first), and the port
+retries it in the next cycle. That needs the other banks completely full.
+
+Resequencer
+-----------
+
+A list is a flow (source FI and class) and a plane, 4,096 lists at full size.
+Its cells are linked in plane order through the node RAM, which is indexed by
+cell and holds the next cell and its sequence number. The tail RAM holds the
+last cell of each list. A flop per list says whether the list holds cells
+(busy), and a flop per cell whether its link has been written.
+
+The head of a list is written by two parties, the append pipeline for a cell
+into an empty list and the release engine when it moves a head on. Each has
+its own bank of head RAMs (one per plane, indexed by flow), and a fresh flag
+per list says which bank is newer. A load reads both banks and picks.
+
+Append (stages A0 to A2). A0 reads the tail and the flow's expected number. A1
+links the cell behind the tail, or makes it the head of an empty list and sets
+busy and fresh. Two appends to one list are eight cycles apart, because one
+plane starts at most one cell per eight cycles. A2 repairs the one race of the
+scheme: when the release engine pops a list's last cell in the cycle of a link
+onto it, or the next, the busy flag is cleared one cycle late and the link is
+lost. A2 compares the engine's report of such pops with the last two links and
+makes the linked cell a new head instead.
+
+Release engine. A new head that may be released (its number is the flow's
+expected one, or behind it) sets the flow's wake flag unless the flow is held
+by the engine already, in which case the head is merged into the held state. A
+registered round-robin tree over the wake flags and a small FIFO of loss
+declarations feed the load stage, which reads the expected number, the gap
+flag and the eight heads of one flow a cycle. A loaded flow with nothing to do
+is dropped, and the others wait in a three-entry queue. The active flow's
+state is in registers. Each cycle it releases the head whose number is the
+expected one (or drops a head behind it), and the popped cell's link is read.
+In the next cycle the link's data gives that list's new head, so one list can
+release in consecutive cycles, and when the flow has nothing left its state is
+written back while the next loaded flow releases in the same cycle. The engine
+therefore releases one cell a cycle, back to back from one flow and from one
+list. The expected number has three RAM copies, for the load, the append and
+the sweep, written together.
+
+Loss sweep. One flow is visited per cycle. A flow with cells waiting is blocked
+on its expected number, and the block RAM keeps that number and the cycle of
+the first visit that saw it. A later visit that finds the same number declares
+it lost once ``loss_timeout`` has passed and the report RAM holds a next number
+ahead of it, by sending a skip to the engine, which applies it only if the flow
+still waits on that number. A declaration therefore never comes from an old
+deadline, and never before the timeout.
+
+Multicast. Each plane has a context in flops (open segment, next number,
+source and class, idle counter) and each source its latest epoch. A multicast
+cell is checked in the cycle it is written and gives one event into a FIFO of
+``EGRESS_CELLS + NUM_PLANES`` entries. Every entry but a timeout holds a
+distinct buffer cell, and a plane has at most one timeout waiting per segment
+start. Unicast releases and multicast events take turns at the output.
+
+Reassembly
+----------
+
+Stage R0 reads the context (520 contexts at full size, 512 flows and one per
+plane) and the cell's header fields. Stage R1 splits the cell into pieces: a
+continuation of the open packet, whole packets, and a trailing packet start.
+The whole packets that complete in the cell, with the open packet they may
+complete, form one run descriptor named by the cell. A broken open packet
+gives a discard descriptor named by its last cell, whose visits only free
+cells. A context is written back in R1 and forwarded to R0 when the next event
+is for it. R1 links the cell into the context's chain (two copies, one for
+each pair of host ports) while a packet is open.
+
+A cell is freed by the visit of its last piece. Run visits free every cell but
+the last, and the last when nothing follows the run in it. Cells that carry
+only pieces of a discarded packet, dropped cells and malformed cells are
+freed by reassembly directly.
+
+The enqueue FIFO takes two descriptors a cycle, so a discard and a run of one
+cell enter together. Reassembly takes an event only while the FIFO has room
+for two events, which it drains at one descriptor a cycle.
+
+Host ports
+----------
+
+Descriptors wait in 32 linked lists (port and class) over a descriptor RAM and
+a link RAM indexed by descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
+
+The walker of a port keeps one descriptor ahead. Classes 7 and 6 go first,
+then deficit round robin over classes 0 to 5, with a quantum of the class
+weight times 32 chunks. The walker reads the chain one link per two cycles
+ahead of its visits, and asks for a read visit per cell. A visit of a cell is
+asked only after the cell's link has been read, so a freed cell has no link
+left to read.
+
+A data visit fills one of four return slots of eight beats. A slot is free
+again once its chunks are taken and its last beat has arrived. The repacker
+takes up to eight chunks a cycle from the oldest slot into a queue of twelve
+chunks, each marked with its packet start, end, valid bytes and length, and
+takes one word a cycle out of it, a packet end closing the word. Words wait in
+a 32-word FIFO.
+
+A packet starts only when the FIFO holds ``min(W, W/16 + 12)`` of its words,
+``W`` being its length in words, counting only words pushed five or more cycles
+ago because the FIFO needs up to five cycles to bring a word to its output.
+The ``W/16`` covers a port that gets one read in four cycles of 15 chunks
+against 16 chunks drained, and the twelve words cover the read latency and a
+first cell with little of the packet. The bound checker asserts that no packet
+has a gap, and the stress test backs up all four ports and releases them
+together.
+
+RAMs
+----
+
+.. list-table:: RAMs at full size, and their accesses per cycle at most
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Accesses per cycle
+   * - Buffer slices
+     - 32 of 256 x 256, ``ats_ram_1rw``
+     - One: the write or one of the two reads that reach it
+   * - Header store
+     - 1,024 x 55, ``ats_ram_1r1w``
+     - One write (cell write), one read (R0)
+   * - Context RAM
+     - 520 x 65
+     - One read (R0), one write (R1 or clearing)
+   * - Chain RAM, two copies
+     - 1,024 x 11 each
+     - One write each (R1), one read each (walkers of a port pair, alternate
+       cycles)
+   * - Descriptor RAM
+     - 2,048 x 57
+     - One write (enqueue), one read (dequeue)
+   * - Queue link RAM
+     - 2,048 x 12
+     - One write (enqueue), one read (dequeue)
+   * - Word FIFOs, four
+     - 32 x 544 each, in ``ats_fifo_ram``
+     - One write, one read
+   * - Tail RAM
+     - 4,096 x 11
+     - One read (A0), one write (A1)
+   * - Node RAM
+     - 1,024 x 23
+     - One write (A1), one read (pop)
+   * - Head RAMs, two banks of eight
+     - 512 x 23 each
+     - Set bank: one write (new head), one read (load). Write-back bank: one
+       write (flow leaving), one read (load)
+   * - Expected number, three copies
+     - 512 x 13 and two of 512 x 12
+     - One write (flow leaving or clearing), one read each
+   * - Multicast event FIFO
+     - 1,032 x 24, in ``ats_fifo_ram``
+     - One write, one read
+   * - Report RAM
+     - 512 x 13
+     - One write (report or clearing), one read (sweep)
+   * - Block RAM
+     - 512 x 30
+     - One read and one write (sweep or clearing)
+
+Every read of an address written in the same cycle is bypassed. Flop arrays
+are the busy and fresh flags (4,096 each), the link flags (1,024), the wake
+flags (512), the free lists (four of 256 x 8), the staging (eight of 9 x 258)
+and the return slots (four ports of 4 x 8 x 256).
+
+Multicast room
+--------------
+
+Multicast must not overflow the buffer before pause takes effect. Take the
+host ports stalled and unicast holding its ``TOTAL_LIMIT`` of 512 cells. When
+the count of complete multicast cells crosses ``MCAST_PAUSE``, each of the
+eight planes may be inside a segment whose packets complete only at its end,
+which is up to 54 cells when short packets precede a 9,216-byte one. These
+cells are not counted yet. Before the pause reaches the PE, each plane may
+start one more segment, which is then sent whole, another 54 cells. The room
+needed above the threshold is therefore 8 x 54 x 2 = 864 cells, 624 with
+39-cell segments.
+
+This cannot be met with 1,024 cells. Unicast leaves 512 cells, and the room
+alone needs 864, so even a threshold of zero falls short. The buffer needs
+512 + ``MCAST_PAUSE`` + 864 cells: 1,415 for a threshold of one 39-cell packet,
+so 1,536 cells (six banks), and 1,760 for the reset value of 384, so 1,792
+cells (seven banks). The RTL takes any ``EGRESS_CELLS`` of three to eight banks
+of 256, but only 1,024 has been run. With 1,024 cells the egress protects
+unicast instead: multicast cells beyond ``EGRESS_CELLS - TOTAL_LIMIT`` are
+dropped and counted, which breaks their segments and discards their packets.
+
+Timing
+------
+
+The logic is written for 450 MHz but has not been synthesized yet. The
+tightest loops are these. The release engine compares the node RAM output
+(a popped list's next head) with the expected number, picks a plane and sends
+the chosen cell to the node RAM address in the same cycle. The write stage
+reads the staged header, chooses a bank and takes the free list head into the
+slice address. The repacker selects eight chunks of 16 and compares each with
+four packet ends. Arbiters over more than 16 requesters (the wake flags) use
+``ats_arb_rr_tree``.
+
+Assertions
+----------
+
+``ats_fi_reseq_chk`` checks the release and loss handshakes, that nothing
+leaves during initialization, that every release of a flow carries its next
+expected number against a model of its own (so nothing is released out of
+order or twice) and every dropped cell lies behind it, that the active flow
+holds heads only of busy lists, that two new heads in a cycle are on different
+planes, that the multicast event FIFO never fills, and that a loss is declared
+only below the source's last report.
+
+``ats_fi_egress_chk`` checks on each host port the AXI4-Stream hold rules,
+``tkeep`` contiguity and fullness, ``tuser`` steady inside a packet and no gap
+inside a packet, no transfer during initialization, the cell framing of every
+plane link and that the staging never refuses a beat, that a cell is allocated
+only while free, freed only while held and read only while held, that a write
+and the reads that start with it, and two reads, use different banks, the
+enqueue FIFO depth and the unicast count. The common checkers cover the FIFOs,
+the arbiters and the RAM wrappers inside.
+
+Verification
+------------
+
+The resequencer testbench (``dv/unit/fi_reseq``) plays the egress side: it
+hands out cell numbers, presents cells at the plane write slots with per-plane
+skew, and checks every release against an order model and the multicast rules
+written in the testbench. The egress testbench (``dv/unit/fi_egress``) builds
+cells from packets as the packer would, sprays unicast cells over the planes
+and multicast segments on the plane of their group, drives the plane links and
+checks every packet on the host ports byte for byte, with the packets a lost
+cell touches expected to be discarded.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - What it runs
+   * - ``fi_reseq_unicast``
+     - 12,000 cells of 32 flows over four planes with random skew
+   * - ``fi_reseq_wrap``
+     - 4,200 cells of one flow through 4,095 while 4,090 is held back
+   * - ``fi_reseq_back_to_back``
+     - One flow behind a held cell, three cells a plane in a row, all ready
+   * - ``fi_reseq_mcast``
+     - Segments on every plane with skipped cells, old epochs and lost tails
+   * - ``fi_reseq_loss``
+     - Lost cells declared after the timeout, none without a report, a late
+       copy dropped
+   * - ``fi_reseq_all_wide``
+     - All of the above at eight FIs and eight planes
+   * - ``fi_egress_traffic``
+     - Unicast and multicast, 64 to 9,216 bytes, random ``tready`` on all
+       ports
+   * - ``fi_egress_packing``
+     - Short packets several to a cell, 9,216-byte packets, cells filled
+       exactly
+   * - ``fi_egress_loss``
+     - Lost cells among 300 to 400-byte packets, which mostly carry one
+       packet's tail and the next one's head, and lost middle cells of long
+       packets, unicast and multicast
+   * - ``fi_egress_shares``
+     - One port backed up with every class: strict order of 7 and 6, shares of
+       0 to 5 within 20% of the weights
+   * - ``fi_egress_stress``
+     - All four ports backed up with long packets, released together
+   * - ``fi_egress_reset``
+     - A reset in mid-traffic, then traffic of a new session
+   * - ``fi_egress_traffic_wide``, ``fi_egress_loss_wide``,
+       ``fi_egress_stress_wide``
+     - Traffic, loss and stress at eight FIs and eight planes
+
+Not built yet
+-------------
+
+* Discard entries are taken at the port and ignored, so a cell discarded at a
+  dead plane waits for the loss timeout.
+* A number is not declared lost when every healthy plane's list of the flow has
+  moved past it. Only the timeout declares loss.
+* The restart of a peer (a new session) does not flush that source's flows and
+  cells.
+* The multicast pause has one threshold for all classes, and the buffer is too
+  small for the pause to be lossless, as worked out above.
+* The logic has not been synthesized or timed.

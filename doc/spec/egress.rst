@@ -1,0 +1,121 @@
+FI egress behaviour
+===================
+
+This chapter says what an FI does with the good cells its plane links deliver,
+up to the packets on its four host ports. It completes the host interface and
+cell rules of the interface specification. The registers named here are in the
+register chapter.
+
+Cells taken
+-----------
+
+A cell is taken when its header has a cell type of unicast or multicast, a
+source FI below ``NUM_FI`` and, for unicast, a destination equal to the FI's
+own node number. Any other cell is dropped and counted. A multicast cell is
+also dropped when the multicast cells held reach ``EGRESS_CELLS`` minus
+``TOTAL_LIMIT``, and any cell is dropped when the egress buffer has no free
+cell. Nothing is taken while the FI is initializing.
+
+Once the FI is initialized, every unicast cell of a valid source addressed to
+this FI ends its credit, whether it is taken or dropped for room. Its credit end is given to the credit
+scheduler in the cycle after the cell's write is decided, which is at most ten
+cycles after its first beat arrived.
+
+A taken cell is malformed when its boundary fields cannot be true: no data
+chunks, more than four ends, ends not in ascending order, an end at or past
+``num_chunks``, chunks after the last end in a cell that is not full, or such
+chunks in the last cell of a segment. A malformed cell is kept in sequence but
+is treated as missing for reassembly.
+
+Unicast order
+-------------
+
+A unicast flow at the egress is a source FI and class. Its cells are released
+to reassembly strictly in sequence number order, wrapping from 4,095 to 0, and
+no number is released twice. A cell whose number is behind the flow's next
+expected number (by 1 to 2,047) is dropped when it becomes the oldest cell of
+its plane for the flow.
+
+When a flow has waited for one number for ``LOSS_TIMEOUT`` cycles, with cells
+behind it present, that number is declared lost, provided the source's last
+reported next number is ahead of it. A declaration ends one credit of the flow.
+The wait is measured from a visit of the loss sweep, which visits every flow
+once per ``NUM_FI`` times 8 cycles, so a number is declared lost no earlier than
+``LOSS_TIMEOUT`` cycles and no later than ``LOSS_TIMEOUT`` plus two sweep
+periods and a few cycles after the flow started to wait for it, as long as the
+report allows it.
+A ``LOSS_TIMEOUT`` of 0 turns declarations off. Discard entries from the
+sources are taken but not yet acted on.
+
+Multicast order
+---------------
+
+Multicast cells are not reordered. Each plane has one multicast context, and a
+segment is taken whole from one plane. A cell with ``seg_start`` opens a
+segment. Each further cell of the segment must carry the next sequence number
+and the segment's source FI and class. A cell that breaks this is dropped,
+the segment is broken, and every later cell on that plane is dropped until the
+next ``seg_start``. A new ``seg_start`` while a segment is open breaks the open
+segment and opens the new one. A segment with no cell for ``MCAST_TIMEOUT``
+cycles is broken.
+
+Each source FI has a latest epoch. A cell whose epoch is one or two ahead of it
+(modulo 4) makes its epoch the latest, and a cell whose epoch is three ahead,
+that is one behind, is dropped and breaks the segment it belongs to. The first
+multicast cell of a source after reset sets its epoch.
+
+Packets
+-------
+
+Packets are rebuilt per context: a unicast flow, or a plane for multicast. A
+packet is delivered only once all its cells are present and in order. When a
+cell is missing or malformed, the packet it interrupts is discarded whole, and
+so is every cell that continues it, up to the next packet start. A packet that
+starts after the missing cell is delivered. In a broken multicast segment every
+packet that reaches past the break is discarded.
+
+A packet leaves on host port ``PORT_MAP[src_port]``, where ``src_port`` is taken
+from the first cell of its segment, or from the first cell after a missing one.
+Packets of one flow (source FI, source host port and class) leave in the order
+they were sent, with the ``tuser`` fields of the interface specification.
+Multicast packets follow the same port map.
+
+Host ports
+----------
+
+Each host port sends a packet as consecutive transfers, 64 bytes each but the
+last, with ``tkeep`` exact on the last. Once the first transfer of a packet is
+valid, ``tvalid`` stays high until its last transfer is taken. ``tvalid`` never
+waits for ``tready``, and the transfer on the port holds until it is taken.
+
+A port chooses what to send next in runs. A run is either one packet that
+completes in a cell together with the whole packets that follow it in that
+cell, or a single packet when no other packet completes in its last cell.
+Class 7 runs go first, then class 6, then classes 0 to 5 by deficit round
+robin, with a quantum of ``EGRESS_WEIGHT`` times 512 bytes per turn (a weight
+of 0 counts as 1) and the deficit counted in 16-byte chunks of the runs sent.
+A class whose queue is empty at its turn loses its deficit. Classes 0 to 5
+share a busy port in proportion to their weights over many runs.
+
+Multicast pause
+---------------
+
+The egress counts the multicast cells it holds that carry only whole packets,
+that is every multicast cell held except those of packets still open. When
+this count goes above ``MCAST_PAUSE`` the FI pauses all multicast classes on
+all plane links, and when it falls below ``MCAST_RESUME`` it resumes them.
+
+Counters toward the credit scheduler
+------------------------------------
+
+The egress gives the credit scheduler the unicast cells it holds per class.
+A cell counts from its write until it is freed, which is when its last packet
+has been sent, discarded, or when it is dropped.
+
+Reset
+-----
+
+After reset the egress clears its state for the larger of 256 cycles and
+``NUM_FI`` times 8 plus ``NUM_PLANES`` cycles. It drops cells that arrive
+before then, and every ``tvalid`` stays low from the reset until a packet is
+ready after it. Packets and cells in flight at a reset are lost.

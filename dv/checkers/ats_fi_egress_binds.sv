@@ -1,0 +1,29 @@
+// Checker binds for the egress
+
+bind ats_fi_egress ats_fi_egress_chk #(
+    .NUM_PLANES  (NUM_PLANES),
+    .EGRESS_CELLS(EGRESS_CELLS)
+) u_egress_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .beat_valid    (link_egress_beat_valid),
+    .beat          (link_egress_beat),
+    .stage_in_ready(u_write.stage_in_ready),
+    .tvalid        (fi_host_tvalid),
+    .tready        (fi_host_tready),
+    .tdata         (fi_host_tdata),
+    .tkeep         (fi_host_tkeep),
+    .tlast         (fi_host_tlast),
+    .tuser         (fi_host_tuser),
+    .gap_error     (events.gap_error),
+    .alloc_valid   (alloc_valid),
+    .alloc_ok      (alloc_ok),
+    .alloc_cell    (alloc_cell),
+    .grant_valid   (grant_valid),
+    .grant_visit   (tent_visit_q),
+    .free_valid    (free_valid),
+    .free_cell     (free_cell),
+    .enqueue_count (u_reasm.enqueue_count_q),
+    .unicast_held  (egress_credit_held)
+);

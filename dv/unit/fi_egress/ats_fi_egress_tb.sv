@@ -1,0 +1,839 @@
+// Egress unit testbench
+
+module ats_fi_egress_tb;
+
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+
+  parameter int NUM_FI = 4;
+  parameter int NUM_PLANES = 4;
+  localparam int EGRESS_CELLS = 1024;
+  localparam int NODE_ID = 2;
+  localparam int SEQ_SPACE = 4096;
+  localparam int LOSS_TIMEOUT = 1500;
+  localparam int MCAST_TIMEOUT = 600;
+  localparam int SEG_LEN = 16;
+  localparam int COMMITTED_PACKETS = 6;
+  localparam int NUM_KEYS = 2 * MAX_FI * NUM_HOST_PORTS * NUM_CLASSES;
+  localparam longint WATCHDOG_CYCLES = 2000000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+
+  // Assert reset before the first edge, so every flop leaves its random state
+  initial #1 rst_n = 1'b0;
+
+  fi_cfg_t                                                      cfg;
+  logic              [    NUM_PLANES-1:0]                       beat_valid;
+  cell_beat_t        [    NUM_PLANES-1:0]                       beat;
+  logic              [NUM_HOST_PORTS-1:0]                       tvalid;
+  logic              [NUM_HOST_PORTS-1:0]                       tready;
+  logic              [NUM_HOST_PORTS-1:0][ HOST_DATA_WIDTH-1:0] tdata;
+  logic              [NUM_HOST_PORTS-1:0][ HOST_KEEP_WIDTH-1:0] tkeep;
+  logic              [NUM_HOST_PORTS-1:0]                       tlast;
+  host_tx_user_t     [NUM_HOST_PORTS-1:0]                       tuser;
+  logic                                                         credit_end_valid;
+  credit_end_t                                                  credit_end;
+  logic              [   NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] held;
+  logic                                                         status_valid;
+  source_status_t                                               status;
+  logic              [   NUM_CLASSES-1:0]                       paused;
+  logic                                                         init_done;
+  fi_egress_events_t                                            events;
+
+  ats_fi_egress #(
+      .NUM_FI      (NUM_FI),
+      .NUM_PLANES  (NUM_PLANES),
+      .EGRESS_CELLS(EGRESS_CELLS)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .frame                     ('0),
+      .cfg                       (cfg),
+      .link_egress_beat_valid    (beat_valid),
+      .link_egress_beat          (beat),
+      .fi_host_tvalid            (tvalid),
+      .fi_host_tready            (tready),
+      .fi_host_tdata             (tdata),
+      .fi_host_tkeep             (tkeep),
+      .fi_host_tlast             (tlast),
+      .fi_host_tuser             (tuser),
+      .egress_credit_end_valid   (credit_end_valid),
+      .egress_credit_end         (credit_end),
+      .egress_credit_held        (held),
+      .credit_reseq_status_valid (status_valid),
+      .credit_reseq_status       (status),
+      .credit_reseq_discard_valid(1'b0),
+      .credit_reseq_discard      ('0),
+      .egress_link_paused        (paused),
+      .init_done                 (init_done),
+      .events                    (events)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    cell_header_t                               header;
+    logic [PAYLOAD_CHUNKS-1:0][CHUNK_WIDTH-1:0] chunks;
+    longint                                     ready_at;
+  } tb_cell_t;
+
+  typedef struct {
+    int id;
+    int len;
+    bit discarded;
+  } expect_t;
+
+  string               test_name;
+  int                  seed;
+  int                  errors = 0;
+  longint              cycle = 0;
+  int                  ready_percent          [NUM_HOST_PORTS];
+  bit                  hold_port              [NUM_HOST_PORTS];
+  bit                  live = 1'b0;
+
+  // Cells waiting per plane, and the cell on the wire
+  tb_cell_t            plane_queue            [    NUM_PLANES] [          $];
+  longint              plane_last_at          [    NUM_PLANES];
+  tb_cell_t            wire_cell              [    NUM_PLANES];
+  int                  wire_beat              [    NUM_PLANES];
+  bit                  wire_busy              [    NUM_PLANES];
+
+  // Sources
+  int                  next_id = 1;
+  int                  unicast_seq            [        MAX_FI] [NUM_CLASSES];
+  int                  mcast_seq              [        MAX_FI] [NUM_CLASSES];
+  int                  spray_plane            [        MAX_FI];
+  int                  port_map               [NUM_HOST_PORTS];
+
+  // Expected packets per flow key, and packets being received per port
+  expect_t             expect_q               [      NUM_KEYS] [          $];
+  logic          [7:0] rx_bytes               [NUM_HOST_PORTS] [          $];
+  host_tx_user_t       rx_user                [NUM_HOST_PORTS];
+  bit                  rx_open                [NUM_HOST_PORTS];
+  int                  received = 0;
+  int                  discarded_expected = 0;
+  int                  discarded_skipped = 0;
+  longint              class_bytes            [NUM_HOST_PORTS] [NUM_CLASSES];
+  int                  class_order            [NUM_HOST_PORTS] [          $];
+  int                  gap_cycles = 0;
+  int                  credit_ends = 0;
+  int                  unicast_cells_sent = 0;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endtask
+
+  function automatic int key_of(bit mcast, int src_fi, int src_port, int traffic_class);
+    return ((int'(mcast) * MAX_FI + src_fi) * NUM_HOST_PORTS + src_port) * NUM_CLASSES +
+        traffic_class;
+  endfunction
+
+  // Packet bytes: the first eight name the packet, the rest follow from it
+  function automatic logic [7:0] packet_byte(int key, int id, int len, int index);
+    case (index)
+      0: return 8'(id);
+      1: return 8'(id >> 8);
+      2: return 8'(id >> 16);
+      3: return 8'(key);
+      4: return 8'(key >> 8);
+      5: return 8'(len);
+      6: return 8'(len >> 8);
+      7: return 8'h5a;
+      default: return 8'(id * 29 + index * 7 + (index >> 5) + key * 3);
+    endcase
+  endfunction
+
+  function automatic int packet_size(int mix);
+    case (mix)
+      0: return 64;
+      1: return rand_range(64, 256);
+      2: return rand_range(64, 1500);
+      3: return rand_range(1500, 9216);
+      4: return 9216;
+      6: return rand_range(300, 400);
+      7: return 1000;
+      default: begin
+        int pick;
+        pick = rand_range(0, 9);
+        if (pick < 4) return rand_range(64, 256);
+        if (pick < 8) return rand_range(257, 1500);
+        return rand_range(1501, 9216);
+      end
+    endcase
+  endfunction
+
+  // Queue a cell on its plane, after the previous one and a skew delay
+  task automatic queue_cell(int plane, tb_cell_t cell_in, int delay);
+    longint at;
+    at = cycle + delay;
+    if (at < plane_last_at[plane] + 8) at = plane_last_at[plane] + 8;
+    plane_last_at[plane] = at;
+    cell_in.ready_at = at;
+    plane_queue[plane].push_back(cell_in);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packer model: packets back to back into the cells of one segment. lose
+  // names a cell of the segment that never arrives (-1 for none), and every
+  // packet it touches is expected discarded, and for multicast every packet
+  // from there to the end of the segment.
+  // ---------------------------------------------------------------------------
+  task automatic send_segment(bit mcast, int src_fi, int src_port, int traffic_class, int packets,
+                              int mix, int lose, int plane_hint, int skew);
+    int lengths[$];
+    int ids[$];
+    int first_cell[$];
+    int last_cell[$];
+    int total_chunks;
+    int cells;
+    int key;
+    int chunk_at;
+    tb_cell_t cell_list[$];
+
+    key = key_of(mcast, src_fi, src_port, traffic_class);
+    // A segment closes at the first packet end at or past SEG_LEN cells
+    total_chunks = 0;
+    for (int index = 0; index < packets && total_chunks < SEG_LEN * PAYLOAD_CHUNKS; index++) begin
+      lengths.push_back(packet_size(mix));
+      ids.push_back(next_id);
+      next_id++;
+      total_chunks += (lengths[index] + 15) / 16;
+    end
+    packets  = lengths.size();
+
+    // Chunk positions of every packet in the segment
+    chunk_at = 0;
+    for (int index = 0; index < packets; index++) begin
+      int chunks;
+      chunks = (lengths[index] + 15) / 16;
+      first_cell.push_back(chunk_at / PAYLOAD_CHUNKS);
+      last_cell.push_back((chunk_at + chunks - 1) / PAYLOAD_CHUNKS);
+      chunk_at += chunks;
+    end
+    total_chunks = chunk_at;
+    cells = (total_chunks + PAYLOAD_CHUNKS - 1) / PAYLOAD_CHUNKS;
+
+    // Cells
+    for (int cell_index = 0; cell_index < cells; cell_index++) begin
+      tb_cell_t cell_new;
+      int ends;
+      int lo;
+      int hi;
+      cell_new.header = '0;
+      cell_new.chunks = '0;
+      lo = cell_index * PAYLOAD_CHUNKS;
+      hi = (lo + PAYLOAD_CHUNKS - 1 < total_chunks - 1) ? lo + PAYLOAD_CHUNKS - 1 : total_chunks - 1;
+      cell_new.header.cell_type = mcast ? CELL_MCAST : CELL_UNICAST;
+      cell_new.header.traffic_class = CLASS_WIDTH'(traffic_class);
+      cell_new.header.src_fi = FI_ID_WIDTH'(src_fi);
+      cell_new.header.src_port = HOST_PORT_WIDTH'(src_port);
+      cell_new.header.dest = mcast ? DEST_WIDTH'(77) : DEST_WIDTH'(NODE_ID);
+      cell_new.header.seg_start = cell_index == 0;
+      cell_new.header.seg_end = cell_index == cells - 1;
+      cell_new.header.seg_len = (mcast && cell_index == 0) ? SEG_LEN_WIDTH'(cells) : '0;
+      cell_new.header.num_chunks = CHUNK_INDEX_WIDTH'(hi - lo + 1);
+      if (mcast) begin
+        cell_new.header.seq = SEQ_WIDTH'(mcast_seq[src_fi][traffic_class]);
+        mcast_seq[src_fi][traffic_class] = (mcast_seq[src_fi][traffic_class] + 1) % SEQ_SPACE;
+      end else begin
+        cell_new.header.seq = SEQ_WIDTH'(unicast_seq[src_fi][traffic_class]);
+        unicast_seq[src_fi][traffic_class] = (unicast_seq[src_fi][traffic_class] + 1) % SEQ_SPACE;
+      end
+      ends = 0;
+      chunk_at = 0;
+      for (int index = 0; index < packets; index++) begin
+        int chunks;
+        chunks = (lengths[index] + 15) / 16;
+        for (int chunk = 0; chunk < chunks; chunk++) begin
+          int position;
+          position = chunk_at + chunk;
+          if (position >= lo && position <= hi) begin
+            for (int offset = 0; offset < CHUNK_BYTES; offset++) begin
+              int byte_index;
+              byte_index = chunk * CHUNK_BYTES + offset;
+              if (byte_index < lengths[index]) begin
+                cell_new.chunks[position-lo][offset*8+:8] =
+                    packet_byte(key, ids[index], lengths[index], byte_index);
+              end
+            end
+            if (position == lo && chunk != 0) cell_new.header.cont = 1'b1;
+            if (chunk == chunks - 1) begin
+              cell_new.header.ends[ends].last_chunk = CHUNK_INDEX_WIDTH'(position - lo);
+              cell_new.header.ends[ends].last_bytes = 4'((lengths[index] - 1) % CHUNK_BYTES);
+              ends++;
+            end
+          end
+        end
+        chunk_at += chunks;
+      end
+      cell_new.header.num_ends = 3'(ends);
+      cell_list.push_back(cell_new);
+    end
+
+    // Expected packets, with those a lost cell touches marked
+    for (int index = 0; index < packets; index++) begin
+      expect_t entry;
+      entry.id = ids[index];
+      entry.len = lengths[index];
+      entry.discarded = lose >= 0 && ((first_cell[index] <= lose && last_cell[index] >= lose) ||
+                                      (mcast && last_cell[index] >= lose));
+      if (entry.discarded) discarded_expected++;
+      expect_q[key].push_back(entry);
+    end
+
+    // Spray: unicast over every plane from the source's pointer, multicast on
+    // the one plane its group follows
+    for (int cell_index = 0; cell_index < cells; cell_index++) begin
+      int plane;
+      if (mcast) begin
+        plane = (src_fi + src_port + traffic_class + plane_hint) % NUM_PLANES;
+      end else begin
+        plane = spray_plane[src_fi];
+        spray_plane[src_fi] = (spray_plane[src_fi] + 1) % NUM_PLANES;
+        unicast_cells_sent++;
+      end
+      if (cell_index != lose) queue_cell(plane, cell_list[cell_index], rand_range(0, skew));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Plane links: eight beats on consecutive cycles, planes independent
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+  end
+
+  always @(posedge clk) begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      beat_valid[plane] <= 1'b0;
+      if (!rst_n || !live) begin
+        wire_busy[plane] = 1'b0;
+      end else begin
+        if (!wire_busy[plane] && plane_queue[plane].size() != 0 &&
+            plane_queue[plane][0].ready_at <= cycle) begin
+          wire_cell[plane] = plane_queue[plane].pop_front();
+          wire_busy[plane] = 1'b1;
+          wire_beat[plane] = 0;
+        end
+        if (wire_busy[plane]) begin
+          logic [BEAT_WIDTH-1:0] data;
+          int index;
+          index = wire_beat[plane];
+          if (index == 0) begin
+            data = {wire_cell[plane].chunks[0], CHUNK_WIDTH'(wire_cell[plane].header)};
+          end else begin
+            data = {wire_cell[plane].chunks[2*index], wire_cell[plane].chunks[2*index-1]};
+          end
+          beat_valid[plane] <= 1'b1;
+          beat[plane] <= '{sop: index == 0, eop: index == BEATS_PER_CELL - 1, data: data};
+          wire_beat[plane] = index + 1;
+          if (wire_beat[plane] == BEATS_PER_CELL) wire_busy[plane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Source reports, one flow per cycle
+  always @(posedge clk) begin
+    int flow;
+    flow = int'(cycle % (NUM_FI * NUM_CLASSES));
+    status_valid <= live;
+    status <= '{
+        src_fi: FI_ID_WIDTH'(flow / NUM_CLASSES),
+        traffic_class: CLASS_WIDTH'(flow % NUM_CLASSES),
+        next_seq: SEQ_WIDTH'(unicast_seq[flow/NUM_CLASSES][flow%NUM_CLASSES])
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host ports: random ready, AXI rules, packets checked against the model
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+      tready[port] <= rst_n && !hold_port[port] && ($urandom_range(99) < ready_percent[port]);
+    end
+  end
+
+  logic [NUM_HOST_PORTS-1:0] prev_valid;
+  logic [NUM_HOST_PORTS-1:0] prev_ready;
+  logic [NUM_HOST_PORTS-1:0][HOST_DATA_WIDTH-1:0] prev_data;
+  logic [NUM_HOST_PORTS-1:0] in_packet;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet  <= '0;
+      prev_valid <= '0;
+      if (tvalid != '0) fail("tvalid during reset");
+    end else begin
+      for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+        // Valid held until taken, with stable data
+        if (prev_valid[port] && !prev_ready[port]) begin
+          if (!tvalid[port]) fail($sformatf("port %0d dropped tvalid before tready", port));
+          else if (tdata[port] != prev_data[port]) fail($sformatf("port %0d data changed", port));
+        end
+        // No gap once a packet has started
+        if (in_packet[port] && !tvalid[port]) begin
+          gap_cycles++;
+          fail($sformatf("port %0d gap inside a packet", port));
+        end
+        if (tvalid[port] && !init_done) fail("tvalid before init done");
+        if (tvalid[port] && tready[port]) begin
+          take_transfer(port);
+          in_packet[port] <= !tlast[port];
+        end
+        prev_valid[port] <= tvalid[port];
+        prev_ready[port] <= tready[port];
+        prev_data[port]  <= tdata[port];
+      end
+      if (credit_end_valid) credit_ends++;
+    end
+  end
+
+  task automatic take_transfer(int port);
+    int bytes;
+    bit seen_zero;
+    if (!rx_open[port]) begin
+      rx_open[port] = 1'b1;
+      rx_user[port] = tuser[port];
+      rx_bytes[port].delete();
+    end else if (tuser[port] != rx_user[port]) begin
+      fail($sformatf("port %0d tuser changed inside a packet", port));
+    end
+    bytes = 0;
+    seen_zero = 1'b0;
+    for (int index = 0; index < HOST_KEEP_WIDTH; index++) begin
+      if (tkeep[port][index]) begin
+        if (seen_zero) fail($sformatf("port %0d tkeep not contiguous", port));
+        bytes++;
+      end else begin
+        seen_zero = 1'b1;
+      end
+    end
+    if (!tlast[port] && bytes != HOST_KEEP_WIDTH) fail($sformatf("port %0d short non-last", port));
+    for (int index = 0; index < bytes; index++) rx_bytes[port].push_back(tdata[port][index*8+:8]);
+    if (tlast[port]) begin
+      check_packet(port);
+      rx_open[port] = 1'b0;
+    end
+  endtask
+
+  task automatic check_packet(int port);
+    host_tx_user_t user;
+    int key;
+    int id;
+    int len;
+    expect_t entry;
+    user = rx_user[port];
+    key  = key_of(user.mcast, int'(user.src_fi), int'(user.src_port), int'(user.traffic_class));
+    if (user.reserved != '0) fail("tuser reserved bits set");
+    if (port != port_map[user.src_port]) begin
+      fail($sformatf("packet of source port %0d on port %0d", user.src_port, port));
+    end
+    if (rx_bytes[port].size() < 8) begin
+      fail($sformatf("port %0d packet of %0d bytes", port, rx_bytes[port].size()));
+      return;
+    end
+    id = int'(rx_bytes[port][0]) | (int'(rx_bytes[port][1]) << 8) | (int'(rx_bytes[port][2]) << 16);
+    id = id & 32'hffffff;
+    // Skip packets expected to be discarded; the next must match
+    forever begin
+      if (expect_q[key].size() == 0) begin
+        fail($sformatf("port %0d unexpected packet %0d of key %0d", port, id, key));
+        return;
+      end
+      entry = expect_q[key].pop_front();
+      if (!entry.discarded) break;
+      if (entry.id == id) fail($sformatf("packet %0d delivered though a cell was lost", id));
+      discarded_skipped++;
+    end
+    if (entry.id != id) begin
+      string text;
+      text = "";
+      for (int index = 0; index < 24 && index < rx_bytes[port].size(); index++) begin
+        text = {text, $sformatf(" %02x", rx_bytes[port][index])};
+      end
+      fail($sformatf(
+           "port %0d key %0d got packet %0d (%0d bytes:%s), expected %0d of %0d bytes",
+           port,
+           key,
+           id,
+           rx_bytes[port].size(),
+           text,
+           entry.id,
+           entry.len
+           ));
+      return;
+    end
+    len = rx_bytes[port].size();
+    if (len != entry.len)
+      fail($sformatf("packet %0d length %0d, expected %0d", id, len, entry.len));
+    for (int index = 0; index < len && index < entry.len; index++) begin
+      if (rx_bytes[port][index] != packet_byte(key, id, entry.len, index)) begin
+        fail($sformatf("packet %0d byte %0d wrong", id, index));
+        break;
+      end
+    end
+    received++;
+    class_bytes[port][user.traffic_class] += len;
+    class_order[port].push_back(int'(user.traffic_class));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenario control
+  // ---------------------------------------------------------------------------
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    for (int key = 0; key < NUM_KEYS; key++) begin
+      foreach (expect_q[key][index]) if (!expect_q[key][index].discarded) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit planes_idle();
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (plane_queue[plane].size() != 0 || wire_busy[plane]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_drained(int limit, string what);
+    int waited;
+    waited = 0;
+    while ((outstanding() != 0 || !planes_idle()) && waited < limit) begin
+      repeat (50) @(posedge clk);
+      waited += 50;
+    end
+    if (outstanding() != 0) fail($sformatf("%s: %0d packets not delivered", what, outstanding()));
+    // Discarded packets left at the tail of a flow are never skipped by a later one
+    for (int key = 0; key < NUM_KEYS; key++) begin
+      while (expect_q[key].size() != 0 && expect_q[key][0].discarded) begin
+        void'(expect_q[key].pop_front());
+        discarded_skipped++;
+      end
+    end
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Sources hold back while any plane has a backlog, as credits would keep
+  // plane skew well under the loss timeout
+  task automatic wait_planes(int limit);
+    bit busy;
+    busy = 1'b1;
+    while (busy) begin
+      busy = 1'b0;
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (plane_queue[plane].size() > limit) busy = 1'b1;
+      end
+      if (busy) @(posedge clk);
+    end
+  endtask
+
+  // Mixed unicast and multicast over every port, packed back to back
+  task automatic run_traffic(int segments, int mix, int lose_every);
+    for (int index = 0; index < segments; index++) begin
+      bit mcast;
+      int src_fi;
+      int src_port;
+      int traffic_class;
+      int packets;
+      int lose;
+      mcast = rand_range(0, 4) == 0;
+      src_fi = rand_range(0, NUM_FI - 1);
+      src_port = rand_range(0, NUM_HOST_PORTS - 1);
+      traffic_class = rand_range(0, NUM_CLASSES - 1);
+      packets = rand_range(1, 6);
+      lose = (lose_every != 0 && index % lose_every == lose_every - 1) ? 1 : -1;
+      wait_planes(24);
+      send_segment(mcast, src_fi, src_port, traffic_class, packets, mix, lose, 0, 40);
+      wait_cycles(rand_range(0, 60));
+      if (index % 50 == 49) begin
+        $display("[%0d] %0d segments sent, %0d packets received", cycle, index + 1, received);
+      end
+    end
+  endtask
+
+  task automatic set_ready(int percent);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) ready_percent[port] = percent;
+  endtask
+
+  // Packing cases: several packets per cell, cells full of one packet, and
+  // packets that end exactly on a cell boundary
+  task automatic run_packing();
+    $display("[%0d] packing: short, long and boundary packets", cycle);
+    set_ready(70);
+    for (int round = 0; round < 8; round++) begin
+      send_segment(1'b0, round % NUM_FI, round % 4, 1, 8, 0, -1, 0, 10);
+      send_segment(1'b0, (round + 1) % NUM_FI, (round + 1) % 4, 2, 3, 4, -1, 0, 10);
+      send_segment(1'b1, (round + 2) % NUM_FI, (round + 2) % 4, 3, 5, 1, -1, 0, 10);
+      send_segment(1'b0, (round + 3) % NUM_FI, round % 4, 4, 4, 1, -1, 0, 10);
+      wait_cycles(200);
+    end
+    wait_drained(60000, "packing");
+  endtask
+
+  // Lost cells on unicast and multicast flows, each carrying one packet's
+  // tail and the next packet's head where the segment allows it
+  task automatic run_loss();
+    $display("[%0d] loss: a lost cell in one segment of every four", cycle);
+    set_ready(80);
+    for (int index = 0; index < 60; index++) begin
+      bit mcast;
+      int lose;
+      mcast = index % 3 == 0;
+      // Packets of 300 to 400 bytes end inside every cell
+      lose  = 1 + index % 3;
+      wait_planes(24);
+      send_segment(mcast, index % NUM_FI, index % 4, index % NUM_CLASSES, 10, 6, lose, 0, 30);
+      send_segment(mcast, index % NUM_FI, index % 4, index % NUM_CLASSES, 3, 2, -1, 0, 30);
+      // A lost middle cell of a long packet
+      if (index % 5 == 4) begin
+        send_segment(mcast, index % NUM_FI, index % 4, index % NUM_CLASSES, 2, 4, 3, 0, 30);
+        send_segment(mcast, index % NUM_FI, index % 4, index % NUM_CLASSES, 2, 1, -1, 0, 30);
+      end
+      wait_cycles(rand_range(50, 150));
+      if (index % 20 == 19)
+        $display(
+            "[%0d] loss: %0d segments, %0d packets received", cycle, 2 * (index + 1), received
+        );
+    end
+    wait_drained(100000, "loss");
+    $display("[%0d] loss: %0d packets discarded as expected", cycle, discarded_skipped);
+    if (discarded_skipped != discarded_expected) begin
+      fail($sformatf(
+           "loss: %0d discarded packets accounted, %0d expected",
+           discarded_skipped,
+           discarded_expected
+           ));
+    end
+  endtask
+
+  // Strict and weighted shares on one port with its backlog built first
+  task automatic run_shares();
+    int weights[NUM_WEIGHTED_CLASSES] = '{1, 1, 2, 4, 2, 3};
+    longint window_bytes[NUM_CLASSES];
+    int start_index;
+    int sent_per_class[NUM_CLASSES];
+    int total_weight;
+    longint total_bytes;
+    $display("[%0d] shares: port 0 backlogged, weights 1 1 2 4 2 3", cycle);
+    for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
+      cfg.egress_weight[index] = WEIGHT_WIDTH'(weights[index]);
+    end
+    set_ready(100);
+    hold_port[0] = 1'b1;
+    // Equal backlog in every class, 1,000-byte packets so a run is one packet
+    for (int round = 0; round < 6; round++) begin
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        // Source port 3 maps to egress port 0
+        send_segment(1'b0, round % NUM_FI, 3, traffic_class, 4, 7, -1, 0, 0);
+        wait_cycles(60);
+      end
+    end
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(2000);
+    class_order[0].delete();
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      class_bytes[0][traffic_class] = 0;
+    end
+    hold_port[0] = 1'b0;
+    wait_drained(60000, "shares");
+
+    // After the packets the port had already taken up while held (the words
+    // held, four return slots and two descriptors), 7 then 6, then the
+    // weighted classes
+    begin
+      int phase;
+      phase = 7;
+      for (int index = COMMITTED_PACKETS; index < class_order[0].size(); index++) begin
+        int got;
+        got = class_order[0][index];
+        if (got > phase) fail($sformatf("shares: class %0d after class %0d", got, phase));
+        if (got >= 6 && got < phase) phase = got;
+        if (got < 6) phase = 5;
+      end
+    end
+
+    // Weighted window: from the first weighted packet until a class runs out
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      window_bytes[traffic_class]   = 0;
+      sent_per_class[traffic_class] = 0;
+    end
+    start_index = COMMITTED_PACKETS;
+    while (start_index < class_order[0].size() && class_order[0][start_index] >= 6) start_index++;
+    for (int index = start_index; index < class_order[0].size(); index++) begin
+      int got;
+      bit exhausted;
+      got = class_order[0][index];
+      sent_per_class[got]++;
+      exhausted = 1'b0;
+      for (int traffic_class = 0; traffic_class < NUM_WEIGHTED_CLASSES; traffic_class++) begin
+        if (sent_per_class[traffic_class] == 24) exhausted = 1'b1;
+      end
+      if (exhausted) break;
+      window_bytes[got] += 1000;
+    end
+    total_weight = 0;
+    total_bytes  = 0;
+    for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
+      total_weight += weights[index];
+      total_bytes += window_bytes[index];
+    end
+    if (total_bytes < 50000) fail($sformatf("shares: only %0d bytes in the window", total_bytes));
+    for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
+      real share;
+      real target;
+      share  = real'(window_bytes[index]) / real'(total_bytes);
+      target = real'(weights[index]) / real'(total_weight);
+      $display("[%0d] shares: class %0d weight %0d got %0.3f of %0d bytes, target %0.3f", cycle,
+               index, weights[index], share, total_bytes, target);
+      if (share < target * 0.8 || share > target * 1.2) begin
+        fail($sformatf("shares: class %0d share %0.3f, target %0.3f", index, share, target));
+      end
+    end
+  endtask
+
+  function automatic int stress_cells();
+    int count;
+    count = 0;
+    for (int plane = 0; plane < NUM_PLANES; plane++) count += plane_queue[plane].size();
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      count += int'(held[traffic_class]);
+    end
+    return count + int'(u_dut.u_account.mcast_held_q);
+  endfunction
+
+  // Every port held until long packets wait on all four, then all released at
+  // once, so the reads of four ports at full rate meet
+  task automatic run_stress();
+    $display("[%0d] stress: four ports backlogged with long packets, then released", cycle);
+    set_ready(100);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b1;
+    // Stop adding once 700 cells wait, well inside the buffer
+    for (int index = 0; index < 40 && stress_cells() < 700; index++) begin
+      wait_planes(8);
+      send_segment(index % 6 == 5, index % NUM_FI, index % 4, index % NUM_CLASSES, 3,
+                   (index % 3 == 0) ? 4 : 3, -1, 0, 20);
+    end
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(500);
+    $display("[%0d] stress: %0d unicast cells held, releasing every port", cycle,
+             held[0] + held[1] + held[2] + held[3] + held[4] + held[5] + held[6] + held[7]);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b0;
+    wait_drained(100000, "stress");
+  endtask
+
+  // Reset in mid-traffic, then traffic again from a new session
+  task automatic run_reset();
+    $display("[%0d] reset: traffic, then a reset while it flows", cycle);
+    set_ready(60);
+    run_traffic(60, 5, 0);
+    wait_cycles(300);
+    // Change reset away from the clock edge, as an asynchronous reset would
+    @(negedge clk);
+    rst_n = 1'b0;
+    live  = 1'b0;
+    wait_cycles(3);
+    // Everything in flight is gone; sources start again at sequence 0
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      plane_queue[plane].delete();
+      plane_last_at[plane] = 0;
+    end
+    for (int key = 0; key < NUM_KEYS; key++) expect_q[key].delete();
+    for (int src = 0; src < MAX_FI; src++) begin
+      spray_plane[src] = 0;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        unicast_seq[src][traffic_class] = 0;
+        mcast_seq[src][traffic_class]   = 0;
+      end
+    end
+    for (int port = 0; port < NUM_HOST_PORTS; port++) rx_open[port] = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (tvalid != '0) fail("tvalid in the first cycle after reset");
+    wait (init_done);
+    live = 1'b1;
+    $display("[%0d] reset: init done again", cycle);
+    run_traffic(100, 5, 0);
+    wait_drained(100000, "reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.node_id = FI_ID_WIDTH'(NODE_ID);
+    cfg.loss_timeout = TIMER_WIDTH'(LOSS_TIMEOUT);
+    cfg.mcast_timeout = TIMER_WIDTH'(MCAST_TIMEOUT);
+    cfg.total_limit = CREDIT_COUNT_WIDTH'(512);
+    cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(200);
+    cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(100);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+      port_map[port] = (port + 1) % NUM_HOST_PORTS;
+      cfg.port_map[port] = HOST_PORT_WIDTH'(port_map[port]);
+      ready_percent[port] = 80;
+      hold_port[port] = 1'b0;
+      rx_open[port] = 1'b0;
+    end
+    for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) cfg.egress_weight[index] = 8'd1;
+    beat_valid = '0;
+    beat = '0;
+    tready = '0;
+    $display("egress test %s, seed %0d, %0d FIs, %0d planes", test_name, seed, NUM_FI, NUM_PLANES);
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    wait (init_done);
+    live = 1'b1;
+    $display("[%0d] init done", cycle);
+
+    case (test_name)
+      "traffic": begin
+        set_ready(75);
+        run_traffic(300, 5, 0);
+        wait_drained(200000, "traffic");
+      end
+      "packing": run_packing();
+      "loss": run_loss();
+      "shares": run_shares();
+      "reset": run_reset();
+      "stress": run_stress();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_cycles(50);
+    if (received == 0) fail("no packet was delivered");
+    if (events.gap_error) fail("gap error event");
+    $display(
+        "[%0d] %0d packets delivered intact, %0d discarded as expected, %0d credit ends, %0d errors",
+        cycle, received, discarded_skipped, credit_ends, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+// Egress unit testbench at eight planes and eight FIs
+
+module ats_fi_egress_tb_wide;
+
+  ats_fi_egress_tb #(
+      .NUM_FI    (8),
+      .NUM_PLANES(8)
+  ) u_tb ();
+
+endmodule

@@ -1,0 +1,116 @@
+// Egress occupancy, pause and credit ends
+
+module ats_fi_egress_account
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+#(
+    parameter int EGRESS_CELLS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [  CELL_COUNT_WIDTH-1:0] pause_threshold,
+    input logic [  CELL_COUNT_WIDTH-1:0] resume_threshold,
+    input logic [CREDIT_COUNT_WIDTH-1:0] total_limit,
+
+    // Cells written and freed
+    input logic                           written_valid,
+    input logic                           written_mcast,
+    input logic         [CLASS_WIDTH-1:0] written_class,
+    input logic         [ READ_STREAMS:0] free_valid,
+    input egress_free_t [ READ_STREAMS:0] free_cell,
+
+    // Multicast cells of open packets
+    input logic       mcast_open_add,
+    input logic [5:0] mcast_open_sub,
+
+    // Credit ends from the write and from declared losses
+    input  logic        write_end_valid,
+    input  credit_end_t write_end,
+    input  logic        loss_valid,
+    output logic        loss_ready,
+    input  credit_end_t loss,
+
+    output logic                                                credit_end_valid,
+    output credit_end_t                                         credit_end,
+    output logic        [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_held,
+    output logic                                                mcast_full,
+    output logic        [NUM_CLASSES-1:0]                       paused
+);
+
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_q;
+  logic [CELL_COUNT_WIDTH-1:0]                       mcast_held_q;
+  logic [CELL_COUNT_WIDTH-1:0]                       mcast_open_q;
+  logic [CELL_COUNT_WIDTH-1:0]                       mcast_complete;
+  logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
+  logic                                              paused_q;
+
+  // Unicast cells held per class
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unicast_q <= '0;
+    end else begin
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        logic [CELL_COUNT_WIDTH-1:0] count;
+        count = unicast_q[traffic_class];
+        if (written_valid && !written_mcast && written_class == CLASS_WIDTH'(traffic_class)) begin
+          count = count + 1'b1;
+        end
+        for (int index = 0; index <= READ_STREAMS; index++) begin
+          if (free_valid[index] && !free_cell[index].mcast &&
+              free_cell[index].traffic_class == CLASS_WIDTH'(traffic_class)) begin
+            count = count - 1'b1;
+          end
+        end
+        if (count != unicast_q[traffic_class]) unicast_q[traffic_class] <= count;
+      end
+    end
+  end
+
+  // Multicast cells held, and those of packets not yet complete
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_held_q <= '0;
+      mcast_open_q <= '0;
+    end else begin
+      logic [CELL_COUNT_WIDTH-1:0] held;
+      held = mcast_held_q;
+      if (written_valid && written_mcast) held = held + 1'b1;
+      for (int index = 0; index <= READ_STREAMS; index++) begin
+        if (free_valid[index] && free_cell[index].mcast) held = held - 1'b1;
+      end
+      if (held != mcast_held_q) mcast_held_q <= held;
+      if (mcast_open_add || mcast_open_sub != '0) begin
+        mcast_open_q <= mcast_open_q + CELL_COUNT_WIDTH'(mcast_open_add) -
+            CELL_COUNT_WIDTH'(mcast_open_sub);
+      end
+    end
+  end
+
+  // Multicast may hold what the unicast limit leaves of the buffer
+  assign mcast_cap = (CELL_COUNT_WIDTH'(total_limit) >= CELL_COUNT_WIDTH'(EGRESS_CELLS)) ? '0 :
+      CELL_COUNT_WIDTH'(EGRESS_CELLS) - CELL_COUNT_WIDTH'(total_limit);
+  assign mcast_full = mcast_held_q >= mcast_cap;
+
+  // Pause every multicast class above the threshold of complete packets, resume
+  // below the lower one
+  assign mcast_complete = (mcast_held_q >= mcast_open_q) ? mcast_held_q - mcast_open_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      paused_q <= 1'b0;
+    end else begin
+      if (!paused_q && mcast_complete > pause_threshold) paused_q <= 1'b1;
+      else if (paused_q && mcast_complete < resume_threshold) paused_q <= 1'b0;
+    end
+  end
+
+  assign paused = {NUM_CLASSES{paused_q}};
+  assign unicast_held = unicast_q;
+
+  // Credit ends: a loss waits for a cycle without a write
+  assign loss_ready = !write_end_valid;
+  assign credit_end_valid = write_end_valid || loss_valid;
+  assign credit_end = write_end_valid ? write_end : loss;
+
+endmodule

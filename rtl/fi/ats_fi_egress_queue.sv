@@ -1,0 +1,142 @@
+// Egress port and class queues
+
+module ats_fi_egress_queue
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+#(
+    parameter int EGRESS_CELLS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors from reassembly
+    input  logic            enqueue_valid,
+    output logic            enqueue_ready,
+    input  egress_enqueue_t enqueue,
+
+    // Non-empty queues of every host port
+    output logic [NUM_HOST_PORTS-1:0][NUM_CLASSES-1:0] nonempty,
+
+    // Dequeue by one host port per cycle, answered in the next cycle
+    input  logic                           dequeue_valid,
+    input  logic         [QUEUE_WIDTH-1:0] dequeue_queue,
+    output logic                           response_valid,
+    output logic         [ PORT_WIDTH-1:0] response_port,
+    output desc_id_t                       response_id,
+    output egress_desc_t                   response_desc
+);
+
+  localparam int DESC_DEPTH = 2 * EGRESS_CELLS;
+  localparam int CELL_INDEX_WIDTH = $clog2(EGRESS_CELLS);
+  localparam int DESC_INDEX_WIDTH = CELL_INDEX_WIDTH + 1;
+
+  logic     [ NUM_QUEUES-1:0] valid_q;
+  desc_id_t [ NUM_QUEUES-1:0] head_q;
+  desc_id_t [ NUM_QUEUES-1:0] tail_q;
+  logic     [ NUM_QUEUES-1:0] pending_q;
+  logic     [QUEUE_WIDTH-1:0] pending_queue_q;
+  desc_id_t                   link_rd;
+  logic                       push;
+  logic                       pop;
+  logic                       pop_last;
+  logic                       push_to_popped;
+  logic                       link_wr_en;
+
+  function automatic logic [DESC_INDEX_WIDTH-1:0] index_of(input desc_id_t id);
+    return {id.discard, id.cell_id[CELL_INDEX_WIDTH-1:0]};
+  endfunction
+
+  assign enqueue_ready = 1'b1;
+  assign push = enqueue_valid;
+  assign pop = dequeue_valid && valid_q[dequeue_queue];
+
+  // A queue with one descriptor empties on a pop, and a push to it in the same
+  // cycle starts it again
+  assign pop_last = pop && head_q[dequeue_queue] == tail_q[dequeue_queue] &&
+      !pending_q[dequeue_queue];
+  assign push_to_popped = push && pop && enqueue.target == dequeue_queue;
+  assign link_wr_en = push && valid_q[enqueue.target] && !(push_to_popped && pop_last);
+
+  // Descriptors and links, indexed by descriptor identity
+  ats_ram_1r1w #(
+      .DATA_WIDTH($bits(egress_desc_t)),
+      .DEPTH     (DESC_DEPTH)
+  ) u_desc_ram (
+      .clk    (clk),
+      .rd_en  (pop),
+      .rd_addr(index_of(head_q[dequeue_queue])),
+      .rd_data(response_desc),
+      .wr_en  (push),
+      .wr_addr(index_of(enqueue.id)),
+      .wr_data(enqueue.desc)
+  );
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH($bits(desc_id_t)),
+      .DEPTH     (DESC_DEPTH)
+  ) u_link_ram (
+      .clk    (clk),
+      .rd_en  (pop && !pop_last),
+      .rd_addr(index_of(head_q[dequeue_queue])),
+      .rd_data(link_rd),
+      .wr_en  (link_wr_en),
+      .wr_addr(index_of(tail_q[enqueue.target])),
+      .wr_data(enqueue.id)
+  );
+
+  // Queue heads and tails. After a pop the next head comes from the link RAM
+  // one cycle later. Pops of one queue are four cycles apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q         <= '0;
+      head_q          <= '0;
+      tail_q          <= '0;
+      pending_q       <= '0;
+      pending_queue_q <= '0;
+    end else begin
+      if (pending_q != '0) begin
+        head_q[pending_queue_q]    <= link_rd;
+        pending_q[pending_queue_q] <= 1'b0;
+      end
+      if (pop) begin
+        if (pop_last) begin
+          valid_q[dequeue_queue] <= 1'b0;
+        end else begin
+          pending_q[dequeue_queue] <= 1'b1;
+          pending_queue_q          <= dequeue_queue;
+        end
+      end
+      if (push) begin
+        tail_q[enqueue.target] <= enqueue.id;
+        if (!valid_q[enqueue.target] || (push_to_popped && pop_last)) begin
+          valid_q[enqueue.target] <= 1'b1;
+          head_q[enqueue.target]  <= enqueue.id;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        nonempty[port][traffic_class] = valid_q[port*NUM_CLASSES+traffic_class];
+      end
+    end
+  end
+
+  // Answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+      response_port  <= '0;
+      response_id    <= '0;
+    end else begin
+      if (pop || response_valid) response_valid <= pop;
+      if (pop) begin
+        response_port <= dequeue_queue[QUEUE_WIDTH-1-:PORT_WIDTH];
+        response_id   <= head_q[dequeue_queue];
+      end
+    end
+  end
+
+endmodule

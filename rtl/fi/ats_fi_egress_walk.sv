@@ -1,0 +1,223 @@
+// Egress descriptor walk for one host port
+
+module ats_fi_egress_walk
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0] egress_weight,
+
+    // Queues of this port, and the dequeue slot (one cycle in four)
+    input  logic         [NUM_CLASSES-1:0] nonempty,
+    input  logic                           dequeue_slot,
+    output logic                           dequeue_valid,
+    output logic         [CLASS_WIDTH-1:0] dequeue_class,
+    input  logic                           response_valid,
+    input  desc_id_t                       response_id,
+    input  egress_desc_t                   response_desc,
+
+    // Chain read slot (one cycle in two), answered in the next cycle
+    input  logic                     chain_slot,
+    output logic                     chain_rd_en,
+    output logic [CELL_ID_WIDTH-1:0] chain_rd_cell,
+    input  logic [CELL_ID_WIDTH-1:0] chain_rd_next,
+
+    // Cell visit to the read arbiter, held until granted
+    input  logic          slot_free,
+    output logic          visit_valid,
+    output egress_visit_t visit,
+    input  logic          visit_granted,
+
+    output logic run_done
+);
+
+  // Class choice
+  logic        [  CLASS_WIDTH-1:0] current_q;
+  logic signed [DEFICIT_WIDTH-1:0] deficit_q     [NUM_WEIGHTED_CLASSES];
+  logic                            asked_q;
+  logic                            want;
+  logic                            choose_valid;
+  logic        [  CLASS_WIDTH-1:0] choose_class;
+  logic                            advance;
+  logic        [  CLASS_WIDTH-1:0] advance_class;
+
+  // Descriptors: one being walked and one fetched ahead
+  localparam int LOOK_DEPTH = 3;
+
+  logic                             next_valid_q;
+  // A discard shows in the descriptor itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_id_t                         next_id_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  egress_desc_t                     next_desc_q;
+  logic                             walk_valid_q;
+  logic         [CELL_ID_WIDTH-1:0] walk_last_q;
+  // The first cell is taken into the lookahead, and the run size only counts
+  // for the class choice
+  /* verilator lint_off UNUSEDSIGNAL */
+  egress_desc_t                     walk_desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             first_q;
+  logic         [CELL_ID_WIDTH-1:0] look_q        [LOOK_DEPTH];
+  logic         [              1:0] look_count_q;
+  logic         [CELL_ID_WIDTH-1:0] look_head;
+  logic         [CELL_ID_WIDTH-1:0] look_tail;
+  logic                             chain_asked_q;
+  logic                             last;
+  logic                             load_walk;
+  logic                             pop;
+  logic                             push;
+
+  // -------------------------------------------------------------------------
+  // Class choice: 7 then 6 strictly, then deficit round robin over 0 to 5 with
+  // the deficit in chunks. A class whose turn ends moves the choice on by one
+  // class per cycle.
+  // -------------------------------------------------------------------------
+  function automatic logic signed [DEFICIT_WIDTH-1:0] quantum(
+      input logic [WEIGHT_WIDTH-1:0] weight);
+    logic [WEIGHT_WIDTH-1:0] scaled;
+    scaled = (weight == '0) ? WEIGHT_WIDTH'(1) : weight;
+    return DEFICIT_WIDTH'({scaled, DRR_QUANTUM_SHIFT'(0)});
+  endfunction
+
+  assign want = !next_valid_q && !asked_q;
+
+  always_comb begin
+    choose_valid  = 1'b0;
+    choose_class  = '0;
+    advance       = 1'b0;
+    advance_class = current_q;
+    if (nonempty[7]) begin
+      choose_valid = 1'b1;
+      choose_class = 3'd7;
+    end else if (nonempty[6]) begin
+      choose_valid = 1'b1;
+      choose_class = 3'd6;
+    end else if (nonempty[NUM_WEIGHTED_CLASSES-1:0] != '0) begin
+      if (nonempty[current_q] && deficit_q[current_q] > 0) begin
+        choose_valid = 1'b1;
+        choose_class = current_q;
+      end else begin
+        advance = 1'b1;
+        for (int step_count = NUM_WEIGHTED_CLASSES; step_count >= 1; step_count--) begin
+          if (nonempty[(int'(current_q)+step_count)%NUM_WEIGHTED_CLASSES]) begin
+            advance_class = CLASS_WIDTH'((int'(current_q) + step_count) % NUM_WEIGHTED_CLASSES);
+          end
+        end
+      end
+    end
+  end
+
+  assign dequeue_valid = want && dequeue_slot && choose_valid;
+  assign dequeue_class = choose_class;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q <= '0;
+      asked_q   <= 1'b0;
+      for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) deficit_q[index] <= '0;
+    end else begin
+      if (dequeue_valid || response_valid) asked_q <= dequeue_valid;
+      if (want && !choose_valid && advance) begin
+        if (!nonempty[current_q]) deficit_q[current_q] <= '0;
+        deficit_q[advance_class] <= deficit_q[advance_class] + quantum(
+            egress_weight[advance_class]
+        );
+        current_q <= advance_class;
+      end
+      if (response_valid && !response_desc.discard &&
+          32'(response_desc.user.traffic_class) < NUM_WEIGHTED_CLASSES) begin
+        deficit_q[response_desc.user.traffic_class] <=
+            deficit_q[response_desc.user.traffic_class] - DEFICIT_WIDTH'(response_desc.chunks);
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Walk: one visit per cell, from the first cell to the descriptor's own. The
+  // chain is read ahead of the visits, one link per chain slot.
+  // -------------------------------------------------------------------------
+  assign look_head = look_q[0];
+  assign look_tail = look_q[look_count_q-1'b1];
+  assign last = walk_last_q == look_head;
+  assign pop = visit_granted;
+  assign load_walk = next_valid_q && (!walk_valid_q || (pop && last));
+  assign push = chain_asked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_id_q    <= '0;
+      next_desc_q  <= '0;
+    end else begin
+      if (response_valid || load_walk) next_valid_q <= response_valid;
+      if (response_valid) begin
+        next_id_q   <= response_id;
+        next_desc_q <= response_desc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_q  <= 1'b0;
+      walk_last_q   <= '0;
+      walk_desc_q   <= '0;
+      first_q       <= 1'b0;
+      look_count_q  <= '0;
+      chain_asked_q <= 1'b0;
+      for (int entry = 0; entry < LOOK_DEPTH; entry++) look_q[entry] <= '0;
+    end else begin
+      if (chain_rd_en || chain_asked_q) chain_asked_q <= chain_rd_en;
+      if (load_walk || (pop && last)) walk_valid_q <= load_walk;
+      if (load_walk) begin
+        walk_last_q  <= next_id_q.cell_id;
+        walk_desc_q  <= next_desc_q;
+        first_q      <= 1'b1;
+        look_q[0]    <= next_desc_q.first_cell;
+        look_count_q <= 2'd1;
+      end else if (pop || push) begin
+        logic [CELL_ID_WIDTH-1:0] shifted[LOOK_DEPTH];
+        logic [1:0] count;
+        for (int entry = 0; entry < LOOK_DEPTH; entry++) shifted[entry] = look_q[entry];
+        count = look_count_q;
+        if (pop) begin
+          for (int entry = 0; entry < LOOK_DEPTH - 1; entry++) shifted[entry] = shifted[entry+1];
+          count = count - 1'b1;
+          first_q <= 1'b0;
+        end
+        if (push) begin
+          shifted[count] = chain_rd_next;
+          count = count + 1'b1;
+        end
+        for (int entry = 0; entry < LOOK_DEPTH; entry++) look_q[entry] <= shifted[entry];
+        look_count_q <= count;
+      end
+    end
+  end
+
+  // Read the link of the newest cell while it is not the descriptor's last
+  assign chain_rd_en = walk_valid_q && chain_slot && !chain_asked_q && look_count_q != '0 &&
+      32'(look_count_q) < LOOK_DEPTH && look_tail != walk_last_q && !(pop && last);
+  assign chain_rd_cell = look_tail;
+
+  // A visit waits until its cell's link has been read, so a cell freed by its
+  // visit has had its link read
+  assign visit_valid = walk_valid_q && look_count_q != '0 && (last || look_count_q >= 2'd2) &&
+      (slot_free || walk_desc_q.discard);
+
+  assign visit = '{
+          cell_id: look_head,
+          lo: first_q ? walk_desc_q.first_chunk : '0,
+          hi: last ? walk_desc_q.last_chunk : CHUNK_INDEX_WIDTH'(LAST_CHUNK),
+          free: last ? walk_desc_q.free_last : 1'b1,
+          data: !walk_desc_q.discard,
+          run_start: first_q && !walk_desc_q.discard,
+          first_len: walk_desc_q.first_len,
+          user: walk_desc_q.user
+      };
+
+  assign run_done = pop && last;
+
+endmodule

@@ -1,0 +1,362 @@
+// FI resequencer
+
+module ats_fi_reseq
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+#(
+    parameter int NUM_FI = 64,
+    parameter int NUM_PLANES = 8,
+    parameter int EGRESS_CELLS = 1024
+) (
+    input logic    clk,
+    input logic    rst_n,
+    // Only the loss and multicast timeouts are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fi_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Cells written into the egress buffer
+    input logic        egress_reseq_cell_valid,
+    input reseq_cell_t egress_reseq_cell,
+
+    // Cells in context order
+    output logic           reseq_egress_release_valid,
+    input  logic           reseq_egress_release_ready,
+    output reseq_release_t reseq_egress_release,
+
+    // Credit ends of cells declared lost
+    output logic        reseq_egress_loss_valid,
+    input  logic        reseq_egress_loss_ready,
+    output credit_end_t reseq_egress_loss,
+
+    // Source reports from the credit scheduler
+    input logic            credit_reseq_status_valid,
+    input source_status_t  credit_reseq_status,
+    // Discard entries are taken but not acted on yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic            credit_reseq_discard_valid,
+    input source_discard_t credit_reseq_discard,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic init_done,
+    output logic loss_declared,
+    output logic stale_drop,
+    output logic epoch_drop,
+    output logic mcast_timeout
+);
+
+  localparam int NUM_FLOWS = NUM_FI * NUM_CLASSES;
+  localparam int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS);
+  localparam int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH;
+
+  if (NUM_FI < 4 || NUM_FI > 64) begin : gen_fi_check
+    $error("ats_fi_reseq: NUM_FI must be 4 to 64");
+  end
+  if (NUM_PLANES != 4 && NUM_PLANES != 8) begin : gen_plane_check
+    $error("ats_fi_reseq: NUM_PLANES must be 4 or 8");
+  end
+
+  // Initialization sweep over the flows
+  logic                        init_active_q;
+  logic [FLOW_INDEX_WIDTH-1:0] init_flow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_flow_q   <= '0;
+    end else begin
+      if (init_active_q) begin
+        init_flow_q <= init_flow_q + 1'b1;
+        if (init_flow_q == FLOW_INDEX_WIDTH'(NUM_FLOWS - 1)) init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !init_active_q;
+
+  // Cells split by type
+  logic unicast_valid;
+  logic mcast_valid;
+
+  assign unicast_valid = egress_reseq_cell_valid && !egress_reseq_cell.mcast;
+  assign mcast_valid   = egress_reseq_cell_valid && egress_reseq_cell.mcast;
+
+  // Store and pipeline wiring
+  logic                                                         tail_rd_en;
+  logic           [      LIST_WIDTH-1:0]                        tail_rd_list;
+  logic           [   CELL_ID_WIDTH-1:0]                        tail_rd_cell;
+  logic                                                         tail_wr_en;
+  logic           [      LIST_WIDTH-1:0]                        tail_wr_list;
+  logic           [   CELL_ID_WIDTH-1:0]                        tail_wr_cell;
+  logic                                                         node_wr_en;
+  logic           [   CELL_ID_WIDTH-1:0]                        node_wr_cell;
+  logic           [   CELL_ID_WIDTH-1:0]                        node_wr_next;
+  logic           [       SEQ_WIDTH-1:0]                        node_wr_seq;
+  logic                                                         link_clear_en;
+  logic           [   CELL_ID_WIDTH-1:0]                        link_clear_cell;
+  logic           [                 1:0]                        head_set_en;
+  logic           [                 1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow;
+  logic           [                 1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane;
+  logic           [                 1:0][    CELL_ID_WIDTH-1:0] head_set_cell;
+  logic           [                 1:0][        SEQ_WIDTH-1:0] head_set_seq;
+  logic           [       SEQ_WIDTH-1:0]                        head_set_expect;
+  logic           [      LIST_WIDTH-1:0]                        busy_rd_list;
+  logic                                                         busy_rd;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        sweep_flow;
+  logic                                                         sweep_busy;
+  logic                                                         head_rd_en;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        head_rd_flow;
+  logic           [      NUM_PLANES-1:0]                        head_rd_valid;
+  logic           [      NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] head_rd_cell;
+  logic           [      NUM_PLANES-1:0][        SEQ_WIDTH-1:0] head_rd_seq;
+  logic                                                         head_wb_en;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        head_wb_flow;
+  logic           [      NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] head_wb_cell;
+  logic           [      NUM_PLANES-1:0][        SEQ_WIDTH-1:0] head_wb_seq;
+  logic                                                         node_rd_en;
+  logic           [   CELL_ID_WIDTH-1:0]                        node_rd_cell;
+  logic           [   CELL_ID_WIDTH-1:0]                        node_rd_next;
+  logic           [       SEQ_WIDTH-1:0]                        node_rd_seq;
+  logic           [   CELL_ID_WIDTH-1:0]                        link_rd_cell;
+  logic                                                         link_rd;
+  logic                                                         busy_clear_en;
+  logic           [      LIST_WIDTH-1:0]                        busy_clear_list;
+  logic                                                         link_made_q;
+  logic           [   CELL_ID_WIDTH-1:0]                        link_made_tail_q;
+  logic                                                         pop_last_q;
+  logic           [   CELL_ID_WIDTH-1:0]                        pop_last_cell_q;
+  logic                                                         append_expect_rd_en;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        append_expect_rd_flow;
+  logic           [       SEQ_WIDTH-1:0]                        append_expect_rd_seq;
+  logic                                                         sweep_expect_rd_en;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        sweep_expect_rd_flow;
+  logic           [       SEQ_WIDTH-1:0]                        sweep_expect_rd_seq;
+  logic                                                         skip_valid;
+  logic                                                         skip_ready;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        skip_flow;
+  logic           [       SEQ_WIDTH-1:0]                        skip_seq;
+  logic                                                         release_allow;
+  logic                                                         release_valid;
+  reseq_release_t                                               release_cell;
+  // The released number is watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [       SEQ_WIDTH-1:0]                        release_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                         event_valid;
+  logic                                                         event_ready;
+  reseq_release_t                                               event_cell;
+
+  ats_fi_reseq_store #(
+      .NUM_FLOWS   (NUM_FLOWS),
+      .NUM_PLANES  (NUM_PLANES),
+      .EGRESS_CELLS(EGRESS_CELLS)
+  ) u_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tail_rd_en     (tail_rd_en),
+      .tail_rd_list   (tail_rd_list),
+      .tail_rd_cell   (tail_rd_cell),
+      .tail_wr_en     (tail_wr_en),
+      .tail_wr_list   (tail_wr_list),
+      .tail_wr_cell   (tail_wr_cell),
+      .node_wr_en     (node_wr_en),
+      .node_wr_cell   (node_wr_cell),
+      .node_wr_next   (node_wr_next),
+      .node_wr_seq    (node_wr_seq),
+      .link_clear_en  (link_clear_en),
+      .link_clear_cell(link_clear_cell),
+      .head_set_en    (head_set_en),
+      .head_set_flow  (head_set_flow),
+      .head_set_plane (head_set_plane),
+      .head_set_cell  (head_set_cell),
+      .head_set_seq   (head_set_seq),
+      .busy_rd_list   (busy_rd_list),
+      .busy_rd        (busy_rd),
+      .sweep_flow     (sweep_flow),
+      .sweep_busy     (sweep_busy),
+      .head_rd_en     (head_rd_en),
+      .head_rd_flow   (head_rd_flow),
+      .head_rd_valid  (head_rd_valid),
+      .head_rd_cell   (head_rd_cell),
+      .head_rd_seq    (head_rd_seq),
+      .head_wb_en     (head_wb_en),
+      .head_wb_flow   (head_wb_flow),
+      .head_wb_cell   (head_wb_cell),
+      .head_wb_seq    (head_wb_seq),
+      .node_rd_en     (node_rd_en),
+      .node_rd_cell   (node_rd_cell),
+      .node_rd_next   (node_rd_next),
+      .node_rd_seq    (node_rd_seq),
+      .link_rd_cell   (link_rd_cell),
+      .link_rd        (link_rd),
+      .busy_clear_en  (busy_clear_en),
+      .busy_clear_list(busy_clear_list)
+  );
+
+  ats_fi_reseq_append #(
+      .NUM_FLOWS (NUM_FLOWS),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_append (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cell_valid      (unicast_valid),
+      .in_cell         (egress_reseq_cell),
+      .expect_rd_en    (append_expect_rd_en),
+      .expect_rd_flow  (append_expect_rd_flow),
+      .expect_rd_seq   (append_expect_rd_seq),
+      .tail_rd_en      (tail_rd_en),
+      .tail_rd_list    (tail_rd_list),
+      .tail_rd_cell    (tail_rd_cell),
+      .tail_wr_en      (tail_wr_en),
+      .tail_wr_list    (tail_wr_list),
+      .tail_wr_cell    (tail_wr_cell),
+      .node_wr_en      (node_wr_en),
+      .node_wr_cell    (node_wr_cell),
+      .node_wr_next    (node_wr_next),
+      .node_wr_seq     (node_wr_seq),
+      .link_clear_en   (link_clear_en),
+      .link_clear_cell (link_clear_cell),
+      .busy_rd_list    (busy_rd_list),
+      .busy_rd         (busy_rd),
+      .head_set_en     (head_set_en),
+      .head_set_flow   (head_set_flow),
+      .head_set_plane  (head_set_plane),
+      .head_set_cell   (head_set_cell),
+      .head_set_seq    (head_set_seq),
+      .head_set_expect (head_set_expect),
+      .link_made_q     (link_made_q),
+      .link_made_tail_q(link_made_tail_q),
+      .pop_last_q      (pop_last_q),
+      .pop_last_cell_q (pop_last_cell_q)
+  );
+
+  ats_fi_reseq_release #(
+      .NUM_FLOWS (NUM_FLOWS),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_release (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_active          (init_active_q),
+      .init_flow            (init_flow_q),
+      .head_set_en          (head_set_en),
+      .head_set_flow        (head_set_flow),
+      .head_set_plane       (head_set_plane),
+      .head_set_cell        (head_set_cell),
+      .head_set_seq         (head_set_seq),
+      .head_set_expect      (head_set_expect),
+      .head_rd_en           (head_rd_en),
+      .head_rd_flow         (head_rd_flow),
+      .head_rd_valid        (head_rd_valid),
+      .head_rd_cell         (head_rd_cell),
+      .head_rd_seq          (head_rd_seq),
+      .head_wb_en           (head_wb_en),
+      .head_wb_flow         (head_wb_flow),
+      .head_wb_cell         (head_wb_cell),
+      .head_wb_seq          (head_wb_seq),
+      .node_rd_en           (node_rd_en),
+      .node_rd_cell         (node_rd_cell),
+      .node_rd_next         (node_rd_next),
+      .node_rd_seq          (node_rd_seq),
+      .link_rd_cell         (link_rd_cell),
+      .link_rd              (link_rd),
+      .busy_clear_en        (busy_clear_en),
+      .busy_clear_list      (busy_clear_list),
+      .link_now_en          (node_wr_en),
+      .link_now_tail        (node_wr_cell),
+      .link_made_q          (link_made_q),
+      .link_made_tail_q     (link_made_tail_q),
+      .pop_last_q           (pop_last_q),
+      .pop_last_cell_q      (pop_last_cell_q),
+      .append_expect_rd_en  (append_expect_rd_en),
+      .append_expect_rd_flow(append_expect_rd_flow),
+      .append_expect_rd_seq (append_expect_rd_seq),
+      .sweep_expect_rd_en   (sweep_expect_rd_en),
+      .sweep_expect_rd_flow (sweep_expect_rd_flow),
+      .sweep_expect_rd_seq  (sweep_expect_rd_seq),
+      .skip_valid           (skip_valid),
+      .skip_ready           (skip_ready),
+      .skip_flow            (skip_flow),
+      .skip_seq             (skip_seq),
+      .release_allow        (release_allow),
+      .release_valid        (release_valid),
+      .release_cell         (release_cell),
+      .release_seq          (release_seq),
+      .loss_valid           (reseq_egress_loss_valid),
+      .loss_ready           (reseq_egress_loss_ready),
+      .loss                 (reseq_egress_loss),
+      .stale_drop           (stale_drop),
+      .loss_declared        (loss_declared)
+  );
+
+  ats_fi_reseq_sweep #(
+      .NUM_FLOWS(NUM_FLOWS)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .loss_timeout  (cfg.loss_timeout),
+      .init_active   (init_active_q),
+      .init_flow     (init_flow_q),
+      .status_valid  (credit_reseq_status_valid),
+      .status        (credit_reseq_status),
+      .expect_rd_en  (sweep_expect_rd_en),
+      .expect_rd_flow(sweep_expect_rd_flow),
+      .expect_rd_seq (sweep_expect_rd_seq),
+      .busy_flow     (sweep_flow),
+      .busy          (sweep_busy),
+      .skip_valid    (skip_valid),
+      .skip_ready    (skip_ready),
+      .skip_flow     (skip_flow),
+      .skip_seq      (skip_seq)
+  );
+
+  ats_fi_reseq_mcast #(
+      .NUM_FI      (NUM_FI),
+      .NUM_PLANES  (NUM_PLANES),
+      .EGRESS_CELLS(EGRESS_CELLS)
+  ) u_mcast (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mcast_timeout  (cfg.mcast_timeout),
+      .cell_valid     (mcast_valid),
+      .in_cell        (egress_reseq_cell),
+      .event_valid    (event_valid),
+      .event_ready    (event_ready),
+      .event_cell     (event_cell),
+      .epoch_drop     (epoch_drop),
+      .segment_timeout(mcast_timeout)
+  );
+
+  // Output: unicast releases and multicast events take turns when both wait
+  logic           prefer_event_q;
+  logic           out_in_valid;
+  logic           out_in_ready;
+  reseq_release_t out_in_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_event_q <= 1'b0;
+    end else begin
+      prefer_event_q <= !prefer_event_q;
+    end
+  end
+
+  assign release_allow = out_in_ready && !(event_valid && prefer_event_q);
+  assign event_ready   = out_in_ready && (prefer_event_q || !release_valid);
+  assign out_in_valid  = release_valid || (event_valid && event_ready);
+  assign out_in_data   = release_valid ? release_cell : event_cell;
+
+  ats_skid_buffer #(
+      .WIDTH($bits(reseq_release_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_in_valid),
+      .in_ready (out_in_ready),
+      .in_data  (out_in_data),
+      .out_valid(reseq_egress_release_valid),
+      .out_ready(reseq_egress_release_ready),
+      .out_data (reseq_egress_release)
+  );
+
+endmodule

@@ -1,0 +1,171 @@
+// Resequencer unicast append
+
+module ats_fi_reseq_append
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+#(
+    parameter int NUM_FLOWS = 512,
+    parameter int NUM_PLANES = 8,
+    parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS),
+    parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
+    parameter int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Unicast cells written into the egress buffer; the multicast fields are
+    // not used here
+    input logic        cell_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input reseq_cell_t in_cell,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Expected number of the cell's flow, one cycle after the request
+    output logic                        expect_rd_en,
+    output logic [FLOW_INDEX_WIDTH-1:0] expect_rd_flow,
+    input  logic [       SEQ_WIDTH-1:0] expect_rd_seq,
+
+    // List storage
+    output logic                     tail_rd_en,
+    output logic [   LIST_WIDTH-1:0] tail_rd_list,
+    input  logic [CELL_ID_WIDTH-1:0] tail_rd_cell,
+    output logic                     tail_wr_en,
+    output logic [   LIST_WIDTH-1:0] tail_wr_list,
+    output logic [CELL_ID_WIDTH-1:0] tail_wr_cell,
+    output logic                     node_wr_en,
+    output logic [CELL_ID_WIDTH-1:0] node_wr_cell,
+    output logic [CELL_ID_WIDTH-1:0] node_wr_next,
+    output logic [    SEQ_WIDTH-1:0] node_wr_seq,
+    output logic                     link_clear_en,
+    output logic [CELL_ID_WIDTH-1:0] link_clear_cell,
+    output logic [   LIST_WIDTH-1:0] busy_rd_list,
+    input  logic                     busy_rd,
+
+    // New heads: port 0 for a cell into an empty list, port 1 for a repair
+    output logic [          1:0]                        head_set_en,
+    output logic [          1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
+    output logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    output logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
+    output logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
+    output logic [SEQ_WIDTH-1:0]                        head_set_expect,
+
+    // Link made last cycle, and a pop of a list's last cell two cycles ago
+    output logic                     link_made_q,
+    output logic [CELL_ID_WIDTH-1:0] link_made_tail_q,
+    input  logic                     pop_last_q,
+    input  logic [CELL_ID_WIDTH-1:0] pop_last_cell_q
+);
+
+  // Link history entry
+  typedef struct packed {
+    logic                              valid;
+    logic [CELL_ID_WIDTH-1:0]          tail;
+    logic [FLOW_INDEX_WIDTH-1:0] flow;
+    logic [PLANE_INDEX_WIDTH-1:0]      plane;
+    logic [CELL_ID_WIDTH-1:0]          cell_id;
+    logic [SEQ_WIDTH-1:0]              seq;
+  } link_op_t;
+
+  logic                             a1_valid_q;
+  logic     [ FLOW_INDEX_WIDTH-1:0] a1_flow_q;
+  logic     [PLANE_INDEX_WIDTH-1:0] a1_plane_q;
+  logic     [    CELL_ID_WIDTH-1:0] a1_cell_q;
+  logic     [        SEQ_WIDTH-1:0] a1_seq_q;
+  logic     [ FLOW_INDEX_WIDTH-1:0] a0_flow;
+  logic     [PLANE_INDEX_WIDTH-1:0] a0_plane;
+  logic                             a1_link;
+  link_op_t                         link_now;
+  link_op_t                         link_q1;
+  link_op_t                         link_q2;
+  logic                             repair_q1;
+  logic                             repair_q2;
+  // A repair needs the linked cell, not the tail it was linked to
+  /* verilator lint_off UNUSEDSIGNAL */
+  link_op_t                         repair;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage A0: look up the tail and the flow's expected number
+  assign a0_flow = FLOW_INDEX_WIDTH'({in_cell.src_fi, in_cell.traffic_class});
+  assign a0_plane = PLANE_INDEX_WIDTH'(in_cell.plane);
+  assign tail_rd_en = cell_valid;
+  assign tail_rd_list = {a0_flow, a0_plane};
+  assign expect_rd_en = cell_valid;
+  assign expect_rd_flow = a0_flow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q <= 1'b0;
+      a1_flow_q  <= '0;
+      a1_plane_q <= '0;
+      a1_cell_q  <= '0;
+      a1_seq_q   <= '0;
+    end else begin
+      if (cell_valid || a1_valid_q) a1_valid_q <= cell_valid;
+      if (cell_valid) begin
+        a1_flow_q  <= a0_flow;
+        a1_plane_q <= a0_plane;
+        a1_cell_q  <= in_cell.cell_id;
+        a1_seq_q   <= in_cell.seq;
+      end
+    end
+  end
+
+  // Stage A1: link behind the tail, or start an empty list
+  assign busy_rd_list = {a1_flow_q, a1_plane_q};
+  assign a1_link = a1_valid_q && busy_rd;
+
+  assign tail_wr_en = a1_valid_q;
+  assign tail_wr_list = {a1_flow_q, a1_plane_q};
+  assign tail_wr_cell = a1_cell_q;
+  assign node_wr_en = a1_link;
+  assign node_wr_cell = tail_rd_cell;
+  assign node_wr_next = a1_cell_q;
+  assign node_wr_seq = a1_seq_q;
+  assign link_clear_en = a1_valid_q;
+  assign link_clear_cell = a1_cell_q;
+
+  assign link_now = '{
+          valid: a1_link,
+          tail: tail_rd_cell,
+          flow : a1_flow_q,
+          plane: a1_plane_q,
+          cell_id: a1_cell_q,
+          seq: a1_seq_q
+      };
+
+  // Stage A2: a link made onto a cell that the release engine popped as its
+  // list's last, in the same cycle or the next, is redone as a new head. Two
+  // appends to one list are at least eight cycles apart, so no other append
+  // can meet the list meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q1 <= '0;
+      link_q2 <= '0;
+    end else begin
+      if (link_now.valid || link_q1.valid) link_q1 <= link_now;
+      if (link_q1.valid || link_q2.valid) link_q2 <= link_q1;
+    end
+  end
+
+  assign repair_q1 = pop_last_q && link_q1.valid && link_q1.tail == pop_last_cell_q;
+  assign repair_q2 = pop_last_q && link_q2.valid && link_q2.tail == pop_last_cell_q;
+  assign repair = repair_q1 ? link_q1 : link_q2;
+
+  assign link_made_q = link_q1.valid;
+  assign link_made_tail_q = link_q1.tail;
+
+  // New heads
+  assign head_set_en[0] = a1_valid_q && !busy_rd;
+  assign head_set_flow[0] = a1_flow_q;
+  assign head_set_plane[0] = a1_plane_q;
+  assign head_set_cell[0] = a1_cell_q;
+  assign head_set_seq[0] = a1_seq_q;
+  assign head_set_expect = expect_rd_seq;
+
+  assign head_set_en[1] = repair_q1 || repair_q2;
+  assign head_set_flow[1] = repair.flow;
+  assign head_set_plane[1] = repair.plane;
+  assign head_set_cell[1] = repair.cell_id;
+  assign head_set_seq[1] = repair.seq;
+
+endmodule

@@ -1,0 +1,576 @@
+// Resequencer release engine
+
+module ats_fi_reseq_release
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+#(
+    parameter int NUM_FLOWS = 512,
+    parameter int NUM_PLANES = 8,
+    parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS),
+    parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
+    parameter int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Clearing of the expected numbers after reset
+    input logic                        init_active,
+    input logic [FLOW_INDEX_WIDTH-1:0] init_flow,
+
+    // New list heads from the append pipeline
+    input logic [          1:0]                        head_set_en,
+    input logic [          1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
+    input logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    input logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
+    input logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
+    input logic [SEQ_WIDTH-1:0]                        head_set_expect,
+
+    // Head load and write-back
+    output logic                                           head_rd_en,
+    output logic [FLOW_INDEX_WIDTH-1:0]                    head_rd_flow,
+    input  logic [      NUM_PLANES-1:0]                    head_rd_valid,
+    input  logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_rd_cell,
+    input  logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_rd_seq,
+    output logic                                           head_wb_en,
+    output logic [FLOW_INDEX_WIDTH-1:0]                    head_wb_flow,
+    output logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_wb_cell,
+    output logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_wb_seq,
+
+    // Pops
+    output logic                     node_rd_en,
+    output logic [CELL_ID_WIDTH-1:0] node_rd_cell,
+    input  logic [CELL_ID_WIDTH-1:0] node_rd_next,
+    input  logic [    SEQ_WIDTH-1:0] node_rd_seq,
+    output logic [CELL_ID_WIDTH-1:0] link_rd_cell,
+    input  logic                     link_rd,
+    output logic                     busy_clear_en,
+    output logic [   LIST_WIDTH-1:0] busy_clear_list,
+    input  logic                     link_now_en,
+    input  logic [CELL_ID_WIDTH-1:0] link_now_tail,
+    input  logic                     link_made_q,
+    input  logic [CELL_ID_WIDTH-1:0] link_made_tail_q,
+    output logic                     pop_last_q,
+    output logic [CELL_ID_WIDTH-1:0] pop_last_cell_q,
+
+    // Expected numbers for the append pipeline and the sweep
+    input  logic                        append_expect_rd_en,
+    input  logic [FLOW_INDEX_WIDTH-1:0] append_expect_rd_flow,
+    output logic [       SEQ_WIDTH-1:0] append_expect_rd_seq,
+    input  logic                        sweep_expect_rd_en,
+    input  logic [FLOW_INDEX_WIDTH-1:0] sweep_expect_rd_flow,
+    output logic [       SEQ_WIDTH-1:0] sweep_expect_rd_seq,
+
+    // Loss declarations from the sweep: skip seq if the flow still waits on it
+    input  logic                        skip_valid,
+    output logic                        skip_ready,
+    input  logic [FLOW_INDEX_WIDTH-1:0] skip_flow,
+    input  logic [       SEQ_WIDTH-1:0] skip_seq,
+
+    // Released cells
+    input  logic                           release_allow,
+    output logic                           release_valid,
+    output reseq_release_t                 release_cell,
+    output logic           [SEQ_WIDTH-1:0] release_seq,
+
+    // Credit ends of declared losses
+    output logic        loss_valid,
+    input  logic        loss_ready,
+    output credit_end_t loss,
+
+    output logic stale_drop,
+    output logic loss_declared
+);
+
+  localparam int QUEUE_DEPTH = 3;
+  localparam int EXPECT_WIDTH = SEQ_WIDTH + 1;
+
+  typedef struct packed {
+    logic [FLOW_INDEX_WIDTH-1:0] flow;
+    logic [SEQ_WIDTH-1:0]                     expect_seq;
+    logic                                     gap;
+    logic                                     skip;
+    logic [SEQ_WIDTH-1:0]                     skip_seq;
+    logic [NUM_PLANES-1:0]                    head_valid;
+    logic [NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_cell;
+    logic [NUM_PLANES-1:0][SEQ_WIDTH-1:0]     head_seq;
+  } flow_state_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic                         stale;
+    logic [PLANE_INDEX_WIDTH-1:0] plane;
+  } pick_t;
+
+  // Merge new heads of the flow into a state
+  function automatic flow_state_t merge_heads(input flow_state_t state);
+    flow_state_t result;
+    result = state;
+    for (int port = 0; port < 2; port++) begin
+      if (head_set_en[port] && head_set_flow[port] == state.flow) begin
+        result.head_valid[head_set_plane[port]] = 1'b1;
+        result.head_cell[head_set_plane[port]]  = head_set_cell[port];
+        result.head_seq[head_set_plane[port]]   = head_set_seq[port];
+      end
+    end
+    return result;
+  endfunction
+
+  // The helpers below take a whole flow state and use part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Head to pop: the expected number first, else a head behind it
+  function automatic pick_t pick_head(input flow_state_t state);
+    pick_t result;
+    result = '0;
+    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
+      if (state.head_valid[plane] && seq_after(state.expect_seq, state.head_seq[plane])) begin
+        result = '{valid: 1'b1, stale: 1'b1, plane: PLANE_INDEX_WIDTH'(plane)};
+      end
+    end
+    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
+      if (state.head_valid[plane] && state.head_seq[plane] == state.expect_seq) begin
+        result = '{valid: 1'b1, stale: 1'b0, plane: PLANE_INDEX_WIDTH'(plane)};
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic skip_ready_now(input flow_state_t state);
+    return state.skip && state.skip_seq == state.expect_seq;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Expected number copies
+  logic                                expect_wr_en;
+  logic        [ FLOW_INDEX_WIDTH-1:0] expect_wr_flow;
+  logic        [     EXPECT_WIDTH-1:0] expect_wr_data;
+  logic        [     EXPECT_WIDTH-1:0] load_expect_rd;
+  logic        [        SEQ_WIDTH-1:0] append_expect_ram;
+  logic        [        SEQ_WIDTH-1:0] sweep_expect_ram;
+  logic                                append_bypass_q;
+  logic                                sweep_bypass_q;
+  logic        [        SEQ_WIDTH-1:0] bypass_append_seq_q;
+  logic        [        SEQ_WIDTH-1:0] bypass_sweep_seq_q;
+  logic                                append_hit;
+  logic                                sweep_hit;
+
+  // Wake requests
+  logic        [        NUM_FLOWS-1:0] wake_q;
+  logic        [        NUM_FLOWS-1:0] wake_set;
+  logic        [        NUM_FLOWS-1:0] wake_clear;
+  logic                                wake_gnt_valid;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wake_gnt_index;
+  logic                                wake_take;
+
+  // Skip requests
+  logic                                skip_fifo_valid;
+  logic                                skip_fifo_pop;
+  logic        [ FLOW_INDEX_WIDTH-1:0] skip_fifo_flow;
+  logic        [        SEQ_WIDTH-1:0] skip_fifo_seq;
+
+  // Load stage
+  logic                                cand_valid;
+  logic                                cand_skip;
+  logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
+  logic                                cand_busy;
+  logic                                cand_switching;
+  logic                                issue;
+  logic                                loading_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] load_flow_q;
+  logic                                load_skip_q;
+  logic        [        SEQ_WIDTH-1:0] load_skip_seq_q;
+  flow_state_t                         loaded;
+  logic                                loaded_eligible;
+
+  // Loaded flows waiting for the active slot
+  flow_state_t                         queue_q             [QUEUE_DEPTH];
+  logic        [                  1:0] queue_count_q;
+  flow_state_t                         queue_head;
+  pick_t                               queue_pick;
+  logic                                queue_push;
+
+  // Active flow
+  logic                                act_valid_q;
+  flow_state_t                         act_q;
+  logic                                pend_q;
+  logic        [PLANE_INDEX_WIDTH-1:0] pend_plane_q;
+  logic        [    CELL_ID_WIDTH-1:0] pend_cell_q;
+  flow_state_t                         eff;
+  logic                                has_next;
+  pick_t                               act_pick;
+  logic                                act_pop;
+  logic                                act_skip;
+  logic                                act_leave;
+  logic                                take;
+  logic                                take_pop;
+  flow_state_t                         pop_state;
+  // The pick of a pop is valid by definition
+  /* verilator lint_off UNUSEDSIGNAL */
+  pick_t                               pop_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  flow_state_t                         next_act;
+  logic                                pop;
+  logic        [    CELL_ID_WIDTH-1:0] pop_cell;
+
+  // Loss credit ends
+  logic                                loss_push;
+  logic                                loss_room;
+
+  // FIFO fill levels are only watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [                  1:0] skip_count;
+  logic        [                  1:0] loss_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // -------------------------------------------------------------------------
+  // Expected numbers: one copy per reader, written together
+  // -------------------------------------------------------------------------
+  assign expect_wr_en   = init_active || act_leave;
+  assign expect_wr_flow = init_active ? init_flow : act_q.flow;
+  assign expect_wr_data = init_active ? '0 : {eff.gap, eff.expect_seq};
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH(EXPECT_WIDTH),
+      .DEPTH     (NUM_FLOWS)
+  ) u_expect_load_ram (
+      .clk    (clk),
+      .rd_en  (issue),
+      .rd_addr(cand_flow),
+      .rd_data(load_expect_rd),
+      .wr_en  (expect_wr_en),
+      .wr_addr(expect_wr_flow),
+      .wr_data(expect_wr_data)
+  );
+
+  assign append_hit = append_expect_rd_en && expect_wr_en && append_expect_rd_flow == expect_wr_flow;
+  assign sweep_hit = sweep_expect_rd_en && expect_wr_en && sweep_expect_rd_flow == expect_wr_flow;
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH(SEQ_WIDTH),
+      .DEPTH     (NUM_FLOWS)
+  ) u_expect_append_ram (
+      .clk    (clk),
+      .rd_en  (append_expect_rd_en && !append_hit),
+      .rd_addr(append_expect_rd_flow),
+      .rd_data(append_expect_ram),
+      .wr_en  (expect_wr_en),
+      .wr_addr(expect_wr_flow),
+      .wr_data(expect_wr_data[SEQ_WIDTH-1:0])
+  );
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH(SEQ_WIDTH),
+      .DEPTH     (NUM_FLOWS)
+  ) u_expect_sweep_ram (
+      .clk    (clk),
+      .rd_en  (sweep_expect_rd_en && !sweep_hit),
+      .rd_addr(sweep_expect_rd_flow),
+      .rd_data(sweep_expect_ram),
+      .wr_en  (expect_wr_en),
+      .wr_addr(expect_wr_flow),
+      .wr_data(expect_wr_data[SEQ_WIDTH-1:0])
+  );
+
+  // Bypass a write to the address read in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_bypass_q     <= 1'b0;
+      sweep_bypass_q      <= 1'b0;
+      bypass_append_seq_q <= '0;
+      bypass_sweep_seq_q  <= '0;
+    end else begin
+      if (append_expect_rd_en) begin
+        append_bypass_q     <= append_hit;
+        bypass_append_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
+      end
+      if (sweep_expect_rd_en) begin
+        sweep_bypass_q     <= sweep_hit;
+        bypass_sweep_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
+      end
+    end
+  end
+
+  assign append_expect_rd_seq = append_bypass_q ? bypass_append_seq_q : append_expect_ram;
+  assign sweep_expect_rd_seq  = sweep_bypass_q ? bypass_sweep_seq_q : sweep_expect_ram;
+
+  // -------------------------------------------------------------------------
+  // Wake requests: a new head that may be released and that no stage holds
+  // -------------------------------------------------------------------------
+  always_comb begin
+    logic taken;
+    logic worth;
+    wake_set = '0;
+    for (int port = 0; port < 2; port++) begin
+      taken = (act_valid_q && !act_leave && act_q.flow == head_set_flow[port]) ||
+          (loading_q && load_flow_q == head_set_flow[port]) ||
+          (issue && cand_flow == head_set_flow[port]);
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
+      end
+      // A repair always wakes, and so does a head whose expected number was
+      // read before the flow's write-back in this cycle
+      worth = (port == 1) || (act_valid_q && act_leave && act_q.flow == head_set_flow[port]) ||
+          head_set_seq[port] == head_set_expect || seq_after(head_set_expect, head_set_seq[port]);
+      if (head_set_en[port] && !taken && worth) wake_set[head_set_flow[port]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_q <= '0;
+    end else begin
+      if ((wake_set | wake_clear) != '0) wake_q <= (wake_q & ~wake_clear) | wake_set;
+    end
+  end
+
+  ats_arb_rr_tree #(
+      .N    (NUM_FLOWS),
+      .GROUP(16)
+  ) u_wake_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (wake_q),
+      .advance  (wake_take),
+      .stall    (1'b0),
+      .gnt_valid(wake_gnt_valid),
+      .gnt_index(wake_gnt_index)
+  );
+
+  ats_fifo_flop #(
+      .WIDTH(FLOW_INDEX_WIDTH + SEQ_WIDTH),
+      .DEPTH(2)
+  ) u_skip_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skip_valid),
+      .in_ready (skip_ready),
+      .in_data  ({skip_flow, skip_seq}),
+      .out_valid(skip_fifo_valid),
+      .out_ready(skip_fifo_pop),
+      .out_data ({skip_fifo_flow, skip_fifo_seq}),
+      .count    (skip_count)
+  );
+
+  // -------------------------------------------------------------------------
+  // Load stage: skips first, then wakes. A flow already held is not loaded
+  // again, and a flow leaving the active slot this cycle waits one cycle.
+  // -------------------------------------------------------------------------
+  assign cand_skip  = skip_fifo_valid;
+  assign cand_flow  = cand_skip ? skip_fifo_flow : wake_gnt_index;
+  assign cand_valid = !init_active && (cand_skip || (wake_gnt_valid && wake_q[wake_gnt_index]));
+
+  always_comb begin
+    cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow);
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      cand_busy = cand_busy || (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
+    end
+  end
+
+  assign cand_switching = act_valid_q && act_leave && act_q.flow == cand_flow;
+  assign issue = cand_valid && !cand_busy &&
+      ({1'b0, queue_count_q} + {2'b0, loading_q} < 3'(QUEUE_DEPTH));
+  assign head_rd_en = issue;
+  assign head_rd_flow = cand_flow;
+
+  // A held flow already has every head, so its wake is dropped, as is a skip
+  // for it, which the sweep sends again if still due
+  assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_switching));
+  assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_switching));
+
+  always_comb begin
+    wake_clear = '0;
+    if (wake_take) wake_clear[wake_gnt_index] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading_q       <= 1'b0;
+      load_flow_q     <= '0;
+      load_skip_q     <= 1'b0;
+      load_skip_seq_q <= '0;
+    end else begin
+      if (issue || loading_q) loading_q <= issue;
+      if (issue) begin
+        load_flow_q     <= cand_flow;
+        load_skip_q     <= cand_skip;
+        load_skip_seq_q <= skip_fifo_seq;
+      end
+    end
+  end
+
+  // Captured flow, kept only if it has something to do
+  always_comb begin
+    flow_state_t raw;
+    raw.flow       = load_flow_q;
+    raw.expect_seq = load_expect_rd[SEQ_WIDTH-1:0];
+    raw.gap        = load_expect_rd[SEQ_WIDTH];
+    raw.skip       = load_skip_q;
+    raw.skip_seq   = load_skip_seq_q;
+    raw.head_valid = head_rd_valid;
+    raw.head_cell  = head_rd_cell;
+    raw.head_seq   = head_rd_seq;
+    loaded         = merge_heads(raw);
+  end
+
+  assign loaded_eligible = pick_head(loaded).valid || skip_ready_now(loaded);
+  assign queue_push = loading_q && loaded_eligible;
+
+  // -------------------------------------------------------------------------
+  // Active flow
+  // -------------------------------------------------------------------------
+  assign link_rd_cell = pend_cell_q;
+  assign has_next = link_rd && !(link_made_q && link_made_tail_q == pend_cell_q);
+
+  always_comb begin
+    flow_state_t state;
+    state = act_q;
+    if (pend_q && has_next) begin
+      state.head_valid[pend_plane_q] = 1'b1;
+      state.head_cell[pend_plane_q]  = node_rd_next;
+      state.head_seq[pend_plane_q]   = node_rd_seq;
+    end
+    eff = merge_heads(state);
+  end
+
+  assign act_pick = pick_head(eff);
+  assign act_pop = act_valid_q && act_pick.valid && release_allow;
+  assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff);
+  assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff);
+
+  assign queue_head = merge_heads(queue_q[0]);
+  assign queue_pick = pick_head(queue_q[0]);
+  assign take = (!act_valid_q || act_leave) && queue_count_q != '0;
+  assign take_pop = take && queue_pick.valid && release_allow;
+
+  // Pop from the active flow, or from the flow taken in this cycle
+  assign pop = act_pop || take_pop;
+  assign pop_state = act_pop ? eff : queue_head;
+  assign pop_pick = act_pop ? act_pick : queue_pick;
+  assign pop_cell = pop_state.head_cell[pop_pick.plane];
+
+  always_comb begin
+    next_act = act_q;
+    if (act_valid_q && !act_leave) next_act = eff;
+    if (take) next_act = queue_head;
+    if (pop) begin
+      next_act = pop_state;
+      next_act.head_valid[pop_pick.plane] = 1'b0;
+      if (!pop_pick.stale) begin
+        next_act.expect_seq = pop_state.expect_seq + 1'b1;
+        next_act.gap        = 1'b0;
+      end
+    end else if (act_skip && loss_room) begin
+      next_act.expect_seq = eff.expect_seq + 1'b1;
+      next_act.gap        = 1'b1;
+      next_act.skip       = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_q  <= 1'b0;
+      act_q        <= '0;
+      pend_q       <= 1'b0;
+      pend_plane_q <= '0;
+      pend_cell_q  <= '0;
+    end else begin
+      if (act_valid_q || take) begin
+        act_valid_q <= (act_valid_q && !act_leave) || take;
+        act_q       <= next_act;
+      end
+      if (pend_q || pop) pend_q <= pop;
+      if (pop) begin
+        pend_plane_q <= pop_pick.plane;
+        pend_cell_q  <= pop_cell;
+      end
+    end
+  end
+
+  // Read the popped cell's link, unless it is being written in this cycle,
+  // which makes the cell its list's last
+  assign node_rd_en = pop && !(link_now_en && link_now_tail == pop_cell);
+  assign node_rd_cell = pop_cell;
+
+  // A pop without a next cell empties its list
+  assign busy_clear_en = pend_q && !has_next;
+  assign busy_clear_list = {act_q.flow, pend_plane_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_last_q      <= 1'b0;
+      pop_last_cell_q <= '0;
+    end else begin
+      if (busy_clear_en || pop_last_q) pop_last_q <= busy_clear_en;
+      if (busy_clear_en) pop_last_cell_q <= pend_cell_q;
+    end
+  end
+
+  // Write back a flow leaving the active slot
+  assign head_wb_en   = act_leave;
+  assign head_wb_flow = act_q.flow;
+  assign head_wb_cell = eff.head_cell;
+  assign head_wb_seq  = eff.head_seq;
+
+  // -------------------------------------------------------------------------
+  // Loaded flow queue
+  // -------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) queue_q[entry] <= '0;
+    end else begin
+      flow_state_t shifted[QUEUE_DEPTH];
+      logic [1:0] count;
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        shifted[entry] = merge_heads(queue_q[entry]);
+      end
+      count = queue_count_q;
+      if (take) begin
+        for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++) shifted[entry] = shifted[entry+1];
+        count = count - 1'b1;
+      end
+      if (queue_push) begin
+        shifted[count] = loaded;
+        count = count + 1'b1;
+      end
+      if (queue_count_q != '0 || queue_push) begin
+        queue_count_q <= count;
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) queue_q[entry] <= shifted[entry];
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Outputs
+  // -------------------------------------------------------------------------
+  assign release_valid = pop;
+  assign release_cell = '{
+          has_cell: 1'b1,
+          cell_id: pop_cell,
+          mcast: 1'b0,
+          index: FLOW_WIDTH'(pop_state.flow),
+          gap: pop_state.gap && !pop_pick.stale,
+          drop: pop_pick.stale
+      };
+  assign release_seq = pop_state.head_seq[pop_pick.plane];
+  assign stale_drop = pop && pop_pick.stale;
+
+  assign loss_push = act_skip && loss_room;
+  assign loss_declared = loss_push;
+
+  ats_fifo_flop #(
+      .WIDTH($bits(credit_end_t)),
+      .DEPTH(2)
+  ) u_loss_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (loss_push),
+      .in_ready (loss_room),
+      .in_data  (credit_end_t'(FLOW_WIDTH'(act_q.flow))),
+      .out_valid(loss_valid),
+      .out_ready(loss_ready),
+      .out_data (loss),
+      .count    (loss_count)
+  );
+
+endmodule

@@ -1,0 +1,247 @@
+// Resequencer list storage
+
+module ats_fi_reseq_store
+  import ats_pkg::*;
+  import ats_fi_egress_pkg::*;
+#(
+    parameter int NUM_FLOWS = 512,
+    parameter int NUM_PLANES = 8,
+    parameter int EGRESS_CELLS = 1024,
+    parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS),
+    parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
+    parameter int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tails, owned by the append pipeline
+    input  logic                     tail_rd_en,
+    input  logic [   LIST_WIDTH-1:0] tail_rd_list,
+    output logic [CELL_ID_WIDTH-1:0] tail_rd_cell,
+    input  logic                     tail_wr_en,
+    input  logic [   LIST_WIDTH-1:0] tail_wr_list,
+    input  logic [CELL_ID_WIDTH-1:0] tail_wr_cell,
+
+    // Links, written by the append pipeline
+    input logic                     node_wr_en,
+    input logic [CELL_ID_WIDTH-1:0] node_wr_cell,
+    input logic [CELL_ID_WIDTH-1:0] node_wr_next,
+    input logic [    SEQ_WIDTH-1:0] node_wr_seq,
+    input logic                     link_clear_en,
+    input logic [CELL_ID_WIDTH-1:0] link_clear_cell,
+
+    // New list heads (first cell into an empty list), two ports on different planes
+    input logic [1:0]                        head_set_en,
+    input logic [1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
+    input logic [1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    input logic [1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
+    input logic [1:0][        SEQ_WIDTH-1:0] head_set_seq,
+
+    // List state lookups
+    input  logic [      LIST_WIDTH-1:0] busy_rd_list,
+    output logic                        busy_rd,
+    input  logic [FLOW_INDEX_WIDTH-1:0] sweep_flow,
+    output logic                        sweep_busy,
+
+    // Head load for the release engine, data one cycle after the request
+    input  logic                                           head_rd_en,
+    input  logic [FLOW_INDEX_WIDTH-1:0]                    head_rd_flow,
+    output logic [      NUM_PLANES-1:0]                    head_rd_valid,
+    output logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_rd_cell,
+    output logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_rd_seq,
+
+    // Head write-back of a flow leaving the release engine
+    input logic                                           head_wb_en,
+    input logic [FLOW_INDEX_WIDTH-1:0]                    head_wb_flow,
+    input logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_wb_cell,
+    input logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_wb_seq,
+
+    // Pops by the release engine. Cell numbers are sized for eight banks, so
+    // their top bits can be unused.
+    input  logic                     node_rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [CELL_ID_WIDTH-1:0] node_rd_cell,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [CELL_ID_WIDTH-1:0] node_rd_next,
+    output logic [    SEQ_WIDTH-1:0] node_rd_seq,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [CELL_ID_WIDTH-1:0] link_rd_cell,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                     link_rd,
+    input  logic                     busy_clear_en,
+    input  logic [   LIST_WIDTH-1:0] busy_clear_list
+);
+
+  localparam int NUM_LISTS = NUM_FLOWS * NUM_PLANES;
+  localparam int CELL_INDEX_WIDTH = $clog2(EGRESS_CELLS);
+  localparam int HEAD_WIDTH = CELL_ID_WIDTH + SEQ_WIDTH;
+
+  logic [NUM_FLOWS-1:0][NUM_PLANES-1:0] busy_q;
+  logic [NUM_FLOWS-1:0][NUM_PLANES-1:0] fresh_q;
+  logic [EGRESS_CELLS-1:0] link_q;
+
+  logic [NUM_PLANES-1:0] fresh_sel_q;
+  logic [NUM_PLANES-1:0] busy_sel_q;
+  logic [NUM_PLANES-1:0] forward_sel_q;
+  logic [NUM_PLANES-1:0][HEAD_WIDTH-1:0] forward_head_q;
+  logic [NUM_PLANES-1:0][HEAD_WIDTH-1:0] set_head_rd;
+  logic [NUM_PLANES-1:0][HEAD_WIDTH-1:0] wb_head_rd;
+
+  // Plane of each list index
+  function automatic logic [LIST_WIDTH-1:0] list_of(input logic [FLOW_INDEX_WIDTH-1:0] flow,
+                                                    input logic [PLANE_INDEX_WIDTH-1:0] plane);
+    return {flow, plane};
+  endfunction
+
+  // Tails
+  ats_ram_1r1w #(
+      .DATA_WIDTH(CELL_ID_WIDTH),
+      .DEPTH     (NUM_LISTS)
+  ) u_tail_ram (
+      .clk    (clk),
+      .rd_en  (tail_rd_en),
+      .rd_addr(tail_rd_list),
+      .rd_data(tail_rd_cell),
+      .wr_en  (tail_wr_en),
+      .wr_addr(tail_wr_list),
+      .wr_data(tail_wr_cell)
+  );
+
+  // Links
+  ats_ram_1r1w #(
+      .DATA_WIDTH(HEAD_WIDTH),
+      .DEPTH     (EGRESS_CELLS)
+  ) u_node_ram (
+      .clk    (clk),
+      .rd_en  (node_rd_en),
+      .rd_addr(node_rd_cell[CELL_INDEX_WIDTH-1:0]),
+      .rd_data({node_rd_next, node_rd_seq}),
+      .wr_en  (node_wr_en),
+      .wr_addr(node_wr_cell[CELL_INDEX_WIDTH-1:0]),
+      .wr_data({node_wr_next, node_wr_seq})
+  );
+
+  // Set a link from the old tail and clear the new tail's own link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q <= '0;
+    end else begin
+      for (int index = 0; index < EGRESS_CELLS; index++) begin
+        if (node_wr_en && node_wr_cell == CELL_ID_WIDTH'(index)) link_q[index] <= 1'b1;
+        else if (link_clear_en && link_clear_cell == CELL_ID_WIDTH'(index)) link_q[index] <= 1'b0;
+      end
+    end
+  end
+
+  assign link_rd = link_q[link_rd_cell[CELL_INDEX_WIDTH-1:0]];
+
+  // Busy and fresh flags per list. A set wins over a clear of the same list,
+  // because the set is a newer cell.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= '0;
+      fresh_q <= '0;
+    end else begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        for (int plane = 0; plane < NUM_PLANES; plane++) begin
+          logic set;
+          set = 1'b0;
+          for (int port = 0; port < 2; port++) begin
+            set = set || (head_set_en[port] && head_set_flow[port] == FLOW_INDEX_WIDTH'(flow) &&
+                          head_set_plane[port] == PLANE_INDEX_WIDTH'(plane));
+          end
+          if (set) begin
+            busy_q[flow][plane]  <= 1'b1;
+            fresh_q[flow][plane] <= 1'b1;
+          end else begin
+            if (busy_clear_en && busy_clear_list == list_of(
+                    FLOW_INDEX_WIDTH'(flow), PLANE_INDEX_WIDTH'(plane)
+                )) begin
+              busy_q[flow][plane] <= 1'b0;
+            end
+            if (head_wb_en && head_wb_flow == FLOW_INDEX_WIDTH'(flow)) begin
+              fresh_q[flow][plane] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign busy_rd = busy_q[busy_rd_list[LIST_WIDTH-1:PLANE_INDEX_WIDTH]]
+                         [busy_rd_list[PLANE_INDEX_WIDTH-1:0]];
+  assign sweep_busy = |busy_q[sweep_flow];
+
+  // Head banks: A holds heads set by appends, R heads written back by the
+  // release engine, and the fresh flag says which one is newer
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : gen_bank
+    logic set_en;
+    logic [HEAD_WIDTH-1:0] set_data;
+    logic [FLOW_INDEX_WIDTH-1:0] set_flow;
+    logic set_hit;
+
+    always_comb begin
+      set_en   = 1'b0;
+      set_data = '0;
+      set_flow = '0;
+      for (int port = 0; port < 2; port++) begin
+        if (head_set_en[port] && head_set_plane[port] == PLANE_INDEX_WIDTH'(plane)) begin
+          set_en   = 1'b1;
+          set_data = {head_set_cell[port], head_set_seq[port]};
+          set_flow = head_set_flow[port];
+        end
+      end
+    end
+
+    // Forward a set of the flow being read in the same cycle
+    assign set_hit = set_en && head_rd_en && (set_flow == head_rd_flow);
+
+    ats_ram_1r1w #(
+        .DATA_WIDTH(HEAD_WIDTH),
+        .DEPTH     (NUM_FLOWS)
+    ) u_set_ram (
+        .clk    (clk),
+        .rd_en  (head_rd_en && !set_hit),
+        .rd_addr(head_rd_flow),
+        .rd_data(set_head_rd[plane]),
+        .wr_en  (set_en),
+        .wr_addr(set_flow),
+        .wr_data(set_data)
+    );
+
+    ats_ram_1r1w #(
+        .DATA_WIDTH(HEAD_WIDTH),
+        .DEPTH     (NUM_FLOWS)
+    ) u_wb_ram (
+        .clk    (clk),
+        .rd_en  (head_rd_en),
+        .rd_addr(head_rd_flow),
+        .rd_data(wb_head_rd[plane]),
+        .wr_en  (head_wb_en),
+        .wr_addr(head_wb_flow),
+        .wr_data({head_wb_cell[plane], head_wb_seq[plane]})
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fresh_sel_q[plane]    <= 1'b0;
+        busy_sel_q[plane]     <= 1'b0;
+        forward_sel_q[plane]  <= 1'b0;
+        forward_head_q[plane] <= '0;
+      end else begin
+        if (head_rd_en) begin
+          fresh_sel_q[plane]    <= fresh_q[head_rd_flow][plane];
+          busy_sel_q[plane]     <= busy_q[head_rd_flow][plane] || set_hit;
+          forward_sel_q[plane]  <= set_hit;
+          forward_head_q[plane] <= set_data;
+        end
+      end
+    end
+
+    assign {head_rd_cell[plane], head_rd_seq[plane]} =
+        forward_sel_q[plane] ? forward_head_q[plane] :
+        fresh_sel_q[plane] ? set_head_rd[plane] : wb_head_rd[plane];
+    assign head_rd_valid[plane] = busy_sel_q[plane];
+  end
+
+endmodule
