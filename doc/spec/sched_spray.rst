@@ -1,0 +1,185 @@
+VOQ scheduling and spraying
+===========================
+
+This chapter says how an FI requests credit, issues cells from its VOQs and
+spreads them over its planes. It completes the credit protocol chapter on the
+source side. A VOQ is a destination FI and class, numbered ``8 * destination +
+class``.
+
+Requests
+--------
+
+The cells of a VOQ that have not been requested are kept as request steps. A
+step is one or more whole consecutive segments of the VOQ whose total stays
+within ``STEP_LIMIT`` cells (a build parameter, 32 by default). A segment
+longer than ``STEP_LIMIT`` is a step of its own. A new segment joins the last
+unrequested step when the total stays within the limit, and otherwise starts a
+new step.
+
+The FI requests the next step, raising its request total R by the step's
+size, when either of these holds, with G the grant total it has taken:
+
+* R - G plus the step is at most ``REQUEST_WINDOW``,
+* R equals G.
+
+At most eight steps of a VOQ may be requested and not yet fully issued or
+returned. Cells returned by a grant's lifetime are requested first, as one
+step of their own.
+
+A REQUEST entry carries R and E, where E is the end of the oldest requested
+step above G, or R when there is none. Both are segment ends until a grant is
+returned, so a destination that grants up to E or up to R always grants whole
+segments. A grant total is taken when it is ahead of G by 1 to 8,191 and not
+ahead of R. Any other grant total, and any GRANT entry whose destination field
+is not this FI, is ignored.
+
+Issue
+-----
+
+A unicast cell is issued only while its VOQ's credit balance (granted, not yet
+issued or returned) covers it, and only when ``room`` from the spray holds for
+its destination in the cycle of issue. Multicast queues take part in their
+class without credit and issue only with the spray's consent.
+
+At most one cell is picked per data slot. Classes 7 and 6 are served first, 7
+before 6. Classes 0 to 5 share the remaining slots by ``SCHED_WEIGHT``: while
+they stay eligible, class ``c`` receives ``SCHED_WEIGHT[c]`` picks in each round,
+with a weight of zero counted as one. Within a class the destinations and the
+class's multicast queue are served in round robin. A pick whose VOQ turns out
+to have no credit or no room by the time it issues is dropped, and its slot is
+lost.
+
+The issue rate follows the healthy planes: in each group of eight data slots
+starting at slot 0, 8, 16 or 24, at most ``planes_up`` cells are picked, so at
+most four cells per frame per healthy plane. With no healthy plane nothing is
+issued.
+
+Cells of a queue leave in queue order. Sequence numbers are stamped at issue:
+per destination and class for unicast and per class for multicast, starting
+at 0 after reset and wrapping from 4,095 to 0.
+
+Grant lifetime
+--------------
+
+A VOQ's credit is in use when a cell of the VOQ issues or a grant raises its
+balance. A sweep visits every VOQ once per sweep period, ``2^ceil(log2(8 *
+NUM_FI))`` cycles (512 at full size). When a VOQ has held credit without use
+for at least ``GRANT_LIFETIME`` cycles, and all its requested steps are
+granted (R equals G), the FI returns the credit of every whole step past the
+step in use, at most ``REQUEST_WINDOW`` cells of them, and keeps the rest. The
+return happens no later than ``GRANT_LIFETIME`` plus two sweep periods after
+the last use. The returned cells are added to the returned total of the
+STATUS entry and requested again as one step.
+
+Control entries
+---------------
+
+The scheduler sends REQUEST, STATUS and DISCARD entries, at most one per
+cycle, with its own node number as source, the three flag bits zero and the
+reserved payload bits zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Payload
+     - Sent
+   * - REQUEST
+     - R and E of the VOQ
+     - when R or E changes, and on refresh
+   * - STATUS
+     - returned total and next sequence number to stamp
+     - when credit is returned or the VOQ's balance runs out, and on refresh
+   * - DISCARD
+     - sequence numbers of unicast cells discarded at a dead plane
+     - once for each such cell
+
+Changed entries go before refreshes. Every VOQ that has issued or requested
+since reset has its REQUEST and STATUS sent again at least once per
+``REFRESH`` cycles, provided ``REFRESH`` is at least ``48 * NUM_FI + 64``
+cycles (3,136 at full size, 256 for four FIs) and the entry hub takes an entry
+in every cycle. Cycles in which the hub holds ``ready`` low, or discards go
+first, delay a refresh by as many cycles. A DISCARD entry carries two
+numbers of one destination and class when two discard notes of that flow come
+one after the other, and otherwise one number with ``b_valid`` zero.
+
+Planes
+------
+
+A plane is healthy for destination ``d`` when its link is UP, its queues hold
+nothing left from an earlier time the link was not UP, and the plane's
+reachability shows ``d``. Each destination has its own round-robin pointer:
+successive unicast cells to ``d`` go to the healthy planes of ``d`` in rising
+plane order, wrapping, so while the healthy set stays the same each healthy
+plane receives exactly one of any ``k`` consecutive cells, ``k`` being the size
+of the set. All pointers start at plane 0 after reset.
+
+A plane leaves every rotation in the cycle after its link's state stops
+showing UP, well within the 64 cycles allowed. ``planes_up`` counts the healthy
+planes. ``room`` for destination ``d`` holds when the plane its pointer gives
+next has fewer than ``NUM_FI - ceil(NUM_FI/NUM_PLANES)`` cells queued or given
+to it but not yet queued.
+
+Each plane link starts a cell only in data slots whose index is its plane
+number modulo 8, and only while its ``tx_cell_ready`` is high. It sends from
+its unicast queue first and from its multicast queue otherwise. Before beat 0
+goes to the link, the header's ``seq``, ``epoch`` and ``seg_len`` are replaced by
+the stamp and its ``crc`` field is set to zero. The cell is released to the
+buffer manager after its last beat.
+
+When a link leaves UP, the unicast and multicast cells queued for its plane,
+and those given to it but not yet queued, are discarded in the plane's own
+data slots, one per eight slots, and each is released. Every discarded unicast
+cell is named in a discard note and so in a DISCARD entry. A discarded cell is
+never sent on another plane. Cells whose beats had started toward the link
+are left to the link.
+
+Multicast
+---------
+
+A plane carries multicast when it is healthy and reaches every FI that some
+healthy plane reaches. The multicast map is the set of such planes. It is
+taken over by a new map at most once per ``EPOCH_MIN`` cycles, and each change
+advances the 2-bit multicast epoch. A segment goes whole to one plane: with
+``h`` the exclusive OR of the four 3-bit fields of its group and ``n`` the number
+of planes in the map, it goes to the ``(h mod n)``-th plane of the map counted
+from plane 0. Every cell is stamped with the epoch current when its segment
+started, and unicast cells with the current epoch.
+
+One multicast segment is open in the FI at a time. A segment starts only when
+its plane is healthy, its multicast queue has room, and the plane's multicast
+allowance covers the whole segment: the ``ALLOW`` total of the link, less the
+cells of segments started on the plane since the link last became UP. Once
+started, a segment always completes on its plane, also when the plane fails,
+in which case its cells are discarded without a note.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Unit
+     - Default
+     - Meaning
+   * - ``NUM_FI``
+     - both
+     - 64
+     - Destination FIs, 4 to 64
+   * - ``NUM_PLANES``
+     - both
+     - 8
+     - Planes, 4 or 8
+   * - ``VOQ_CELLS``
+     - scheduler
+     - 32,768
+     - Cells of the VOQ buffer, which sizes the step lists
+   * - ``STEP_LIMIT``
+     - scheduler
+     - 32
+     - Largest request step of several segments, in cells
+   * - ``MCAST_QUEUE_DEPTH``
+     - spray
+     - 8
+     - Cells per plane multicast queue

@@ -1,0 +1,208 @@
+// Spray multicast plane choice
+
+module ats_fi_spray_mcast
+  import ats_pkg::*;
+#(
+    parameter int NUM_FI = 64,
+    parameter int NUM_PLANES = 8,
+    parameter int PLANE_WIDTH = $clog2(NUM_PLANES)
+) (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic        [  TIMER_WIDTH-1:0]                         epoch_min_interval,
+    input  logic        [   NUM_PLANES-1:0]                         link_up,
+    input  logic        [   NUM_PLANES-1:0]                         healthy,
+    input  logic        [   NUM_PLANES-1:0][            NUM_FI-1:0] reach,
+    input  logic        [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total,
+    input  logic        [   NUM_PLANES-1:0]                         queue_room,
+    input  mcast_head_t [  NUM_CLASSES-1:0]                         head,
+    output logic        [  NUM_CLASSES-1:0]                         mcast_ok,
+    input  logic                                                    alloc_valid,
+    input  logic        [  CLASS_WIDTH-1:0]                         alloc_class,
+    input  logic                                                    alloc_start,
+    input  logic        [SEG_LEN_WIDTH-1:0]                         alloc_cells,
+    output logic        [  PLANE_WIDTH-1:0]                         alloc_plane,
+    output logic        [  EPOCH_WIDTH-1:0]                         alloc_epoch,
+    output logic        [  EPOCH_WIDTH-1:0]                         epoch
+);
+
+  localparam int COUNT_WIDTH = $clog2(NUM_PLANES + 1);
+  localparam int HASH_WIDTH = 3;
+  localparam logic [1:0] START_GUARD = 2'd2;
+
+  logic [       NUM_FI-1:0]                         matters;
+  logic [   NUM_PLANES-1:0]                         usable;
+  logic [   NUM_PLANES-1:0]                         usable_q;
+  logic [   NUM_PLANES-1:0]                         map_q;
+  logic [   NUM_PLANES-1:0]                         map_prev_q;
+  logic [  COUNT_WIDTH-1:0]                         map_count_q;
+  logic [  COUNT_WIDTH-1:0]                         usable_count;
+  logic [  EPOCH_WIDTH-1:0]                         epoch_q;
+  logic [  TIMER_WIDTH-1:0]                         timer_q;
+  logic                                             map_change;
+  logic [  NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] class_plane_q;
+  logic [  NUM_CLASSES-1:0][       GROUP_WIDTH-1:0] class_group_q;
+  logic                                             open_q;
+  logic [  CLASS_WIDTH-1:0]                         open_class_q;
+  logic [  PLANE_WIDTH-1:0]                         open_plane_q;
+  logic [  EPOCH_WIDTH-1:0]                         open_epoch_q;
+  logic [SEG_LEN_WIDTH-1:0]                         open_left_q;
+  logic [              1:0]                         guard_q;
+  logic [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] sent_q;
+  logic [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] avail_q;
+  logic [  PLANE_WIDTH-1:0]                         start_plane;
+  logic [SEG_LEN_WIDTH-1:0]                         left;
+
+  // Fold a group into three bits
+  function automatic logic [HASH_WIDTH-1:0] group_hash(input logic [GROUP_WIDTH-1:0] group);
+    return group[2:0] ^ group[5:3] ^ group[8:6] ^ group[11:9];
+  endfunction
+
+  // Remainder of a small hash by the plane count, by repeated subtraction
+  function automatic logic [HASH_WIDTH-1:0] hash_mod(input logic [HASH_WIDTH-1:0] hash,
+                                                     input logic [COUNT_WIDTH-1:0] count);
+    logic [COUNT_WIDTH:0] rest;
+    rest = (COUNT_WIDTH + 1)'(hash);
+    for (int i = 0; i < (1 << HASH_WIDTH); i++) begin
+      if (count != '0 && rest >= (COUNT_WIDTH + 1)'(count)) rest = rest - (COUNT_WIDTH + 1)'(count);
+    end
+    return HASH_WIDTH'(rest);
+  endfunction
+
+  // Plane holding the n-th set bit of the map
+  function automatic logic [PLANE_WIDTH-1:0] nth_plane(input logic [NUM_PLANES-1:0] map,
+                                                       input logic [HASH_WIDTH-1:0] index);
+    logic [COUNT_WIDTH-1:0] seen;
+    logic [PLANE_WIDTH-1:0] plane;
+    seen  = '0;
+    plane = '0;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (map[p] && seen == COUNT_WIDTH'(index)) plane = PLANE_WIDTH'(p);
+      seen = seen + COUNT_WIDTH'(map[p]);
+    end
+    return plane;
+  endfunction
+
+  // A plane carries multicast when it reaches every FI that any healthy plane
+  // reaches, so one absent FI does not stop multicast
+  always_comb begin
+    matters = '0;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (healthy[p]) matters = matters | reach[p];
+    end
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      usable[p] = healthy[p] && ((reach[p] | ~matters) == '1);
+    end
+  end
+
+  always_comb begin
+    usable_count = '0;
+    for (int p = 0; p < NUM_PLANES; p++) usable_count = usable_count + COUNT_WIDTH'(usable_q[p]);
+  end
+
+  // Take a new map, and a new epoch with it, at most once per interval
+  assign map_change = (usable_q != map_q) && (timer_q >= epoch_min_interval);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usable_q    <= '0;
+      map_q       <= '0;
+      map_prev_q  <= '0;
+      map_count_q <= '0;
+      epoch_q     <= '0;
+      timer_q     <= '1;
+    end else begin
+      usable_q   <= usable;
+      map_prev_q <= map_q;
+      if (map_change) begin
+        map_q       <= usable_q;
+        map_count_q <= usable_count;
+        epoch_q     <= epoch_q + 1'b1;
+        timer_q     <= '0;
+      end else if (timer_q != '1) begin
+        timer_q <= timer_q + 1'b1;
+      end
+    end
+  end
+
+  assign epoch = epoch_q;
+
+  // Plane of each class's head segment, one cycle after its group shows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_plane_q <= '0;
+      class_group_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_group_q[c] <= head[c].group;
+        class_plane_q[c] <= nth_plane(map_q, hash_mod(group_hash(head[c].group), map_count_q));
+      end
+    end
+  end
+
+  // Allowance left on each plane; a plane that is not up starts afresh from
+  // the total it last advertised
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q  <= '0;
+      avail_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        logic [CREDIT_COUNT_WIDTH-1:0] diff;
+        diff = allow_total[p] - sent_q[p];
+        avail_q[p] <= diff[CREDIT_COUNT_WIDTH-1] ? '0 : diff;
+        if (!link_up[p]) begin
+          sent_q[p] <= allow_total[p];
+        end else if (alloc_valid && alloc_start && start_plane == PLANE_WIDTH'(p)) begin
+          sent_q[p] <= sent_q[p] + CREDIT_COUNT_WIDTH'(alloc_cells);
+        end
+      end
+    end
+  end
+
+  // One segment at a time. A start waits for the allowance to cover the whole
+  // segment, and the next start waits two cycles for the allowance to settle.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [PLANE_WIDTH-1:0] plane;
+      plane = class_plane_q[c];
+      if (open_q) begin
+        mcast_ok[c] = (open_class_q == CLASS_WIDTH'(c)) && queue_room[open_plane_q];
+      end else begin
+        mcast_ok[c] = head[c].valid && (class_group_q[c] == head[c].group) &&
+            (map_prev_q == map_q) && (map_q != '0) && (guard_q == '0) && healthy[plane] &&
+            queue_room[plane] && (avail_q[plane] >= CREDIT_COUNT_WIDTH'(head[c].cells));
+      end
+    end
+  end
+
+  assign start_plane = class_plane_q[alloc_class];
+  assign alloc_plane = alloc_start ? start_plane : open_plane_q;
+  assign alloc_epoch = alloc_start ? epoch_q : open_epoch_q;
+  assign left = alloc_start ? alloc_cells - 1'b1 : open_left_q - 1'b1;
+
+  // Open segment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q       <= 1'b0;
+      open_class_q <= '0;
+      open_plane_q <= '0;
+      open_epoch_q <= '0;
+      open_left_q  <= '0;
+      guard_q      <= '0;
+    end else begin
+      if (alloc_valid) begin
+        open_q      <= (left != '0);
+        open_left_q <= left;
+      end
+      if (alloc_valid && alloc_start) begin
+        open_class_q <= alloc_class;
+        open_plane_q <= start_plane;
+        open_epoch_q <= epoch_q;
+      end
+      if (alloc_valid && alloc_start) guard_q <= START_GUARD;
+      else if (guard_q != '0) guard_q <= guard_q - 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,130 @@
+// Spray plane read path
+
+module ats_fi_spray_plane
+  import ats_pkg::*;
+#(
+    parameter int PLANE = 0,
+    parameter int IN_FLIGHT_DEPTH = 3
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    // Only the data slot flag and the slot phase are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t        frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          link_up,
+    input  logic          cell_ready,
+    input  logic          purge,
+    input  logic          unicast_avail,
+    input  spray_entry_t  unicast_entry,
+    output logic          unicast_pop,
+    input  logic          mcast_avail,
+    input  spray_entry_t  mcast_entry,
+    output logic          mcast_pop,
+    output logic          read_valid,
+    output cell_read_t    read,
+    input  logic          beat_valid,
+    input  cell_beat_t    beat,
+    output logic          tx_beat_valid,
+    output cell_beat_t    tx_beat,
+    output logic          free_valid,
+    output cell_read_t    free,
+    output logic          discard_valid,
+    output discard_note_t discard
+);
+
+  typedef struct packed {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    logic                      drop;
+    header_stamp_t             stamp;
+  } in_flight_t;
+
+  localparam int IN_FLIGHT_WIDTH = $bits(in_flight_t);
+  localparam int IN_FLIGHT_COUNT_WIDTH = $clog2(IN_FLIGHT_DEPTH + 1);
+
+  logic                                     phase_slot;
+  logic                                     may_start;
+  // The multicast flag has already chosen the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  spray_entry_t                             start_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  in_flight_t                               start_flight;
+  in_flight_t                               head_flight;
+  logic                                     flight_in_ready;
+  logic                                     flight_out_valid;
+  logic         [      IN_FLIGHT_WIDTH-1:0] flight_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [IN_FLIGHT_COUNT_WIDTH-1:0] flight_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     beat_last;
+  cell_header_t                             header;
+  cell_beat_t                               merged_beat;
+
+  // Start a cell in this plane's data slots: unicast first, multicast
+  // otherwise. A purged plane starts reads only to time the release.
+  assign phase_slot = frame.data_slot && (frame.data_slot_index[2:0] == 3'(PLANE));
+  assign may_start = phase_slot && flight_in_ready && (purge || (link_up && cell_ready));
+  assign unicast_pop = may_start && unicast_avail;
+  assign mcast_pop = may_start && !unicast_avail && mcast_avail;
+  assign start_entry = unicast_avail ? unicast_entry : mcast_entry;
+
+  assign read_valid = unicast_pop || mcast_pop;
+  assign read.cell_ptr = start_entry.cell_ptr;
+
+  // Name each discarded unicast cell to its destination
+  assign discard_valid = purge && unicast_pop;
+  assign discard.dst_fi = start_entry.dst_fi;
+  assign discard.traffic_class = start_entry.traffic_class;
+  assign discard.seq = start_entry.stamp.seq;
+
+  // Reads in flight, in order
+  assign start_flight.cell_ptr = start_entry.cell_ptr;
+  assign start_flight.drop = purge;
+  assign start_flight.stamp = start_entry.stamp;
+
+  ats_fifo_flop #(
+      .WIDTH(IN_FLIGHT_WIDTH),
+      .DEPTH(IN_FLIGHT_DEPTH)
+  ) u_in_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid),
+      .in_ready (flight_in_ready),
+      .in_data  (start_flight),
+      .out_valid(flight_out_valid),
+      .out_ready(beat_valid && beat_last),
+      .out_data (flight_out_data),
+      .count    (flight_count)
+  );
+
+  assign head_flight = in_flight_t'(flight_out_data);
+  assign beat_last   = beat.eop;
+
+  // Stamp the header on beat 0 and clear its CRC for the link
+  always_comb begin
+    header = cell_header_t'(beat.data[127:0]);
+    header.seq = head_flight.stamp.seq;
+    header.epoch = head_flight.stamp.epoch;
+    header.seg_len = head_flight.stamp.seg_len;
+    header.crc = '0;
+    merged_beat = beat;
+    if (beat.sop) merged_beat.data[127:0] = header;
+  end
+
+  // Beats to the link, and the release after the last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_beat_valid <= 1'b0;
+      free_valid    <= 1'b0;
+    end else begin
+      tx_beat_valid <= beat_valid && flight_out_valid && !head_flight.drop;
+      free_valid    <= beat_valid && flight_out_valid && beat_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) tx_beat <= merged_beat;
+    if (beat_valid && beat_last) free.cell_ptr <= head_flight.cell_ptr;
+  end
+
+endmodule

@@ -1,0 +1,584 @@
+// Scheduler request and credit engine
+
+module ats_fi_voq_sched_engine
+  import ats_pkg::*;
+#(
+    parameter int NUM_FI = 64,
+    parameter int NODES = 33292,
+    parameter int STEP_SLOTS = 8,
+    parameter int GRANT_DEPTH = 4,
+    parameter int NUM_UNICAST = NUM_FI * NUM_CLASSES,
+    parameter int NUM_QUEUES = NUM_UNICAST + NUM_CLASSES,
+    parameter int QUEUE_WIDTH = $clog2(NUM_QUEUES),
+    parameter int UNICAST_WIDTH = $clog2(NUM_UNICAST),
+    parameter int NODE_WIDTH = $clog2(NODES)
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic [CREDIT_COUNT_WIDTH-1:0]                    request_window,
+    // Grants, returns due and queues wanting service
+    input  logic                                             grant_valid,
+    input  logic [     UNICAST_WIDTH-1:0]                    grant_voq,
+    input  logic [CREDIT_COUNT_WIDTH-1:0]                    grant_total,
+    output logic                                             grant_dropped,
+    input  logic                                             return_valid,
+    input  logic [     UNICAST_WIDTH-1:0]                    return_voq,
+    output logic                                             return_take,
+    input  logic [       NUM_UNICAST-1:0]                    used,
+    input  logic                                             want_pick_valid,
+    input  logic [       QUEUE_WIDTH-1:0]                    want_pick_voq,
+    output logic                                             want_pick_take,
+    // Step lists
+    output logic                                             tail_read_valid,
+    output logic [       QUEUE_WIDTH-1:0]                    tail_read_voq,
+    input  logic [        NODE_WIDTH-1:0]                    tail_read_node,
+    output logic                                             node_read_valid,
+    output logic [        NODE_WIDTH-1:0]                    node_read_addr,
+    input  logic [        NODE_WIDTH-1:0]                    node_read_next,
+    input  logic [     SEG_LEN_WIDTH-1:0]                    node_read_cells,
+    input  logic [       GROUP_WIDTH-1:0]                    node_read_group,
+    output logic                                             free_push_valid,
+    output logic [        NODE_WIDTH-1:0]                    free_push_node,
+    // Open steps
+    output logic [       QUEUE_WIDTH-1:0]                    open_read_voq,
+    input  logic [     SEG_LEN_WIDTH-1:0]                    open_read_cells,
+    input  logic                                             touch_valid,
+    input  logic [       QUEUE_WIDTH-1:0]                    touch_voq,
+    output logic                                             take_valid,
+    output logic [       QUEUE_WIDTH-1:0]                    take_voq,
+    // Credit balances
+    output logic [     UNICAST_WIDTH-1:0]                    balance_read_voq,
+    input  logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read,
+    output logic                                             adjust_valid,
+    output logic [     UNICAST_WIDTH-1:0]                    adjust_voq,
+    output logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_add,
+    output logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_sub,
+    // Multicast head segments
+    input  logic [       NUM_CLASSES-1:0]                    head_valid,
+    output logic                                             head_load_valid,
+    output logic [       CLASS_WIDTH-1:0]                    head_load_class,
+    output logic [     SEG_LEN_WIDTH-1:0]                    head_load_cells,
+    output logic [       GROUP_WIDTH-1:0]                    head_load_group,
+    // Flags
+    output logic                                             want_set_valid,
+    output logic [       QUEUE_WIDTH-1:0]                    want_set_voq,
+    output logic                                             used_set_valid,
+    output logic [     UNICAST_WIDTH-1:0]                    used_set_voq,
+    output logic                                             blocked_valid,
+    output logic                                             blocked,
+    output logic                                             request_changed_valid,
+    output logic                                             status_changed_valid,
+    output logic [     UNICAST_WIDTH-1:0]                    changed_voq,
+    // Reported totals
+    output logic                                             report_write_valid,
+    output logic [     UNICAST_WIDTH-1:0]                    report_write_voq,
+    output logic [CREDIT_COUNT_WIDTH-1:0]                    report_req_total,
+    output logic [CREDIT_COUNT_WIDTH-1:0]                    report_seg_end,
+    output logic [CREDIT_COUNT_WIDTH-1:0]                    report_ret_total,
+    output logic [       NUM_UNICAST-1:0]                    report_valid,
+    // Returns in flight hold the issue of their VOQ
+    output logic [                   3:0]                    hold_valid,
+    output logic [                   3:0][UNICAST_WIDTH-1:0] hold_voq
+);
+
+  localparam int CNT = CREDIT_COUNT_WIDTH;
+  localparam int SLOT_WIDTH = $clog2(STEP_SLOTS + 1);
+  localparam int GRANT_WIDTH = UNICAST_WIDTH + CNT;
+
+  typedef enum logic [1:0] {
+    OP_SERVICE = 2'd0,
+    OP_GRANT   = 2'd1,
+    OP_RETURN  = 2'd2
+  } op_kind_e;
+
+  typedef enum logic [1:0] {
+    STEP_NONE  = 2'd0,
+    STEP_FRONT = 2'd1,
+    STEP_LIST  = 2'd2,
+    STEP_OPEN  = 2'd3
+  } step_source_e;
+
+  // Ends of requested steps not yet used, oldest first; the newest is the
+  // request total
+  typedef struct packed {
+    logic [NODE_WIDTH-1:0]          cur;
+    logic [CNT-1:0]                 req_total;
+    logic [CNT-1:0]                 grant_total;
+    logic [CNT-1:0]                 front;
+    logic [CNT-1:0]                 ret_total;
+    logic [SLOT_WIDTH-1:0]          end_count;
+    logic [STEP_SLOTS-1:0][CNT-1:0] ends;
+  } state_t;
+
+  typedef struct packed {
+    logic                   valid;
+    op_kind_e               kind;
+    logic [QUEUE_WIDTH-1:0] voq;
+    logic [CNT-1:0]         grant;
+  } op_t;
+
+  localparam int STATE_WIDTH = $bits(state_t);
+
+  // ---------------------------------------------------------------------------
+  // Operation choice (E0)
+  // ---------------------------------------------------------------------------
+  logic                             grant_in_ready;
+  logic                             grant_out_valid;
+  logic [          GRANT_WIDTH-1:0] grant_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(GRANT_DEPTH+1)-1:0] grant_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        UNICAST_WIDTH-1:0] grant_head_voq;
+  logic [                  CNT-1:0] grant_head_total;
+  op_t                              op0;
+  op_t                              op1_q;
+  op_t                              op2_q;
+  op_t                              op3_q;
+  // The grant total is used before commit
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t                              op4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             grant_pop;
+
+  ats_fifo_flop #(
+      .WIDTH(GRANT_WIDTH),
+      .DEPTH(GRANT_DEPTH)
+  ) u_grants (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_valid),
+      .in_ready (grant_in_ready),
+      .in_data  ({grant_voq, grant_total}),
+      .out_valid(grant_out_valid),
+      .out_ready(grant_pop),
+      .out_data (grant_out_data),
+      .count    (grant_count)
+  );
+
+  // A grant entry lost to a full queue is harmless, because the grant total
+  // comes again with the next refresh
+  assign grant_dropped = grant_valid && !grant_in_ready;
+  assign {grant_head_voq, grant_head_total} = grant_out_data;
+
+  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq);
+    return (op1_q.valid && op1_q.voq == voq) || (op2_q.valid && op2_q.voq == voq) ||
+        (op3_q.valid && op3_q.voq == voq) || (op4_q.valid && op4_q.voq == voq);
+  endfunction
+
+  // One operation per cycle, never on a VOQ already in the pipeline. Grants
+  // and service take turns when both wait, so refreshed grant entries cannot
+  // starve the requests.
+  logic grant_ready;
+  logic return_ready;
+  logic want_ready;
+  logic service_turn_q;
+
+  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq));
+  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq));
+  assign want_ready   = want_pick_valid && !busy(want_pick_voq);
+
+  always_comb begin
+    op0            = '0;
+    grant_pop      = 1'b0;
+    return_take    = 1'b0;
+    want_pick_take = 1'b0;
+    if (grant_ready && !(service_turn_q && (return_ready || want_ready))) begin
+      op0.valid = 1'b1;
+      op0.kind  = OP_GRANT;
+      op0.voq   = QUEUE_WIDTH'(grant_head_voq);
+      op0.grant = grant_head_total;
+      grant_pop = 1'b1;
+    end else if (return_ready) begin
+      op0.valid   = 1'b1;
+      op0.kind    = OP_RETURN;
+      op0.voq     = QUEUE_WIDTH'(return_voq);
+      return_take = 1'b1;
+    end else if (want_ready) begin
+      op0.valid      = 1'b1;
+      op0.kind       = OP_SERVICE;
+      op0.voq        = want_pick_voq;
+      want_pick_take = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) service_turn_q <= 1'b0;
+    else if (grant_ready && (return_ready || want_ready)) service_turn_q <= !service_turn_q;
+  end
+
+  // State and tail reads
+  logic [NUM_QUEUES-1:0] state_valid_q;
+  logic [STATE_WIDTH-1:0] state_rdata;
+  logic state_write;
+  state_t state_next;
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH(STATE_WIDTH),
+      .DEPTH     (NUM_QUEUES)
+  ) u_state (
+      .clk    (clk),
+      .rd_en  (op0.valid),
+      .rd_addr(op0.voq),
+      .rd_data(state_rdata),
+      .wr_en  (state_write),
+      .wr_addr(op4_q.voq),
+      .wr_data(state_next)
+  );
+
+  assign tail_read_valid = op0.valid;
+  assign tail_read_voq   = op0.voq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op1_q <= '0;
+      op2_q <= '0;
+      op3_q <= '0;
+      op4_q <= '0;
+    end else begin
+      op1_q <= op0;
+      op2_q <= op1_q;
+      op3_q <= op2_q;
+      op4_q <= op3_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State in hand (E1): read the next step node
+  // ---------------------------------------------------------------------------
+  logic   state_known_q;
+  state_t state1;
+  logic   touched1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_known_q <= 1'b0;
+    else state_known_q <= state_valid_q[op0.voq];
+  end
+
+  // A queue never written starts empty on its own sentinel node
+  always_comb begin
+    state1 = state_known_q ? state_t'(state_rdata) : '0;
+    if (!state_known_q) state1.cur = NODE_WIDTH'(op1_q.voq);
+  end
+
+  assign node_read_valid = op1_q.valid && (tail_read_node != state1.cur);
+  assign node_read_addr = state1.cur;
+  assign touched1 = touch_valid && (touch_voq == op1_q.voq);
+
+  state_t                  state2_q;
+  logic                    listed2_q;
+  logic   [NODE_WIDTH-1:0] tail2_q;
+  logic                    touched2_q;
+
+  always_ff @(posedge clk) begin
+    if (op1_q.valid) begin
+      state2_q   <= state1;
+      listed2_q  <= (tail_read_node != state1.cur);
+      tail2_q    <= tail_read_node;
+      touched2_q <= touched1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Node in hand (E2a): grant, used steps and return candidates
+  // ---------------------------------------------------------------------------
+  logic [       CNT-1:0]          grant_new;
+  logic [       CNT-1:0]          delta;
+  logic [       CNT-1:0]          consumed;
+  logic [STEP_SLOTS-1:0]          end_done;
+  logic [STEP_SLOTS-1:0]          end_above;
+  logic [STEP_SLOTS-1:0]          end_fits;
+  logic [STEP_SLOTS-1:0][CNT-1:0] end_back;
+  logic                           grant_ok;
+  logic                           touched2;
+
+  assign balance_read_voq = op2_q.voq[UNICAST_WIDTH-1:0];
+  assign open_read_voq = op2_q.voq;
+  assign touched2 = touched2_q || (touch_valid && touch_voq == op2_q.voq);
+
+  // Take a grant total only if it is ahead and within the request
+  assign grant_ok = (op2_q.kind == OP_GRANT) && count_ahead(
+      op2_q.grant, state2_q.grant_total
+  ) && !count_ahead(
+      op2_q.grant, state2_q.req_total
+  );
+  assign grant_new = grant_ok ? op2_q.grant : state2_q.grant_total;
+  assign delta = grant_new - state2_q.grant_total;
+
+  // Credit used or returned so far, against the old grant total
+  assign consumed = state2_q.grant_total - balance_read;
+
+  always_comb begin
+    for (int i = 0; i < STEP_SLOTS; i++) begin
+      logic present;
+      present      = (SLOT_WIDTH'(i) < state2_q.end_count);
+      end_done[i]  = present && !count_ahead(state2_q.ends[i], consumed);
+      end_above[i] = present && count_ahead(state2_q.ends[i], grant_new);
+      end_back[i]  = state2_q.grant_total - state2_q.ends[i];
+      end_fits[i]  = present && (end_back[i] <= request_window);
+    end
+  end
+
+  state_t                              state3_q;
+  logic   [          CNT-1:0]          grant_new3_q;
+  logic   [          CNT-1:0]          delta3_q;
+  logic   [   STEP_SLOTS-1:0]          end_done3_q;
+  logic   [   STEP_SLOTS-1:0]          end_above3_q;
+  logic   [   STEP_SLOTS-1:0]          end_fits3_q;
+  logic   [   STEP_SLOTS-1:0][CNT-1:0] end_back3_q;
+  logic                                listed3_q;
+  logic   [   NODE_WIDTH-1:0]          tail3_q;
+  logic   [   NODE_WIDTH-1:0]          next3_q;
+  logic   [SEG_LEN_WIDTH-1:0]          node_cells3_q;
+  logic   [  GROUP_WIDTH-1:0]          node_group3_q;
+  logic   [SEG_LEN_WIDTH-1:0]          open3_q;
+  logic                                touched3_q;
+  logic                                head_valid3_q;
+  logic   [          CNT-1:0]          outstanding3_q;
+  logic                                used3_q;
+
+  always_ff @(posedge clk) begin
+    if (op2_q.valid) begin
+      state3_q       <= state2_q;
+      grant_new3_q   <= grant_new;
+      delta3_q       <= delta;
+      end_done3_q    <= end_done;
+      end_above3_q   <= end_above;
+      end_fits3_q    <= end_fits;
+      end_back3_q    <= end_back;
+      listed3_q      <= listed2_q;
+      tail3_q        <= tail2_q;
+      next3_q        <= node_read_next;
+      node_cells3_q  <= node_read_cells;
+      node_group3_q  <= node_read_group;
+      open3_q        <= open_read_cells;
+      touched3_q     <= touched2;
+      head_valid3_q  <= head_valid[op2_q.voq[CLASS_WIDTH-1:0]];
+      outstanding3_q <= state2_q.req_total - grant_new;
+      used3_q        <= used[op2_q.voq[UNICAST_WIDTH-1:0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decide (E2b): pop used steps, return, request the next step
+  // ---------------------------------------------------------------------------
+  logic                                   unicast3;
+  logic                                   touched3;
+  logic         [SLOT_WIDTH-1:0]          pops;
+  logic         [SLOT_WIDTH-1:0]          kept;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] ends_left;
+  logic         [STEP_SLOTS-1:0]          above_left;
+  logic         [STEP_SLOTS-1:0]          fits_left;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] back_left;
+  logic                                   do_return;
+  logic         [       CNT-1:0]          returned;
+  logic         [SLOT_WIDTH-1:0]          return_kept;
+  step_source_e                           source;
+  logic         [       CNT-1:0]          step;
+  logic                                   fits;
+  logic                                   do_request;
+  logic                                   do_load;
+  state_t                                 decided;
+  logic         [       CNT-1:0]          seg_end;
+  logic                                   more;
+
+  assign unicast3 = (int'(op3_q.voq) < NUM_UNICAST);
+  assign touched3 = touched3_q || (touch_valid && touch_voq == op3_q.voq);
+
+  always_comb begin
+    pops = '0;
+    for (int i = 0; i < STEP_SLOTS; i++) pops = pops + SLOT_WIDTH'(end_done3_q[i]);
+    kept = state3_q.end_count - pops;
+    ends_left = '0;
+    above_left = '0;
+    fits_left = '0;
+    back_left = '0;
+    for (int i = 0; i < STEP_SLOTS; i++) begin
+      for (int j = 0; j < STEP_SLOTS; j++) begin
+        if (SLOT_WIDTH'(j) == SLOT_WIDTH'(i) + pops) begin
+          ends_left[i]  = state3_q.ends[j];
+          above_left[i] = end_above3_q[j];
+          fits_left[i]  = end_fits3_q[j];
+          back_left[i]  = end_back3_q[j];
+        end
+      end
+    end
+  end
+
+  // A return gives back whole steps past the one in use, no more than the
+  // request window at once, and only when every requested step is granted.
+  // A grant or an issue since the sweep queued the return cancels it.
+  always_comb begin
+    do_return   = 1'b0;
+    returned    = '0;
+    return_kept = kept;
+    if (op3_q.kind == OP_RETURN && unicast3 && !used3_q &&
+        state3_q.req_total == state3_q.grant_total && kept > SLOT_WIDTH'(1)) begin
+      for (int i = STEP_SLOTS - 2; i >= 0; i--) begin
+        if (SLOT_WIDTH'(i) < kept - 1'b1 && fits_left[i]) begin
+          do_return   = 1'b1;
+          returned    = back_left[i];
+          return_kept = SLOT_WIDTH'(i + 1);
+        end
+      end
+    end
+  end
+
+  // Next step: returned cells first, then closed steps, then the open step
+  always_comb begin
+    source = STEP_NONE;
+    step   = '0;
+    if (state3_q.front != '0) begin
+      source = STEP_FRONT;
+      step   = state3_q.front;
+    end else if (listed3_q) begin
+      source = STEP_LIST;
+      step   = CNT'(node_cells3_q);
+    end else if (open3_q != '0 && !touched3) begin
+      source = STEP_OPEN;
+      step   = CNT'(open3_q);
+    end
+  end
+
+  assign fits = (kept < SLOT_WIDTH'(STEP_SLOTS)) &&
+      ((outstanding3_q == '0) || (outstanding3_q + step <= request_window));
+  assign do_request = unicast3 && (op3_q.kind != OP_RETURN) && (source != STEP_NONE) && fits;
+  assign do_load = !unicast3 && !head_valid3_q && listed3_q;
+
+  always_comb begin
+    decided = state3_q;
+    decided.grant_total = grant_new3_q;
+    decided.ends = ends_left;
+    decided.end_count = kept;
+    if (do_return) begin
+      for (int i = 0; i < STEP_SLOTS; i++) begin
+        if (SLOT_WIDTH'(i) < return_kept) decided.ends[i] = ends_left[i] + returned;
+        else decided.ends[i] = '0;
+      end
+      decided.end_count = return_kept;
+      decided.front     = state3_q.front + returned;
+      decided.ret_total = state3_q.ret_total + returned;
+    end
+    if (do_request) begin
+      decided.req_total = state3_q.req_total + step;
+      decided.ends[kept[$clog2(STEP_SLOTS)-1:0]] = state3_q.req_total + step;
+      decided.end_count = kept + 1'b1;
+      if (source == STEP_FRONT) decided.front = '0;
+    end
+    if ((do_request && source == STEP_LIST) || do_load) decided.cur = next3_q;
+  end
+
+  // Oldest requested step end above the grant total, or the request total
+  always_comb begin
+    seg_end = decided.req_total;
+    for (int i = STEP_SLOTS - 1; i >= 0; i--) begin
+      if (SLOT_WIDTH'(i) < kept && above_left[i]) seg_end = ends_left[i];
+    end
+  end
+
+  // Come back while there is more to request and the last request went
+  // through, or after a return to request its cells
+  always_comb begin
+    more = do_return;
+    if (do_request && source == STEP_FRONT) more = listed3_q || (open3_q != '0);
+    if (do_request && source == STEP_LIST) more = (next3_q != tail3_q) || (open3_q != '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit (E3)
+  // ---------------------------------------------------------------------------
+  state_t                     state4_q;
+  logic                       do_return4_q;
+  logic                       do_load4_q;
+  logic                       open_step4_q;
+  logic                       list_step4_q;
+  logic   [          CNT-1:0] delta4_q;
+  logic   [          CNT-1:0] returned4_q;
+  logic   [          CNT-1:0] seg_end4_q;
+  logic                       more4_q;
+  logic   [SEG_LEN_WIDTH-1:0] load_cells4_q;
+  logic   [  GROUP_WIDTH-1:0] load_group4_q;
+  logic   [   NODE_WIDTH-1:0] freed4_q;
+  logic                       changed4_q;
+  logic                       blocked4_q;
+
+  always_ff @(posedge clk) begin
+    if (op3_q.valid) begin
+      state4_q      <= decided;
+      do_return4_q  <= do_return;
+      do_load4_q    <= do_load;
+      open_step4_q  <= do_request && source == STEP_OPEN;
+      list_step4_q  <= (do_request && source == STEP_LIST) || do_load;
+      delta4_q      <= delta3_q;
+      returned4_q   <= returned;
+      seg_end4_q    <= seg_end;
+      more4_q       <= more;
+      load_cells4_q <= node_cells3_q;
+      load_group4_q <= node_group3_q;
+      freed4_q      <= state3_q.cur;
+      changed4_q    <= do_request || (delta3_q != '0) || do_return;
+      blocked4_q    <= (source != STEP_NONE) && (kept == SLOT_WIDTH'(STEP_SLOTS));
+    end
+  end
+
+  // The open step is taken in this cycle. Its size is the one read two
+  // cycles ago, because a merge since then cancelled the take.
+  assign state_next = state4_q;
+
+  logic unicast4;
+  assign unicast4 = (int'(op4_q.voq) < NUM_UNICAST);
+
+  assign state_write = op4_q.valid;
+  assign take_valid = op4_q.valid && open_step4_q;
+  assign take_voq = op4_q.voq;
+
+  assign free_push_valid = op4_q.valid && list_step4_q;
+  assign free_push_node = freed4_q;
+
+  assign adjust_valid = op4_q.valid && (delta4_q != '0 || do_return4_q);
+  assign adjust_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign adjust_add = delta4_q;
+  assign adjust_sub = do_return4_q ? returned4_q : '0;
+
+  assign head_load_valid = op4_q.valid && do_load4_q;
+  assign head_load_class = op4_q.voq[CLASS_WIDTH-1:0];
+  assign head_load_cells = load_cells4_q;
+  assign head_load_group = load_group4_q;
+
+  assign want_set_valid = op4_q.valid && more4_q;
+  assign want_set_voq = op4_q.voq;
+  assign used_set_valid = op4_q.valid && (delta4_q != '0);
+
+  // A request refused only for want of step slots waits for cells to issue
+  assign blocked_valid = op4_q.valid && unicast4 && op4_q.kind != OP_RETURN;
+  assign blocked = blocked4_q;
+  assign used_set_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+
+  assign request_changed_valid = op4_q.valid && unicast4 && changed4_q;
+  assign status_changed_valid = op4_q.valid && unicast4 && do_return4_q;
+  assign changed_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+
+  assign report_write_valid = op4_q.valid && unicast4;
+  assign report_write_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign report_req_total = state_next.req_total;
+  assign report_seg_end = seg_end4_q;
+  assign report_ret_total = state4_q.ret_total;
+  assign report_valid = state_valid_q[NUM_UNICAST-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_valid_q <= '0;
+    else if (state_write) state_valid_q[op4_q.voq] <= 1'b1;
+  end
+
+  // Returns in flight
+  always_comb begin
+    hold_valid[0] = op1_q.valid && op1_q.kind == OP_RETURN;
+    hold_valid[1] = op2_q.valid && op2_q.kind == OP_RETURN;
+    hold_valid[2] = op3_q.valid && op3_q.kind == OP_RETURN;
+    hold_valid[3] = op4_q.valid && op4_q.kind == OP_RETURN;
+    hold_voq[0]   = op1_q.voq[UNICAST_WIDTH-1:0];
+    hold_voq[1]   = op2_q.voq[UNICAST_WIDTH-1:0];
+    hold_voq[2]   = op3_q.voq[UNICAST_WIDTH-1:0];
+    hold_voq[3]   = op4_q.voq[UNICAST_WIDTH-1:0];
+  end
+
+endmodule

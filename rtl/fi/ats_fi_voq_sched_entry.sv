@@ -1,0 +1,397 @@
+// Scheduler control entries
+
+module ats_fi_voq_sched_entry
+  import ats_pkg::*;
+#(
+    parameter int NUM_FI = 64,
+    parameter int DISCARD_DEPTH = 512,
+    parameter int NUM_UNICAST = NUM_FI * NUM_CLASSES,
+    parameter int UNICAST_WIDTH = $clog2(NUM_UNICAST)
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic          [       FI_ID_WIDTH-1:0] node_id,
+    input  logic          [       TIMER_WIDTH-1:0] refresh_interval,
+    // Changes
+    input  logic                                   request_changed_valid,
+    input  logic                                   status_changed_valid,
+    input  logic          [     UNICAST_WIDTH-1:0] changed_voq,
+    input  logic                                   exhaust_valid,
+    input  logic          [     UNICAST_WIDTH-1:0] exhaust_voq,
+    // Reported totals
+    input  logic                                   report_write_valid,
+    input  logic          [     UNICAST_WIDTH-1:0] report_write_voq,
+    input  logic          [CREDIT_COUNT_WIDTH-1:0] report_req_total,
+    input  logic          [CREDIT_COUNT_WIDTH-1:0] report_seg_end,
+    input  logic          [CREDIT_COUNT_WIDTH-1:0] report_ret_total,
+    input  logic          [       NUM_UNICAST-1:0] report_valid,
+    input  logic                                   seq_write_valid,
+    input  logic          [     UNICAST_WIDTH-1:0] seq_write_voq,
+    input  logic          [         SEQ_WIDTH-1:0] seq_write_next,
+    input  logic          [       NUM_UNICAST-1:0] seq_valid,
+    // Discarded cells
+    input  logic                                   discard_valid,
+    input  discard_note_t                          discard,
+    // Entries out
+    output logic                                   entry_valid,
+    output ctrl_entry_t                            entry,
+    input  logic                                   entry_ready
+);
+
+  localparam int CNT = CREDIT_COUNT_WIDTH;
+  localparam int ITEMS = 2 * NUM_UNICAST;
+  localparam int ITEM_WIDTH = UNICAST_WIDTH + 1;
+  localparam int REPORT_WIDTH = 3 * CNT;
+  localparam int OUT_DEPTH = 4;
+  localparam int PAIR_WAIT = 16;
+  localparam int LATE_MARGIN = 64;
+  localparam int ELAPSED_WIDTH = TIMER_WIDTH + 1;
+
+  typedef enum logic [1:0] {
+    PICK_NONE    = 2'd0,
+    PICK_DISCARD = 2'd1,
+    PICK_REQUEST = 2'd2,
+    PICK_STATUS  = 2'd3
+  } pick_e;
+
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0] dst_fi;
+    logic [CLASS_WIDTH-1:0] traffic_class;
+    logic                   b_valid;
+    logic [SEQ_WIDTH-1:0]   seq_b;
+    logic [SEQ_WIDTH-1:0]   seq_a;
+  } discard_entry_t;
+
+  localparam int DISCARD_WIDTH = $bits(discard_entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Discards, two numbers per entry when consecutive notes share a flow
+  // ---------------------------------------------------------------------------
+  logic                                         held_valid_q;
+  discard_note_t                                held_q;
+  logic           [    $clog2(PAIR_WAIT+1)-1:0] held_age_q;
+  logic                                         pair_push;
+  discard_entry_t                               pair_data;
+  // The discard and output queues are sized so that they never fill, which
+  // the bound checker asserts on these readies
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         discard_in_ready;
+  logic                                         out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         discard_out_valid;
+  logic           [          DISCARD_WIDTH-1:0] discard_out_data;
+  discard_entry_t                               discard_head;
+  logic                                         discard_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [$clog2(DISCARD_DEPTH+1)-1:0] discard_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         same_flow;
+
+  assign same_flow = (held_q.dst_fi == discard.dst_fi) &&
+      (held_q.traffic_class == discard.traffic_class);
+
+  always_comb begin
+    pair_push = 1'b0;
+    pair_data.dst_fi = held_q.dst_fi;
+    pair_data.traffic_class = held_q.traffic_class;
+    pair_data.seq_a = held_q.seq;
+    pair_data.seq_b = discard.seq;
+    pair_data.b_valid = 1'b0;
+    if (discard_valid && held_valid_q) begin
+      pair_push = 1'b1;
+      pair_data.b_valid = same_flow;
+    end else if (!discard_valid && held_valid_q && held_age_q == ($clog2(
+            PAIR_WAIT + 1
+        ))'(PAIR_WAIT)) begin
+      pair_push = 1'b1;
+    end
+    if (!pair_data.b_valid) pair_data.seq_b = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_age_q   <= '0;
+    end else begin
+      if (discard_valid) begin
+        held_valid_q <= !(held_valid_q && same_flow);
+        held_age_q   <= '0;
+      end else if (pair_push) begin
+        held_valid_q <= 1'b0;
+      end else if (held_valid_q) begin
+        held_age_q <= held_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (discard_valid) held_q <= discard;
+  end
+
+  ats_fifo_ram #(
+      .WIDTH(DISCARD_WIDTH),
+      .DEPTH(DISCARD_DEPTH)
+  ) u_discards (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pair_push),
+      .in_ready (discard_in_ready),
+      .in_data  (pair_data),
+      .out_valid(discard_out_valid),
+      .out_ready(discard_pop),
+      .out_data (discard_out_data),
+      .count    (discard_count)
+  );
+
+  assign discard_head = discard_entry_t'(discard_out_data);
+
+  // ---------------------------------------------------------------------------
+  // Changed sets and the refresh sweep
+  // ---------------------------------------------------------------------------
+  logic                     request_pick_valid;
+  logic [UNICAST_WIDTH-1:0] request_pick_voq;
+  logic                     request_take;
+  logic                     status_pick_valid;
+  logic [UNICAST_WIDTH-1:0] status_pick_voq;
+  logic                     status_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  NUM_UNICAST-1:0] request_flags;
+  logic [  NUM_UNICAST-1:0] status_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ats_fi_voq_sched_set #(
+      .N   (NUM_UNICAST),
+      .SETS(1)
+  ) u_request_changed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set_valid (request_changed_valid),
+      .set_index (changed_voq),
+      .pick_valid(request_pick_valid),
+      .pick_index(request_pick_voq),
+      .pick_take (request_take),
+      .flags     (request_flags)
+  );
+
+  ats_fi_voq_sched_set #(
+      .N   (NUM_UNICAST),
+      .SETS(2)
+  ) u_status_changed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set_valid ({exhaust_valid, status_changed_valid}),
+      .set_index ({exhaust_voq, changed_voq}),
+      .pick_valid(status_pick_valid),
+      .pick_index(status_pick_voq),
+      .pick_take (status_take),
+      .flags     (status_flags)
+  );
+
+  // A refresh pass starts every REFRESH - ITEMS - LATE_MARGIN cycles and,
+  // once started, takes at least every other entry slot. An item is sent
+  // between one and two slot times per item into its pass, so two sends of it
+  // are never more than REFRESH apart while a pass fits in its period.
+  logic [   ITEM_WIDTH-1:0] sweep_q;
+  logic [ELAPSED_WIDTH-1:0] elapsed_q;
+  logic [ELAPSED_WIDTH-1:0] period_q;
+  logic                     active_q;
+  logic                     sweep_turn_q;
+  logic [UNICAST_WIDTH-1:0] sweep_voq;
+  logic                     sweep_status;
+  logic                     sweep_used;
+  logic                     sweep_advance;
+  logic                     sweep_wrap;
+
+  assign sweep_voq = sweep_q[ITEM_WIDTH-1:1];
+  assign sweep_status = sweep_q[0];
+  assign sweep_used = report_valid[sweep_voq] || seq_valid[sweep_voq];
+
+  // ---------------------------------------------------------------------------
+  // Choice (B0) and build (B1)
+  // ---------------------------------------------------------------------------
+  logic                                     out_valid;
+  logic           [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                     room;
+  pick_e                                    pick;
+  logic           [      UNICAST_WIDTH-1:0] pick_voq;
+  logic                                     build_valid_q;
+  pick_e                                    build_pick_q;
+  logic           [      UNICAST_WIDTH-1:0] build_voq_q;
+  discard_entry_t                           build_discard_q;
+  logic                                     build_report_known_q;
+  logic                                     build_seq_known_q;
+  logic                                     report_bypass_q;
+  logic           [       REPORT_WIDTH-1:0] report_bypass_data_q;
+  logic                                     seq_bypass_q;
+  logic           [          SEQ_WIDTH-1:0] seq_bypass_data_q;
+  logic           [       REPORT_WIDTH-1:0] report_rdata;
+  logic           [          SEQ_WIDTH-1:0] seq_rdata;
+  logic           [       REPORT_WIDTH-1:0] report;
+  logic           [          SEQ_WIDTH-1:0] next_seq;
+  addr_entry_t                              body;
+  ctrl_entry_t                              built;
+
+  assign room = (int'(out_count) + int'(build_valid_q)) < OUT_DEPTH;
+
+  always_comb begin
+    pick          = PICK_NONE;
+    pick_voq      = sweep_voq;
+    discard_pop   = 1'b0;
+    request_take  = 1'b0;
+    status_take   = 1'b0;
+    sweep_advance = 1'b0;
+    if (room) begin
+      if (discard_out_valid) begin
+        pick        = PICK_DISCARD;
+        discard_pop = 1'b1;
+      end else if (active_q && (sweep_turn_q || !(request_pick_valid || status_pick_valid))) begin
+        sweep_advance = 1'b1;
+        if (sweep_used) pick = sweep_status ? PICK_STATUS : PICK_REQUEST;
+      end else if (request_pick_valid) begin
+        pick         = PICK_REQUEST;
+        pick_voq     = request_pick_voq;
+        request_take = 1'b1;
+      end else if (status_pick_valid) begin
+        pick        = PICK_STATUS;
+        pick_voq    = status_pick_voq;
+        status_take = 1'b1;
+      end
+    end
+  end
+
+  assign sweep_wrap = sweep_advance && (sweep_q == ITEM_WIDTH'(ITEMS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q      <= '0;
+      elapsed_q    <= '0;
+      period_q     <= '0;
+      active_q     <= 1'b0;
+      sweep_turn_q <= 1'b0;
+    end else begin
+      logic [ELAPSED_WIDTH+1:0] period;
+      period = (ELAPSED_WIDTH + 2)'(refresh_interval) - (ELAPSED_WIDTH + 2)'(ITEMS + LATE_MARGIN);
+      period_q <= period[ELAPSED_WIDTH+1] ? '0 : ELAPSED_WIDTH'(period);
+      if (sweep_advance) sweep_q <= sweep_wrap ? '0 : sweep_q + 1'b1;
+      if (!active_q && elapsed_q >= period_q) begin
+        active_q  <= 1'b1;
+        elapsed_q <= '0;
+      end else begin
+        if (sweep_wrap) active_q <= 1'b0;
+        if (elapsed_q != '1) elapsed_q <= elapsed_q + 1'b1;
+      end
+      if (room) sweep_turn_q <= !sweep_advance;
+    end
+  end
+
+  // Totals as last written, read with a bypass of this cycle's write
+  ats_ram_1r1w #(
+      .DATA_WIDTH(REPORT_WIDTH),
+      .DEPTH     (NUM_UNICAST)
+  ) u_report (
+      .clk    (clk),
+      .rd_en  (pick != PICK_NONE && !(report_write_valid && report_write_voq == pick_voq)),
+      .rd_addr(pick_voq),
+      .rd_data(report_rdata),
+      .wr_en  (report_write_valid),
+      .wr_addr(report_write_voq),
+      .wr_data({report_req_total, report_seg_end, report_ret_total})
+  );
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH(SEQ_WIDTH),
+      .DEPTH     (NUM_UNICAST)
+  ) u_next_seq (
+      .clk    (clk),
+      .rd_en  (pick != PICK_NONE && !(seq_write_valid && seq_write_voq == pick_voq)),
+      .rd_addr(pick_voq),
+      .rd_data(seq_rdata),
+      .wr_en  (seq_write_valid),
+      .wr_addr(seq_write_voq),
+      .wr_data(seq_write_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid_q <= 1'b0;
+    end else begin
+      build_valid_q <= (pick != PICK_NONE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick != PICK_NONE) begin
+      build_pick_q <= pick;
+      build_voq_q <= pick_voq;
+      build_discard_q <= discard_head;
+      build_report_known_q <= report_valid[pick_voq] ||
+          (report_write_valid && report_write_voq == pick_voq);
+      build_seq_known_q <= seq_valid[pick_voq] || (seq_write_valid && seq_write_voq == pick_voq);
+      report_bypass_q <= report_write_valid && report_write_voq == pick_voq;
+      report_bypass_data_q <= {report_req_total, report_seg_end, report_ret_total};
+      seq_bypass_q <= seq_write_valid && seq_write_voq == pick_voq;
+      seq_bypass_data_q <= seq_write_next;
+    end
+  end
+
+  assign report = !build_report_known_q ? '0 : report_bypass_q ? report_bypass_data_q : report_rdata;
+  assign next_seq = !build_seq_known_q ? '0 : seq_bypass_q ? seq_bypass_data_q : seq_rdata;
+
+  // The three flag bits are kept for the session restart and sent as zero
+  always_comb begin
+    body               = '0;
+    body.src_fi        = node_id;
+    body.dst_fi        = FI_ID_WIDTH'(build_voq_q >> CLASS_WIDTH);
+    body.traffic_class = build_voq_q[CLASS_WIDTH-1:0];
+    body.flags         = '0;
+    built              = '0;
+    case (build_pick_q)
+      PICK_DISCARD: begin
+        discard_payload_t payload;
+        payload            = '0;
+        payload.seq_a      = build_discard_q.seq_a;
+        payload.seq_b      = build_discard_q.seq_b;
+        payload.b_valid    = build_discard_q.b_valid;
+        body.dst_fi        = build_discard_q.dst_fi;
+        body.traffic_class = build_discard_q.traffic_class;
+        body.payload       = payload;
+        built.entry_type   = ENTRY_DISCARD;
+      end
+      PICK_REQUEST: begin
+        request_payload_t payload;
+        payload           = '0;
+        payload.req_total = report[3*CNT-1:2*CNT];
+        payload.seg_end   = report[2*CNT-1:CNT];
+        body.payload      = payload;
+        built.entry_type  = ENTRY_REQUEST;
+      end
+      default: begin
+        status_payload_t payload;
+        payload           = '0;
+        payload.ret_total = report[CNT-1:0];
+        payload.next_seq  = next_seq;
+        body.payload      = payload;
+        built.entry_type  = ENTRY_STATUS;
+      end
+    endcase
+    built.body = body;
+  end
+
+  ats_fifo_flop #(
+      .WIDTH(ENTRY_WIDTH),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (build_valid_q),
+      .in_ready (out_in_ready),
+      .in_data  (built),
+      .out_valid(out_valid),
+      .out_ready(entry_ready),
+      .out_data (entry),
+      .count    (out_count)
+  );
+
+  assign entry_valid = out_valid;
+
+endmodule
