@@ -1,0 +1,310 @@
+Formal proofs of the buffers and the credit pool
+================================================
+
+The buffer managers of both chips and the credit scheduler of the FI are
+checked by model checking at small sizes. Each proof folder under ``formal/``
+holds a harness module that instantiates the unit, drives its inputs freely
+within the rules of its ports, keeps ghost state beside it and asserts the
+properties below every cycle. The same properties are written as concurrent
+assertions in ``dv/checkers/ats_formal_*_chk.sv``, so that they also run in the
+unit tests.
+
+Running the proofs
+------------------
+
+``make formal`` runs ``formal/run.sh``, which runs the ``run.sh`` of every
+proof folder with its build folder ``build/formal/<name>``. Each folder script
+runs every task of its ``.sby`` file, prints one line per task with the verdict
+and the run time, and exits non-zero on any failure, error or time-out (600 s a
+task). The log of each task is ``build/formal/<name>/<task>.log``.
+
+A folder has two kinds of task:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Passes when
+   * - ``bmc``
+     - No assertion fails within the stated depth
+   * - ``reach_<event>``
+     - The engine finds the event within the same depth. The harness is read
+       with ``REACH_<EVENT>`` defined, which adds one assertion that the event
+       never happens, so the task must fail.
+
+The reach tasks show that the depth reaches the events the properties are
+about, so a bounded pass is not empty. A reach task counts only after the
+``bmc`` task of its file has passed at the same depth, so its failure can only
+come from the added assertion. The ``abc bmc3`` reach tasks write no trace
+(``aigsmt none``), because the trace conversion of ``sby`` stopped on some of
+them.
+
+Method
+------
+
+The harness holds reset for its first cycle and then lets every input take any
+value allowed by the port rules, which are written as ``assume`` statements or
+as a gate on the valid signal. Two cells are watched: their numbers are held
+in registers with an open initial value, so the solver picks them. A cell is
+ahead of the other when both sit in one queue in that order, and the later one
+must never leave first. Over all choices of the two cells this is the FIFO
+order of every queue.
+
+Yosys reads the harness with ``read_slang``, which accepts immediate
+assertions only. Note that ``(* anyconst *)`` on a variable is not honoured by
+this reader: two such variables could not be made different, which left every
+check empty, so watched values are held in registers instead.
+
+All proofs are bounded. Property-directed reachability (``abc pdr``) did not
+close on the VOQ buffer manager in about ten minutes, and k-induction would need
+invariants over the linked lists and the free rings that have not been
+written.
+
+VOQ buffer manager
+------------------
+
+The harness ``ats_formal_bm`` instantiates ``ats_fi_voq_bm_pool`` and
+``ats_fi_voq_bm_queues`` with 16 cells (four per pool) and two queues (class 0
+and 1 of destination 0). The cell buffer and the splice arbiter are not
+included. The harness acts as the packer: a pop extends the open segment of
+its port, the new cell is linked behind the open tail in the same cycle, and a
+splice hands over the whole open segment to either queue. The scheduler
+dequeues only cells that a segment notice has announced. The spray frees only
+cells that a dequeue has returned.
+
+Every cell has one ghost owner: a pool, the packer, a queue or a read in
+flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - A pop takes a cell of its own pool that is free
+     - ``a_pop_lane``, ``a_pop_owned`` (unlabelled in the loop)
+   * - Each pool count equals its free cells once initialized
+     - ``a_pool_count`` (unlabelled in the loop)
+   * - A dequeue returns a queued cell of the named queue
+     - ``a_rsp_owned``, ``a_rsp_queue``
+   * - A dequeue never passes an older cell of its queue
+     - ``a_rsp_order``
+   * - Segment start and end marks match the spliced segment
+     - ``a_rsp_start``, ``a_rsp_end``
+
+The depth of 13 cycles reaches the return of a freed cell to its pool
+(``reach_refill``) and the dequeue of the second watched cell after the first
+(``reach_order``). It does not reach a second pop of the same cell, nor the
+middle cell of a three-cell segment, so the segment marks are checked on
+segments of one and two cells only.
+
+PE shared buffer
+----------------
+
+The harness ``ats_formal_pe_buffer`` instantiates ``ats_pe_buffer`` with two
+links and 128 cells, the smallest size the allocator accepts (two groups of 64
+rows). The frame is driven as the frame timer drives it, 32 data slots and the
+control slot. Cells are routed to existing links only, and the scheduler picks
+only queues that show ready. The cell data is not observed, so synthesis
+removes the slice RAMs from the model.
+
+The write, read and release events are taken inside the unit (the allocator
+grant, the read arbiter grant and the group free). Every row has one ghost
+owner: free, a queue or a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - A write takes a free row
+     - ``a_write_free``
+   * - A read takes a queued row of a queue of its output
+     - unlabelled, in the output loop
+   * - A read never passes an older row of its queue
+     - unlabelled, in the output loop
+   * - A read frees its row in the next cycle (one reference per row)
+     - unlabelled, in the output loop
+   * - A row is freed only after its read, and each group's free count equals
+       its free rows
+     - unlabelled, in the group loop
+
+The depth of 10 cycles reaches the release of a watched row
+(``reach_release``), but a trial reach check found no second write within
+it. Each link may start a write only once every eight cycles, in its own
+phase. This proof therefore checks the ownership of single rows only. The order assertion is
+not exercised, and row reuse (a freed row goes to the end of its group's free
+ring, behind 63 others) lies far beyond the depth. Both are checked in
+simulation only. A depth of 12 took about six minutes and was not kept. A
+trial with four links reached two rows in one queue after five cycles, but had
+not reached the second read after eight cycles and two minutes.
+
+Credit scheduler
+----------------
+
+The harness ``ats_formal_credit`` instantiates ``ats_fi_credit_sched`` with two
+source FIs (16 flows), the smallest size that elaborates. The configuration is
+any constant value. Entries, credit ends, flush commands, table commands and
+the GRANT ready are free.
+
+The ghost count of each flow rises by every grant decision and falls by every
+return and every credit end taken at the port. A flush sets it to zero. Three
+rules stand for the sources and the egress: a credit end names a flow with
+credit outstanding, a return is never larger than the credit outstanding, and
+no credit end arrives for the flow in the cycle of its flush. The return rule
+is stated on the amount that the entry path derives from a STATUS entry,
+because the STATUS body holds a running total rather than an amount.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - The pool count never falls below the credits outstanding
+     - ``a_pool_floor``
+   * - Six cycles after the last end, return or flush the pool count equals
+       the credits outstanding
+     - ``a_pool_exact``
+   * - The pool count stays within ``CREDIT_POOL``
+     - ``a_pool_limit``
+   * - The class counts add up to the pool count
+     - ``a_class_sum``
+
+The initialization sweep takes 16 cycles at this size, so the first grant
+comes late in the 26 cycles of the proof (``reach_grant``). A credit end or a
+return for a granted credit lies beyond this depth, so the proof checks only
+that grants and flushes move the pool by exactly their amount, and
+``a_pool_exact`` after a credit end is checked in simulation only.
+
+Resequencer
+-----------
+
+No proof of the resequencer has been written. Its smallest size is four
+source FIs and four planes, whose initialization sweep of 32 cycles puts the
+first release near cycle 40, deeper than any of the proofs above reached in
+five minutes. Its order and single-release properties run in simulation only.
+
+Results
+-------
+
+.. list-table:: Results of ``make formal``, one run on the build machine
+   :header-rows: 1
+
+   * - Folder
+     - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``bm``
+     - ``bmc``
+     - ``abc bmc3``
+     - 13
+     - pass
+     - 11 s
+   * - ``bm``
+     - ``reach_refill``
+     - ``abc bmc3``
+     - 13
+     - reached
+     - 12 s
+   * - ``bm``
+     - ``reach_order``
+     - ``abc bmc3``
+     - 13
+     - reached
+     - 15 s
+   * - ``pe_buffer``
+     - ``bmc``
+     - ``smtbmc yices``
+     - 10
+     - pass
+     - 88 s
+   * - ``pe_buffer``
+     - ``reach_release``
+     - ``smtbmc yices``
+     - 10
+     - reached
+     - 15 s
+   * - ``credit``
+     - ``bmc``
+     - ``abc bmc3``
+     - 26
+     - pass
+     - 61 s
+   * - ``credit``
+     - ``reach_grant``
+     - ``abc bmc3``
+     - 26
+     - reached
+     - 37 s
+
+No property has failed on the design. The times vary by a factor of two with
+the load of the machine.
+
+Assertions in simulation
+------------------------
+
+The checkers are bound to the units by ``dv/checkers/ats_formal_binds.sv``.
+Unlike the proofs they keep whole queues, so the order check compares every
+dequeue with the exact head, and the VOQ checker walks each spliced segment
+through the links the packer wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Unit
+     - Extra checks beyond the proof
+   * - ``ats_formal_bm_chk``
+     - ``ats_fi_voq_bm``
+     - A spliced segment is a chain of cells held by the packer that ends at
+       its tail
+   * - ``ats_formal_pe_buffer_chk``
+     - ``ats_pe_buffer``
+     - None
+   * - ``ats_formal_credit_chk``
+     - ``ats_fi_credit_sched``
+     - None
+   * - ``ats_formal_reseq_chk``
+     - ``ats_fi_reseq``
+     - Unicast cells of a flow leave in sequence, with a gap only where the
+       gap flag is set, and the step is never behind. No cell is released
+       twice, and the egress names a cell again only after its release.
+
+Each checker was run in the unit test of its unit, compiled in a build folder
+of its own with the unit test's file list, these checkers and the bind file.
+Each was also run once on a copy of the unit with a deliberate test bug (a
+mutant, applied to a copy and never to the product) to show that it fires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test
+     - Result with the checkers
+     - Deliberate test bug in a copy
+     - Checker that fired
+   * - PE buffer, seed 3
+     - pass
+     - Row 5 of every group is never freed
+     - ``a_read_release``
+   * - VOQ buffer manager, random
+     - pass
+     - The pool drops freed cell 5
+     - ``a_pool_count``
+   * - Credit scheduler, random and flush
+     - pass
+     - Credit ends of flow 1 are never released
+     - ``a_pool_exact``
+   * - Resequencer, loss, wrap and all tests
+     - pass
+     - Gap flag always clear
+     - ``a_release_order`` (in the loss test)
+
+All four checkers also pass ``verilator --lint-only -Wall`` with their unit
+and the project's waiver files.
+
+The delivery bound of the resequencer (every number delivered or declared
+lost within ``LOSS_TIMEOUT`` plus two sweep periods, as the FI egress
+behaviour chapter of the specification states, section Unicast order) has no
+assertion yet, because the bound applies only while the source's report is
+ahead and that condition is not modelled.

@@ -1,0 +1,307 @@
+// VOQ buffer manager cell ownership and queue order
+
+module ats_formal_bm #(
+    parameter int VOQ_CELLS = 16,
+    parameter int NUM_QUEUES = 2
+) (
+    input logic                                    clk,
+    input logic [ats_pkg::NUM_HOST_PORTS-1:0]      pop_request,
+    input logic                                    splice_request,
+    input logic [1:0]                              splice_lane,
+    input logic [$clog2(NUM_QUEUES)-1:0]           splice_queue,
+    input logic                                    deq_request,
+    input logic [$clog2(NUM_QUEUES)-1:0]           deq_queue,
+    input logic                                    free_request,
+    input logic [$clog2(VOQ_CELLS)-1:0]            free_cell
+);
+
+  import ats_pkg::*;
+
+  localparam int LANES = NUM_HOST_PORTS;
+  localparam int LANE_BITS = $clog2(LANES);
+  localparam int PTR_WIDTH = $clog2(VOQ_CELLS);
+  localparam int LANE_CELLS = VOQ_CELLS / LANES;
+  localparam int POOL_COUNT_WIDTH = $clog2(LANE_CELLS + 1);
+  localparam int QUEUE_WIDTH = $clog2(NUM_QUEUES);
+  localparam int LIST_WIDTH = $clog2(VOQ_CELLS + 1);
+
+  if (NUM_QUEUES < 2) begin : gen_queue_check
+    $error("ats_formal_bm needs two queues or more");
+  end
+
+  typedef enum logic [1:0] {
+    OWNER_POOL   = 2'd0,
+    OWNER_PACKER = 2'd1,
+    OWNER_QUEUE  = 2'd2,
+    OWNER_READ   = 2'd3
+  } owner_e;
+
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // Unit under proof: the pools and the linked lists
+  logic [LANES-1:0] pool_valid;
+  logic [LANES-1:0][PTR_WIDTH-1:0] pool_cell;
+  logic [LANES-1:0][POOL_COUNT_WIDTH-1:0] pool_count;
+  logic pool_init_done;
+  logic [LANES-1:0] pool_pop;
+  logic free_valid;
+
+  logic splice_valid;
+  packer_bm_splice_t splice;
+  logic [LANES-1:0] link_valid;
+  packer_bm_link_t [LANES-1:0] link;
+  logic deq_valid;
+  dequeue_req_t deq;
+  logic rsp_valid;
+  dequeue_rsp_t rsp;
+  logic seg_valid;
+  seg_enqueue_t seg;
+  logic [NUM_QUEUES-1:0] queue_over;
+  logic [NUM_CLASSES-1:0] class_over;
+  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_count;
+  logic [CELL_COUNT_WIDTH-1:0] queued_total;
+  logic [CELL_COUNT_WIDTH-1:0] stat_queue_count;
+
+  ats_fi_voq_bm_pool #(
+      .VOQ_CELLS  (VOQ_CELLS),
+      .COUNT_WIDTH(POOL_COUNT_WIDTH)
+  ) u_pool (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .free_valid(free_valid),
+      .free_cell (free_cell),
+      .pop       (pool_pop),
+      .cell_valid(pool_valid),
+      .cell_ptr  (pool_cell),
+      .count     (pool_count),
+      .init_done (pool_init_done)
+  );
+
+  ats_fi_voq_bm_queues #(
+      .NUM_FI    (4),
+      .VOQ_CELLS (VOQ_CELLS),
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_queues (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .splice_valid    (splice_valid),
+      .splice          (splice),
+      .link_valid      (link_valid),
+      .link            (link),
+      .deq_valid       (deq_valid),
+      .deq             (deq),
+      .rsp_valid       (rsp_valid),
+      .rsp             (rsp),
+      .seg_valid       (seg_valid),
+      .seg             (seg),
+      .queue_limit     ('1),
+      .class_limit     ('1),
+      .queue_over      (queue_over),
+      .class_over      (class_over),
+      .class_count     (class_count),
+      .queued_total    (queued_total),
+      .stat_queue_index('0),
+      .stat_queue_count(stat_queue_count)
+  );
+
+  // Ghost state: owner and queue of every cell, order and marks of two watched cells
+  logic [PTR_WIDTH-1:0] watch_first;
+  logic [PTR_WIDTH-1:0] watch_second;
+
+  owner_e owner_q[VOQ_CELLS];
+  logic [QUEUE_WIDTH-1:0] queue_of_q[VOQ_CELLS];
+  logic [PTR_WIDTH-1:0] open_cell_q[LANES][LANE_CELLS];
+  logic [POOL_COUNT_WIDTH-1:0] open_len_q[LANES];
+  logic [LIST_WIDTH-1:0] announced_q[NUM_QUEUES];
+  logic watch_start_q;
+  logic watch_end_q;
+  logic watch_ahead_q;
+
+  // Hold the watched cells from an open initial value
+  always @(posedge clk) begin
+    watch_first  <= watch_first;
+    watch_second <= watch_second;
+  end
+
+  initial begin
+    for (int index = 0; index < VOQ_CELLS; index++) owner_q[index] = OWNER_POOL;
+    for (int lane = 0; lane < LANES; lane++) open_len_q[lane] = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) announced_q[queue] = '0;
+    watch_ahead_q = 1'b0;
+  end
+
+  // Packer model: pops extend the open segment of the port, a splice hands it over
+  logic [LANES-1:0] pop_taken;
+  logic [PTR_WIDTH-1:0] splice_head;
+  logic [PTR_WIDTH-1:0] splice_tail;
+
+  assign pool_pop = rst_n ? pop_request : '0;
+  assign pop_taken = pool_pop & pool_valid;
+
+  assign splice_head = open_cell_q[splice_lane][0];
+  assign splice_tail = open_cell_q[splice_lane][open_len_q[splice_lane]-1];
+  assign splice_valid = rst_n && splice_request && open_len_q[splice_lane] != '0;
+
+  always_comb begin
+    splice = '0;
+    splice.voq.traffic_class = CLASS_WIDTH'(splice_queue);
+    splice.head = CELL_PTR_WIDTH'(splice_head);
+    splice.tail = CELL_PTR_WIDTH'(splice_tail);
+    splice.cells = SEG_LEN_WIDTH'(open_len_q[splice_lane]);
+  end
+
+  // Link the popped cell behind the open tail, unless that segment leaves now
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_link
+    logic leaving;
+
+    assign leaving = splice_valid && splice_lane == LANE_BITS'(lane);
+    assign link_valid[lane] = pop_taken[lane] && open_len_q[lane] != '0 && !leaving;
+    assign link[lane].cell_ptr = CELL_PTR_WIDTH'(open_cell_q[lane][open_len_q[lane]-1]);
+    assign link[lane].next_ptr = CELL_PTR_WIDTH'(pool_cell[lane]);
+  end
+
+  // Scheduler: dequeue only cells announced by segment notices
+  assign deq_valid = rst_n && deq_request && announced_q[deq_queue] != '0;
+
+  always_comb begin
+    deq = '0;
+    deq.voq.traffic_class = CLASS_WIDTH'(deq_queue);
+  end
+
+  // Spray: free only cells it has read
+  assign free_valid = rst_n && free_request && owner_q[free_cell] == OWNER_READ;
+
+  // Track owners, open segments and queue contents
+  logic [QUEUE_WIDTH-1:0] rsp_queue;
+  logic [QUEUE_WIDTH-1:0] seg_queue;
+
+  assign rsp_queue = QUEUE_WIDTH'(rsp.voq.traffic_class);
+  assign seg_queue = QUEUE_WIDTH'(seg.voq.traffic_class);
+
+  // Splice holding the second watched cell, behind the first
+  logic splice_holds_second;
+  logic splice_queue_holds_first;
+
+  always_comb begin
+    logic first_seen;
+    splice_holds_second = 1'b0;
+    first_seen = owner_q[watch_first] == OWNER_QUEUE && queue_of_q[watch_first] == splice_queue &&
+        !(rsp_valid && rsp.cell_ptr[PTR_WIDTH-1:0] == watch_first);
+    splice_queue_holds_first = 1'b0;
+    for (int slot = 0; slot < LANE_CELLS; slot++) begin
+      if (slot < int'(open_len_q[splice_lane])) begin
+        if (open_cell_q[splice_lane][slot] == watch_second) begin
+          splice_holds_second = 1'b1;
+          splice_queue_holds_first = first_seen;
+        end
+        if (open_cell_q[splice_lane][slot] == watch_first) first_seen = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (free_valid) owner_q[free_cell] <= OWNER_POOL;
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pop_taken[lane]) owner_q[pool_cell[lane]] <= OWNER_PACKER;
+        if (splice_valid && splice_lane == LANE_BITS'(lane)) begin
+          open_len_q[lane] <= POOL_COUNT_WIDTH'(pop_taken[lane]);
+          if (pop_taken[lane]) open_cell_q[lane][0] <= pool_cell[lane];
+        end else if (pop_taken[lane]) begin
+          open_cell_q[lane][open_len_q[lane]] <= pool_cell[lane];
+          open_len_q[lane] <= open_len_q[lane] + 1'b1;
+        end
+      end
+
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        announced_q[queue] <= announced_q[queue] +
+            ((seg_valid && seg_queue == QUEUE_WIDTH'(queue)) ? LIST_WIDTH'(seg.cells) : '0) -
+            LIST_WIDTH'(deq_valid && deq_queue == QUEUE_WIDTH'(queue));
+      end
+
+      // Splice: the segment joins its queue in chain order
+      if (splice_valid) begin
+        for (int slot = 0; slot < LANE_CELLS; slot++) begin
+          if (slot < int'(open_len_q[splice_lane])) begin
+            owner_q[open_cell_q[splice_lane][slot]] <= OWNER_QUEUE;
+            queue_of_q[open_cell_q[splice_lane][slot]] <= splice_queue;
+            if (open_cell_q[splice_lane][slot] == watch_first) begin
+              watch_start_q <= (slot == 0);
+              watch_end_q   <= (slot == int'(open_len_q[splice_lane]) - 1);
+            end
+          end
+        end
+      end
+
+      // The first watched cell is ahead of the second once both sit in one queue in that order
+      if (rsp_valid && rsp.cell_ptr[PTR_WIDTH-1:0] == watch_first) begin
+        watch_ahead_q <= 1'b0;
+      end else if (splice_valid && splice_holds_second && splice_queue_holds_first) begin
+        watch_ahead_q <= 1'b1;
+      end
+
+      if (rsp_valid) owner_q[rsp.cell_ptr[PTR_WIDTH-1:0]] <= OWNER_READ;
+    end
+  end
+
+  // Pool contents
+  logic [POOL_COUNT_WIDTH-1:0] pool_owned[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pool_owned[lane] = '0;
+      for (int index = 0; index < VOQ_CELLS; index++) begin
+        if (index % LANES == lane && owner_q[index] == OWNER_POOL) pool_owned[lane] += 1'b1;
+      end
+    end
+  end
+
+  // Reachability targets, each run as a check that must fail
+`ifdef REACH_REFILL
+  always @(posedge clk) if (rst_n) reach_target : assert (!(free_valid && free_cell == watch_first));
+`endif
+`ifdef REACH_ORDER
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reach_target : assert (!(rsp_valid && rsp.cell_ptr[PTR_WIDTH-1:0] == watch_second &&
+                owner_q[watch_first] == OWNER_READ && queue_of_q[watch_first] == rsp_queue));
+    end
+  end
+`endif
+
+  // Properties
+  always @(posedge clk) begin
+    assume (watch_first != watch_second);
+    if (rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        // A popped cell comes from its own pool and is free
+        if (pop_taken[lane]) begin
+          assert (pool_cell[lane][LANE_BITS-1:0] == LANE_BITS'(lane));
+          assert (owner_q[pool_cell[lane]] == OWNER_POOL);
+        end
+
+        // No free cell is lost or counted twice
+        if (pool_init_done) begin
+          assert (pool_count[lane] == pool_owned[lane]);
+        end
+      end
+
+      // A dequeue returns the queue head in splice order with its segment marks
+      if (rsp_valid) begin
+        a_rsp_owned : assert (owner_q[rsp.cell_ptr[PTR_WIDTH-1:0]] == OWNER_QUEUE);
+        a_rsp_queue : assert (queue_of_q[rsp.cell_ptr[PTR_WIDTH-1:0]] == rsp_queue);
+        a_rsp_order : assert (!(rsp.cell_ptr[PTR_WIDTH-1:0] == watch_second && watch_ahead_q));
+        if (rsp.cell_ptr[PTR_WIDTH-1:0] == watch_first) begin
+          a_rsp_start : assert (rsp.seg_start == watch_start_q);
+          a_rsp_end : assert (rsp.seg_end == watch_end_q);
+        end
+      end
+    end
+  end
+
+endmodule

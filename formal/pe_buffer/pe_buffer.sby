@@ -1,0 +1,28 @@
+[tasks]
+bmc
+reach_release
+
+[options]
+mode bmc
+bmc: depth 10
+~bmc: depth 10
+
+[engines]
+bmc: smtbmc yices
+~bmc: smtbmc yices
+
+[script]
+reach_release: read_slang -D REACH_RELEASE --top ats_formal_pe_buffer ats_pkg.sv ats_ram_1rw.sv ats_pe_buffer_alloc.sv ats_pe_buffer_group.sv ats_pe_buffer_queues.sv ats_pe_buffer_read_arb.sv ats_pe_buffer_output.sv ats_pe_buffer.sv ats_formal_pe_buffer.sv
+bmc: read_slang --top ats_formal_pe_buffer ats_pkg.sv ats_ram_1rw.sv ats_pe_buffer_alloc.sv ats_pe_buffer_group.sv ats_pe_buffer_queues.sv ats_pe_buffer_read_arb.sv ats_pe_buffer_output.sv ats_pe_buffer.sv ats_formal_pe_buffer.sv
+prep -top ats_formal_pe_buffer
+
+[files]
+../../rtl/common/ats_pkg.sv
+../../rtl/common/ats_ram_1rw.sv
+../../rtl/pe/ats_pe_buffer_alloc.sv
+../../rtl/pe/ats_pe_buffer_group.sv
+../../rtl/pe/ats_pe_buffer_queues.sv
+../../rtl/pe/ats_pe_buffer_read_arb.sv
+../../rtl/pe/ats_pe_buffer_output.sv
+../../rtl/pe/ats_pe_buffer.sv
+ats_formal_pe_buffer.sv
