@@ -110,6 +110,8 @@ lint:
 	for entry in "$${builds[@]}"; do
 	  filelist=$${entry%%:*}
 	  name=$$(basename $${filelist%.f})
+	  checkers=""
+	  [ -f dv/checkers/$$name.f ] && checkers="-f dv/checkers/$$name.f"
 	  configs="plain macros"
 	  extras="none $${checkers:+checkers}"
 	  if [ "$${entry#*:}" = "*" ]; then configs="plain"; extras="none"; fi
@@ -121,13 +123,17 @@ lint:
 	        label=$$name.$$top.$$config
 	        files="$$libraries $$defines -f $$filelist"
 	        waivers="$(VERILATOR_WAIVERS)"
+	        slang_extra=""
 	        if [ $$extra = checkers ]; then
 	          label=$$label.checkers
 	          files="$$files $$checkers"
 	          waivers="$$waivers $(VERILATOR_CHECKER_WAIVERS)"
+	          # The bind files of both variants are read, and each names modules
+	          # of its own variant only. The plain runs still catch unknown modules.
+	          slang_extra="--ignore-unknown-modules"
 	        fi
 	        start_job verilator.$$label verilator --lint-only -Wall $$waivers $$files --top-module $$top
-	        start_job slang.$$label slang -f $(SLANG_OPTIONS) $$files --top $$top
+	        start_job slang.$$label slang -f $(SLANG_OPTIONS) $$slang_extra $$files --top $$top
 	      done
 	    done
 	  done

@@ -493,6 +493,8 @@ every allocator within 64 cycles of its link leaving UP.
 
 .. include:: spec/pe.rst
 
+.. include:: spec/egress.rst
+
 .. include:: spec/registers.rst
 
 .. include:: spec/credit.rst

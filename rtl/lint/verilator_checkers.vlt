@@ -5,3 +5,8 @@
 // synchronous use of the asynchronous reset. The same builds are linted
 // without checkers, where this warning stays on.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+
+// Whole structs into checkers
+// A checker takes a unit's port structs whole and looks only at the fields its
+// properties need.
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*"

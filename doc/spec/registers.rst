@@ -1,0 +1,338 @@
+Registers
+=========
+
+Both chips have an APB4 slave with 32-bit registers at byte addresses.
+Every access completes in its access phase (``pready`` is high whenever
+``psel`` and ``penable`` are), reads of an unmapped address return zero with
+``pslverr`` high, and writes to an unmapped address or a read-only register
+are ignored with ``pslverr`` high. Reserved bits read as zero and ignore
+writes. A write takes effect in the cycle after its access phase.
+
+Access types are RO (read only), RW (read and write), W1C (write one to clear)
+and WO (write only, reads as zero).
+
+Common registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - see fields
+     - [31:16] 0x4154, [15:8] variant (1 FI, 2 PE), [7:0] version 1
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - see fields
+     - FI: [7:0] ``NUM_FI``, [11:8] ``NUM_PLANES``, [31:16] ``VOQ_CELLS``
+       divided by 64. PE: [7:0] ``NUM_LINKS``, [31:16] ``PE_CELLS`` divided
+       by 64.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``: links may train and carry traffic. While 0, every link
+       is held DOWN and the FI host ports hold ``tready`` low.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``INIT_DONE``: every initialization sweep has finished
+   * - 0x010
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - One bit per error event (table below), set when the event occurs
+   * - 0x014
+     - ``ERR_ENABLE``
+     - RW
+     - 0
+     - ``irq`` is high while ``ERR_STATUS & ERR_ENABLE`` is not zero
+   * - 0x020
+     - ``NODE_ID``
+     - RW
+     - 0
+     - FI: [5:0] node number. PE: [2:0] plane number.
+   * - 0x024
+     - ``LINK_ENABLE_LO``
+     - RW
+     - all ones
+     - Bit ``i`` enables link ``i`` (FI plane ``i``), links 0 to 31
+   * - 0x028
+     - ``LINK_ENABLE_HI``
+     - RW
+     - all ones
+     - PE links 32 to 63 (FI: reserved)
+   * - 0x02C
+     - ``LINK_CFG``
+     - RW
+     - 0x0400_0800
+     - [0] ``CHECK_PEER``, [15:8] ``CRC_ERR_LIMIT`` (reset 8),
+       [31:16] ``CRC_ERR_WINDOW`` in cycles (reset 1,024)
+   * - 0x030
+     - ``REFRESH``
+     - RW
+     - 256
+     - [15:0] refresh interval of every owned control entry, in cycles
+   * - 0x040 to 0x04C
+     - ``LINK_STATE0`` to ``LINK_STATE3``
+     - RO
+     - 0
+     - Two bits per link (0 DOWN, 1 TRAINING, 2 UP), 16 links per register
+   * - 0x200
+     - ``TBL_ADDR``
+     - RW
+     - 0
+     - [15:0] entry index, [19:16] table (0 route, 1 group, 2 source weight)
+   * - 0x204, 0x208
+     - ``TBL_WDATA0``, ``TBL_WDATA1``
+     - RW
+     - 0
+     - Entry data, low and high word
+   * - 0x20C
+     - ``TBL_CMD``
+     - WO
+     - 0
+     - [0] write the entry, [1] read the entry
+   * - 0x210
+     - ``TBL_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``ERROR`` (bad table or index, or a command during
+       initialization), cleared by the next command
+   * - 0x214, 0x218
+     - ``TBL_RDATA0``, ``TBL_RDATA1``
+     - RO
+     - 0
+     - Entry data of the last completed read
+
+A table command is accepted while ``BUSY`` is 0 and completes within 64
+cycles. A command written while ``BUSY`` is 1 is ignored and sets ``ERROR``.
+A write to an entry in use takes effect for cells that look the entry up
+after the write completes, and a cell that looked it up before uses the old
+value. Nothing else orders a table write against traffic.
+
+FI registers
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x100
+     - ``SEG_LEN``
+     - 16
+     - [6:0] segment length in cells, 1 to 64
+   * - 0x104
+     - ``IDLE_CLOSE``
+     - 512
+     - [15:0] cycles before an idle open cell holding a packet end is closed
+   * - 0x108
+     - ``VOQ_ALPHA``
+     - 1
+     - [2:0] a queue is at its threshold when its length is at least the free
+       cells shifted right by this amount
+   * - 0x110 to 0x12C
+     - ``CLASS_THRESHOLD0`` to ``7``
+     - ``VOQ_CELLS``
+     - [15:0] cells a class may hold in the VOQ buffer
+   * - 0x130 to 0x144
+     - ``SCHED_WEIGHT0`` to ``5``
+     - 1
+     - [7:0] weight of class 0 to 5 in the VOQ scheduler
+   * - 0x148
+     - ``REQUEST_WINDOW``
+     - 128
+     - [13:0] cells requested and not yet granted, per VOQ
+   * - 0x14C
+     - ``GRANT_LIFETIME``
+     - 2,048
+     - [15:0] cycles a grant may stay unused before it is returned
+   * - 0x150
+     - ``CREDIT_POOL``
+     - 352
+     - [13:0] credits this FI grants in all
+   * - 0x154
+     - ``TOTAL_LIMIT``
+     - 512
+     - [13:0] credits outstanding plus unicast cells in the egress buffer
+   * - 0x158
+     - ``SOURCE_CAP``
+     - 176
+     - [13:0] credits outstanding per source and class
+   * - 0x160 to 0x17C
+     - ``CLASS_LIMIT0`` to ``7``
+     - 512
+     - [13:0] credits outstanding plus egress unicast cells, per class
+   * - 0x180
+     - ``LOSS_TIMEOUT``
+     - 4,096
+     - [15:0] cycles a unicast flow may stay blocked on one number
+   * - 0x184
+     - ``MCAST_TIMEOUT``
+     - 4,096
+     - [15:0] cycles a multicast segment may stay open
+   * - 0x188
+     - ``PORT_MAP``
+     - 0xE4
+     - Bits ``2i+1:2i`` give the egress port for flows from source host port
+       ``i``
+   * - 0x190 to 0x1A4
+     - ``EGRESS_WEIGHT0`` to ``5``
+     - 1
+     - [7:0] weight of class 0 to 5 at the egress ports
+   * - 0x1A8
+     - ``MCAST_PAUSE``
+     - 384
+     - [15:0] multicast cells of complete packets held above which every
+       multicast class is paused
+   * - 0x1AC
+     - ``MCAST_RESUME``
+     - 256
+     - [15:0] multicast cells of complete packets held below which pause is
+       lifted
+   * - 0x1B0
+     - ``EPOCH_MIN``
+     - 1,024
+     - [15:0] minimum cycles between two multicast epoch changes
+   * - 0x1B4
+     - ``QUIET_TIME``
+     - 8,192
+     - [15:0] quiet time of a new session, in cycles
+
+Every FI register in this table is RW.
+
+PE registers
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x100 to 0x114
+     - ``OUT_WEIGHT0`` to ``5``
+     - 1
+     - [7:0] weight of class 0 to 5 at every output
+   * - 0x118
+     - ``ALPHA``
+     - 1
+     - [2:0] dynamic threshold shift of the shared buffer
+   * - 0x11C
+     - ``MCAST_CAP``
+     - ``PE_CELLS`` / 4
+     - [15:0] multicast cells held plus allowance outstanding
+
+Every PE register in this table is RW.
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Chip
+     - Entries
+     - Data
+     - Reset
+   * - 0 route
+     - PE
+     - ``NUM_LINKS``, indexed by destination FI
+     - [5:0] output link, [31] valid
+     - Entry ``d`` routes to link ``d`` and is valid
+   * - 1 group
+     - PE
+     - 4,096, indexed by group
+     - Member mask of destination FIs, FIs 0 to 31 in ``WDATA0`` and 32 to 63
+       in ``WDATA1``
+     - Zero
+   * - 2 source weight
+     - FI
+     - ``NUM_FI`` x 8, index ``8 * source + class``
+     - [7:0] DWRR weight of the source in classes 0 to 5
+     - 1
+
+Error status
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - FI event
+     - PE event
+   * - 0
+     - A host packet was dropped (``PKT_DROP``)
+     - A cell failed the header check
+   * - 1
+     - A plane link left UP
+     - A link left UP
+   * - 2
+     - A cell or control beat had a bad CRC
+     - A cell or control beat had a bad CRC
+   * - 3
+     - A received control entry was dropped
+     - A control entry queue overflowed
+   * - 4
+     - A unicast cell was declared lost
+     - A unicast cell found the buffer full and was dropped
+   * - 5
+     - A cell arrived for a flow in its quiet time and was dropped
+     - A unicast cell was routed to a link that is not UP and was dropped
+   * - 6
+     - A table command failed
+     - A table command failed
+
+Counters
+--------
+
+Counters are 32 bits, wrap, and clear on reset only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Chip
+     - Counts
+   * - 0x300
+     - ``PKT_DROP``
+     - FI
+     - Host packets dropped whole
+   * - 0x304
+     - ``HDR_DROP``
+     - PE
+     - Cells that failed the header check or had no UP output
+   * - 0x308
+     - ``ENTRY_DROP``
+     - both
+     - Control entries dropped anywhere in the chip
+   * - 0x400 + 16 ``i``
+     - ``LINK_CELLS_TX``
+     - both
+     - Cells sent on link ``i``
+   * - 0x404 + 16 ``i``
+     - ``LINK_CELLS_RX``
+     - both
+     - Good cells received on link ``i``
+   * - 0x408 + 16 ``i``
+     - ``LINK_CRC_ERR``
+     - both
+     - Cells and control beats dropped on link ``i`` for a bad CRC or framing
+   * - 0x40C + 16 ``i``
+     - ``LINK_DOWN``
+     - both
+     - Times link ``i`` left UP

@@ -1,0 +1,28 @@
+-f dv/checkers/common.f
+dv/checkers/ats_fi_credit_sched_chk.sv
+dv/checkers/ats_fi_egress_chk.sv
+dv/checkers/ats_fi_entry_rx_chk.sv
+dv/checkers/ats_fi_entry_tx_chk.sv
+dv/checkers/ats_fi_packer_chk.sv
+dv/checkers/ats_fi_reseq_chk.sv
+dv/checkers/ats_fi_spray_alloc_chk.sv
+dv/checkers/ats_fi_spray_chk.sv
+dv/checkers/ats_fi_spray_queue_chk.sv
+dv/checkers/ats_fi_voq_bm_cellbuf_chk.sv
+dv/checkers/ats_fi_voq_bm_chk.sv
+dv/checkers/ats_fi_voq_bm_column_chk.sv
+dv/checkers/ats_fi_voq_bm_queues_chk.sv
+dv/checkers/ats_fi_voq_sched_chk.sv
+dv/checkers/ats_link_chk.sv
+dv/checkers/ats_link_rx_chk.sv
+dv/checkers/ats_link_rx_control_chk.sv
+dv/checkers/ats_link_tx_chk.sv
+dv/checkers/ats_fi_credit_sched_binds.sv
+dv/checkers/ats_fi_egress_binds.sv
+dv/checkers/ats_fi_entry_binds.sv
+dv/checkers/ats_fi_packer_binds.sv
+dv/checkers/ats_fi_reseq_binds.sv
+dv/checkers/ats_fi_spray_binds.sv
+dv/checkers/ats_fi_voq_bm_binds.sv
+dv/checkers/ats_fi_voq_sched_binds.sv
+dv/checkers/ats_link_binds.sv

@@ -1,0 +1,13 @@
+-f dv/checkers/common.f
+dv/checkers/ats_link_chk.sv
+dv/checkers/ats_link_rx_chk.sv
+dv/checkers/ats_link_rx_control_chk.sv
+dv/checkers/ats_link_tx_chk.sv
+dv/checkers/ats_pe_buffer_chk.sv
+dv/checkers/ats_pe_buffer_group_chk.sv
+dv/checkers/ats_pe_buffer_output_chk.sv
+dv/checkers/ats_pe_entry_switch_chk.sv
+dv/checkers/ats_pe_input_chk.sv
+dv/checkers/ats_pe_out_sched_chk.sv
+dv/checkers/ats_link_binds.sv
+dv/checkers/ats_pe_binds.sv
