@@ -1,0 +1,360 @@
+FI ingress buffer design
+========================
+
+The packer (``ats_fi_packer``) takes the four host ports and packs their
+packets into cells that stay open in the cell buffer, one per host port and
+queue. The VOQ buffer manager (``ats_fi_voq_bm``) owns that buffer, the free
+cells and the linked lists of the queues. A port writes chunks straight into
+the buffer as its beats arrive, writes the header when a cell closes, and at a
+segment end hands the whole segment over, which the manager splices onto the
+queue's tail in one step.
+
+The buffer is divided among the host ports by the two low bits of the cell
+number. A port only takes its own cells, so the four ports never compete for a
+pool, a next-pointer RAM or a buffer bank.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ats_fi_packer``
+     - Four ports, the cycle counter for idle stamps, the segment limit clamp
+   * - ``ats_fi_packer_lane``
+     - Input slice, checks and admission (A), table read (B), placement (C),
+       chunk writes (W), the open-cell table and the close queue of one port
+   * - ``ats_fi_packer_place``
+     - Placement of one beat, closes, headers and splices (stage C logic)
+   * - ``ats_fi_packer_sweep``
+     - Stamp copy of the table and the idle sweep
+   * - ``ats_fi_packer_ring``
+     - Cells of the packet in progress and spares from dropped packets
+   * - ``ats_fi_packer_close_fifo``
+     - Closed cells waiting to write their header and splice, two pushes per
+       cycle
+   * - ``ats_fi_voq_bm``
+     - Splice arbiter, dynamic limit, cell accounting
+   * - ``ats_fi_voq_bm_pool``
+     - Four free pools and the build sweep
+   * - ``ats_fi_voq_bm_queues``
+     - Splice and dequeue pipelines, next and segment links, queue counts
+   * - ``ats_fi_voq_bm_cellbuf``
+     - Plane read sequencing and beat assembly around sixteen columns
+   * - ``ats_fi_voq_bm_column``
+     - Bank RAMs of one column, the per-port write queues and read forwarding
+
+Packer port pipeline
+--------------------
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Slice
+     - ``ats_skid_buffer``, two transfers
+   * - A
+     - ``tkeep`` and length checks, queue number, admission of a first
+       transfer, choice between a beat and an idle close, table read
+   * - B
+     - Table data, forwarded from the last two table writes
+   * - C
+     - Placement against the entry (first transfer) or the packet context,
+       cell allocation, closes, table write, ring update
+   * - W
+     - Column selection of the four chunks, all written in one cycle, and the
+       next-cell link
+
+A first transfer reads the queue's entry at A, and the packet then runs on a
+context register in C until its last transfer writes the entry back. Middle
+transfers use no table port, which is where idle closes go. Stage C keeps one
+loop (context to context) of narrow fields: fill, end count and segment
+count. The chunk rotation that the plan names as a long path sits in W, from
+registered placement, as a 4-to-1 selection per column.
+
+A beat places its chunks from the cell's fill on. When the cell has no room
+for all of them, the cell is closed full and the rest go to a new cell, so a
+beat takes at most one new cell and makes at most two closes. A packet end
+closes its cell when the cell is full or the segment has reached the limit. A
+close pushes a header record, with the splice at a segment end, into the close
+queue. The queue writes one header per cycle into column 0 and presents the
+splice only while stage W holds no unwritten beat, so a segment is never
+visible before its chunks.
+
+A dropped packet needs no undo of the table, because its entry is only
+written at the packet end. The cells it took stay in the port's ring as spares
+and serve its next allocations first. Headers written into a cell that the
+dropped packet had filled are rewritten when that cell really closes, and
+links written for it are overwritten by the next real link.
+
+The table entry (107 bits) holds the open cell, its fill, ``cont``,
+``seg_start``, the segment's first cell and length, the ends so far, the
+destination or group, and the time of the last packet end.
+
+Idle sweep
+----------
+
+A copy of each entry's active flag and stamp sits in a small RAM that the
+sweep reads at one entry per cycle, so every entry is visited every ``N_Q``
+cycles while close requests are taken. An expired entry becomes a request in a
+four-entry queue. The request rides with the next middle transfer, takes a
+free slot at A, or after 16 cycles of waiting takes the slot of a first or last
+transfer. Stage C checks the real entry again, so a stale stamp or a packet in
+progress on the queue makes the request do nothing. The bound is given in the
+packer chapter of the specification.
+
+Cell buffer
+-----------
+
+A cell row is sixteen 128-bit columns. Each column is ``BANKS`` (default 8)
+``ats_ram_1rw`` banks of ``VOQ_CELLS / BANKS`` rows, and the bank of a cell is
+its low three bits. Bank ``k`` is written only by port ``k`` mod 4.
+
+In a data slot each plane reads one beat of its cell, two columns, and the
+phase rule makes the eight beats different, so each column has at most one
+read per cycle. Every port writes at most one chunk per column per cycle, and
+ports own different banks, so in a column the read can meet at most one port,
+and ports never meet each other. The read always wins. A port's write that
+meets it waits in that port's two-entry queue for the column, and a port's
+later writes to that column go behind it to keep their order. A read of a cell
+whose chunk is still queued takes the queued data. A port is held only when
+one of its column queues is full and its head is blocked again.
+
+The worst case is a run of reads in one column that all hit one bank of one
+port, which holds that port's writes to that column for the length of the
+run. The run is bounded only by the traffic, not by construction: a port whose
+queue fills is slowed and loses nothing. At full rate on every port with
+every plane reading (test ``fi_ingress_fullrate``), 5,967 chunk writes were
+parked, no column queue held more than two, and no port was held by a column.
+
+.. list-table:: RAMs of the manager (per instance, operations per cycle)
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Read
+     - Write
+   * - Column bank (16 x ``BANKS``)
+     - ``VOQ_CELLS / BANKS`` x 128
+     - one plane read
+     - one chunk of the owning port, never with the read
+   * - Pool (4, in ``ats_fifo_ram``)
+     - ``VOQ_CELLS / 4`` x index
+     - one allocation
+     - one free or build entry
+   * - Next cell (4)
+     - ``VOQ_CELLS / 4`` x pointer
+     - one dequeue inside a segment
+     - one link of the owning port
+   * - Segment link
+     - ``VOQ_CELLS`` x (pointer + 7)
+     - one dequeue at a segment end
+     - one splice onto a non-empty queue
+   * - Tail
+     - ``N_Q`` x pointer
+     - one splice
+     - one splice
+   * - Restart
+     - ``N_Q`` x (pointer + 7)
+     - one dequeue
+     - one splice onto an empty queue
+   * - Head
+     - ``N_Q`` x (pointer + 8)
+     - one dequeue
+     - one dequeue
+
+.. list-table:: RAMs of the packer (per port)
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Read
+     - Write
+   * - Open-cell table
+     - ``N_Q`` x 107
+     - one first transfer or idle close
+     - one packet end, group change or idle close, or the clear
+   * - Stamp copy
+     - ``N_Q`` x 18
+     - one sweep visit, skipped when it meets the write
+     - with the table
+
+A read that would meet a write of the same entry in the same cycle is skipped,
+and the forwarding registers supply the data instead.
+
+Queues
+------
+
+A queue is a list of segments. Inside a segment the cells are linked in the
+next-cell RAM of the port that owns them, written when the port takes the
+following cell. A splice onto a non-empty queue writes the new segment's first
+cell and length into the segment-link RAM at the old tail. A splice onto an
+empty queue leaves them in the restart RAM and marks the queue stale, and the
+next dequeue starts from there. Only splices write the tail RAM and only
+dequeues write the head RAM, so each of these RAMs has one writer.
+
+A splice is registered from the arbiter, reads the tail in the next cycle,
+and in the cycle after that writes the segment link or the restart entry, the
+new tail and the count, and registers the segment notice. A dequeue reads the
+head and restart entries in the cycle of its request, finds the current head
+and registers the response in the next cycle, where it also reads the
+next-cell or segment-link RAM, and writes the new head in the cycle after.
+
+The current head is the restart entry when the queue is stale, else the new
+head of the dequeue one cycle ahead, else the head written two cycles ahead,
+else the RAM. On dequeues of one queue in consecutive cycles, the next-cell
+read address comes straight from the previous read's data through one
+multiplexer: this is the one RAM-to-RAM path in the unit. A splice and a
+dequeue of the queue's last cell in the same cycle meet at the segment link,
+which is forwarded from the splice.
+
+Each queue has a 16-bit count in flops, updated by the splice and the dequeue
+of the cycle, and a registered over-limit bit compared with the dynamic limit
+(free cells shifted by ``VOQ_ALPHA_SHIFT``, two cycles old). The class counts
+and the class over-limit bits follow the same updates.
+
+Private interface
+-----------------
+
+The types are in the ``fi_packer`` section of ``ats_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir (packer)
+     - Type
+     - Meaning
+   * - ``packer_bm_write``
+     - out
+     - ``packer_bm_write_t`` per port
+     - One chunk or header per column, any cells. A column is written only
+       while its ready bit is high.
+   * - ``bm_packer_write_ready``
+     - in
+     - 16 bits per port
+     - The column takes a write this cycle
+   * - ``packer_bm_link_valid``, ``packer_bm_link``
+     - out
+     - ``packer_bm_link_t`` per port
+     - Next cell of a cell of that port
+   * - ``packer_bm_splice_valid``, ``packer_bm_splice``,
+       ``bm_packer_splice_ready``
+     - out, out, in
+     - ``packer_bm_splice_t`` per port
+     - Whole segment (queue, first and last cell, length, group). The ready
+       is the arbiter's grant, one port per cycle.
+   * - ``bm_packer_pool_valid``, ``bm_packer_pool_cell``,
+       ``packer_bm_pool_pop``
+     - in, in, out
+     - per port
+     - Head of the port's pool
+   * - ``bm_packer_pool_count``
+     - in
+     - per port
+     - Cells in the port's pool
+   * - ``bm_packer_queue_over``, ``bm_packer_class_over``
+     - in
+     - ``N_Q`` bits, 8 bits
+     - Registered admission limits
+   * - ``bm_packer_init_done``
+     - in
+     - logic
+     - Pools built
+
+Admission reserve
+-----------------
+
+A first transfer is admitted only when the port has at least 44 cells, which
+covers the 39 cells of a 9,216-byte packet starting in the last chunk of a
+cell, the cells the two beats in B and C may still take, and the one-cycle lag
+of the registered check. A packet therefore never waits for a cell once it has
+started, and nothing else is needed to keep the ports lossless.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Properties
+   * - ``ats_fi_packer_chk``
+     - tready low before initialization, writes only to ready columns, pops
+       only of a valid pool, a cell for every allocation, splice only behind
+       its chunk writes and with its header, segment length 1 to 127, stored
+       entries with fill 1 to 14 and 1 to 4 ends, close queue and ring bounds,
+       at most 40 cells per packet
+   * - ``ats_fi_voq_bm_chk``
+     - writes only to ready columns and own cells, one splice grant per cycle,
+       no empty segment or notice, dequeue only of a non-empty queue, response
+       at the fixed latency, reads at the plane's phase, beats only in data
+       slots, pool plus held plus splices in flight plus queued plus in read
+       equals ``VOQ_CELLS``, and a per-cell state that catches a double
+       allocation, a dequeue of a free or dequeued cell (so no cell is both
+       free and queued) and a free of a cell not dequeued
+   * - ``ats_fi_voq_bm_column_chk``
+     - write queue bounds, no write lost, a bank never read and written in one
+       cycle, one bank per read
+   * - ``ats_fi_voq_bm_queues_chk``
+     - no link written to a cell being dequeued, heads with cells left
+   * - ``ats_fi_voq_bm_cellbuf_chk``
+     - one plane per column pair, a plane's reads eight slots apart
+
+Tests
+-----
+
+Every test runs in Verilator and in the simulator with the checkers bound. The
+packing model in ``fi_ingress_tb_pkg`` is written from the cell format and the
+packer chapter: it walks every cell read out of a queue against the packets
+sent to it and checks every header field, every byte, the ends, the close
+rules, the segment limit, the idle-close window against the segment notice
+time, the multicast group, and that ports never interleave inside a segment.
+It takes the time a packet end leaves the input slice from the design, since a
+packet waiting for admission sits there with ``tready`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``fi_packer_*``
+     - Packer with a model of the manager: random column and splice refusals,
+       64-byte, 9,216-byte and mixed packets, drops, segment limits 1 and
+       above the range, idle close, queue and class limits, an empty pool, reset
+       in mid-traffic
+   * - ``fi_voq_bm_*``
+     - Manager driven at its packer port with cells in random column order:
+       contents and order per queue, queue and class counts and limit bits,
+       back-to-back dequeues of one queue, a dequeue chasing every splice onto
+       its queue, full-rate writes and reads, a read of a cell whose sixteen
+       chunks all wait behind reads of their bank (``fi_voq_bm_forward``),
+       reset in mid-traffic
+   * - ``fi_ingress_*``
+     - Packer and manager with a scheduler model and a plane model: directed,
+       mixed, 64-byte packets packed up to four to a cell, 9,216-byte packets,
+       every port at full rate, a queue held at its limit, an empty free list,
+       drops, idle close, reset in mid-traffic, and a random run at
+       ``NUM_FI`` = 64
+
+The full-rate test (``fi_ingress_fullrate``, ``NUM_FI`` = 4,
+``VOQ_CELLS`` = 8,192, eight planes) measured 3,000 beats in 3,000 cycles on
+each of the four ports, 512 bits per cycle per port.
+
+Limits and what is not built
+----------------------------
+
+* The split of the buffer among the host ports means one busy port can use at
+  most a quarter of it.
+* The bank conflict bound depends on the traffic, as described above. Only
+  ``fi_voq_bm_forward`` drives reads at one bank, and for one frame only.
+* Queue and class occupancy count spliced cells only. A port's open and
+  pending cells of a queue are not counted until the splice, at most the
+  segment limit plus one packet per port and queue.
+* Spares stay with their port until it allocates again, and are not returned
+  to the pool.
+* An idle close can take one cycle from a port sending only one- and
+  two-transfer packets.
+* Timing has not been checked by synthesis. The RAM-to-RAM next-cell path and
+  the 520-way over-limit selection at A are the paths to watch.
+* No formal proof has been written for either unit.

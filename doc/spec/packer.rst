@@ -1,0 +1,138 @@
+Packer and VOQ buffer
+=====================
+
+This chapter adds to the chapter on cells what you see of the packer and the
+VOQ buffer manager at the host ports and at the buffer's ports to the VOQ
+scheduler and the spray. ``N_Q`` below is the number of queues,
+``NUM_FI`` x 8 unicast queues plus 8 multicast queues.
+
+Queues and segments
+-------------------
+
+A unicast packet goes to the queue of its destination FI and class, and a
+multicast packet to the multicast queue of its class. Each host port keeps at
+most one open cell per queue, and packets of one port and queue are packed
+into it in the order they were sent.
+
+The segment limit in force is ``SEG_LEN`` held to the range 1 to 88: a value
+of 0 acts as 1, and a value above 88 acts as 88. Because a segment only ends
+at a packet end, it can grow by the cells of one packet past the limit, and
+88 keeps every segment within the 127 cells of the 7-bit length field.
+
+A cell that becomes full with a packet end in its last chunk ends its segment,
+whatever the segment's length, so the last cell of a segment is never followed
+by an empty open cell.
+
+All packets of one multicast segment have the same group, and the group is the
+``dest`` of each of its cells. When a multicast packet starts and the port's
+open cell for its class belongs to another group, that cell is closed first and
+ends its segment. This happens at the packet's first transfer, also when the
+packet is dropped later for a fault found in a later transfer.
+
+Idle close
+----------
+
+An open cell whose last chunk ends a packet is closed idle, ending its
+segment, when no packet of the same port and queue has joined it for
+``IDLE_CLOSE`` cycles. The time counts from the cycle the packet end leaves
+the port's input slice (see below). The cell is never closed earlier. It is
+closed within ``IDLE_CLOSE`` + ``N_Q`` + 17 x ``k`` + 8 cycles, where ``k`` is
+the number of other idle closes of the same port in that time, and so always
+within ``IDLE_CLOSE`` + 18 x ``N_Q`` + 8 cycles. A value of 0 closes the cell
+at the first visit after its packet end.
+
+Host port flow control
+----------------------
+
+Each host port has a two-transfer input slice, and ``tready`` is high while the
+slice has room. A transfer that has entered the slice is taken in order. The
+first transfer of a packet waits in the slice until the packet is admitted, so
+``tready`` goes low once a second transfer waits behind it. A packet is
+admitted when all of these hold:
+
+* the queue holds fewer cells than the free cells shifted right by
+  ``VOQ_ALPHA_SHIFT``,
+* the packet's class holds fewer cells than ``CLASS_THRESHOLD`` of that class,
+* the port's own free cells, counting its spares, number at least 44.
+
+A queue holds the cells of the segments spliced onto it and not yet dequeued,
+and a class the sum over its queues. The free cells are those in the four
+port pools. The buffer's cells are divided among the host ports: cell ``c``
+belongs to port ``c`` mod 4, a port fills only its own cells, and a freed cell
+goes back to its owner's pool. Spares are the cells of a dropped packet, which
+the port keeps for its next packets. A port is never held by another port's
+queue or class.
+
+Once admitted, a packet is always taken whole. During initialization every
+``tready`` is low. A port can also be held briefly by its own closes: an idle
+close takes at most one cycle from the port, and the splices of all four ports
+share one splice per cycle.
+
+Drops
+-----
+
+A packet dropped under the host interface rules is counted once, when the
+transfer in which its fault was found leaves the input slice. The transfers after that one
+are taken and discarded up to ``tlast``. Nothing of a dropped packet reaches a
+cell that is read out, and the packet after it in the same queue continues the
+open cell at the chunk where the dropped packet started. A unicast destination
+is checked as the full 12-bit ``dest`` field, so any of bits 15:10 of ``tuser``
+set makes it invalid.
+
+Buffer manager ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - ``BM_DEQ_LATENCY``
+     - 2 cycles from ``sched_bm_deq_valid`` to ``bm_sched_deq_valid``
+   * - ``BM_READ_LATENCY``
+     - 3 data slots from a read start to its beat 0
+   * - Initialization
+     - ``VOQ_CELLS`` / 4 + 3 cycles after reset for the pools, ``N_Q`` + 2 for
+       the packer's tables
+   * - Segment notices
+     - at most one per cycle, in splice order per queue
+
+A segment notice is given in the cycle after its segment is linked into the
+queue, and the scheduler may dequeue from that cycle on. The response carries
+the queue, the cell, and ``seg_start`` and ``seg_end`` equal to the flags in
+the cell's header. Dequeues of one queue may come on consecutive cycles.
+
+Plane ``p`` starts a read only in a data slot whose index is ``p`` mod 8, with
+``spray_bm_read_valid`` high for that one cycle. Beat ``b`` of a read started in
+data slot ``s`` is valid in data slot ``s`` + 3 + ``b``, with ``sop`` on beat 0
+and ``eop`` on beat 7. A plane may start its next read in the data slot of
+its previous read's eighth beat read, that is eight data slots after the
+start.
+
+A cell is freed through ``spray_bm_free`` at most once per cycle, after its last
+beat has been delivered or after it is discarded, and only once per dequeue.
+
+Statistics
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``stat_drop``
+     - Packet dropped at host port ``i``, one pulse per packet
+   * - ``stat_spare_count``
+     - Spare cells each host port holds
+   * - ``stat_class_count``
+     - Cells held per class
+   * - ``stat_queue_index``, ``stat_queue_count``
+     - Cells held by one queue, one cycle after the index
+   * - ``stat_free_count``
+     - Cells in the four pools, two cycles old
+   * - ``stat_queued_count``
+     - Cells spliced and not dequeued
+   * - ``stat_in_read_count``
+     - Cells dequeued and not yet freed
+   * - ``stat_held_count``
+     - Cells each host port has taken from its pool and not spliced

@@ -1,0 +1,746 @@
+// VOQ buffer manager testbench, driving the packer port directly
+
+module ats_fi_voq_bm_tb;
+
+  import ats_pkg::*;
+
+  localparam int NUM_FI = 4;
+  localparam int VOQ_CELLS = 1024;
+  localparam int NUM_PLANES = 8;
+  localparam int PORTS = NUM_HOST_PORTS;
+  localparam int NUM_QUEUES = NUM_FI * NUM_CLASSES + NUM_CLASSES;
+  localparam int QUEUE_WIDTH = $clog2(NUM_QUEUES);
+
+  logic   clk;
+  // Checkers sample the reset synchronously in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  logic   rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  frame_t frame;
+  longint cycle;
+  longint data_slots;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  ats_frame_timer u_frame (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_cycle    (frame.frame_cycle),
+      .control_slot   (frame.control_slot),
+      .data_slot      (frame.data_slot),
+      .data_slot_index(frame.data_slot_index)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && frame.data_slot) data_slots <= data_slots + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  fi_cfg_t cfg;
+  packer_bm_write_t [PORTS-1:0] write;
+  logic [PORTS-1:0][CELL_COLUMNS-1:0] write_ready;
+  logic [PORTS-1:0] link_valid;
+  packer_bm_link_t [PORTS-1:0] link;
+  logic [PORTS-1:0] splice_valid;
+  packer_bm_splice_t [PORTS-1:0] splice;
+  logic [PORTS-1:0] splice_ready;
+  logic [PORTS-1:0] pool_valid;
+  logic [PORTS-1:0][CELL_PTR_WIDTH-1:0] pool_cell;
+  logic [PORTS-1:0] pool_pop;
+  logic [PORTS-1:0][CELL_COUNT_WIDTH-1:0] pool_count;
+  logic [NUM_QUEUES-1:0] queue_over;
+  logic [NUM_CLASSES-1:0] class_over;
+  logic seg_valid;
+  seg_enqueue_t seg;
+  logic deq_valid;
+  dequeue_req_t deq;
+  logic rsp_valid;
+  dequeue_rsp_t rsp;
+  logic [NUM_PLANES-1:0] read_valid;
+  cell_read_t [NUM_PLANES-1:0] read;
+  logic [NUM_PLANES-1:0] beat_valid;
+  cell_beat_t [NUM_PLANES-1:0] beat;
+  logic free_valid;
+  cell_read_t free;
+  logic init_done;
+  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] stat_class_count;
+  logic [CELL_COUNT_WIDTH-1:0] stat_free_count;
+  logic [CELL_COUNT_WIDTH-1:0] stat_queued_count;
+  logic [CELL_COUNT_WIDTH-1:0] stat_in_read_count;
+  logic [PORTS-1:0][CELL_COUNT_WIDTH-1:0] stat_held_count;
+  logic [QUEUE_WIDTH-1:0] stat_queue_index;
+  logic [CELL_COUNT_WIDTH-1:0] stat_queue_count;
+
+  ats_fi_voq_bm #(
+      .NUM_FI    (NUM_FI),
+      .VOQ_CELLS (VOQ_CELLS),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_bm (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .frame                 (frame),
+      .cfg                   (cfg),
+      .packer_bm_write       (write),
+      .bm_packer_write_ready (write_ready),
+      .packer_bm_link_valid  (link_valid),
+      .packer_bm_link        (link),
+      .packer_bm_splice_valid(splice_valid),
+      .packer_bm_splice      (splice),
+      .bm_packer_splice_ready(splice_ready),
+      .bm_packer_pool_valid  (pool_valid),
+      .bm_packer_pool_cell   (pool_cell),
+      .packer_bm_pool_pop    (pool_pop),
+      .bm_packer_pool_count  (pool_count),
+      .bm_packer_queue_over  (queue_over),
+      .bm_packer_class_over  (class_over),
+      .bm_sched_seg_valid    (seg_valid),
+      .bm_sched_seg          (seg),
+      .sched_bm_deq_valid    (deq_valid),
+      .sched_bm_deq          (deq),
+      .bm_sched_deq_valid    (rsp_valid),
+      .bm_sched_deq          (rsp),
+      .spray_bm_read_valid   (read_valid),
+      .spray_bm_read         (read),
+      .bm_spray_beat_valid   (beat_valid),
+      .bm_spray_beat         (beat),
+      .spray_bm_free_valid   (free_valid),
+      .spray_bm_free         (free),
+      .init_done             (init_done),
+      .stat_class_count      (stat_class_count),
+      .stat_free_count       (stat_free_count),
+      .stat_queued_count     (stat_queued_count),
+      .stat_in_read_count    (stat_in_read_count),
+      .stat_held_count       (stat_held_count),
+      .stat_queue_index      (stat_queue_index),
+      .stat_queue_count      (stat_queue_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Settings and counters
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int seed;
+  int errors;
+  bit traffic_on;
+  int segments_to_send[PORTS];
+  int max_cells;
+  int queue_span;
+  int write_percent;
+  int deq_percent;
+  int same_percent;
+  int read_percent;
+  bit sched_on;
+  bit chase_splices;
+  bit manual_reads;
+  int cells_checked;
+  int segments_spliced;
+  int deq_back_to_back;
+  int splice_deq_same;
+  int conflicts;
+
+  function automatic voq_id_t voq_of(int queue);
+    voq_id_t voq;
+    voq.mcast = (queue >= NUM_FI * NUM_CLASSES);
+    voq.dst_fi = voq.mcast ? '0 : 6'(queue / NUM_CLASSES);
+    voq.traffic_class = 3'(queue % NUM_CLASSES);
+    return voq;
+  endfunction
+
+  function automatic int queue_of(voq_id_t voq);
+    return voq.mcast ? NUM_FI * NUM_CLASSES + int'(voq.traffic_class) :
+        int'(voq.dst_fi) * NUM_CLASSES + int'(voq.traffic_class);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packer side: each port builds segments of whole cells in random column order
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+    logic [CELL_BYTES*8-1:0] data;
+    bit seg_start;
+    bit seg_end;
+  } cell_t;
+
+  cell_t expected[NUM_QUEUES][$];
+  bit building[PORTS];
+  int build_queue[PORTS];
+  int build_cells[PORTS];
+  cell_t build_list[PORTS][$];
+  logic [CELL_COLUMNS-1:0] build_written[PORTS][$];
+  int links_done[PORTS];
+  int segments_sent[PORTS];
+  int model_count[NUM_QUEUES];
+
+  function automatic bit segment_written(int port);
+    if (build_list[port].size() != build_cells[port]) return 1'b0;
+    foreach (build_written[port][k]) if (build_written[port][k] != '1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      write[port] = '0;
+      link_valid[port] = 1'b0;
+      link[port] = '0;
+      pool_pop[port] = 1'b0;
+      if (!rst_n) begin
+        building[port] = 1'b0;
+        build_list[port].delete();
+        build_written[port].delete();
+      end else if (traffic_on) begin
+        // Start a segment
+        if (!building[port] && segments_sent[port] < segments_to_send[port]) begin
+          building[port] = 1'b1;
+          build_queue[port] = $urandom_range(queue_span - 1);
+          if ($urandom_range(9) == 0) build_queue[port] = NUM_FI * NUM_CLASSES + $urandom_range(7);
+          build_cells[port] = $urandom_range(max_cells, 1);
+          links_done[port]  = 0;
+        end
+        // Take a cell
+        if (building[port] && build_list[port].size() < build_cells[port] && pool_valid[port]) begin
+          cell_t item;
+          pool_pop[port] = 1'b1;
+          item.cell_ptr  = pool_cell[port];
+          for (int i = 0; i < CELL_BYTES / 4; i++) item.data[32*i+:32] = $urandom;
+          item.seg_start = (build_list[port].size() == 0);
+          item.seg_end   = (build_list[port].size() == build_cells[port] - 1);
+          build_list[port].push_back(item);
+          build_written[port].push_back('0);
+        end
+        // Write columns, at most one per column, in random cells
+        foreach (build_written[port][k]) begin
+          for (int column = 0; column < CELL_COLUMNS; column++) begin
+            if (!build_written[port][k][column] && !write[port].valid[column] &&
+                write_ready[port][column] && $urandom_range(
+                    99
+                ) < write_percent) begin
+              write[port].valid[column] = 1'b1;
+              write[port].cell_ptr[column] = build_list[port][k].cell_ptr;
+              write[port].data[column] = build_list[port][k].data[CHUNK_WIDTH*column+:CHUNK_WIDTH];
+              build_written[port][k][column] = 1'b1;
+            end
+          end
+        end
+        // Link cells in order
+        if (links_done[port] < build_list[port].size() - 1) begin
+          link_valid[port] = 1'b1;
+          link[port].cell_ptr = build_list[port][links_done[port]].cell_ptr;
+          link[port].next_ptr = build_list[port][links_done[port]+1].cell_ptr;
+          links_done[port]++;
+        end
+      end
+    end
+  end
+
+  // Splice once every column of every cell is out, holding the request until granted
+  always @(negedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      splice_valid[port] = rst_n && building[port] && segment_written(port) &&
+          links_done[port] == build_cells[port] - 1;
+      splice[port] = '0;
+      if (splice_valid[port]) begin
+        splice[port].voq   = voq_of(build_queue[port]);
+        splice[port].head  = build_list[port][0].cell_ptr;
+        splice[port].tail  = build_list[port][build_cells[port]-1].cell_ptr;
+        splice[port].cells = 7'(build_cells[port]);
+        splice[port].group = 12'(build_queue[port] * 3);
+      end
+    end
+  end
+
+  int avail[NUM_QUEUES];
+  int splice_queue_now;
+
+  always @(posedge clk) begin
+    splice_queue_now = -1;
+    if (rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (splice_valid[port] && splice_ready[port]) begin
+          int queue;
+          queue = build_queue[port];
+          foreach (build_list[port][k]) expected[queue].push_back(build_list[port][k]);
+          model_count[queue] += build_cells[port];
+          build_list[port].delete();
+          build_written[port].delete();
+          building[port] = 1'b0;
+          segments_sent[port]++;
+          segments_spliced++;
+          splice_queue_now = queue;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scheduler: random, and a dequeue chasing each splice onto a busy queue
+  // ---------------------------------------------------------------------------
+  int last_queue;
+  int chase_queue;
+  int pending_queue[$];
+
+  always @(negedge clk) begin
+    deq_valid = 1'b0;
+    deq = '0;
+    if (rst_n && sched_on) begin
+      int choice;
+      choice = -1;
+      if (chase_splices && chase_queue >= 0 && avail[chase_queue] > 0) begin
+        choice = chase_queue;
+      end else if ($urandom_range(99) < deq_percent) begin
+        if (last_queue >= 0 && avail[last_queue] > 0 && $urandom_range(99) < same_percent) begin
+          choice = last_queue;
+        end else begin
+          int start;
+          start = $urandom_range(NUM_QUEUES - 1);
+          for (int i = 0; i < NUM_QUEUES; i++) begin
+            if (choice < 0 && avail[(start+i)%NUM_QUEUES] > 0) choice = (start + i) % NUM_QUEUES;
+          end
+        end
+      end
+      if (choice >= 0) begin
+        deq_valid = 1'b1;
+        deq.voq   = voq_of(choice);
+        avail[choice]--;
+        last_queue = choice;
+      end
+    end
+    chase_queue = -1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && splice_queue_now >= 0) chase_queue = splice_queue_now;
+    if (rst_n && u_bm.u_queues.d1_valid_q && deq_valid && queue_of(
+            deq.voq
+        ) == int'(u_bm.u_queues.d1_queue_q)) begin
+      deq_back_to_back++;
+    end
+    if (rst_n && u_bm.u_queues.d1_valid_q && u_bm.u_queues.s1_valid_q &&
+        u_bm.u_queues.d1_queue_q == u_bm.u_queues.s1_queue_q) begin
+      splice_deq_same++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Notices, responses, plane reads, frees
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int queue;
+    cell_t wanted;
+    logic [CELL_PTR_WIDTH-1:0] cell_ptr;
+  } work_t;
+
+  work_t work[$];
+  work_t plane_work[NUM_PLANES][$];
+  longint plane_start[NUM_PLANES][$];
+  longint plane_last_start[NUM_PLANES];
+  int plane_beats[NUM_PLANES];
+  logic [CELL_BYTES*8-1:0] plane_cell[NUM_PLANES];
+  logic [CELL_PTR_WIDTH-1:0] free_fifo[$];
+
+  always @(posedge clk) begin
+    if (rst_n && seg_valid) avail[queue_of(seg.voq)] += int'(seg.cells);
+    if (rst_n && deq_valid) pending_queue.push_back(queue_of(deq.voq));
+    if (rst_n && rsp_valid) begin
+      work_t item;
+      item.queue = pending_queue.pop_front();
+      if (expected[item.queue].size() == 0) begin
+        $display("ERROR queue %0d dequeued with nothing expected", item.queue);
+        errors++;
+      end else begin
+        item.wanted   = expected[item.queue].pop_front();
+        item.cell_ptr = rsp.cell_ptr;
+        model_count[item.queue]--;
+        if (queue_of(
+                rsp.voq
+            ) != item.queue || rsp.cell_ptr != item.wanted.cell_ptr ||
+                rsp.seg_start != item.wanted.seg_start || rsp.seg_end != item.wanted.seg_end) begin
+          $display("ERROR queue %0d dequeued cell %0d (%0d%0d), expected %0d (%0d%0d)", item.queue,
+                   rsp.cell_ptr, rsp.seg_start, rsp.seg_end, item.wanted.cell_ptr,
+                   item.wanted.seg_start, item.wanted.seg_end);
+          errors++;
+        end
+        work.push_back(item);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    read_valid = '0;
+    read = '0;
+    if (rst_n && frame.data_slot) begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (int'(frame.data_slot_index) % BEATS_PER_CELL == plane &&
+            data_slots - plane_last_start[plane] >= longint'(BEATS_PER_CELL) &&
+            work.size() != 0 && $urandom_range(
+                99
+            ) < read_percent) begin
+          read_valid[plane] = 1'b1;
+          read[plane].cell_ptr = work[0].cell_ptr;
+          plane_work[plane].push_back(work.pop_front());
+          plane_start[plane].push_back(data_slots);
+          plane_last_start[plane] = data_slots;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (rst_n && beat_valid[plane] && !manual_reads) begin
+        int expect_beat;
+        expect_beat = (plane_start[plane].size() == 0) ? -1 :
+            int'(data_slots - plane_start[plane][0]) - int'(BM_READ_LATENCY);
+        if (expect_beat != plane_beats[plane] || beat[plane].sop != (plane_beats[plane] == 0) ||
+            beat[plane].eop != (plane_beats[plane] == BEATS_PER_CELL - 1)) begin
+          $display("ERROR plane %0d beat %0d out of place", plane, plane_beats[plane]);
+          errors++;
+        end
+        plane_cell[plane][BEAT_WIDTH*plane_beats[plane]+:BEAT_WIDTH] = beat[plane].data;
+        plane_beats[plane]++;
+        if (plane_beats[plane] == BEATS_PER_CELL) begin
+          work_t item;
+          item = plane_work[plane].pop_front();
+          void'(plane_start[plane].pop_front());
+          plane_beats[plane] = 0;
+          cells_checked++;
+          if (plane_cell[plane] != item.wanted.data) begin
+            $display("ERROR cell %0d of queue %0d read back wrong", item.cell_ptr, item.queue);
+            errors++;
+          end
+          free_fifo.push_back(item.cell_ptr);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    free_valid = 1'b0;
+    free = '0;
+    if (rst_n && free_fifo.size() != 0) begin
+      free_valid = 1'b1;
+      free.cell_ptr = free_fifo.pop_front();
+    end
+  end
+
+  logic [CELL_COLUMNS-1:0] port0_waiting;
+
+  for (genvar column = 0; column < CELL_COLUMNS; column++) begin : gen_conflicts
+    always @(posedge clk) begin
+      if (rst_n) conflicts += $countones(u_bm.u_cellbuf.gen_column[column].u_column.push);
+    end
+    assign port0_waiting[column] = (u_bm.u_cellbuf.gen_column[column].u_column.queue_count_q[0] != 0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+  task automatic clear_state();
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      expected[queue].delete();
+      avail[queue] = 0;
+      model_count[queue] = 0;
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      segments_sent[port] = 0;
+      segments_to_send[port] = 0;
+    end
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      plane_work[plane].delete();
+      plane_start[plane].delete();
+      plane_last_start[plane] = -100;
+      plane_beats[plane] = 0;
+    end
+    work.delete();
+    free_fifo.delete();
+    pending_queue.delete();
+    last_queue  = -1;
+    chase_queue = -1;
+  endtask
+
+  task automatic wait_init();
+    int waited;
+    waited = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] initialized after %0d cycles", cycle, waited);
+    if (waited > VOQ_CELLS / PORTS + 8) begin
+      $display("ERROR initialization took %0d cycles", waited);
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      if (int'(pool_count[port]) != VOQ_CELLS / PORTS) begin
+        $display("ERROR pool %0d holds %0d cells after initialization", port, pool_count[port]);
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic bit all_sent();
+    for (int port = 0; port < PORTS; port++) begin
+      if (segments_sent[port] < segments_to_send[port]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Occupancy and thresholds against the model, with traffic paused
+  task automatic check_counts(string phase);
+    int free_total;
+    int limit;
+    int saved_read;
+
+    @(negedge clk);
+    traffic_on = 1'b0;
+    sched_on = 1'b0;
+    saved_read = read_percent;
+    read_percent = 0;
+    // Let reads and frees in flight finish, so the pools stand still
+    repeat (40) @(posedge clk);
+    free_total = 0;
+    for (int port = 0; port < PORTS; port++) free_total += int'(pool_count[port]);
+    limit = free_total >> cfg.voq_alpha_shift;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      @(negedge clk);
+      stat_queue_index = QUEUE_WIDTH'(queue);
+      @(posedge clk);
+      @(negedge clk);
+      if (int'(stat_queue_count) != model_count[queue] ||
+          queue_over[queue] != (model_count[queue] >= limit)) begin
+        $display("ERROR %s: queue %0d holds %0d (model %0d), over %0b with limit %0d", phase,
+                 queue, stat_queue_count, model_count[queue], queue_over[queue], limit);
+        errors++;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int total;
+      total = 0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++)
+      if (queue % NUM_CLASSES == c) total += model_count[queue];
+      if (int'(stat_class_count[c]) != total || class_over[c] != (total >= int'(cfg.class_threshold[c]))) begin
+        $display("ERROR %s: class %0d holds %0d (model %0d), over %0b", phase, c,
+                 stat_class_count[c], total, class_over[c]);
+        errors++;
+      end
+    end
+    $display("[%0d] %s: counts checked, %0d free cells, queue limit %0d", cycle, phase, free_total,
+             limit);
+    @(negedge clk);
+    traffic_on = 1'b1;
+    sched_on = 1'b1;
+    read_percent = saved_read;
+  endtask
+
+  task automatic drain(string phase);
+    longint start;
+    start = cycle;
+    while (!all_sent() || work.size() != 0 || free_fifo.size() != 0 ||
+           stat_free_count != CELL_COUNT_WIDTH'(VOQ_CELLS) || stat_queued_count != 0) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        $display("ERROR %s: drain stuck, %0d free", phase, stat_free_count);
+        errors++;
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (expected[queue].size() != 0) begin
+        $display("ERROR %s: queue %0d still expects %0d cells", phase, queue,
+                 expected[queue].size());
+        errors++;
+      end
+    end
+    $display(
+        "[%0d] %s: %0d segments, %0d cells checked, back-to-back %0d, splice with dequeue %0d, parked writes %0d",
+        cycle, phase, segments_spliced, cells_checked, deq_back_to_back, splice_deq_same,
+        conflicts);
+  endtask
+
+  task automatic run(int count, int cells, int span, int writes, string phase);
+    @(negedge clk);
+    for (int port = 0; port < PORTS; port++) segments_to_send[port] = count;
+    max_cells = cells;
+    queue_span = span;
+    write_percent = writes;
+    traffic_on = 1'b1;
+    sched_on = 1'b1;
+    repeat (count * 2) @(posedge clk);
+    check_counts(phase);
+    drain(phase);
+  endtask
+
+  // A read of a cell whose chunks all wait behind reads of the same bank must
+  // see them. Every plane reads cell 0 while port 0 writes cell 8, both in
+  // bank 0, then plane 0 reads cell 8 in the same frame. The cells stay in
+  // their pool, which no one draws from during this test.
+  logic [CELL_BYTES*8-1:0] forward_cell;
+  int forward_beats;
+  int forward_parked;
+
+  always @(posedge clk) begin
+    if (manual_reads && beat_valid[0] && forward_beats >= 0 && forward_beats < BEATS_PER_CELL) begin
+      forward_cell[BEAT_WIDTH*forward_beats+:BEAT_WIDTH] = beat[0].data;
+      forward_beats++;
+    end
+  end
+
+  task automatic test_forward();
+    logic [CELL_BYTES*8-1:0] data;
+    for (int i = 0; i < CELL_BYTES / 4; i++) data[32*i+:32] = $urandom;
+    read_percent   = 0;
+    manual_reads   = 1'b1;
+    forward_beats  = -1;
+    forward_parked = 0;
+    // Start of a frame
+    @(negedge clk);
+    while (!(frame.data_slot && frame.data_slot_index == 5'd0)) @(negedge clk);
+    for (int slot = 0; slot < 32; slot++) begin
+      if (slot != 0) @(negedge clk);
+      #1;
+      read_valid = '0;
+      read = '0;
+      if (slot < 24) begin
+        read_valid[slot%BEATS_PER_CELL] = 1'b1;
+        read[slot%BEATS_PER_CELL].cell_ptr = (slot == 16) ? CELL_PTR_WIDTH'(8) : '0;
+      end
+      write[0] = '0;
+      if (slot == 10) begin
+        write[0].valid = '1;
+        for (int column = 0; column < CELL_COLUMNS; column++) begin
+          write[0].cell_ptr[column] = CELL_PTR_WIDTH'(8);
+          write[0].data[column] = data[CHUNK_WIDTH*column+:CHUNK_WIDTH];
+        end
+      end
+      if (slot == 17) forward_parked = $countones(port0_waiting);
+      if (slot == 19) forward_beats = 0;
+    end
+    @(negedge clk);
+    #1;
+    read_valid = '0;
+    write[0]   = '0;
+    repeat (20) @(posedge clk);
+    $display("[%0d] forward: %0d of cell 8's chunks waiting when its read began, %0d beats read",
+             cycle, forward_parked, forward_beats);
+    if (forward_parked == 0) begin
+      $display("ERROR forward: no chunk was waiting, so the read never needed one");
+      errors++;
+    end
+    if (forward_beats != BEATS_PER_CELL || forward_cell != data) begin
+      $display("ERROR forward: cell 8 read back wrong");
+      errors++;
+    end
+    cells_checked++;
+    manual_reads = 1'b0;
+    read_percent = 100;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    $display("ats_fi_voq_bm_tb: test %s seed %0d", test_name, seed);
+    errors = 0;
+    cycle = 0;
+    data_slots = 0;
+    cells_checked = 0;
+    segments_spliced = 0;
+    deq_back_to_back = 0;
+    splice_deq_same = 0;
+    conflicts = 0;
+    traffic_on = 1'b0;
+    sched_on = 1'b0;
+    chase_splices = 1'b0;
+    manual_reads = 1'b0;
+    deq_percent = 60;
+    same_percent = 60;
+    read_percent = 100;
+    cfg = '0;
+    cfg.voq_alpha_shift = 3'd2;
+    for (int c = 0; c < NUM_CLASSES; c++) cfg.class_threshold[c] = 16'(40 + 10 * c);
+    stat_queue_index = '0;
+    clear_state();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_init();
+
+    case (test_name)
+      "random": begin
+        run(200, 5, NUM_QUEUES - NUM_CLASSES, 60, "random");
+        run(200, 3, 4, 100, "few queues");
+      end
+      "backtoback": begin
+        deq_percent   = 100;
+        same_percent  = 95;
+        chase_splices = 1'b1;
+        run(300, 6, 3, 100, "back to back");
+        if (deq_back_to_back < 100 || splice_deq_same < 20) begin
+          $display("ERROR back to back: %0d back-to-back dequeues, %0d splices meeting a dequeue",
+                   deq_back_to_back, splice_deq_same);
+          errors++;
+        end
+      end
+      "fullrate": begin
+        deq_percent = 100;
+        run(400, 8, NUM_QUEUES - NUM_CLASSES, 100, "full rate");
+        if (conflicts == 0) begin
+          $display("ERROR full rate: no write met a read in its bank");
+          errors++;
+        end
+      end
+      "forward": test_forward();
+      "reset": begin
+        @(negedge clk);
+        for (int port = 0; port < PORTS; port++) segments_to_send[port] = 1000;
+        max_cells = 5;
+        queue_span = 16;
+        write_percent = 80;
+        traffic_on = 1'b1;
+        sched_on = 1'b1;
+        repeat (700) @(posedge clk);
+        $display("[%0d] reset in mid-traffic", cycle);
+        traffic_on = 1'b0;
+        sched_on = 1'b0;
+        rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        clear_state();
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_init();
+        run(150, 5, NUM_QUEUES - NUM_CLASSES, 70, "after reset");
+      end
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    if (cells_checked == 0) begin
+      $display("ERROR no cells read");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    longint limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 1000000;
+    wait (cycle > limit);
+    $fatal(1, "TEST FAILED: watchdog at %0d cycles", limit);
+  end
+
+endmodule

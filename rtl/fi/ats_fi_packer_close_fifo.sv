@@ -1,0 +1,57 @@
+// Packer close queue, two pushes per cycle
+
+module ats_fi_packer_close_fifo #(
+    parameter int DEPTH = 4
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                   [1:0] push,
+    input  ats_pkg::packer_close_t [1:0] push_data,
+    output logic                         room,
+    output logic                         out_valid,
+    output ats_pkg::packer_close_t       out_data,
+    input  logic                         pop
+);
+
+  import ats_pkg::*;
+
+  localparam int INDEX_WIDTH = $clog2(DEPTH);
+  localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
+
+  if ((1 << INDEX_WIDTH) != DEPTH || DEPTH < 2) begin : gen_depth_check
+    $error("ats_fi_packer_close_fifo needs DEPTH a power of two, at least 2");
+  end
+
+  packer_close_t mem_q[DEPTH];
+  logic [INDEX_WIDTH-1:0] head_q;
+  logic [INDEX_WIDTH-1:0] tail_q;
+  logic [COUNT_WIDTH-1:0] count_q;
+  logic [1:0] push_count;
+  logic do_pop;
+
+  assign push_count = 2'(push[0]) + 2'(push[1]);
+  assign do_pop = pop && out_valid;
+  assign out_valid = (count_q != '0);
+  assign out_data = mem_q[head_q];
+  assign room = (count_q <= COUNT_WIDTH'(DEPTH - 2));
+
+  // Move the pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (do_pop) head_q <= head_q + 1'b1;
+      tail_q  <= tail_q + INDEX_WIDTH'(push_count);
+      count_q <= count_q + COUNT_WIDTH'(push_count) - COUNT_WIDTH'(do_pop);
+    end
+  end
+
+  // Storage, the second push behind the first when both are present
+  always_ff @(posedge clk) begin
+    if (push[0]) mem_q[tail_q] <= push_data[0];
+    if (push[1]) mem_q[tail_q+INDEX_WIDTH'(push[0])] <= push_data[1];
+  end
+
+endmodule

@@ -1,0 +1,537 @@
+// Packer pipeline of one host port
+
+module ats_fi_packer_lane #(
+    parameter int NUM_FI = 64,
+    parameter int PORT = 0,
+    parameter int NUM_QUEUES = NUM_FI * ats_pkg::NUM_CLASSES + ats_pkg::NUM_CLASSES,
+    parameter int QUEUE_WIDTH = $clog2(NUM_QUEUES),
+    parameter int RING_DEPTH = 64,
+    parameter int CLOSE_WAIT = 16
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                       [      ats_pkg::FI_ID_WIDTH-1:0] node_id,
+    input  logic                       [    ats_pkg::SEG_LEN_WIDTH-1:0] seg_limit,
+    input  logic                       [      ats_pkg::TIMER_WIDTH-1:0] idle_limit,
+    input  logic                       [ats_pkg::PACKER_TIME_WIDTH-1:0] now,
+    // Host port
+    input  logic                                                        host_tvalid,
+    output logic                                                        host_tready,
+    input  logic                       [  ats_pkg::HOST_DATA_WIDTH-1:0] host_tdata,
+    input  logic                       [  ats_pkg::HOST_KEEP_WIDTH-1:0] host_tkeep,
+    input  logic                                                        host_tlast,
+    input  ats_pkg::host_rx_user_t                                      host_tuser,
+    // Buffer manager
+    input  logic                                                        bm_init_done,
+    output ats_pkg::packer_bm_write_t                                   write,
+    input  logic                       [     ats_pkg::CELL_COLUMNS-1:0] write_ready,
+    output logic                                                        link_valid,
+    output ats_pkg::packer_bm_link_t                                    link,
+    output logic                                                        splice_valid,
+    output ats_pkg::packer_bm_splice_t                                  splice,
+    input  logic                                                        splice_ready,
+    input  logic                                                        pool_valid,
+    input  logic                       [   ats_pkg::CELL_PTR_WIDTH-1:0] pool_cell,
+    output logic                                                        pool_pop,
+    input  logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] pool_count,
+    input  logic                       [                NUM_QUEUES-1:0] queue_over,
+    input  logic                       [      ats_pkg::NUM_CLASSES-1:0] class_over,
+    // Status
+    output logic                                                        init_done,
+    output logic                                                        drop,
+    output logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] spare_cells
+);
+
+  import ats_pkg::*;
+
+  localparam int BEAT_WIDTH_ALL = HOST_DATA_WIDTH + HOST_KEEP_WIDTH + 1 + HOST_USER_WIDTH;
+  localparam int RING_COUNT_WIDTH = $clog2(RING_DEPTH) + 1;
+  localparam int MAX_BEATS = MAX_PACKET_BYTES / HOST_KEEP_WIDTH;
+  localparam int WAIT_WIDTH = $clog2(CLOSE_WAIT + 1);
+  localparam int RESERVE_MARGIN = 4;
+  localparam logic [QUEUE_WIDTH-1:0] LAST_QUEUE = QUEUE_WIDTH'(NUM_QUEUES - 1);
+  localparam logic [FI_QUEUE_WIDTH-1:0] MCAST_BASE = FI_QUEUE_WIDTH'(NUM_FI * NUM_CLASSES);
+
+  // ---------------------------------------------------------------------------
+  // Clear the table after reset
+  // ---------------------------------------------------------------------------
+  logic clearing_q;
+  logic [QUEUE_WIDTH-1:0] clear_queue_q;
+  logic run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q    <= 1'b1;
+      clear_queue_q <= '0;
+    end else if (clearing_q) begin
+      clear_queue_q <= clear_queue_q + 1'b1;
+      clearing_q    <= (clear_queue_q != LAST_QUEUE);
+    end
+  end
+
+  assign init_done = !clearing_q;
+  assign run = init_done && bm_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Take transfers into the slice
+  // ---------------------------------------------------------------------------
+  logic skid_in_ready;
+  logic a_valid;
+  logic a_pop;
+  logic [HOST_DATA_WIDTH-1:0] a_data;
+  logic [HOST_KEEP_WIDTH-1:0] a_keep;
+  logic a_last;
+  host_rx_user_t a_user;
+
+  assign host_tready = skid_in_ready && run;
+
+  ats_skid_buffer #(
+      .WIDTH(BEAT_WIDTH_ALL)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (host_tvalid && run),
+      .in_ready (skid_in_ready),
+      .in_data  ({host_tdata, host_tkeep, host_tlast, host_tuser}),
+      .out_valid(a_valid),
+      .out_ready(a_pop),
+      .out_data ({a_data, a_keep, a_last, a_user})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage A: check, admit, read the table
+  // ---------------------------------------------------------------------------
+  logic in_packet_q;
+  logic dropping_q;
+  logic [7:0] beat_count_q;
+  logic first;
+  logic [6:0] bytes;
+  logic keep_ok;
+  logic bad;
+  logic [FI_QUEUE_WIDTH-1:0] a_queue;
+  logic reserve_ok_q;
+  logic admitted;
+
+  always_comb begin
+    bytes = '0;
+    for (int i = 0; i < HOST_KEEP_WIDTH; i++) bytes = bytes + 7'(a_keep[i]);
+  end
+
+  assign first = !in_packet_q;
+  assign keep_ok = (a_keep != '0) && ((a_keep & (a_keep + 1'b1)) == '0) && (a_last || &a_keep);
+  assign bad = !keep_ok || (beat_count_q >= 8'(MAX_BEATS)) ||
+      (first && a_last && bytes < 7'(MIN_PACKET_BYTES)) ||
+      (first && !a_user.mcast && a_user.dest >= DEST_WIDTH'(NUM_FI));
+  assign a_queue = a_user.mcast ? MCAST_BASE + FI_QUEUE_WIDTH'(a_user.traffic_class) :
+      FI_QUEUE_WIDTH'({a_user.dest[FI_ID_WIDTH-1:0], a_user.traffic_class});
+  assign admitted = !queue_over[QUEUE_WIDTH'(a_queue)] && !class_over[a_user.traffic_class] &&
+      reserve_ok_q;
+
+  // A port starts a packet only with room for all of it. The margin covers
+  // the cells that beats still in B and C may take, and this register's lag.
+  logic [RING_COUNT_WIDTH-1:0] spare_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_ok_q <= 1'b0;
+    end else begin
+      reserve_ok_q <= (pool_count + CELL_COUNT_WIDTH'(spare_count)) >=
+          CELL_COUNT_WIDTH'(MAX_PACKET_CELLS + RESERVE_MARGIN);
+    end
+  end
+
+  // Sort the beat
+  logic discard;
+  logic beat_wants;
+  logic middle;
+  packer_op_t beat_op;
+
+  assign discard = a_valid && (dropping_q || (first && bad));
+  assign beat_wants = a_valid && !discard && (!first || admitted);
+  assign middle = beat_wants && !first && !a_last && !bad;
+
+  always_comb begin
+    beat_op = '0;
+    beat_op.beat = 1'b1;
+    beat_op.first = first;
+    beat_op.last = a_last;
+    beat_op.cancel = bad;
+    beat_op.chunks = 3'((bytes + 7'd15) >> 4);
+    beat_op.end_bytes = 4'(bytes - 1'b1);
+    beat_op.queue_index = a_queue;
+    beat_op.dest = a_user.dest;
+  end
+
+  // Idle closes ride on middle beats, else take a free slot, else wait a while
+  logic close_valid;
+  logic [QUEUE_WIDTH-1:0] close_queue;
+  logic close_take;
+  logic [WAIT_WIDTH-1:0] close_wait_q;
+  logic close_starved;
+  logic beat_go;
+  logic close_go;
+  logic a_has_op;
+  logic a_move;
+  logic a_read;
+  logic [QUEUE_WIDTH-1:0] a_read_queue;
+  packer_op_t a_op;
+  logic b_valid_q;
+  logic b_move;
+
+  assign close_starved = (close_wait_q == WAIT_WIDTH'(CLOSE_WAIT));
+  assign beat_go = beat_wants && !(close_valid && close_starved && !middle);
+  assign close_go = close_valid && (middle || !beat_go);
+
+  always_comb begin
+    a_op = beat_go ? beat_op : '0;
+    a_op.close = close_go;
+    a_op.close_queue = FI_QUEUE_WIDTH'(close_queue);
+  end
+
+  assign a_has_op = run && (beat_go || close_go);
+  assign a_move = a_has_op && (!b_valid_q || b_move);
+  assign a_pop = run && (discard || (beat_go && a_move));
+  assign close_take = close_go && a_move;
+  assign a_read_queue = a_op.close ? close_queue : QUEUE_WIDTH'(a_op.queue_index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_wait_q <= '0;
+    end else if (close_take || !close_valid) begin
+      close_wait_q <= '0;
+    end else if (!close_starved) begin
+      close_wait_q <= close_wait_q + 1'b1;
+    end
+  end
+
+  // Track the packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q  <= 1'b0;
+      dropping_q   <= 1'b0;
+      beat_count_q <= '0;
+      drop         <= 1'b0;
+    end else begin
+      drop <= a_pop && !dropping_q && bad;
+      if (a_pop) begin
+        in_packet_q  <= !a_last;
+        dropping_q   <= !a_last && (dropping_q || bad);
+        beat_count_q <= a_last ? '0 : (beat_count_q == 8'hff ? beat_count_q : beat_count_q + 1'b1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Keep the open-cell table
+  // ---------------------------------------------------------------------------
+  logic table_write;
+  // Queue numbers stay below NUM_QUEUES, so the upper bits are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FI_QUEUE_WIDTH-1:0] table_queue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  packer_entry_t table_data;
+  logic c_done;
+  logic ram_write;
+  logic [QUEUE_WIDTH-1:0] ram_write_queue;
+  packer_entry_t ram_write_data;
+  packer_entry_t ram_rdata;
+  logic [1:0] history_valid_q;
+  logic [QUEUE_WIDTH-1:0] history_queue_q[2];
+  packer_entry_t history_entry_q[2];
+
+  assign ram_write = clearing_q || (c_done && table_write);
+  assign ram_write_queue = clearing_q ? clear_queue_q : QUEUE_WIDTH'(table_queue);
+  assign ram_write_data = clearing_q ? '0 : table_data;
+  assign a_read = a_move && (a_op.first || a_op.close) &&
+      !(ram_write && ram_write_queue == a_read_queue);
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH($bits(packer_entry_t)),
+      .DEPTH     (NUM_QUEUES)
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (a_read),
+      .rd_addr(a_read_queue),
+      .rd_data(ram_rdata),
+      .wr_en  (ram_write),
+      .wr_addr(ram_write_queue),
+      .wr_data(ram_write_data)
+  );
+
+  // Last two table writes, which a read may have missed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid_q <= '0;
+    end else if (c_done && table_write) begin
+      history_valid_q <= {history_valid_q[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_done && table_write) begin
+      history_queue_q[0] <= QUEUE_WIDTH'(table_queue);
+      history_entry_q[0] <= table_data;
+      history_queue_q[1] <= history_queue_q[0];
+      history_entry_q[1] <= history_entry_q[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B: forward the table data
+  // ---------------------------------------------------------------------------
+  packer_op_t b_op_q;
+  logic [HOST_DATA_WIDTH-1:0] b_data_q;
+  logic [QUEUE_WIDTH-1:0] b_read_queue_q;
+  packer_entry_t b_entry;
+  logic c_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (a_move || b_move) begin
+      b_valid_q <= a_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_move) begin
+      b_op_q         <= a_op;
+      b_data_q       <= a_data;
+      b_read_queue_q <= a_read_queue;
+    end
+  end
+
+  always_comb begin
+    if (history_valid_q[0] && history_queue_q[0] == b_read_queue_q) begin
+      b_entry = history_entry_q[0];
+    end else if (history_valid_q[1] && history_queue_q[1] == b_read_queue_q) begin
+      b_entry = history_entry_q[1];
+    end else begin
+      b_entry = ram_rdata;
+    end
+  end
+
+  assign b_move = b_valid_q && (!c_valid_q || c_done);
+
+  // ---------------------------------------------------------------------------
+  // Stage C: place the beat
+  // ---------------------------------------------------------------------------
+  packer_op_t c_op_q;
+  logic [HOST_DATA_WIDTH-1:0] c_data_q;
+  logic [QUEUE_WIDTH-1:0] c_read_queue_q;
+  packer_entry_t c_entry_q;
+  packer_entry_t c_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+    end else if (b_move || c_done) begin
+      c_valid_q <= b_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_move) begin
+      c_op_q         <= b_op_q;
+      c_data_q       <= b_data_q;
+      c_read_queue_q <= b_read_queue_q;
+      c_entry_q      <= b_entry;
+    end
+  end
+
+  // The write of the step just ahead
+  assign c_entry = (history_valid_q[0] && history_queue_q[0] == c_read_queue_q) ?
+      history_entry_q[0] : c_entry_q;
+
+  logic context_valid_q;
+  logic [FI_QUEUE_WIDTH-1:0] context_queue_q;
+  packer_entry_t context_entry_q;
+  logic spare_valid;
+  logic [CELL_PTR_WIDTH-1:0] spare_cell;
+  logic alloc;
+  logic next_context_valid;
+  logic [FI_QUEUE_WIDTH-1:0] next_context_queue;
+  packer_entry_t next_context_entry;
+  logic [1:0] close_push;
+  packer_close_t [1:0] close_data;
+  packer_place_t place;
+  logic commit;
+  logic cancel;
+
+  ats_fi_packer_place #(
+      .NUM_FI(NUM_FI),
+      .PORT  (PORT)
+  ) u_place (
+      .op                (c_op_q),
+      .table_entry       (c_entry),
+      .context_valid     (context_valid_q),
+      .context_queue     (context_queue_q),
+      .context_entry     (context_entry_q),
+      .node_id           (node_id),
+      .seg_limit         (seg_limit),
+      .idle_limit        (idle_limit),
+      .now               (now),
+      .free_cell         (spare_valid ? spare_cell : pool_cell),
+      .alloc             (alloc),
+      .next_context_valid(next_context_valid),
+      .next_context_queue(next_context_queue),
+      .next_context_entry(next_context_entry),
+      .table_write       (table_write),
+      .table_queue       (table_queue),
+      .table_data        (table_data),
+      .close_valid       (close_push),
+      .close             (close_data),
+      .place             (place),
+      .commit            (commit),
+      .cancel            (cancel)
+  );
+
+  logic w_valid_q;
+  logic w_fire;
+  logic close_room;
+
+  assign c_done = c_valid_q && (!w_valid_q || w_fire) && close_room &&
+      (!alloc || spare_valid || pool_valid);
+  assign pool_pop = c_done && alloc && !spare_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_valid_q <= 1'b0;
+      context_queue_q <= '0;
+      context_entry_q <= '0;
+    end else if (c_done) begin
+      context_valid_q <= next_context_valid;
+      context_queue_q <= next_context_queue;
+      context_entry_q <= next_context_entry;
+    end
+  end
+
+  assign spare_cells = CELL_COUNT_WIDTH'(spare_count);
+
+  ats_fi_packer_ring #(
+      .DEPTH(RING_DEPTH)
+  ) u_ring (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (c_done && alloc),
+      .alloc_spare(spare_valid),
+      .alloc_cell (spare_valid ? spare_cell : pool_cell),
+      .commit     (c_done && commit),
+      .cancel     (c_done && cancel),
+      .spare_valid(spare_valid),
+      .spare_cell (spare_cell),
+      .spare_count(spare_count)
+  );
+
+  // Sweep for idle cells, fed with every table write
+  ats_fi_packer_sweep #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_sweep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (run),
+      .write_valid (ram_write),
+      .write_queue (ram_write_queue),
+      .write_active(ram_write_data.active),
+      .write_stamp (ram_write_data.stamp),
+      .now         (now),
+      .idle_limit  (idle_limit),
+      .busy_valid  (context_valid_q),
+      .busy_queue  (QUEUE_WIDTH'(context_queue_q)),
+      .close_valid (close_valid),
+      .close_queue (close_queue),
+      .close_take  (close_take)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write headers into column 0, and splice once the chunks are out
+  // ---------------------------------------------------------------------------
+  logic record_valid;
+  packer_close_t record;
+  logic record_pop;
+  logic w_clear;
+
+  ats_fi_packer_close_fifo #(
+      .DEPTH(4)
+  ) u_close_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (c_done ? close_push : 2'b00),
+      .push_data(close_data),
+      .room     (close_room),
+      .out_valid(record_valid),
+      .out_data (record),
+      .pop      (record_pop)
+  );
+
+  assign w_clear = !w_valid_q || w_fire;
+  assign splice_valid = record_valid && record.splice_valid && write_ready[0] && w_clear;
+  assign splice = record.splice;
+  assign record_pop = record_valid && write_ready[0] &&
+      (!record.splice_valid || (w_clear && splice_ready));
+
+  // ---------------------------------------------------------------------------
+  // Stage W: write all chunks of a beat in one cycle
+  // ---------------------------------------------------------------------------
+  packer_place_t w_place_q;
+  logic [HOST_DATA_WIDTH-1:0] w_data_q;
+  logic [CELL_COLUMNS-1:0] w_mask;
+  logic [CELL_COLUMNS-1:0][CELL_PTR_WIDTH-1:0] w_cell;
+  logic [CELL_COLUMNS-1:0][CHUNK_WIDTH-1:0] w_chunk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+    end else if (c_done || w_fire) begin
+      w_valid_q <= c_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_done) begin
+      w_place_q <= place;
+      w_data_q  <= c_data_q;
+    end
+  end
+
+  always_comb begin
+    logic [CHUNK_INDEX_WIDTH-1:0] room;
+    logic [CHUNK_INDEX_WIDTH-1:0] chunks_x;
+    logic [CHUNK_INDEX_WIDTH-1:0] spill;
+    logic [CHUNK_INDEX_WIDTH-1:0] index;
+    room = CHUNK_INDEX_WIDTH'(PAYLOAD_CHUNKS) - w_place_q.fill_x;
+    chunks_x = (CHUNK_INDEX_WIDTH'(w_place_q.chunks) < room) ?
+        CHUNK_INDEX_WIDTH'(w_place_q.chunks) : room;
+    spill = CHUNK_INDEX_WIDTH'(w_place_q.chunks) - chunks_x;
+    w_mask = '0;
+    w_cell = '0;
+    w_chunk = '0;
+    for (int column = 1; column < CELL_COLUMNS; column++) begin
+      index = CHUNK_INDEX_WIDTH'(column - 1);
+      if (index >= w_place_q.fill_x && index < w_place_q.fill_x + chunks_x) begin
+        w_mask[column]  = 1'b1;
+        w_cell[column]  = w_place_q.cell_x;
+        w_chunk[column] = w_data_q[(2'(index-w_place_q.fill_x))*CHUNK_WIDTH+:CHUNK_WIDTH];
+      end else if (index < spill) begin
+        w_mask[column]  = 1'b1;
+        w_cell[column]  = w_place_q.cell_y;
+        w_chunk[column] = w_data_q[(2'(chunks_x+index))*CHUNK_WIDTH+:CHUNK_WIDTH];
+      end
+    end
+  end
+
+  assign w_fire = w_valid_q && ((w_mask & ~write_ready) == '0);
+
+  always_comb begin
+    write.valid = w_fire ? w_mask : '0;
+    write.cell_ptr = w_cell;
+    write.data = w_chunk;
+    write.valid[0] = record_pop;
+    write.cell_ptr[0] = record.cell_ptr;
+    write.data[0] = record.header;
+  end
+
+  assign link_valid = w_fire && w_place_q.link_valid;
+  assign link = w_place_q.link;
+
+endmodule
