@@ -80,7 +80,7 @@ module ats_fi_credit_sched
   logic          [WEIGHT_WIDTH-1:0] table_rsp_wdata_q;
 
   logic                             weight_rd_en;
-  logic          [  FLOW_WIDTH-1:0] weight_rd_flow;
+  logic          [  FLOW_WIDTH-1:0] weight_rd_flow_q;
   logic          [WEIGHT_WIDTH-1:0] weight_rd_data;
 
   // Entry path to the others
@@ -103,6 +103,8 @@ module ats_fi_credit_sched
   logic          [         CNT-1:0] grant_ended_rd_data;
   logic                             ended_wr_valid;
   logic          [  FLOW_WIDTH-1:0] ended_wr_flow;
+  logic                             ended_next_valid;
+  logic          [  FLOW_WIDTH-1:0] ended_next_flow;
   logic          [         CNT-1:0] ended_wr_data;
   logic                             release_valid;
   logic          [ CLASS_WIDTH-1:0] release_class;
@@ -114,7 +116,8 @@ module ats_fi_credit_sched
   logic                             pick_take;
   logic          [  FLOW_WIDTH-1:0] check_flow;
   logic                             check_eligible;
-  logic          [  FLOW_WIDTH-1:0] decide_flow;
+  logic                             decide_next_valid;
+  logic          [  FLOW_WIDTH-1:0] decide_next_flow;
   logic                             decide_fresh;
   logic                             update_valid;
   logic          [  FLOW_WIDTH-1:0] update_flow;
@@ -174,13 +177,24 @@ module ats_fi_credit_sched
     end
   end
 
+  // Register the weight read address here, with the table ahead of a pick,
+  // because the grant path's own flow register fans out too widely to also
+  // address the weight read in one cycle
+  always_ff @(posedge clk) begin
+    if (table_take) begin
+      weight_rd_flow_q <= FLOW_WIDTH'(table_req.index);
+    end else if (flush_op_valid || pick_take) begin
+      weight_rd_flow_q <= flush_op_valid ? flush_op_flow : pick_flow;
+    end
+  end
+
   ats_ram_1r1w #(
       .DATA_WIDTH(WEIGHT_WIDTH),
       .DEPTH     (NUM_FLOWS)
   ) u_weight (
       .clk    (clk),
       .rd_en  (table_op_q ? (table_hit_q && !table_write_q) : weight_rd_en),
-      .rd_addr(table_op_q ? table_flow_q : weight_rd_flow),
+      .rd_addr(weight_rd_flow_q),
       .rd_data(weight_rd_data),
       .wr_en  (init_active_q || (table_op_q && table_hit_q && table_write_q)),
       .wr_addr(init_active_q ? init_flow_q : table_flow_q),
@@ -293,6 +307,8 @@ module ats_fi_credit_sched
       .grant_ended_rd_data    (grant_ended_rd_data),
       .ended_wr_valid         (ended_wr_valid),
       .ended_wr_flow          (ended_wr_flow),
+      .ended_next_valid       (ended_next_valid),
+      .ended_next_flow        (ended_next_flow),
       .ended_wr_data          (ended_wr_data),
       .release_valid          (release_valid),
       .release_class          (release_class),
@@ -320,7 +336,8 @@ module ats_fi_credit_sched
       .pick_take           (pick_take),
       .check_flow          (check_flow),
       .check_eligible      (check_eligible),
-      .decide_flow         (decide_flow),
+      .decide_next_valid   (decide_next_valid),
+      .decide_next_flow    (decide_next_flow),
       .decide_fresh        (decide_fresh),
       .round_start         (round_start)
   );
@@ -342,7 +359,8 @@ module ats_fi_credit_sched
       .flush_op_flow          (flush_op_flow),
       .check_flow             (check_flow),
       .check_eligible         (check_eligible),
-      .decide_flow            (decide_flow),
+      .decide_next_valid      (decide_next_valid),
+      .decide_next_flow       (decide_next_flow),
       .decide_fresh           (decide_fresh),
       .update_valid           (update_valid),
       .update_flow            (update_flow),
@@ -361,9 +379,10 @@ module ats_fi_credit_sched
       .ended_rd_data          (grant_ended_rd_data),
       .ended_wr_valid         (ended_wr_valid),
       .ended_wr_flow          (ended_wr_flow),
+      .ended_next_valid       (ended_next_valid),
+      .ended_next_flow        (ended_next_flow),
       .ended_wr_data          (ended_wr_data),
       .weight_rd_en           (weight_rd_en),
-      .weight_rd_flow         (weight_rd_flow),
       .weight_rd_data         (weight_rd_data),
       .return_valid           (return_valid),
       .return_class           (return_class),

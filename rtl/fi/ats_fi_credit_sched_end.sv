@@ -23,6 +23,9 @@ module ats_fi_credit_sched_end
     output logic                                 ended_wr_valid,
     output logic        [        FLOW_WIDTH-1:0] ended_wr_flow,
     output logic        [CREDIT_COUNT_WIDTH-1:0] ended_wr_data,
+    // the write of the next cycle, already known
+    output logic                                 ended_next_valid,
+    output logic        [        FLOW_WIDTH-1:0] ended_next_flow,
     // credit released to the limits, late enough to meet the egress occupancy
     output logic                                 release_valid,
     output logic        [       CLASS_WIDTH-1:0] release_class,
@@ -135,6 +138,8 @@ module ats_fi_credit_sched_end
   assign ended_wr_valid = s1_valid_q;
   assign ended_wr_flow = s1_flow_q;
   assign ended_wr_data = new_count;
+  assign ended_next_valid = s0_valid_q;
+  assign ended_next_flow = s0_flow_q;
 
   // Release two cycles after the end, after the egress count has risen
   assign release_valid = s2_valid_q;

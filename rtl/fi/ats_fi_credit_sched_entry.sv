@@ -57,9 +57,8 @@ module ats_fi_credit_sched_entry
   logic             [        FI_ID_WIDTH-1:0] s1_source_q;
   logic             [        CLASS_WIDTH-1:0] s1_class_q;
   logic             [ENTRY_PAYLOAD_WIDTH-1:0] s1_payload_q;
+  logic                                       s1_bypass_q;
 
-  logic                                       last_valid_q;
-  logic             [         FLOW_WIDTH-1:0] last_flow_q;
   credit_taken_t                              last_data_q;
 
   credit_taken_t                              ram_rd_data;
@@ -131,6 +130,18 @@ module ats_fi_credit_sched_entry
     end
   end
 
+  // Match the write of this cycle here, not the last write in stage 1, because
+  // that compare sat ahead of the count checks and missed the clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_bypass_q <= 1'b0;
+    end else begin
+      if (in_take || clear_valid) begin
+        s1_bypass_q <= wr_valid && taken_wr_flow == (clear_valid ? clear_flow : in_flow);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (in_take || clear_valid) begin
       s1_flow_q    <= clear_valid ? clear_flow : in_flow;
@@ -142,26 +153,64 @@ module ats_fi_credit_sched_entry
   end
 
   // Last write, for a read that met it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= wr_valid;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      last_flow_q <= taken_wr_flow;
-      last_data_q <= new_taken;
-    end
+    if (wr_valid) last_data_q <= new_taken;
   end
 
   // Take whatever is ahead of the counts already taken
-  assign old_taken = (last_valid_q && last_flow_q == s1_flow_q) ? last_data_q : ram_rd_data;
+  assign old_taken = s1_bypass_q ? last_data_q : ram_rd_data;
   assign request = request_payload_t'(s1_payload_q);
   assign status = status_payload_t'(s1_payload_q);
   assign discard = discard_payload_t'(s1_payload_q);
+
+  // Modular "a is ahead of b" over the low width bits, equal to count_ahead
+  // and seq_after. It is written as a compare tree, because their subtract
+  // synthesized to a ripple chain on this path.
+  localparam int TREE_WIDTH = 16;
+
+  function automatic logic ahead_tree(input logic [TREE_WIDTH-1:0] a,
+                                      input logic [TREE_WIDTH-1:0] b, input int width);
+    logic [TREE_WIDTH-1:0] less;
+    logic [TREE_WIDTH-1:0] equal;
+    logic different;
+    different = 1'b0;
+    for (int i = 0; i < TREE_WIDTH; i++) begin
+      less[i]   = (i < width - 1) && !a[i] && b[i];
+      equal[i]  = (i >= width - 1) || (a[i] == b[i]);
+      different = different || ((i < width) && (a[i] != b[i]));
+    end
+    for (int step = 1; step < TREE_WIDTH; step *= 2) begin
+      for (int i = 0; i + step < TREE_WIDTH; i += 2 * step) begin
+        less[i]  = less[i+step] || (equal[i+step] && less[i]);
+        equal[i] = equal[i+step] && equal[i];
+      end
+    end
+    return different && ((a[width-1] ^ b[width-1]) == less[0]);
+  endfunction
+
+  // Compare against the RAM and the last write alike, and pick the result
+  // late, because the RAM data arrives late through the macro output hold
+  credit_taken_t compare_taken[2];
+  logic [1:0] req_ahead;
+  logic [1:0] end_ahead;
+  logic [1:0] ret_ahead;
+  logic [1:0] seq_ahead;
+
+  assign compare_taken[0] = ram_rd_data;
+  assign compare_taken[1] = last_data_q;
+
+  always_comb begin
+    for (int source = 0; source < 2; source++) begin
+      req_ahead[source] = ahead_tree(TREE_WIDTH'(request.req_total),
+                                     TREE_WIDTH'(compare_taken[source].req_total), CNT);
+      end_ahead[source] =
+          ahead_tree(TREE_WIDTH'(request.seg_end), TREE_WIDTH'(compare_taken[source].seg_end), CNT);
+      ret_ahead[source] = ahead_tree(TREE_WIDTH'(status.ret_total),
+                                     TREE_WIDTH'(compare_taken[source].ret_total), CNT);
+      seq_ahead[source] = ahead_tree(TREE_WIDTH'(status.next_seq),
+                                     TREE_WIDTH'(compare_taken[source].next_seq), SEQ_WIDTH);
+    end
+  end
 
   always_comb begin
     req_moved = 1'b0;
@@ -172,13 +221,13 @@ module ats_fi_credit_sched_entry
     if (s1_clear_q) begin
       new_taken = '0;
     end else if (s1_type_q == ENTRY_REQUEST) begin
-      req_moved = count_ahead(request.req_total, old_taken.req_total);
-      end_moved = count_ahead(request.seg_end, old_taken.seg_end);
+      req_moved = req_ahead[s1_bypass_q];
+      end_moved = end_ahead[s1_bypass_q];
       if (req_moved) new_taken.req_total = request.req_total;
       if (end_moved) new_taken.seg_end = request.seg_end;
     end else if (s1_type_q == ENTRY_STATUS) begin
-      ret_moved = count_ahead(status.ret_total, old_taken.ret_total);
-      seq_moved = seq_after(status.next_seq, old_taken.next_seq);
+      ret_moved = ret_ahead[s1_bypass_q];
+      seq_moved = seq_ahead[s1_bypass_q];
       if (ret_moved) new_taken.ret_total = status.ret_total;
       if (seq_moved) new_taken.next_seq = status.next_seq;
     end

@@ -28,7 +28,8 @@ module ats_fi_credit_sched_grant
     // selection state
     output logic          [  FLOW_WIDTH-1:0]                       check_flow,
     input  logic                                                   check_eligible,
-    output logic          [  FLOW_WIDTH-1:0]                       decide_flow,
+    output logic                                                   decide_next_valid,
+    output logic          [  FLOW_WIDTH-1:0]                       decide_next_flow,
     input  logic                                                   decide_fresh,
     output logic                                                   update_valid,
     output logic          [  FLOW_WIDTH-1:0]                       update_flow,
@@ -50,9 +51,10 @@ module ats_fi_credit_sched_grant
     input  logic                                                   ended_wr_valid,
     input  logic          [  FLOW_WIDTH-1:0]                       ended_wr_flow,
     input  logic          [         CNT-1:0]                       ended_wr_data,
+    input  logic                                                   ended_next_valid,
+    input  logic          [  FLOW_WIDTH-1:0]                       ended_next_flow,
     // source weight
     output logic                                                   weight_rd_en,
-    output logic          [  FLOW_WIDTH-1:0]                       weight_rd_flow,
     input  logic          [WEIGHT_WIDTH-1:0]                       weight_rd_data,
     // credit given back
     input  logic                                                   return_valid,
@@ -167,8 +169,9 @@ module ats_fi_credit_sched_grant
   assign taken_rd_flow = p1_flow_q;
   assign ended_rd_en = p1_live && !p1_ended_collides;
   assign ended_rd_flow = p1_flow_q;
-  assign weight_rd_en = p1_live;
-  assign weight_rd_flow = p1_flow_q;
+  // Read the weight for a killed check too, because the kill comes late from
+  // the eligible vector and a killed check never uses the weight
+  assign weight_rd_en = p1_op_q != OP_NONE;
 
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(credit_grant_state_t)),
@@ -224,6 +227,7 @@ module ats_fi_credit_sched_grant
   logic signed         [DEFICIT_WIDTH-1:0] p2_quantum;
   logic                                    p2_hit_now;
   logic                                    p2_ended_now;
+  logic                                    p2_ended_next;
 
   assign p2_grant = p2_grant_bypass_q ? grant_last_data_q : grant_rd_data;
   assign p2_taken = p2_taken_bypass_q ? taken_last_data_q : taken_rd_data;
@@ -242,6 +246,10 @@ module ats_fi_credit_sched_grant
   assign p2_hit_now = taken_wr_valid && taken_wr_flow == p2_flow_q;
   assign p2_ended_now = ended_wr_valid && ended_wr_flow == p2_flow_q;
 
+  // The end write that stage 3 meets is known now, so it is matched here
+  // rather than against the stage 3 flow, which sat ahead of the room sums
+  assign p2_ended_next = ended_next_valid && ended_next_flow == p2_flow_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p3_op_q <= OP_NONE;
@@ -254,7 +262,7 @@ module ats_fi_credit_sched_grant
     if (p2_op_q != OP_NONE) begin
       p3_flow_q <= p2_flow_q;
       p3_dirty_q <= p2_hit_now;
-      p3_ended_hits_q <= {1'b0, p2_ended_now};
+      p3_ended_hits_q <= 2'(p2_ended_now) + 2'(p2_ended_next);
       p3_grant_total_q <= p2_grant.grant_total;
       p3_deficit_q <= p2_grant.deficit;
       p3_deficit_fresh_q <= p2_grant.deficit + p2_quantum;
@@ -305,7 +313,8 @@ module ats_fi_credit_sched_grant
   assign p3_flush = (p3_op_q == OP_FLUSH);
   assign p3_class = p3_flow_q[CLASS_WIDTH-1:0];
   assign p3_weighted = !strict_class(p3_class);
-  assign decide_flow = p3_flow_q;
+  assign decide_next_valid = (p2_op_q != OP_NONE);
+  assign decide_next_flow = p2_flow_q;
   assign p3_deficit_now = decide_fresh ? p3_deficit_fresh_q : p3_deficit_q;
   assign p3_allowed = !p3_weighted || (p3_deficit_now > 0);
   assign p3_held_off = hold_valid_q && hold_flow_q != p3_flow_q && class_level(
@@ -348,7 +357,7 @@ module ats_fi_credit_sched_grant
 
   // Counts moved after the read
   assign p3_dirty = p3_dirty_q || (taken_wr_valid && taken_wr_flow == p3_flow_q);
-  assign p3_ended_hits = p3_ended_hits_q + 2'(ended_wr_valid && ended_wr_flow == p3_flow_q);
+  assign p3_ended_hits = p3_ended_hits_q;
   assign p3_release = p3_outstanding_q - CNT'(p3_ended_hits);
 
   // Deficit in cells. A flow that empties keeps a debt and drops a surplus.
@@ -449,7 +458,8 @@ module ats_fi_credit_sched_grant
 
   // Counts and rooms. The part of each room that does not depend on the
   // decision is summed alongside it, and the decision only subtracts.
-  logic signed [ ROOM_WIDTH-1:0]                 delta;
+  logic        [ USED_WIDTH-1:0]                 delta;
+  logic        [ ROOM_WIDTH-1:0]                 room_change;
   logic signed [ ROOM_WIDTH-1:0]                 pool_room_base;
   logic signed [ ROOM_WIDTH-1:0]                 total_room_base;
   logic signed [ ROOM_WIDTH-1:0]                 class_room_base [NUM_CLASSES];
@@ -458,8 +468,36 @@ module ats_fi_credit_sched_grant
 
   always_comb begin
     delta = '0;
-    if (p3_grant) delta = ROOM_WIDTH'(p3_amount);
-    else if (p3_flush) delta = -$signed(ROOM_WIDTH'(p3_release));
+    if (p3_grant) delta = USED_WIDTH'(p3_amount);
+    else if (p3_flush) delta = -USED_WIDTH'(p3_release);
+  end
+
+  // The rooms add the negated delta, chosen from values negated ahead of the
+  // decision, in a prefix adder. A plain subtract after the decision became a
+  // ripple chain and missed the clock.
+  function automatic logic [ROOM_WIDTH-1:0] sum_tree(input logic [ROOM_WIDTH-1:0] a,
+                                                     input logic [ROOM_WIDTH-1:0] b);
+    logic [ROOM_WIDTH-1:0] carry_generate;
+    logic [ROOM_WIDTH-1:0] carry_propagate;
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int step = 1; step < ROOM_WIDTH; step *= 2) begin
+      for (int i = ROOM_WIDTH - 1; i >= step; i--) begin
+        carry_generate[i]  = carry_generate[i] || (carry_propagate[i] && carry_generate[i-step]);
+        carry_propagate[i] = carry_propagate[i] && carry_propagate[i-step];
+      end
+    end
+    return (a ^ b) ^ {carry_generate[ROOM_WIDTH-2:0], 1'b0};
+  endfunction
+
+  always_comb begin
+    logic [ROOM_WIDTH-1:0] req_taken;
+    logic [ROOM_WIDTH-1:0] end_taken;
+    req_taken   = -ROOM_WIDTH'(p3_req_amount_q);
+    end_taken   = -ROOM_WIDTH'(p3_end_amount_q);
+    room_change = '0;
+    if (p3_grant) room_change = p3_req_fits ? req_taken : end_taken;
+    else if (p3_flush) room_change = ROOM_WIDTH'(p3_release);
   end
 
   always_comb begin
@@ -490,13 +528,13 @@ module ats_fi_credit_sched_grant
         class_room_q[traffic_class] <= '0;
       end
     end else begin
-      pool_used_q  <= pool_used_base + USED_WIDTH'(delta);
-      pool_room_q  <= pool_room_base - delta;
-      total_room_q <= total_room_base - delta;
+      pool_used_q  <= pool_used_base + delta;
+      pool_room_q  <= sum_tree(pool_room_base, room_change);
+      total_room_q <= sum_tree(total_room_base, room_change);
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
         if (p3_class == CLASS_WIDTH'(traffic_class)) begin
-          class_out_q[traffic_class]  <= class_out_base[traffic_class] + USED_WIDTH'(delta);
-          class_room_q[traffic_class] <= class_room_base[traffic_class] - delta;
+          class_out_q[traffic_class]  <= class_out_base[traffic_class] + delta;
+          class_room_q[traffic_class] <= sum_tree(class_room_base[traffic_class], room_change);
         end else begin
           class_out_q[traffic_class]  <= class_out_base[traffic_class];
           class_room_q[traffic_class] <= class_room_base[traffic_class];

@@ -31,7 +31,8 @@ module ats_fi_credit_sched_select
     // state looked up by the grant path
     input  logic [FLOW_WIDTH-1:0] check_flow,
     output logic                  check_eligible,
-    input  logic [FLOW_WIDTH-1:0] decide_flow,
+    input  logic                  decide_next_valid,
+    input  logic [FLOW_WIDTH-1:0] decide_next_flow,
     output logic                  decide_fresh,
     // a new weighted round started
     output logic                  round_start
@@ -170,7 +171,31 @@ module ats_fi_credit_sched_select
 
   // Lookups for the grant path
   assign check_eligible = eligible[check_flow];
-  assign decide_fresh = fresh_q[decide_flow];
+
+  // Look up the fresh bit of the flow that reaches the decision next, as it
+  // will stand after this cycle's updates. A lookup by the decision's own flow
+  // sat ahead of the whole decision and missed the clock.
+  logic [(1 << SOURCE_WIDTH)-1:0] flush_sources_padded;
+  logic decide_next_cleared;
+  logic decide_next_set;
+  logic decide_fresh_q;
+
+  assign flush_sources_padded = (1 << SOURCE_WIDTH)'(flush_sources);
+  assign decide_next_cleared = update_valid && update_clear_fresh && update_flow == decide_next_flow;
+  assign decide_next_set = round_start_q ||
+      (flush_valid && flush_sources_padded[decide_next_flow[FLOW_WIDTH-1:CLASS_WIDTH]]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_fresh_q <= 1'b1;
+    end else begin
+      if (decide_next_valid) begin
+        decide_fresh_q <= (fresh_q[decide_next_flow] && !decide_next_cleared) || decide_next_set;
+      end
+    end
+  end
+
+  assign decide_fresh = decide_fresh_q;
 
   // The one-hot weighted grant is encoded by the arbiter
   /* verilator lint_off UNUSEDSIGNAL */

@@ -35,6 +35,7 @@ module ats_link_tx
   localparam int unsigned SLOT_ENTRY_LIMIT = ENTRIES_PER_BEAT - 1;
   localparam logic [5:0] PLAN_CONTROL_CYCLE = 6'(CONTROL_SLOT_CYCLE - 2);
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
+  localparam int unsigned QUEUE_INDEX_WIDTH = $clog2(QUEUE_DEPTH);
 
   typedef enum logic [1:0] {
     PLAN_IDLE    = 2'd0,
@@ -166,45 +167,52 @@ module ats_link_tx
   // Addressed entry queue, up to four taken per control beat
   // ---------------------------------------------------------------------------
   ctrl_entry_t queue_q[QUEUE_DEPTH];
-  ctrl_entry_t queue_next[QUEUE_DEPTH];
+  ctrl_entry_t queue_entry[QUEUE_DEPTH];
+  logic [QUEUE_INDEX_WIDTH-1:0] queue_head_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] queue_tail;
   logic [QUEUE_COUNT_WIDTH-1:0] queue_count_q;
-  logic [QUEUE_COUNT_WIDTH-1:0] queue_count_next;
   logic [QUEUE_COUNT_WIDTH-1:0] queue_take;
-  logic [QUEUE_COUNT_WIDTH-1:0] queue_rest;
   logic queue_push;
+  logic take_slot;
+  logic take_all;
+  logic [QUEUE_COUNT_WIDTH-1:0] slot_take;
+  logic [QUEUE_COUNT_WIDTH-1:0] control_take;
 
   assign tx_entry_ready = (queue_count_q != QUEUE_COUNT_WIDTH'(QUEUE_DEPTH));
   assign queue_push = tx_entry_valid && tx_entry_ready && up;
-  assign queue_rest = queue_count_q - queue_take;
 
-  // Shift out the taken entries and append the new one
+  // Takes the plan can choose: a control slot's share, or all
+  assign slot_take = (queue_count_q > QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT)) ?
+      QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT) : queue_count_q;
+  assign control_take = up ? slot_take : '0;
+  assign queue_take = take_slot ? control_take : (take_all ? queue_count_q : '0);
+
+  // Keep the entries in a ring, so the take only moves the head. The take
+  // arrives late from the frame decode and must not steer the entries.
+  assign queue_tail = queue_head_q + QUEUE_INDEX_WIDTH'(queue_count_q);
+
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      queue_next[i] = '0;
-      for (int k = 0; k <= QUEUE_DEPTH; k++) begin
-        if (queue_take == QUEUE_COUNT_WIDTH'(k) && i + k < QUEUE_DEPTH) begin
-          queue_next[i] = queue_q[i+k];
-        end
-      end
-      if (queue_push && queue_rest == QUEUE_COUNT_WIDTH'(i)) queue_next[i] = tx_entry;
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      queue_entry[j] = queue_q[queue_head_q+QUEUE_INDEX_WIDTH'(j)];
     end
-    queue_count_next = queue_rest + QUEUE_COUNT_WIDTH'(queue_push);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count_q <= '0;
+      queue_head_q  <= '0;
     end else begin
       if (!up) begin
         queue_count_q <= '0;
       end else if (queue_push || queue_take != '0) begin
-        queue_count_q <= queue_count_next;
+        queue_count_q <= queue_count_q - queue_take + QUEUE_COUNT_WIDTH'(queue_push);
+        queue_head_q  <= queue_head_q + QUEUE_INDEX_WIDTH'(queue_take);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (queue_push || queue_take != '0) queue_q <= queue_next;
+    if (queue_push) queue_q[queue_tail] <= tx_entry;
   end
 
   // ---------------------------------------------------------------------------
@@ -267,10 +275,7 @@ module ats_link_tx
   logic plan_control_slot;
   logic plan_phase_slot;
   plan_kind_e plan_kind;
-  logic [QUEUE_COUNT_WIDTH-1:0] plan_take;
   ctrl_entry_t plan_entry[ENTRIES_PER_BEAT];
-  logic [QUEUE_COUNT_WIDTH-1:0] slot_take;
-  logic [QUEUE_COUNT_WIDTH-1:0] extra_take;
 
   plan_kind_e plan_kind_p1;
   logic plan_slot_p1;
@@ -291,20 +296,14 @@ module ats_link_tx
   assign plan_control_slot = (frame.frame_cycle == PLAN_CONTROL_CYCLE);
   assign plan_phase_slot = !plan_control_slot && (plan_cycle == cfg.link_id[BEAT_INDEX_WIDTH-1:0]);
 
-  assign slot_take = (queue_count_q > QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT)) ?
-      QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT) : queue_count_q;
-  assign extra_take = queue_count_q;
-
   // Choose the beat
   always_comb begin
     plan_kind  = PLAN_IDLE;
-    plan_take  = '0;
     send_start = 1'b0;
     if (!transmit_on) begin
       plan_kind = PLAN_IDLE;
     end else if (plan_control_slot) begin
       plan_kind = PLAN_CONTROL;
-      plan_take = up ? slot_take : '0;
     end else if (up && send_active_q) begin
       plan_kind = PLAN_CELL;
     end else if (up && plan_phase_slot && full_q[send_slot_q]) begin
@@ -312,24 +311,44 @@ module ats_link_tx
       send_start = 1'b1;
     end else if (up && queue_count_q != '0) begin
       plan_kind = PLAN_CONTROL;
-      plan_take = extra_take;
     end
   end
 
-  assign queue_take = plan_take;
+  // Take of the queue, the same choice written with the frame decode last
+  logic all_waiting;
+  logic cell_waiting;
 
-  // Addressed entries first, then link-local entries in rotation
+  assign all_waiting = transmit_on && up && !send_active_q && queue_count_q != '0;
+  assign cell_waiting = up && !send_active_q && full_q[send_slot_q];
+  assign take_slot = transmit_on && plan_control_slot;
+  assign take_all = all_waiting && !plan_control_slot && !(plan_phase_slot && cell_waiting);
+
+  // Addressed entries first, then link-local entries in rotation, filled for
+  // both takes of a control beat and picked late
+  ctrl_entry_t slot_entry[ENTRIES_PER_BEAT];
+  ctrl_entry_t all_entry [ENTRIES_PER_BEAT];
+
   always_comb begin
     for (int j = 0; j < ENTRIES_PER_BEAT; j++) begin
-      logic [1:0] offset;
-      offset = 2'(j) - 2'(plan_take);
-      if (QUEUE_COUNT_WIDTH'(j) < plan_take) begin
-        plan_entry[j] = queue_q[j];
-      end else if ((offset & ~local_mask) == '0) begin
-        plan_entry[j] = local_entry[(rotation_q+offset)&local_mask];
+      logic [1:0] slot_offset;
+      logic [1:0] all_offset;
+      slot_offset = 2'(j) - 2'(control_take);
+      all_offset  = 2'(j) - 2'(queue_count_q);
+      if (QUEUE_COUNT_WIDTH'(j) < control_take) begin
+        slot_entry[j] = queue_entry[j];
+      end else if ((slot_offset & ~local_mask) == '0) begin
+        slot_entry[j] = local_entry[(rotation_q+slot_offset)&local_mask];
       end else begin
-        plan_entry[j] = '0;
+        slot_entry[j] = '0;
       end
+      if (QUEUE_COUNT_WIDTH'(j) < queue_count_q) begin
+        all_entry[j] = queue_entry[j];
+      end else if ((all_offset & ~local_mask) == '0) begin
+        all_entry[j] = local_entry[(rotation_q+all_offset)&local_mask];
+      end else begin
+        all_entry[j] = '0;
+      end
+      plan_entry[j] = take_slot ? slot_entry[j] : all_entry[j];
     end
   end
 

@@ -27,6 +27,7 @@ module ats_pe_entry_switch
 
   localparam int LINK_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
   localparam int ARB_GROUP = 16;
+  localparam int INPUT_COUNT_WIDTH = $clog2(INPUT_DEPTH + 1);
 
   typedef struct packed {
     logic [LINK_INDEX_WIDTH-1:0] out_link;
@@ -35,7 +36,8 @@ module ats_pe_entry_switch
 
   logic [NUM_LINKS-1:0] in_valid;
   logic [NUM_LINKS-1:0] in_pop;
-  routed_entry_t [NUM_LINKS-1:0] in_head;
+  ctrl_entry_t [NUM_LINKS-1:0] in_head;
+  logic [NUM_LINKS-1:0][NUM_LINKS-1:0] in_request;
   logic [NUM_LINKS-1:0][NUM_LINKS-1:0] grant_to_input;
 
   // Input side: look up the destination FI and queue the entry
@@ -53,9 +55,19 @@ module ats_pe_entry_switch
     logic push;
     logic push_ready;
     routed_entry_t push_data;
-    // Occupancy is not needed
+    logic [INPUT_COUNT_WIDTH-1:0] count_q;
+    logic accept;
+    logic to_head;
+    logic body_valid;
+    routed_entry_t body_data;
+    logic head_load;
+    routed_entry_t head_next;
+    ctrl_entry_t head_q;
+    logic [NUM_LINKS-1:0] head_request_q;
+    // Occupancy and readiness of the rest are known from count_q
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(INPUT_DEPTH+1)-1:0] queue_count;
+    logic body_ready;
+    logic [$clog2(INPUT_DEPTH)-1:0] body_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign body = addr_entry_t'(link_switch_entry[in].body);
@@ -71,20 +83,60 @@ module ats_pe_entry_switch
     assign switch_route_drop[in] = link_switch_entry_valid[in] && !routable;
     assign switch_overflow_drop[in] = push && !push_ready;
 
+    // Keep the queue head in its own register with its output decoded, so
+    // the arbiters start from flops. The rest of the queue sits behind it,
+    // and together they hold INPUT_DEPTH entries, as one FIFO would. This
+    // needs an INPUT_DEPTH of two or more.
+    assign push_ready = (count_q != INPUT_COUNT_WIDTH'(INPUT_DEPTH));
+    assign accept = push && push_ready;
+    assign to_head = (count_q == '0) || (in_pop[in] && count_q == INPUT_COUNT_WIDTH'(1));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else begin
+        if (accept != in_pop[in]) count_q <= accept ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+
     ats_fifo_flop #(
         .WIDTH($bits(routed_entry_t)),
-        .DEPTH(INPUT_DEPTH)
+        .DEPTH(INPUT_DEPTH - 1)
     ) u_input_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (push),
-        .in_ready (push_ready),
+        .in_valid (accept && !to_head),
+        .in_ready (body_ready),
         .in_data  (push_data),
-        .out_valid(in_valid[in]),
+        .out_valid(body_valid),
         .out_ready(in_pop[in]),
-        .out_data (in_head[in]),
-        .count    (queue_count)
+        .out_data (body_data),
+        .count    (body_count)
     );
+
+    // Refill the head from the rest of the queue, or straight from the input
+    assign head_load = (in_pop[in] && body_valid) || (accept && to_head);
+    assign head_next = (in_pop[in] && body_valid) ? body_data : push_data;
+
+    always_ff @(posedge clk) begin
+      if (head_load) head_q <= head_next.entry;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_request_q <= '0;
+      end else begin
+        if (head_load) begin
+          for (int out = 0; out < NUM_LINKS; out++) begin
+            head_request_q[out] <= (int'(head_next.out_link) == out);
+          end
+        end
+      end
+    end
+
+    assign in_valid[in] = (count_q != '0);
+    assign in_head[in] = head_q;
+    assign in_request[in] = head_request_q;
 
     always_comb begin
       in_pop[in] = 1'b0;
@@ -96,7 +148,7 @@ module ats_pe_entry_switch
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_output
     logic [NUM_LINKS-1:0] req;
     logic take;
-    logic [LINK_INDEX_WIDTH-1:0] take_index;
+    ctrl_entry_t take_entry;
     logic queue_ready;
     logic queue_out_valid;
     logic queue_out_ready;
@@ -107,13 +159,17 @@ module ats_pe_entry_switch
 
     always_comb begin
       for (int in = 0; in < NUM_LINKS; in++) begin
-        req[in] = in_valid[in] && (int'(in_head[in].out_link) == out);
+        req[in] = in_valid[in] && in_request[in][out];
       end
     end
 
     if (NUM_LINKS <= ARB_GROUP) begin : gen_flat
       logic [NUM_LINKS-1:0] gnt;
       logic gnt_valid;
+      // The one-hot grant steers the data instead
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [LINK_INDEX_WIDTH-1:0] take_index;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       ats_arb_rr #(
           .N(NUM_LINKS)
@@ -133,6 +189,7 @@ module ats_pe_entry_switch
       // The registered winner may have been served since it was chosen, so
       // it is taken only while it still requests this output
       logic gnt_valid;
+      logic [LINK_INDEX_WIDTH-1:0] take_index;
 
       ats_arb_rr_tree #(
           .N    (NUM_LINKS),
@@ -154,6 +211,15 @@ module ats_pe_entry_switch
       end
     end
 
+    // Select the winner's entry by the one-hot grant, which skips encoding
+    // the winner and decoding it again
+    always_comb begin
+      take_entry = '0;
+      for (int in = 0; in < NUM_LINKS; in++) begin
+        if (grant_to_input[out][in]) take_entry = take_entry | in_head[in];
+      end
+    end
+
     // Queue toward the link. Entries left in it when the link leaves UP are
     // flushed without a count, because they would be stale on the next UP.
     assign switch_queue_drop[out] = take && !queue_ready;
@@ -168,7 +234,7 @@ module ats_pe_entry_switch
         .rst_n    (rst_n),
         .in_valid (take),
         .in_ready (queue_ready),
-        .in_data  (in_head[take_index].entry),
+        .in_data  (take_entry),
         .out_valid(queue_out_valid),
         .out_ready(queue_out_ready),
         .out_data (switch_link_entry[out]),

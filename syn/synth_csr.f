@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+rtl/csr/ats_csr.sv
