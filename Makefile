@@ -256,7 +256,12 @@ model formal:
 	if [ ! -f $@/run.sh ]; then echo "$@: $@/run.sh is missing, so nothing was run"; exit 1; fi
 	bash $@/run.sh
 
-mutants coverage pnr:
+# Deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL
+mutants:
+	@cd $(ROOT)
+	python3 scripts/mutants.py run -j $(NPROC) $(MUTANT_ARGS)
+
+coverage pnr:
 	@echo "$@: not built yet"
 	exit 1
 

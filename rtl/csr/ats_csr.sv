@@ -72,7 +72,7 @@ module ats_csr
   localparam logic [11:0] ADDR_HDR_DROP = 12'h304;
   localparam logic [11:0] ADDR_ENTRY_DROP = 12'h308;
 
-  localparam int unsigned NUM_FI_REGS = 56;
+  localparam int unsigned NUM_FI_REGS = 64;
   localparam int unsigned TABLE_TIMEOUT = 64;
   localparam int unsigned COUNTER_KINDS = 4;
   localparam int unsigned COUNTER_ENTRIES = PORTS * COUNTER_KINDS;
