@@ -1,0 +1,341 @@
+Verification
+============
+
+The fabric is verified at its ports. The fabric testbench builds a small
+fabric of four FIs and four PEs, drives it from host models and APB masters,
+carries every plane link through a link model, and compares every packet that
+leaves a host port with a transaction-level model written from the interface
+specification. The model and the tests were written from the specification
+alone, without reading the RTL. Unit testbenches for the hardest units sit
+under ``dv/unit`` and are listed in their own ``tests.txt`` files.
+
+Fabric testbench
+----------------
+
+The testbench is a set of plain SystemVerilog classes driven by tasks. It runs
+in Verilator (``--binary --timing --assert``) and in the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Files
+     - What it does
+   * - Fabric top
+     - ``dv/fabric/tb_fabric.sv``, ``tb_fabric8.sv``
+     - Four ``ats_fi_top`` (``NUM_FI`` 4, ``NUM_PLANES`` 4, ``VOQ_CELLS`` and
+       ``EGRESS_CELLS`` 1,024) and four ``ats_pe_top`` (``NUM_LINKS`` 4,
+       ``PE_CELLS`` 256). Plane link ``p`` of FI ``n`` reaches link ``n`` of
+       PE ``p`` through a link model. ``tb_fabric8`` is the same at eight
+       planes.
+   * - Host models
+     - ``ats_fabric_bfm_pkg.sv``
+     - An AXI4-Stream source per FI host port sends packets of a given size,
+       destination, class and cast, with idle gaps and an offered rate in
+       transfers per thousand cycles (868 is 200 Gb/s on a 512-bit port at
+       450 MHz). An AXI4-Stream sink per egress port drives ``tready``
+       always, never, at random or in an on-off pattern.
+   * - APB masters
+     - ``ats_fabric_bfm_pkg.sv``
+     - One per chip, with read, write, compare, poll and table tasks on the
+       register map.
+   * - Link models
+     - ``ats_fabric_bfm_pkg.sv``
+     - One per direction of every plane link. A beat takes 16 cycles by
+       default. Knobs drop or corrupt the next cells or control beats, corrupt
+       the next cell holding one packet's tail and the next one's head, drop
+       the cell with a given sequence number, and hold lock low (with no
+       beats) over a window of cycles, which takes a link down and up. Every
+       cell a knob touches is recorded.
+   * - Reference model and scoreboard
+     - ``ats_fabric_sb_pkg.sv``
+     - Decides for each packet a host sent whether it is dropped at the host
+       port, and otherwise which FIs and egress ports deliver it with which
+       ``tuser``. The scoreboard checks every delivered packet's bytes,
+       ``tkeep``, ``tuser``, egress port and order within its flow, and flags
+       duplicates, unknown packets and packets at a wrong FI. A packet that
+       never arrives is an error unless a recorded fault allows its loss. It
+       also runs an ideal output-queued switch, which gives every packet a
+       baseline latency.
+   * - Port checkers
+     - ``dv/checkers/ats_top_*.sv``
+     - Bound to both tops in every fabric run (see below).
+
+Every fabric test resets all chips, checks ``ID`` and ``PARAMS``, waits for
+``INIT_DONE``, writes ``NODE_ID`` (the FI or plane number) and ``CTRL.ENABLE``
+on every chip, and waits until every link reads UP in ``LINK_STATE0``. A cycle
+watchdog (``+max_cycles``, 200,000 by default) fails a test that hangs. The
+seed is fixed by ``+seed`` and the test is chosen by ``+test``. Progress lines
+start with the cycle number.
+
+Packet payloads are a function of a packet id. The first four bytes of every
+16-byte chunk hold the id, so both the scoreboard and the link models can name
+the packet that any chunk belongs to.
+
+Loss rules
+~~~~~~~~~~
+
+With no fault knob in use, every packet accepted by a host port must be
+delivered. When a link model drops, corrupts or cuts a cell, the packets whose
+chunks the cell holds may be lost, together with the packet before and after
+each of them on the same host port, queue and class, because a packet's last
+chunk can hold too few bytes to name it. When a link is held down from cycle
+``a`` to cycle ``b``, the packets to or from that link's FI that a host
+finished sending between ``a`` minus 4,000 cycles and ``b`` plus 2,000 cycles
+may be lost. A whole-fabric
+reset forgets every packet in flight. The scoreboard prints how many packets
+were lost under each rule.
+
+Port checkers
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Rules
+   * - ``ats_top_axis_chk``
+     - A transfer is held with its payload until ``tready``. At the egress:
+       no ``tvalid`` while the logic is in reset (``rst_n`` low and the two
+       cycles after it rises), ``tkeep`` non-zero and contiguous, full
+       ``tkeep`` on every transfer but the last, no gap inside a packet,
+       ``tuser`` bits 15:12 zero and steady through a packet, and a length of
+       64 to 9,216 bytes. At the ingress: no ``tready`` while in reset.
+   * - ``ats_top_apb_chk``
+     - Setup then access phase, stable access until ``pready``, ``pstrb``
+       all ones on writes, ``pready`` high in every access phase, and known
+       ``pslverr``, ``prdata`` and ``irq``.
+   * - ``ats_top_pcs_chk``
+     - On every transmit port: ``sop`` on control beats and with ``valid``
+       only, no beat in reset, only control beats in the control slot, cells
+       starting in data slots of the link's phase, cells taking consecutive
+       data slots (a cut by an idle slot is allowed, since a link that leaves
+       UP stops), a valid header (type, chunk count, end count and order,
+       reserved bits), and the control beat and cell CRCs. The frame is
+       counted from the first cycle out of reset.
+
+Running the tests
+-----------------
+
+Run every fabric test in both simulators with::
+
+    python3 scripts/run_tests.py --filter '^fabric_' --sim both
+
+Add ``--sim verilator`` or ``--sim sim`` to use one simulator. The Verilator
+build of ``tb_fabric`` took 20 minutes on 8 busy cores, and so did that of
+``tb_fabric8``, so expect a long first run. The long runs
+that measure the targets are listed in ``dv/fabric/long_tests.list`` in the
+same format as ``tests.txt``. The runner reads only ``tests.txt`` files, so
+``make long`` runs that list, and you can run one of them by copying its line
+into a ``tests.txt`` of a scratch tree and pointing ``--root`` at it.
+
+Self-tests
+----------
+
+The self-tests run the testbench models against each other, with no RTL. They
+are in ``dv/fabric/tests.txt`` and use the top ``tb_fabric_selftest``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``fabric_selftest_bfm``, ``_seed4``
+     - Sixteen host sources through a loopback fabric into sixteen sinks, with
+       random sizes, classes, gaps, rates, multicast, port maps and packets
+       that break the drop rules. The loopback applies the drop rules to the
+       transfers as seen, and its drop count per FI must equal the model's.
+       Every copy must arrive with no mismatch. A source at 868 per thousand
+       must send on 0.863 to 0.873 of the cycles.
+   * - ``fabric_selftest_scoreboard``
+     - Plants one fault at a time in the loopback: a flipped bit, a dropped,
+       duplicated or reordered packet, a wrong port, a wrong ``tuser`` and a
+       wrong FI. The scoreboard must count exactly the expected mismatches of
+       the expected kind, and a dropped packet that a recorded cell names must
+       count as an allowed loss. With ``+planted_fatal`` the first plant is
+       judged as a normal run, and the test must fail.
+   * - ``fabric_selftest_apb``
+     - APB tasks against a register model: a read in the first cycle after
+       reset, a table command refused during initialization, unmapped and
+       read-only accesses, table round trips, a command while busy, and
+       ``ERR_STATUS`` with ``irq``.
+   * - ``fabric_selftest_link``
+     - A framed beat source through a link model into a receiver: the CRC
+       check value, exact latency at 16 and 3 cycles, dropped and corrupted
+       cells and control beats, a tail-and-head cell, a sequence-number
+       match, and a lock window with no beat inside it. The transmit checker
+       watches the source.
+   * - ``fabric_selftest_model``
+     - The reference model against cases worked out by hand in
+       ``dv/tests/cases/fabric_model_cases.txt``: delivery, port maps, every
+       drop rule, multicast groups, cell counts and ideal switch latencies.
+
+Fabric tests
+------------
+
+The fabric tests are in ``dv/fabric/tests.txt`` and use the tops ``tb_fabric``
+(four planes) and ``tb_fabric8`` (eight planes). A test that fails on the
+design stays listed with the reason as a known issue. The status column gives
+the result of the last run in Verilator. Where a test is listed as a known
+issue only because of an assertion inside the design or the ``ends`` field,
+the status also gives what the scoreboard saw when that run was repeated with
+assertion failures counted but not stopping the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Test
+     - What it checks
+     - Cover points
+     - Status
+   * - ``fabric_one_packet``
+     - One 300-byte packet from FI 0 port 0 to FI 1. It must arrive on port
+       0 with the right bytes and ``tuser``, and the link counters must show
+       the two cells the model predicts at FI 0, at the planes and at FI 1.
+       No CRC error, link loss or header drop on any chip.
+     - cell sent, cell with a pause
+     - Known issue. Delivered and counted as expected.
+   * - ``fabric_random_unicast``, ``_8planes``
+     - Eight packets of 64 to 9,216 bytes from every host port to uniform
+       random destinations and classes, random gaps and rates, random
+       ``tready`` at every egress port. Every packet arrives intact and in
+       flow order, and every error counter stays zero.
+     - packet length by class, held transfer, back-to-back APB
+     - Known issue. All 128 packets delivered at four planes.
+   * - ``fabric_host_drops``
+     - A mix of good packets and packets that break each drop rule (short,
+       long, ``tkeep`` zero, a hole in ``tkeep``, a partial middle transfer,
+       a destination at or above ``NUM_FI``). ``PKT_DROP`` of each FI equals
+       the model's count, ``ERR_STATUS`` bit 0 is set, clears on a write of
+       one, and drives ``irq`` when enabled.
+     - APB error response
+     - Known issue. All good packets delivered, all bad ones dropped.
+   * - ``fabric_reset_mid_traffic``
+     - Every chip reset at once in mid-traffic, asserted between clock
+       edges. In the first cycle out of reset, an APB read of ``ID`` on an FI
+       and a PE completes in its access phase without error, ``STATUS`` reads
+       0 and a table command is refused. A host presents a packet in the same
+       cycle, which is not taken while the FI initializes and must arrive
+       once the fabric is enabled. New traffic then arrives in full.
+     - reset in a packet, transfer held through initialization
+     - Known issue. The first-cycle accesses behave as specified, the held
+       packet and all new traffic arrive.
+   * - ``fabric_reset_fi_alone``, ``fabric_reset_pe_alone``
+     - One chip reset alone in mid-traffic and brought back. Packets to or
+       from the reset chip may be lost, no other packet may be.
+     - link down and up
+     - Known issue. The PE case passes. After an FI reset, flows between the
+       other FIs stall and a corrupted packet is delivered.
+   * - ``fabric_sync_allocators``
+     - All 16 host ports start together and send the same 16-cell packets to
+       the same destination, round after round, so every allocator starts
+       on the same plane. Everything arrives.
+     - cell sent on every plane
+     - Known issue. All packets delivered.
+   * - ``fabric_loss_cell_drop``
+     - One cell dropped on an FI-to-PE lane, one on a PE-to-FI lane and one
+       corrupted. Only the packets those cells hold may be lost, the PE
+       counts one CRC error and sets ``ERR_STATUS`` bit 2, and the FI that
+       was to receive the dropped cell sets bit 4.
+     - cell dropped, cell corrupted
+     - Known issue. Three packets lost as allowed, all others delivered, and
+       the counters and error bits as expected.
+   * - ``fabric_corrupt_straddle``
+     - A corrupted cell that holds one packet's tail and the next packet's
+       head. Only the packets in that cell may be lost.
+     - tail-and-head cell corrupted
+     - Known issue. Four packets lost as allowed, all others delivered.
+   * - ``fabric_plane_down``
+     - One plane link held down for 3,000 cycles in mid-traffic, then up.
+       The link comes back UP, ``LINK_DOWN`` reads 1 at both ends, FI
+       ``ERR_STATUS`` bit 1 is set, and only packets to or from that FI
+       around the fault may be lost.
+     - lock lost inside a cell
+     - Known issue. Eleven packets lost as allowed, all others delivered.
+   * - ``fabric_plane_drop_mid_packet``
+     - Two 9,216-byte packets arrive, a plane is lost while the third is
+       sprayed, and five more follow. Only the third may be lost.
+     - lock lost inside a cell
+     - Known issue. All eight packets delivered.
+   * - ``fabric_plane_drop_early``
+     - Eight 9,216-byte packets from one port, with a plane lost while the
+       third is sprayed, about 360 cycles after the links came UP. At least
+       six must arrive.
+     - lock lost inside a cell
+     - Known issue. Nothing arrived, before or after the fault.
+   * - ``fabric_seq_wrap``
+     - More than 4,096 cells on one source, destination and class, with the
+       cell numbered 4,095 dropped, so that the window holds a gap while the
+       numbers wrap. Only the packets in that cell may be lost.
+     - sequence wrap
+     - Known issue. One packet lost as allowed, all others delivered.
+   * - ``fabric_weight_change``
+     - Four sources into one FI under load while the source weights are
+       rewritten twice. Everything arrives intact and in order.
+     - table write under load
+     - Known issue. All packets delivered.
+   * - ``fabric_mcast``, ``fabric_mcast_failed_plane``
+     - Multicast to groups written in every PE, and to a group with a member
+       whose link on one plane failed before the traffic. Every member
+       receives every packet.
+     - multicast copy
+     - Known issue. Multicast is not built.
+
+Targets
+-------
+
+The targets are measured by the long runs in ``dv/fabric/long_tests.list``
+(``make long``). Each test fails when its target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Measurement
+   * - Throughput: at least 97% of offered traffic delivered
+     - ``fabric_throughput``
+     - Every host port offers 868 transfers per thousand cycles of packets of
+       64 to 9,216 bytes to uniform random destinations, with ``tready``
+       always high. After 20,000 cycles of warm-up, the bytes delivered in a
+       window of 100,000 cycles are divided by the bytes that the sources'
+       schedules offered in it. A source held back by ``tready`` falls behind
+       its schedule, so backpressure counts against the fabric.
+   * - Fairness: each source within 2% of its weight
+     - ``fabric_fairness``
+     - FIs 0 to 3 send 9,216-byte packets from port 0 to FI 0 port 0 at 868
+       per thousand, with source weights 1, 1, 2 and 4 in FI 0. After 5,000
+       cycles, each source's share of the delivered bytes over 20,000 cells'
+       worth (240 payload bytes a cell) must be within 2% of its weight's
+       share, taken relative to that share.
+   * - Isolation: other flows keep 99% of their throughput and their 99th
+       percentile latency within 1.2 times
+     - ``fabric_isolation``
+     - The run is made twice from reset with the same seed. Ports 0, 2 and 3
+       of every FI send random unicast in classes 0 to 5 at 500 per thousand.
+       In the second run, port 1 of every FI also sends class 1 to FI 0 port
+       1 at full rate, four times what that port can drain. Every flow but
+       the hotspot's must deliver 99% of what it offered in the window, and
+       the 99th percentile latency of those flows may grow at most 1.2 times.
+       The ideal output-queued switch latency is printed beside it.
+
+Assumptions
+-----------
+
+The testbench takes these readings where the specification leaves room:
+
+* Frame cycle 0 is the first cycle in which the logic is out of reset, two
+  rising edges after ``rst_n`` rises.
+* The first cycle after reset ends is that same cycle, so the APB setup
+  phase and the host transfer of the reset tests are presented in it.
+* ``PORT_MAP`` is the register of the destination FI, and a multicast copy
+  leaves each member on that member's ``PORT_MAP`` entry.
+* Multicast packets of one source port and class arrive in order at each
+  member.
+* A unicast destination is compared as the whole 12-bit ``dest`` field.
+* The bytes of a cell beyond its last data chunk have known values, because
+  they are covered by the cell CRC.
+* In the fairness target, 2% is taken relative to each source's weight share.
+* In the isolation target, the hotspot is in a class of its own, since flows
+  of one class to one FI share that FI's egress.

@@ -1,0 +1,631 @@
+// Fabric testbench bus-functional models
+
+package ats_fabric_bfm_pkg;
+  import ats_pkg::*;
+  import ats_fabric_pkg::*;
+
+  // AXI4-Stream host that sends packets to an FI port
+  class ats_fab_host_source;
+    string name;
+    int fi;
+    int port;
+    virtual ats_axis_if vif;
+    ats_fab_random rng;
+    ats_fab_ingress_listener listener;
+    ats_fab_traffic traffic;
+    ats_fab_packet queue[$];
+
+    // Offered rate in beats per thousand cycles, and idle cycles between packets
+    int rate_permille;
+    int gap_min;
+    int gap_max;
+    bit stopped;
+
+    // Scheduled offer time, in cycles
+    real offer_time;
+    int tokens;
+    bit busy;
+    bit starved;
+    virtual ats_fabric_ctrl_if ctrl;
+
+    // Edges after rst_n rises before the port may act, for a model of the
+    // fabric side of a port
+    int reset_hold;
+    int out_of_reset;
+
+    // Scheduled offers, kept for throughput
+    bit log_offers;
+    longint offer_log_cycle[$];
+    int offer_log_bytes[$];
+
+    int packets_sent;
+    int packets_aborted;
+    longint beats_sent;
+    longint bytes_offered;
+
+    function new(string name, int fi, int port, virtual ats_axis_if vif,
+                 virtual ats_fabric_ctrl_if ctrl, longint unsigned seed);
+      this.name = name;
+      this.fi = fi;
+      this.port = port;
+      this.vif = vif;
+      this.ctrl = ctrl;
+      rng = new(seed);
+      rate_permille = 1000;
+      offer_time = 0.0;
+      starved = 1'b1;
+    endfunction
+
+    // Bytes scheduled in [from, to_cycle)
+    function longint offered_between(longint from, longint to_cycle);
+      longint total;
+      total = 0;
+      foreach (offer_log_cycle[i])
+      if (offer_log_cycle[i] >= from && offer_log_cycle[i] < to_cycle) total += offer_log_bytes[i];
+      return total;
+    endfunction
+
+    function void send(ats_fab_packet pkt);
+      queue.push_back(pkt);
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0 && !busy;
+    endfunction
+
+    // Drop what is queued, and abandon the packet on the wire
+    function void flush();
+      queue.delete();
+    endfunction
+
+    local function void tick();
+      tokens += rate_permille;
+      if (tokens > 2000) tokens = 2000;
+    endfunction
+
+    local task next_edge();
+      @(posedge vif.clk);
+      tick();
+      out_of_reset = vif.rst_n ? out_of_reset + 1 : 0;
+    endtask
+
+    local function ats_fab_packet take();
+      ats_fab_packet pkt;
+      if (queue.size() > 0) return queue.pop_front();
+      if (traffic != null) begin
+        pkt = traffic.next(fi, port, ctrl.cycle);
+        return pkt;
+      end
+      return null;
+    endfunction
+
+    task run();
+      vif.tvalid <= 1'b0;
+      vif.tlast  <= 1'b0;
+      vif.tdata  <= '0;
+      vif.tkeep  <= '0;
+      vif.tuser  <= '0;
+      forever begin
+        ats_fab_packet pkt;
+        next_edge();
+        if (!vif.rst_n || out_of_reset < reset_hold || stopped) continue;
+        pkt = take();
+        if (pkt == null) begin
+          starved = 1'b1;
+          continue;
+        end
+        busy = 1'b1;
+
+        // The schedule restarts only after the source ran out of packets, so
+        // a source held back by tready falls behind it
+        if (starved && offer_time < real'(ctrl.cycle)) offer_time = real'(ctrl.cycle);
+        starved = 1'b0;
+        pkt.offer_cycle = longint'(offer_time);
+        offer_time += real'(pkt.beats()) * 1000.0 / real'(rate_permille);
+        bytes_offered += pkt.length;
+        if (log_offers) begin
+          offer_log_cycle.push_back(pkt.offer_cycle);
+          offer_log_bytes.push_back(pkt.length);
+        end
+        if (gap_max > 0) begin
+          int gap;
+          gap = rng.range(gap_min, gap_max);
+          offer_time += real'(gap);
+          repeat (gap) next_edge();
+        end
+        transmit(pkt);
+        busy = 1'b0;
+      end
+    endtask
+
+    // Send the transfers of one packet. A reset of the FI ends the packet.
+    local task transmit(ats_fab_packet pkt);
+      int count;
+      count = pkt.beats();
+      for (int b = 0; b < count; b++) begin
+        while (tokens < 1000) begin
+          next_edge();
+          if (!vif.rst_n) begin
+            abort(pkt);
+            return;
+          end
+        end
+        tokens -= 1000;
+        vif.tvalid <= 1'b1;
+        vif.tdata  <= pkt.beat_data(b);
+        vif.tkeep  <= pkt.beat_keep(b);
+        vif.tlast  <= (b == count - 1);
+        vif.tuser  <= pkt.user();
+        do begin
+          next_edge();
+          if (!vif.rst_n) begin
+            abort(pkt);
+            return;
+          end
+        end while (!vif.tready);
+        if (b == 0) pkt.first_cycle = ctrl.cycle;
+        beats_sent++;
+        vif.tvalid <= 1'b0;
+        vif.tlast  <= 1'b0;
+      end
+      pkt.done_cycle = ctrl.cycle;
+      packets_sent++;
+      if (listener != null) listener.packet_sent(pkt);
+    endtask
+
+    local function void abort(ats_fab_packet pkt);
+      vif.tvalid <= 1'b0;
+      vif.tlast  <= 1'b0;
+      packets_aborted++;
+    endfunction
+  endclass
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_ON_OFF,
+    READY_NEVER
+  } ready_mode_e;
+
+  // AXI4-Stream host that takes packets from an FI port
+  class ats_fab_host_sink;
+    string name;
+    int fi;
+    int port;
+    virtual ats_axis_if vif;
+    ats_fab_random rng;
+    ats_fab_egress_listener listener;
+
+    ready_mode_e mode;
+    int ready_permille;
+    int on_cycles;
+    int off_cycles;
+
+    ats_fab_rx_packet current;
+    virtual ats_fabric_ctrl_if ctrl;
+    int phase;
+    int reset_hold;
+    int out_of_reset;
+    int packets_received;
+    int packets_cut;
+    longint beats_received;
+    longint bytes_received;
+
+    function new(string name, int fi, int port, virtual ats_axis_if vif,
+                 virtual ats_fabric_ctrl_if ctrl, longint unsigned seed);
+      this.name = name;
+      this.fi = fi;
+      this.port = port;
+      this.vif = vif;
+      this.ctrl = ctrl;
+      rng = new(seed);
+      mode = READY_ALWAYS;
+      ready_permille = 1000;
+      on_cycles = 1;
+      off_cycles = 0;
+    endfunction
+
+    function void set_ready(ready_mode_e mode, int permille = 1000, int on_cycles = 1,
+                            int off_cycles = 0);
+      this.mode = mode;
+      this.ready_permille = permille;
+      this.on_cycles = on_cycles;
+      this.off_cycles = off_cycles;
+    endfunction
+
+    local function bit next_ready();
+      case (mode)
+        READY_ALWAYS: return 1'b1;
+        READY_NEVER:  return 1'b0;
+        READY_RANDOM: return rng.chance(ready_permille);
+        default: begin
+          phase = (phase + 1) % (on_cycles + off_cycles);
+          return phase < on_cycles;
+        end
+      endcase
+    endfunction
+
+    task run();
+      vif.tready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          if (current != null) packets_cut++;
+          current = null;
+        end else if (vif.tvalid && vif.tready) begin
+          if (current == null) begin
+            current = new(fi, port);
+            current.first_cycle = ctrl.cycle;
+            current.user = vif.tuser;
+          end
+          current.add(vif.tdata, vif.tkeep, vif.tlast);
+          beats_received++;
+          if (vif.tlast) begin
+            current.last_cycle = ctrl.cycle;
+            packets_received++;
+            bytes_received += current.length;
+            if (listener != null) listener.packet_received(current);
+            current = null;
+          end
+        end
+        out_of_reset = vif.rst_n ? out_of_reset + 1 : 0;
+        vif.tready <= (out_of_reset >= reset_hold) ? next_ready() : 1'b0;
+      end
+    endtask
+  endclass
+
+  // APB4 master with register and table tasks. Every task starts and ends on
+  // a rising edge of the clock, so accesses run back to back.
+  class ats_fab_apb_master;
+    string name;
+    virtual ats_apb_if vif;
+    int timeout_cycles;
+    int errors;
+    int accesses;
+
+    function new(string name, virtual ats_apb_if vif);
+      this.name = name;
+      this.vif = vif;
+      timeout_cycles = 64;
+    endfunction
+
+    function void idle();
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      vif.paddr <= '0;
+      vif.pwdata <= '0;
+      vif.pstrb <= '0;
+      vif.pprot <= '0;
+    endfunction
+
+    local function void fail(string text);
+      errors++;
+      $display("APB %s: %s", name, text);
+    endfunction
+
+    task access (bit write, logic [15:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                 output bit slverr);
+      int waited;
+
+      // Setup phase
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= write ? wdata : 32'h0;
+      vif.pstrb <= write ? 4'hF : 4'h0;
+      vif.pprot <= 3'b000;
+      @(posedge vif.clk);
+
+      // Access phase
+      vif.penable <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+      end while (!vif.pready && waited < timeout_cycles);
+      if (!vif.pready) fail($sformatf("no pready at 0x%03h after %0d cycles", addr, waited));
+      rdata  = vif.prdata;
+      slverr = vif.pslverr;
+      accesses++;
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+
+    task write(logic [15:0] addr, logic [31:0] data);
+      logic [31:0] rdata;
+      bit slverr;
+      access (1'b1, addr, data, rdata, slverr);
+      if (slverr) fail($sformatf("pslverr on write of 0x%08h to 0x%03h", data, addr));
+    endtask
+
+    task read(logic [15:0] addr, output logic [31:0] data);
+      bit slverr;
+      access (1'b0, addr, 32'h0, data, slverr);
+      if (slverr) fail($sformatf("pslverr on read of 0x%03h", addr));
+    endtask
+
+    // Read and compare under a mask
+    task expect_read(logic [15:0] addr, logic [31:0] value, logic [31:0] mask = '1);
+      logic [31:0] data;
+      read(addr, data);
+      if ((data & mask) !== (value & mask))
+        fail($sformatf(
+             "read 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, value, mask
+             ));
+    endtask
+
+    // Read to_cycle the masked value matches; ok is 0 after max_reads reads
+    task poll(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, int max_reads,
+              output bit ok);
+      logic [31:0] data;
+      ok = 1'b0;
+      for (int i = 0; i < max_reads; i++) begin
+        read(addr, data);
+        if ((data & mask) == (value & mask)) begin
+          ok = 1'b1;
+          return;
+        end
+      end
+    endtask
+
+    // Table command, waiting for BUSY to clear; returns the ERROR bit
+    task table_command(int table_id, int index, bit write_entry, logic [31:0] data0,
+                       logic [31:0] data1, output bit error);
+      logic [31:0] status;
+      write(REG_TBL_ADDR, {12'h0, 4'(table_id), 16'(index)});
+      if (write_entry) begin
+        write(REG_TBL_WDATA0, data0);
+        write(REG_TBL_WDATA1, data1);
+      end
+      write(REG_TBL_CMD, write_entry ? 32'h1 : 32'h2);
+      for (int i = 0; i < 48; i++) begin
+        read(REG_TBL_STATUS, status);
+        if (!status[0]) break;
+      end
+      if (status[0]) fail($sformatf("table %0d entry %0d still busy", table_id, index));
+      error = status[1];
+    endtask
+
+    task table_write(int table_id, int index, logic [31:0] data0, logic [31:0] data1 = 0);
+      bit error;
+      table_command(table_id, index, 1'b1, data0, data1, error);
+      if (error) fail($sformatf("table %0d entry %0d write refused", table_id, index));
+    endtask
+
+    task table_read(int table_id, int index, output logic [31:0] data0, output logic [31:0] data1);
+      bit error;
+      table_command(table_id, index, 1'b0, 0, 0, error);
+      if (error) fail($sformatf("table %0d entry %0d read refused", table_id, index));
+      read(REG_TBL_RDATA0, data0);
+      read(REG_TBL_RDATA1, data1);
+    endtask
+  endclass
+
+  typedef enum int {
+    CELL_PASS,
+    CELL_DROP,
+    CELL_CORRUPT
+  } cell_action_e;
+
+  // One direction of a PCS link: a delay line with fault knobs
+  class ats_fab_lane;
+    string name;
+    virtual ats_pcs_if vif;
+    int latency;
+
+    // Knobs, each counted down as it acts
+    int drop_cells;
+    int drop_controls;
+    int corrupt_cells;
+    int corrupt_beat;
+    int corrupt_controls;
+    int corrupt_straddle;
+    int drop_seq;
+    int drop_seq_dest;
+
+    // Lock is low and beats are lost while the receiving cycle is in
+    // [lock_low_from, lock_low_until)
+    longint lock_low_from;
+    longint lock_low_until;
+
+    int cells_in;
+    int controls_in;
+    int cells_dropped;
+    int cells_corrupted;
+    int cells_cut;
+    int controls_dropped;
+    int controls_corrupted;
+    int beats_blanked;
+    int beats_out;
+    ats_fab_cell_record faulted[$];
+
+    local pcs_beat_t line_beat[$];
+    local int line_tag[$];
+    local ats_fab_cell_record inflight[int];
+    local ats_fab_cell_record current;
+    local cell_action_e action;
+    local int next_tag;
+    virtual ats_fabric_ctrl_if ctrl;
+
+    function new(string name, virtual ats_pcs_if vif, virtual ats_fabric_ctrl_if ctrl,
+                 int latency = 16);
+      this.name = name;
+      this.vif = vif;
+      this.ctrl = ctrl;
+      this.latency = latency;
+      corrupt_beat = 1;
+      drop_seq = -1;
+      drop_seq_dest = -1;
+      lock_low_from = -1;
+      lock_low_until = -1;
+    endfunction
+
+    function bit locked_at(longint at);
+      return !(at >= lock_low_from && at < lock_low_until);
+    endfunction
+
+    function void set_down(longint from, longint to_cycle);
+      lock_low_from  = from;
+      lock_low_until = to_cycle;
+    endfunction
+
+    // A cell holding one packet's tail and the next packet's head
+    static function bit straddles(header_fields_t h);
+      int last_end;
+      if (!h.cont || h.num_ends == 0 || h.num_ends > 4) return 1'b0;
+      last_end = h.end_chunk[h.num_ends-1];
+      return h.num_chunks > last_end + 1;
+    endfunction
+
+    local function void report(ats_fab_cell_record record, string fault);
+      if (record.reported) return;
+      record.reported = 1'b1;
+      record.fault = fault;
+      faulted.push_back(record);
+    endfunction
+
+    // A cut cell never arrives, so a corruption already on it no longer counts
+    local function void cut(ats_fab_cell_record record, string fault);
+      if (record.fault == "dropped" || record.fault.substr(0, 2) == "cut") return;
+      if (record.fault == "corrupted") cells_corrupted--;
+      cells_cut++;
+      if (record.reported) record.fault = fault;
+      else report(record, fault);
+    endfunction
+
+    local function cell_action_e choose(header_fields_t h);
+      if (drop_cells > 0) begin
+        drop_cells--;
+        return CELL_DROP;
+      end
+      if (drop_seq >= 0 && h.cell_type == 1 && h.seq == drop_seq &&
+          (drop_seq_dest < 0 || h.dest == drop_seq_dest)) begin
+        drop_seq = -1;
+        return CELL_DROP;
+      end
+      if (corrupt_cells > 0) begin
+        corrupt_cells--;
+        return CELL_CORRUPT;
+      end
+      if (corrupt_straddle > 0 && straddles(h)) begin
+        corrupt_straddle--;
+        return CELL_CORRUPT;
+      end
+      return CELL_PASS;
+    endfunction
+
+    // Take the beat the sender drives now, and drive the one due at the far end
+    function void step();
+      pcs_beat_t beat;
+      pcs_beat_t out;
+      int tag;
+      int out_tag;
+      bit lock;
+      longint cycle;
+
+      cycle = ctrl.cycle;
+      beat  = vif.tx_beat;
+      tag   = -1;
+
+      // Cell beats and their faults
+      if (beat.valid && !beat.control) begin
+        if (beat.sop) begin
+          current = new();
+          current.tag = next_tag++;
+          current.cycle = cycle;
+          inflight[current.tag] = current;
+          cells_in++;
+          action = choose(decode_header(beat.data[127:0]));
+          if (action == CELL_DROP) begin
+            cells_dropped++;
+            report(current, "dropped");
+          end else if (action == CELL_CORRUPT) begin
+            cells_corrupted++;
+            report(current, "corrupted");
+          end
+        end
+        if (current != null && current.beats_in < 8) begin
+          current.beats[current.beats_in] = beat.data;
+          tag = current.tag;
+          if (action == CELL_DROP) beat = '0;
+          else if (action == CELL_CORRUPT && current.beats_in == corrupt_beat)
+            beat.data[160] = !beat.data[160];
+          current.beats_in++;
+          if (current.beats_in == 8) current = null;
+        end
+      end else if (beat.valid && beat.control) begin
+        controls_in++;
+        if (drop_controls > 0) begin
+          drop_controls--;
+          controls_dropped++;
+          beat = '0;
+
+          // A dropped pause beat leaves an idle cycle inside the cell, which
+          // cuts it at the far end
+          if (current != null && current.beats_in > 0)
+            cut(current, "cut by a dropped control beat");
+        end else if (corrupt_controls > 0) begin
+          corrupt_controls--;
+          controls_corrupted++;
+          beat.data[5] = !beat.data[5];
+        end
+      end
+
+      // Delay line
+      line_beat.push_back(beat);
+      line_tag.push_back(tag);
+      out = '0;
+      out_tag = -1;
+      while (line_beat.size() > latency) begin
+        void'(line_beat.pop_front());
+        void'(line_tag.pop_front());
+      end
+      if (line_beat.size() == latency) begin
+        out = line_beat.pop_front();
+        out_tag = line_tag.pop_front();
+      end
+
+      // Lock window, judged at the cycle the far end samples
+      lock = locked_at(cycle + 1);
+      if (!lock && out.valid) begin
+        beats_blanked++;
+        out = '0;
+        if (out_tag >= 0 && inflight.exists(out_tag)) cut(inflight[out_tag], "cut by lock loss");
+      end
+      if (out.valid) beats_out++;
+      if (out_tag >= 0 && inflight.exists(out_tag)) begin
+        inflight[out_tag].beats_out++;
+        if (inflight[out_tag].beats_out == 8) inflight.delete(out_tag);
+      end
+      vif.rx_beat <= out;
+      vif.rx_lock <= lock;
+    endfunction
+
+    task run();
+      vif.rx_beat <= '0;
+      vif.rx_lock <= locked_at(ctrl.cycle + 1);
+      forever begin
+        @(posedge vif.clk);
+        step();
+      end
+    endtask
+
+    function string counts();
+      return $sformatf(
+          "%s: %0d cells in, %0d dropped, %0d corrupted, %0d cut; %0d control beats, %0d dropped, %0d corrupted; %0d beats blanked",
+          name,
+          cells_in,
+          cells_dropped,
+          cells_corrupted,
+          cells_cut,
+          controls_in,
+          controls_dropped,
+          controls_corrupted,
+          beats_blanked
+      );
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,463 @@
+// Fabric reference model and scoreboard
+
+package ats_fabric_sb_pkg;
+  import ats_pkg::*;
+  import ats_fabric_pkg::*;
+
+  // What the fabric does with a host packet, from the configuration
+  class ats_fab_model;
+    int num_fi;
+    int num_planes;
+    logic [7:0] port_map[64];
+    logic [63:0] group_members[int];
+
+    function new(int num_fi, int num_planes);
+      this.num_fi = num_fi;
+      this.num_planes = num_planes;
+      foreach (port_map[i]) port_map[i] = PORT_MAP_IDENTITY;
+    endfunction
+
+    // Drop rules of the host ports
+    function bit accepts(ats_fab_packet pkt, output string reason);
+      reason = "";
+      if (pkt.kind == PKT_KEEP_ZERO) reason = "a transfer with tkeep zero";
+      else if (pkt.kind == PKT_KEEP_HOLE) reason = "tkeep not contiguous";
+      else if (pkt.kind == PKT_MID_PARTIAL) reason = "a non-last transfer without full tkeep";
+      else if (pkt.length < MIN_PACKET_BYTES) reason = "shorter than 64 bytes";
+      else if (pkt.length > MAX_PACKET_BYTES) reason = "longer than 9,216 bytes";
+      else if (!pkt.mcast && pkt.dest >= num_fi) reason = "unicast destination at or above NUM_FI";
+      return reason == "";
+    endfunction
+
+    function int egress_port(int fi, int src_port);
+      return int'(port_map[fi][2*src_port+:2]);
+    endfunction
+
+    // FIs that receive a copy
+    function void targets(ats_fab_packet pkt, ref int fis[$]);
+      fis.delete();
+      if (!pkt.mcast) begin
+        fis.push_back(pkt.dest);
+      end else if (group_members.exists(pkt.dest)) begin
+        for (int fi = 0; fi < num_fi; fi++) if (group_members[pkt.dest][fi]) fis.push_back(fi);
+      end
+    endfunction
+
+    function logic [15:0] egress_user(ats_fab_packet pkt);
+      return {4'h0, pkt.mcast, 2'(pkt.src_port), 6'(pkt.src_fi), 3'(pkt.traffic_class)};
+    endfunction
+
+    // Cells taken by a segment of the given packets
+    function int cells_for(int lengths[$]);
+      int chunks;
+      chunks = 0;
+      foreach (lengths[i]) chunks += (lengths[i] + 15) / 16;
+      return (chunks + CELL_PAYLOAD_CHUNKS - 1) / CELL_PAYLOAD_CHUNKS;
+    endfunction
+  endclass
+
+  // One copy of a packet that one FI should deliver
+  class ats_fab_expect;
+    ats_fab_packet pkt;
+    int fi;
+    int port;
+    bit delivered;
+    longint deliver_cycle;
+    longint latency;
+    longint ideal_latency;
+  endclass
+
+  // Loss allowed around a link fault: packets to or from the FI whose last
+  // transfer was taken from window_lead cycles before the fault to
+  // window_margin cycles after the link came back
+  typedef struct {
+    int fi;
+    longint from;
+    longint to_cycle;
+  } link_window_t;
+
+  typedef class ats_fab_scoreboard;
+
+  // Passes what the host sources sent on to the scoreboard
+  class ats_fab_sb_ingress extends ats_fab_ingress_listener;
+    ats_fab_scoreboard sb;
+
+    function new(ats_fab_scoreboard sb);
+      this.sb = sb;
+    endfunction
+
+    virtual function void packet_sent(ats_fab_packet pkt);
+      sb.packet_sent(pkt);
+    endfunction
+  endclass
+
+  class ats_fab_scoreboard extends ats_fab_egress_listener;
+    ats_fab_model model;
+    ats_fab_sb_ingress ingress;
+    string name;
+    int verbose;
+
+    ats_fab_expect flows[string][$];
+    ats_fab_expect copies[int unsigned][$];
+    ats_fab_packet packets[int unsigned];
+    ats_fab_packet streams[string][$];
+    ats_fab_expect missing[$];
+    ats_fab_expect delivered_log[$];
+    link_window_t windows[$];
+    int unidentified[string];
+    longint window_margin;
+    longint window_lead;
+    longint oq_free[int];
+
+    int packets_sent;
+    int packets_accepted;
+    int packets_dropped;
+    int copies_expected;
+    int copies_delivered;
+    int copies_flushed;
+    int mismatches;
+    int losses_allowed;
+    int losses_unallowed;
+    longint bytes_delivered;
+    int drops_per_fi[64];
+
+    function new(string name, ats_fab_model model);
+      this.name = name;
+      this.model = model;
+      ingress = new(this);
+      window_margin = 2000;
+      window_lead = 4000;
+    endfunction
+
+    // Mismatches by kind: data, tuser, port, order, duplicate, misrouted,
+    // unknown and lost
+    int kinds[string];
+
+    function void mismatch(string kind, string text);
+      mismatches++;
+      if (!kinds.exists(kind)) kinds[kind] = 0;
+      kinds[kind]++;
+      $display("SB %s mismatch (%s): %s", name, kind, text);
+    endfunction
+
+    function int count_of(string kind);
+      return kinds.exists(kind) ? kinds[kind] : 0;
+    endfunction
+
+    static function string flow_key(int fi, int src_fi, int src_port, int traffic_class, bit mcast);
+      return $sformatf("%0d/%0d/%0d/%0d/%0d", fi, src_fi, src_port, traffic_class, mcast);
+    endfunction
+
+    static function string stream_key(int src_fi, int src_port, int dest, int traffic_class,
+                                      bit mcast);
+      return $sformatf("%0d/%0d/%0d/%0d/%0d", src_fi, src_port, dest, traffic_class, mcast);
+    endfunction
+
+    // Host port accepted the last transfer of a packet
+    function void packet_sent(ats_fab_packet pkt);
+      string reason;
+      string skey;
+      string fkey;
+      int fis[$];
+      packets_sent++;
+      if (!model.accepts(pkt, reason)) begin
+        packets_dropped++;
+        drops_per_fi[pkt.src_fi]++;
+        if (verbose > 1) $display("SB %s: %s is dropped (%s)", name, pkt.describe(), reason);
+        return;
+      end
+      packets_accepted++;
+      packets[pkt.id] = pkt;
+      skey = stream_key(pkt.src_fi, pkt.src_port, pkt.dest, pkt.traffic_class, pkt.mcast);
+      pkt.stream_index = streams.exists(skey) ? streams[skey].size() : 0;
+      streams[skey].push_back(pkt);
+      model.targets(pkt, fis);
+      foreach (fis[i]) begin
+        ats_fab_expect copy;
+        int key;
+        longint start;
+        copy = new();
+        copy.pkt = pkt;
+        copy.fi = fis[i];
+        copy.port = model.egress_port(fis[i], pkt.src_port);
+
+        // Ideal output-queued switch: the copy leaves its output port in
+        // arrival order at one transfer per cycle
+        key = copy.fi * PORTS + copy.port;
+        if (!oq_free.exists(key)) oq_free[key] = 0;
+        start = (oq_free[key] > pkt.done_cycle) ? oq_free[key] : pkt.done_cycle;
+        oq_free[key] = start + pkt.beats();
+        copy.ideal_latency = oq_free[key] - pkt.done_cycle;
+
+        fkey = flow_key(copy.fi, pkt.src_fi, pkt.src_port, pkt.traffic_class, pkt.mcast);
+        flows[fkey].push_back(copy);
+        copies[pkt.id].push_back(copy);
+        copies_expected++;
+      end
+    endfunction
+
+    local function bit same_data(ats_fab_packet pkt, ats_fab_rx_packet rx, output string text);
+      text = "";
+      if (rx.data.size() != pkt.beats()) begin
+        text = $sformatf(
+            "%0d transfers, expected %0d (%0d bytes, expected %0d)",
+            rx.data.size(),
+            pkt.beats(),
+            rx.length,
+            pkt.length
+        );
+        return 1'b0;
+      end
+      for (int b = 0; b < rx.data.size(); b++) begin
+        logic [511:0] expected;
+        logic [ 63:0] keep;
+        expected = pkt.beat_data(b);
+        keep = pkt.beat_keep(b);
+        if (rx.keep[b] !== keep) begin
+          text = $sformatf("transfer %0d tkeep %h, expected %h", b, rx.keep[b], keep);
+          return 1'b0;
+        end
+        for (int i = 0; i < 64; i++) begin
+          if (keep[i] && rx.data[b][8*i+:8] !== expected[8*i+:8]) begin
+            text = $sformatf("byte %0d is %h, expected %h", 64 * b + i, rx.data[b][8*i+:8],
+                             expected[8*i+:8]);
+            return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Host port delivered a packet
+    virtual function void packet_received(ats_fab_rx_packet rx);
+      int unsigned id;
+      ats_fab_packet pkt;
+      string key;
+      string text;
+      int index;
+      logic [15:0] user;
+
+      id = rx.id();
+      if (!packets.exists(id)) begin
+        mismatch("unknown", $sformatf(
+                 "fi%0d port %0d delivered an unknown packet (id %h, %0d bytes, tuser %h)",
+                 rx.fi,
+                 rx.port,
+                 id,
+                 rx.length,
+                 rx.user
+                 ));
+        return;
+      end
+      pkt  = packets[id];
+      user = model.egress_user(pkt);
+      if (rx.user !== user)
+        mismatch("tuser", $sformatf(
+                 "%s at fi%0d: tuser %h, expected %h", pkt.describe(), rx.fi, rx.user, user));
+
+      // Find the copy in its flow; every copy ahead of it was skipped
+      key   = flow_key(rx.fi, pkt.src_fi, pkt.src_port, pkt.traffic_class, pkt.mcast);
+      index = -1;
+      if (flows.exists(key)) begin
+        for (int i = 0; i < flows[key].size(); i++) begin
+          if (flows[key][i].pkt.id == id) begin
+            index = i;
+            break;
+          end
+        end
+      end
+      if (index < 0) begin
+        int late;
+        late = -1;
+        foreach (missing[i]) if (missing[i].pkt.id == id && missing[i].fi == rx.fi) late = i;
+        if (late >= 0) begin
+          mismatch("order", $sformatf(
+                   "%s at fi%0d arrived after a later packet of its flow", pkt.describe(), rx.fi));
+          accept(missing[late], rx);
+          missing.delete(late);
+        end else if (copies.exists(id) && has_delivered(id, rx.fi))
+          mismatch("duplicate", $sformatf("%s delivered twice at fi%0d", pkt.describe(), rx.fi));
+        else
+          mismatch("misrouted", $sformatf(
+                   "%s delivered at fi%0d, which expects no copy", pkt.describe(), rx.fi));
+        return;
+      end
+      for (int i = 0; i < index; i++) missing.push_back(flows[key][i]);
+      begin
+        ats_fab_expect copy;
+        copy = flows[key][index];
+        for (int i = 0; i <= index; i++) flows[key].delete(0);
+        accept(copy, rx);
+      end
+    endfunction
+
+    // Check and log a copy that arrived
+    local function void accept(ats_fab_expect copy, ats_fab_rx_packet rx);
+      ats_fab_packet pkt;
+      string text;
+      pkt = copy.pkt;
+      begin
+        copy.delivered = 1'b1;
+        copy.deliver_cycle = rx.last_cycle;
+        copy.latency = rx.last_cycle - pkt.done_cycle;
+        if (rx.port != copy.port)
+          mismatch("port", $sformatf(
+                   "%s left fi%0d on port %0d, expected port %0d",
+                   pkt.describe(),
+                   rx.fi,
+                   rx.port,
+                   copy.port
+                   ));
+        if (!same_data(pkt, rx, text))
+          mismatch("data", $sformatf("%s at fi%0d: %s", pkt.describe(), rx.fi, text));
+        copies_delivered++;
+        bytes_delivered += rx.length;
+        delivered_log.push_back(copy);
+        if (verbose > 1)
+          $display(
+              "SB %s: %s delivered at fi%0d port %0d after %0d cycles",
+              name,
+              pkt.describe(),
+              rx.fi,
+              rx.port,
+              copy.latency
+          );
+      end
+    endfunction
+
+    local function bit has_delivered(int unsigned id, int fi);
+      for (int i = 0; i < copies[id].size(); i++)
+      if (copies[id][i].fi == fi && copies[id][i].delivered) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Outstanding copies, delivered or not
+    function int outstanding();
+      int count;
+      count = 0;
+      foreach (flows[key]) count += flows[key].size();
+      return count;
+    endfunction
+
+    // Forget every copy still in flight, as a reset of the whole fabric does
+    function void flush(string reason);
+      int count;
+      count = outstanding() + missing.size();
+      foreach (flows[key]) flows[key].delete();
+      missing.delete();
+      copies_flushed += count;
+      $display("SB %s: %0d copies in flight dropped by %s", name, count, reason);
+    endfunction
+
+    // A faulted cell allows the loss of the packets its chunks belong to and
+    // of their neighbours in the segment stream, which may hold chunks that
+    // name no packet
+    function void expose_cell(ats_fab_cell_record record, string where);
+      int unsigned ids[$];
+      header_fields_t h;
+      int found;
+      h = record.header();
+      record.chunk_ids(ids);
+      found = 0;
+      foreach (ids[i]) begin
+        ats_fab_packet pkt;
+        string skey;
+        if (!packets.exists(ids[i])) continue;
+        pkt = packets[ids[i]];
+        found++;
+        skey = stream_key(pkt.src_fi, pkt.src_port, pkt.dest, pkt.traffic_class, pkt.mcast);
+        for (int j = pkt.stream_index - 1; j <= pkt.stream_index + 1; j++) begin
+          if (j >= 0 && j < streams[skey].size()) begin
+            streams[skey][j].exposed = 1'b1;
+            streams[skey][j].exposed_by = $sformatf("cell %s on %s", record.fault, where);
+          end
+        end
+      end
+      if (found == 0) begin
+        string skey;
+        skey = stream_key(h.src_fi, h.src_port, h.dest, h.traffic_class, h.cell_type == 2);
+        if (!unidentified.exists(skey)) unidentified[skey] = 0;
+        unidentified[skey]++;
+      end
+    endfunction
+
+    function void expose_link(int fi, longint from, longint to_cycle);
+      link_window_t window;
+      window.fi = fi;
+      window.from = from;
+      window.to_cycle = to_cycle;
+      windows.push_back(window);
+    endfunction
+
+    local function bit loss_allowed(ats_fab_expect copy, output string why);
+      ats_fab_packet pkt;
+      string skey;
+      int fis[$];
+      pkt = copy.pkt;
+      why = "";
+      if (pkt.exposed) begin
+        why = pkt.exposed_by;
+        return 1'b1;
+      end
+      model.targets(pkt, fis);
+      foreach (windows[w]) begin
+        bit touches;
+        touches = (pkt.src_fi == windows[w].fi);
+        foreach (fis[i]) if (fis[i] == windows[w].fi) touches = 1'b1;
+        if (touches && pkt.done_cycle >= windows[w].from - window_lead &&
+            pkt.done_cycle <= windows[w].to_cycle + window_margin) begin
+          why = $sformatf(
+              "link of fi%0d down from cycle %0d to %0d",
+              windows[w].fi,
+              windows[w].from,
+              windows[w].to_cycle
+          );
+          return 1'b1;
+        end
+      end
+      skey = stream_key(pkt.src_fi, pkt.src_port, pkt.dest, pkt.traffic_class, pkt.mcast);
+      if (unidentified.exists(skey) && unidentified[skey] > 0) begin
+        unidentified[skey]--;
+        why = "a faulted cell whose chunks named no packet";
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Judge every copy not delivered; returns the mismatch count
+    function int final_check();
+      ats_fab_expect lost[$];
+      string why;
+      lost = missing;
+      foreach (flows[key])
+      for (int i = 0; i < flows[key].size(); i++) lost.push_back(flows[key][i]);
+      foreach (lost[i]) begin
+        if (loss_allowed(lost[i], why)) begin
+          losses_allowed++;
+          if (verbose > 0)
+            $display(
+                "SB %s: %s lost at fi%0d, allowed by %s",
+                name,
+                lost[i].pkt.describe(),
+                lost[i].fi,
+                why
+            );
+        end else begin
+          losses_unallowed++;
+          mismatch("lost", $sformatf(
+                   "%s never delivered at fi%0d port %0d",
+                   lost[i].pkt.describe(),
+                   lost[i].fi,
+                   lost[i].port
+                   ));
+        end
+      end
+      $display(
+          "SB %s: %0d sent, %0d dropped at the host ports, %0d copies expected, %0d delivered, %0d flushed by reset, %0d lost as allowed, %0d lost unallowed, %0d mismatches",
+          name, packets_sent, packets_dropped, copies_expected, copies_delivered, copies_flushed,
+          losses_allowed, losses_unallowed, mismatches);
+      return mismatches;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,879 @@
+// Fabric tests
+
+package ats_fabric_tests_pkg;
+  import ats_pkg::*;
+  import ats_fabric_pkg::*;
+  import ats_fabric_bfm_pkg::*;
+  import ats_fabric_sb_pkg::*;
+  import ats_fabric_env_pkg::*;
+
+  // One source port sending packets from a fixed list
+  class ats_fab_list_traffic extends ats_fab_traffic;
+    ats_fab_packet lists[64][$];
+
+    function void add(ats_fab_packet pkt);
+      lists[pkt.src_fi*PORTS+pkt.src_port].push_back(pkt);
+    endfunction
+
+    virtual function ats_fab_packet next(int fi, int port, longint cycle);
+      if (lists[fi*PORTS+port].size() == 0) return null;
+      return lists[fi*PORTS+port].pop_front();
+    endfunction
+  endclass
+
+  // Endless packets from chosen ports to chosen destinations
+  class ats_fab_stream_traffic extends ats_fab_traffic;
+    ats_fab_random rng;
+    int dest_of[64];
+    int class_of[64];
+    int length_lo[64];
+    int length_hi[64];
+    int dest_random[64];
+    int num_fi;
+    bit enabled[64];
+
+    function new(longint unsigned seed, int num_fi);
+      rng = new(seed);
+      this.num_fi = num_fi;
+    endfunction
+
+    function void set(int fi, int port, int dest, int traffic_class, int lo, int hi);
+      int index;
+      index = fi * PORTS + port;
+      enabled[index] = 1'b1;
+      dest_of[index] = dest;
+      class_of[index] = traffic_class;
+      length_lo[index] = lo;
+      length_hi[index] = hi;
+    endfunction
+
+    virtual function ats_fab_packet next(int fi, int port, longint cycle);
+      ats_fab_packet pkt;
+      int index;
+      int dest;
+      int traffic_class;
+      index = fi * PORTS + port;
+      if (!enabled[index]) return null;
+      dest = (dest_of[index] < 0) ? rng.range(0, num_fi - 1) : dest_of[index];
+      traffic_class = (class_of[index] < 0) ? rng.range(0, 5) : class_of[index];
+      pkt = new(fi, port, traffic_class, 1'b0, dest, rng.range(length_lo[index], length_hi[index]));
+      return pkt;
+    endfunction
+  endclass
+
+  class ats_fabric_tests;
+    ats_fabric_env env;
+    ats_fab_random rng;
+
+    function new(ats_fabric_env env);
+      this.env = env;
+      rng = new(env.seed * 7 + 3);
+    endfunction
+
+    function int plusarg_int(string name, int fallback);
+      int value;
+      if (!$value$plusargs({name, "=%d"}, value)) value = fallback;
+      return value;
+    endfunction
+
+    task run(string name);
+      case (name)
+        "one_packet": one_packet();
+        "random_unicast": random_unicast();
+        "host_drops": host_drops();
+        "reset_mid_traffic": reset_mid_traffic();
+        "reset_fi_alone": reset_alone(1'b0);
+        "reset_pe_alone": reset_alone(1'b1);
+        "loss_cell_drop": loss_cell_drop();
+        "corrupt_straddle": corrupt_straddle();
+        "plane_down": plane_down();
+        "plane_drop_mid_packet": plane_drop_mid_packet();
+        "plane_drop_early": plane_drop_early();
+        "seq_wrap": seq_wrap();
+        "sync_allocators": sync_allocators();
+        "weight_change": weight_change();
+        "mcast": mcast();
+        "mcast_failed_plane": mcast_failed_plane();
+        "fairness": fairness();
+        "isolation": isolation();
+        "throughput": throughput();
+        default: env.fail($sformatf("unknown test %s", name));
+      endcase
+    endtask
+
+    function void random_hosts(int rate_lo, int rate_hi, int gap_hi, int ready_lo);
+      for (int i = 0; i < env.num_fi * PORTS; i++) begin
+        env.sources[i].rate_permille = rng.range(rate_lo, rate_hi);
+        env.sources[i].gap_max = gap_hi;
+        if (ready_lo >= 1000) env.sinks[i].set_ready(READY_ALWAYS);
+        else env.sinks[i].set_ready(READY_RANDOM, rng.range(ready_lo, 1000));
+      end
+    endfunction
+
+    // Every copy not forgotten by a reset has arrived
+    function void expect_all_delivered();
+      env.check(env.sb.copies_expected > 0, "no packet was expected at any egress");
+      env.check(env.sb.copies_delivered + env.sb.copies_flushed == env.sb.copies_expected,
+                $sformatf(
+                "%0d of %0d copies delivered, %0d forgotten by reset",
+                env.sb.copies_delivered,
+                env.sb.copies_expected,
+                env.sb.copies_flushed
+                ));
+    endfunction
+
+    // -------------------------------------------------------------------
+    // One packet from FI 0 through a plane to FI 1
+    // -------------------------------------------------------------------
+    task one_packet();
+      ats_fab_packet pkt;
+      longint total;
+      longint pe_rx;
+      longint pe_tx;
+      int cells;
+      int lengths[$];
+      logic [31:0] value;
+
+      env.bring_up();
+      pkt = new(0, 0, 0, 1'b0, 1, 300);
+      env.note($sformatf("send %s", pkt.describe()));
+      env.sources[0].send(pkt);
+      env.drain(4000);
+      env.check(env.sb.copies_delivered == 1, "the packet was not delivered");
+      env.check(env.sinks[1*PORTS+0].packets_received == 1, "fi1 port 0 did not see the packet");
+
+      // Cells on the path
+      lengths = '{300};
+      cells   = env.model.cells_for(lengths);
+      env.link_counter_sum(1'b0, 0, REG_LINK_CELLS_TX, total);
+      env.check(total == cells, $sformatf("fi0 sent %0d cells, expected %0d", total, cells));
+      env.link_counter_sum(1'b0, 1, REG_LINK_CELLS_RX, total);
+      env.check(total == cells, $sformatf("fi1 received %0d cells, expected %0d", total, cells));
+      pe_rx = 0;
+      pe_tx = 0;
+      for (int plane = 0; plane < env.num_planes; plane++) begin
+        env.read_counter(1'b1, plane, REG_LINK_CELLS_RX + 16'(16 * 0), value);
+        pe_rx += value;
+        env.read_counter(1'b1, plane, REG_LINK_CELLS_TX + 16'(16 * 1), value);
+        pe_tx += value;
+      end
+      env.check(
+          pe_rx == cells && pe_tx == cells, $sformatf(
+          "planes took %0d cells from fi0 and gave %0d to fi1, expected %0d", pe_rx, pe_tx, cells));
+      env.check_clean_links();
+    endtask
+
+    // -------------------------------------------------------------------
+    // Random unicast on every host port
+    // -------------------------------------------------------------------
+    task random_unicast();
+      ats_fab_random_traffic traffic;
+      int per_port;
+      per_port = plusarg_int("packets", 8);
+      traffic  = new(env.seed, env.num_fi, per_port);
+      random_hosts(500, 1000, 30, 600);
+      env.bring_up();
+      env.note($sformatf("%0d packets of 64 to 9,216 bytes on each host port", per_port));
+      env.set_traffic(traffic);
+      env.drain(20000);
+      expect_all_delivered();
+      env.check(env.sb.copies_expected == per_port * env.num_fi * PORTS, $sformatf(
+                "%0d copies expected", env.sb.copies_expected));
+      env.check_clean_links();
+    endtask
+
+    // -------------------------------------------------------------------
+    // Drop rules at the host ports, PKT_DROP and the error status
+    // -------------------------------------------------------------------
+    task host_drops();
+      ats_fab_list_traffic traffic;
+      packet_kind_e kinds[$];
+      logic [31:0] value;
+
+      traffic = new();
+      kinds   = '{PKT_SHORT, PKT_LONG, PKT_KEEP_ZERO, PKT_KEEP_HOLE, PKT_MID_PARTIAL, PKT_BAD_DEST};
+      for (int i = 0; i < env.num_fi * PORTS; i++) begin
+        for (int n = 0; n < 8; n++) begin
+          ats_fab_packet pkt;
+          packet_kind_e kind;
+          int length;
+          int dest;
+          kind   = (n % 2 == 0 || (i + n) % 3 == 0) ? PKT_GOOD : kinds[(i+n)%kinds.size()];
+          length = rng.range(64, 1200);
+          dest   = rng.range(0, env.num_fi - 1);
+          if (kind == PKT_SHORT) length = rng.range(1, 63);
+          if (kind == PKT_LONG) length = rng.range(9217, 9400);
+          if (kind == PKT_BAD_DEST) dest = rng.range(env.num_fi, 63);
+          pkt = new(i / PORTS, i % PORTS, rng.range(0, 7), 1'b0, dest, length, kind);
+          traffic.add(pkt);
+        end
+      end
+      random_hosts(700, 1000, 10, 1000);
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.drain(10000);
+      expect_all_delivered();
+      env.check(env.sb.packets_dropped > 0, "no packet broke a drop rule");
+      env.check_clean_links();
+
+      // Error bit 0 and the interrupt
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        if (env.sb.drops_per_fi[fi] == 0) continue;
+        env.fi_apb[fi].read(REG_ERR_STATUS, value);
+        env.check(value[ERR_FI_PKT_DROP], $sformatf("fi%0d: ERR_STATUS %h after drops", fi, value));
+        env.check(!env.fi_apb[fi].vif.irq, $sformatf("fi%0d: irq high with nothing enabled", fi));
+        env.fi_apb[fi].write(REG_ERR_ENABLE, 32'h1);
+        env.cycles(1);
+        env.check(env.fi_apb[fi].vif.irq, $sformatf("fi%0d: irq low with PKT_DROP enabled", fi));
+        env.fi_apb[fi].write(REG_ERR_STATUS, 32'h1);
+        env.fi_apb[fi].read(REG_ERR_STATUS, value);
+        env.check(!value[ERR_FI_PKT_DROP], $sformatf("fi%0d: bit 0 not cleared by W1C", fi));
+        env.cycles(1);
+        env.check(!env.fi_apb[fi].vif.irq, $sformatf("fi%0d: irq high after the clear", fi));
+      end
+    endtask
+
+    // -------------------------------------------------------------------
+    // Whole-fabric reset in mid-traffic, and accesses in the first cycle
+    // after it
+    // -------------------------------------------------------------------
+    task reset_mid_traffic();
+      ats_fab_random_traffic traffic;
+      ats_fab_packet first;
+      logic [31:0] data;
+      bit slverr;
+      bit ready_seen;
+      longint release_edge;
+
+      traffic = new(env.seed, env.num_fi, -1);
+      random_hosts(600, 1000, 20, 700);
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(plusarg_int("reset_after", 2500));
+      env.note($sformatf(
+               "reset in mid-traffic, %0d copies delivered so far", env.sb.copies_delivered));
+
+      // Every chip at once, asserted between edges
+      env.stop_traffic();
+      @(negedge env.ctrl.clk);
+      env.ctrl.fi_rst_n = '0;
+      env.ctrl.pe_rst_n = '0;
+      env.sb.flush("the fabric reset");
+      env.cycles(10);
+      env.ctrl.fi_rst_n <= '1;
+      env.ctrl.pe_rst_n <= '1;
+      release_edge = env.ctrl.cycle;
+
+      // The logic leaves reset two edges later. Queue a packet after the
+      // first so that host 0 presents it in the first cycle out of reset.
+      @(posedge env.ctrl.clk);
+      #1;
+      first = new(0, 0, 2, 1'b0, 3, 777);
+      env.sources[0].rate_permille = 1000;
+      env.sources[0].send(first);
+      @(posedge env.ctrl.clk);
+      env.note($sformatf("first cycle out of reset (rst_n rose at edge %0d)", release_edge));
+      fork
+        begin
+          env.fi_apb[1].access(1'b0, REG_ID, 0, data, slverr);
+          env.check(data == ID_FI && !slverr, $sformatf(
+                    "fi1: first read of ID gave %h, pslverr %0d", data, slverr));
+          env.fi_apb[1].expect_read(REG_STATUS, 0, 1);
+          env.fi_apb[1].write(REG_TBL_ADDR, {12'h0, 4'(TBL_SOURCE_WEIGHT), 16'd0});
+          env.fi_apb[1].write(REG_TBL_CMD, 1);
+          env.fi_apb[1].expect_read(REG_TBL_STATUS, 32'h2, 32'h2);
+        end
+        begin
+          env.pe_apb[0].access(1'b0, REG_ID, 0, data, slverr);
+          env.check(data == ID_PE && !slverr, $sformatf(
+                    "pe0: first read of ID gave %h, pslverr %0d", data, slverr));
+          env.pe_apb[0].expect_read(REG_STATUS, 0, 1);
+        end
+        begin
+          // The host transfer waits while the FI initializes and is disabled
+          ready_seen = 1'b0;
+          repeat (64) begin
+            @(posedge env.ctrl.clk);
+            if (env.sources[0].vif.tready) ready_seen = 1'b1;
+          end
+          env.check(env.sources[0].vif.tvalid, "host 0 did not present its packet");
+          env.check(!ready_seen, "fi0 took a transfer right after reset");
+        end
+      join
+
+      // Nothing is taken before ENABLE, then the held packet goes through
+      env.configure_all();
+      env.wait_all_up();
+      env.drain(8000);
+      env.check(first.done_cycle > 0, "the packet presented after reset was never taken");
+
+      // Fresh traffic after the reset
+      traffic = new(env.seed + 1, env.num_fi, 4);
+      env.set_traffic(traffic);
+      env.drain(20000);
+      expect_all_delivered();
+    endtask
+
+    // -------------------------------------------------------------------
+    // One chip reset alone in mid-traffic
+    // -------------------------------------------------------------------
+    task reset_alone(bit is_pe);
+      ats_fab_random_traffic traffic;
+      int index;
+      longint from;
+      bit ok;
+
+      index   = is_pe ? 1 : 2;
+      traffic = new(env.seed, env.num_fi, -1);
+      random_hosts(500, 900, 20, 800);
+      env.sb.window_margin = 12000;
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(2500);
+      from = env.ctrl.cycle;
+      env.note($sformatf("reset %s%0d alone", is_pe ? "pe" : "fi", index));
+      env.reset_chip(is_pe, index);
+      env.cycles(3);
+      env.configure_chip(is_pe, index);
+      env.wait_chip_up(is_pe, index, 5000, ok);
+      env.check(ok, "links of the reset chip not UP again");
+      if (is_pe)
+        for (int fi = 0; fi < env.num_fi; fi++) env.sb.expose_link(fi, from, env.ctrl.cycle);
+      else env.sb.expose_link(index, from, env.ctrl.cycle);
+      env.cycles(3000);
+      env.stop_traffic();
+      env.drain(30000);
+    endtask
+
+    // -------------------------------------------------------------------
+    // Loss: dropped and corrupted cells
+    // -------------------------------------------------------------------
+    task loss_cell_drop();
+      ats_fab_random_traffic traffic;
+      logic [31:0] value;
+      int lanes[$];
+
+      traffic = new(env.seed, env.num_fi, 16);
+      traffic.max_length = 2000;
+      random_hosts(600, 1000, 10, 900);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(400);
+      env.up[env.link_index(1, 2)].drop_cells = 1;
+      env.down[env.link_index(3, 1)].drop_cells = 1;
+      env.up[env.link_index(0, 0)].corrupt_cells = 1;
+      env.drain(20000);
+      env.check(env.up[env.link_index(1, 2)].cells_dropped == 1, "fi1 plane 2: no cell dropped");
+      env.check(env.down[env.link_index(3, 1)].cells_dropped == 1, "fi3 plane 1: no cell dropped");
+      env.check(env.up[env.link_index(0, 0)].cells_corrupted == 1,
+                "fi0 plane 0: no cell corrupted");
+      env.read_counter(1'b1, 0, REG_LINK_CRC_ERR, value);
+      env.check(value == 1, $sformatf("pe0 link 0: LINK_CRC_ERR %0d, expected 1", value));
+      env.read_counter(1'b1, 0, REG_ERR_STATUS, value);
+      env.check(value[ERR_BAD_CRC], $sformatf("pe0: ERR_STATUS %h without the CRC bit", value));
+      env.read_counter(1'b0, 3, REG_ERR_STATUS, value);
+      env.check(value[ERR_FI_CELL_LOST], $sformatf(
+                "fi3: ERR_STATUS %h without the cell-lost bit after a lost cell", value));
+    endtask
+
+    // -------------------------------------------------------------------
+    // A corrupted cell holding one packet's tail and the next one's head
+    // -------------------------------------------------------------------
+    task corrupt_straddle();
+      ats_fab_stream_traffic traffic;
+      ats_fab_lane lane;
+      header_fields_t h;
+
+      traffic = new(env.seed, env.num_fi);
+      traffic.set(0, 0, 2, 3, 64, 400);
+      traffic.set(1, 1, -1, -1, 64, 3000);
+      random_hosts(900, 1000, 0, 1000);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(1000);
+      lane = env.up[env.link_index(0, 0)];
+      lane.corrupt_straddle = 1;
+      for (int i = 0; i < 4000 && lane.cells_corrupted == 0; i++) env.cycles(1);
+      env.cycles(500);
+      env.stop_traffic();
+      env.drain(20000);
+      env.check(lane.faulted.size() == 1, "no tail-and-head cell was corrupted");
+      if (lane.faulted.size() == 1) begin
+        h = lane.faulted[0].header();
+        env.note($sformatf(
+                 "corrupted cell: seq %0d, %0d chunks, %0d ends, cont %0d",
+                 h.seq,
+                 h.num_chunks,
+                 h.num_ends,
+                 h.cont
+                 ));
+      end
+    endtask
+
+    // -------------------------------------------------------------------
+    // Plane link down and up in mid-traffic
+    // -------------------------------------------------------------------
+    task plane_down();
+      ats_fab_random_traffic traffic;
+      longint from;
+      longint to_cycle;
+      int link;
+      bit ok;
+      logic [31:0] value;
+
+      traffic = new(env.seed, env.num_fi, 12);
+      random_hosts(600, 1000, 10, 900);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(1500);
+      link = env.link_index(1, 2);
+      from = env.ctrl.cycle + 10;
+      to_cycle = from + 3000;
+      env.up[link].set_down(from, to_cycle);
+      env.down[link].set_down(from, to_cycle);
+      env.sb.expose_link(1, from, to_cycle);
+      env.note($sformatf("fi1 plane 2 down from cycle %0d to %0d", from, to_cycle));
+      env.cycles(int'(to_cycle - env.ctrl.cycle) + 10);
+      env.wait_chip_up(1'b0, 1, 5000, ok);
+      env.check(ok, "fi1 plane 2 did not come back UP");
+      env.drain(20000);
+      env.read_counter(1'b0, 1, REG_LINK_DOWN + 16'(16 * 2), value);
+      env.check(value == 1, $sformatf("fi1 plane 2: LINK_DOWN %0d, expected 1", value));
+      env.read_counter(1'b1, 2, REG_LINK_DOWN + 16'(16 * 1), value);
+      env.check(value == 1, $sformatf("pe2 link 1: LINK_DOWN %0d, expected 1", value));
+      env.read_counter(1'b0, 1, REG_ERR_STATUS, value);
+      env.check(value[ERR_LINK_LEFT_UP], $sformatf("fi1: ERR_STATUS %h without bit 1", value));
+    endtask
+
+    // -------------------------------------------------------------------
+    // A plane lost while a packet is being sprayed. Two packets go first
+    // and must arrive, the third is cut by the fault, and five more follow
+    // on the remaining planes and must arrive.
+    // -------------------------------------------------------------------
+    task plane_drop_mid_packet();
+      ats_fab_packet packets[8];
+      longint from;
+      int link;
+
+      random_hosts(1000, 1000, 0, 1000);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      foreach (packets[n]) packets[n] = new(0, 0, 1, 1'b0, 3, 9216);
+      env.sources[0].send(packets[0]);
+      env.sources[0].send(packets[1]);
+      for (int i = 0; i < 20000 && env.sb.copies_delivered < 2; i++) env.cycles(1);
+      env.check(env.sb.copies_delivered == 2, "the two packets before the fault did not arrive");
+
+      // Midway through the third packet
+      env.sources[0].send(packets[2]);
+      while (env.sources[0].beats_sent < 2 * 144 + 70) env.cycles(1);
+      link = env.link_index(0, 1);
+      from = env.ctrl.cycle + 1;
+      env.up[link].set_down(from, from + 2000);
+      env.down[link].set_down(from, from + 2000);
+      packets[2].exposed = 1'b1;
+      packets[2].exposed_by = "fi0 plane 1 lost while it was sprayed";
+      env.note($sformatf("fi0 plane 1 down at cycle %0d, mid-packet", from));
+      env.cycles(100);
+      for (int n = 3; n < 8; n++) env.sources[0].send(packets[n]);
+      env.drain(20000);
+      env.check(env.sb.copies_delivered >= 7, $sformatf(
+                "only %0d of 8 packets delivered", env.sb.copies_delivered));
+    endtask
+
+    // -------------------------------------------------------------------
+    // A plane lost soon after the links come UP, while the first packets of
+    // a flow are still being sprayed
+    // -------------------------------------------------------------------
+    task plane_drop_early();
+      ats_fab_list_traffic traffic;
+      longint from;
+      int link;
+
+      traffic = new();
+      for (int n = 0; n < 8; n++) begin
+        ats_fab_packet pkt;
+        pkt = new(0, 0, 1, 1'b0, 3, 9216);
+        traffic.add(pkt);
+      end
+      random_hosts(1000, 1000, 0, 1000);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      env.set_traffic(traffic);
+
+      // Midway through the third packet
+      while (env.sources[0].beats_sent < 2 * 144 + 70) env.cycles(1);
+      link = env.link_index(0, 1);
+      from = env.ctrl.cycle + 1;
+      env.up[link].set_down(from, from + 2000);
+      env.down[link].set_down(from, from + 2000);
+      env.sb.expose_link(0, from, from + 2000);
+      env.note($sformatf("fi0 plane 1 down at cycle %0d, mid-packet", from));
+      env.drain(20000);
+      env.check(env.sb.copies_delivered >= 6, $sformatf(
+                "only %0d of 8 packets delivered", env.sb.copies_delivered));
+    endtask
+
+    // -------------------------------------------------------------------
+    // Sequence wrap while the window holds a gap
+    // -------------------------------------------------------------------
+    task seq_wrap();
+      ats_fab_list_traffic traffic;
+      int per_port;
+
+      per_port = plusarg_int("packets", 28);
+      traffic  = new();
+      for (int port = 0; port < PORTS; port++)
+        for (int n = 0; n < per_port; n++) begin
+          ats_fab_packet pkt;
+          pkt = new(0, port, 0, 1'b0, 1, 9216);
+          traffic.add(pkt);
+        end
+      random_hosts(1000, 1000, 0, 1000);
+      env.faults_active = 1'b1;
+      env.bring_up();
+
+      // Drop the cell numbered 4095 for fi0 to fi1, whatever plane it takes
+      for (int plane = 0; plane < env.num_planes; plane++) begin
+        env.up[env.link_index(0, plane)].drop_seq = 4095;
+        env.up[env.link_index(0, plane)].drop_seq_dest = 1;
+      end
+      env.set_traffic(traffic);
+      env.drain(30000);
+      begin
+        int dropped;
+        dropped = 0;
+        for (int plane = 0; plane < env.num_planes; plane++)
+        dropped += env.up[env.link_index(0, plane)].cells_dropped;
+        env.check(dropped == 1, $sformatf(
+                  "%0d cells dropped, expected the one numbered 4095", dropped));
+      end
+    endtask
+
+    // -------------------------------------------------------------------
+    // Every allocator starting on the same plane at the same cycle
+    // -------------------------------------------------------------------
+    task sync_allocators();
+      int rounds;
+      rounds = plusarg_int("rounds", 6);
+      random_hosts(1000, 1000, 0, 1000);
+      env.bring_up();
+      for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].stopped = 1'b1;
+      for (int n = 0; n < rounds; n++)
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          ats_fab_packet pkt;
+          pkt = new(i / PORTS, i % PORTS, 0, 1'b0, n % env.num_fi, 3840);
+          env.sources[i].send(pkt);
+        end
+      @(posedge env.ctrl.clk);
+      #1;
+      for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].stopped = 1'b0;
+      env.note($sformatf("%0d rounds of one 16-cell packet from every port to one FI", rounds));
+      env.drain(20000);
+      expect_all_delivered();
+      env.check_clean_links();
+    endtask
+
+    // -------------------------------------------------------------------
+    // Source weights rewritten with credits outstanding
+    // -------------------------------------------------------------------
+    task weight_change();
+      ats_fab_stream_traffic traffic;
+      int weights_a[4];
+      int weights_b[4];
+      weights_a = '{1, 1, 2, 4};
+      weights_b = '{4, 2, 1, 1};
+      traffic   = new(env.seed, env.num_fi);
+      for (int fi = 0; fi < env.num_fi; fi++) traffic.set(fi, 0, 0, 0, 2000, 9216);
+      random_hosts(868, 868, 0, 1000);
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(2000);
+      for (int s = 0; s < env.num_fi; s++)
+        env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights_a[s]);
+      env.note("source weights 1:1:2:4 written under load");
+      env.cycles(3000);
+      for (int s = 0; s < env.num_fi; s++)
+        env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights_b[s]);
+      env.note("source weights 4:2:1:1 written under load");
+      env.cycles(3000);
+      env.stop_traffic();
+      env.drain(20000);
+      expect_all_delivered();
+    endtask
+
+    // -------------------------------------------------------------------
+    // Multicast
+    // -------------------------------------------------------------------
+    task mcast();
+      ats_fab_list_traffic traffic;
+      int groups[$];
+      env.model.group_members[10] = 64'hE;
+      env.model.group_members[11] = 64'hF;
+      env.model.group_members[12] = 64'h4;
+      env.model.group_members[4095] = 64'h9;
+      groups = '{10, 11, 12, 4095};
+      traffic = new();
+      for (int i = 0; i < env.num_fi * PORTS; i++)
+        for (int n = 0; n < 6; n++) begin
+          ats_fab_packet pkt;
+          if (n % 3 == 2)
+            pkt = new(
+                i / PORTS,
+                i % PORTS,
+                rng.range(
+                    0, 7
+                ),
+                1'b0,
+                rng.range(
+                    0, env.num_fi - 1
+                ),
+                rng.range(
+                    64, 3000
+                )
+            );
+          else
+            pkt = new(
+                i / PORTS,
+                i % PORTS,
+                rng.range(
+                    0, 7
+                ),
+                1'b1,
+                groups[rng.range(
+                    0, 3
+                )],
+                rng.range(
+                    64, 3000
+                )
+            );
+          traffic.add(pkt);
+        end
+      random_hosts(600, 1000, 10, 800);
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.drain(20000);
+      expect_all_delivered();
+    endtask
+
+    // A group member reached through a failed plane, failed before traffic
+    task mcast_failed_plane();
+      ats_fab_list_traffic traffic;
+      int link;
+      env.model.group_members[20] = 64'h9;
+      traffic = new();
+      for (int fi = 1; fi <= 2; fi++)
+        for (int n = 0; n < 8; n++) begin
+          ats_fab_packet pkt;
+          pkt = new(fi, n % PORTS, 1, 1'b1, 20, rng.range(64, 4000));
+          traffic.add(pkt);
+        end
+      random_hosts(800, 1000, 10, 900);
+      env.bring_up();
+      link = env.link_index(3, 1);
+      env.up[link].set_down(env.ctrl.cycle + 1, 64'h7FFF_FFFF_FFFF);
+      env.down[link].set_down(env.ctrl.cycle + 1, 64'h7FFF_FFFF_FFFF);
+      env.note("fi3 plane 1 down for good before any traffic");
+      env.cycles(2000);
+      env.set_traffic(traffic);
+      env.drain(20000);
+      expect_all_delivered();
+    endtask
+
+    // -------------------------------------------------------------------
+    // Targets
+    // -------------------------------------------------------------------
+
+    // Four sources at full rate into one output, weights 1:1:2:4
+    task fairness();
+      ats_fab_stream_traffic traffic;
+      int weights[4];
+      longint bytes[4];
+      longint total;
+      longint start;
+      longint cells_target;
+      int weight_sum;
+
+      weights = '{1, 1, 2, 4};
+      weight_sum = 8;
+      cells_target = plusarg_int("cells", 20000);
+      traffic = new(env.seed, env.num_fi);
+      for (int fi = 0; fi < env.num_fi; fi++) traffic.set(fi, 0, 0, 0, 9216, 9216);
+      random_hosts(868, 868, 0, 1000);
+      env.bring_up();
+      for (int s = 0; s < env.num_fi; s++)
+        env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights[s]);
+      env.set_traffic(traffic);
+      env.cycles(plusarg_int("warmup", 5000));
+      start = env.ctrl.cycle;
+      env.note($sformatf("measuring shares over %0d cells", cells_target));
+      while (1) begin
+        env.cycles(1000);
+        total = 0;
+        foreach (bytes[s]) bytes[s] = 0;
+        foreach (env.sb.delivered_log[i]) begin
+          if (env.sb.delivered_log[i].deliver_cycle < start) continue;
+          bytes[env.sb.delivered_log[i].pkt.src_fi] += env.sb.delivered_log[i].pkt.length;
+          total += env.sb.delivered_log[i].pkt.length;
+        end
+        if (total >= cells_target * 240) break;
+      end
+      for (int s = 0; s < env.num_fi; s++) begin
+        real share;
+        real target;
+        share  = real'(bytes[s]) / real'(total);
+        target = real'(weights[s]) / real'(weight_sum);
+        env.note($sformatf(
+                 "fairness: source fi%0d weight %0d share %.4f, target %.4f",
+                 s,
+                 weights[s],
+                 share,
+                 target
+                 ));
+        env.check(share >= target * 0.98 && share <= target * 1.02, $sformatf(
+                  "fi%0d share %.4f is not within 2%% of %.4f", s, share, target));
+      end
+      env.stop_traffic();
+      env.drain(30000);
+    endtask
+
+    // One output oversubscribed fourfold; the run is repeated without it
+    task isolation();
+      longint p99[2];
+      real ratio_worst[2];
+      for (int phase = 0; phase < 2; phase++) begin
+        ats_fab_stream_traffic traffic;
+        longint latencies[$];
+        longint ideal[$];
+        longint start;
+        longint stop;
+        int window;
+        traffic = new(env.seed, env.num_fi);
+        for (int fi = 0; fi < env.num_fi; fi++)
+        for (int port = 0; port < PORTS; port++)
+        if (port == 1) begin
+          if (phase == 1) traffic.set(fi, port, 0, 1, 1000, 9216);
+        end else traffic.set(fi, port, -1, -1, 64, 9216);
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].rate_permille = (i % PORTS == 1) ? 1000 : 500;
+          env.sources[i].log_offers = 1'b1;
+          env.sinks[i].set_ready(READY_ALWAYS);
+        end
+        env.sb = new($sformatf("isolation %0d", phase), env.model);
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].listener = env.sb.ingress;
+          env.sinks[i].listener   = env.sb;
+          env.sources[i].offer_log_cycle.delete();
+          env.sources[i].offer_log_bytes.delete();
+        end
+        env.note($sformatf("isolation run %0d %s the hotspot", phase, phase ? "with" : "without"));
+        env.bring_up();
+        env.set_traffic(traffic);
+        window = plusarg_int("window", 30000);
+        env.cycles(plusarg_int("warmup", 5000));
+        start = env.ctrl.cycle;
+        env.cycles(window);
+        stop = env.ctrl.cycle;
+        env.cycles(3000);
+        env.stop_traffic();
+        env.drain(20000);
+
+        // Throughput and latency of every flow but the hotspot's
+        ratio_worst[phase] = 1.0;
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          longint offered;
+          longint delivered;
+          if (i % PORTS == 1) continue;
+          offered   = env.sources[i].offered_between(start, stop);
+          delivered = 0;
+          foreach (env.sb.delivered_log[k])
+          if (env.sb.delivered_log[k].pkt.src_fi == i / PORTS &&
+                env.sb.delivered_log[k].pkt.src_port == i % PORTS &&
+                env.sb.delivered_log[k].pkt.offer_cycle >= start &&
+                env.sb.delivered_log[k].pkt.offer_cycle < stop)
+            delivered += env.sb.delivered_log[k].pkt.length;
+          if (offered > 0 && real'(delivered) / real'(offered) < ratio_worst[phase])
+            ratio_worst[phase] = real'(delivered) / real'(offered);
+        end
+        foreach (env.sb.delivered_log[k]) begin
+          if (env.sb.delivered_log[k].pkt.src_port == 1) continue;
+          if (env.sb.delivered_log[k].pkt.done_cycle < start ||
+              env.sb.delivered_log[k].pkt.done_cycle >= stop)
+            continue;
+          latencies.push_back(env.sb.delivered_log[k].latency);
+          ideal.push_back(env.sb.delivered_log[k].ideal_latency);
+        end
+        p99[phase] = percentile(latencies, 99);
+        env.note($sformatf(
+                 "isolation run %0d: worst flow delivered %.4f of offered, p99 latency %0d cycles (ideal output-queued switch %0d) over %0d packets",
+                 phase,
+                 ratio_worst[phase],
+                 p99[phase],
+                 percentile(
+                     ideal, 99
+                 ),
+                 latencies.size()
+                 ));
+        if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
+      end
+      env.check(
+          ratio_worst[1] >= 0.99, $sformatf(
+          "a flow kept %.4f of its offered throughput with the hotspot, target 0.99", ratio_worst[1]
+          ));
+      env.check(real'(p99[1]) <= 1.2 * real'(p99[0]), $sformatf(
+                "p99 latency %0d with the hotspot against %0d without, target within 1.2 times",
+                p99[1],
+                p99[0]
+                ));
+    endtask
+
+    // Uniform random destinations at 100% offered load
+    task throughput();
+      ats_fab_stream_traffic traffic;
+      longint start;
+      longint stop;
+      longint offered;
+      longint delivered;
+      real ratio;
+      traffic = new(env.seed, env.num_fi);
+      for (int i = 0; i < env.num_fi * PORTS; i++)
+        traffic.set(i / PORTS, i % PORTS, -1, 0, 64, 9216);
+      for (int i = 0; i < env.num_fi * PORTS; i++) begin
+        env.sources[i].rate_permille = 868;
+        env.sources[i].log_offers = 1'b1;
+        env.sinks[i].set_ready(READY_ALWAYS);
+      end
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(plusarg_int("warmup", 20000));
+      start = env.ctrl.cycle;
+      env.note("measuring throughput");
+      env.cycles(plusarg_int("window", 100000));
+      stop = env.ctrl.cycle;
+      env.cycles(3000);
+      env.stop_traffic();
+      env.drain(30000);
+      offered = 0;
+      for (int i = 0; i < env.num_fi * PORTS; i++)
+        offered += env.sources[i].offered_between(start, stop);
+      delivered = 0;
+      foreach (env.sb.delivered_log[k])
+        if (env.sb.delivered_log[k].deliver_cycle >= start &&
+            env.sb.delivered_log[k].deliver_cycle < stop)
+          delivered += env.sb.delivered_log[k].pkt.length;
+      ratio = real'(delivered) / real'(offered);
+      env.note($sformatf(
+               "throughput: %0d of %0d offered bytes delivered over %0d cycles, %.4f",
+               delivered,
+               offered,
+               stop - start,
+               ratio
+               ));
+      env.check(ratio >= 0.97, $sformatf("throughput %.4f, target 0.97", ratio));
+    endtask
+  endclass
+
+endpackage

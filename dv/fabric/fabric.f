@@ -1,0 +1,17 @@
+-f rtl/fi.f
+-f rtl/pe.f
+-f dv/checkers/checkers.f
+dv/checkers/ats_top_axis_chk.sv
+dv/checkers/ats_top_apb_chk.sv
+dv/checkers/ats_top_pcs_chk.sv
+dv/checkers/ats_top_fi_chk.sv
+dv/checkers/ats_top_pe_chk.sv
+dv/checkers/ats_top_binds.sv
+dv/fabric/ats_fabric_if.sv
+dv/fabric/ats_fabric_pkg.sv
+dv/fabric/ats_fabric_bfm_pkg.sv
+dv/fabric/ats_fabric_sb_pkg.sv
+dv/fabric/ats_fabric_env_pkg.sv
+dv/fabric/ats_fabric_tests_pkg.sv
+dv/fabric/tb_fabric.sv
+dv/fabric/tb_fabric8.sv
