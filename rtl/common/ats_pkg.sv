@@ -130,8 +130,8 @@ package ats_pkg;
   } cell_type_e;
 
   typedef struct packed {
-    logic [CHUNK_INDEX_WIDTH-1:0] last_chunk;
     logic [3:0]                   last_bytes;
+    logic [CHUNK_INDEX_WIDTH-1:0] last_chunk;
   } packet_end_t;
 
   typedef struct packed {

@@ -420,7 +420,9 @@ module ats_csr
 
   // The APB read takes the RAM port in its setup phase and the flush waits
   assign flush_read = !sweep_active_q && !counter_setup;
-  assign ram_rd_en = counter_setup || flush_read;
+  // A read of the entry being written takes the written value instead
+  assign ram_rd_en = (counter_setup && !(ram_wr_en && (ram_wr_addr == counter_setup_index)))
+      || flush_read;
   assign ram_rd_addr = counter_setup ? counter_setup_index : flush_index_q;
 
   // Flush pipeline
