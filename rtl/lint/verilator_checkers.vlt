@@ -10,3 +10,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 // A checker takes a unit's port structs whole and looks only at the fields its
 // properties need.
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*"
+
+// Arming flag of the RAM checker
+// A RAM wrapper has no reset, so its checker starts its arming flag from a
+// declared value instead.
+lint_off -rule PROCASSINIT -file "*dv/checkers/ats_common_ram_chk.sv"
