@@ -25,8 +25,8 @@ plainly that it does not exist yet.
      - Every entry carries an absolute or cumulative value and is refreshed,
        changed entries first. Receivers act on differences and ignore stale
        values. PE entry queues may drop.
-     - Credit model with entry loss (``make model``). Fabric test with
-       control beats corrupted under load: not written yet.
+     - Credit model with entry loss (``make model``). Fabric test
+       ``fabric_corrupt_straddle``: written, listed as a known issue.
    * - DR-2
      - FI S resets while its flow to D is at sequence 1,500. S restarts at 0,
        D drops its cells as late and never returns their credit, and after 352
@@ -34,8 +34,9 @@ plainly that it does not exist yet.
      - critical
      - New-session handshake: peers flush the source, reclaim its credit,
        restart their numbering toward it and wait out a quiet time.
-     - Credit model with restart (``make model``). Fabric reset of one FI in
-       mid-traffic: not written yet.
+     - Credit model with restart (``make model``). Fabric test
+       ``fabric_reset_fi_alone``: fails, listed as a known issue, because the
+       new session is not built in the RTL.
    * - DR-3
      - Five sources send 9,216-byte multicast packets to groups that include
        D. Cells interleave at the PE output, D pauses with no packet complete,
@@ -63,7 +64,8 @@ plainly that it does not exist yet.
      - Each flow records the number it is blocked on and when. A sweep
        declares loss only when that same number has been blocked for the
        timeout.
-     - Resequencer structure is built. Loss declaration is not built yet.
+     - Unit test ``fi_egress_loss`` (declaration by the timeout). Discard
+       and plane-passed rules are not built.
    * - DR-6
      - One open cell per host port closes at every change of destination. At
        uniform random destinations, 64-byte packets use 27% of a cell.
@@ -71,7 +73,8 @@ plainly that it does not exist yet.
      - One open cell per host port and queue in the cell buffer, 16-byte
        packing, and a cell row of sixteen 128-bit columns so partial cells
        need no read-modify-write.
-     - Packer unit tests with 64-byte packets to random destinations.
+     - Unit tests ``fi_ingress_small`` and ``fi_packer_small``, 64-byte
+       packets to random destinations.
    * - DR-7
      - Cells queued for a dead link were sprayed again behind later cells.
        The egress waited a full timeout per cell and then declared intact
@@ -79,7 +82,8 @@ plainly that it does not exist yet.
      - critical
      - Cells queued for a dead link are discarded and named in discard
        entries, never sprayed again, so per-plane order always holds.
-     - Spray unit test of a link going down mid-stream.
+     - Unit tests ``fi_spray_link_down`` and ``fi_spray8_link_down``. Fabric
+       test ``fabric_plane_drop_mid_packet``: known issue.
    * - DR-8
      - A lost multicast cell carrying packet A's tail and packet B's head
        joins A's head to B's tail, and a lost last cell holds its class
@@ -88,8 +92,7 @@ plainly that it does not exist yet.
      - Multicast cells of a segment carry consecutive numbers, a broken
        segment is discarded, and a reassembly timeout frees a segment whose
        tail never comes.
-     - Egress unit test of a missing tail-and-head cell (unicast).
-       Multicast: not built yet.
+     - Unit test ``fi_egress_loss`` (unicast). Multicast is not built yet.
    * - DR-9
      - One request beat per destination per interval cannot serve both the
        fairness test and a 64-FI mesh, and PE control queues grow without
@@ -97,8 +100,8 @@ plainly that it does not exist yet.
      - major
      - Control beats carry four addressed entries, cumulative counts let one
        entry request any amount, and the PE switches entries per output.
-     - PE test of the entry switch. Control-slot use in the fabric runs: not
-       measured yet.
+     - Unit tests ``pe_entry_switch_16`` and ``pe_entry_switch_64``.
+       Control-slot use in the fabric runs is not measured yet.
    * - DR-10
      - A credit held until its cell leaves for a host port lives about 470
        cycles at 95% load, above the 382 cycles that 352 credits cover.
@@ -138,8 +141,8 @@ plainly that it does not exist yet.
      - Requests advance in whole steps of segments, and a request entry
        carries the end of the oldest outstanding step as well as the total.
        The destination grants only up to one of the two.
-     - Credit model (``make model``). Scheduler unit test of whole-step
-       requests.
+     - Credit model (``make model``). Unit tests ``fi_voq_sched_random`` and
+       ``fi_credit_random`` (grants only on step ends).
    * - R2-3
      - An FI that dies holding granted credit never returns it, and its cells
        are never below its reported next number, so the credit is never
@@ -156,7 +159,7 @@ plainly that it does not exist yet.
      - critical
      - The scheduler issues a cell only when the plane that its destination's
        allocator picks next has room.
-     - Scheduler and spray unit tests.
+     - Unit tests ``fi_voq_sched_room`` and ``fi_spray8_bound``.
    * - R2-5
      - A host port sends to a hot FI and an idle FI alternately. Once the hot
        VOQ reaches its threshold, ``tready`` stops the port and the idle

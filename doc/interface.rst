@@ -491,6 +491,10 @@ every allocator within 64 cycles of its link leaving UP.
 
 .. include:: spec/link.rst
 
+.. include:: spec/packer.rst
+
+.. include:: spec/sched_spray.rst
+
 .. include:: spec/pe.rst
 
 .. include:: spec/egress.rst
