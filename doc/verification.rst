@@ -339,3 +339,46 @@ The testbench takes these readings where the specification leaves room:
 * In the fairness target, 2% is taken relative to each source's weight share.
 * In the isolation target, the hotspot is in a class of its own, since flows
   of one class to one FI share that FI's egress.
+
+Cases from the second review
+----------------------------
+
+The cases below come from a second reading of the plan (``R2`` in the review
+table). Each has its test, or the test that it will get once its feature is
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Case
+     - Test
+     - Status
+   * - R2-1
+     - Power one FI off (hold its reset) and send multicast to groups that do
+       not contain it. Every member must receive its copies.
+     - Not written. Multicast is not built.
+   * - R2-2
+     - Ten 39-cell segments queued at once to one destination, then 64
+       sources with 39-cell packets at the head. Grants end on segment ends
+       and every packet completes.
+     - Grants on step ends are checked in ``fi_voq_sched_random`` and
+       ``fi_credit_random``. The fabric form is not written.
+   * - R2-3
+     - Stop one FI for good while it holds most of a destination's pool. The
+       destination reclaims the credit after the quiet time and other sources
+       regain full rate.
+     - Credit model only (``make model``). The RTL is not built.
+   * - R2-4
+     - A PE loses its outputs to eight FIs while a source sends only to them.
+       No plane queue passes its bound.
+     - ``fi_voq_sched_room`` and ``fi_spray8_bound``.
+   * - R2-5
+     - A host port alternates packets to a hot FI and an idle FI. The idle
+       destination keeps 99% of its rate.
+     - Not written. The design does not meet it (known issues).
+   * - R2-6
+     - Stall the host ports with unicast at its limit, then send 54-cell
+       multicast segments on every plane. No cell is lost.
+     - Not written. Multicast is not built and the egress buffer is too small
+       (known issues).
