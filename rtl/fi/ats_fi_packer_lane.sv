@@ -124,7 +124,7 @@ module ats_fi_packer_lane #(
       (first && !a_user.mcast && a_user.dest >= DEST_WIDTH'(NUM_FI));
   assign a_queue = a_user.mcast ? MCAST_BASE + FI_QUEUE_WIDTH'(a_user.traffic_class) :
       FI_QUEUE_WIDTH'({a_user.dest[FI_ID_WIDTH-1:0], a_user.traffic_class});
-  assign admitted = !queue_over[QUEUE_WIDTH'(a_queue)] && !class_over[a_user.traffic_class] &&
+  assign admitted = (32'(a_queue) < NUM_QUEUES) && !queue_over[QUEUE_WIDTH'(a_queue)] && !class_over[a_user.traffic_class] &&
       reserve_ok_q;
 
   // A port starts a packet only with room for all of it. The margin covers

@@ -42,14 +42,15 @@ module ats_fi_packer_place #(
   endfunction
 
   function automatic cell_header_t make_header(
-      logic mcast, logic [CLASS_WIDTH-1:0] traffic_class, logic [DEST_WIDTH-1:0] dest,
-      logic seg_start, logic seg_end, logic cont, logic [CHUNK_INDEX_WIDTH-1:0] num_chunks,
-      logic [2:0] num_ends, packet_end_t [MAX_PACKET_ENDS-1:0] ends);
+      logic [FI_ID_WIDTH-1:0] source, logic mcast, logic [CLASS_WIDTH-1:0] traffic_class,
+      logic [DEST_WIDTH-1:0] dest, logic seg_start, logic seg_end, logic cont,
+      logic [CHUNK_INDEX_WIDTH-1:0] num_chunks, logic [2:0] num_ends,
+      packet_end_t [MAX_PACKET_ENDS-1:0] ends);
     cell_header_t header;
     header = '0;
     header.cell_type = mcast ? CELL_MCAST : CELL_UNICAST;
     header.traffic_class = traffic_class;
-    header.src_fi = node_id;
+    header.src_fi = source;
     header.src_port = HOST_PORT_WIDTH'(PORT);
     header.dest = dest;
     header.seg_start = seg_start;
@@ -184,6 +185,7 @@ module ats_fi_packer_place #(
   assign ends_y = {{(MAX_PACKET_ENDS - 1) {8'h00}}, end_info};
 
   assign header_x = make_header(
+      node_id,
       beat_mcast,
       beat_queue[CLASS_WIDTH-1:0],
       start.dest,
@@ -195,6 +197,7 @@ module ats_fi_packer_place #(
       ends_x_out
   );
   assign header_y = make_header(
+      node_id,
       beat_mcast,
       beat_queue[CLASS_WIDTH-1:0],
       start.dest,
@@ -206,6 +209,7 @@ module ats_fi_packer_place #(
       ends_y
   );
   assign header_old = make_header(
+      node_id,
       beat_mcast,
       beat_queue[CLASS_WIDTH-1:0],
       base.dest,
@@ -261,6 +265,7 @@ module ats_fi_packer_place #(
       !(context_valid && context_queue == op.close_queue);
   assign close_mcast = (op.close_queue[FI_QUEUE_WIDTH-1:CLASS_WIDTH] == MCAST_BASE);
   assign header_idle = make_header(
+      node_id,
       close_mcast,
       op.close_queue[CLASS_WIDTH-1:0],
       table_entry.dest,

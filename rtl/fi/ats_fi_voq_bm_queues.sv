@@ -108,7 +108,7 @@ module ats_fi_voq_bm_queues #(
 
   // Forward the tail written in the last cycle
   assign s1_tail = (last_tail_valid_q && last_tail_queue_q == s1_queue_q) ? last_tail_cell_q : tail_rdata;
-  assign s1_empty = (count_q[s1_queue_q] == '0);
+  assign s1_empty = (32'(s1_queue_q) >= NUM_QUEUES) || (count_q[s1_queue_q] == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,7 +234,7 @@ module ats_fi_voq_bm_queues #(
       last_restart_q : restart_rdata;
 
   always_comb begin
-    if (stale_q[d1_queue_q]) begin
+    if ((32'(d1_queue_q) < NUM_QUEUES) && stale_q[d1_queue_q]) begin
       d1_state = '{head: d1_restart.head, left: d1_restart.cells, first: 1'b1};
     end else if (d2_valid_q && d2_queue_q == d1_queue_q) begin
       d1_state = d2_next;

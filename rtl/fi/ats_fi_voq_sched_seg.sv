@@ -132,7 +132,7 @@ module ats_fi_voq_sched_seg
 
   // A queue that has never closed a step still points at its sentinel node,
   // which is numbered like the queue
-  assign tail = !tail_valid_q[seg_voq_q] ? NODE_WIDTH'(seg_voq_q)
+  assign tail = ((32'(seg_voq_q) >= NUM_QUEUES) || !tail_valid_q[seg_voq_q]) ? NODE_WIDTH'(seg_voq_q)
               : own_bypass_q ? own_bypass_node_q : own_tail_rdata;
 
   // Merge into the open step while it stays within the step limit, else close
