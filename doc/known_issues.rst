@@ -119,6 +119,14 @@ Weaknesses
      - The table is drawn, but ``make mutants`` is not part of CI and has not
        been run in full. It has 19 control rows and 11 data rows, because a
        unit with an odd share draws the extra row from control logic.
+   * - Elaboration findings in the FI units
+     - The synthesis tool's elaboration check reports array reads whose index
+       range passes the array's length and functions that read signals other
+       than their arguments, in the VOQ scheduler, spray, resequencer and
+       egress. ``make elab`` prints them without failing, because they are not
+       latches, loops, undriven or multiply driven nets.
    * - CI time
      - The fabric testbench takes many minutes to build in Verilator, so CI
-       runs well past its ten-minute aim.
+       runs well past its ten-minute aim (32 minutes on eight cores in a
+       clean clone). The eight-plane fabric build takes longer than the runner's
+       30-minute build limit and is listed as a known issue.
