@@ -141,9 +141,14 @@ def prepare_copy(row, work):
         shutil.copytree(REPO / folder, work / folder)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
+    # Take the recorded line, or the nearest line holding the same text if
+    # edits above it have moved it
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+        holders = [i for i, text in enumerate(lines) if row["old"] in text]
+        if not holders:
+            return False
+        index = min(holders, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     return True
