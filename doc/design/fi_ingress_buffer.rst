@@ -124,7 +124,7 @@ The worst case is a run of reads in one column that all hit one bank of one
 port, which holds that port's writes to that column for the length of the
 run. The run is bounded only by the traffic, not by construction: a port whose
 queue fills is slowed and loses nothing. At full rate on every port with
-every plane reading (test ``fi_ingress_fullrate``), 5,967 chunk writes were
+every plane reading (test ``fi_ingress_fullrate``), 5,963 chunk writes were
 parked, no column queue held more than two, and no port was held by a column.
 
 .. list-table:: RAMs of the manager (per instance, operations per cycle)
@@ -310,8 +310,10 @@ packer chapter: it walks every cell read out of a queue against the packets
 sent to it and checks every header field, every byte, the ends, the close
 rules, the segment limit, the idle-close window against the segment notice
 time, the multicast group, and that ports never interleave inside a segment.
-It takes the time a packet end leaves the input slice from the design, since a
-packet waiting for admission sits there with ``tready`` high.
+It takes the time a packet end leaves the input slice from a monitor bound into
+each port, since a packet waiting for admission sits there with ``tready``
+high. The model reports a packet end without a time as an error, which guards
+against a Verilator optimization that had dropped the monitor's stores.
 
 .. list-table::
    :header-rows: 1
@@ -321,8 +323,9 @@ packet waiting for admission sits there with ``tready`` high.
    * - ``fi_packer_*``
      - Packer with a model of the manager: random column and splice refusals,
        64-byte, 9,216-byte and mixed packets, drops, segment limits 1 and
-       above the range, idle close, queue and class limits, an empty pool, reset
-       in mid-traffic
+       above the range, idle close, sparse packets whose idle closes must come
+       within one sweep of the limit (``fi_packer_idle_sparse``), queue and
+       class limits, an empty pool, reset in mid-traffic
    * - ``fi_voq_bm_*``
      - Manager driven at its packer port with cells in random column order:
        contents and order per queue, queue and class counts and limit bits,
@@ -339,7 +342,59 @@ packet waiting for admission sits there with ``tready`` high.
 
 The full-rate test (``fi_ingress_fullrate``, ``NUM_FI`` = 4,
 ``VOQ_CELLS`` = 8,192, eight planes) measured 3,000 beats in 3,000 cycles on
-each of the four ports, 512 bits per cycle per port.
+each of the four ports, 512 bits per cycle per port. In ``fi_ingress_small``,
+64-byte packets to random queues filled cells with up to four packets each.
+
+Hand-planted faults, each applied to a copy of one file and never to the
+product, were run against the listed test. These are deliberate test bugs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Result
+   * - No forward of the head from the dequeue one cycle ahead
+     - ``fi_voq_bm_backtoback``
+     - caught by ``ats_fi_voq_bm_queues_chk``
+   * - Column writes ignore the read's bank
+     - ``fi_voq_bm_fullrate``
+     - caught by ``ats_fi_voq_bm_column_chk``
+   * - No read forward from a column write queue
+     - ``fi_voq_bm_forward``
+     - caught by the testbench
+   * - ``cont`` never set on a continuation cell
+     - ``fi_packer_random``
+     - caught by the model
+   * - No forward from the last table writes
+     - ``fi_packer_small``
+     - caught by the model
+   * - Segment limit compared with ``>``
+     - ``fi_packer_limits``
+     - caught by the model
+   * - Table written on a dropped packet
+     - ``fi_packer_drops``
+     - caught by ``ats_fi_packer_chk``
+   * - Splice of a queue with one cell taken as empty
+     - ``fi_ingress_random``
+     - caught by ``ats_fi_voq_bm_queues_chk``
+   * - Held count not reduced at a splice
+     - ``fi_voq_bm_random``
+     - caught by ``ats_fi_voq_bm_chk`` (conservation)
+   * - Drops at a first transfer not counted
+     - ``fi_packer_drops``
+     - caught by the testbench
+   * - Queue limit ignored at admission
+     - ``fi_packer_admission``
+     - caught by the testbench
+   * - Idle limit halved in the sweep and the recheck
+     - ``fi_packer_idle_sparse``
+     - caught by the model
+
+Halving the idle limit in only one of the two places changes nothing, since
+the sweep and the recheck in stage C each hold a close back. Before the sparse
+test was added, the doubled fault went unnoticed, because the idle closes of
+the other tests come well after the limit.
 
 Limits and what is not built
 ----------------------------
@@ -355,6 +410,8 @@ Limits and what is not built
   to the pool.
 * An idle close can take one cycle from a port sending only one- and
   two-transfer packets.
-* Timing has not been checked by synthesis. The RAM-to-RAM next-cell path and
-  the 520-way over-limit selection at A are the paths to watch.
+* Timing has not been checked by synthesis. The paths to watch are the
+  RAM-to-RAM next-cell path, the 520-way over-limit selection at A, and the
+  stall chain of a port, which runs from the plane read state through the
+  column ready bits and stages W, C and B to the table read enable at A.
 * No formal proof has been written for either unit.

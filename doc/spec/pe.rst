@@ -44,8 +44,8 @@ When an output link leaves UP, the cells queued for it are discarded at the
 rate it would have sent them, and cells in its transmitter are dropped by the
 link.
 
-Control entries
----------------
+Control entries in the PE
+-------------------------
 
 An addressed entry is forwarded to the link that the route entry of its
 destination FI names. It is dropped, and counts in ``ENTRY_DROP``, when that

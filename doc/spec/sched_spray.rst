@@ -71,8 +71,8 @@ return happens no later than ``GRANT_LIFETIME`` plus two sweep periods after
 the last use. The returned cells are added to the returned total of the
 STATUS entry and requested again as one step.
 
-Control entries
----------------
+Entries sent by the scheduler
+-----------------------------
 
 The scheduler sends REQUEST, STATUS and DISCARD entries, at most one per
 cycle, with its own node number as source, the three flag bits zero and the

@@ -1,0 +1,674 @@
+Credit protocol
+===============
+
+A source FI sends a unicast cell only against credit that the destination FI
+granted, so the cells in flight to a destination never exceed its credit pool.
+Sources ask for credit in whole segments, destinations grant whole segments,
+and the destination puts each flow back in order and declares the cells that
+never come lost. Every count in the protocol is cumulative and is refreshed, so
+any entry may be lost, repeated or overtaken without harm beyond delay. Each
+pair of FIs runs a session, and a reset of either FI, or a long loss of contact
+between them, starts a new one with every count at zero.
+
+A flow is a source FI, a destination FI and a class. The source side of a flow
+is the VOQ and its requester in the source FI. The destination side is the
+flow's entry in the egress credit scheduler and the resequencer.
+
+Entries
+-------
+
+The four addressed entries of the protocol are laid out in the section on
+control entries. This section gives their meaning. All counts are cumulative within
+a session, and a session starts every count at zero.
+
+.. list-table:: Addressed entry fields used by the protocol
+   :header-rows: 1
+
+   * - Entry
+     - Direction
+     - Field
+     - Meaning
+   * - REQUEST
+     - source to destination
+     - ``req_total``
+     - Cells requested in this session. It only ever stops at a segment end.
+   * -
+     -
+     - ``seg_end``
+     - The oldest segment end above the grant total the source has seen,
+       or ``req_total`` if no requested segment ends above it
+   * - STATUS
+     - source to destination
+     - ``ret_total``
+     - Credits returned unused in this session
+   * -
+     -
+     - ``next_seq``
+     - The sequence number the source will stamp next on this flow
+   * - GRANT
+     - destination to source
+     - ``grant_total``
+     - Cells granted in this session. It always stops at a ``seg_end`` or a
+       ``req_total`` that the destination received.
+   * - DISCARD
+     - source to destination
+     - ``seq_a``, ``seq_b``, ``b_valid``
+     - One or two sequence numbers of cells discarded from the plane queue of
+       a link that went down. Sent once and never refreshed.
+
+A receiver takes a 14-bit count only if it is ahead of the last value it took
+by 1 to 8,191, and takes each field of an entry on its own. A 12-bit
+``next_seq`` is taken only if it is ahead by 1 to 2,047. Values that are not
+ahead are stale and are ignored.
+
+Session flags
+~~~~~~~~~~~~~
+
+The three flag bits of every addressed entry carry the session state of the
+sender toward the receiver.
+
+.. list-table:: Flags (``flags``, bits 36:34 of the entry)
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - ``SYNC``
+     - The sender has no session with the receiver and is asking for one.
+       The payload is zero and is ignored.
+   * - 1
+     - ``ACK``
+     - With ``SYNC`` only: the sender has received a ``SYNC`` entry from the
+       receiver since its own ``SYNC`` phase began
+   * - 2
+     -
+     - Zero. A receiver ignores it.
+
+A session entry is a STATUS entry for class 0 with ``SYNC`` set. Every other
+entry has ``SYNC`` and ``ACK`` clear.
+
+Normal operation
+----------------
+
+Requests
+~~~~~~~~
+
+The VOQ of a flow holds whole segments, and a segment always ends at a packet
+end. The requester advances ``req_total`` one whole segment at a time, and
+only while ``req_total`` minus the grant total it has seen stays within
+``REQUEST_WINDOW``. It refreshes the REQUEST entry of each flow with the
+current ``req_total`` and ``seg_end``.
+
+``REQUEST_WINDOW`` must lie between these bounds:
+
+* at least the longest segment the packer can build, which is ``SEG_LEN`` +
+  38 cells for 9,216-byte packets,
+* at most ``CREDIT_POOL``, ``SOURCE_CAP``, ``TOTAL_LIMIT`` and every
+  ``CLASS_LIMIT``, so that the largest grant the destination may have to make
+  fits once its egress has drained.
+
+Grants
+~~~~~~
+
+The destination grants to a flow by moving its ``grant_total`` up to the
+``seg_end`` or the ``req_total`` it last took, never to any other value. The
+grant unit is the difference from the current ``grant_total``, which the
+request window bounds. A grant is made only if, after it,
+
+* credits outstanding in all stay within ``CREDIT_POOL``,
+* credits outstanding plus unicast cells in the egress buffer stay within
+  ``TOTAL_LIMIT``, and within ``CLASS_LIMIT`` for the class,
+* the flow's credits outstanding stay within ``SOURCE_CAP``.
+
+Credits outstanding for a flow are ``grant_total`` minus cells received,
+minus cells declared lost, minus ``ret_total``. A credit ends when its cell is
+written into the egress buffer, when the cell is declared lost, or when it is
+returned. Cells waiting in the egress buffer for order or for the rest of
+their packet count against the total and class limits only.
+
+Because every grant covers whole segments, every packet that has a cell in
+the egress buffer has all its other cells granted, and the egress buffer
+always drains. If a grant could stop inside a segment, the limits could fill
+with partial packets whose remaining cells can never be granted (see
+`Counterexample tests`_).
+
+A unit that fits the scheduler's weights but not the pool or limits is not
+skipped in favour of smaller ones within its class. The class waits for the
+pool, so a long segment is not starved by short ones.
+
+Sending and the grant lifetime
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The source sends exactly the granted cells, in queue order, and stamps each
+with the flow's next sequence number. It refreshes the STATUS entry of each
+flow with ``ret_total`` and ``next_seq``.
+
+A segment whose first cell has been sent is always sent whole. Granted
+segments that have not started and stay unused for ``GRANT_LIFETIME`` cycles
+are returned: ``ret_total`` grows by their cells, and the segments count as
+unrequested again, to be requested anew. A source returns credit only when
+``req_total`` equals the grant total it has seen. At that point the
+destination has granted everything it was asked for, so no grant can be on its
+way that would be applied to the wrong cells once the returned segments move
+back in the queue. While it holds expired credit the source requests nothing
+more for that flow.
+
+Resequencing
+~~~~~~~~~~~~
+
+For each flow the resequencer keeps the expected sequence number ``E``, the
+last ``next_seq`` taken (``N``), a list of waiting cells per plane and the
+discard numbers it has stored. Each plane delivers a flow's cells in the
+order they were stamped. A cell whose number is 0 to ``TOTAL_LIMIT`` - 1
+ahead of ``E`` is written into the egress buffer and ends its credit. Any
+other cell is late, repeated or unknown, and is dropped and counted. Note
+that the window is the total limit and not the source cap, because a flow's
+credit ends at the write and the source may be granted more while earlier
+cells still wait for ``E``. The cell numbered ``E`` is released from the head
+of whichever list holds it.
+
+A flow is blocked on ``E`` when ``N`` is ahead of ``E`` and no list has ``E``
+at its head. A blocked flow records the time it became blocked, and the
+record restarts every time ``E`` changes.
+
+Loss declaration
+~~~~~~~~~~~~~~~~
+
+A blocked flow declares ``E`` lost when one of these holds:
+
+#. A DISCARD entry named ``E``.
+#. Every plane's list holds a cell, so every plane has passed ``E``. This
+   rule is used only while every plane link of the destination has been UP
+   for at least ``LOSS_TIMEOUT`` cycles.
+#. The flow has been blocked on ``E`` for ``LOSS_TIMEOUT`` cycles.
+
+Nothing is declared lost unless it is below ``N``, so a cell that the source
+still holds granted is never taken for lost. Declaring a cell lost ends its
+credit, advances ``E``, discards the packet that the cell belongs to and
+every following cell until the next packet start.
+
+The destination takes a discard number ``q`` when ``q`` is 0 to
+``TOTAL_LIMIT`` - 1 ahead of ``E``, ignores it when it is behind, and counts
+an error otherwise. It stores at least two per flow and may drop others, in
+which case the loss waits for rule 2 or 3.
+
+Timing bounds
+~~~~~~~~~~~~~
+
+The rules rely on a bound on transit. Let ``T`` be the longest time a unicast
+cell can take from being stamped to arriving or being dropped, or an
+addressed entry from being sent to arriving or being dropped, with every queue
+on the way full. ``T`` is a property of the fabric's configuration, and you
+must keep the following relations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Bound
+     - What breaks otherwise
+   * - ``LOSS_TIMEOUT``
+     - greater than ``T``
+     - An intact cell is declared lost.
+   * - ``QUIET_TIME``
+     - greater than ``2 * T``
+     - A session takes a late acknowledgement of an older session and mixes
+       the counts of two sessions.
+   * - Settle time, ``QUIET_TIME`` / 2
+     - greater than ``T``
+     - A late session entry tears down a session that has just come up.
+   * - Reclaim time, ``QUIET_TIME``
+     - greater than ``T``
+     - Reclaimed credit is granted again while old cells are still in flight.
+   * - Links held DOWN after reset
+     - at least ``2 * QUIET_TIME`` (reset value)
+     - Peers do not drop the session, and the old cells of a peer arrive
+       while the reset FI grants its full pool to others.
+
+The last row assumes that REACH entries show a change of a PE link at every
+FI within ``QUIET_TIME``.
+
+Sessions
+--------
+
+Each FI keeps one session state for every other FI. It covers both
+directions and every class of the flows between the two. The states are
+QUIET, SYNC and UP.
+
+.. list-table:: Session states
+   :header-rows: 1
+
+   * - State
+     - Sends to the peer
+     - Takes from the peer
+   * - QUIET, for ``QUIET_TIME`` cycles
+     - Nothing
+     - Nothing. Every entry and cell is dropped.
+   * - SYNC
+     - Session entries, refreshed, with ``ACK`` set once it has received a
+       session entry from the peer in this state
+     - Session entries. Other entries are dropped, and so are cells.
+   * - UP
+     - Every entry of the protocol, and cells
+     - Every entry and cell
+
+A session goes from SYNC to UP when it receives a session entry with ``ACK``
+set, or when it receives any other entry after it has received a session
+entry in this SYNC phase. The second way is needed because the peer may
+already be UP and no longer sends session entries.
+
+For the first ``QUIET_TIME`` / 2 cycles after it comes up (the settle time) a
+session ignores session entries. After that, a session entry without ``ACK``
+means that the peer has started a new session, and the session flushes. A
+session entry with ``ACK`` is a late entry of the handshake and is ignored.
+
+Flush
+~~~~~
+
+A flush drops everything the FI holds for the session with that peer and
+enters QUIET. A flush happens when:
+
+* the FI is reset, for every peer at once,
+* a session that is UP receives a session entry without ``ACK`` after its
+  settle time,
+* the peer has been unreachable for ``QUIET_TIME`` cycles while the session is
+  UP. The peer is unreachable when, on every plane, the FI's own link is not
+  UP or the REACH entries of that plane show the peer's link DOWN. The timer
+  restarts as soon as the peer is reachable again. This is how the credit
+  held by a peer that died is reclaimed.
+
+.. list-table:: What a flush clears
+   :header-rows: 1
+
+   * - Side
+     - Cleared
+     - Kept
+   * - Destination (flows from the peer)
+     - Request, grant and return totals, ``N``, ``E``, stored discards and
+       blocked timers. Waiting cells and open packets are freed. Credits
+       outstanding are released to the pool and limits.
+     - Complete packets already queued for a host port
+   * - Source (flows to the peer)
+     - Request, grant and return totals, sequence numbers, credit balance,
+       and the rest of a segment whose first cells were sent
+     - Whole segments not yet sent, which are requested again in the next
+       session. Cells already stamped still leave their plane queues and are
+       dropped at the peer.
+
+A reset clears the source's queues as well.
+
+After a reset an FI keeps every plane link DOWN for at least twice the reset
+value of ``QUIET_TIME``, and longer if the initialization sweep takes longer.
+Every peer therefore sees it unreachable for the reclaim time and flushes
+before any of its old cells could arrive while the reset FI grants credit to
+others.
+
+Example
+~~~~~~~
+
+FI 5 resets while FI 2 holds 40 granted credits toward it and has 12 cells on
+their way.
+
+#. FI 5 keeps its links DOWN. The PEs drop the cells queued for it.
+#. After ``QUIET_TIME`` cycles of FI 5 unreachable, FI 2 flushes its session
+   with FI 5. Its 40 credits are gone with the session, and it enters QUIET.
+#. FI 5's links come up. It is in QUIET or SYNC with every peer, and sends
+   session entries once its own quiet time has passed.
+#. FI 2 leaves QUIET and sends session entries. Each side sets ``ACK`` once it
+   has received the other's, and each goes UP on an entry with ``ACK`` set.
+#. FI 2 requests its queued segments from zero. FI 5 grants them and
+   expects sequence number 0.
+
+Credit scheduler pipeline
+-------------------------
+
+The egress credit scheduler decides at most one grant per cycle in three
+stages. Every table has exactly one writer, so no two agents write a table
+entry in one cycle.
+
+.. list-table:: Tables (one entry per source FI and class)
+   :header-rows: 1
+
+   * - Table
+     - Holds
+     - Written by
+   * - Request
+     - ``req_total``, ``seg_end``
+     - Request port
+   * - Grant
+     - ``grant_total``, DWRR deficit
+     - Scheduler stage 3
+   * - Resolve
+     - Cells received plus cells declared lost
+     - Resolve port (egress buffer writes and loss declarations)
+   * - Return
+     - ``ret_total``
+     - Status port
+
+Flops hold a ``want`` bit per flow, the session gate per peer, and the pool,
+total and class counters. Each port is a two-stage read-modify-write: it reads
+its table in the first cycle and writes it in the second, and a second
+operation on the same flow in the next cycle takes the value from the second
+stage instead of the table.
+
+.. list-table:: Scheduler stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1 Select
+     - The arbiter picks a flow with ``want`` set whose session is open and
+       which is not in stage 2 or 3. It reads all four tables. The operation
+       is marked stale if the request port writes that flow in this cycle.
+   * - 2 Decide
+     - It takes ``seg_end``, else ``req_total``, if that is ahead of
+       ``grant_total`` and the unit fits the pool and limit counters and the
+       source cap. It checks the session gate again. A grant is added to the
+       pool and limit counters at once. The operation is marked stale if the
+       request port writes the flow in this cycle.
+   * - 3 Write
+     - It writes the grant table and sends the GRANT entry. It clears
+       ``want`` if the grant reached the ``req_total`` read in stage 1, unless
+       the operation is stale or the request port writes the flow in this
+       cycle.
+
+The pool counter takes, in one adder each cycle, the grant decided in stage 2
+and the decrements that the resolve and status ports write in that cycle.
+Because a grant is counted in stage 2, the next decision sees it and needs no
+bypass. A stale read of the resolve or return table only makes credits
+outstanding look larger, which is safe.
+
+A flush of a session closes the gate first, so the ports drop that peer's
+entries and cells from then on. For each flow of the peer a flush operation
+then enters stage 1 ahead of any grant, but only once no port stage and no
+scheduler stage holds the flow, so the counts it reads are final. Stage 2
+subtracts the flow's credits outstanding from the counters, stage 3 zeroes the
+grant table, and zero operations then pass through each port. The gate opens
+again when every table of the flow is zero.
+
+The three rules that keep this correct are the same-flow exclusion in stage
+1, the gate check in stage 2, and the stale mark that keeps ``want`` set.
+`Model checks`_ lists the faults that appear without each of them.
+
+Model checks
+------------
+
+Two Murphi models check the protocol and the pipeline. ``make model`` runs
+``model/run.sh``, which builds each model with Rumur on one core, runs it, and
+prints the states explored and the verdict. It fails if Rumur is missing, if a
+model does not finish within 300 s, if a model finds an error, or if a copy
+with a deliberate bug is not caught.
+
+Message model
+~~~~~~~~~~~~~
+
+``model/credit_proto.m`` models up to two sources, one destination and up to
+two planes, at the smallest sizes at which requests collide. A source and the
+destination each run the session state machine for their pair. In some
+configurations the destination also has a competing flow, which takes
+whatever pool credit is left.
+
+.. list-table:: Model sizes
+   :header-rows: 1
+
+   * - Item
+     - Model
+   * - Credit pool, source cap, request window
+     - 2 cells each
+   * - Total limit
+     - 3 cells
+   * - Segments
+     - 1 or 2 cells, one packet each
+   * - Counts and sequence numbers
+     - 4 bits. The first session starts at 14 so both wrap.
+   * - Plane queue toward the destination
+     - 2 cells per source and plane
+   * - Entries in flight
+     - One of each kind per direction, two session entries
+   * - Time
+     - In ticks. A cell or entry crosses at most one tick (``T``), the loss
+       timeout is 2, the quiet time 3, the settle time 2, the reclaim time 2
+       and the reset hold-down 3.
+
+Every entry may be lost at any time, a later entry may overtake an earlier one
+of another kind, and a source may refresh an entry at any time. A cell may be
+dropped on a plane, and a plane link of a source may go down, which discards
+the cells in its queue and sends a DISCARD entry. A source may return unused
+credit at any time the rules allow, which covers every grant lifetime. A
+message that the receiver's state does not allow is an error: a grant beyond
+the request or inside a segment, a request beyond the window, a return of more
+than is outstanding, a ``next_seq`` or discard beyond the credit of the flow,
+and a cell outside the window, repeated, out of plane order or without credit.
+
+The model checks these properties in every state:
+
+* the pool and the total limit are never exceeded,
+* the cells that can still reach the destination, of any session, never
+  exceed the pool,
+* per flow, credits outstanding at the destination equal grants on their way
+  plus unused credit at the source plus cells on their way or lost and not
+  yet declared plus returns on their way,
+* no entry or cell of one session is taken by another, and neither end pairs
+  one session with two,
+* no intact cell is declared lost, and nothing is declared lost that was not
+  sent,
+* cells are released in order, and a packet is never joined across a loss,
+* and, as liveness, from every state the fabric can reach a state where every
+  queued segment has been delivered or declared lost, every credit has come
+  back and the egress has drained.
+
+Each configuration of the one model file switches some features off to stay
+within the time limit. The times are wall-clock times of one run of ``make
+model`` on one core, including Rumur's liveness phase, with compilation
+(about a minute per configuration) not counted. A whole ``make model`` run,
+with the deliberate bugs below, takes about 30 minutes.
+
+.. list-table:: Message model runs (``make model``)
+   :header-rows: 1
+
+   * - Run
+     - Covers
+     - States
+     - Time
+   * - ``pool``
+     - Two sources with two segments each colliding on the pool and limit.
+       Untimed, no loss.
+     - 273,544
+     - 61 s
+   * - ``pool_return``
+     - Two sources, one segment each, with a grant return
+     - 7,899
+     - 1 s
+   * - ``segments``
+     - One source with three segments, two returns, and entries refreshed at
+       any time so stale values arrive late
+     - 514,986
+     - 56 s
+   * - ``loss``
+     - One source on two planes with cell loss, a link going down with its
+       DISCARD entry, the loss timeout, a return, and a competing flow
+     - 262,553
+     - 36 s
+   * - ``restart``
+     - One source, one segment, reset of the source and of the destination,
+       session entries and counts with bounded delay
+     - 769,122
+     - 71 s
+   * - ``dst_reset``
+     - Reset of the destination with a competing flow
+     - 339,335
+     - 37 s
+   * - ``reclaim``
+     - A link outage, and a source that dies holding credit, with a
+       competing flow
+     - 566,635
+     - 42 s
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``model/credit_pipe.m`` is the scheduler pipeline above, cycle by cycle, with
+all four tables, the ``want`` bits, the session gates, the counters, the three
+port stages and the three scheduler stages, and no other stalls or bypasses.
+One rule is one clock cycle. Its inputs are a request entry, a cell written
+into the egress buffer, a return, a host drain, a session flush and the flow
+the arbiter picks, any of them in the same cycle. It has two flows, 3-bit
+counts, a pool of 2, a total limit of 3, a source cap of 2, a window of 2,
+segments of 1 or 2 cells, three requests and one flush per run.
+
+It checks that the pool counter equals the credit really outstanding plus the
+decrements on their way, that it never drops below the credit outstanding or
+below zero, that the grant, resolve and return tables match what was decided
+and received, that every grant stops at a requested segment end and is
+decided on the current grant total, and that no flow with an ungranted
+request has ``want`` clear. As liveness, every request can be granted. The
+run (``make model``) explores 197,493 states in 121 s.
+
+Deliberate bugs
+~~~~~~~~~~~~~~~
+
+``model/run.sh`` also applies each of these deliberate test bugs to a copy of
+a model and expects the named check to fail. They show that each check can
+fail. None of them is in the models themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Bug
+     - Caught by
+   * - ``bug_split_grant``
+     - The destination grants one cell at a time
+     - ``grant ends inside a segment``
+   * - ``bug_split_deadlock``
+     - As above, the source accepts it, total limit 2
+     - liveness
+   * - ``bug_block_timer``
+     - The blocked timer is not restarted when ``E`` advances
+     - ``intact cell declared lost``
+   * - ``bug_short_timeout``
+     - Loss timeout equal to ``T``
+     - ``intact cell declared lost``
+   * - ``bug_loss_unsent``
+     - Loss declared without ``N`` ahead of ``E``
+     - ``cell declared lost that was never lost``
+   * - ``bug_early_return``
+     - Credit returned while requests are outstanding
+     - ``grant ends inside a segment``
+   * - ``bug_short_quiet``
+     - Quiet time equal to ``2 * T``
+     - ``destination took entries of two source sessions``
+   * - ``bug_no_entry_up``
+     - SYNC goes UP only on an entry with ``ACK``
+     - liveness
+   * - ``bug_short_hold``
+     - Reset hold-down shorter than the reclaim time
+     - ``cells in flight never exceed the pool``
+   * - ``bug_short_reclaim``
+     - Reclaim time equal to ``T``
+     - ``cells in flight never exceed the pool``
+   * - ``bug_no_reclaim``
+     - An unreachable source is never reclaimed
+     - liveness
+   * - ``bug_same_flow``
+     - Stage 1 may pick a flow that is in stage 2 or 3
+     - ``decision on a stale grant total``
+   * - ``bug_no_forward``
+     - The resolve port does not forward from its second stage
+     - ``resolve and return tables exact``
+   * - ``bug_want_cleared``
+     - Stage 3 clears ``want`` without the stale mark
+     - ``no request left without want``
+   * - ``bug_no_gate_check``
+     - Stage 2 does not check the session gate again
+     - ``pool counter exact``
+   * - ``bug_flush_no_wait``
+     - A flush does not wait for the ports
+     - ``pool counter below zero``
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* One class. Classes share only the pool and limits, which a second source or
+  the competing flow exercises. Strict priority and DWRR fairness, and the
+  rule that a class waits for a long unit, are not checked, because
+  reachability of a good state does not show the absence of starvation.
+* Data in one direction. The session state covers both directions of a pair,
+  and the reverse flows are symmetric.
+* Failures of a destination's own plane links, other than a whole FI going
+  down. The restriction on loss rule 2 is not checked.
+* Reachability is exact in the model, with its lag folded into the reclaim
+  time. Lost REACH entries are not modelled.
+* Multicast.
+* The models use no more than one reset of each FI, one link failure, one
+  death, and a few segments per run, as the table of runs gives.
+* The pipeline model leaves out the DWRR deficit (written only by stage 3, so
+  the same-flow exclusion covers it), class limits, and loss declarations,
+  which use the resolve port exactly as cells do.
+
+Counterexample tests
+--------------------
+
+The models found these faults on the way to the rules above. Each is written
+as a directed test for the fabric testbench, or for the credit scheduler's
+own testbench where it says so. None of them has been run yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Status
+   * - Blocked timer restart
+     - FI 0 sends cells ``n`` and ``n + 1`` of one flow on two planes. The
+       link model drops ``n`` and holds ``n + 1`` for ``LOSS_TIMEOUT`` - 100
+       cycles.
+     - ``n`` is declared lost once. ``n + 1`` is delivered and is not declared
+       lost.
+     - Not yet run
+   * - Reorder window is the total limit
+     - FI 0 sends a flow at full rate. The link model holds one cell for 2,000
+       cycles while the rest arrive.
+     - Every cell up to ``TOTAL_LIMIT`` - 1 ahead of the held one is
+       accepted, no cell is dropped as out of window, and the packets come
+       out in order.
+     - Not yet run
+   * - Double restart within the quiet time
+     - Set ``QUIET_TIME`` just above twice the transit bound of the link
+       models. Reset FI 1. When its session with FI 0 comes up, reset FI 1
+       again within 200 cycles, while the link model delays FI 0's session
+       entries by the transit bound.
+     - FI 0 and FI 1 end up UP in one session. No grant beyond a request or
+       inside a segment is seen, credit is conserved and traffic resumes.
+     - Not yet run
+   * - Whole-segment grants under a full limit
+     - ``CREDIT_POOL`` 64, ``TOTAL_LIMIT`` 64, ``REQUEST_WINDOW`` 64,
+       ``SEG_LEN`` 1. Four FIs send 9,216-byte packets in one class to FI 0,
+       whose egress ports hold ``tready`` low for 5,000 cycles.
+     - Every GRANT entry stops at a ``seg_end`` or ``req_total`` FI 0
+       received, no packet waits for a cell that cannot be granted, and every
+       packet is delivered after ``tready`` rises.
+     - Not yet run
+   * - Reset hold-down
+     - FI 2 holds grants from FI 0 with cells in flight. Reset FI 0 in
+       mid-traffic.
+     - FI 0's links stay DOWN for at least twice ``QUIET_TIME``. FI 2 flushes
+       its session before FI 0's links come up. Cells in flight toward FI 0
+       never exceed ``CREDIT_POOL``.
+     - Not yet run
+   * - Reclaim timer restart
+     - Take all links of FI 3 down for ``QUIET_TIME`` / 2 cycles, bring them
+       up, and 100 cycles later take them down for good, with a cell of FI 3
+       in flight to FI 0.
+     - FI 0 reclaims FI 3's credit ``QUIET_TIME`` cycles after the second
+       outage began, not earlier, and cells in flight toward FI 0 never exceed
+       ``CREDIT_POOL``.
+     - Not yet run
+   * - Grant after a flush (credit scheduler testbench)
+     - Flush a source's session in the cycle after stage 1 picked one of its
+       flows.
+     - No GRANT entry leaves for that source after the flush, and the pool
+       counter returns to zero when all traffic has drained.
+     - Not yet run
