@@ -62,6 +62,21 @@ Built and tested at unit level:
   allocator and plane queues, resequencer and egress, egress credit scheduler
 * CSR block for both chips and the C register header
 
+Fabric tests (`make test`, Verilator, four FIs and four PEs at four planes)
+that pass: one packet end to end, random unicast of 64 to 9,216 bytes with
+random `tready`, host drops, reset of the fabric in mid-traffic, reset of a PE
+alone, allocators synchronized onto one plane, cell drop and corruption, plane
+down and plane drop mid-packet, sequence wrap and a weight change with credit
+outstanding. The same tests in the four-state simulator are known issues.
+
+Credit protocol (`make model`): eight Murphi runs of the message model and the
+credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
+counts and what they leave out.
+
+Synthesis at the slow corner (`make synth`, results in
+`doc/design/timing.rst`): the PE top at 16 links, the plane link, the credit
+scheduler and the CSR meet 450 MHz. Five FI units do not yet.
+
 Proofs (`make formal`): the spray's round robin and the plane queue bound
 N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The buffer
 managers and the credit pool have bounded proofs, whose depths are in
@@ -69,7 +84,7 @@ managers and the credit pool have bounded proofs, whose depths are in
 
 ## Known issues
 
-The list of known issues is kept in `doc/known_issues.rst`. Multicast,
-resequencer loss declaration from discard entries, the session restart, DWRR
-shares measured at the fabric level and the three fabric targets are not
-finished there.
+Every known issue is listed with its reason in `doc/known_issues.rst`.
+Multicast, the session restart in RTL, loss declaration from discard entries,
+timing closure of five FI units and the layout run are not finished, and the
+throughput, fairness and isolation targets have not been measured.
