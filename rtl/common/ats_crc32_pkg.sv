@@ -60,4 +60,67 @@ package ats_crc32_pkg;
     return ~state;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Cell CRC by position
+  // ---------------------------------------------------------------------------
+  // The cell CRC runs over the 256 bytes of a cell in beat order, with the
+  // header CRC field zero. It is affine in the cell bits, so a cell's CRC is
+  // CRC32_ZERO_CELL XORed with the response of every bit that is set, and each
+  // 128-bit chunk adds a term that depends only on its bits and its column.
+  localparam int CELL_BITS = 2048;
+  localparam int CHUNK_BITS = 128;
+  localparam int CELL_CHUNKS = CELL_BITS / CHUNK_BITS;
+
+  typedef logic [CELL_BITS-1:0][CRC32_WIDTH-1:0] crc32_cell_table_t;
+
+  // Advance a linear state over one zero bit
+  function automatic logic [31:0] crc32_zero_step(logic [31:0] state);
+    return (state >> 1) ^ (state[0] ? CRC32_POLY_REFLECTED : 32'h0);
+  endfunction
+
+  // Entry m is the change to the finished CRC when cell bit m is set. The last
+  // bit feeds the polynomial straight in, and every bit before it sees one more
+  // zero step.
+  function automatic crc32_cell_table_t crc32_cell_table();
+    crc32_cell_table_t table_value;
+    logic [31:0] response;
+    response = CRC32_POLY_REFLECTED;
+    for (int m = CELL_BITS - 1; m >= 0; m--) begin
+      table_value[m] = response;
+      response = crc32_zero_step(response);
+    end
+    return table_value;
+  endfunction
+
+  localparam crc32_cell_table_t CRC32_CELL_TABLE = crc32_cell_table();
+
+  // CRC of a cell of 256 zero bytes
+  function automatic logic [31:0] crc32_zero_cell();
+    logic [31:0] state;
+    state = 32'hFFFF_FFFF;
+    for (int m = 0; m < CELL_BITS; m++) state = crc32_zero_step(state);
+    return ~state;
+  endfunction
+
+  localparam logic [31:0] CRC32_ZERO_CELL = crc32_zero_cell();
+
+  // Term of one chunk in a given column (column 0 is the header)
+  function automatic logic [31:0] crc32_chunk_term(logic [CHUNK_BITS-1:0] chunk, int column);
+    logic [31:0] term;
+    term = '0;
+    for (int k = 0; k < CHUNK_BITS; k++) begin
+      if (chunk[k]) term ^= CRC32_CELL_TABLE[CHUNK_BITS*column+k];
+    end
+    return term;
+  endfunction
+
+  // Move a chunk's term n columns toward the cell start, for a running CRC
+  // that does not yet know the column a chunk will end in
+  function automatic logic [31:0] crc32_term_shift(logic [31:0] term, int columns);
+    logic [31:0] state;
+    state = term;
+    for (int m = 0; m < CHUNK_BITS * columns; m++) state = crc32_zero_step(state);
+    return state;
+  endfunction
+
 endpackage
