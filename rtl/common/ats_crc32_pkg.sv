@@ -69,7 +69,6 @@ package ats_crc32_pkg;
   // 128-bit chunk adds a term that depends only on its bits and its column.
   localparam int CELL_BITS = 2048;
   localparam int CHUNK_BITS = 128;
-  localparam int CELL_CHUNKS = CELL_BITS / CHUNK_BITS;
 
   typedef logic [CELL_BITS-1:0][CRC32_WIDTH-1:0] crc32_cell_table_t;
 
