@@ -81,6 +81,10 @@
 #define ATS_FI_MCAST_RESUME    0x1ACu
 #define ATS_FI_EPOCH_MIN       0x1B0u
 #define ATS_FI_QUIET_TIME      0x1B4u
+#define ATS_FI_STOP_MARGIN     0x1B8u
+#define ATS_FI_STOP_HYSTERESIS 0x1BCu
+#define ATS_FI_MCAST_TOTAL_PAUSE  0x1C0u
+#define ATS_FI_MCAST_TOTAL_RESUME 0x1C4u
 
 /* PE registers */
 #define ATS_PE_OUT_WEIGHT(c)   (0x100u + 4u * (uint32_t)(c))

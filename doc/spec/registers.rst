@@ -209,6 +209,25 @@ FI registers
      - ``QUIET_TIME``
      - 8,192
      - [15:0] quiet time of a new session, in cycles
+   * - 0x1B8
+     - ``STOP_MARGIN``
+     - 64
+     - [15:0] cells below a queue's admission limit at which its stop bit is
+       raised, the room a host needs to react
+   * - 0x1BC
+     - ``STOP_HYSTERESIS``
+     - 32
+     - [15:0] cells below the raise level at which a stop bit is lowered
+   * - 0x1C0
+     - ``MCAST_TOTAL_PAUSE``
+     - 576
+     - [15:0] multicast cells held, open segments included, above which every
+       multicast class is paused
+   * - 0x1C4
+     - ``MCAST_TOTAL_RESUME``
+     - 448
+     - [15:0] multicast cells held, open segments included, below which that
+       pause is lifted
 
 Every FI register in this table is RW.
 
@@ -228,8 +247,10 @@ PE registers
      - [7:0] weight of class 0 to 5 at every output
    * - 0x118
      - ``ALPHA``
-     - 1
-     - [2:0] dynamic threshold shift of the shared buffer
+     - 0x249249
+     - Bits ``3c+2:3c`` give the dynamic threshold shift of class ``c``: an
+       output's class queue is at its threshold when it holds at least the
+       free cells shifted right by this amount
    * - 0x11C
      - ``MCAST_CAP``
      - ``PE_CELLS`` / 4

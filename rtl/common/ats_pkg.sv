@@ -402,6 +402,10 @@ package ats_pkg;
     logic [CELL_COUNT_WIDTH-1:0]                       mcast_pause_threshold;
     logic [CELL_COUNT_WIDTH-1:0]                       mcast_resume_threshold;
     logic [TIMER_WIDTH-1:0]                            epoch_min_interval;
+    logic [CELL_COUNT_WIDTH-1:0]                       stop_margin;
+    logic [CELL_COUNT_WIDTH-1:0]                       stop_hysteresis;
+    logic [CELL_COUNT_WIDTH-1:0]                       mcast_total_pause_threshold;
+    logic [CELL_COUNT_WIDTH-1:0]                       mcast_total_resume_threshold;
   } fi_cfg_t;
 
   typedef struct packed {
@@ -412,7 +416,7 @@ package ats_pkg;
     logic [TIMER_WIDTH-1:0]                            crc_error_window;
     logic [TIMER_WIDTH-1:0]                            refresh_interval;
     logic [NUM_WEIGHTED_CLASSES-1:0][WEIGHT_WIDTH-1:0] out_weight;
-    logic [2:0]                                        alpha_shift;
+    logic [NUM_CLASSES-1:0][2:0]                       alpha_shift;
     logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
   } pe_cfg_t;
 

@@ -140,8 +140,8 @@ module ats_csr
         unit_reg_mask[weight]    = 32'h0000_00FF;
         unit_reg_present[weight] = 1'b1;
       end
-      unit_reg_reset[6]   = 32'd1;
-      unit_reg_mask[6]    = 32'h0000_0007;
+      unit_reg_reset[6]   = 32'h0024_9249;
+      unit_reg_mask[6]    = 32'h00FF_FFFF;
       unit_reg_present[6] = 1'b1;
       unit_reg_reset[7]   = 32'(PE_CELLS / 4);
       unit_reg_mask[7]    = 32'h0000_FFFF;
@@ -206,6 +206,13 @@ module ats_csr
       unit_reg_reset[45]    = 32'd8192;
       unit_reg_mask[45:42]  = {4{32'h0000_FFFF}};
       unit_reg_present[45:42] = '1;
+      // STOP_MARGIN, STOP_HYSTERESIS, MCAST_TOTAL_PAUSE, MCAST_TOTAL_RESUME at 0x1B8
+      unit_reg_reset[46]    = 32'd64;
+      unit_reg_reset[47]    = 32'd32;
+      unit_reg_reset[48]    = 32'd576;
+      unit_reg_reset[49]    = 32'd448;
+      unit_reg_mask[49:46]  = {4{32'h0000_FFFF}};
+      unit_reg_present[49:46] = '1;
     end
   end
 
@@ -624,6 +631,10 @@ module ats_csr
     fi_cfg.mcast_resume_threshold = unit_reg_q[43][15:0];
     fi_cfg.epoch_min_interval     = unit_reg_q[44][15:0];
     fi_cfg.quiet_time             = unit_reg_q[45][15:0];
+    fi_cfg.stop_margin                  = unit_reg_q[46][15:0];
+    fi_cfg.stop_hysteresis              = unit_reg_q[47][15:0];
+    fi_cfg.mcast_total_pause_threshold  = unit_reg_q[48][15:0];
+    fi_cfg.mcast_total_resume_threshold = unit_reg_q[49][15:0];
     if (IS_PE) fi_cfg = '0;
   end
 
@@ -638,7 +649,9 @@ module ats_csr
     for (int weight = 0; weight < NUM_WEIGHTED_CLASSES; weight++) begin
       pe_cfg.out_weight[weight] = unit_reg_q[weight][7:0];
     end
-    pe_cfg.alpha_shift = unit_reg_q[6][2:0];
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      pe_cfg.alpha_shift[class_index] = unit_reg_q[6][3*class_index+:3];
+    end
     pe_cfg.mcast_cap   = unit_reg_q[7][15:0];
     if (!IS_PE) pe_cfg = '0;
   end
