@@ -31,7 +31,7 @@ bind ats_fi_voq_sched ats_fi_voq_sched_chk #(
     .free_in_ready   (free_in_ready),
     .adjust_valid    (adjust_valid),
     .adjust_sub      (adjust_sub),
-    .adjust_balance  (u_credit.balance_q[adjust_voq]),
+    .adjust_balance  (u_credit.balance_q[adjust_voq] - CREDIT_COUNT_WIDTH'(u_credit.same)),
     .state_write     (u_engine.state_write),
     .end_count       (u_engine.state_next.end_count),
     .discard_push    (u_entry.pair_push),

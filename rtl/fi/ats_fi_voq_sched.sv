@@ -99,8 +99,8 @@ module ats_fi_voq_sched
   // ---------------------------------------------------------------------------
   // Step lists
   // ---------------------------------------------------------------------------
-  logic                       take_valid;
-  logic [    QUEUE_WIDTH-1:0] take_voq;
+  logic                       take_ahead_valid;
+  logic [    QUEUE_WIDTH-1:0] take_ahead_voq;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  SEG_LEN_WIDTH-1:0] take_cells;
   logic                       fresh_left;
@@ -109,6 +109,8 @@ module ats_fi_voq_sched
   logic [  SEG_LEN_WIDTH-1:0] open_read_cells;
   logic                       touch_valid;
   logic [    QUEUE_WIDTH-1:0] touch_voq;
+  logic                       touch_next_valid;
+  logic [    QUEUE_WIDTH-1:0] touch_next_voq;
   logic                       node_write_valid;
   logic [     NODE_WIDTH-1:0] node_write_addr;
   logic [     NODE_WIDTH-1:0] node_write_next;
@@ -144,13 +146,15 @@ module ats_fi_voq_sched
       .rst_n           (rst_n),
       .seg_valid       (bm_sched_seg_valid),
       .seg             (bm_sched_seg),
-      .take_valid      (take_valid),
-      .take_voq        (take_voq),
+      .take_ahead_valid(take_ahead_valid),
+      .take_ahead_voq  (take_ahead_voq),
       .take_cells      (take_cells),
       .open_read_voq   (open_read_voq),
       .open_read_cells (open_read_cells),
       .touch_valid     (touch_valid),
       .touch_voq       (touch_voq),
+      .touch_next_valid(touch_next_valid),
+      .touch_next_voq  (touch_next_voq),
       .node_write_valid(node_write_valid),
       .node_write_addr (node_write_addr),
       .node_write_next (node_write_next),
@@ -212,8 +216,11 @@ module ats_fi_voq_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic [     UNICAST_WIDTH-1:0]                    balance_read_voq;
   logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read;
+  logic                                             balance_pending;
   logic                                             adjust_valid;
   logic [     UNICAST_WIDTH-1:0]                    adjust_voq;
+  logic [     UNICAST_WIDTH-1:0]                    adjust_ahead_voq;
+  logic                                             adjust_ahead_valid;
   logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_add;
   logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_sub;
   logic [       NUM_CLASSES-1:0]                    head_valid;
@@ -236,8 +243,8 @@ module ats_fi_voq_sched
   logic [CREDIT_COUNT_WIDTH-1:0]                    report_seg_end;
   logic [CREDIT_COUNT_WIDTH-1:0]                    report_ret_total;
   logic [       NUM_UNICAST-1:0]                    report_valid;
-  logic [                   3:0]                    hold_valid;
-  logic [                   3:0][UNICAST_WIDTH-1:0] hold_voq;
+  logic [                   4:0]                    hold_valid;
+  logic [                   4:0][UNICAST_WIDTH-1:0] hold_voq;
 
   ats_fi_voq_sched_engine #(
       .NUM_FI    (NUM_FI),
@@ -272,12 +279,17 @@ module ats_fi_voq_sched
       .open_read_cells      (open_read_cells),
       .touch_valid          (touch_valid),
       .touch_voq            (touch_voq),
-      .take_valid           (take_valid),
-      .take_voq             (take_voq),
+      .touch_next_valid     (touch_next_valid),
+      .touch_next_voq       (touch_next_voq),
+      .take_ahead_valid     (take_ahead_valid),
+      .take_ahead_voq       (take_ahead_voq),
       .balance_read_voq     (balance_read_voq),
       .balance_read         (balance_read),
+      .balance_pending      (balance_pending),
       .adjust_valid         (adjust_valid),
       .adjust_voq           (adjust_voq),
+      .adjust_ahead_voq     (adjust_ahead_voq),
+      .adjust_ahead_valid   (adjust_ahead_valid),
       .adjust_add           (adjust_add),
       .adjust_sub           (adjust_sub),
       .head_valid           (head_valid),
@@ -313,24 +325,31 @@ module ats_fi_voq_sched
   ats_fi_voq_sched_credit #(
       .NUM_VOQS(NUM_UNICAST)
   ) u_credit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adjust_valid (adjust_valid),
-      .adjust_voq   (adjust_voq),
-      .adjust_add   (adjust_add),
-      .adjust_sub   (adjust_sub),
-      .read_voq     (balance_read_voq),
-      .read_balance (balance_read),
-      .check_voq    (check_voq),
-      .check_nonzero(check_nonzero),
-      .check_one    (check_one),
-      .take_valid   (credit_take),
-      .has_credit   (has_credit)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .adjust_valid      (adjust_valid),
+      .adjust_ahead_valid(adjust_ahead_valid),
+      .adjust_ahead_voq  (adjust_ahead_voq),
+      .adjust_add        (adjust_add),
+      .adjust_sub        (adjust_sub),
+      .read_voq          (balance_read_voq),
+      .read_balance      (balance_read),
+      .read_pending      (balance_pending),
+      .check_voq         (check_voq),
+      .check_nonzero     (check_nonzero),
+      .check_one         (check_one),
+      .take_valid        (credit_take),
+      .has_credit        (has_credit)
   );
 
   logic                     issue_used_valid;
   logic                     exhaust_valid;
   logic [UNICAST_WIDTH-1:0] issue_voq;
+  logic                     issue_used_valid_q;
+  logic                     engine_used_valid_q;
+  logic [UNICAST_WIDTH-1:0] engine_used_voq_q;
+  logic                     exhaust_valid_q;
+  logic [UNICAST_WIDTH-1:0] issue_voq_q;
   logic                     poke_valid;
   logic [UNICAST_WIDTH-1:0] poke_voq;
 
@@ -341,8 +360,8 @@ module ats_fi_voq_sched
       .rst_n         (rst_n),
       .grant_lifetime(cfg.grant_lifetime),
       .has_credit    (has_credit),
-      .used_set_valid({issue_used_valid, engine_used_valid}),
-      .used_set_voq  ({issue_voq, engine_used_voq}),
+      .used_set_valid({issue_used_valid_q, engine_used_valid_q}),
+      .used_set_voq  ({issue_voq_q, engine_used_voq_q}),
       .return_valid  (return_valid),
       .return_voq    (return_voq),
       .return_take   (return_take),
@@ -363,7 +382,7 @@ module ats_fi_voq_sched
     else if (blocked_valid) slot_blocked_q[report_write_voq] <= blocked;
   end
 
-  assign wake_valid = issue_used_valid && slot_blocked_q[issue_voq];
+  assign wake_valid = issue_used_valid_q && slot_blocked_q[issue_voq_q];
 
   ats_fi_voq_sched_set #(
       .N   (NUM_QUEUES),
@@ -372,13 +391,13 @@ module ats_fi_voq_sched
       .clk(clk),
       .rst_n(rst_n),
       .set_valid({
-        wake_valid, poke_valid, head_done_valid, exhaust_valid, engine_want_valid, seg_want_valid
+        wake_valid, poke_valid, head_done_valid, exhaust_valid_q, engine_want_valid, seg_want_valid
       }),
       .set_index({
-        QUEUE_WIDTH'(issue_voq),
+        QUEUE_WIDTH'(issue_voq_q),
         QUEUE_WIDTH'(poke_voq),
         head_done_voq,
-        QUEUE_WIDTH'(issue_voq),
+        QUEUE_WIDTH'(issue_voq_q),
         engine_want_voq,
         seg_want_voq
       }),
@@ -463,6 +482,24 @@ module ats_fi_voq_sched
       .seq_valid      (seq_valid)
   );
 
+  // Register the notes of use, which decode into the flag sets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_used_valid_q  <= 1'b0;
+      exhaust_valid_q     <= 1'b0;
+      engine_used_valid_q <= 1'b0;
+    end else begin
+      issue_used_valid_q  <= issue_used_valid;
+      exhaust_valid_q     <= exhaust_valid;
+      engine_used_valid_q <= engine_used_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_used_valid) issue_voq_q <= issue_voq;
+    if (engine_used_valid) engine_used_voq_q <= engine_used_voq;
+  end
+
   // ---------------------------------------------------------------------------
   // Control entries
   // ---------------------------------------------------------------------------
@@ -477,8 +514,8 @@ module ats_fi_voq_sched
       .request_changed_valid(request_changed_valid),
       .status_changed_valid (status_changed_valid),
       .changed_voq          (changed_voq),
-      .exhaust_valid        (exhaust_valid),
-      .exhaust_voq          (issue_voq),
+      .exhaust_valid        (exhaust_valid_q),
+      .exhaust_voq          (issue_voq_q),
       .report_write_valid   (report_write_valid),
       .report_write_voq     (report_write_voq),
       .report_req_total     (report_req_total),

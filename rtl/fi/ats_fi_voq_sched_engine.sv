@@ -44,13 +44,18 @@ module ats_fi_voq_sched_engine
     input  logic [     SEG_LEN_WIDTH-1:0]                    open_read_cells,
     input  logic                                             touch_valid,
     input  logic [       QUEUE_WIDTH-1:0]                    touch_voq,
-    output logic                                             take_valid,
-    output logic [       QUEUE_WIDTH-1:0]                    take_voq,
+    input  logic                                             touch_next_valid,
+    input  logic [       QUEUE_WIDTH-1:0]                    touch_next_voq,
+    output logic                                             take_ahead_valid,
+    output logic [       QUEUE_WIDTH-1:0]                    take_ahead_voq,
     // Credit balances
     output logic [     UNICAST_WIDTH-1:0]                    balance_read_voq,
     input  logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read,
+    input  logic                                             balance_pending,
     output logic                                             adjust_valid,
     output logic [     UNICAST_WIDTH-1:0]                    adjust_voq,
+    output logic [     UNICAST_WIDTH-1:0]                    adjust_ahead_voq,
+    output logic                                             adjust_ahead_valid,
     output logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_add,
     output logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_sub,
     // Multicast head segments
@@ -77,8 +82,8 @@ module ats_fi_voq_sched_engine
     output logic [CREDIT_COUNT_WIDTH-1:0]                    report_ret_total,
     output logic [       NUM_UNICAST-1:0]                    report_valid,
     // Returns in flight hold the issue of their VOQ
-    output logic [                   3:0]                    hold_valid,
-    output logic [                   3:0][UNICAST_WIDTH-1:0] hold_voq
+    output logic [                   4:0]                    hold_valid,
+    output logic [                   4:0][UNICAST_WIDTH-1:0] hold_voq
 );
 
   localparam int CNT = CREDIT_COUNT_WIDTH;
@@ -131,6 +136,7 @@ module ats_fi_voq_sched_engine
   logic [        UNICAST_WIDTH-1:0] grant_head_voq;
   logic [                  CNT-1:0] grant_head_total;
   op_t                              op0;
+  op_t                              op0_q;
   op_t                              op1_q;
   op_t                              op2_q;
   op_t                              op3_q;
@@ -160,9 +166,12 @@ module ats_fi_voq_sched_engine
   assign grant_dropped = grant_valid && !grant_in_ready;
   assign {grant_head_voq, grant_head_total} = grant_out_data;
 
-  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq);
-    return (op1_q.valid && op1_q.voq == voq) || (op2_q.valid && op2_q.voq == voq) ||
-        (op3_q.valid && op3_q.voq == voq) || (op4_q.valid && op4_q.voq == voq);
+  // Compare a VOQ against every operation in the pipeline
+  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq, input op_t [4:0] ops);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < 5; i++) hit = hit || (ops[i].valid && ops[i].voq == voq);
+    return hit;
   endfunction
 
   // One operation per cycle, never on a VOQ already in the pipeline. Grants
@@ -172,10 +181,12 @@ module ats_fi_voq_sched_engine
   logic return_ready;
   logic want_ready;
   logic service_turn_q;
+  op_t [4:0] in_pipe;
 
-  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq));
-  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq));
-  assign want_ready   = want_pick_valid && !busy(want_pick_voq);
+  assign in_pipe      = {op4_q, op3_q, op2_q, op1_q, op0_q};
+  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq), in_pipe);
+  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq), in_pipe);
+  assign want_ready   = want_pick_valid && !busy(want_pick_voq, in_pipe);
 
   always_comb begin
     op0            = '0;
@@ -208,6 +219,7 @@ module ats_fi_voq_sched_engine
 
   // State and tail reads
   logic [NUM_QUEUES-1:0] state_valid_q;
+  logic [(1<<QUEUE_WIDTH)-1:0] state_valid_padded;
   logic [STATE_WIDTH-1:0] state_rdata;
   logic state_write;
   state_t state_next;
@@ -217,25 +229,29 @@ module ats_fi_voq_sched_engine
       .DEPTH     (NUM_QUEUES)
   ) u_state (
       .clk    (clk),
-      .rd_en  (op0.valid),
-      .rd_addr(op0.voq),
+      .rd_en  (op0_q.valid),
+      .rd_addr(op0_q.voq),
       .rd_data(state_rdata),
       .wr_en  (state_write),
       .wr_addr(op4_q.voq),
       .wr_data(state_next)
   );
 
-  assign tail_read_valid = op0.valid;
-  assign tail_read_voq   = op0.voq;
+  // Register the choice ahead of the reads, which fan out to wide tables
+  assign tail_read_valid = op0_q.valid;
+  assign balance_read_voq = op1_q.voq[UNICAST_WIDTH-1:0];
+  assign tail_read_voq = op0_q.voq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      op0_q <= '0;
       op1_q <= '0;
       op2_q <= '0;
       op3_q <= '0;
       op4_q <= '0;
     end else begin
-      op1_q <= op0;
+      op0_q <= op0;
+      op1_q <= op0_q;
       op2_q <= op1_q;
       op3_q <= op2_q;
       op4_q <= op3_q;
@@ -249,9 +265,12 @@ module ats_fi_voq_sched_engine
   state_t state1;
   logic   touched1;
 
+  // Pad the flags to the index range, so a read can never pass their end
+  assign state_valid_padded = (1 << QUEUE_WIDTH)'(state_valid_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_known_q <= 1'b0;
-    else state_known_q <= state_valid_q[op0.voq];
+    else state_known_q <= state_valid_padded[op0_q.voq];
   end
 
   // A queue never written starts empty on its own sentinel node
@@ -274,7 +293,7 @@ module ats_fi_voq_sched_engine
       state2_q   <= state1;
       listed2_q  <= (tail_read_node != state1.cur);
       tail2_q    <= tail_read_node;
-      touched2_q <= touched1;
+      touched2_q <= touched1 || (touch_next_valid && touch_next_voq == op1_q.voq);
     end
   end
 
@@ -291,9 +310,10 @@ module ats_fi_voq_sched_engine
   logic                           grant_ok;
   logic                           touched2;
 
-  assign balance_read_voq = op2_q.voq[UNICAST_WIDTH-1:0];
+
   assign open_read_voq = op2_q.voq;
-  assign touched2 = touched2_q || (touch_valid && touch_voq == op2_q.voq);
+  // Segments are matched a cycle ahead, from the one arriving at the intake
+  assign touched2 = touched2_q;
 
   // Take a grant total only if it is ahead and within the request
   assign grant_ok = (op2_q.kind == OP_GRANT) && count_ahead(
@@ -304,8 +324,16 @@ module ats_fi_voq_sched_engine
   assign grant_new = grant_ok ? op2_q.grant : state2_q.grant_total;
   assign delta = grant_new - state2_q.grant_total;
 
+  // Count the used steps here, to keep the pop shift in the next stage short
+  logic [SLOT_WIDTH-1:0] done_count;
+
+  always_comb begin
+    done_count = '0;
+    for (int i = 0; i < STEP_SLOTS; i++) done_count = done_count + SLOT_WIDTH'(end_done[i]);
+  end
+
   // Credit used or returned so far, against the old grant total
-  assign consumed = state2_q.grant_total - balance_read;
+  assign consumed = state2_q.grant_total - balance_read + CNT'(balance_pending);
 
   always_comb begin
     for (int i = 0; i < STEP_SLOTS; i++) begin
@@ -321,7 +349,8 @@ module ats_fi_voq_sched_engine
   state_t                              state3_q;
   logic   [          CNT-1:0]          grant_new3_q;
   logic   [          CNT-1:0]          delta3_q;
-  logic   [   STEP_SLOTS-1:0]          end_done3_q;
+  logic   [   SLOT_WIDTH-1:0]          pops3_q;
+  logic   [   SLOT_WIDTH-1:0]          kept3_q;
   logic   [   STEP_SLOTS-1:0]          end_above3_q;
   logic   [   STEP_SLOTS-1:0]          end_fits3_q;
   logic   [   STEP_SLOTS-1:0][CNT-1:0] end_back3_q;
@@ -341,7 +370,8 @@ module ats_fi_voq_sched_engine
       state3_q       <= state2_q;
       grant_new3_q   <= grant_new;
       delta3_q       <= delta;
-      end_done3_q    <= end_done;
+      pops3_q        <= done_count;
+      kept3_q        <= state2_q.end_count - done_count;
       end_above3_q   <= end_above;
       end_fits3_q    <= end_fits;
       end_back3_q    <= end_back;
@@ -351,7 +381,7 @@ module ats_fi_voq_sched_engine
       node_cells3_q  <= node_read_cells;
       node_group3_q  <= node_read_group;
       open3_q        <= open_read_cells;
-      touched3_q     <= touched2;
+      touched3_q     <= touched2 || (touch_next_valid && touch_next_voq == op2_q.voq);
       head_valid3_q  <= head_valid[op2_q.voq[CLASS_WIDTH-1:0]];
       outstanding3_q <= state2_q.req_total - grant_new;
       used3_q        <= used[op2_q.voq[UNICAST_WIDTH-1:0]];
@@ -382,12 +412,11 @@ module ats_fi_voq_sched_engine
   logic                                   more;
 
   assign unicast3 = (int'(op3_q.voq) < NUM_UNICAST);
-  assign touched3 = touched3_q || (touch_valid && touch_voq == op3_q.voq);
+  assign touched3 = touched3_q;
 
   always_comb begin
-    pops = '0;
-    for (int i = 0; i < STEP_SLOTS; i++) pops = pops + SLOT_WIDTH'(end_done3_q[i]);
-    kept = state3_q.end_count - pops;
+    pops = pops3_q;
+    kept = kept3_q;
     ends_left = '0;
     above_left = '0;
     fits_left = '0;
@@ -489,7 +518,6 @@ module ats_fi_voq_sched_engine
   state_t                     state4_q;
   logic                       do_return4_q;
   logic                       do_load4_q;
-  logic                       open_step4_q;
   logic                       list_step4_q;
   logic   [          CNT-1:0] delta4_q;
   logic   [          CNT-1:0] returned4_q;
@@ -506,7 +534,6 @@ module ats_fi_voq_sched_engine
       state4_q      <= decided;
       do_return4_q  <= do_return;
       do_load4_q    <= do_load;
-      open_step4_q  <= do_request && source == STEP_OPEN;
       list_step4_q  <= (do_request && source == STEP_LIST) || do_load;
       delta4_q      <= delta3_q;
       returned4_q   <= returned;
@@ -528,14 +555,16 @@ module ats_fi_voq_sched_engine
   assign unicast4 = (int'(op4_q.voq) < NUM_UNICAST);
 
   assign state_write = op4_q.valid;
-  assign take_valid = op4_q.valid && open_step4_q;
-  assign take_voq = op4_q.voq;
+  assign take_ahead_valid = op3_q.valid && do_request && source == STEP_OPEN;
+  assign take_ahead_voq = op3_q.voq;
 
   assign free_push_valid = op4_q.valid && list_step4_q;
   assign free_push_node = freed4_q;
 
   assign adjust_valid = op4_q.valid && (delta4_q != '0 || do_return4_q);
   assign adjust_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign adjust_ahead_voq = op3_q.voq[UNICAST_WIDTH-1:0];
+  assign adjust_ahead_valid = op3_q.valid;
   assign adjust_add = delta4_q;
   assign adjust_sub = do_return4_q ? returned4_q : '0;
 
@@ -570,15 +599,27 @@ module ats_fi_voq_sched_engine
   end
 
   // Returns in flight
-  always_comb begin
-    hold_valid[0] = op1_q.valid && op1_q.kind == OP_RETURN;
-    hold_valid[1] = op2_q.valid && op2_q.kind == OP_RETURN;
-    hold_valid[2] = op3_q.valid && op3_q.kind == OP_RETURN;
-    hold_valid[3] = op4_q.valid && op4_q.kind == OP_RETURN;
-    hold_voq[0]   = op1_q.voq[UNICAST_WIDTH-1:0];
-    hold_voq[1]   = op2_q.voq[UNICAST_WIDTH-1:0];
-    hold_voq[2]   = op3_q.voq[UNICAST_WIDTH-1:0];
-    hold_voq[3]   = op4_q.voq[UNICAST_WIDTH-1:0];
+  // Keep the returns in a pipeline of their own, so the issue's compare does
+  // not load the operation registers, which fan out widely
+  logic [4:0]                    return_valid_q;
+  logic [4:0][UNICAST_WIDTH-1:0] return_voq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= '0;
+    end else begin
+      return_valid_q <= {return_valid_q[3:0], op0.valid && op0.kind == OP_RETURN};
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (op0.valid && op0.kind == OP_RETURN) return_voq_q[0] <= op0.voq[UNICAST_WIDTH-1:0];
+    for (int i = 1; i < 5; i++) begin
+      if (return_valid_q[i-1]) return_voq_q[i] <= return_voq_q[i-1];
+    end
+  end
+
+  assign hold_valid = return_valid_q;
+  assign hold_voq   = return_voq_q;
 
 endmodule

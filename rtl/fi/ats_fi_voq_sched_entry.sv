@@ -218,8 +218,8 @@ module ats_fi_voq_sched_entry
   pick_e                                    build_pick_q;
   logic           [      UNICAST_WIDTH-1:0] build_voq_q;
   discard_entry_t                           build_discard_q;
-  logic                                     build_report_known_q;
-  logic                                     build_seq_known_q;
+  logic                                     build_report_known;
+  logic                                     build_seq_known;
   logic                                     report_bypass_q;
   logic           [       REPORT_WIDTH-1:0] report_bypass_data_q;
   logic                                     seq_bypass_q;
@@ -324,9 +324,6 @@ module ats_fi_voq_sched_entry
       build_pick_q <= pick;
       build_voq_q <= pick_voq;
       build_discard_q <= discard_head;
-      build_report_known_q <= report_valid[pick_voq] ||
-          (report_write_valid && report_write_voq == pick_voq);
-      build_seq_known_q <= seq_valid[pick_voq] || (seq_write_valid && seq_write_voq == pick_voq);
       report_bypass_q <= report_write_valid && report_write_voq == pick_voq;
       report_bypass_data_q <= {report_req_total, report_seg_end, report_ret_total};
       seq_bypass_q <= seq_write_valid && seq_write_voq == pick_voq;
@@ -334,8 +331,12 @@ module ats_fi_voq_sched_entry
     end
   end
 
-  assign report = !build_report_known_q ? '0 : report_bypass_q ? report_bypass_data_q : report_rdata;
-  assign next_seq = !build_seq_known_q ? '0 : seq_bypass_q ? seq_bypass_data_q : seq_rdata;
+  // A total written since the choice has set its flag by now, so the flags are
+  // looked up here rather than at the choice
+  assign build_report_known = report_valid[build_voq_q] || report_bypass_q;
+  assign build_seq_known = seq_valid[build_voq_q] || seq_bypass_q;
+  assign report = !build_report_known ? '0 : report_bypass_q ? report_bypass_data_q : report_rdata;
+  assign next_seq = !build_seq_known ? '0 : seq_bypass_q ? seq_bypass_data_q : seq_rdata;
 
   // The three flag bits are kept for the session restart and sent as zero
   always_comb begin

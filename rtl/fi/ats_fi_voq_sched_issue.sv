@@ -29,8 +29,8 @@ module ats_fi_voq_sched_issue
     input  logic                                                check_nonzero,
     input  logic                                                check_one,
     output logic                                                take_valid,
-    input  logic         [              3:0]                    hold_valid,
-    input  logic         [              3:0][UNICAST_WIDTH-1:0] hold_voq,
+    input  logic         [              4:0]                    hold_valid,
+    input  logic         [              4:0][UNICAST_WIDTH-1:0] hold_voq,
     // Spray
     input  logic         [       NUM_FI-1:0]                    room,
     input  logic         [  NUM_CLASSES-1:0]                    mcast_ok,
@@ -105,7 +105,7 @@ module ats_fi_voq_sched_issue
 
   always_comb begin
     held = 1'b0;
-    for (int i = 0; i < 4; i++) held = held || (hold_valid[i] && hold_voq[i] == check_voq);
+    for (int i = 0; i < 5; i++) held = held || (hold_valid[i] && hold_voq[i] == check_voq);
   end
 
   // A unicast pick needs credit and room on its plane, a multicast pick the
@@ -170,15 +170,16 @@ module ats_fi_voq_sched_issue
   // ---------------------------------------------------------------------------
   // Sequence numbers, read at commit and stamped a cycle later
   // ---------------------------------------------------------------------------
-  logic  [NUM_QUEUES-1:0] seq_known_q;
-  logic  [ SEQ_WIDTH-1:0] seq_rdata;
-  logic                   stamp_valid_q;
-  info_t                  stamp_q;
-  logic                   stamp_known_q;
-  logic                   stamp_forward_q;
-  logic  [ SEQ_WIDTH-1:0] stamp_forward_seq_q;
-  logic  [ SEQ_WIDTH-1:0] seq;
-  info_t                  stamped;
+  logic  [      NUM_QUEUES-1:0] seq_known_q;
+  logic  [(1<<QUEUE_WIDTH)-1:0] seq_known_padded;
+  logic  [       SEQ_WIDTH-1:0] seq_rdata;
+  logic                         stamp_valid_q;
+  info_t                        stamp_q;
+  logic                         stamp_known_q;
+  logic                         stamp_forward_q;
+  logic  [       SEQ_WIDTH-1:0] stamp_forward_seq_q;
+  logic  [       SEQ_WIDTH-1:0] seq;
+  info_t                        stamped;
 
   ats_ram_1r1w #(
       .DATA_WIDTH(SEQ_WIDTH),
@@ -193,6 +194,8 @@ module ats_fi_voq_sched_issue
       .wr_data(seq + 1'b1)
   );
 
+  assign seq_known_padded = (1 << QUEUE_WIDTH)'(seq_known_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_valid_q   <= 1'b0;
@@ -201,7 +204,7 @@ module ats_fi_voq_sched_issue
       seq_known_q     <= '0;
     end else begin
       stamp_valid_q   <= commit;
-      stamp_known_q   <= seq_known_q[queue_index];
+      stamp_known_q   <= seq_known_padded[queue_index];
       stamp_forward_q <= commit && stamp_valid_q && (stamp_q.queue_index == queue_index);
       if (stamp_valid_q) seq_known_q[stamp_q.queue_index] <= 1'b1;
     end

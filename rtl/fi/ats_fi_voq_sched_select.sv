@@ -108,11 +108,13 @@ module ats_fi_voq_sched_select
     logic [GROUP_WIDTH_BITS-1:0] wrap_group;
 
     logic [GROUP_WIDTH_BITS+3:0] pointer_wide;
+    logic [(1<<GROUP_WIDTH_BITS)*GROUP-1:0] elig_padded;
 
     assign pointer_wide = (GROUP_WIDTH_BITS + 4)'(pointer_q[c]);
     assign home = pointer_wide[GROUP_WIDTH_BITS+3:4];
     assign home_low = pointer_wide[3:0];
-    assign home_bits = elig1_q[c][home*GROUP+:GROUP];
+    assign elig_padded = ((1 << GROUP_WIDTH_BITS) * GROUP)'(elig1_q[c]);
+    assign home_bits = elig_padded[home*GROUP+:GROUP];
 
     always_comb begin
       for (int i = 0; i < GROUP; i++) after[i] = home_bits[i] && (4'(i) > home_low);

@@ -20,15 +20,16 @@ module ats_fi_voq_sched_set #(
   localparam int WORD_INDEX_WIDTH = (WORDS > 1) ? $clog2(WORDS) : 1;
   localparam int PADDED = WORDS * WORD;
 
-  logic [          PADDED-1:0] flags_q;
-  logic [          PADDED-1:0] set_mask;
-  logic [          PADDED-1:0] clear_mask;
-  logic [WORD_INDEX_WIDTH-1:0] word_q;
-  logic [                 3:0] low_q;
-  logic [            WORD-1:0] word;
-  logic [            WORD-1:0] ahead;
-  logic [                 3:0] first_index;
-  logic [WORD_INDEX_WIDTH-1:0] next_word;
+  logic [                    PADDED-1:0] flags_q;
+  logic [                    PADDED-1:0] set_mask;
+  logic [                    PADDED-1:0] clear_mask;
+  logic [(1<<WORD_INDEX_WIDTH)*WORD-1:0] flags_padded;
+  logic [          WORD_INDEX_WIDTH-1:0] word_q;
+  logic [                           3:0] low_q;
+  logic [                      WORD-1:0] word;
+  logic [                      WORD-1:0] ahead;
+  logic [                           3:0] first_index;
+  logic [          WORD_INDEX_WIDTH-1:0] next_word;
 
   always_comb begin
     set_mask = '0;
@@ -38,7 +39,8 @@ module ats_fi_voq_sched_set #(
   end
 
   // First flag at or after the pointer, within the pointer's word
-  assign word = flags_q[word_q*WORD+:WORD];
+  assign flags_padded = ((1 << WORD_INDEX_WIDTH) * WORD)'(flags_q);
+  assign word = flags_padded[word_q*WORD+:WORD];
 
   always_comb begin
     for (int i = 0; i < WORD; i++) ahead[i] = word[i] && (4'(i) >= low_q);
