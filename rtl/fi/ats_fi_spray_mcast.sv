@@ -28,6 +28,8 @@ module ats_fi_spray_mcast
 
   localparam int COUNT_WIDTH = $clog2(NUM_PLANES + 1);
   localparam int HASH_WIDTH = 3;
+  localparam int HASH_VALUES = 1 << HASH_WIDTH;
+  localparam int COUNT_VALUES = 1 << COUNT_WIDTH;
   localparam logic [1:0] START_GUARD = 2'd2;
 
   logic [       NUM_FI-1:0]                         matters;
@@ -35,8 +37,12 @@ module ats_fi_spray_mcast
   logic [   NUM_PLANES-1:0]                         usable_q;
   logic [   NUM_PLANES-1:0]                         map_q;
   logic [   NUM_PLANES-1:0]                         map_prev_q;
-  logic [  COUNT_WIDTH-1:0]                         map_count_q;
   logic [  COUNT_WIDTH-1:0]                         usable_count;
+  logic [   NUM_PLANES-1:0][       COUNT_WIDTH-1:0] usable_rank;
+  logic [  HASH_VALUES-1:0][       PLANE_WIDTH-1:0] usable_table;
+  logic [   NUM_PLANES-1:0]                         staged_q;
+  logic [  HASH_VALUES-1:0][       PLANE_WIDTH-1:0] staged_table_q;
+  logic [  HASH_VALUES-1:0][       PLANE_WIDTH-1:0] map_table_q;
   logic [  EPOCH_WIDTH-1:0]                         epoch_q;
   logic [  TIMER_WIDTH-1:0]                         timer_q;
   logic                                             map_change;
@@ -58,30 +64,16 @@ module ats_fi_spray_mcast
     return group[2:0] ^ group[5:3] ^ group[8:6] ^ group[11:9];
   endfunction
 
-  // Remainder of a small hash by the plane count, by repeated subtraction
-  function automatic logic [HASH_WIDTH-1:0] hash_mod(input logic [HASH_WIDTH-1:0] hash,
-                                                     input logic [COUNT_WIDTH-1:0] count);
-    logic [COUNT_WIDTH:0] rest;
-    rest = (COUNT_WIDTH + 1)'(hash);
-    for (int i = 0; i < (1 << HASH_WIDTH); i++) begin
-      if (count != '0 && rest >= (COUNT_WIDTH + 1)'(count)) rest = rest - (COUNT_WIDTH + 1)'(count);
+  // Remainder of each hash value by each plane count, as a constant table
+  function automatic logic [COUNT_VALUES-1:0][HASH_VALUES-1:0][HASH_WIDTH-1:0] remainder_table();
+    for (int count = 0; count < COUNT_VALUES; count++) begin
+      for (int hash = 0; hash < HASH_VALUES; hash++) begin
+        remainder_table[count][hash] = (count == 0 || count > NUM_PLANES) ? HASH_WIDTH'(hash) : HASH_WIDTH'(hash % count);
+      end
     end
-    return HASH_WIDTH'(rest);
   endfunction
 
-  // Plane holding the n-th set bit of the map
-  function automatic logic [PLANE_WIDTH-1:0] nth_plane(input logic [NUM_PLANES-1:0] map,
-                                                       input logic [HASH_WIDTH-1:0] index);
-    logic [COUNT_WIDTH-1:0] seen;
-    logic [PLANE_WIDTH-1:0] plane;
-    seen  = '0;
-    plane = '0;
-    for (int p = 0; p < NUM_PLANES; p++) begin
-      if (map[p] && seen == COUNT_WIDTH'(index)) plane = PLANE_WIDTH'(p);
-      seen = seen + COUNT_WIDTH'(map[p]);
-    end
-    return plane;
-  endfunction
+  localparam logic [COUNT_VALUES-1:0][HASH_VALUES-1:0][HASH_WIDTH-1:0] REMAINDER = remainder_table();
 
   // A plane carries multicast when it reaches every FI that any healthy plane
   // reaches, so one absent FI does not stop multicast
@@ -95,28 +87,44 @@ module ats_fi_spray_mcast
     end
   end
 
+  // Plane of every hash value under the usable set, staged a cycle
   always_comb begin
     usable_count = '0;
-    for (int p = 0; p < NUM_PLANES; p++) usable_count = usable_count + COUNT_WIDTH'(usable_q[p]);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      usable_rank[p] = usable_count;
+      usable_count   = usable_count + COUNT_WIDTH'(usable_q[p]);
+    end
+    for (int h = 0; h < HASH_VALUES; h++) begin
+      usable_table[h] = '0;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (usable_q[p] && usable_rank[p] == COUNT_WIDTH'(REMAINDER[usable_count][h])) begin
+          usable_table[h] = PLANE_WIDTH'(p);
+        end
+      end
+    end
   end
 
   // Take a new map, and a new epoch with it, at most once per interval
-  assign map_change = (usable_q != map_q) && (timer_q >= epoch_min_interval);
+  assign map_change = (staged_q != map_q) && (timer_q >= epoch_min_interval);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      usable_q    <= '0;
-      map_q       <= '0;
-      map_prev_q  <= '0;
-      map_count_q <= '0;
-      epoch_q     <= '0;
-      timer_q     <= '1;
+      usable_q       <= '0;
+      staged_q       <= '0;
+      staged_table_q <= '0;
+      map_q          <= '0;
+      map_table_q    <= '0;
+      map_prev_q     <= '0;
+      epoch_q        <= '0;
+      timer_q        <= '1;
     end else begin
-      usable_q   <= usable;
-      map_prev_q <= map_q;
+      usable_q       <= usable;
+      staged_q       <= usable_q;
+      staged_table_q <= usable_table;
+      map_prev_q     <= map_q;
       if (map_change) begin
-        map_q       <= usable_q;
-        map_count_q <= usable_count;
+        map_q       <= staged_q;
+        map_table_q <= staged_table_q;
         epoch_q     <= epoch_q + 1'b1;
         timer_q     <= '0;
       end else if (timer_q != '1) begin
@@ -135,7 +143,7 @@ module ats_fi_spray_mcast
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         class_group_q[c] <= head[c].group;
-        class_plane_q[c] <= nth_plane(map_q, hash_mod(group_hash(head[c].group), map_count_q));
+        class_plane_q[c] <= map_table_q[group_hash(head[c].group)];
       end
     end
   end

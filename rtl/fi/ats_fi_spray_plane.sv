@@ -2,13 +2,14 @@
 
 module ats_fi_spray_plane
   import ats_pkg::*;
+  import ats_crc32_pkg::*;
 #(
     parameter int PLANE = 0,
     parameter int IN_FLIGHT_DEPTH = 3
 ) (
     input  logic          clk,
     input  logic          rst_n,
-    // Only the data slot flag and the slot phase are used
+    // The frame cycle count is not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_t        frame,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -59,6 +60,15 @@ module ats_fi_spray_plane
   logic                                     beat_last;
   cell_header_t                             header;
   cell_beat_t                               merged_beat;
+  cell_header_t                             stamp_column;
+  logic                                     beat_send;
+  logic                                     frame_last_data;
+  logic                                     hold_valid_q;
+  cell_beat_t                               hold_beat_q;
+  logic                                     out_valid_q;
+  cell_beat_t                               out_beat_q;
+  logic                                     sending_q;
+  logic                                     tx_beat_offer;
 
   // Start a cell in this plane's data slots: unicast first, multicast
   // otherwise. A purged plane starts reads only to time the release.
@@ -100,31 +110,64 @@ module ats_fi_spray_plane
   assign head_flight = in_flight_t'(flight_out_data);
   assign beat_last   = beat.eop;
 
-  // Stamp the header on beat 0 and clear its CRC for the link
+  // Stamp the header on beat 0 and fold the stamped fields into the CRC. The
+  // stored CRC was formed with these fields zero, and the CRC is affine, so the
+  // term of the stamped bits alone corrects it.
   always_comb begin
+    stamp_column = '0;
+    stamp_column.seq = head_flight.stamp.seq;
+    stamp_column.epoch = head_flight.stamp.epoch;
+    stamp_column.seg_len = head_flight.stamp.seg_len;
     header = cell_header_t'(beat.data[127:0]);
     header.seq = head_flight.stamp.seq;
     header.epoch = head_flight.stamp.epoch;
     header.seg_len = head_flight.stamp.seg_len;
-    header.crc = '0;
+    header.crc = header.crc ^ crc32_chunk_term(stamp_column, 0);
     merged_beat = beat;
     if (beat.sop) merged_beat.data[127:0] = header;
   end
 
-  // Beats to the link, and the release after the last beat
+  // Keep the beats of a dropped or purged cell off the link
+  assign beat_send = beat_valid && flight_out_valid && !head_flight.drop;
+
+  // Beats reach the link on consecutive cycles but for the control slot. A beat
+  // read in the last data slot of a frame waits in the hold register through
+  // the control slot, and every later beat of the cell then comes one data slot
+  // later than it was read.
+  assign frame_last_data = frame.data_slot && (frame.data_slot_index == 5'(DATA_SLOTS_PER_FRAME - 1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_beat_valid <= 1'b0;
-      free_valid    <= 1'b0;
+      hold_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      sending_q    <= 1'b0;
+      free_valid   <= 1'b0;
     end else begin
-      tx_beat_valid <= beat_valid && flight_out_valid && !head_flight.drop;
-      free_valid    <= beat_valid && flight_out_valid && beat_last;
+      if (frame_last_data) begin
+        hold_valid_q <= beat_send;
+        out_valid_q  <= 1'b0;
+      end else if (frame.control_slot) begin
+        out_valid_q <= hold_valid_q;
+      end else if (frame.data_slot) begin
+        out_valid_q <= beat_send;
+      end
+      if (tx_beat_offer) sending_q <= tx_beat_valid;
+      free_valid <= beat_valid && flight_out_valid && beat_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid) tx_beat <= merged_beat;
+    if (frame_last_data && beat_valid) hold_beat_q <= merged_beat;
+    if (frame.control_slot) out_beat_q <= hold_beat_q;
+    else if (frame.data_slot && beat_valid) out_beat_q <= merged_beat;
     if (beat_valid && beat_last) free.cell_ptr <= head_flight.cell_ptr;
   end
+
+  // Start a cell on the link only while it is ready, and send the rest of the
+  // cell after a start. A cell refused at beat 0 is lost as if the link had
+  // dropped it, and is released as usual.
+  assign tx_beat_offer = out_valid_q && !frame.control_slot;
+  assign tx_beat_valid = tx_beat_offer && (out_beat_q.sop ? (link_up && cell_ready) : sending_q);
+  assign tx_beat = out_beat_q;
 
 endmodule

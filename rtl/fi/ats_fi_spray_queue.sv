@@ -29,6 +29,7 @@ module ats_fi_spray_queue #(
   logic bypass;
   logic write;
   logic read;
+  logic [WIDTH-1:0] head;
 
   // An arrival into an empty queue leaves in the same slot when the plane
   // drains then, as the bound assumes
@@ -42,8 +43,16 @@ module ats_fi_spray_queue #(
 
   assign avail = stored || push_valid;
   assign pop_valid = pop_slot && avail;
-  assign pop_data = stored ? mem_q[rd_ptr_q] : push_data;
+  assign pop_data = stored ? head : push_data;
   assign count = count_q;
+
+  // Select the head by a one-hot compare, since the depth need not be a power of two
+  always_comb begin
+    head = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (rd_ptr_q == PTR_WIDTH'(i)) head = head | mem_q[i];
+    end
+  end
 
   // Storage
   always_ff @(posedge clk) begin

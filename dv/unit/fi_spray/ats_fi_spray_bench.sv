@@ -55,6 +55,7 @@ module ats_fi_spray_bench #(
   logic          [  NUM_PLANES-1:0] spray_bm_read_valid;
   cell_read_t    [  NUM_PLANES-1:0] spray_bm_read;
   logic          [  NUM_PLANES-1:0] bm_spray_beat_valid;
+  logic          [  NUM_PLANES-1:0] bm_spray_beat_shown;
   cell_beat_t    [  NUM_PLANES-1:0] bm_spray_beat;
   logic                             spray_bm_free_valid;
   cell_read_t                       spray_bm_free;
@@ -84,7 +85,7 @@ module ats_fi_spray_bench #(
       .spray_sched_discard      (spray_sched_discard),
       .spray_bm_read_valid      (spray_bm_read_valid),
       .spray_bm_read            (spray_bm_read),
-      .bm_spray_beat_valid      (bm_spray_beat_valid),
+      .bm_spray_beat_valid      (bm_spray_beat_shown),
       .bm_spray_beat            (bm_spray_beat),
       .spray_bm_free_valid      (spray_bm_free_valid),
       .spray_bm_free            (spray_bm_free),
@@ -116,11 +117,13 @@ module ats_fi_spray_bench #(
     int           epoch;
     int           read_plane;
     int           read_slot;
+    int           read_cycle;
     bit           read_started;
     bit           sent;
     bit           discarded;
     bit           freed;
     bit           noted;
+    bit           refused;
     logic [255:0] beats[8];
   } cell_t;
 
@@ -131,6 +134,37 @@ module ats_fi_spray_bench #(
 
   function automatic logic [255:0] random_beat();
     return rng.bits256();
+  endfunction
+
+  // Bytewise reflected CRC-32 (polynomial 0xEDB88320) over a whole cell in beat
+  // order, with the header CRC field taken as zero
+  function automatic logic [31:0] cell_crc(logic [255:0] beats[8]);
+    logic [31:0] crc;
+    logic [255:0] data;
+    crc = 32'hFFFF_FFFF;
+    for (int b = 0; b < 8; b++) begin
+      data = beats[b];
+      if (b == 0) data[HEADER_CRC_LSB+:32] = '0;
+      for (int i = 0; i < 32; i++) begin
+        crc = crc ^ 32'(data[8*i+:8]);
+        for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // Store a cell as the packer does: its CRC formed with the late header fields
+  // (seq, epoch, seg_len) zero
+  function automatic void store_crc(int ptr);
+    cell_header_t header;
+    logic [255:0] formed[8];
+    formed = cells[ptr].beats;
+    header = cell_header_t'(formed[0][127:0]);
+    header.seq = '0;
+    header.epoch = '0;
+    header.seg_len = '0;
+    formed[0][127:0] = header;
+    cells[ptr].beats[0][HEADER_CRC_LSB+:32] = cell_crc(formed);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -189,6 +223,7 @@ module ats_fi_spray_bench #(
     cells[ptr].discarded = 1'b0;
     cells[ptr].freed = 1'b0;
     cells[ptr].noted = 1'b0;
+    cells[ptr].refused = 1'b0;
     cells[ptr].live = 1'b1;
     cells[ptr].mcast = mcast;
     cells[ptr].dst = dst;
@@ -205,6 +240,7 @@ module ats_fi_spray_bench #(
       seq_next[dst][tclass] = (seq_next[dst][tclass] + 1) % SEQ_MOD;
     end
     for (int b = 0; b < 8; b++) cells[ptr].beats[b] = random_beat();
+    store_crc(ptr);
     live_cells++;
     if (mcast) live_mcast++;
     return ptr;
@@ -334,8 +370,12 @@ module ats_fi_spray_bench #(
     if (rst_n && frame.data_slot) data_slots <= data_slots + 1;
   end
 
+  assign bm_spray_beat_shown = bm_spray_beat_valid & {NUM_PLANES{frame.data_slot}};
+
   always @(posedge clk) begin
-    for (int p = 0; p < NUM_PLANES; p++) bm_spray_beat_valid[p] <= 1'b0;
+    // Beats show only in data slots, so one due before the control slot waits
+    // through it
+    if (frame.data_slot) for (int p = 0; p < NUM_PLANES; p++) bm_spray_beat_valid[p] <= 1'b0;
     if (rst_n) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
         if (spray_bm_read_valid[p]) begin
@@ -348,6 +388,7 @@ module ats_fi_spray_bench #(
           cells[ptr].read_started = 1'b1;
           cells[ptr].read_plane = p;
           cells[ptr].read_slot = data_slots;
+          cells[ptr].read_cycle = cycle;
           reads_started++;
           if (cells[ptr].mcast && !u_dut.purge_q[p]) check_mcast_read(ptr, p);
           // The spray drops the beats of a purged plane's reads
@@ -430,6 +471,17 @@ module ats_fi_spray_bench #(
             if (beat_jobs[p][j].ptr == ptr) fail("release before the last beat");
           end
         end
+        // A cell released while still next to start on its plane was refused
+        // at beat 0, which is allowed only if the link was not ready since
+        // its read began
+        if (cells[ptr].read_plane >= 0 && read_order[cells[ptr].read_plane].size() != 0 &&
+            read_order[cells[ptr].read_plane][0] == ptr) begin
+          void'(read_order[cells[ptr].read_plane].pop_front());
+          cells[ptr].refused = 1'b1;
+          cells_refused++;
+          if (last_not_ready[cells[ptr].read_plane] < cells[ptr].read_cycle)
+            fail("cell refused although the link stayed ready");
+        end
         cells[ptr].freed = 1'b1;
         cells[ptr].live  = 1'b0;
         live_cells--;
@@ -445,9 +497,13 @@ module ats_fi_spray_bench #(
   bit                link_up_setting[NUM_PLANES];
   int                link_down_at   [NUM_PLANES];
   int                ready_percent;
+  int                last_not_ready [NUM_PLANES];
   logic [NUM_FI-1:0] reach_setting  [NUM_PLANES];
   int                rx_beat_index  [NUM_PLANES];
   int                rx_ptr         [NUM_PLANES];
+  logic      [255:0] sent_beats     [NUM_PLANES][8];
+  int                cells_refused;
+  int                crc_checked;
   int                sent_on        [NUM_PLANES];
   int                cells_sent;
   int                allow_step;
@@ -456,6 +512,7 @@ module ats_fi_spray_bench #(
     for (int p = 0; p < NUM_PLANES; p++) begin
       link_spray_state[p] <= link_up_setting[p] ? LINK_UP : LINK_DOWN;
       link_spray_cell_ready[p] <= link_up_setting[p] && rng.chance(ready_percent);
+      if (!link_spray_cell_ready[p] || link_spray_state[p] != LINK_UP) last_not_ready[p] = cycle;
       link_spray_local[p].reachable <= MAX_FI'(reach_setting[p]);
       link_spray_local[p].paused <= '0;
       if (rst_n && allow_step != 0 && rng.chance(allow_step)) begin
@@ -473,6 +530,14 @@ module ats_fi_spray_bench #(
           if (!link_spray_cell_ready[p])
             fail($sformatf("plane %0d cell started without transmit room", p));
         end
+        // A cell starts only while the link is ready, and its beats come on
+        // consecutive cycles but for the control slot
+        if (spray_link_beat_valid[p] && spray_link_beat[p].sop && !link_spray_cell_ready[p])
+          fail($sformatf("plane %0d cell started while the link was not ready", p));
+        if (spray_link_beat_valid[p] && frame.control_slot)
+          fail($sformatf("plane %0d beat in the control slot", p));
+        if (rx_beat_index[p] != 0 && frame.data_slot && !spray_link_beat_valid[p])
+          fail($sformatf("plane %0d gap inside a cell", p));
         if (spray_link_beat_valid[p]) begin
           cell_beat_t beat;
           beat = spray_link_beat[p];
@@ -480,6 +545,9 @@ module ats_fi_spray_bench #(
             if (rx_beat_index[p] != 0) fail("cell cut short toward the link");
             rx_beat_index[p] = 0;
             rx_ptr[p] = (read_order[p].size() != 0) ? read_order[p].pop_front() : -1;
+            // The random upper half of beat 0 names the cell
+            if (rx_ptr[p] >= 0 && cells[rx_ptr[p]].beats[0][255:128] != beat.data[255:128])
+              fail($sformatf("plane %0d started another cell than the one read next", p));
           end
           if (rx_ptr[p] < 0) begin
             fail("beat of no cell read on this plane");
@@ -493,8 +561,8 @@ module ats_fi_spray_bench #(
               header = cell_header_t'(expect_data[127:0]);
               header.seq = SEQ_WIDTH'(cells[rx_ptr[p]].seq);
               header.seg_len = SEG_LEN_WIDTH'(cells[rx_ptr[p]].seg_len);
-              header.crc = '0;
               header.epoch = seen.epoch;
+              header.crc = seen.crc;
               if (cells[rx_ptr[p]].mcast) check_epoch(rx_ptr[p], int'(seen.epoch));
               expect_data[127:0] = header;
               if (!beat.sop) fail("first beat without sop");
@@ -502,8 +570,13 @@ module ats_fi_spray_bench #(
             if (beat.data != expect_data)
               fail($sformatf("plane %0d beat %0d data differs", p, rx_beat_index[p]));
             if (beat.eop != (rx_beat_index[p] == 7)) fail("eop on the wrong beat");
+            sent_beats[p][rx_beat_index[p]] = beat.data;
             rx_beat_index[p]++;
             if (rx_beat_index[p] == 8) begin
+              // The sent cell must carry the CRC of its own bits
+              if (sent_beats[p][0][HEADER_CRC_LSB+:32] != cell_crc(sent_beats[p]))
+                fail($sformatf("plane %0d cell CRC does not match the sent cell", p));
+              crc_checked++;
               cells[rx_ptr[p]].sent = 1'b1;
               rx_beat_index[p] = 0;
               sent_on[p]++;
@@ -752,6 +825,7 @@ module ats_fi_spray_bench #(
     settle(8000);
     for (int ptr = 0; ptr < PTR_SPACE; ptr++) begin
       if (cells[ptr].read_started && !cells[ptr].sent && !cells[ptr].discarded &&
+          !cells[ptr].refused &&
           !(cells[ptr].read_plane == down_plane))
         fail("cell read but neither sent nor discarded");
     end
@@ -848,7 +922,7 @@ module ats_fi_spray_bench #(
       $display("  open %0d class %0d plane %0d left %0d guard %0d map %b count %0d",
                u_dut.u_mcast.open_q, u_dut.u_mcast.open_class_q, u_dut.u_mcast.open_plane_q,
                u_dut.u_mcast.open_left_q, u_dut.u_mcast.guard_q, u_dut.u_mcast.map_q,
-               u_dut.u_mcast.map_count_q);
+               $countones(u_dut.u_mcast.map_q));
     end
   endtask
 
@@ -886,6 +960,8 @@ module ats_fi_spray_bench #(
     queue_max = 0;
     notes_seen = 0;
     cells_sent = 0;
+    cells_refused = 0;
+    crc_checked = 0;
     mcast_segments_left = 0;
     sync_next_dst = 0;
     segment_count = 0;
@@ -895,6 +971,7 @@ module ats_fi_spray_bench #(
     mcast_map_expect = '1;
     for (int p = 0; p < NUM_PLANES; p++) begin
       mcast_read_on[p] = 0;
+      last_not_ready[p] = -1;
       allow_at_up[p]   = 0;
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -925,12 +1002,14 @@ module ats_fi_spray_bench #(
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (50) @(posedge clk);
+    if (cells_sent != 0 && crc_checked != cells_sent) fail("a sent cell missed its CRC check");
+    if (test_name != "removal" && crc_checked == 0) fail("no cell CRC was checked");
     if (errors != 0) begin
       $display("fi_spray: %0d errors", errors);
       $fatal(1, "TEST FAILED");
     end
-    $display("fi_spray: %s done at cycle %0d, %0d cells sent, %0d discarded and named", test_name,
-             cycle, cells_sent, notes_seen);
+    $display("fi_spray: %s done at cycle %0d, %0d cells sent with their CRC checked, %0d refused at beat 0, %0d discarded and named",
+             test_name, cycle, cells_sent, cells_refused, notes_seen);
     $display("TEST PASSED");
     $finish;
   end
