@@ -18,6 +18,7 @@ bind ats_fi_egress ats_fi_egress_chk #(
     .tuser         (fi_host_tuser),
     .gap_error     (events.gap_error),
     .alloc_valid   (alloc_valid),
+    .alloc_spare_valid(alloc_spare_valid),
     .alloc_ok      (alloc_ok),
     .alloc_cell    (alloc_cell),
     .grant_valid   (grant_valid),

@@ -30,6 +30,7 @@ module ats_fi_egress_chk
 
     // Buffer cells
     input logic                              alloc_valid,
+    input logic                              alloc_spare_valid,
     input logic                              alloc_ok,
     input logic          [CELL_ID_WIDTH-1:0] alloc_cell,
     input logic          [ READ_STREAMS-1:0] grant_valid,
@@ -141,8 +142,8 @@ module ats_fi_egress_chk
 
     a_cell_whole :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_valid[plane] && !beat[plane].eop |=> beat_valid[plane])
-    else $error("egress: plane %0d cell beats not on consecutive cycles", plane);
+        beat_valid[plane] && !beat[plane].eop |-> ##[1:2] beat_valid[plane])
+    else $error("egress: plane %0d cell beats more than one cycle apart", plane);
   end
 
   // -------------------------------------------------------------------------
@@ -151,8 +152,10 @@ module ats_fi_egress_chk
   // -------------------------------------------------------------------------
   logic [EGRESS_CELLS-1:0] held_q;
   logic                    write_now;
+  logic                    alloc_new;
 
   assign write_now = alloc_valid && alloc_ok;
+  assign alloc_new = write_now && !alloc_spare_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,14 +164,19 @@ module ats_fi_egress_chk
       for (int index = 0; index <= READ_STREAMS; index++) begin
         if (free_valid[index]) held_q[free_cell[index].cell_id[CELL_INDEX_WIDTH-1:0]] <= 1'b0;
       end
-      if (write_now) held_q[alloc_cell[CELL_INDEX_WIDTH-1:0]] <= 1'b1;
+      if (alloc_new) held_q[alloc_cell[CELL_INDEX_WIDTH-1:0]] <= 1'b1;
     end
   end
 
   a_alloc_free_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_now |-> !held_q[alloc_cell[CELL_INDEX_WIDTH-1:0]])
+      alloc_new |-> !held_q[alloc_cell[CELL_INDEX_WIDTH-1:0]])
   else $error("egress: cell %0d allocated twice", alloc_cell);
+
+  a_spare_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_now && alloc_spare_valid |-> held_q[alloc_cell[CELL_INDEX_WIDTH-1:0]])
+  else $error("egress: spare cell %0d not held", alloc_cell);
 
   for (genvar index = 0; index <= READ_STREAMS; index++) begin : gen_free
     a_free_held :

@@ -16,9 +16,10 @@ module ats_fi_egress
     /* verilator lint_on UNUSEDSIGNAL */
     input fi_cfg_t cfg,
 
-    // Good cells of every plane link
+    // Cell beats of every plane link, with the cell check on each last beat
     input logic       [NUM_PLANES-1:0] link_egress_beat_valid,
     input cell_beat_t [NUM_PLANES-1:0] link_egress_beat,
+    input logic       [NUM_PLANES-1:0] link_egress_cell_good,
 
     // Host ports
     output logic          [NUM_HOST_PORTS-1:0]                      fi_host_tvalid,
@@ -49,10 +50,11 @@ module ats_fi_egress
   // -------------------------------------------------------------------------
   logic                                                                     ready;
   logic                                                                     reseq_init_done;
-  logic                                                                     alloc_init_done;
   logic                                                                     reasm_init_done;
 
   logic                                                                     alloc_valid;
+  logic                                                                     alloc_spare_valid;
+  logic            [ CELL_ID_WIDTH-1:0]                                     alloc_spare_cell;
   logic                                                                     alloc_ok;
   logic            [ CELL_ID_WIDTH-1:0]                                     alloc_cell;
   logic                                                                     mcast_full;
@@ -82,7 +84,6 @@ module ats_fi_egress
   logic                                                                     enqueue_ready;
   egress_enqueue_t                                                          enqueue;
   logic                                                                     direct_free_valid;
-  logic                                                                     direct_free_ready;
   egress_free_t                                                             direct_free;
   logic            [               1:0]                                     chain_rd_en;
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_cell;
@@ -130,7 +131,7 @@ module ats_fi_egress
   egress_free_t    [    READ_STREAMS:0]                                     free_cell;
 
   // A cell is taken only once every RAM-backed structure is cleared
-  assign ready = reseq_init_done && alloc_init_done && reasm_init_done;
+  assign ready = reseq_init_done && reasm_init_done;
   assign init_done = ready;
 
   // -------------------------------------------------------------------------
@@ -146,7 +147,10 @@ module ats_fi_egress
       .ready                 (ready),
       .link_egress_beat_valid(link_egress_beat_valid),
       .link_egress_beat      (link_egress_beat),
+      .link_egress_cell_good (link_egress_cell_good),
       .alloc_valid           (alloc_valid),
+      .alloc_spare_valid     (alloc_spare_valid),
+      .alloc_spare_cell      (alloc_spare_cell),
       .alloc_ok              (alloc_ok),
       .alloc_cell            (alloc_cell),
       .mcast_full            (mcast_full),
@@ -196,15 +200,15 @@ module ats_fi_egress
   ) u_alloc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .init_done        (alloc_init_done),
       .alloc_valid      (alloc_valid),
+      .alloc_spare_valid(alloc_spare_valid),
+      .alloc_spare_cell (alloc_spare_cell),
       .alloc_ok         (alloc_ok),
       .alloc_cell       (alloc_cell),
       .tent_valid_q     (tent_valid_q),
       .tent_visit_q     (tent_visit_q),
       .grant_valid      (grant_valid),
       .direct_free_valid(direct_free_valid),
-      .direct_free_ready(direct_free_ready),
       .direct_free      (direct_free),
       .free_valid       (free_valid),
       .free_cell        (free_cell)
@@ -275,7 +279,7 @@ module ats_fi_egress
       .enqueue_ready   (enqueue_ready),
       .enqueue         (enqueue),
       .free_valid      (direct_free_valid),
-      .free_ready      (direct_free_ready),
+      .free_ready      (1'b1),
       .free_cell       (direct_free),
       .chain_rd_en     (chain_rd_en),
       .chain_rd_cell   (chain_rd_cell),

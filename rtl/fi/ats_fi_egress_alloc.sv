@@ -6,12 +6,13 @@ module ats_fi_egress_alloc
 #(
     parameter int EGRESS_CELLS = 1024
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    output logic init_done,
+    input logic clk,
+    input logic rst_n,
 
-    // Cell write in this cycle
+    // Cell write in this cycle, into the plane's spare cell if it has one
     input  logic                     alloc_valid,
+    input  logic                     alloc_spare_valid,
+    input  logic [CELL_ID_WIDTH-1:0] alloc_spare_cell,
     output logic                     alloc_ok,
     output logic [CELL_ID_WIDTH-1:0] alloc_cell,
 
@@ -22,7 +23,6 @@ module ats_fi_egress_alloc
 
     // Cells freed by reassembly
     input  logic         direct_free_valid,
-    output logic         direct_free_ready,
     input  egress_free_t direct_free,
 
     // Every free, for the counters
@@ -31,32 +31,25 @@ module ats_fi_egress_alloc
 );
 
   localparam int NUM_BANKS = EGRESS_CELLS / BANK_CELLS;
-  localparam int COUNT_WIDTH = $clog2(BANK_CELLS + 1);
   localparam int BANK_INDEX_WIDTH = $clog2(NUM_BANKS);
+  localparam int GROUP_CELLS = 16;
+  localparam int GROUPS_PER_BANK = BANK_CELLS / GROUP_CELLS;
 
   if (EGRESS_CELLS % BANK_CELLS != 0 || NUM_BANKS < 3 || NUM_BANKS > MAX_BANKS) begin : gen_size_check
     $error("ats_fi_egress_alloc: EGRESS_CELLS must be 3 to 8 banks of 256 cells");
   end
 
-  logic                                        init_q;
-  logic [BANK_ROW_WIDTH:0]                     init_row_q;
-  logic [   NUM_BANKS-1:0]                     push;
-  logic [   NUM_BANKS-1:0][BANK_ROW_WIDTH-1:0] push_row;
-  logic [   NUM_BANKS-1:0]                     pop;
-  logic [   NUM_BANKS-1:0]                     has_free;
-  logic [   NUM_BANKS-1:0][BANK_ROW_WIDTH-1:0] head_row;
-  // Free counts and input ready are watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [   NUM_BANKS-1:0][   COUNT_WIDTH-1:0] free_count;
-  logic [   NUM_BANKS-1:0]                     push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [   NUM_BANKS-1:0]                     read_bank;
-  logic [   NUM_BANKS-1:0]                     allowed;
-  logic [  BANK_WIDTH-1:0]                     pointer_q;
-  logic                                        choose_valid;
-  logic [  BANK_WIDTH-1:0]                     choose_bank;
-  logic [READ_STREAMS-1:0]                     cancel;
-  logic [   NUM_BANKS-1:0]                     grant_free_bank;
+  logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     free_q;
+  logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     freed;
+  logic [NUM_BANKS-1:0]                     pop;
+  logic [NUM_BANKS-1:0]                     has_free;
+  logic [NUM_BANKS-1:0][BANK_ROW_WIDTH-1:0] head_row;
+  logic [NUM_BANKS-1:0]                     read_bank;
+  logic [NUM_BANKS-1:0]                     allowed;
+  logic [ BANK_WIDTH-1:0]                   pointer_q;
+  logic                                     choose_valid;
+  logic [ BANK_WIDTH-1:0]                   choose_bank;
+  logic [READ_STREAMS-1:0]                  cancel;
 
   // Helpers take whole cell and bank numbers, which are sized for eight banks
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,20 +62,47 @@ module ats_fi_egress_alloc
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Fill every free list after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_q     <= 1'b1;
-      init_row_q <= '0;
-    end else begin
-      if (init_q) begin
-        init_row_q <= init_row_q + 1'b1;
-        if (init_row_q == (BANK_ROW_WIDTH + 1)'(BANK_CELLS - 1)) init_q <= 1'b0;
+  // Lowest set bit of sixteen
+  function automatic logic [3:0] first_of(input logic [GROUP_CELLS-1:0] bits);
+    logic [3:0] index;
+    index = '0;
+    for (int bit_index = GROUP_CELLS - 1; bit_index >= 0; bit_index--) begin
+      if (bits[bit_index]) index = 4'(bit_index);
+    end
+    return index;
+  endfunction
+
+  // The free cells of a bank are a bitmap, all set at reset. A bank gives its
+  // lowest free row, found in two steps of sixteen.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    logic [GROUPS_PER_BANK-1:0]  group_free;
+    logic [3:0]             group;
+    logic [GROUP_CELLS-1:0] group_bits;
+
+    always_comb begin
+      for (int index = 0; index < GROUPS_PER_BANK; index++) begin
+        group_free[index] = |free_q[bank][index*GROUP_CELLS+:GROUP_CELLS];
+      end
+    end
+
+    assign group = first_of(group_free);
+    assign group_bits = free_q[bank][group*GROUP_CELLS+:GROUP_CELLS];
+    assign head_row[bank] = {group, first_of(group_bits)};
+    assign has_free[bank] = |group_free;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_q[bank] <= '1;
+      end else begin
+        if (pop[bank] || freed[bank] != '0) begin
+          for (int row = 0; row < BANK_CELLS; row++) begin
+            if (freed[bank][row]) free_q[bank][row] <= 1'b1;
+            else if (pop[bank] && head_row[bank] == BANK_ROW_WIDTH'(row)) free_q[bank][row] <= 1'b0;
+          end
+        end
       end
     end
   end
-
-  assign init_done = !init_q;
 
   // Banks that the reads starting with this write use
   always_comb begin
@@ -96,19 +116,31 @@ module ats_fi_egress_alloc
 
   assign allowed = has_free & ~read_bank;
 
-  // Bank for the write: the next allowed bank from a rotating pointer. If only
-  // a read bank has room, the later read gives way, then the earlier one.
+  // Bank for the write: the spare's bank, else the next allowed bank from a
+  // rotating pointer. If only a read bank has room, the later read gives way,
+  // then the earlier one. A read in the spare's bank always gives way.
   always_comb begin
     logic [BANK_WIDTH-1:0] bank;
     choose_valid = 1'b0;
     choose_bank  = '0;
     cancel       = '0;
     bank         = '0;
-    for (int step = NUM_BANKS - 1; step >= 0; step--) begin
-      bank = BANK_WIDTH'((32'(pointer_q) + step) % NUM_BANKS);
-      if (allowed[index_of(bank)]) begin
-        choose_valid = 1'b1;
-        choose_bank  = bank;
+    if (alloc_spare_valid) begin
+      choose_valid = 1'b1;
+      choose_bank  = bank_of(alloc_spare_cell);
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
+        if (tent_valid_q[stream] && tent_visit_q[stream].data &&
+            bank_of(tent_visit_q[stream].cell_id) == choose_bank) begin
+          cancel[stream] = 1'b1;
+        end
+      end
+    end else begin
+      for (int step = NUM_BANKS - 1; step >= 0; step--) begin
+        bank = BANK_WIDTH'((32'(pointer_q) + step) % NUM_BANKS);
+        if (allowed[index_of(bank)]) begin
+          choose_valid = 1'b1;
+          choose_bank  = bank;
+        end
       end
     end
     if (!choose_valid && alloc_valid) begin
@@ -131,71 +163,35 @@ module ats_fi_egress_alloc
     end
   end
 
-  assign alloc_ok = choose_valid && !init_q;
-  assign alloc_cell = {choose_bank, head_row[index_of(choose_bank)]};
+  assign alloc_ok = choose_valid;
+  assign alloc_cell = alloc_spare_valid ? alloc_spare_cell :
+      {choose_bank, head_row[index_of(choose_bank)]};
   assign grant_valid = tent_valid_q & ~(alloc_valid ? cancel : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '0;
     end else begin
-      if (alloc_valid && alloc_ok) begin
+      if (alloc_valid && alloc_ok && !alloc_spare_valid) begin
         pointer_q <= (32'(choose_bank) == NUM_BANKS - 1) ? '0 : choose_bank + 1'b1;
       end
     end
   end
 
-  // Frees of granted visits, then a reassembly free in a bank left over
+  // Frees of granted visits and of reassembly, never of one cell twice
   always_comb begin
-    grant_free_bank = '0;
+    freed = '0;
+    pop   = '0;
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
       if (grant_valid[stream] && tent_visit_q[stream].free) begin
-        grant_free_bank[index_of(bank_of(tent_visit_q[stream].cell_id))] = 1'b1;
+        freed[index_of(bank_of(tent_visit_q[stream].cell_id))]
+            [tent_visit_q[stream].cell_id[BANK_ROW_WIDTH-1:0]] = 1'b1;
       end
     end
-  end
-
-  assign direct_free_ready = !init_q && !grant_free_bank[index_of(bank_of(direct_free.cell_id))];
-
-  always_comb begin
-    push     = '0;
-    push_row = '0;
-    pop      = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (init_q) begin
-        push[bank]     = 1'b1;
-        push_row[bank] = init_row_q[BANK_ROW_WIDTH-1:0];
-      end
+    if (direct_free_valid) begin
+      freed[index_of(bank_of(direct_free.cell_id))][direct_free.cell_id[BANK_ROW_WIDTH-1:0]] = 1'b1;
     end
-    for (int stream = 0; stream < READ_STREAMS; stream++) begin
-      if (grant_valid[stream] && tent_visit_q[stream].free) begin
-        push[index_of(bank_of(tent_visit_q[stream].cell_id))] = 1'b1;
-        push_row[index_of(bank_of(tent_visit_q[stream].cell_id))] =
-            tent_visit_q[stream].cell_id[BANK_ROW_WIDTH-1:0];
-      end
-    end
-    if (direct_free_valid && direct_free_ready) begin
-      push[index_of(bank_of(direct_free.cell_id))]     = 1'b1;
-      push_row[index_of(bank_of(direct_free.cell_id))] = direct_free.cell_id[BANK_ROW_WIDTH-1:0];
-    end
-    if (alloc_valid && alloc_ok) pop[index_of(choose_bank)] = 1'b1;
-  end
-
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
-    ats_fifo_flop #(
-        .WIDTH(BANK_ROW_WIDTH),
-        .DEPTH(BANK_CELLS)
-    ) u_free (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (push[bank]),
-        .in_ready (push_ready[bank]),
-        .in_data  (push_row[bank]),
-        .out_valid(has_free[bank]),
-        .out_ready(pop[bank]),
-        .out_data (head_row[bank]),
-        .count    (free_count[bank])
-    );
+    if (alloc_valid && alloc_ok && !alloc_spare_valid) pop[index_of(choose_bank)] = 1'b1;
   end
 
   // Free events
@@ -208,7 +204,7 @@ module ats_fi_egress_alloc
           traffic_class: tent_visit_q[stream].user.traffic_class
       };
     end
-    free_valid[READ_STREAMS] = direct_free_valid && direct_free_ready;
+    free_valid[READ_STREAMS] = direct_free_valid;
     free_cell[READ_STREAMS]  = direct_free;
   end
 

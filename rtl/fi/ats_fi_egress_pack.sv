@@ -42,7 +42,7 @@ module ats_fi_egress_pack
   logic          [  RETURN_SLOTS-1:0]                     drained_q;
   egress_visit_t                                          visit_q   [RETURN_SLOTS];
   logic          [  RETURN_SLOTS-1:0][BEATS_PER_CELL-1:0] arrived_q;
-  logic          [BEATS_PER_CELL-1:0][    BEAT_WIDTH-1:0] beat_q    [RETURN_SLOTS];
+  logic          [BEATS_PER_CELL-1:0][    BEAT_WIDTH-1:0] slot_beats;
   logic          [    SLOT_WIDTH-1:0]                     wr_slot_q;
   logic          [    SLOT_WIDTH-1:0]                     rd_slot_q;
 
@@ -140,14 +140,20 @@ module ats_fi_egress_pack
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int stream = 0; stream < READ_STREAMS; stream++) begin
-      for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
+  // Slot data, one small array per beat. Two streams never return the same
+  // beat of a cell in one cycle.
+  for (genvar beat = 0; beat < BEATS_PER_CELL; beat++) begin : gen_beat
+    logic [BEAT_WIDTH-1:0] slot_q[RETURN_SLOTS];
+
+    always_ff @(posedge clk) begin
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
         if (ret_valid[stream][beat] && ret_port[stream][beat] == PORT_WIDTH'(PORT)) begin
-          beat_q[ret_slot[stream][beat]][beat] <= ret_data[stream][beat];
+          slot_q[ret_slot[stream][beat]] <= ret_data[stream][beat];
         end
       end
     end
+
+    assign slot_beats[beat] = slot_q[rd_slot_q];
   end
 
   // -------------------------------------------------------------------------
@@ -155,7 +161,7 @@ module ats_fi_egress_pack
   // and one word a cycle out of it, a packet end closing its word
   // -------------------------------------------------------------------------
   assign visit = visit_q[rd_slot_q];
-  assign positions = beat_q[rd_slot_q];
+  assign positions = slot_beats;
   assign header = cell_header_t'(positions[0]);
   assign header_ready = used_q[rd_slot_q] && !drained_q[rd_slot_q] && arrived_q[rd_slot_q][0];
   assign pos = fresh_q ? visit.lo : pos_q;

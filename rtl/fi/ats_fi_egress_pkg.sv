@@ -33,9 +33,8 @@ package ats_fi_egress_pkg;
   localparam int unsigned DRR_QUANTUM_SHIFT = 5;
   localparam int unsigned DEFICIT_WIDTH = 16;
 
-  // Staging of received beats per plane: at most eight wait, see the write
-  // stage
-  localparam int unsigned STAGE_DEPTH = 9;
+  // Staging of received beats per plane, see the write stage
+  localparam int unsigned STAGE_DEPTH = 11;
   /* verilator lint_on UNUSEDPARAM */
 
   // Cell written into the egress buffer, told to the resequencer

@@ -12,12 +12,16 @@ module ats_fi_egress_write
     input logic [FI_ID_WIDTH-1:0] node_id,
     input logic                   ready,
 
-    // Good cells from every plane link
+    // Cell beats of every plane link, and the cell check with each last beat
     input logic       [NUM_PLANES-1:0] link_egress_beat_valid,
     input cell_beat_t [NUM_PLANES-1:0] link_egress_beat,
+    input logic       [NUM_PLANES-1:0] link_egress_cell_good,
 
-    // Allocation, answered in the same cycle
+    // Allocation, answered in the same cycle. A plane that holds a spare cell
+    // reuses it instead.
     output logic                     alloc_valid,
+    output logic                     alloc_spare_valid,
+    output logic [CELL_ID_WIDTH-1:0] alloc_spare_cell,
     input  logic                     alloc_ok,
     input  logic [CELL_ID_WIDTH-1:0] alloc_cell,
     input  logic                     mcast_full,
@@ -27,12 +31,12 @@ module ats_fi_egress_write
     output logic [BEATS_PER_CELL-1:0][CELL_ID_WIDTH-1:0] slice_wr_cell,
     output logic [BEATS_PER_CELL-1:0][   BEAT_WIDTH-1:0] slice_wr_data,
 
-    // Written cell, one cycle after the decision
+    // Checked cell, one cycle after its last beat left the staging
     output logic        written_valid,
     output reseq_cell_t written_cell,
     output cell_meta_t  written_meta,
 
-    // Unicast credit ends at the write or at a drop
+    // Unicast credit ends of checked cells, written or dropped
     output logic        credit_end_valid,
     output credit_end_t credit_end,
 
@@ -40,14 +44,21 @@ module ats_fi_egress_write
 );
 
   localparam int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
-  localparam int BEAT_STORE_WIDTH = $bits(cell_beat_t);
   localparam int STAGE_COUNT_WIDTH = $clog2(STAGE_DEPTH + 1);
+
+  typedef struct packed {
+    logic       good;
+    cell_beat_t beat;
+  } stage_beat_t;
 
   typedef struct packed {
     logic                         valid;
     logic                         write;
+    logic                         unicast_end;
     logic [PLANE_INDEX_WIDTH-1:0] plane;
     logic [CELL_ID_WIDTH-1:0]     cell_id;
+    reseq_cell_t                  info;
+    cell_meta_t                   meta;
   } track_t;
 
   // The staging always has room, which the bound checker watches
@@ -56,11 +67,9 @@ module ats_fi_egress_write
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [       NUM_PLANES-1:0]                        stage_out_valid;
   logic         [       NUM_PLANES-1:0]                        stage_pop;
-  cell_beat_t   [       NUM_PLANES-1:0]                        stage_head;
-  // Fill levels and input ready are watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  stage_beat_t  [       NUM_PLANES-1:0]                        stage_in;
+  stage_beat_t  [       NUM_PLANES-1:0]                        stage_head;
   logic         [       NUM_PLANES-1:0][STAGE_COUNT_WIDTH-1:0] stage_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic         [                  2:0]                        slot_q;
   logic         [PLANE_INDEX_WIDTH-1:0]                        slot_plane;
@@ -73,23 +82,33 @@ module ats_fi_egress_write
   logic                                                        start;
   logic                                                        identity_ok;
   logic                                                        malformed;
-  logic                                                        room;
   logic                                                        write;
+  logic                                                        identity_keep;
   track_t                                                      track_now;
   track_t       [   BEATS_PER_CELL-1:1]                        track_q;
   track_t       [   BEATS_PER_CELL-1:0]                        track;
+  logic                                                        track_busy;
+  track_t                                                      last;
+  logic                                                        last_good;
+  logic         [       NUM_PLANES-1:0]                        spare_valid_q;
+  logic         [       NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] spare_cell_q;
 
-  // Staging: a plane's beats wait at most eight cycles for its write slot
+  // Staging: a plane's beats wait for its write slot
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : gen_stage
+    assign stage_in[plane] = '{
+            good: link_egress_cell_good[plane],
+            beat: link_egress_beat[plane]
+        };
+
     ats_fifo_flop #(
-        .WIDTH(BEAT_STORE_WIDTH),
+        .WIDTH($bits(stage_beat_t)),
         .DEPTH(STAGE_DEPTH)
     ) u_stage (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (link_egress_beat_valid[plane]),
         .in_ready (stage_in_ready[plane]),
-        .in_data  (link_egress_beat[plane]),
+        .in_data  (stage_in[plane]),
         .out_valid(stage_out_valid[plane]),
         .out_ready(stage_pop[plane]),
         .out_data (stage_head[plane]),
@@ -109,9 +128,14 @@ module ats_fi_egress_write
 
   assign slot_plane = PLANE_INDEX_WIDTH'(slot_q);
   assign slot_active = (32'(slot_q) < NUM_PLANES);
-  assign head_sop = stage_head[slot_plane].sop;
-  assign header = cell_header_t'(stage_head[slot_plane].data[CHUNK_WIDTH-1:0]);
-  assign start = slot_active && stage_out_valid[slot_plane] && head_sop;
+  assign head_sop = stage_head[slot_plane].beat.sop;
+  assign header = cell_header_t'(stage_head[slot_plane].beat.data[CHUNK_WIDTH-1:0]);
+
+  // Start a cell only once its second beat is staged too. A cell may pause for
+  // one cycle at the control slot, and this keeps every later beat ahead of
+  // its pop.
+  assign start = slot_active && stage_out_valid[slot_plane] && head_sop &&
+      stage_count[slot_plane] >= STAGE_COUNT_WIDTH'(2);
 
   // Header checks: identity decides whether the cell is kept at all, the
   // boundary fields whether reassembly can use it
@@ -143,22 +167,60 @@ module ats_fi_egress_write
   end
 
   // Allocate, unless the cell is dropped
-  assign alloc_valid = start && ready && identity_ok &&
-      !(header.cell_type == CELL_MCAST && mcast_full);
-  assign room = alloc_ok;
-  assign write = alloc_valid && room;
+  assign identity_keep = start && ready && identity_ok;
+  assign alloc_valid = identity_keep && !(header.cell_type == CELL_MCAST && mcast_full);
+  assign alloc_spare_valid = spare_valid_q[slot_plane];
+  assign alloc_spare_cell = spare_cell_q[slot_plane];
+  assign write = alloc_valid && alloc_ok;
 
-  assign track_now = '{valid: start, write: write, plane: slot_plane, cell_id: alloc_cell};
+  always_comb begin
+    track_now = '{
+        valid: start,
+        write: write,
+        unicast_end: identity_keep && header.cell_type == CELL_UNICAST,
+        plane: slot_plane,
+        cell_id: alloc_cell,
+        info: '{
+            cell_id: alloc_cell,
+            plane: PLANE_ID_WIDTH'(slot_plane),
+            mcast: header.cell_type == CELL_MCAST,
+            src_fi: header.src_fi,
+            traffic_class: header.traffic_class,
+            seq: header.seq,
+            epoch: header.epoch,
+            seg_start: header.seg_start,
+            seg_end: header.seg_end
+        },
+        meta: '{
+            malformed: malformed,
+            mcast: header.cell_type == CELL_MCAST,
+            src_fi: header.src_fi,
+            src_port: header.src_port,
+            traffic_class: header.traffic_class,
+            seg_start: header.seg_start,
+            seg_end: header.seg_end,
+            cont: header.cont,
+            num_chunks: header.num_chunks,
+            num_ends: header.num_ends,
+            ends: header.ends
+        }
+    };
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q <= '0;
     end else begin
-      if (track_now.valid || track_q != '0) track_q <= {track_q[BEATS_PER_CELL-2:1], track_now};
+      if (track_now.valid || track_busy) track_q <= {track_q[BEATS_PER_CELL-2:1], track_now};
     end
   end
 
   assign track = {track_q, track_now};
+
+  always_comb begin
+    track_busy = 1'b0;
+    for (int beat = 1; beat < BEATS_PER_CELL; beat++) track_busy = track_busy || track_q[beat].valid;
+  end
 
   // Pop beat b of each cell in flight, one plane per stage
   always_comb begin
@@ -183,11 +245,35 @@ module ats_fi_egress_write
 
   always_ff @(posedge clk) begin
     for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
-      if (track[beat].valid) slice_wr_data[beat] <= stage_head[track[beat].plane].data;
+      if (track[beat].valid) slice_wr_data[beat] <= stage_head[track[beat].plane].beat.data;
     end
   end
 
-  // Tell the resequencer and the counters
+  // Last beat: the check decides whether the cell is linked
+  assign last = track[BEATS_PER_CELL-1];
+  assign last_good = stage_head[last.plane].good;
+
+  // Keep a failed cell's room as the plane's spare, which its next cell
+  // reuses. The room never goes back to the free lists, so a failed cell
+  // needs no free port, and the spare's bank is the one its next write takes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= '0;
+      spare_cell_q  <= '0;
+    end else begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (write && slot_plane == PLANE_INDEX_WIDTH'(plane)) begin
+          spare_valid_q[plane] <= 1'b0;
+        end
+        if (last.valid && last.write && !last_good && last.plane == PLANE_INDEX_WIDTH'(plane)) begin
+          spare_valid_q[plane] <= 1'b1;
+          spare_cell_q[plane]  <= last.cell_id;
+        end
+      end
+    end
+  end
+
+  // Tell the resequencer and the counters once the cell is checked
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_valid    <= 1'b0;
@@ -197,39 +283,16 @@ module ats_fi_egress_write
       credit_end       <= '0;
       cell_dropped     <= 1'b0;
     end else begin
-      if (write || written_valid) written_valid <= write;
-      if (write) begin
-        written_cell <= '{
-            cell_id: alloc_cell,
-            plane: PLANE_ID_WIDTH'(slot_plane),
-            mcast: header.cell_type == CELL_MCAST,
-            src_fi: header.src_fi,
-            traffic_class: header.traffic_class,
-            seq: header.seq,
-            epoch: header.epoch,
-            seg_start: header.seg_start,
-            seg_end: header.seg_end
-        };
-        written_meta <= '{
-            malformed: malformed,
-            mcast: header.cell_type == CELL_MCAST,
-            src_fi: header.src_fi,
-            src_port: header.src_port,
-            traffic_class: header.traffic_class,
-            seg_start: header.seg_start,
-            seg_end: header.seg_end,
-            cont: header.cont,
-            num_chunks: header.num_chunks,
-            num_ends: header.num_ends,
-            ends: header.ends
-        };
+      if (last.valid || written_valid) written_valid <= last.valid && last.write && last_good;
+      if (last.valid && last.write && last_good) begin
+        written_cell <= last.info;
+        written_meta <= last.meta;
       end
-      // A unicast cell of this node ends its credit when written or dropped
-      if (start || credit_end_valid) begin
-        credit_end_valid <= start && ready && identity_ok && header.cell_type == CELL_UNICAST;
+      if (last.valid || credit_end_valid) credit_end_valid <= last.valid && last.unicast_end && last_good;
+      if (last.valid) begin
+        credit_end <= '{src_fi: last.info.src_fi, traffic_class: last.info.traffic_class};
       end
-      if (start) credit_end <= '{src_fi: header.src_fi, traffic_class: header.traffic_class};
-      if (start || cell_dropped) cell_dropped <= start && !write;
+      if (last.valid || cell_dropped) cell_dropped <= last.valid && last_good && !last.write;
     end
   end
 

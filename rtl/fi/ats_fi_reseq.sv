@@ -100,7 +100,6 @@ module ats_fi_reseq
   logic           [                 1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane;
   logic           [                 1:0][    CELL_ID_WIDTH-1:0] head_set_cell;
   logic           [                 1:0][        SEQ_WIDTH-1:0] head_set_seq;
-  logic           [       SEQ_WIDTH-1:0]                        head_set_expect;
   logic           [      LIST_WIDTH-1:0]                        busy_rd_list;
   logic                                                         busy_rd;
   logic           [FLOW_INDEX_WIDTH-1:0]                        sweep_flow;
@@ -111,6 +110,7 @@ module ats_fi_reseq
   logic           [      NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] head_rd_cell;
   logic           [      NUM_PLANES-1:0][        SEQ_WIDTH-1:0] head_rd_seq;
   logic                                                         head_wb_en;
+  logic           [      NUM_PLANES-1:0]                        head_wb_keep;
   logic           [FLOW_INDEX_WIDTH-1:0]                        head_wb_flow;
   logic           [      NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] head_wb_cell;
   logic           [      NUM_PLANES-1:0][        SEQ_WIDTH-1:0] head_wb_seq;
@@ -118,17 +118,15 @@ module ats_fi_reseq
   logic           [   CELL_ID_WIDTH-1:0]                        node_rd_cell;
   logic           [   CELL_ID_WIDTH-1:0]                        node_rd_next;
   logic           [       SEQ_WIDTH-1:0]                        node_rd_seq;
-  logic           [   CELL_ID_WIDTH-1:0]                        link_rd_cell;
-  logic                                                         link_rd;
+  logic           [      NUM_PLANES-1:0]                        head_rd_linked;
+  logic           [   CELL_ID_WIDTH-1:0]                        refill_cell;
+  logic                                                         refill_linked;
   logic                                                         busy_clear_en;
   logic           [      LIST_WIDTH-1:0]                        busy_clear_list;
-  logic                                                         link_made_q;
-  logic           [   CELL_ID_WIDTH-1:0]                        link_made_tail_q;
   logic                                                         pop_last_q;
   logic           [   CELL_ID_WIDTH-1:0]                        pop_last_cell_q;
   logic                                                         append_expect_rd_en;
   logic           [FLOW_INDEX_WIDTH-1:0]                        append_expect_rd_flow;
-  logic           [       SEQ_WIDTH-1:0]                        append_expect_rd_seq;
   logic                                                         sweep_expect_rd_en;
   logic           [FLOW_INDEX_WIDTH-1:0]                        sweep_expect_rd_flow;
   logic           [       SEQ_WIDTH-1:0]                        sweep_expect_rd_seq;
@@ -180,16 +178,18 @@ module ats_fi_reseq
       .head_rd_valid  (head_rd_valid),
       .head_rd_cell   (head_rd_cell),
       .head_rd_seq    (head_rd_seq),
+      .head_rd_linked (head_rd_linked),
       .head_wb_en     (head_wb_en),
       .head_wb_flow   (head_wb_flow),
       .head_wb_cell   (head_wb_cell),
       .head_wb_seq    (head_wb_seq),
+      .head_wb_keep   (head_wb_keep),
       .node_rd_en     (node_rd_en),
       .node_rd_cell   (node_rd_cell),
       .node_rd_next   (node_rd_next),
       .node_rd_seq    (node_rd_seq),
-      .link_rd_cell   (link_rd_cell),
-      .link_rd        (link_rd),
+      .refill_cell    (refill_cell),
+      .refill_linked  (refill_linked),
       .busy_clear_en  (busy_clear_en),
       .busy_clear_list(busy_clear_list)
   );
@@ -204,7 +204,6 @@ module ats_fi_reseq
       .in_cell         (egress_reseq_cell),
       .expect_rd_en    (append_expect_rd_en),
       .expect_rd_flow  (append_expect_rd_flow),
-      .expect_rd_seq   (append_expect_rd_seq),
       .tail_rd_en      (tail_rd_en),
       .tail_rd_list    (tail_rd_list),
       .tail_rd_cell    (tail_rd_cell),
@@ -219,14 +218,13 @@ module ats_fi_reseq
       .link_clear_cell (link_clear_cell),
       .busy_rd_list    (busy_rd_list),
       .busy_rd         (busy_rd),
+      .busy_clear_en   (busy_clear_en),
+      .busy_clear_list (busy_clear_list),
       .head_set_en     (head_set_en),
       .head_set_flow   (head_set_flow),
       .head_set_plane  (head_set_plane),
       .head_set_cell   (head_set_cell),
       .head_set_seq    (head_set_seq),
-      .head_set_expect (head_set_expect),
-      .link_made_q     (link_made_q),
-      .link_made_tail_q(link_made_tail_q),
       .pop_last_q      (pop_last_q),
       .pop_last_cell_q (pop_last_cell_q)
   );
@@ -244,7 +242,6 @@ module ats_fi_reseq
       .head_set_plane       (head_set_plane),
       .head_set_cell        (head_set_cell),
       .head_set_seq         (head_set_seq),
-      .head_set_expect      (head_set_expect),
       .head_rd_en           (head_rd_en),
       .head_rd_flow         (head_rd_flow),
       .head_rd_valid        (head_rd_valid),
@@ -254,23 +251,22 @@ module ats_fi_reseq
       .head_wb_flow         (head_wb_flow),
       .head_wb_cell         (head_wb_cell),
       .head_wb_seq          (head_wb_seq),
+      .head_wb_keep         (head_wb_keep),
       .node_rd_en           (node_rd_en),
       .node_rd_cell         (node_rd_cell),
       .node_rd_next         (node_rd_next),
       .node_rd_seq          (node_rd_seq),
-      .link_rd_cell         (link_rd_cell),
-      .link_rd              (link_rd),
+      .head_rd_linked       (head_rd_linked),
+      .refill_cell          (refill_cell),
+      .refill_linked        (refill_linked),
       .busy_clear_en        (busy_clear_en),
       .busy_clear_list      (busy_clear_list),
       .link_now_en          (node_wr_en),
       .link_now_tail        (node_wr_cell),
-      .link_made_q          (link_made_q),
-      .link_made_tail_q     (link_made_tail_q),
       .pop_last_q           (pop_last_q),
       .pop_last_cell_q      (pop_last_cell_q),
       .append_expect_rd_en  (append_expect_rd_en),
       .append_expect_rd_flow(append_expect_rd_flow),
-      .append_expect_rd_seq (append_expect_rd_seq),
       .sweep_expect_rd_en   (sweep_expect_rd_en),
       .sweep_expect_rd_flow (sweep_expect_rd_flow),
       .sweep_expect_rd_seq  (sweep_expect_rd_seq),

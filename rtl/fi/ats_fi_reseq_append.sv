@@ -20,10 +20,9 @@ module ats_fi_reseq_append
     input reseq_cell_t in_cell,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Expected number of the cell's flow, one cycle after the request
+    // Expected number of the cell's flow, read for the release engine
     output logic                        expect_rd_en,
     output logic [FLOW_INDEX_WIDTH-1:0] expect_rd_flow,
-    input  logic [       SEQ_WIDTH-1:0] expect_rd_seq,
 
     // List storage
     output logic                     tail_rd_en,
@@ -40,6 +39,8 @@ module ats_fi_reseq_append
     output logic [CELL_ID_WIDTH-1:0] link_clear_cell,
     output logic [   LIST_WIDTH-1:0] busy_rd_list,
     input  logic                     busy_rd,
+    input  logic                     busy_clear_en,
+    input  logic [   LIST_WIDTH-1:0] busy_clear_list,
 
     // New heads: port 0 for a cell into an empty list, port 1 for a repair
     output logic [          1:0]                        head_set_en,
@@ -47,11 +48,8 @@ module ats_fi_reseq_append
     output logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
     output logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
     output logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
-    output logic [SEQ_WIDTH-1:0]                        head_set_expect,
 
-    // Link made last cycle, and a pop of a list's last cell two cycles ago
-    output logic                     link_made_q,
-    output logic [CELL_ID_WIDTH-1:0] link_made_tail_q,
+    // Pop of a list's last cell two cycles ago
     input  logic                     pop_last_q,
     input  logic [CELL_ID_WIDTH-1:0] pop_last_cell_q
 );
@@ -67,6 +65,8 @@ module ats_fi_reseq_append
   } link_op_t;
 
   logic                             a1_valid_q;
+  logic                             a1_busy_q;
+  logic                             a0_busy;
   logic     [ FLOW_INDEX_WIDTH-1:0] a1_flow_q;
   logic     [PLANE_INDEX_WIDTH-1:0] a1_plane_q;
   logic     [    CELL_ID_WIDTH-1:0] a1_cell_q;
@@ -92,9 +92,24 @@ module ats_fi_reseq_append
   assign expect_rd_en = cell_valid;
   assign expect_rd_flow = a0_flow;
 
+  // Busy flag of the list as it will stand in A1: the flag, then this cycle's
+  // new heads and list emptied, a new head winning
+  assign busy_rd_list = {a0_flow, a0_plane};
+
+  always_comb begin
+    a0_busy = busy_rd;
+    if (busy_clear_en && busy_clear_list == {a0_flow, a0_plane}) a0_busy = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      if (head_set_en[port] && head_set_flow[port] == a0_flow && head_set_plane[port] == a0_plane) begin
+        a0_busy = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a1_valid_q <= 1'b0;
+      a1_busy_q  <= 1'b0;
       a1_flow_q  <= '0;
       a1_plane_q <= '0;
       a1_cell_q  <= '0;
@@ -102,6 +117,7 @@ module ats_fi_reseq_append
     end else begin
       if (cell_valid || a1_valid_q) a1_valid_q <= cell_valid;
       if (cell_valid) begin
+        a1_busy_q  <= a0_busy;
         a1_flow_q  <= a0_flow;
         a1_plane_q <= a0_plane;
         a1_cell_q  <= in_cell.cell_id;
@@ -111,8 +127,7 @@ module ats_fi_reseq_append
   end
 
   // Stage A1: link behind the tail, or start an empty list
-  assign busy_rd_list = {a1_flow_q, a1_plane_q};
-  assign a1_link = a1_valid_q && busy_rd;
+  assign a1_link = a1_valid_q && a1_busy_q;
 
   assign tail_wr_en = a1_valid_q;
   assign tail_wr_list = {a1_flow_q, a1_plane_q};
@@ -151,21 +166,31 @@ module ats_fi_reseq_append
   assign repair_q2 = pop_last_q && link_q2.valid && link_q2.tail == pop_last_cell_q;
   assign repair = repair_q1 ? link_q1 : link_q2;
 
-  assign link_made_q = link_q1.valid;
-  assign link_made_tail_q = link_q1.tail;
 
-  // New heads
-  assign head_set_en[0] = a1_valid_q && !busy_rd;
-  assign head_set_flow[0] = a1_flow_q;
-  assign head_set_plane[0] = a1_plane_q;
-  assign head_set_cell[0] = a1_cell_q;
-  assign head_set_seq[0] = a1_seq_q;
-  assign head_set_expect = expect_rd_seq;
-
-  assign head_set_en[1] = repair_q1 || repair_q2;
-  assign head_set_flow[1] = repair.flow;
-  assign head_set_plane[1] = repair.plane;
-  assign head_set_cell[1] = repair.cell_id;
-  assign head_set_seq[1] = repair.seq;
+  // New heads, registered so that the release engine merges them from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_set_en     <= '0;
+      head_set_flow   <= '0;
+      head_set_plane  <= '0;
+      head_set_cell   <= '0;
+      head_set_seq    <= '0;
+    end else begin
+      head_set_en[0] <= a1_valid_q && !a1_busy_q;
+      head_set_en[1] <= repair_q1 || repair_q2;
+      if (a1_valid_q) begin
+        head_set_flow[0]  <= a1_flow_q;
+        head_set_plane[0] <= a1_plane_q;
+        head_set_cell[0]  <= a1_cell_q;
+        head_set_seq[0]   <= a1_seq_q;
+      end
+      if (repair_q1 || repair_q2) begin
+        head_set_flow[1]  <= repair.flow;
+        head_set_plane[1] <= repair.plane;
+        head_set_cell[1]  <= repair.cell_id;
+        head_set_seq[1]   <= repair.seq;
+      end
+    end
+  end
 
 endmodule

@@ -23,7 +23,6 @@ module ats_fi_reseq_release
     input logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
     input logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
     input logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
-    input logic [SEQ_WIDTH-1:0]                        head_set_expect,
 
     // Head load and write-back
     output logic                                           head_rd_en,
@@ -35,27 +34,27 @@ module ats_fi_reseq_release
     output logic [FLOW_INDEX_WIDTH-1:0]                    head_wb_flow,
     output logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_wb_cell,
     output logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_wb_seq,
+    output logic [      NUM_PLANES-1:0]                    head_wb_keep,
 
     // Pops
     output logic                     node_rd_en,
     output logic [CELL_ID_WIDTH-1:0] node_rd_cell,
     input  logic [CELL_ID_WIDTH-1:0] node_rd_next,
     input  logic [    SEQ_WIDTH-1:0] node_rd_seq,
-    output logic [CELL_ID_WIDTH-1:0] link_rd_cell,
-    input  logic                     link_rd,
+    input  logic [   NUM_PLANES-1:0] head_rd_linked,
+    output logic [CELL_ID_WIDTH-1:0] refill_cell,
+    input  logic                     refill_linked,
     output logic                     busy_clear_en,
     output logic [   LIST_WIDTH-1:0] busy_clear_list,
     input  logic                     link_now_en,
     input  logic [CELL_ID_WIDTH-1:0] link_now_tail,
-    input  logic                     link_made_q,
-    input  logic [CELL_ID_WIDTH-1:0] link_made_tail_q,
     output logic                     pop_last_q,
     output logic [CELL_ID_WIDTH-1:0] pop_last_cell_q,
 
-    // Expected numbers for the append pipeline and the sweep
+    // Expected numbers of cells in the append pipeline, for the wake, and for
+    // the sweep one cycle after its request
     input  logic                        append_expect_rd_en,
     input  logic [FLOW_INDEX_WIDTH-1:0] append_expect_rd_flow,
-    output logic [       SEQ_WIDTH-1:0] append_expect_rd_seq,
     input  logic                        sweep_expect_rd_en,
     input  logic [FLOW_INDEX_WIDTH-1:0] sweep_expect_rd_flow,
     output logic [       SEQ_WIDTH-1:0] sweep_expect_rd_seq,
@@ -93,6 +92,7 @@ module ats_fi_reseq_release
     logic [NUM_PLANES-1:0]                    head_valid;
     logic [NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_cell;
     logic [NUM_PLANES-1:0][SEQ_WIDTH-1:0]     head_seq;
+    logic [NUM_PLANES-1:0]                    head_linked;
   } flow_state_t;
 
   typedef struct packed {
@@ -101,15 +101,49 @@ module ats_fi_reseq_release
     logic [PLANE_INDEX_WIDTH-1:0] plane;
   } pick_t;
 
+  typedef struct packed {
+    logic                         en;
+    logic [FLOW_INDEX_WIDTH-1:0]  flow;
+    logic [PLANE_INDEX_WIDTH-1:0] plane;
+    logic [CELL_ID_WIDTH-1:0]     cell_id;
+    logic [SEQ_WIDTH-1:0]         seq;
+  } head_set_t;
+
   // Merge new heads of the flow into a state
-  function automatic flow_state_t merge_heads(input flow_state_t state);
+  function automatic flow_state_t merge_heads(input flow_state_t state,
+                                              input head_set_t [1:0] sets);
     flow_state_t result;
     result = state;
     for (int port = 0; port < 2; port++) begin
-      if (head_set_en[port] && head_set_flow[port] == state.flow) begin
-        result.head_valid[head_set_plane[port]] = 1'b1;
-        result.head_cell[head_set_plane[port]]  = head_set_cell[port];
-        result.head_seq[head_set_plane[port]]   = head_set_seq[port];
+      if (sets[port].en && sets[port].flow == state.flow) begin
+        result.head_valid[sets[port].plane] = 1'b1;
+        result.head_cell[sets[port].plane]  = sets[port].cell_id;
+        result.head_seq[sets[port].plane]   = sets[port].seq;
+        result.head_linked[sets[port].plane] = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  // Planes of a flow that get a new head in this cycle
+  function automatic logic [NUM_PLANES-1:0] set_planes(input head_set_t [1:0] head_sets,
+                                                       input logic [FLOW_INDEX_WIDTH-1:0] flow);
+    logic [NUM_PLANES-1:0] planes;
+    planes = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (head_sets[port].en && head_sets[port].flow == flow) planes[head_sets[port].plane] = 1'b1;
+    end
+    return planes;
+  endfunction
+
+  // Note a link made behind a head in this cycle
+  function automatic flow_state_t note_link(input flow_state_t state, input logic link_en,
+                                            input logic [CELL_ID_WIDTH-1:0] link_tail);
+    flow_state_t result;
+    result = state;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (link_en && state.head_valid[plane] && state.head_cell[plane] == link_tail) begin
+        result.head_linked[plane] = 1'b1;
       end
     end
     return result;
@@ -123,7 +157,8 @@ module ats_fi_reseq_release
     pick_t result;
     result = '0;
     for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
-      if (state.head_valid[plane] && seq_after(state.expect_seq, state.head_seq[plane])) begin
+      if (state.head_valid[plane] &&
+          seq_after(state.expect_seq, state.head_seq[plane])) begin
         result = '{valid: 1'b1, stale: 1'b1, plane: PLANE_INDEX_WIDTH'(plane)};
       end
     end
@@ -140,10 +175,19 @@ module ats_fi_reseq_release
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  head_set_t   [                  1:0] sets;
+
   // Expected number copies
   logic                                expect_wr_en;
   logic        [ FLOW_INDEX_WIDTH-1:0] expect_wr_flow;
   logic        [     EXPECT_WIDTH-1:0] expect_wr_data;
+  logic        [        SEQ_WIDTH-1:0] append_expect_rd_seq;
+  logic                                sweep_wr_en;
+  logic        [ FLOW_INDEX_WIDTH-1:0] sweep_wr_flow;
+  logic        [        SEQ_WIDTH-1:0] sweep_wr_seq;
+  logic                                append_rd_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] append_rd_flow_q;
+  logic                                append_hit_q;
   logic        [     EXPECT_WIDTH-1:0] load_expect_rd;
   logic        [        SEQ_WIDTH-1:0] append_expect_ram;
   logic        [        SEQ_WIDTH-1:0] sweep_expect_ram;
@@ -173,7 +217,6 @@ module ats_fi_reseq_release
   logic                                cand_skip;
   logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
   logic                                cand_busy;
-  logic                                cand_switching;
   logic                                issue;
   logic                                loading_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] load_flow_q;
@@ -195,15 +238,37 @@ module ats_fi_reseq_release
   logic                                pend_q;
   logic        [PLANE_INDEX_WIDTH-1:0] pend_plane_q;
   logic        [    CELL_ID_WIDTH-1:0] pend_cell_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] pend_flow_q;
+  flow_state_t                         refilled;
   flow_state_t                         eff;
-  logic                                has_next;
+  logic                                pend_linked_q;
+  logic                                wb_valid_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wb_flow_q;
+  logic        [     EXPECT_WIDTH-1:0] wb_expect_q;
+  logic        [       NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] wb_cell_q;
+  logic        [       NUM_PLANES-1:0][    SEQ_WIDTH-1:0] wb_seq_q;
+  logic                                wb2_valid_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wb2_flow_q;
+  logic        [     EXPECT_WIDTH-1:0] wb2_expect_q;
+  logic        [       NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] wb2_cell_q;
+  logic        [       NUM_PLANES-1:0][    SEQ_WIDTH-1:0] wb2_seq_q;
+  logic        [       NUM_PLANES-1:0] wb2_keep_q;
+  logic                                wb3_valid_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wb3_flow_q;
+  logic        [        SEQ_WIDTH-1:0] wb3_seq_q;
+  logic        [                  1:0] wake_req_q;
+  logic        [                  1:0][FLOW_INDEX_WIDTH-1:0] wake_req_flow_q;
+  logic                                cand_wb;
   pick_t                               act_pick;
   logic                                act_pop;
   logic                                act_skip;
   logic                                act_leave;
   logic                                take;
   logic                                take_pop;
+  // The skip fields of the popped flow are not needed for the pop
+  /* verilator lint_off UNUSEDSIGNAL */
   flow_state_t                         pop_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The pick of a pop is valid by definition
   /* verilator lint_off UNUSEDSIGNAL */
   pick_t                               pop_pick;
@@ -222,13 +287,30 @@ module ats_fi_reseq_release
   logic        [                  1:0] loss_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // -------------------------------------------------------------------------
-  // Expected numbers: one copy per reader, written together
-  // -------------------------------------------------------------------------
-  assign expect_wr_en   = init_active || act_leave;
-  assign expect_wr_flow = init_active ? init_flow : act_q.flow;
-  assign expect_wr_data = init_active ? '0 : {eff.gap, eff.expect_seq};
+  for (genvar port = 0; port < 2; port++) begin : gen_set
+    assign sets[port] = '{
+            en: head_set_en[port],
+            flow: head_set_flow[port],
+            plane: head_set_plane[port],
+            cell_id: head_set_cell[port],
+            seq: head_set_seq[port]
+        };
+  end
 
+  // -------------------------------------------------------------------------
+  // Expected numbers: one copy per reader. The load and append copies are
+  // written two cycles after a flow leaves, the sweep copy three. Each write
+  // address comes from its own register, which spares the pick logic the load
+  // of the RAM pins.
+  // -------------------------------------------------------------------------
+  assign expect_wr_en   = init_active || wb2_valid_q;
+  assign expect_wr_flow = init_active ? init_flow : wb2_flow_q;
+  assign expect_wr_data = init_active ? '0 : wb2_expect_q;
+  assign sweep_wr_en    = init_active || wb3_valid_q;
+  assign sweep_wr_flow  = init_active ? init_flow : wb3_flow_q;
+  assign sweep_wr_seq   = init_active ? '0 : wb3_seq_q;
+
+  // Loads never read a flow being written back
   ats_ram_1r1w #(
       .DATA_WIDTH(EXPECT_WIDTH),
       .DEPTH     (NUM_FLOWS)
@@ -242,16 +324,32 @@ module ats_fi_reseq_release
       .wr_data(expect_wr_data)
   );
 
-  assign append_hit = append_expect_rd_en && expect_wr_en && append_expect_rd_flow == expect_wr_flow;
-  assign sweep_hit = sweep_expect_rd_en && expect_wr_en && sweep_expect_rd_flow == expect_wr_flow;
+  // The append read is made a cycle after its request, and its match with
+  // the write of that cycle is known a cycle ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_rd_q      <= 1'b0;
+      append_rd_flow_q <= '0;
+      append_hit_q     <= 1'b0;
+    end else begin
+      if (append_expect_rd_en || append_rd_q) append_rd_q <= append_expect_rd_en;
+      if (append_expect_rd_en) begin
+        append_rd_flow_q <= append_expect_rd_flow;
+        append_hit_q     <= wb_valid_q && wb_flow_q == append_expect_rd_flow;
+      end
+    end
+  end
+
+  assign append_hit = append_rd_q && append_hit_q;
+  assign sweep_hit  = sweep_expect_rd_en && sweep_wr_en && sweep_expect_rd_flow == sweep_wr_flow;
 
   ats_ram_1r1w #(
       .DATA_WIDTH(SEQ_WIDTH),
       .DEPTH     (NUM_FLOWS)
   ) u_expect_append_ram (
       .clk    (clk),
-      .rd_en  (append_expect_rd_en && !append_hit),
-      .rd_addr(append_expect_rd_flow),
+      .rd_en  (append_rd_q && !append_hit_q),
+      .rd_addr(append_rd_flow_q),
       .rd_data(append_expect_ram),
       .wr_en  (expect_wr_en),
       .wr_addr(expect_wr_flow),
@@ -266,9 +364,9 @@ module ats_fi_reseq_release
       .rd_en  (sweep_expect_rd_en && !sweep_hit),
       .rd_addr(sweep_expect_rd_flow),
       .rd_data(sweep_expect_ram),
-      .wr_en  (expect_wr_en),
-      .wr_addr(expect_wr_flow),
-      .wr_data(expect_wr_data[SEQ_WIDTH-1:0])
+      .wr_en  (sweep_wr_en),
+      .wr_addr(sweep_wr_flow),
+      .wr_data(sweep_wr_seq)
   );
 
   // Bypass a write to the address read in the same cycle
@@ -279,13 +377,13 @@ module ats_fi_reseq_release
       bypass_append_seq_q <= '0;
       bypass_sweep_seq_q  <= '0;
     end else begin
-      if (append_expect_rd_en) begin
+      if (append_rd_q) begin
         append_bypass_q     <= append_hit;
         bypass_append_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
       end
       if (sweep_expect_rd_en) begin
         sweep_bypass_q     <= sweep_hit;
-        bypass_sweep_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
+        bypass_sweep_seq_q <= sweep_wr_seq;
       end
     end
   end
@@ -294,24 +392,85 @@ module ats_fi_reseq_release
   assign sweep_expect_rd_seq  = sweep_bypass_q ? bypass_sweep_seq_q : sweep_expect_ram;
 
   // -------------------------------------------------------------------------
-  // Wake requests: a new head that may be released and that no stage holds
+  // Wake requests: a new head that may be released and that no loading or
+  // queued flow holds. They are decoded a cycle later. The active flow is
+  // woken too, because it may leave in this cycle.
   // -------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_req_q      <= '0;
+      wake_req_flow_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        logic taken;
+        logic worth;
+        taken = (loading_q && load_flow_q == head_set_flow[port]) ||
+            (issue && cand_flow == head_set_flow[port]);
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
+        end
+        // A repair always wakes, and so does a head whose expected number was
+        // read before a write-back of the flow had reached the RAM
+        worth = (port == 1) || (act_valid_q && act_q.flow == head_set_flow[port]) ||
+            (wb_valid_q && wb_flow_q == head_set_flow[port]) ||
+            (wb2_valid_q && wb2_flow_q == head_set_flow[port]) ||
+            head_set_seq[port] == append_expect_rd_seq ||
+            seq_after(append_expect_rd_seq, head_set_seq[port]);
+        if (head_set_en[port] || wake_req_q[port]) begin
+          wake_req_q[port] <= head_set_en[port] && !taken && worth;
+        end
+        if (head_set_en[port]) wake_req_flow_q[port] <= head_set_flow[port];
+      end
+    end
+  end
+
   always_comb begin
-    logic taken;
-    logic worth;
     wake_set = '0;
     for (int port = 0; port < 2; port++) begin
-      taken = (act_valid_q && !act_leave && act_q.flow == head_set_flow[port]) ||
-          (loading_q && load_flow_q == head_set_flow[port]) ||
-          (issue && cand_flow == head_set_flow[port]);
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
+      if (wake_req_q[port]) wake_set[wake_req_flow_q[port]] = 1'b1;
+    end
+  end
+
+  // Write-back of a flow leaving the active slot: its state is held one
+  // cycle, written to the heads and to two expected-number copies in the next,
+  // and to the sweep copy and the fresh flags in the one after
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q   <= 1'b0;
+      wb_flow_q    <= '0;
+      wb_expect_q  <= '0;
+      wb_cell_q    <= '0;
+      wb_seq_q     <= '0;
+      wb2_valid_q  <= 1'b0;
+      wb2_flow_q   <= '0;
+      wb2_expect_q <= '0;
+      wb2_cell_q   <= '0;
+      wb2_seq_q    <= '0;
+      wb2_keep_q   <= '0;
+      wb3_valid_q  <= 1'b0;
+      wb3_flow_q   <= '0;
+      wb3_seq_q    <= '0;
+    end else begin
+      if (act_leave || wb_valid_q) wb_valid_q <= act_leave;
+      if (act_leave) begin
+        wb_flow_q   <= act_q.flow;
+        wb_expect_q <= {eff.gap, eff.expect_seq};
+        wb_cell_q   <= eff.head_cell;
+        wb_seq_q    <= eff.head_seq;
       end
-      // A repair always wakes, and so does a head whose expected number was
-      // read before the flow's write-back in this cycle
-      worth = (port == 1) || (act_valid_q && act_leave && act_q.flow == head_set_flow[port]) ||
-          head_set_seq[port] == head_set_expect || seq_after(head_set_expect, head_set_seq[port]);
-      if (head_set_en[port] && !taken && worth) wake_set[head_set_flow[port]] = 1'b1;
+      if (wb_valid_q || wb2_valid_q) wb2_valid_q <= wb_valid_q;
+      if (wb_valid_q) begin
+        wb2_flow_q   <= wb_flow_q;
+        wb2_expect_q <= wb_expect_q;
+        wb2_cell_q   <= wb_cell_q;
+        wb2_seq_q    <= wb_seq_q;
+        wb2_keep_q   <= set_planes(sets, wb_flow_q);
+      end
+      if (wb2_valid_q || wb3_valid_q) wb3_valid_q <= wb2_valid_q;
+      if (wb2_valid_q) begin
+        wb3_flow_q <= wb2_flow_q;
+        wb3_seq_q  <= wb2_expect_q[SEQ_WIDTH-1:0];
+      end
     end
   end
 
@@ -359,23 +518,28 @@ module ats_fi_reseq_release
   assign cand_flow  = cand_skip ? skip_fifo_flow : wake_gnt_index;
   assign cand_valid = !init_active && (cand_skip || (wake_gnt_valid && wake_q[wake_gnt_index]));
 
+  // A flow is loaded again only once its write-back and its fresh flags are
+  // done
+  assign cand_wb = (wb_valid_q && wb_flow_q == cand_flow) ||
+      (wb2_valid_q && wb2_flow_q == cand_flow) || (wb3_valid_q && wb3_flow_q == cand_flow);
+
   always_comb begin
-    cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow);
+    cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow) ||
+        cand_wb;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       cand_busy = cand_busy || (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
     end
   end
-
-  assign cand_switching = act_valid_q && act_leave && act_q.flow == cand_flow;
   assign issue = cand_valid && !cand_busy &&
       ({1'b0, queue_count_q} + {2'b0, loading_q} < 3'(QUEUE_DEPTH));
   assign head_rd_en = issue;
   assign head_rd_flow = cand_flow;
 
   // A held flow already has every head, so its wake is dropped, as is a skip
-  // for it, which the sweep sends again if still due
-  assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_switching));
-  assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_switching));
+  // for it, which the sweep sends again if still due. A flow being written
+  // back keeps its request for the next cycle.
+  assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_wb));
+  assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_wb));
 
   always_comb begin
     wake_clear = '0;
@@ -409,42 +573,48 @@ module ats_fi_reseq_release
     raw.head_valid = head_rd_valid;
     raw.head_cell  = head_rd_cell;
     raw.head_seq   = head_rd_seq;
-    loaded         = merge_heads(raw);
+    raw.head_linked = head_rd_linked;
+    loaded         = merge_heads(raw, sets);
   end
 
   assign loaded_eligible = pick_head(loaded).valid || skip_ready_now(loaded);
   assign queue_push = loading_q && loaded_eligible;
 
   // -------------------------------------------------------------------------
-  // Active flow
+  // Active flow. Every head carries whether a cell has been linked behind it,
+  // as of the last cycle. The list popped last cycle takes its next head from
+  // the link read, so one list can release in consecutive cycles. A link made
+  // in the cycle of the pop is not seen, and the append pipeline repairs it.
   // -------------------------------------------------------------------------
-  assign link_rd_cell = pend_cell_q;
-  assign has_next = link_rd && !(link_made_q && link_made_tail_q == pend_cell_q);
+  assign refill_cell = node_rd_next;
 
   always_comb begin
-    flow_state_t state;
-    state = act_q;
-    if (pend_q && has_next) begin
-      state.head_valid[pend_plane_q] = 1'b1;
-      state.head_cell[pend_plane_q]  = node_rd_next;
-      state.head_seq[pend_plane_q]   = node_rd_seq;
+    refilled = act_q;
+    if (pend_q && pend_linked_q) begin
+      refilled.head_valid[pend_plane_q]  = 1'b1;
+      refilled.head_cell[pend_plane_q]   = node_rd_next;
+      refilled.head_seq[pend_plane_q]    = node_rd_seq;
+      refilled.head_linked[pend_plane_q] = refill_linked;
     end
-    eff = merge_heads(state);
   end
 
-  assign act_pick = pick_head(eff);
+  // New heads join the state after the pick, so a head set in this cycle is
+  // picked from the next one
+  assign eff = merge_heads(refilled, sets);
+
+  assign act_pick = pick_head(refilled);
   assign act_pop = act_valid_q && act_pick.valid && release_allow;
   assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff);
   assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff);
 
-  assign queue_head = merge_heads(queue_q[0]);
+  assign queue_head = merge_heads(queue_q[0], sets);
   assign queue_pick = pick_head(queue_q[0]);
   assign take = (!act_valid_q || act_leave) && queue_count_q != '0;
   assign take_pop = take && queue_pick.valid && release_allow;
 
   // Pop from the active flow, or from the flow taken in this cycle
   assign pop = act_pop || take_pop;
-  assign pop_state = act_pop ? eff : queue_head;
+  assign pop_state = act_pop ? refilled : queue_q[0];
   assign pop_pick = act_pop ? act_pick : queue_pick;
   assign pop_cell = pop_state.head_cell[pop_pick.plane];
 
@@ -453,7 +623,7 @@ module ats_fi_reseq_release
     if (act_valid_q && !act_leave) next_act = eff;
     if (take) next_act = queue_head;
     if (pop) begin
-      next_act = pop_state;
+      next_act = act_pop ? eff : queue_head;
       next_act.head_valid[pop_pick.plane] = 1'b0;
       if (!pop_pick.stale) begin
         next_act.expect_seq = pop_state.expect_seq + 1'b1;
@@ -464,6 +634,7 @@ module ats_fi_reseq_release
       next_act.gap        = 1'b1;
       next_act.skip       = 1'b0;
     end
+    next_act = note_link(next_act, link_now_en, link_now_tail);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -473,6 +644,8 @@ module ats_fi_reseq_release
       pend_q       <= 1'b0;
       pend_plane_q <= '0;
       pend_cell_q  <= '0;
+      pend_flow_q  <= '0;
+      pend_linked_q <= 1'b0;
     end else begin
       if (act_valid_q || take) begin
         act_valid_q <= (act_valid_q && !act_leave) || take;
@@ -482,18 +655,20 @@ module ats_fi_reseq_release
       if (pop) begin
         pend_plane_q <= pop_pick.plane;
         pend_cell_q  <= pop_cell;
+        pend_flow_q  <= pop_state.flow;
+        pend_linked_q <= pop_state.head_linked[pop_pick.plane];
       end
     end
   end
 
-  // Read the popped cell's link, unless it is being written in this cycle,
-  // which makes the cell its list's last
-  assign node_rd_en = pop && !(link_now_en && link_now_tail == pop_cell);
+  // Read the popped cell's link only if it has one. A link written in this
+  // cycle is left to the repair, so the read never meets that write.
+  assign node_rd_en = pop && pop_state.head_linked[pop_pick.plane];
   assign node_rd_cell = pop_cell;
 
   // A pop without a next cell empties its list
-  assign busy_clear_en = pend_q && !has_next;
-  assign busy_clear_list = {act_q.flow, pend_plane_q};
+  assign busy_clear_en = pend_q && !pend_linked_q;
+  assign busy_clear_list = {pend_flow_q, pend_plane_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,11 +680,13 @@ module ats_fi_reseq_release
     end
   end
 
-  // Write back a flow leaving the active slot
-  assign head_wb_en   = act_leave;
-  assign head_wb_flow = act_q.flow;
-  assign head_wb_cell = eff.head_cell;
-  assign head_wb_seq  = eff.head_seq;
+  // Write back a flow that left the active slot. Lists that got a new head
+  // since it left keep their fresh flags.
+  assign head_wb_keep = wb2_keep_q | set_planes(sets, wb2_flow_q);
+  assign head_wb_en   = wb2_valid_q;
+  assign head_wb_flow = wb2_flow_q;
+  assign head_wb_cell = wb2_cell_q;
+  assign head_wb_seq  = wb2_seq_q;
 
   // -------------------------------------------------------------------------
   // Loaded flow queue
@@ -522,7 +699,7 @@ module ats_fi_reseq_release
       flow_state_t shifted[QUEUE_DEPTH];
       logic [1:0] count;
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        shifted[entry] = merge_heads(queue_q[entry]);
+        shifted[entry] = note_link(merge_heads(queue_q[entry], sets), link_now_en, link_now_tail);
       end
       count = queue_count_q;
       if (take) begin
@@ -530,7 +707,7 @@ module ats_fi_reseq_release
         count = count - 1'b1;
       end
       if (queue_push) begin
-        shifted[count] = loaded;
+        shifted[count] = note_link(loaded, link_now_en, link_now_tail);
         count = count + 1'b1;
       end
       if (queue_count_q != '0 || queue_push) begin

@@ -28,7 +28,9 @@ module ats_fi_reseq_store
     input logic [CELL_ID_WIDTH-1:0] node_wr_next,
     input logic [    SEQ_WIDTH-1:0] node_wr_seq,
     input logic                     link_clear_en,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [CELL_ID_WIDTH-1:0] link_clear_cell,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // New list heads (first cell into an empty list), two ports on different planes
     input logic [1:0]                        head_set_en,
@@ -49,12 +51,14 @@ module ats_fi_reseq_store
     output logic [      NUM_PLANES-1:0]                    head_rd_valid,
     output logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_rd_cell,
     output logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_rd_seq,
+    output logic [      NUM_PLANES-1:0]                    head_rd_linked,
 
     // Head write-back of a flow leaving the release engine
     input logic                                           head_wb_en,
     input logic [FLOW_INDEX_WIDTH-1:0]                    head_wb_flow,
     input logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_wb_cell,
     input logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_wb_seq,
+    input logic [      NUM_PLANES-1:0]                    head_wb_keep,
 
     // Pops by the release engine. Cell numbers are sized for eight banks, so
     // their top bits can be unused.
@@ -65,9 +69,9 @@ module ats_fi_reseq_store
     output logic [CELL_ID_WIDTH-1:0] node_rd_next,
     output logic [    SEQ_WIDTH-1:0] node_rd_seq,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [CELL_ID_WIDTH-1:0] link_rd_cell,
+    input  logic [CELL_ID_WIDTH-1:0] refill_cell,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                     link_rd,
+    output logic                     refill_linked,
     input  logic                     busy_clear_en,
     input  logic [   LIST_WIDTH-1:0] busy_clear_list
 );
@@ -79,6 +83,18 @@ module ats_fi_reseq_store
   logic [NUM_FLOWS-1:0][NUM_PLANES-1:0] busy_q;
   logic [NUM_FLOWS-1:0][NUM_PLANES-1:0] fresh_q;
   logic [EGRESS_CELLS-1:0] link_q;
+
+  localparam int FLOW_GROUPS = NUM_FLOWS / 8;
+  localparam int CELL_GROUPS = EGRESS_CELLS / 64;
+
+  // Flag clears, decoded in two parts a cycle after their request
+  logic                    fresh_clear_q;
+  logic [FLOW_GROUPS-1:0]  fresh_clear_high_q;
+  logic [7:0]              fresh_clear_low_q;
+  logic [NUM_PLANES-1:0]   fresh_keep_q;
+  logic                    link_clear_q;
+  logic [CELL_GROUPS-1:0]  link_clear_high_q;
+  logic [63:0]             link_clear_low_q;
 
   logic [NUM_PLANES-1:0] fresh_sel_q;
   logic [NUM_PLANES-1:0] busy_sel_q;
@@ -121,19 +137,73 @@ module ats_fi_reseq_store
       .wr_data({node_wr_next, node_wr_seq})
   );
 
-  // Set a link from the old tail and clear the new tail's own link
+  // Set a link from the old tail, and clear the new tail's own link a cycle
+  // later. The new tail is read no earlier than two cycles after its append,
+  // and the two never name one cell in a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_clear_q      <= 1'b0;
+      link_clear_high_q <= '0;
+      link_clear_low_q  <= '0;
+    end else begin
+      if (link_clear_en || link_clear_q) link_clear_q <= link_clear_en;
+      if (link_clear_en) begin
+        for (int index = 0; index < CELL_GROUPS; index++) begin
+          link_clear_high_q[index] <= link_clear_cell[CELL_INDEX_WIDTH-1:6] == (CELL_INDEX_WIDTH - 6)'(index);
+        end
+        for (int index = 0; index < 64; index++) begin
+          link_clear_low_q[index] <= link_clear_cell[5:0] == 6'(index);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_q <= '0;
     end else begin
       for (int index = 0; index < EGRESS_CELLS; index++) begin
-        if (node_wr_en && node_wr_cell == CELL_ID_WIDTH'(index)) link_q[index] <= 1'b1;
-        else if (link_clear_en && link_clear_cell == CELL_ID_WIDTH'(index)) link_q[index] <= 1'b0;
+        if (node_wr_en && node_wr_cell == CELL_ID_WIDTH'(index)) begin
+          link_q[index] <= 1'b1;
+        end else if (link_clear_q && link_clear_high_q[index/64] && link_clear_low_q[index%64]) begin
+          link_q[index] <= 1'b0;
+        end
       end
     end
   end
 
-  assign link_rd = link_q[link_rd_cell[CELL_INDEX_WIDTH-1:0]];
+  // Links behind the loaded heads and behind a popped list's next head
+  assign refill_linked = link_q[refill_cell[CELL_INDEX_WIDTH-1:0]];
+
+  always_comb begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      head_rd_linked[plane] = link_q[head_rd_cell[plane][CELL_INDEX_WIDTH-1:0]];
+    end
+  end
+
+  // Fresh flags of a written-back flow are cleared a cycle after the write,
+  // but for lists that got a new head since the flow left. The flow is not
+  // loaded in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_clear_q      <= 1'b0;
+      fresh_clear_high_q <= '0;
+      fresh_clear_low_q  <= '0;
+      fresh_keep_q       <= '0;
+    end else begin
+      if (head_wb_en || fresh_clear_q) fresh_clear_q <= head_wb_en;
+      if (head_wb_en) begin
+        fresh_keep_q <= head_wb_keep;
+        for (int index = 0; index < FLOW_GROUPS; index++) begin
+          fresh_clear_high_q[index] <= head_wb_flow[FLOW_INDEX_WIDTH-1:3] ==
+              (FLOW_INDEX_WIDTH - 3)'(index);
+        end
+        for (int index = 0; index < 8; index++) begin
+          fresh_clear_low_q[index] <= head_wb_flow[2:0] == 3'(index);
+        end
+      end
+    end
+  end
 
   // Busy and fresh flags per list. A set wins over a clear of the same list,
   // because the set is a newer cell.
@@ -159,7 +229,8 @@ module ats_fi_reseq_store
                 )) begin
               busy_q[flow][plane] <= 1'b0;
             end
-            if (head_wb_en && head_wb_flow == FLOW_INDEX_WIDTH'(flow)) begin
+            if (fresh_clear_q && !fresh_keep_q[plane] && fresh_clear_high_q[flow/8] &&
+                fresh_clear_low_q[flow%8]) begin
               fresh_q[flow][plane] <= 1'b0;
             end
           end

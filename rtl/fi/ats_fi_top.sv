@@ -6,7 +6,7 @@ module ats_fi_top
     parameter int NUM_FI       = 64,
     parameter int NUM_PLANES   = 8,
     parameter int VOQ_CELLS    = 32768,
-    parameter int EGRESS_CELLS = 1024
+    parameter int EGRESS_CELLS = 2048
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
@@ -344,6 +344,7 @@ module ats_fi_top
   ctrl_entry_t [NUM_PLANES-1:0]       hub_link_entry;
   logic [NUM_PLANES-1:0]              link_rx_beat_valid;
   cell_beat_t [NUM_PLANES-1:0]        link_rx_beat;
+  logic [NUM_PLANES-1:0]              link_rx_cell_good;
   logic [NUM_PLANES-1:0]              link_rx_entry_valid;
   ctrl_entry_t [NUM_PLANES-1:0]       link_rx_entry;
   peer_identity_t [NUM_PLANES-1:0]    link_peer;
@@ -352,6 +353,9 @@ module ats_fi_top
   link_local_t                        fi_tx_local;
 
   assign fi_tx_local = '{paused: egress_link_paused, reachable: '0, allow_total: '0};
+
+  // The link receiver still passes only cells that passed its check
+  assign link_rx_cell_good = '1;
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link
     ats_link u_link (
@@ -454,6 +458,7 @@ module ats_fi_top
       .cfg                       (cfg),
       .link_egress_beat_valid    (link_rx_beat_valid),
       .link_egress_beat          (link_rx_beat),
+      .link_egress_cell_good     (link_rx_cell_good),
       .fi_host_tvalid            (fi_host_tvalid),
       .fi_host_tready            (fi_host_tready),
       .fi_host_tdata             (fi_host_tdata),

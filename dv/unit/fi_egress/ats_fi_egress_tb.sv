@@ -7,7 +7,7 @@ module ats_fi_egress_tb;
 
   parameter int NUM_FI = 4;
   parameter int NUM_PLANES = 4;
-  localparam int EGRESS_CELLS = 1024;
+  localparam int EGRESS_CELLS = TB_EGRESS_CELLS;
   localparam int NODE_ID = 2;
   localparam int SEQ_SPACE = 4096;
   localparam int LOSS_TIMEOUT = 1500;
@@ -30,6 +30,7 @@ module ats_fi_egress_tb;
   fi_cfg_t                                                      cfg;
   logic              [    NUM_PLANES-1:0]                       beat_valid;
   cell_beat_t        [    NUM_PLANES-1:0]                       beat;
+  logic              [    NUM_PLANES-1:0]                       cell_good;
   logic              [NUM_HOST_PORTS-1:0]                       tvalid;
   logic              [NUM_HOST_PORTS-1:0]                       tready;
   logic              [NUM_HOST_PORTS-1:0][ HOST_DATA_WIDTH-1:0] tdata;
@@ -56,6 +57,7 @@ module ats_fi_egress_tb;
       .cfg                       (cfg),
       .link_egress_beat_valid    (beat_valid),
       .link_egress_beat          (beat),
+      .link_egress_cell_good     (cell_good),
       .fi_host_tvalid            (tvalid),
       .fi_host_tready            (tready),
       .fi_host_tdata             (tdata),
@@ -81,6 +83,7 @@ module ats_fi_egress_tb;
     cell_header_t                               header;
     logic [PAYLOAD_CHUNKS-1:0][CHUNK_WIDTH-1:0] chunks;
     longint                                     ready_at;
+    bit                                         bad;
   } tb_cell_t;
 
   typedef struct {
@@ -103,6 +106,12 @@ module ats_fi_egress_tb;
   tb_cell_t            wire_cell              [    NUM_PLANES];
   int                  wire_beat              [    NUM_PLANES];
   bit                  wire_busy              [    NUM_PLANES];
+  bit                  wire_paused            [    NUM_PLANES];
+  int                  gap_percent = 5;
+  bit                  corrupt_lost = 1'b0;
+  int                  good_unicast_cells = 0;
+  int                  bad_cells_sent = 0;
+  int                  losses_declared = 0;
 
   // Sources
   int                  next_id = 1;
@@ -235,6 +244,7 @@ module ats_fi_egress_tb;
       int hi;
       cell_new.header = '0;
       cell_new.chunks = '0;
+      cell_new.bad = 1'b0;
       lo = cell_index * PAYLOAD_CHUNKS;
       hi = (lo + PAYLOAD_CHUNKS - 1 < total_chunks - 1) ? lo + PAYLOAD_CHUNKS - 1 : total_chunks - 1;
       cell_new.header.cell_type = mcast ? CELL_MCAST : CELL_UNICAST;
@@ -306,12 +316,21 @@ module ats_fi_egress_tb;
         spray_plane[src_fi] = (spray_plane[src_fi] + 1) % NUM_PLANES;
         unicast_cells_sent++;
       end
-      if (cell_index != lose) queue_cell(plane, cell_list[cell_index], rand_range(0, skew));
+      if (cell_index != lose) begin
+        queue_cell(plane, cell_list[cell_index], rand_range(0, skew));
+      end else if (corrupt_lost) begin
+        // The lost cell goes out with its check failed, and with damaged data
+        cell_list[cell_index].bad = 1'b1;
+        cell_list[cell_index].header.seq = ~cell_list[cell_index].header.seq;
+        cell_list[cell_index].chunks[3] = ~cell_list[cell_index].chunks[3];
+        queue_cell(plane, cell_list[cell_index], rand_range(0, skew));
+      end
     end
   endtask
 
   // ---------------------------------------------------------------------------
-  // Plane links: eight beats on consecutive cycles, planes independent
+  // Plane links: eight beats, at most one cycle of pause inside a cell as at
+  // the control slot, planes independent
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -321,6 +340,7 @@ module ats_fi_egress_tb;
   always @(posedge clk) begin
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       beat_valid[plane] <= 1'b0;
+      cell_good[plane]  <= $urandom_range(1);
       if (!rst_n || !live) begin
         wire_busy[plane] = 1'b0;
       end else begin
@@ -329,8 +349,12 @@ module ats_fi_egress_tb;
           wire_cell[plane] = plane_queue[plane].pop_front();
           wire_busy[plane] = 1'b1;
           wire_beat[plane] = 0;
+          wire_paused[plane] = 1'b0;
         end
-        if (wire_busy[plane]) begin
+        if (wire_busy[plane] && wire_beat[plane] != 0 && !wire_paused[plane] &&
+            $urandom_range(99) < gap_percent) begin
+          wire_paused[plane] = 1'b1;
+        end else if (wire_busy[plane]) begin
           logic [BEAT_WIDTH-1:0] data;
           int index;
           index = wire_beat[plane];
@@ -341,6 +365,11 @@ module ats_fi_egress_tb;
           end
           beat_valid[plane] <= 1'b1;
           beat[plane] <= '{sop: index == 0, eop: index == BEATS_PER_CELL - 1, data: data};
+          if (index == BEATS_PER_CELL - 1) begin
+            cell_good[plane] <= !wire_cell[plane].bad;
+            if (wire_cell[plane].bad) bad_cells_sent++;
+            else if (wire_cell[plane].header.cell_type == CELL_UNICAST) good_unicast_cells++;
+          end
           wire_beat[plane] = index + 1;
           if (wire_beat[plane] == BEATS_PER_CELL) wire_busy[plane] = 1'b0;
         end
@@ -401,6 +430,7 @@ module ats_fi_egress_tb;
         prev_data[port]  <= tdata[port];
       end
       if (credit_end_valid) credit_ends++;
+      if (events.loss_declared) losses_declared++;
     end
   end
 
@@ -626,6 +656,19 @@ module ats_fi_egress_tb;
     end
   endtask
 
+  // Every checked unicast cell and every declared loss ends one credit, and a
+  // cell that failed its check ends none
+  task automatic check_credit_ends();
+    wait_cycles(LOSS_TIMEOUT * 3);
+    $display("[%0d] credit ends: %0d, good unicast cells %0d, losses %0d, failed cells %0d",
+             cycle, credit_ends, good_unicast_cells, losses_declared, bad_cells_sent);
+    if (bad_cells_sent == 0) fail("no cell was sent with a failed check");
+    if (credit_ends != good_unicast_cells + losses_declared) begin
+      fail($sformatf("%0d credit ends, expected %0d", credit_ends,
+                     good_unicast_cells + losses_declared));
+    end
+  endtask
+
   // Strict and weighted shares on one port with its backlog built first
   task automatic run_shares();
     int weights[NUM_WEIGHTED_CLASSES] = '{1, 1, 2, 4, 2, 3};
@@ -802,6 +845,7 @@ module ats_fi_egress_tb;
     for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) cfg.egress_weight[index] = 8'd1;
     beat_valid = '0;
     beat = '0;
+    cell_good = '0;
     tready = '0;
     $display("egress test %s, seed %0d, %0d FIs, %0d planes", test_name, seed, NUM_FI, NUM_PLANES);
 
@@ -819,6 +863,12 @@ module ats_fi_egress_tb;
       end
       "packing": run_packing();
       "loss": run_loss();
+      "bad": begin
+        corrupt_lost = 1'b1;
+        gap_percent  = 20;
+        run_loss();
+        check_credit_ends();
+      end
       "shares": run_shares();
       "reset": run_reset();
       "stress": run_stress();

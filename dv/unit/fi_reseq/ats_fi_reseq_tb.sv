@@ -7,7 +7,7 @@ module ats_fi_reseq_tb;
 
   parameter int NUM_FI = 4;
   parameter int NUM_PLANES = 4;
-  localparam int EGRESS_CELLS = 1024;
+  localparam int EGRESS_CELLS = TB_EGRESS_CELLS;
   localparam int NUM_FLOWS = NUM_FI * NUM_CLASSES;
   localparam int SEQ_SPACE = 4096;
   localparam int LOSS_TIMEOUT = 600;
