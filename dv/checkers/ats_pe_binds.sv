@@ -24,9 +24,12 @@ bind ats_pe_buffer ats_pe_buffer_chk #(
     .free_count      (free_count),
     .group_free_valid(group_free_valid),
     .group_free_row  (group_free_row),
+    .release_valid   (release_valid),
+    .release_row     (release_row),
+    .write_valid     (write_valid_q),
+    .lane_drop       (lane_drop),
     .read_valid      (read_valid),
     .arb_req         (arb_req),
-    .arb_group       (arb_group),
     .arb_grant       (arb_grant),
     .deq_valid       (deq_valid),
     .deq_index       (deq_index),
@@ -44,7 +47,9 @@ bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
     .rst_n      (rst_n),
     .slot_valid (slot_valid_q),
     .hist_valid (hist_valid_q),
+    .hist_entry (hist_cell_q),
     .unload_now (unload_now),
+    .unload_cell(unload_cell),
     .unload_beat(unload_beat),
     .arb_grant  (arb_output_grant),
     .arb_req    (output_arb_req),
@@ -64,6 +69,20 @@ bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
     .read_start  (read_start),
     .write_start (write_start),
     .refcount_now(refcount_now)
+);
+
+bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
+    .NUM_OUTPUTS      (NUM_OUTPUTS),
+    .LANES            (LANES),
+    .CELL_GROUPS      (CELL_GROUPS),
+    .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH)
+) u_read_arb_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .request   (request),
+    .group     (output_arb_group),
+    .lane_valid(lane_pick_valid),
+    .lane_group(lane_group)
 );
 
 bind ats_pe_out_sched ats_pe_out_sched_chk #(

@@ -32,9 +32,12 @@ module ats_pe_buffer_chk
     input logic          [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0]                  free_count,
     input logic          [CELL_GROUPS-1:0]                                         group_free_valid,
     input logic          [CELL_GROUPS-1:0][        ROW_WIDTH-1:0]                  group_free_row,
+    input logic          [CELL_GROUPS-1:0]                                         release_valid,
+    input logic          [CELL_GROUPS-1:0][        ROW_WIDTH-1:0]                  release_row,
+    input logic          [      LANES-1:0][   BEATS_PER_CELL-1:0]                  write_valid,
+    input logic          [      LANES-1:0]                                         lane_drop,
     input logic          [CELL_GROUPS-1:0]                                         read_valid,
     input logic          [  NUM_LINKS-1:0]                                         arb_req,
-    input logic          [  NUM_LINKS-1:0][GROUP_INDEX_WIDTH-1:0]                  arb_group,
     input logic          [  NUM_LINKS-1:0]                                         arb_grant,
     input logic          [  NUM_LINKS-1:0]                                         deq_valid,
     input logic          [  NUM_LINKS-1:0][QUEUE_INDEX_WIDTH-1:0]                  deq_index,
@@ -52,13 +55,17 @@ module ats_pe_buffer_chk
   logic [PE_CELLS-1:0] held_q;
   int free_total;
   int queued_total;
+  int writing_total;
   logic [CELL_GROUPS-1:0][3:0] starts_per_group;
-  logic [NUM_LINKS-1:0] other_granted;
+  logic [CELL_GROUPS-1:0][1:0] pushed_q;
+  logic [CELL_GROUPS-1:0] spare;
 
   always_comb begin
-    free_total   = 0;
+    free_total = 0;
     queued_total = 0;
+    writing_total = 0;
     for (int group = 0; group < CELL_GROUPS; group++) free_total += int'(free_count[group]);
+    for (int lane = 0; lane < LANES; lane++) writing_total += $countones(write_valid[lane]);
     for (int out = 0; out < NUM_LINKS; out++) begin
       for (int queue = 0; queue < QUEUES_PER_OUTPUT; queue++) begin
         queued_total += int'(queue_count[out][queue]);
@@ -66,27 +73,31 @@ module ats_pe_buffer_chk
     end
   end
 
-  // Access starts in each group: writes, then every read grant
+  // Access starts in each group: writes and the read start
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
-      starts_per_group[group] = '0;
+      starts_per_group[group] = 4'(read_valid[group]);
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_grant[lane] && int'(lane_group[lane]) == group) starts_per_group[group]++;
       end
-      for (int out = 0; out < NUM_LINKS; out++) begin
-        if (arb_grant[out] && int'(arb_group[out]) == group) starts_per_group[group]++;
+    end
+  end
+
+  // Rows pushed back last cycle are not yet offered to writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+    end else begin
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        pushed_q[group] <= 2'(group_free_valid[group]) + 2'(release_valid[group]);
       end
     end
   end
 
   always_comb begin
-    for (int out = 0; out < NUM_LINKS; out++) begin
-      other_granted[out] = 1'b0;
-      for (int other = 0; other < NUM_LINKS; other++) begin
-        if (other != out && arb_grant[other] && arb_group[other] == arb_group[out]) begin
-          other_granted[out] = 1'b1;
-        end
-      end
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      spare[group] = (int'(free_count[group]) > int'(pushed_q[group])) && !read_valid[group] &&
+          !write_mask[group];
     end
   end
 
@@ -96,6 +107,7 @@ module ats_pe_buffer_chk
     end else begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
         if (group_free_valid[group]) held_q[group*ROWS+int'(group_free_row[group])] <= 1'b0;
+        if (release_valid[group]) held_q[group*ROWS+int'(release_row[group])] <= 1'b0;
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_grant[lane]) held_q[int'({lane_group[lane], lane_row[lane]})] <= 1'b1;
@@ -103,14 +115,30 @@ module ats_pe_buffer_chk
     end
   end
 
-  // No leak: every row is free or queued
+  // No leak: every row is free, being written or queued
   a_no_leak :
-  assert property (@(posedge clk) disable iff (!rst_n) free_total + queued_total == PE_CELLS)
-  else $error("pe_buffer: %0d free + %0d queued != %0d", free_total, queued_total, PE_CELLS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_total + writing_total + queued_total == PE_CELLS)
+  else
+    $error(
+        "pe_buffer: %0d free + %0d writing + %0d queued != %0d",
+        free_total,
+        writing_total,
+        queued_total,
+        PE_CELLS
+    );
 
   a_held_matches_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(held_q) == queued_total)
-  else $error("pe_buffer: %0d rows held, %0d queued", $countones(held_q), queued_total);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(held_q) == queued_total + writing_total)
+  else $error("pe_buffer: %0d rows held, %0d queued or writing", $countones(held_q),
+              queued_total + writing_total);
+
+  // A unicast cell is dropped only when every group with a row free since
+  // the cycle before is taken by a read or a write in its start cycle
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_drop != '0 |-> spare == '0)
+  else $error("pe_buffer: cell dropped while groups %b had a free row", spare);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     logic [PTR_WIDTH-1:0] ptr;
@@ -144,6 +172,11 @@ module ats_pe_buffer_chk
     else
       $error("pe_buffer: group %0d freed row %0d that was not held", group, group_free_row[group]);
 
+    a_release_of_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[group] |-> held_q[group*ROWS+int'(release_row[group])])
+    else $error("pe_buffer: group %0d released row %0d that was not held", group, release_row[group]);
+
     a_read_only_free_group :
     assert property (@(posedge clk) disable iff (!rst_n) read_valid[group] |-> !write_mask[group])
     else $error("pe_buffer: read and write start in group %0d", group);
@@ -160,12 +193,6 @@ module ats_pe_buffer_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         start_valid[link] |-> int'(start[link].out_link) < NUM_LINKS)
     else $error("pe_buffer: input %0d names output %0d", link, start[link].out_link);
-
-    // No output idle while its read could start without a conflict
-    a_read_not_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        arb_req[link] && !write_mask[arb_group[link]] && !other_granted[link] |-> arb_grant[link])
-    else $error("pe_buffer: output %0d refused a read with no conflict", link);
 
     a_grant_requested :
     assert property (@(posedge clk) disable iff (!rst_n) arb_grant[link] |-> arb_req[link])

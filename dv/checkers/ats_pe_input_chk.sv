@@ -18,11 +18,38 @@ module ats_pe_input_chk
     input logic                              elastic_drop
 );
 
-  // The link delivers whole cells on consecutive cycles
-  a_whole_cells :
+  logic in_cell_q;
+  logic gap_seen_q;
+  logic [BEAT_INDEX_WIDTH-1:0] count_q;
+
+  // Track the cell the link is delivering
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_cell_q  <= 1'b0;
+      gap_seen_q <= 1'b0;
+      count_q    <= '0;
+    end else begin
+      if (beat_valid || in_cell_q) gap_seen_q <= !beat_valid || (gap_seen_q && !beat.sop);
+      if (beat_valid) begin
+        in_cell_q <= !beat.eop;
+        count_q   <= beat.sop ? BEAT_INDEX_WIDTH'(1) : count_q + 1'b1;
+      end
+    end
+  end
+
+  // Cells are eight beats with at most one gap cycle, where the sender's control slot fell
+  a_one_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_cell_q && !beat_valid |-> !gap_seen_q)
+  else $error("pe_input: second gap inside a cell");
+
+  a_no_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) in_cell_q && beat_valid |-> !beat.sop)
+  else $error("pe_input: new cell before the last one ended");
+
+  a_eight_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && !beat.eop |=> beat_valid && !beat.sop)
-  else $error("pe_input: cell from the link cut short");
+      beat_valid && !beat.sop |-> beat.eop == (count_q == BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1)))
+  else $error("pe_input: cell of the wrong length");
 
   a_kept_beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

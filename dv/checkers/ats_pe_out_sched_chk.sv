@@ -26,21 +26,28 @@ module ats_pe_out_sched_chk
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_output
     logic phase_slot;
     logic take;
-    logic picked_q;
+    int credit_q;
+    int credit_now;
     logic seg_open_q;
     logic [CLASS_WIDTH-1:0] seg_class_q;
 
     assign phase_slot = frame.data_slot && int'(frame.data_slot_index) % 8 == out % 8;
     assign take = pick_valid[out] && pick_ready[out];
 
+    // A phase slot earns one pick, and at most two can be held
+    always_comb begin
+      credit_now = credit_q + (phase_slot ? 1 : 0);
+      if (credit_now > 2) credit_now = 2;
+    end
+
     // Independent record of picks and open multicast segments
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        picked_q <= 1'b0;
+        credit_q <= 0;
         seg_open_q <= 1'b0;
         seg_class_q <= '0;
       end else begin
-        if (take || phase_slot) picked_q <= take;
+        credit_q <= credit_now - (take ? 1 : 0);
         if (take && pick[out].mcast) begin
           seg_open_q  <= !mc_seg_end[out][pick[out].traffic_class];
           seg_class_q <= pick[out].traffic_class;
@@ -48,10 +55,10 @@ module ats_pe_out_sched_chk
       end
     end
 
-    // At most one pick per eight data slots
+    // One pick per eight data slots, with one saved pick at most
     a_pacing :
-    assert property (@(posedge clk) disable iff (!rst_n) take && !phase_slot |-> !picked_q)
-    else $error("pe_out_sched: output %0d picked twice within eight data slots", out);
+    assert property (@(posedge clk) disable iff (!rst_n) take |-> credit_now > 0)
+    else $error("pe_out_sched: output %0d picked beyond its pace", out);
 
     // Only a queue with cells
     a_pick_ready :

@@ -16,6 +16,7 @@ module ats_pe_buffer
     input  logic          [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
     input  pe_cell_desc_t [NUM_LINKS-1:0]                  ingress_buffer_start,
     input  logic          [NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
+    input  logic          [NUM_LINKS-1:0]                  ingress_buffer_good,
     output logic          [NUM_LINKS-1:0]                  buffer_ingress_full_drop,
     // queue state and picks, per output link
     output logic          [NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_sched_uc_ready,
@@ -40,14 +41,15 @@ module ats_pe_buffer
   localparam int COUNT_WIDTH = $clog2(PE_CELLS + 1);
   localparam int FREE_COUNT_WIDTH = $clog2(ROWS + 1);
   localparam int PHASES = 8;
+  localparam int HISTORY = BEATS_PER_CELL + 1;
   localparam int PHASE_WIDTH = $clog2(PHASES);
   localparam int LANES = (NUM_LINKS + PHASES - 1) / PHASES;
   localparam int LANE_INDEX_WIDTH = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int OUTPUT_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
-  localparam int PORT_WIDTH = (OUTPUT_INDEX_WIDTH > LANE_INDEX_WIDTH) ? OUTPUT_INDEX_WIDTH :
-      LANE_INDEX_WIDTH;
+  localparam int PORT_WIDTH = LANE_INDEX_WIDTH;
   localparam int QUEUES_PER_OUTPUT = 2 * NUM_CLASSES;
   localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT);
+  localparam int PER_LANE = (NUM_LINKS < PHASES) ? NUM_LINKS : PHASES;
 
   if (PE_CELLS % ROWS != 0 || CELL_GROUPS < LANES || (1 << GROUP_INDEX_WIDTH) != CELL_GROUPS ||
       NUM_LINKS > MAX_LINKS || (1 << OUTPUT_INDEX_WIDTH) != NUM_LINKS) begin : gen_size_check
@@ -75,6 +77,24 @@ module ats_pe_buffer
   logic [PHASE_WIDTH-1:0] beat_phase_q[BEATS_PER_CELL];
   logic [BEATS_PER_CELL-1:0][LANES-1:0][BEAT_WIDTH-1:0] lane_beat;
 
+  // Writes in flight, linked or released once their last beat is in
+  logic [LANES-1:0][BEATS_PER_CELL-1:0] write_valid_q;
+  pe_cell_desc_t write_desc_q[LANES][BEATS_PER_CELL];
+  logic [PTR_WIDTH-1:0] write_ptr_q[LANES][BEATS_PER_CELL];
+  logic [LANES-1:0] lane_good;
+  logic [LANES-1:0] commit_link;
+  pe_cell_desc_t [LANES-1:0] commit_desc;
+  logic [LANES-1:0][PTR_WIDTH-1:0] commit_ptr;
+  logic [CELL_GROUPS-1:0] release_valid;
+  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] release_row;
+
+  // Read lanes: group of the read each lane started d cycles ago
+  logic [LANES-1:0] lane_read_valid;
+  logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_read_group;
+  logic [LANES-1:0][HISTORY-1:0] lane_hist_valid_q;
+  logic [GROUP_INDEX_WIDTH-1:0] lane_hist_group_q[LANES][HISTORY];
+  logic [LANES-1:0][BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0] lane_rdata;
+
   // Groups
   logic [CELL_GROUPS-1:0] group_start_valid;
   logic [CELL_GROUPS-1:0] group_start_write;
@@ -94,11 +114,11 @@ module ats_pe_buffer
 
   // Outputs
   logic [NUM_LINKS-1:0] arb_req;
+  logic [NUM_LINKS-1:0] arb_urgent;
   logic [NUM_LINKS-1:0][GROUP_INDEX_WIDTH-1:0] arb_group;
   logic [NUM_LINKS-1:0][ROW_WIDTH-1:0] arb_row;
   logic [NUM_LINKS-1:0] arb_grant;
   logic [CELL_GROUPS-1:0] read_valid;
-  logic [CELL_GROUPS-1:0][OUTPUT_INDEX_WIDTH-1:0] read_output;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] read_row;
   logic [NUM_LINKS-1:0] deq_valid;
   logic [NUM_LINKS-1:0][QUEUE_INDEX_WIDTH-1:0] deq_index;
@@ -149,10 +169,13 @@ module ats_pe_buffer
       .alloc_lane_group      (lane_group),
       .alloc_lane_row        (lane_row),
       .alloc_lane_drop       (lane_drop),
-      .alloc_write_mask      (write_mask),
-      .group_alloc_free_valid(group_free_valid),
-      .group_alloc_free_row  (group_free_row),
-      .alloc_free_count      (free_count)
+      .alloc_write_mask          (write_mask),
+      .arb_alloc_read_mask       (read_valid),
+      .group_alloc_free_valid    (group_free_valid),
+      .group_alloc_free_row      (group_free_row),
+      .commit_alloc_release_valid(release_valid),
+      .commit_alloc_release_row  (release_row),
+      .alloc_free_count          (free_count)
   );
 
   // Track the phase behind each slice so the beats can be steered. The
@@ -180,13 +203,66 @@ module ats_pe_buffer
     end
   end
 
-  // Access starts: writes own their groups, reads fill the rest
+  // Write pipeline; the verdict of a cell comes with its last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
+          write_desc_q[lane][beat] <= '0;
+          write_ptr_q[lane][beat]  <= '0;
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_grant[lane] || write_valid_q[lane] != '0) begin
+          write_valid_q[lane] <= {write_valid_q[lane][BEATS_PER_CELL-2:0], lane_grant[lane]};
+        end
+        if (lane_grant[lane]) begin
+          write_desc_q[lane][0] <= lane_desc[lane];
+          write_ptr_q[lane][0]  <= lane_ptr[lane];
+        end
+        for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
+          if (write_valid_q[lane][beat-1]) begin
+            write_desc_q[lane][beat] <= write_desc_q[lane][beat-1];
+            write_ptr_q[lane][beat]  <= write_ptr_q[lane][beat-1];
+          end
+        end
+      end
+    end
+  end
+
+  // Link a good cell into its queue, release the row of a bad one
+  always_comb begin
+    release_valid = '0;
+    for (int group = 0; group < CELL_GROUPS; group++) release_row[group] = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [PTR_WIDTH-1:0] ptr;
+      lane_good[lane] = 1'b0;
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (phase + PHASES * lane < NUM_LINKS && int'(beat_phase_q[BEATS_PER_CELL-1]) == phase) begin
+          lane_good[lane] = ingress_buffer_good[phase+PHASES*lane];
+        end
+      end
+      ptr = write_ptr_q[lane][BEATS_PER_CELL-1];
+      commit_link[lane] = write_valid_q[lane][BEATS_PER_CELL-1] && lane_good[lane];
+      commit_desc[lane] = write_desc_q[lane][BEATS_PER_CELL-1];
+      commit_ptr[lane]  = ptr;
+      if (write_valid_q[lane][BEATS_PER_CELL-1] && !lane_good[lane]) begin
+        release_valid[ptr[PTR_WIDTH-1:ROW_WIDTH]] = 1'b1;
+        release_row[ptr[PTR_WIDTH-1:ROW_WIDTH]]   = ptr[ROW_WIDTH-1:0];
+      end
+    end
+  end
+
+  // Access starts: reads take their groups first, and writes are given
+  // groups that no read starts in
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
       group_start_valid[group] = read_valid[group];
       group_start_write[group] = 1'b0;
       group_start_row[group]   = read_row[group];
-      group_start_port[group]  = PORT_WIDTH'(read_output[group]);
+      group_start_port[group]  = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_grant[lane] && int'(lane_group[lane]) == group) begin
           group_start_valid[group] = 1'b1;
@@ -215,6 +291,8 @@ module ats_pe_buffer
         .start_row        (group_start_row[group]),
         .start_port       (group_start_port[group]),
         .lane_group_beat  (lane_beat),
+        .release_valid    (release_valid[group]),
+        .release_row      (release_row[group]),
         .queue_link_valid (link_valid),
         .queue_link_ptr   (link_ptr),
         .queue_link_next  (link_next),
@@ -241,9 +319,9 @@ module ats_pe_buffer
   ) u_queues (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .lane_queue_valid      (lane_grant),
-      .lane_queue_desc       (lane_desc),
-      .lane_queue_ptr        (lane_ptr),
+      .lane_queue_valid      (commit_link),
+      .lane_queue_desc       (commit_desc),
+      .lane_queue_ptr        (commit_ptr),
       .output_queue_deq_valid(deq_valid),
       .output_queue_deq_index(deq_index),
       .group_queue_deq_next  (deq_next),
@@ -263,23 +341,55 @@ module ats_pe_buffer
   end
 
   ats_pe_buffer_read_arb #(
-      .NUM_OUTPUTS       (NUM_LINKS),
-      .CELL_GROUPS       (CELL_GROUPS),
-      .ROW_WIDTH         (ROW_WIDTH),
-      .GROUP_INDEX_WIDTH (GROUP_INDEX_WIDTH),
-      .OUTPUT_INDEX_WIDTH(OUTPUT_INDEX_WIDTH)
+      .NUM_OUTPUTS      (NUM_LINKS),
+      .LANES            (LANES),
+      .CELL_GROUPS      (CELL_GROUPS),
+      .ROW_WIDTH        (ROW_WIDTH),
+      .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH)
   ) u_read_arb (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .output_arb_req      (arb_req),
-      .output_arb_group    (arb_group),
-      .output_arb_row      (arb_row),
-      .alloc_arb_write_mask(write_mask),
-      .arb_output_grant    (arb_grant),
-      .arb_group_valid     (read_valid),
-      .arb_group_output    (read_output),
-      .arb_group_row       (read_row)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .output_arb_req   (arb_req),
+      .output_arb_urgent(arb_urgent),
+      .output_arb_group (arb_group),
+      .output_arb_row   (arb_row),
+      .arb_output_grant (arb_grant),
+      .arb_group_valid  (read_valid),
+      .arb_group_row    (read_row),
+      .arb_lane_valid   (lane_read_valid),
+      .arb_lane_group   (lane_read_group)
   );
+
+  // Read lane history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_hist_valid_q <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int age = 0; age < HISTORY; age++) lane_hist_group_q[lane][age] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_read_valid[lane] || lane_hist_valid_q[lane] != '0) begin
+          lane_hist_valid_q[lane] <= {lane_hist_valid_q[lane][HISTORY-2:0], lane_read_valid[lane]};
+        end
+        if (lane_read_valid[lane]) lane_hist_group_q[lane][0] <= lane_read_group[lane];
+        for (int age = 1; age < HISTORY; age++) begin
+          if (lane_hist_valid_q[lane][age-1]) begin
+            lane_hist_group_q[lane][age] <= lane_hist_group_q[lane][age-1];
+          end
+        end
+      end
+    end
+  end
+
+  // Slice b of each lane comes from the group its read started b + 1 cycles ago
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
+        lane_rdata[lane][beat] = group_rdata[lane_hist_group_q[lane][beat+1]][beat];
+      end
+    end
+  end
 
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_output
     ats_pe_buffer_output #(
@@ -297,13 +407,14 @@ module ats_pe_buffer
         .output_sched_pick_ready(buffer_sched_pick_ready[out]),
         .queue_output_head      (queue_head[out]),
         .output_arb_req         (arb_req[out]),
+        .output_arb_urgent      (arb_urgent[out]),
         .output_arb_group       (arb_group[out]),
         .output_arb_row         (arb_row[out]),
         .arb_output_grant       (arb_grant[out]),
         .output_queue_deq_valid (deq_valid[out]),
         .output_queue_deq_index (deq_index[out]),
         .output_queue_deq_group (deq_group[out]),
-        .group_output_rdata     (group_rdata),
+        .lane_output_rdata      (lane_rdata[out/PER_LANE]),
         .link_output_up         (link_buffer_up[out]),
         .link_output_cell_ready (link_buffer_cell_ready[out]),
         .output_link_beat_valid (buffer_link_beat_valid[out]),

@@ -17,20 +17,27 @@ module ats_pe_buffer_alloc #(
     output logic [      LANES-1:0][        ROW_WIDTH-1:0] alloc_lane_row,
     output logic [      LANES-1:0]                        alloc_lane_drop,
     output logic [CELL_GROUPS-1:0]                        alloc_write_mask,
-    // rows released by reads
+    // groups in which a read starts this cycle
+    input  logic [CELL_GROUPS-1:0]                        arb_alloc_read_mask,
+    // rows released by reads and by cells that failed their CRC
     input  logic [CELL_GROUPS-1:0]                        group_alloc_free_valid,
     input  logic [CELL_GROUPS-1:0][        ROW_WIDTH-1:0] group_alloc_free_row,
+    input  logic [CELL_GROUPS-1:0]                        commit_alloc_release_valid,
+    input  logic [CELL_GROUPS-1:0][        ROW_WIDTH-1:0] commit_alloc_release_row,
     output logic [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0] alloc_free_count
 );
 
-  localparam int SEGMENT = CELL_GROUPS / LANES;
-  localparam int OFFSET_WIDTH = (SEGMENT > 1) ? $clog2(SEGMENT) : 1;
-  localparam int LANE_INDEX_WIDTH = (LANES > 1) ? $clog2(LANES) : 1;
+  // Reads take at most LANES groups and earlier writes LANES - 1, so twice
+  // LANES candidates always leave one for every write
+  localparam int CANDIDATES = (2 * LANES < CELL_GROUPS) ? 2 * LANES : CELL_GROUPS;
+  localparam int RANK_WIDTH = $clog2(CANDIDATES + 2);
+  localparam int LEVELS = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1;
+  localparam int LANE_RANK_WIDTH = $clog2(LANES + 1);
   localparam logic [FREE_COUNT_WIDTH-1:0] FULL_COUNT = FREE_COUNT_WIDTH'(ROWS);
 
-  if (CELL_GROUPS % LANES != 0 || SEGMENT > 16 || (1 << OFFSET_WIDTH) != SEGMENT ||
-      (1 << ROW_WIDTH) != ROWS) begin : gen_size_check
-    $error("ats_pe_buffer_alloc: groups must split into lane segments of 2 to 16");
+  if ((1 << ROW_WIDTH) != ROWS || (1 << GROUP_INDEX_WIDTH) != CELL_GROUPS || CELL_GROUPS < LANES)
+  begin : gen_size_check
+    $error("ats_pe_buffer_alloc: groups and rows must be powers of two, one group per lane");
   end
 
   // Free rings, one per group
@@ -39,36 +46,42 @@ module ats_pe_buffer_alloc #(
   logic [ROW_WIDTH-1:0] ring_tail_q[CELL_GROUPS];
   logic [FREE_COUNT_WIDTH-1:0] count_q[CELL_GROUPS];
 
-  // Candidate per segment for the next cycle
-  logic [LANES-1:0] cand_valid_q;
-  logic [OFFSET_WIDTH-1:0] cand_offset_q[LANES];
-  logic [LANE_INDEX_WIDTH-1:0] rotate_q;
+  // Candidates for the next cycle, in rotating group order
+  logic [CANDIDATES-1:0] cand_valid_q;
+  logic [GROUP_INDEX_WIDTH-1:0] cand_group_q[CANDIDATES];
+  logic [GROUP_INDEX_WIDTH-1:0] pointer_q;
 
-  logic [LANES-1:0] segment_used;
-  logic [LANES-1:0] segment_lane_valid;
-  logic [LANE_INDEX_WIDTH-1:0] lane_segment[LANES];
+  logic [CANDIDATES-1:0] usable;
+  logic [RANK_WIDTH-1:0] usable_rank[CANDIDATES];
+  logic [LANE_RANK_WIDTH-1:0] lane_rank[LANES];
   logic [CELL_GROUPS-1:0] group_pop;
   logic [ROW_WIDTH-1:0] head_row[CELL_GROUPS];
-  logic [LANES-1:0] next_valid;
-  logic [OFFSET_WIDTH-1:0] next_offset[LANES];
+  logic [CELL_GROUPS-1:0] avail;
+  logic [CELL_GROUPS-1:0] rotated;
+  logic [RANK_WIDTH-1:0] prefix[LEVELS+1][CELL_GROUPS];
+  logic [CANDIDATES-1:0] next_valid;
+  logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
 
-  // Map lanes to segments, rotating every cycle; the lane count is a power of two
+  // Candidates that no read takes, ranked in order
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_segment[lane] = rotate_q + LANE_INDEX_WIDTH'(lane);
+    logic [RANK_WIDTH-1:0] count;
+    count = '0;
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      usable[cand] = cand_valid_q[cand] && !arb_alloc_read_mask[cand_group_q[cand]];
+      usable_rank[cand] = count;
+      count = count + RANK_WIDTH'(usable[cand]);
     end
   end
 
+  // Rank of every requesting lane
   always_comb begin
-    segment_lane_valid = '0;
+    logic [LANE_RANK_WIDTH-1:0] count;
+    count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int segment = 0; segment < LANES; segment++) begin
-        if (int'(lane_segment[lane]) == segment) segment_lane_valid[segment] = lane_alloc_req[lane];
-      end
+      lane_rank[lane] = count;
+      count = count + LANE_RANK_WIDTH'(lane_alloc_req[lane]);
     end
   end
-
-  assign segment_used = segment_lane_valid & cand_valid_q;
 
   // Head row of every ring
   always_comb begin
@@ -77,7 +90,7 @@ module ats_pe_buffer_alloc #(
     end
   end
 
-  // Grants
+  // Lane k among the requesters takes usable candidate k
   always_comb begin
     alloc_write_mask = '0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -85,10 +98,10 @@ module ats_pe_buffer_alloc #(
       logic valid;
       group = '0;
       valid = 1'b0;
-      for (int segment = 0; segment < LANES; segment++) begin
-        if (int'(lane_segment[lane]) == segment) begin
-          group = GROUP_INDEX_WIDTH'(segment * SEGMENT + int'(cand_offset_q[segment]));
-          valid = cand_valid_q[segment];
+      for (int cand = 0; cand < CANDIDATES; cand++) begin
+        if (usable[cand] && int'(usable_rank[cand]) == int'(lane_rank[lane])) begin
+          group = cand_group_q[cand];
+          valid = 1'b1;
         end
       end
       alloc_lane_grant[lane] = lane_alloc_req[lane] && valid;
@@ -101,46 +114,68 @@ module ats_pe_buffer_alloc #(
 
   assign group_pop = alloc_write_mask;
 
-  // Next candidate of each segment, searched from the one after the current.
-  // A group allocated now keeps its candidacy only with a second free row,
-  // because its count register does not show this pop until next cycle.
+  // A group popped now stays a candidate only with a second free row,
+  // because its count register shows the pop next cycle
   always_comb begin
-    for (int segment = 0; segment < LANES; segment++) begin
-      logic [SEGMENT-1:0] avail;
-      next_valid[segment]  = 1'b0;
-      next_offset[segment] = cand_offset_q[segment];
-      for (int offset = 0; offset < SEGMENT; offset++) begin
-        logic popped;
-        popped = segment_used[segment] && (int'(cand_offset_q[segment]) == offset);
-        avail[offset] = (count_q[segment*SEGMENT+offset] > FREE_COUNT_WIDTH'(popped));
-      end
-      for (int step = SEGMENT - 1; step >= 0; step--) begin
-        logic [OFFSET_WIDTH-1:0] offset;
-        offset = cand_offset_q[segment] + OFFSET_WIDTH'(step + 1);
-        if (avail[offset]) begin
-          next_valid[segment]  = 1'b1;
-          next_offset[segment] = offset;
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      avail[group] = count_q[group] > FREE_COUNT_WIDTH'(group_pop[group]);
+    end
+  end
+
+  // Rotate to the search pointer
+  always_comb begin
+    for (int step = 0; step < CELL_GROUPS; step++) begin
+      rotated[step] = avail[GROUP_INDEX_WIDTH'(pointer_q+GROUP_INDEX_WIDTH'(step))];
+    end
+  end
+
+  // Inclusive prefix counts in log depth. They saturate one above the
+  // candidate count, so that only the k-th available group matches rank k.
+  always_comb begin
+    for (int step = 0; step < CELL_GROUPS; step++) prefix[0][step] = RANK_WIDTH'(rotated[step]);
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        if (step >= (1 << level)) begin
+          logic [RANK_WIDTH:0] sum;
+          sum = {1'b0, prefix[level][step]} + {1'b0, prefix[level][step-(1<<level)]};
+          prefix[level+1][step] = (sum > (RANK_WIDTH + 1)'(CANDIDATES + 1)) ?
+              RANK_WIDTH'(CANDIDATES + 1) : sum[RANK_WIDTH-1:0];
+        end else begin
+          prefix[level+1][step] = prefix[level][step];
         end
       end
     end
   end
 
-  // Candidate registers, refreshed every cycle so they follow the free counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid_q <= '0;
-      rotate_q <= '0;
-      for (int segment = 0; segment < LANES; segment++) cand_offset_q[segment] <= '0;
-    end else begin
-      cand_valid_q <= next_valid;
-      rotate_q <= (int'(rotate_q) == LANES - 1) ? '0 : rotate_q + 1'b1;
-      for (int segment = 0; segment < LANES; segment++) begin
-        cand_offset_q[segment] <= next_offset[segment];
+  // The first CANDIDATES available groups from the pointer
+  always_comb begin
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      next_valid[cand] = 1'b0;
+      next_group[cand] = '0;
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        if (rotated[step] && int'(prefix[LEVELS][step]) == cand + 1) begin
+          next_valid[cand] = 1'b1;
+          next_group[cand] = next_group[cand] | GROUP_INDEX_WIDTH'(pointer_q + GROUP_INDEX_WIDTH'(step));
+        end
       end
     end
   end
 
-  // Ring pointers and counts
+  // Candidates follow the free counts every cycle, and the pointer steps by
+  // one so that writes spread over the groups
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= '0;
+      pointer_q <= '0;
+      for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= '0;
+    end else begin
+      cand_valid_q <= next_valid;
+      pointer_q <= pointer_q + 1'b1;
+      for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= next_group[cand];
+    end
+  end
+
+  // Ring pointers and counts; a group can take a read free and a release in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
@@ -150,10 +185,13 @@ module ats_pe_buffer_alloc #(
       end
     end else begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
+        logic [1:0] pushes;
+        pushes = 2'(group_alloc_free_valid[group]) + 2'(commit_alloc_release_valid[group]);
         if (group_pop[group]) ring_head_q[group] <= ring_head_q[group] + 1'b1;
-        if (group_alloc_free_valid[group]) ring_tail_q[group] <= ring_tail_q[group] + 1'b1;
-        if (group_pop[group] != group_alloc_free_valid[group]) begin
-          count_q[group] <= group_pop[group] ? count_q[group] - 1'b1 : count_q[group] + 1'b1;
+        if (pushes != '0) ring_tail_q[group] <= ring_tail_q[group] + ROW_WIDTH'(pushes);
+        if (group_pop[group] || pushes != '0) begin
+          count_q[group] <= count_q[group] + FREE_COUNT_WIDTH'(pushes) -
+              FREE_COUNT_WIDTH'(group_pop[group]);
         end
       end
     end
@@ -169,6 +207,10 @@ module ats_pe_buffer_alloc #(
       for (int group = 0; group < CELL_GROUPS; group++) begin
         if (group_alloc_free_valid[group]) begin
           ring_q[group][ring_tail_q[group]] <= group_alloc_free_row[group];
+        end
+        if (commit_alloc_release_valid[group]) begin
+          ring_q[group][ring_tail_q[group]+ROW_WIDTH'(group_alloc_free_valid[group])] <=
+              commit_alloc_release_row[group];
         end
       end
     end

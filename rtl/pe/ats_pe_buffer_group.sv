@@ -21,6 +21,9 @@ module ats_pe_buffer_group
     input  logic [    PORT_WIDTH-1:0]                                 start_port,
     // write beats per slice and lane
     input  logic [BEATS_PER_CELL-1:0][     LANES-1:0][BEAT_WIDTH-1:0] lane_group_beat,
+    // row of a cell that failed its CRC, released after its write
+    input  logic                                                      release_valid,
+    input  logic [     ROW_WIDTH-1:0]                                 release_row,
     // link writes from the queues
     input  logic [         LANES-1:0]                                 queue_link_valid,
     input  logic [         LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_ptr,
@@ -110,14 +113,15 @@ module ats_pe_buffer_group
   assign group_free_valid = read_start && (refcount_now == REFCOUNT_WIDTH'(1));
   assign group_free_row = stage_row_q[0];
 
-  // Reference counts. Every cell is written with one reference, because
-  // only unicast cells are written so far.
+  // Reference counts. A unicast cell is written with one reference. A
+  // released row is never linked, so it never meets a read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int row = 0; row < ROWS; row++) refcount_q[row] <= '0;
     end else begin
       if (write_start) refcount_q[stage_row_q[0]] <= REFCOUNT_WIDTH'(1);
       if (read_start) refcount_q[stage_row_q[0]] <= refcount_now - 1'b1;
+      if (release_valid) refcount_q[release_row] <= '0;
     end
   end
 

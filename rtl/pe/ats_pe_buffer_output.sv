@@ -19,6 +19,7 @@ module ats_pe_buffer_output
     input logic [QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_output_head,
     // read request
     output logic output_arb_req,
+    output logic output_arb_urgent,
     output logic [GROUP_INDEX_WIDTH-1:0] output_arb_group,
     output logic [ROW_WIDTH-1:0] output_arb_row,
     input logic arb_output_grant,
@@ -26,8 +27,8 @@ module ats_pe_buffer_output
     output logic output_queue_deq_valid,
     output logic [QUEUE_INDEX_WIDTH-1:0] output_queue_deq_index,
     output logic [GROUP_INDEX_WIDTH-1:0] output_queue_deq_group,
-    // slice read data of every group
-    input logic [CELL_GROUPS-1:0][BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0] group_output_rdata,
+    // slice read data of this output's read lane
+    input logic [BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0] lane_output_rdata,
     // output link
     input logic link_output_up,
     input logic link_output_cell_ready,
@@ -38,6 +39,7 @@ module ats_pe_buffer_output
 );
 
   localparam int HISTORY = BEATS_PER_CELL + 1;
+  localparam int CELLS = 2;
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
 
   // Picked queue and its head cell
@@ -50,31 +52,31 @@ module ats_pe_buffer_output
   logic [QUEUE_INDEX_WIDTH-1:0] deq_index_q;
   logic [GROUP_INDEX_WIDTH-1:0] deq_group_q;
 
-  // A read whose cell has not started leaving the prefetch
-  logic pending_q;
+  // Two prefetch cells. A cell is in use from its read grant until it
+  // starts leaving, and reads fill them in turn.
+  logic [CELLS-1:0] used_q;
+  logic fill_cell_q;
+  logic next_cell_q;
 
   // Reads in flight, entry d started slice 0 d cycles ago
   logic [HISTORY-1:0] hist_valid_q;
-  logic [GROUP_INDEX_WIDTH-1:0] hist_group_q[HISTORY];
+  logic hist_cell_q[HISTORY];
 
-  // Prefetch buffer, one slot per beat. Only slot 0 gates the unload, the
-  // other flags are watched by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BEATS_PER_CELL-1:0] slot_valid_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BEAT_WIDTH-1:0] slot_data_q[BEATS_PER_CELL];
+  logic [CELLS-1:0][BEATS_PER_CELL-1:0] slot_valid_q;
+  logic [BEAT_WIDTH-1:0] slot_data_q[CELLS][BEATS_PER_CELL];
 
   // Unload toward the link
   logic unload_active_q;
   logic unload_send_q;
+  logic unload_cell_q;
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat_q;
 
   logic pick_take;
   logic unload_start;
+  logic unload_cell;
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat;
   logic unload_now;
   logic [QUEUE_INDEX_WIDTH-1:0] pick_index;
-  logic [BEAT_WIDTH-1:0] beat_data;
 
   // Take a pick once the previous head has left its queue
   assign output_sched_pick_ready = !req_valid_q && !deq_valid_q;
@@ -82,11 +84,13 @@ module ats_pe_buffer_output
   assign pick_index = {sched_output_pick.mcast, sched_output_pick.traffic_class};
 
   // Start the next cell toward the link, or discard it while the link is down
-  assign unload_start = !unload_active_q && slot_valid_q[0] &&
+  assign unload_start = !unload_active_q && slot_valid_q[next_cell_q][0] &&
       (!link_output_up || link_output_cell_ready);
 
-  // A read may start once the cell ahead of it has started leaving
-  assign output_arb_req = req_valid_q && (!pending_q || unload_start);
+  // A read may start into a free cell, or into the one that starts leaving now
+  assign output_arb_req = req_valid_q &&
+      (!used_q[fill_cell_q] || (unload_start && next_cell_q == fill_cell_q));
+  assign output_arb_urgent = (used_q == '0);
   assign output_arb_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
   assign output_arb_row = req_ptr_q[ROW_WIDTH-1:0];
 
@@ -105,20 +109,18 @@ module ats_pe_buffer_output
     end
   end
 
-  // Dequeue stage and pending read
+  // Dequeue stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deq_valid_q <= 1'b0;
       deq_index_q <= '0;
       deq_group_q <= '0;
-      pending_q   <= 1'b0;
     end else begin
       if (arb_output_grant || deq_valid_q) deq_valid_q <= arb_output_grant;
       if (arb_output_grant) begin
         deq_index_q <= req_index_q;
         deq_group_q <= output_arb_group;
       end
-      if (arb_output_grant || unload_start) pending_q <= arb_output_grant;
     end
   end
 
@@ -126,18 +128,37 @@ module ats_pe_buffer_output
   assign output_queue_deq_index = deq_index_q;
   assign output_queue_deq_group = deq_group_q;
 
+  // Prefetch cell use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      fill_cell_q <= 1'b0;
+      next_cell_q <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < CELLS; entry++) begin
+        logic grab;
+        logic leave;
+        grab  = arb_output_grant && (int'(fill_cell_q) == entry);
+        leave = unload_start && (int'(next_cell_q) == entry);
+        if (grab || leave) used_q[entry] <= grab;
+      end
+      if (arb_output_grant) fill_cell_q <= !fill_cell_q;
+      if (unload_start) next_cell_q <= !next_cell_q;
+    end
+  end
+
   // Read history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_valid_q <= '0;
-      for (int age = 0; age < HISTORY; age++) hist_group_q[age] <= '0;
+      for (int age = 0; age < HISTORY; age++) hist_cell_q[age] <= 1'b0;
     end else begin
       if (arb_output_grant || hist_valid_q != '0) begin
         hist_valid_q <= {hist_valid_q[HISTORY-2:0], arb_output_grant};
       end
-      if (arb_output_grant) hist_group_q[0] <= output_arb_group;
+      if (arb_output_grant) hist_cell_q[0] <= fill_cell_q;
       for (int age = 1; age < HISTORY; age++) begin
-        if (hist_valid_q[age-1]) hist_group_q[age] <= hist_group_q[age-1];
+        if (hist_valid_q[age-1]) hist_cell_q[age] <= hist_cell_q[age-1];
       end
     end
   end
@@ -145,51 +166,53 @@ module ats_pe_buffer_output
   // Unload sequence
   assign unload_now  = unload_start || unload_active_q;
   assign unload_beat = unload_active_q ? unload_beat_q : '0;
+  assign unload_cell = unload_active_q ? unload_cell_q : next_cell_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unload_active_q <= 1'b0;
       unload_send_q   <= 1'b0;
+      unload_cell_q   <= 1'b0;
       unload_beat_q   <= '0;
     end else begin
       if (unload_now) begin
         unload_active_q <= (unload_beat != LAST_BEAT);
         unload_beat_q   <= unload_beat + 1'b1;
       end
-      if (unload_start) unload_send_q <= link_output_up;
+      if (unload_start) begin
+        unload_send_q <= link_output_up;
+        unload_cell_q <= next_cell_q;
+      end
     end
   end
 
   // Prefetch slots, slice b of the read that started b + 1 cycles ago
-  for (genvar beat = 0; beat < BEATS_PER_CELL; beat++) begin : gen_slot
-    logic load;
-    logic unload;
-    assign load   = hist_valid_q[beat+1];
-    assign unload = unload_now && (int'(unload_beat) == beat);
+  for (genvar entry = 0; entry < CELLS; entry++) begin : gen_cell
+    for (genvar beat = 0; beat < BEATS_PER_CELL; beat++) begin : gen_slot
+      logic load;
+      logic unload;
+      assign load   = hist_valid_q[beat+1] && (int'(hist_cell_q[beat+1]) == entry);
+      assign unload = unload_now && (int'(unload_cell) == entry) && (int'(unload_beat) == beat);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_valid_q[beat] <= 1'b0;
-      end else begin
-        if (load || unload) slot_valid_q[beat] <= load;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_valid_q[entry][beat] <= 1'b0;
+        end else begin
+          if (load || unload) slot_valid_q[entry][beat] <= load;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (load) slot_data_q[entry][beat] <= lane_output_rdata[beat];
       end
     end
-
-    always_ff @(posedge clk) begin
-      if (load) slot_data_q[beat] <= group_output_rdata[hist_group_q[beat+1]][beat];
-    end
   end
 
-  // Beat to the link, with the header CRC field zero for the link to fill
-  always_comb begin
-    beat_data = slot_data_q[unload_beat];
-    if (unload_beat == '0) beat_data[HEADER_CRC_LSB+:32] = '0;
-  end
-
+  // Beats go to the link unchanged
   assign output_link_beat_valid = unload_start ? link_output_up : (unload_active_q && unload_send_q);
   assign output_link_beat.sop = (unload_beat == '0);
   assign output_link_beat.eop = (unload_beat == LAST_BEAT);
-  assign output_link_beat.data = beat_data;
+  assign output_link_beat.data = slot_data_q[unload_cell][unload_beat];
 
   assign output_cell_sent = unload_start && link_output_up;
   assign output_cell_discarded = unload_start && !link_output_up;

@@ -35,6 +35,7 @@ module ats_pe_core
   logic [NUM_LINKS-1:0] start_valid;
   pe_cell_desc_t [NUM_LINKS-1:0] start;
   logic [NUM_LINKS-1:0][BEAT_WIDTH-1:0] beat;
+  logic [NUM_LINKS-1:0] good;
   logic [NUM_LINKS-1:0] full_drop;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_ready;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_ready;
@@ -99,6 +100,7 @@ module ats_pe_core
       .ingress_buffer_start_valid(start_valid),
       .ingress_buffer_start      (start),
       .ingress_buffer_beat       (beat),
+      .ingress_buffer_good       (good),
       .buffer_ingress_full_drop  (full_drop),
       .buffer_link_beat_valid    (out_beat_valid),
       .buffer_link_beat          (out_beat),
@@ -121,6 +123,7 @@ module ats_pe_core
       .ingress_buffer_start_valid(start_valid),
       .ingress_buffer_start      (start),
       .ingress_buffer_beat       (beat),
+      .ingress_buffer_good       (good),
       .buffer_ingress_full_drop  (full_drop),
       .buffer_sched_uc_ready     (uc_ready),
       .buffer_sched_mc_ready     (mc_ready),

@@ -27,6 +27,7 @@ module ats_pe_ingress
     output logic             [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
     output pe_cell_desc_t    [NUM_LINKS-1:0]                  ingress_buffer_start,
     output logic             [NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
+    output logic             [NUM_LINKS-1:0]                  ingress_buffer_good,
     input  logic             [NUM_LINKS-1:0]                  buffer_ingress_full_drop,
     // cells from the shared buffer to each output link
     input  logic             [NUM_LINKS-1:0]                  buffer_link_beat_valid,
@@ -49,6 +50,7 @@ module ats_pe_ingress
 
   logic [NUM_LINKS-1:0] rx_beat_valid;
   cell_beat_t [NUM_LINKS-1:0] rx_beat;
+  logic [NUM_LINKS-1:0] link_rx_cell_good;
   logic [NUM_LINKS-1:0] rx_entry_valid;
   ctrl_entry_t [NUM_LINKS-1:0] rx_entry;
   logic [NUM_LINKS-1:0] tx_entry_valid;
@@ -137,6 +139,10 @@ module ats_pe_ingress
         .events        (link_events[link])
     );
 
+    // This link drops a bad cell whole before it reaches the input, so
+    // every cell it delivers is good
+    assign link_rx_cell_good[link] = 1'b1;
+
     assign up[link] = (link_state[link] == LINK_UP);
     assign link_sched_paused[link] = rx_local.paused;
 
@@ -149,11 +155,13 @@ module ats_pe_ingress
         .frame                   (frame),
         .link_input_beat_valid   (rx_beat_valid[link]),
         .link_input_beat         (rx_beat[link]),
+        .link_input_cell_good    (link_rx_cell_good[link]),
         .route_input_table       (route_table),
         .link_input_up           (up),
         .input_buffer_start_valid(ingress_buffer_start_valid[link]),
         .input_buffer_start      (ingress_buffer_start[link]),
         .input_buffer_beat       (ingress_buffer_beat[link]),
+        .input_buffer_good       (ingress_buffer_good[link]),
         .input_cell_accepted     (input_events[link].cell_accepted),
         .input_header_drop       (input_events[link].header_drop),
         .input_down_drop         (input_events[link].down_drop),

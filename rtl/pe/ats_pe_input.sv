@@ -12,11 +12,12 @@ module ats_pe_input
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_t                         frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    // cells from the link receiver; the link delivers whole cells, so eop is not needed
+    // cell beats from the link receiver, with the CRC verdict on the last one
     input  logic                           link_input_beat_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  cell_beat_t                     link_input_beat,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           link_input_cell_good,
     // route table and output link state
     input  pe_route_t     [    MAX_FI-1:0] route_input_table,
     input  logic          [ NUM_LINKS-1:0] link_input_up,
@@ -24,6 +25,7 @@ module ats_pe_input
     output logic                           input_buffer_start_valid,
     output pe_cell_desc_t                  input_buffer_start,
     output logic          [BEAT_WIDTH-1:0] input_buffer_beat,
+    output logic                           input_buffer_good,
     // events
     output logic                           input_cell_accepted,
     output logic                           input_header_drop,
@@ -57,6 +59,8 @@ module ats_pe_input
   logic [BEAT_INDEX_WIDTH-1:0] arrive_beat_q;
   logic [SLOT_WIDTH-1:0] wr_slot_q;
   logic [SLOTS-1:0] slot_used_q;
+  logic [SLOTS-1:0] slot_good_q;
+  logic good_q;
   pe_cell_desc_t slot_desc_q[SLOTS];
   logic keep_sop;
   logic write_beat;
@@ -94,7 +98,7 @@ module ats_pe_input
   assign input_elastic_drop = link_input_beat_valid && link_input_beat.sop && header_good &&
       out_up && !slot_free;
 
-  // Arrival: the link delivers the eight beats of a cell on consecutive cycles
+  // Arrival: the eight beats of a cell, with at most a one-cycle gap at the control slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_keep_q <= 1'b0;
@@ -119,18 +123,24 @@ module ats_pe_input
        (frame.data_slot_index[PHASE_WIDTH-1:0] + 1'b1) == PHASE);
   assign start_now = phase_next && slot_used_q[rd_slot_q];
 
-  // Slot state: used from its sop until its read starts
+  // Slot state: used from its sop until its read starts. The verdict
+  // lands with the last beat, at least one cycle before the read of that
+  // beat, because a read starts no earlier than two cycles after the sop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_used_q <= '0;
+      slot_good_q <= '0;
       for (int slot = 0; slot < SLOTS; slot++) slot_desc_q[slot] <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic fill;
         logic drain;
-        fill  = keep_sop && (int'(wr_slot_q) == slot);
+        logic verdict;
+        fill = keep_sop && (int'(wr_slot_q) == slot);
         drain = start_valid_q && (int'(read_slot_q) == slot);
+        verdict = write_beat && link_input_beat.eop && (int'(wr_slot_q) == slot);
         if (fill || drain) slot_used_q[slot] <= fill;
+        if (verdict) slot_good_q[slot] <= link_input_cell_good;
         if (fill) begin
           slot_desc_q[slot] <= '{
               mcast: 1'b0,
@@ -167,6 +177,17 @@ module ats_pe_input
       end
     end
   end
+
+  // Verdict beside the last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      good_q <= 1'b0;
+    end else begin
+      if (read_beat && read_index == LAST_BEAT) good_q <= slot_good_q[read_slot_q];
+    end
+  end
+
+  assign input_buffer_good = good_q;
 
   // Elastic storage, two cells
   ats_ram_1r1w #(

@@ -27,12 +27,15 @@ module ats_pe_out_sched
   localparam int PHASES = 8;
   localparam int PHASE_WIDTH = $clog2(PHASES);
   localparam int WEIGHTED_INDEX_WIDTH = $clog2(NUM_WEIGHTED_CLASSES);
+  localparam logic [1:0] MAX_TOKENS = 2'd2;
 
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_output
     localparam logic [PHASE_WIDTH-1:0] PHASE = PHASE_WIDTH'(out % PHASES);
 
     logic phase_slot;
-    logic picked_q;
+    logic [1:0] tokens_q;
+    logic [2:0] tokens_sum;
+    logic [1:0] tokens_added;
     logic seg_active_q;
     logic [CLASS_WIDTH-1:0] seg_class_q;
     logic [NUM_CLASSES-1:0] last_mc_q;
@@ -53,9 +56,13 @@ module ats_pe_out_sched
     logic [WEIGHTED_INDEX_WIDTH-1:0] wrr_index;
     logic wrr_valid;
 
-    // One pick per eight data slots, starting at this output's phase slot
+    // One pick per eight data slots, counted from this output's phase slot.
+    // One unused pick can be saved, so the output's two prefetch cells can
+    // run one cell ahead of its link.
     assign phase_slot = frame.data_slot && (frame.data_slot_index[PHASE_WIDTH-1:0] == PHASE);
-    assign allowed = phase_slot || !picked_q;
+    assign tokens_sum = {1'b0, tokens_q} + 3'(phase_slot);
+    assign tokens_added = (tokens_sum > 3'(MAX_TOKENS)) ? MAX_TOKENS : tokens_sum[1:0];
+    assign allowed = (tokens_added != '0);
 
     // Multicast waits for a segment boundary: while a segment is open only
     // its own class may send multicast, and pause is looked at only between
@@ -113,12 +120,12 @@ module ats_pe_out_sched
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        picked_q <= 1'b0;
+        tokens_q <= '0;
         seg_active_q <= 1'b0;
         seg_class_q <= '0;
         last_mc_q <= '0;
       end else begin
-        if (take || phase_slot) picked_q <= take;
+        if (take || phase_slot) tokens_q <= tokens_added - 2'(take);
         if (take && pick_mc) begin
           seg_active_q <= !buffer_sched_mc_seg_end[out][pick_class];
           seg_class_q  <= pick_class;

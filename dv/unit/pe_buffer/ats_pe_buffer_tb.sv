@@ -16,6 +16,7 @@ module ats_pe_buffer_tb;
   localparam int MAX_CYCLES = 400000;
   localparam int CELL_BITS = BEATS_PER_CELL * BEAT_WIDTH;
   localparam int LATENCY_LIMIT = 80;
+  localparam int IDLE_AGE = 40;
 
   localparam int MODE_UNIFORM = 0;
   localparam int MODE_PERMUTE = 1;
@@ -31,6 +32,7 @@ module ats_pe_buffer_tb;
   logic [NUM_LINKS-1:0] start_valid;
   pe_cell_desc_t [NUM_LINKS-1:0] start;
   logic [NUM_LINKS-1:0][BEAT_WIDTH-1:0] beat;
+  logic [NUM_LINKS-1:0] good;
   logic [NUM_LINKS-1:0] full_drop;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_ready;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_ready;
@@ -53,6 +55,8 @@ module ats_pe_buffer_tb;
   int permute_shift;
   int hot_output;
   int fixed_class;
+  int bad_percent;
+  bit idle_check;
 
   // Model
   tb_random rng;
@@ -65,6 +69,8 @@ module ats_pe_buffer_tb;
   int unpicked[NUM_LINKS][NUM_CLASSES];
   int picked_q[NUM_LINKS][$];
   int accepted;
+  int bad_cells;
+  int idle_slots;
   int dropped;
   int delivered;
   int discarded;
@@ -79,7 +85,8 @@ module ats_pe_buffer_tb;
   int drive_beat[NUM_LINKS];
   int collect_beat[NUM_LINKS];
   logic [CELL_BITS-1:0] collect_data[NUM_LINKS];
-  int held[NUM_LINKS];
+  int link_beats[NUM_LINKS];
+  bit drive_good[NUM_LINKS];
   logic [2:0] pick_rotate_q[NUM_LINKS];
 
   // Clock and frame
@@ -107,6 +114,7 @@ module ats_pe_buffer_tb;
       .ingress_buffer_start_valid(start_valid),
       .ingress_buffer_start      (start),
       .ingress_buffer_beat       (beat),
+      .ingress_buffer_good       (good),
       .buffer_ingress_full_drop  (full_drop),
       .buffer_sched_uc_ready     (uc_ready),
       .buffer_sched_mc_ready     (mc_ready),
@@ -154,7 +162,7 @@ module ats_pe_buffer_tb;
       picked_q[out].delete();
       drive_beat[out] = -1;
       collect_beat[out] = 0;
-      held[out] = 0;
+      link_beats[out] = 0;
     end
   endfunction
 
@@ -167,6 +175,20 @@ module ats_pe_buffer_tb;
       end
     end
     return total;
+  endfunction
+
+  // Age of the oldest cell an output holds
+  function automatic int oldest_age(int out);
+    int age;
+    age = 0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (expect_q[out][class_index].size() != 0) begin
+        int id;
+        id = expect_q[out][class_index][0];
+        if (int'(cycle) - cell_start[id] > age) age = int'(cycle) - cell_start[id];
+      end
+    end
+    return age;
   endfunction
 
   // Cell under test: random beats, with its id in beat 0 below the CRC field
@@ -199,7 +221,6 @@ module ats_pe_buffer_tb;
     id = expect_q[out][class_index].pop_front();
     if (sent) begin
       expected = cell_data[id];
-      expected[HEADER_CRC_LSB+:32] = '0;
       if (data !== expected) begin
         fail($sformatf(
              "output %0d class %0d: cell %0d data mismatch (got id %0d)",
@@ -228,7 +249,8 @@ module ats_pe_buffer_tb;
     end else begin
       cycle++;
 
-      // Starts seen in this cycle, queued in ascending input order
+      // Starts seen in this cycle, queued in ascending input order. A cell
+      // whose CRC check fails is never queued.
       for (int in_link = 0; in_link < NUM_LINKS; in_link++) begin
         if (start_valid[in_link]) begin
           int id;
@@ -236,6 +258,10 @@ module ats_pe_buffer_tb;
           if (full_drop[in_link]) begin
             if (dropped == 0) first_drop_accepted = accepted;
             dropped++;
+            cell_data.delete(id);
+            cell_start.delete(id);
+          end else if (!drive_good[in_link]) begin
+            bad_cells++;
             cell_data.delete(id);
             cell_start.delete(id);
           end else begin
@@ -262,7 +288,7 @@ module ats_pe_buffer_tb;
             picked_q[out].push_back(int'(pick[out].traffic_class));
           end
         end
-        if (dut.arb_req[out] && !dut.arb_grant[out]) conflicts++;
+        if (dut.u_read_arb.request[out] && !dut.u_read_arb.grant[out]) conflicts++;
       end
 
       // Cells leaving toward the links
@@ -280,8 +306,8 @@ module ats_pe_buffer_tb;
           if (collect_beat[out] == BEATS_PER_CELL) begin
             collect_beat[out] = 0;
             take_cell(out, 1'b1, collect_data[out]);
-            if (link_up[out]) held[out]++;
           end
+          link_beats[out]++;
         end else if (collect_beat[out] != 0) begin
           fail($sformatf("output %0d: gap inside a cell", out));
           collect_beat[out] = 0;
@@ -295,15 +321,21 @@ module ats_pe_buffer_tb;
         end
       end
 
-      // Link models: two cells of room, one cell leaves per phase slot
+      // Link models: a few beats of room, one beat leaves per data slot. A
+      // data slot with no beat while the output holds an old cell is idle.
       for (int out = 0; out < NUM_LINKS; out++) begin
-        bit busy;
-        if (!link_up[out]) held[out] = 0;
-        if (frame.data_slot && (int'(frame.data_slot_index) % PHASES) == (out % PHASES) && held[out] > 0) begin
-          held[out]--;
+        if (!link_up[out]) link_beats[out] = 0;
+        if (frame.data_slot) begin
+          if (link_beats[out] > 0) begin
+            link_beats[out]--;
+          end else if (idle_check && link_up[out] && oldest_age(out) >= IDLE_AGE) begin
+            idle_slots++;
+            fail($sformatf("output %0d: idle slot with a cell waiting %0d cycles", out,
+                           oldest_age(out)));
+          end
         end
-        busy = (held[out] >= 2) || (collect_beat[out] != 0 && held[out] >= 1);
-        cell_ready[out] <= link_up[out] && !busy && rng.chance(ready_percent);
+        cell_ready[out] <= link_up[out] && link_beats[out] <= 1 && collect_beat[out] == 0 &&
+            rng.chance(ready_percent);
         pick_rotate_q[out] <= 3'(rng.next());
       end
 
@@ -311,10 +343,13 @@ module ats_pe_buffer_tb;
       for (int in_link = 0; in_link < NUM_LINKS; in_link++) begin
         if (drive_beat[in_link] >= 0) begin
           beat[in_link] <= drive_data[in_link][drive_beat[in_link]*BEAT_WIDTH+:BEAT_WIDTH];
+          if (drive_beat[in_link] == BEATS_PER_CELL - 1) good[in_link] <= drive_good[in_link];
+          else good[in_link] <= rng.chance(50);
           drive_beat[in_link]++;
           if (drive_beat[in_link] == BEATS_PER_CELL) drive_beat[in_link] = -1;
         end else begin
           beat[in_link] <= rng.bits256();
+          good[in_link] <= rng.chance(50);
         end
         start_valid[in_link] <= 1'b0;
         if (traffic_on && phase_next(in_link) && rng.chance(load_percent)) begin
@@ -333,6 +368,7 @@ module ats_pe_buffer_tb;
               out_link: LINK_ID_WIDTH'(out)
           };
           drive_data[in_link] = cell_data[id];
+          drive_good[in_link] = !rng.chance(bad_percent);
           drive_beat[in_link] = 0;
           pending_id[in_link] = id;
         end
@@ -376,10 +412,20 @@ module ats_pe_buffer_tb;
     end
     run(20);
     if (outstanding() != 0) fail($sformatf("%s: %0d cells never left", name, outstanding()));
+    if (free_rows() != PE_CELLS) begin
+      fail($sformatf("%s: %0d rows free after the drain, expected %0d", name, free_rows(), PE_CELLS));
+    end
     $display(
-        "[%0d] %s: accepted %0d dropped %0d delivered %0d discarded %0d max latency %0d conflicts %0d",
-        cycle, name, accepted, dropped, delivered, discarded, max_latency, conflicts);
+        "[%0d] %s: accepted %0d bad %0d dropped %0d delivered %0d discarded %0d max latency %0d conflicts %0d",
+        cycle, name, accepted, bad_cells, dropped, delivered, discarded, max_latency, conflicts);
   endtask
+
+  function automatic int free_rows();
+    int total;
+    total = 0;
+    for (int group = 0; group < PE_CELLS / 64; group++) total += int'(dut.free_count[group]);
+    return total;
+  endfunction
 
   function automatic bit drive_beat_busy();
     for (int link = 0; link < NUM_LINKS; link++) if (drive_beat[link] >= 0) return 1'b1;
@@ -388,6 +434,8 @@ module ats_pe_buffer_tb;
 
   function automatic void reset_counts();
     accepted = 0;
+    bad_cells = 0;
+    idle_slots = 0;
     dropped = 0;
     delivered = 0;
     discarded = 0;
@@ -403,6 +451,7 @@ module ats_pe_buffer_tb;
     load_percent = 80;
     ready_percent = 85;
     fixed_class = -1;
+    bad_percent = 10;
     traffic_on = 1'b1;
     picks_on = 1'b1;
     run(3000);
@@ -411,29 +460,38 @@ module ats_pe_buffer_tb;
     traffic_on = 1'b1;
     run(3000);
     drain("random");
+    bad_percent = 0;
     if (accepted < 200 || delivered != accepted) fail("random: too little traffic or cells lost");
+    if (bad_cells == 0) fail("random: no cell failed its CRC");
     if (conflicts == 0) fail("random: no read conflict happened");
   endtask
 
+  // Every input at full rate to its own output, shifted so that outputs
+  // of different read lanes take cells written in different cycles
   task automatic scenario_permute();
-    reset_counts();
-    mode = MODE_PERMUTE;
-    permute_shift = 1;
-    load_percent = 100;
-    ready_percent = 100;
-    fixed_class = -1;
-    traffic_on = 1'b1;
-    picks_on = 1'b1;
-    run(6000);
-    drain("permute");
-    // Each output drains at the link rate, so the latency stays bounded
-    if (max_latency > LATENCY_LIMIT) begin
-      fail($sformatf("permute: latency %0d above %0d, an output idled", max_latency, LATENCY_LIMIT
-           ));
-    end
-    for (int out = 0; out < NUM_LINKS; out++) begin
-      if (delivered_per_output[out] < 700) begin
-        fail($sformatf("permute: output %0d sent only %0d cells", out, delivered_per_output[out]));
+    int shifts[2];
+    shifts = '{1, (NUM_LINKS > PHASES) ? PHASES + 1 : NUM_LINKS - 1};
+    foreach (shifts[index]) begin
+      reset_counts();
+      mode = MODE_PERMUTE;
+      permute_shift = shifts[index];
+      load_percent = 100;
+      ready_percent = 100;
+      fixed_class = -1;
+      idle_check = 1'b1;
+      traffic_on = 1'b1;
+      picks_on = 1'b1;
+      run(6000);
+      drain($sformatf("permute by %0d", permute_shift));
+      idle_check = 1'b0;
+      // Each output drains at the link rate, so the latency stays bounded
+      if (max_latency > LATENCY_LIMIT) begin
+        fail($sformatf("permute: latency %0d above %0d", max_latency, LATENCY_LIMIT));
+      end
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        if (delivered_per_output[out] < 700) begin
+          fail($sformatf("permute: output %0d sent only %0d cells", out, delivered_per_output[out]));
+        end
       end
     end
   endtask
@@ -445,11 +503,13 @@ module ats_pe_buffer_tb;
     load_percent = 100;
     ready_percent = 100;
     fixed_class = 2;
+    idle_check = 1'b1;
     traffic_on = 1'b1;
     picks_on = 1'b1;
     // Short enough that the backlog stays below the buffer size
     run(480);
     drain("hot");
+    idle_check = 1'b0;
     if (dropped != 0) fail("hot: drops before the buffer was full");
     if (delivered != accepted) fail("hot: cells lost");
   endtask
@@ -512,8 +572,11 @@ module ats_pe_buffer_tb;
     load_percent = 0;
     ready_percent = 100;
     fixed_class = -1;
+    bad_percent = 0;
+    idle_check = 1'b0;
     start = '0;
     beat = '0;
+    good = '0;
     rst_n = 1'b0;
     clear_model();
     reset_counts();

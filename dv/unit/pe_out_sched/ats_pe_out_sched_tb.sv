@@ -44,7 +44,7 @@ module ats_pe_out_sched_tb;
   int mc_picks[NUM_LINKS][NUM_CLASSES];
   int total_picks[NUM_LINKS];
   int open_class[NUM_LINKS];
-  int picked_in_window[NUM_LINKS];
+  int pick_credit[NUM_LINKS];
   bit last_both_mc[NUM_LINKS][NUM_CLASSES];
   bit last_both_valid[NUM_LINKS][NUM_CLASSES];
   int frames;
@@ -109,7 +109,7 @@ module ats_pe_out_sched_tb;
       end
       total_picks[out] = 0;
       open_class[out] = -1;
-      picked_in_window[out] = 0;
+      pick_credit[out] = 0;
       ready_hold[out] = 0;
     end
     frames = 0;
@@ -196,11 +196,12 @@ module ats_pe_out_sched_tb;
       if (frame.control_slot) frames++;
       for (int out = 0; out < NUM_LINKS; out++) begin
         phase_slot = frame.data_slot && (int'(frame.data_slot_index) % PHASES) == (out % PHASES);
-        if (phase_slot) picked_in_window[out] = 0;
+        // Each phase slot earns one pick, and at most two are saved
+        if (phase_slot && pick_credit[out] < 2) pick_credit[out]++;
         if (pick_valid[out] && pick_ready[out]) begin
-          picked_in_window[out]++;
-          if (picked_in_window[out] > 1)
-            fail($sformatf("output %0d: two picks within eight data slots", out));
+          if (pick_credit[out] == 0)
+            fail($sformatf("output %0d: pick beyond one per eight data slots", out));
+          else pick_credit[out]--;
           take(out, pick[out]);
           ready_hold[out] = int'(rng.range(1, 3));
         end
