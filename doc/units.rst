@@ -216,4 +216,73 @@ CSR
 
 ``ats_csr`` is an APB4 slave. It drives ``fi_cfg_t`` or ``pe_cfg_t``, issues
 ``table_req_t`` requests to the unit that owns a table, and collects the event
-pulses of every unit into counters.
+pulses of every unit into counters and error status bits.
+
+Each event input is a packed struct of one-cycle pulses, defined in the CSR
+section of ``ats_pkg``. The block registers every input once. An array whose
+events can all fire in one cycle (links, classes, host ports, PE outputs and
+classes) counts into small pre-counters, which a rotating flush adds into a
+RAM of 64-bit counters by a pipelined read-modify-write. Each VOQ array takes
+one event per cycle with a queue index and is kept in two RAM copies, one
+updated by a read-modify-write that forwards the last three writes, and one
+read by the APB, so that neither waits for the other.
+
+.. list-table:: Event inputs
+   :header-rows: 1
+
+   * - Input
+     - Chip
+     - Events
+     - Driven today by
+   * - ``link_events_t``, one per link
+     - both
+     - Cells and control beats sent and received, CRC errors, link down,
+       entries dropped
+     - Every ``ats_link``
+   * - ``fi_voq_stat_t``
+     - FI
+     - Segment spliced (queue, cells), cell dequeued (queue), cells refused at
+       admission (queue, cells)
+     - The buffer manager's splice and dequeue outputs. Admission drops are
+       not connected.
+   * - ``fi_host_stat_t``, one per host port
+     - FI
+     - Beats in and out with their bytes, packet ends, class out, packet drop
+       and its reason
+     - The host port handshakes and the packer's drop pulse. The drop reason
+       is not connected.
+   * - ``fi_class_stat_t``
+     - FI
+     - Per class: cell delivered, paused (a level, each rise counts), packet
+       discarded, cell declared lost, multicast cell dropped
+     - The egress pause vector. The others are not connected, because the
+       egress reports them without their class.
+   * - ``fi_plane_stat_t``, one per plane
+     - FI
+     - Entry dropped by the hub's receive queue
+     - The entry hub
+   * - ``fi_chip_stat_t``
+     - FI
+     - Entries dropped for want of a plane, by the credit scheduler, and by
+       the VOQ scheduler
+     - The entry hub and both schedulers
+   * - ``fi_error_events_t``
+     - FI
+     - Loss declared, quiet drop, CRC limit, reassembly timeout, multicast
+       room drop, plane queue over bound, credit conservation violated
+     - The egress (loss, reassembly timeout, multicast drop). The others are
+       not connected.
+   * - ``pe_input_events_t``, ``pe_output_events_t``, one per link
+     - PE
+     - Header, elastic, down and full drops, entry drops
+     - The PE core
+   * - ``pe_link_stat_t``, ``pe_class_stat_t``, ``pe_error_events_t``
+     - PE
+     - Multicast drops without allowance, pause received, cells sent,
+       refused and dropped per output and class, CRC limit, multicast room
+       drop
+     - Not connected
+
+``pe_class_stat_t`` carries at most one event of each kind per output and
+cycle, so a unit that decides two in one cycle must present them in two
+cycles.

@@ -51,5 +51,8 @@ rtl/fi/ats_fi_voq_sched_seg.sv
 rtl/fi/ats_fi_voq_sched_select.sv
 rtl/fi/ats_fi_voq_sched_set.sv
 rtl/fi/ats_fi_voq_sched_sweep.sv
+rtl/csr/ats_csr_counters.sv
+rtl/csr/ats_csr_count_bank.sv
+rtl/csr/ats_csr_stats.sv
 rtl/csr/ats_csr.sv
 rtl/fi/ats_fi_top.sv

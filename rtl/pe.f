@@ -12,5 +12,8 @@ rtl/pe/ats_pe_buffer_output.sv
 rtl/pe/ats_pe_buffer.sv
 rtl/pe/ats_pe_out_sched.sv
 rtl/pe/ats_pe_core.sv
+rtl/csr/ats_csr_counters.sv
+rtl/csr/ats_csr_count_bank.sv
+rtl/csr/ats_csr_stats.sv
 rtl/csr/ats_csr.sv
 rtl/pe/ats_pe_top.sv

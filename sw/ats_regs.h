@@ -60,6 +60,15 @@
 #define ATS_ERR_QUIET_DROP     (1u << 5)
 #define ATS_ERR_ROUTE_DOWN     (1u << 5)
 #define ATS_ERR_TABLE          (1u << 6)
+#define ATS_ERR_CRC_LIMIT      (1u << 7)
+#define ATS_ERR_MALFORMED      (1u << 8)
+#define ATS_ERR_MCAST_ALLOWANCE (1u << 8)
+#define ATS_ERR_REASM_TIMEOUT  (1u << 9)
+#define ATS_ERR_MCAST_ROOM     (1u << 10)
+#define ATS_ERR_PLANE_QUEUE    (1u << 11)
+#define ATS_ERR_CREDIT         (1u << 12)
+#define ATS_ERR_ALL_FI         0x1FFFu
+#define ATS_ERR_ALL_PE         0x01FFu
 
 /* FI registers */
 #define ATS_FI_SEG_LEN         0x100u
@@ -91,13 +100,62 @@
 #define ATS_PE_ALPHA           0x118u
 #define ATS_PE_MCAST_CAP       0x11Cu
 
-/* Counters */
+/* Chip counters, 32 bits */
 #define ATS_PKT_DROP           0x300u
 #define ATS_HDR_DROP           0x304u
 #define ATS_ENTRY_DROP         0x308u
+
+/* Short link counters: low words of link fields 0, 1, 4 and 5 */
 #define ATS_LINK_CELLS_TX(i)   (0x400u + 16u * (uint32_t)(i))
 #define ATS_LINK_CELLS_RX(i)   (0x404u + 16u * (uint32_t)(i))
 #define ATS_LINK_CRC_ERR(i)    (0x408u + 16u * (uint32_t)(i))
 #define ATS_LINK_DOWN(i)       (0x40Cu + 16u * (uint32_t)(i))
+
+/* 64-bit counters: the low word at the address, the high word after it */
+#define ATS_CNT_HIGH(addr)     ((addr) + 4u)
+#define ATS_CNT_LINK(i, f)     (0x1000u + 128u * (uint32_t)(i) + 8u * (uint32_t)(f))
+#define ATS_CNT_CLASS(c, f)    (0x3000u + 64u * (uint32_t)(c) + 8u * (uint32_t)(f))
+#define ATS_CNT_HOST(p, f)     (0x3200u + 64u * (uint32_t)(p) + 8u * (uint32_t)(f))
+#define ATS_CNT_VOQ_ENQ(q)     (0x8000u + 8u * (uint32_t)(q))
+#define ATS_CNT_VOQ_DEQ(q)     (0xA000u + 8u * (uint32_t)(q))
+#define ATS_CNT_VOQ_DROP(q)    (0xC000u + 8u * (uint32_t)(q))
+#define ATS_CNT_OUT_CELLS(o, c)     (0x4000u + 64u * (uint32_t)(o) + 8u * (uint32_t)(c))
+#define ATS_CNT_OUT_REFUSED(o, c)   (0x5000u + 64u * (uint32_t)(o) + 8u * (uint32_t)(c))
+#define ATS_CNT_OUT_FULL_DROP(o, c) (0x6000u + 64u * (uint32_t)(o) + 8u * (uint32_t)(c))
+#define ATS_VOQ_UNICAST(d, c)  (8u * (uint32_t)(d) + (uint32_t)(c))
+#define ATS_VOQ_MULTICAST(c)   (512u + (uint32_t)(c))
+
+/* Link fields */
+#define ATS_LINK_F_CELLS_TX    0u
+#define ATS_LINK_F_CELLS_RX    1u
+#define ATS_LINK_F_BEATS_TX    2u
+#define ATS_LINK_F_BEATS_RX    3u
+#define ATS_LINK_F_CRC_ERR     4u
+#define ATS_LINK_F_DOWN        5u
+#define ATS_LINK_F_ENTRY_DROP  6u
+#define ATS_LINK_F_HDR_DROP    7u
+#define ATS_LINK_F_ELASTIC_DROP 8u
+#define ATS_LINK_F_ROUTE_DOWN  9u
+#define ATS_LINK_F_FULL_DROP   10u
+#define ATS_LINK_F_MCAST_DROP  11u
+#define ATS_LINK_F_PAUSE       12u
+
+/* Class fields (FI) */
+#define ATS_CLASS_F_CELLS      0u
+#define ATS_CLASS_F_PACKETS    1u
+#define ATS_CLASS_F_PAUSE      2u
+#define ATS_CLASS_F_DISCARD    3u
+#define ATS_CLASS_F_LOST       4u
+#define ATS_CLASS_F_MCAST_DROP 5u
+
+/* Host port fields (FI) */
+#define ATS_HOST_F_PKTS_IN     0u
+#define ATS_HOST_F_BYTES_IN    1u
+#define ATS_HOST_F_PKTS_OUT    2u
+#define ATS_HOST_F_BYTES_OUT   3u
+#define ATS_HOST_F_DROP        4u
+#define ATS_HOST_F_DROP_SHORT  5u
+#define ATS_HOST_F_DROP_LONG   6u
+#define ATS_HOST_F_DROP_MALFORMED 7u
 
 #endif

@@ -2,11 +2,13 @@ Registers
 =========
 
 Both chips have an APB4 slave with 32-bit registers at byte addresses.
-Every access completes in its access phase (``pready`` is high whenever
-``psel`` and ``penable`` are), reads of an unmapped address return zero with
-``pslverr`` high, and writes to an unmapped address or a read-only register
-are ignored with ``pslverr`` high. Reserved bits read as zero and ignore
-writes. A write takes effect in the cycle after its access phase.
+Every access completes in its first access cycle (``pready`` is high whenever
+``psel`` and ``penable`` are), except a read of a counter's low word, which
+has exactly three wait states and completes in its fourth access cycle. Reads of
+an unmapped address return zero with ``pslverr`` high, and writes to an
+unmapped address, a read-only register or a counter are ignored with
+``pslverr`` high. Reserved bits read as zero and ignore writes. A write takes
+effect in the cycle after its access phase.
 
 Access types are RO (read only), RW (read and write), W1C (write one to clear)
 and WO (write only, reads as zero).
@@ -289,6 +291,12 @@ Tables
 Error status
 ------------
 
+A bit of ``ERR_STATUS`` is set in the second cycle after its event is seen at
+the CSR block's inputs, and stays set until software writes one to it. When
+an event and a clearing write meet in one cycle, the bit stays set. ``irq`` is
+high while ``ERR_STATUS & ERR_ENABLE`` is not zero. Bits marked reserved read
+as zero.
+
 .. list-table::
    :header-rows: 1
 
@@ -296,8 +304,8 @@ Error status
      - FI event
      - PE event
    * - 0
-     - A host packet was dropped (``PKT_DROP``)
-     - A cell failed the header check
+     - A host packet was dropped, for any reason
+     - A cell failed the header check or overflowed its input's elastic buffer
    * - 1
      - A plane link left UP
      - A link left UP
@@ -305,8 +313,8 @@ Error status
      - A cell or control beat had a bad CRC
      - A cell or control beat had a bad CRC
    * - 3
-     - A received control entry was dropped
-     - A control entry queue overflowed
+     - A control entry was dropped anywhere in the chip
+     - A control entry was dropped anywhere in the chip
    * - 4
      - A unicast cell was declared lost
      - A unicast cell found the buffer full and was dropped
@@ -316,11 +324,177 @@ Error status
    * - 6
      - A table command failed
      - A table command failed
+   * - 7
+     - A link went down on its CRC error limit
+     - A link went down on its CRC error limit
+   * - 8
+     - A host packet was dropped as malformed
+     - A multicast segment was dropped for lack of allowance or room
+   * - 9
+     - A multicast reassembly timed out
+     - reserved
+   * - 10
+     - A multicast cell was dropped for lack of egress room
+     - reserved
+   * - 11
+     - A plane queue went over its bound
+     - reserved
+   * - 12
+     - The hardware saw credit conservation violated
+     - reserved
 
 Counters
 --------
 
-Counters are 32 bits, wrap, and clear on reset only.
+Every statistics counter is 64 bits wide, counts from zero after reset and
+wraps. It sits at the address of its low word, and its high word is at the
+next address. A read of the low word captures the whole counter and returns
+its low half, and a read of the high word of any counter returns the high
+half of the counter last captured. To read a counter atomically, read its low
+word and then its high word with no other counter read in between.
+
+A read of a low word returns a count that includes every event seen at the
+CSR block's inputs four or more cycles before the read's setup phase and no
+event seen after the setup phase. Events in between may or may not be
+included. Several events for one counter in one cycle, and events for one
+counter in consecutive cycles, are each counted.
+
+Counter arrays
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Chip
+     - Array
+   * - 0x1000 + 128 ``i`` + 8 ``f``
+     - both
+     - Link ``i``, field ``f`` from the link field table
+   * - 0x3000 + 64 ``c`` + 8 ``f``
+     - FI
+     - Class ``c``, field ``f`` from the class field table
+   * - 0x3200 + 64 ``p`` + 8 ``f``
+     - FI
+     - Host port ``p``, field ``f`` from the host port field table
+   * - 0x8000 + 8 ``q``
+     - FI
+     - ``VOQ_ENQ``: cells spliced onto queue ``q``
+   * - 0xA000 + 8 ``q``
+     - FI
+     - ``VOQ_DEQ``: cells dequeued from queue ``q``
+   * - 0xC000 + 8 ``q``
+     - FI
+     - ``VOQ_DROP``: cells refused at admission to queue ``q``
+   * - 0x4000 + 64 ``o`` + 8 ``c``
+     - PE
+     - ``OUT_CELLS``: cells of class ``c`` sent on output ``o``
+   * - 0x5000 + 64 ``o`` + 8 ``c``
+     - PE
+     - ``OUT_REFUSED``: cells of class ``c`` for output ``o`` refused at the
+       output's dynamic threshold
+   * - 0x6000 + 64 ``o`` + 8 ``c``
+     - PE
+     - ``OUT_FULL_DROP``: unicast cells of class ``c`` for output ``o``
+       dropped because the buffer was full
+
+Queue ``q`` is 8 times the destination FI plus the class for a unicast queue,
+and 512 plus the class for a multicast queue (0 to 519).
+
+.. list-table:: Link fields
+   :header-rows: 1
+
+   * - Field
+     - Chip
+     - Counts
+   * - 0
+     - both
+     - Data cells sent
+   * - 1
+     - both
+     - Good data cells received
+   * - 2
+     - both
+     - Control beats sent
+   * - 3
+     - both
+     - Good control beats received
+   * - 4
+     - both
+     - Cells and control beats dropped for a bad CRC or framing
+   * - 5
+     - both
+     - Times the link left UP
+   * - 6
+     - both
+     - Control entries dropped: by the link, by the FI entry hub's queue for
+       this plane, or by the PE input's route and queue and the PE output's
+       entry queue
+   * - 7
+     - PE
+     - Cells that failed the header check
+   * - 8
+     - PE
+     - Cells dropped at the input's elastic buffer
+   * - 9
+     - PE
+     - Unicast cells routed to a link that is not UP
+   * - 10
+     - PE
+     - Unicast cells that found the buffer full
+   * - 11
+     - PE
+     - Multicast segments dropped without allowance
+   * - 12
+     - PE
+     - Pause changes received from the FI
+
+.. list-table:: Class fields (FI)
+   :header-rows: 1
+
+   * - Field
+     - Counts
+   * - 0
+     - Cells delivered to the host ports
+   * - 1
+     - Packets delivered to the host ports
+   * - 2
+     - Times the class was paused toward the planes
+   * - 3
+     - Packets discarded whole at reassembly
+   * - 4
+     - Unicast cells declared lost
+   * - 5
+     - Multicast cells dropped for lack of room
+
+.. list-table:: Host port fields (FI)
+   :header-rows: 1
+
+   * - Field
+     - Counts
+   * - 0
+     - Packets received from the host
+   * - 1
+     - Bytes received from the host
+   * - 2
+     - Packets sent to the host
+   * - 3
+     - Bytes sent to the host
+   * - 4
+     - Packets dropped, for any reason
+   * - 5
+     - Packets dropped as shorter than 64 bytes
+   * - 6
+     - Packets dropped as longer than 9,216 bytes
+   * - 7
+     - Packets dropped as malformed
+
+Chip counters
+^^^^^^^^^^^^^
+
+These are 32 bits, wrap, clear on reset only, and are read without wait
+states. Each counts every event of a cycle, so two host ports that drop a
+packet in one cycle add two to ``PKT_DROP``.
 
 .. list-table::
    :header-rows: 1
@@ -336,24 +510,35 @@ Counters are 32 bits, wrap, and clear on reset only.
    * - 0x304
      - ``HDR_DROP``
      - PE
-     - Cells that failed the header check or had no UP output
+     - Cells that failed the header check, overflowed an elastic buffer, or
+       had no UP output
    * - 0x308
      - ``ENTRY_DROP``
      - both
      - Control entries dropped anywhere in the chip
+
+Short link counters
+^^^^^^^^^^^^^^^^^^^
+
+The first register map's link counter addresses are kept. A read of one
+returns the low word of a link counter with the same three wait states and
+captures nothing for a high-word read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Link field
    * - 0x400 + 16 ``i``
      - ``LINK_CELLS_TX``
-     - both
-     - Cells sent on link ``i``
+     - 0
    * - 0x404 + 16 ``i``
      - ``LINK_CELLS_RX``
-     - both
-     - Good cells received on link ``i``
+     - 1
    * - 0x408 + 16 ``i``
      - ``LINK_CRC_ERR``
-     - both
-     - Cells and control beats dropped on link ``i`` for a bad CRC or framing
+     - 4
    * - 0x40C + 16 ``i``
      - ``LINK_DOWN``
-     - both
-     - Times link ``i`` left UP
+     - 5

@@ -42,3 +42,7 @@ dv/checkers/ats_fi_spray_chk.sv
 dv/checkers/ats_fi_spray_alloc_chk.sv
 dv/checkers/ats_fi_spray_queue_chk.sv
 dv/checkers/ats_fi_spray_binds.sv
+dv/checkers/ats_csr_chk.sv
+dv/checkers/ats_csr_counters_chk.sv
+dv/checkers/ats_csr_count_bank_chk.sv
+dv/checkers/ats_csr_binds.sv

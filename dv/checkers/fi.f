@@ -1,4 +1,7 @@
 -f dv/checkers/common.f
+dv/checkers/ats_csr_chk.sv
+dv/checkers/ats_csr_counters_chk.sv
+dv/checkers/ats_csr_count_bank_chk.sv
 dv/checkers/ats_fi_credit_sched_chk.sv
 dv/checkers/ats_fi_egress_chk.sv
 dv/checkers/ats_fi_entry_rx_chk.sv
@@ -26,3 +29,4 @@ dv/checkers/ats_fi_spray_binds.sv
 dv/checkers/ats_fi_voq_bm_binds.sv
 dv/checkers/ats_fi_voq_sched_binds.sv
 dv/checkers/ats_link_binds.sv
+dv/checkers/ats_csr_binds.sv

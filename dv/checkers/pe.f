@@ -1,4 +1,7 @@
 -f dv/checkers/common.f
+dv/checkers/ats_csr_chk.sv
+dv/checkers/ats_csr_counters_chk.sv
+dv/checkers/ats_csr_count_bank_chk.sv
 dv/checkers/ats_link_chk.sv
 dv/checkers/ats_link_rx_chk.sv
 dv/checkers/ats_link_rx_control_chk.sv
@@ -11,3 +14,4 @@ dv/checkers/ats_pe_input_chk.sv
 dv/checkers/ats_pe_out_sched_chk.sv
 dv/checkers/ats_link_binds.sv
 dv/checkers/ats_pe_binds.sv
+dv/checkers/ats_csr_binds.sv

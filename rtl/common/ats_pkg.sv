@@ -644,7 +644,107 @@ package ats_pkg;
 
   // ---- csr ----
   // Error status bits, one per event (register chapter, error status table)
-  localparam int unsigned CSR_ERR_BITS = 7;
+  localparam int unsigned CSR_ERR_BITS = 13;
+  localparam int unsigned CSR_ERR_TABLE = 6;
+  localparam int unsigned CSR_QUEUES = FI_MAX_QUEUES;
+  localparam int unsigned CSR_BYTES_WIDTH = $clog2(HOST_KEEP_WIDTH + 1);
+
+  // Reason of a host packet drop
+  typedef enum logic [1:0] {
+    DROP_UNSPECIFIED = 2'd0,
+    DROP_SHORT       = 2'd1,
+    DROP_LONG        = 2'd2,
+    DROP_MALFORMED   = 2'd3
+  } packet_drop_reason_e;
+
+  // VOQ events, one of each kind per cycle
+  typedef struct packed {
+    logic                      enqueue_valid;
+    logic [FI_QUEUE_WIDTH-1:0] enqueue_queue;
+    logic [SEG_LEN_WIDTH-1:0]  enqueue_cells;
+    logic                      dequeue_valid;
+    logic [FI_QUEUE_WIDTH-1:0] dequeue_queue;
+    logic                      drop_valid;
+    logic [FI_QUEUE_WIDTH-1:0] drop_queue;
+    logic [SEG_LEN_WIDTH-1:0]  drop_cells;
+  } fi_voq_stat_t;
+
+  // Host port transfers and drops, per port
+  typedef struct packed {
+    logic                       in_beat;
+    logic                       in_last;
+    logic [CSR_BYTES_WIDTH-1:0] in_bytes;
+    logic                       out_beat;
+    logic                       out_last;
+    logic [CSR_BYTES_WIDTH-1:0] out_bytes;
+    logic [CLASS_WIDTH-1:0]     out_class;
+    logic                       drop;
+    packet_drop_reason_e        drop_reason;
+  } fi_host_stat_t;
+
+  // Egress events by class; paused is a level and each rise counts
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0] cell_delivered;
+    logic [NUM_CLASSES-1:0] paused;
+    logic [NUM_CLASSES-1:0] packet_discarded;
+    logic [NUM_CLASSES-1:0] loss_declared;
+    logic [NUM_CLASSES-1:0] mcast_dropped;
+  } fi_class_stat_t;
+
+  // Plane events beyond the link's own
+  typedef struct packed {logic entry_overflow;} fi_plane_stat_t;
+
+  // Control entries dropped outside the links
+  typedef struct packed {
+    logic entry_no_plane;
+    logic credit_entry_dropped;
+    logic grant_dropped;
+  } fi_chip_stat_t;
+
+  typedef struct packed {
+    logic loss_declared;
+    logic quiet_drop;
+    logic crc_limit;
+    logic reassembly_timeout;
+    logic mcast_room_drop;
+    logic plane_queue_over;
+    logic credit_violation;
+  } fi_error_events_t;
+
+  // PE link events beyond the input and output units' own
+  typedef struct packed {
+    logic mcast_no_allowance_drop;
+    logic pause_received;
+  } pe_link_stat_t;
+
+  // PE output events by class, one of each kind per output and cycle
+  typedef struct packed {
+    logic                   sent_valid;
+    logic [CLASS_WIDTH-1:0] sent_class;
+    logic                   refused_valid;
+    logic [CLASS_WIDTH-1:0] refused_class;
+    logic                   full_drop_valid;
+    logic [CLASS_WIDTH-1:0] full_drop_class;
+  } pe_class_stat_t;
+
+  typedef struct packed {
+    logic crc_limit;
+    logic mcast_room_drop;
+  } pe_error_events_t;
+
+  // Counter index of a VOQ: 8 x destination + class, multicast after the unicast queues
+  function automatic logic [FI_QUEUE_WIDTH-1:0] csr_queue_index(voq_id_t voq);
+    if (voq.mcast) return FI_QUEUE_WIDTH'(NUM_UNICAST_VOQS) + FI_QUEUE_WIDTH'(voq.traffic_class);
+    return {1'b0, voq.dst_fi, voq.traffic_class};
+  endfunction
+
+  // Bytes marked valid in a host beat
+  function automatic logic [CSR_BYTES_WIDTH-1:0] keep_bytes(logic [HOST_KEEP_WIDTH-1:0] keep);
+    logic [CSR_BYTES_WIDTH-1:0] count;
+    count = '0;
+    for (int lane = 0; lane < HOST_KEEP_WIDTH; lane++) count += CSR_BYTES_WIDTH'(keep[lane]);
+    return count;
+  endfunction
   // ---- end csr ----
 
 endpackage

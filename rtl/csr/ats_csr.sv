@@ -39,45 +39,46 @@ module ats_csr
     input  table_rsp_t                        table_csr_rsp,
     input  logic         [              31:0] table_csr_rdata_hi,
     // Status and events
-    input  logic                              init_done,
-    output logic                              csr_init_done,
-    input  link_state_e  [         PORTS-1:0] link_state,
-    input  link_events_t [         PORTS-1:0] link_events,
-    input  logic         [  CSR_ERR_BITS-1:0] err_event,
-    input  logic                              count_pkt_drop,
-    input  logic                              count_hdr_drop,
-    input  logic                              count_entry_drop
+    input  logic                                   init_done,
+    output logic                                   csr_init_done,
+    input  link_state_e       [         PORTS-1:0] link_state,
+    input  link_events_t      [         PORTS-1:0] link_events,
+    input  fi_voq_stat_t                           fi_voq_stat,
+    input  fi_host_stat_t     [NUM_HOST_PORTS-1:0] fi_host_stat,
+    input  fi_class_stat_t                         fi_class_stat,
+    input  fi_plane_stat_t    [         PORTS-1:0] fi_plane_stat,
+    input  fi_chip_stat_t                          fi_chip_stat,
+    input  fi_error_events_t                       fi_errors,
+    input  pe_input_events_t  [         PORTS-1:0] pe_input_events,
+    input  pe_output_events_t [         PORTS-1:0] pe_output_events,
+    input  pe_link_stat_t     [         PORTS-1:0] pe_link_stat,
+    input  pe_class_stat_t    [         PORTS-1:0] pe_class_stat,
+    input  pe_error_events_t                       pe_errors
 );
 
   // Address map
-  localparam logic [11:0] ADDR_ID = 12'h000;
-  localparam logic [11:0] ADDR_PARAMS = 12'h004;
-  localparam logic [11:0] ADDR_CTRL = 12'h008;
-  localparam logic [11:0] ADDR_STATUS = 12'h00C;
-  localparam logic [11:0] ADDR_ERR_STATUS = 12'h010;
-  localparam logic [11:0] ADDR_ERR_ENABLE = 12'h014;
-  localparam logic [11:0] ADDR_NODE_ID = 12'h020;
-  localparam logic [11:0] ADDR_LINK_ENABLE_LO = 12'h024;
-  localparam logic [11:0] ADDR_LINK_ENABLE_HI = 12'h028;
-  localparam logic [11:0] ADDR_LINK_CFG = 12'h02C;
-  localparam logic [11:0] ADDR_REFRESH = 12'h030;
-  localparam logic [11:0] ADDR_TBL_ADDR = 12'h200;
-  localparam logic [11:0] ADDR_TBL_WDATA0 = 12'h204;
-  localparam logic [11:0] ADDR_TBL_WDATA1 = 12'h208;
-  localparam logic [11:0] ADDR_TBL_CMD = 12'h20C;
-  localparam logic [11:0] ADDR_TBL_STATUS = 12'h210;
-  localparam logic [11:0] ADDR_TBL_RDATA0 = 12'h214;
-  localparam logic [11:0] ADDR_TBL_RDATA1 = 12'h218;
-  localparam logic [11:0] ADDR_PKT_DROP = 12'h300;
-  localparam logic [11:0] ADDR_HDR_DROP = 12'h304;
-  localparam logic [11:0] ADDR_ENTRY_DROP = 12'h308;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_PARAMS = 16'h0004;
+  localparam logic [15:0] ADDR_CTRL = 16'h0008;
+  localparam logic [15:0] ADDR_STATUS = 16'h000C;
+  localparam logic [15:0] ADDR_ERR_STATUS = 16'h0010;
+  localparam logic [15:0] ADDR_ERR_ENABLE = 16'h0014;
+  localparam logic [15:0] ADDR_NODE_ID = 16'h0020;
+  localparam logic [15:0] ADDR_LINK_ENABLE_LO = 16'h0024;
+  localparam logic [15:0] ADDR_LINK_ENABLE_HI = 16'h0028;
+  localparam logic [15:0] ADDR_LINK_CFG = 16'h002C;
+  localparam logic [15:0] ADDR_REFRESH = 16'h0030;
+  localparam logic [15:0] ADDR_TBL_ADDR = 16'h0200;
+  localparam logic [15:0] ADDR_TBL_WDATA0 = 16'h0204;
+  localparam logic [15:0] ADDR_TBL_WDATA1 = 16'h0208;
+  localparam logic [15:0] ADDR_TBL_CMD = 16'h020C;
+  localparam logic [15:0] ADDR_TBL_STATUS = 16'h0210;
+  localparam logic [15:0] ADDR_TBL_RDATA0 = 16'h0214;
+  localparam logic [15:0] ADDR_TBL_RDATA1 = 16'h0218;
 
   localparam int unsigned NUM_FI_REGS = 64;
   localparam int unsigned TABLE_TIMEOUT = 64;
-  localparam int unsigned COUNTER_KINDS = 4;
-  localparam int unsigned COUNTER_ENTRIES = PORTS * COUNTER_KINDS;
-  localparam int unsigned COUNTER_INDEX_WIDTH = $clog2(COUNTER_ENTRIES);
-  localparam int unsigned PRE_COUNT_WIDTH = 10;
+  localparam int unsigned COUNTER_WAIT_CYCLES = 3;
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -86,24 +87,24 @@ module ats_csr
   logic        setup;
   logic        write_access;
   logic        read_access;
-  logic [11:0] word_addr;
+  logic [15:0] word_addr;
 
   assign access = apb_psel && apb_penable;
   assign setup = apb_psel && !apb_penable;
   assign write_access = access && apb_pwrite;
   assign read_access = access && !apb_pwrite;
-  assign word_addr = {apb_paddr[11:2], 2'b00};
+  assign word_addr = {apb_paddr[15:2], 2'b00};
 
   // Unused APB inputs
   logic unused_apb;
-  assign unused_apb = ^{apb_pprot, apb_paddr[APB_ADDR_WIDTH-1:12], apb_paddr[1:0]};
+  assign unused_apb = ^{apb_pprot, apb_paddr[1:0]};
 
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
   logic                         ctrl_enable_q;
-  logic [            6:0]       err_status_q;
-  logic [            6:0]       err_enable_q;
+  logic [ CSR_ERR_BITS-1:0]    err_status_q;
+  logic [ CSR_ERR_BITS-1:0]    err_enable_q;
   logic [            5:0]       node_id_q;
   logic [           31:0]       link_enable_lo_q;
   logic [           31:0]       link_enable_hi_q;
@@ -119,9 +120,6 @@ module ats_csr
   logic                         tbl_req_pending_q;
   logic                         tbl_read_q;
   logic [            6:0]       tbl_timer_q;
-  logic [           31:0]       pkt_drop_q;
-  logic [           31:0]       hdr_drop_q;
-  logic [           31:0]       entry_drop_q;
 
   // Unit registers 0x100 to 0x1DC, one word each
   logic [NUM_FI_REGS-1:0][31:0] unit_reg_q;
@@ -220,7 +218,7 @@ module ats_csr
   logic [$clog2(NUM_FI_REGS)-1:0] unit_index;
 
   assign unit_index = word_addr[2+:$clog2(NUM_FI_REGS)];
-  assign unit_hit   = (word_addr[11:8] == 4'h1) && (32'(unit_index) < NUM_FI_REGS)
+  assign unit_hit   = (word_addr[15:8] == 8'h01) && (32'(unit_index) < NUM_FI_REGS)
                       && unit_reg_present[unit_index];
 
   // Write unit registers
@@ -291,7 +289,9 @@ module ats_csr
       tbl_wdata1_q     <= '0;
     end else begin
       if (write_ctrl) ctrl_enable_q <= apb_pwdata[0];
-      if (write_access && (word_addr == ADDR_ERR_ENABLE)) err_enable_q <= apb_pwdata[6:0];
+      if (write_access && (word_addr == ADDR_ERR_ENABLE)) begin
+        err_enable_q <= apb_pwdata[CSR_ERR_BITS-1:0];
+      end
       if (write_access && (word_addr == ADDR_NODE_ID)) node_id_q <= apb_pwdata[5:0];
       if (write_access && (word_addr == ADDR_LINK_ENABLE_LO)) link_enable_lo_q <= apb_pwdata;
       if (write_access && (word_addr == ADDR_LINK_ENABLE_HI) && IS_PE) begin
@@ -307,13 +307,23 @@ module ats_csr
     end
   end
 
-  // Error status, set by events and cleared by writing one
+  // Error status, set by events and cleared by writing one. An event in the
+  // cycle of the clearing write sets its bit again.
+  logic [CSR_ERR_BITS-1:0] err_event;
+  logic [CSR_ERR_BITS-1:0] err_set;
+  logic [CSR_ERR_BITS-1:0] err_clear;
+
+  always_comb begin
+    err_set                 = err_event;
+    err_set[CSR_ERR_TABLE] = tbl_refuse;
+    err_clear               = write_err_status ? apb_pwdata[CSR_ERR_BITS-1:0] : '0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_status_q <= '0;
-    end else if (write_err_status || (|err_event) || tbl_refuse) begin
-      err_status_q <= (err_status_q & ~(write_err_status ? apb_pwdata[6:0] : 7'd0))
-                      | err_event | {tbl_refuse, 6'd0};
+    end else if (write_err_status || (|err_set)) begin
+      err_status_q <= (err_status_q & ~err_clear) | err_set;
     end
   end
 
@@ -371,143 +381,56 @@ module ats_csr
   assign csr_table_wdata_hi     = tbl_wdata1_q;
 
   // ---------------------------------------------------------------------------
-  // Chip counters
+  // Statistics
   // ---------------------------------------------------------------------------
+  logic                      stats_hit;
+  logic                      stats_wait;
+  logic [APB_DATA_WIDTH-1:0] stats_data;
+  logic                      stats_setup;
+  logic                      stats_done;
+  logic [               1:0] wait_count_q;
+  logic                      counter_ready;
+
+  assign stats_setup   = setup && !apb_pwrite;
+  assign counter_ready = apb_pwrite || !stats_wait || (wait_count_q == 2'(COUNTER_WAIT_CYCLES));
+  assign stats_done    = read_access && counter_ready;
+
+  // Count the wait states of a counter read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pkt_drop_q   <= '0;
-      hdr_drop_q   <= '0;
-      entry_drop_q <= '0;
-    end else begin
-      if (count_pkt_drop) pkt_drop_q <= pkt_drop_q + 32'd1;
-      if (count_hdr_drop) hdr_drop_q <= hdr_drop_q + 32'd1;
-      if (count_entry_drop) entry_drop_q <= entry_drop_q + 32'd1;
+      wait_count_q <= '0;
+    end else if (read_access && stats_wait) begin
+      wait_count_q <= counter_ready ? '0 : wait_count_q + 2'd1;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Link counters: flop pre-counts flushed into a RAM by read-modify-write
-  // ---------------------------------------------------------------------------
-  logic [    COUNTER_ENTRIES-1:0]                      counter_event;
-  logic [    COUNTER_ENTRIES-1:0][PRE_COUNT_WIDTH-1:0] pre_count_q;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      flush_index_q;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      flush_index_s1_q;
-  logic [    PRE_COUNT_WIDTH-1:0]                      flush_amount_s1_q;
-  logic                                                flush_valid_s1_q;
-  logic                                                flush_read;
-  logic                                                counter_setup;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      counter_setup_index;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      ram_rd_addr;
-  logic                                                ram_rd_en;
-  logic [                   31:0]                      ram_rd_data;
-  logic                                                ram_wr_en;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      ram_wr_addr;
-  logic [                   31:0]                      ram_wr_data;
-  logic                                                sweep_active_q;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      sweep_index_q;
-  logic [                   31:0]                      counter_read_value;
-  logic                                                bypass_s1_q;
-  logic [                   31:0]                      bypass_data_s1_q;
-  logic [COUNTER_INDEX_WIDTH-1:0]                      counter_read_index_q;
-
-  // Map events to counter entries (entry = 4 * link + kind)
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      counter_event[4*port+0] = link_events[port].cell_sent;
-      counter_event[4*port+1] = link_events[port].cell_received;
-      counter_event[4*port+2] = link_events[port].crc_error;
-      counter_event[4*port+3] = link_events[port].went_down;
-    end
-  end
-
-  // Decode a counter read in the APB setup phase
-  assign counter_setup = setup && !apb_pwrite && (apb_paddr[11:10] == 2'b01)
-                         && (32'(apb_paddr[9:4]) < PORTS);
-  assign counter_setup_index = COUNTER_INDEX_WIDTH'({apb_paddr[9:4], apb_paddr[3:2]});
-
-  // The APB read takes the RAM port in its setup phase and the flush waits
-  assign flush_read = !sweep_active_q && !counter_setup;
-  // A read of the entry being written takes the written value instead
-  assign ram_rd_en = (counter_setup && !(ram_wr_en && (ram_wr_addr == counter_setup_index)))
-      || flush_read;
-  assign ram_rd_addr = counter_setup ? counter_setup_index : flush_index_q;
-
-  // Flush pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_index_q     <= '0;
-      flush_index_s1_q  <= '0;
-      flush_amount_s1_q <= '0;
-      flush_valid_s1_q  <= 1'b0;
-    end else begin
-      flush_valid_s1_q <= flush_read;
-      if (flush_read) begin
-        flush_index_s1_q <= flush_index_q;
-        flush_amount_s1_q <= pre_count_q[flush_index_q];
-        flush_index_q <= (32'(flush_index_q) == COUNTER_ENTRIES - 1) ? '0 : flush_index_q + 1'b1;
-      end
-    end
-  end
-
-  // Pre-counts: add events, hand the count to the flush when it is read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_count_q <= '0;
-    end else begin
-      for (int entry = 0; entry < COUNTER_ENTRIES; entry++) begin
-        if (flush_read && (32'(flush_index_q) == entry)) begin
-          pre_count_q[entry] <= PRE_COUNT_WIDTH'(counter_event[entry]);
-        end else if (counter_event[entry]) begin
-          pre_count_q[entry] <= pre_count_q[entry] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Clear sweep after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_active_q <= 1'b1;
-      sweep_index_q  <= '0;
-    end else if (sweep_active_q) begin
-      sweep_index_q <= sweep_index_q + 1'b1;
-      if (32'(sweep_index_q) == COUNTER_ENTRIES - 1) sweep_active_q <= 1'b0;
-    end
-  end
-
-  assign csr_init_done = !sweep_active_q;
-  assign ram_wr_en     = sweep_active_q || flush_valid_s1_q;
-  assign ram_wr_addr   = sweep_active_q ? sweep_index_q : flush_index_s1_q;
-  assign ram_wr_data   = sweep_active_q ? '0 : ram_rd_data + 32'(flush_amount_s1_q);
-
-  ats_ram_1r1w #(
-      .DATA_WIDTH(32),
-      .DEPTH     (COUNTER_ENTRIES)
-  ) u_counter_ram (
-      .clk    (clk),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data)
+  ats_csr_stats #(
+      .IS_PE(IS_PE),
+      .PORTS(PORTS)
+  ) u_stats (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_setup      (stats_setup),
+      .read_done       (stats_done),
+      .read_addr       (apb_paddr),
+      .read_hit        (stats_hit),
+      .read_wait       (stats_wait),
+      .read_data       (stats_data),
+      .link_events     (link_events),
+      .fi_voq_stat     (fi_voq_stat),
+      .fi_host_stat    (fi_host_stat),
+      .fi_class_stat   (fi_class_stat),
+      .fi_plane_stat   (fi_plane_stat),
+      .fi_chip_stat    (fi_chip_stat),
+      .fi_errors       (fi_errors),
+      .pe_input_events (pe_input_events),
+      .pe_output_events(pe_output_events),
+      .pe_link_stat    (pe_link_stat),
+      .pe_class_stat   (pe_class_stat),
+      .pe_errors       (pe_errors),
+      .err_event       (err_event),
+      .init_done       (csr_init_done)
   );
-
-  // A flush write to the entry read in the same cycle is forwarded
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bypass_s1_q          <= 1'b0;
-      bypass_data_s1_q     <= '0;
-      counter_read_index_q <= '0;
-    end else if (counter_setup) begin
-      bypass_s1_q          <= ram_wr_en && (ram_wr_addr == counter_setup_index);
-      bypass_data_s1_q     <= ram_wr_data;
-      counter_read_index_q <= counter_setup_index;
-    end
-  end
-
-  assign counter_read_value = (bypass_s1_q ? bypass_data_s1_q : ram_rd_data)
-                             + 32'(pre_count_q[counter_read_index_q]);
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -530,9 +453,8 @@ module ats_csr
   always_comb begin
     read_data = '0;
     read_hit  = 1'b1;
-    if (word_addr[11:10] == 2'b01) begin
-      read_hit  = 32'(word_addr[9:4]) < PORTS;
-      read_data = counter_read_value;
+    if (stats_hit) begin
+      read_data = stats_data;
     end else if (unit_hit) begin
       read_data = unit_reg_q[unit_index];
     end else begin
@@ -543,17 +465,17 @@ module ats_csr
                           : {16'(VOQ_CELLS / 64), 4'd0, 4'(NUM_PLANES), 8'(NUM_FI)};
         ADDR_CTRL: read_data = {31'd0, ctrl_enable_q};
         ADDR_STATUS: read_data = {31'd0, init_done && csr_init_done};
-        ADDR_ERR_STATUS: read_data = {25'd0, err_status_q};
-        ADDR_ERR_ENABLE: read_data = {25'd0, err_enable_q};
+        ADDR_ERR_STATUS: read_data = 32'(err_status_q);
+        ADDR_ERR_ENABLE: read_data = 32'(err_enable_q);
         ADDR_NODE_ID: read_data = IS_PE ? {29'd0, node_id_q[2:0]} : {26'd0, node_id_q};
         ADDR_LINK_ENABLE_LO: read_data = link_enable_lo_q;
         ADDR_LINK_ENABLE_HI: read_data = IS_PE ? link_enable_hi_q : 32'd0;
         ADDR_LINK_CFG: read_data = link_cfg_q;
         ADDR_REFRESH: read_data = {16'd0, refresh_q};
-        12'h040: read_data = link_state_word[0];
-        12'h044: read_data = link_state_word[1];
-        12'h048: read_data = link_state_word[2];
-        12'h04C: read_data = link_state_word[3];
+        16'h0040: read_data = link_state_word[0];
+        16'h0044: read_data = link_state_word[1];
+        16'h0048: read_data = link_state_word[2];
+        16'h004C: read_data = link_state_word[3];
         ADDR_TBL_ADDR: read_data = {12'd0, tbl_addr_q};
         ADDR_TBL_WDATA0: read_data = tbl_wdata0_q;
         ADDR_TBL_WDATA1: read_data = tbl_wdata1_q;
@@ -561,15 +483,6 @@ module ats_csr
         ADDR_TBL_STATUS: read_data = {30'd0, tbl_error_q, tbl_busy_q};
         ADDR_TBL_RDATA0: read_data = tbl_rdata0_q;
         ADDR_TBL_RDATA1: read_data = tbl_rdata1_q;
-        ADDR_PKT_DROP: begin
-          read_data = pkt_drop_q;
-          read_hit  = !IS_PE;
-        end
-        ADDR_HDR_DROP: begin
-          read_data = hdr_drop_q;
-          read_hit  = IS_PE;
-        end
-        ADDR_ENTRY_DROP: read_data = entry_drop_q;
         default: read_hit = 1'b0;
       endcase
     end
@@ -589,9 +502,10 @@ module ats_csr
     endcase
   end
 
-  assign apb_pready  = 1'b1;
-  assign apb_prdata  = read_access && read_hit ? read_data : '0;
-  assign apb_pslverr = access && (apb_pwrite ? (!write_hit || (apb_pstrb != 4'hF)) : !read_hit);
+  assign apb_pready  = !access || counter_ready;
+  assign apb_prdata  = stats_done && read_hit ? read_data : '0;
+  assign apb_pslverr = access && counter_ready
+                       && (apb_pwrite ? (!write_hit || (apb_pstrb != 4'hF)) : !read_hit);
 
   // ---------------------------------------------------------------------------
   // Configuration outputs

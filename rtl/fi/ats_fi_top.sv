@@ -82,9 +82,12 @@ module ats_fi_top
   logic                             csr_init_done;
   link_state_e  [NUM_PLANES-1:0]    link_state;
   link_events_t [NUM_PLANES-1:0]    link_events;
-  logic         [CSR_ERR_BITS-1:0]  err_event;
-  logic                             count_pkt_drop;
-  logic                             count_entry_drop;
+  fi_voq_stat_t                     voq_stat;
+  fi_host_stat_t [NUM_HOST_PORTS-1:0] host_stat;
+  fi_class_stat_t                   class_stat;
+  fi_plane_stat_t [NUM_PLANES-1:0]  plane_stat;
+  fi_chip_stat_t                    chip_stat;
+  fi_error_events_t                 error_events;
 
   ats_csr #(
       .IS_PE     (1'b0),
@@ -122,10 +125,17 @@ module ats_fi_top
       .csr_init_done      (csr_init_done),
       .link_state         (link_state),
       .link_events        (link_events),
-      .err_event          (err_event),
-      .count_pkt_drop     (count_pkt_drop),
-      .count_hdr_drop     (1'b0),
-      .count_entry_drop   (count_entry_drop)
+      .fi_voq_stat        (voq_stat),
+      .fi_host_stat       (host_stat),
+      .fi_class_stat      (class_stat),
+      .fi_plane_stat      (plane_stat),
+      .fi_chip_stat       (chip_stat),
+      .fi_errors          (error_events),
+      .pe_input_events    ('0),
+      .pe_output_events   ('0),
+      .pe_link_stat       ('0),
+      .pe_class_stat      ('0),
+      .pe_errors          ('0)
   );
 
   // ---------------------------------------------------------------------------
@@ -505,33 +515,62 @@ module ats_fi_top
   // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------
-  logic [NUM_PLANES-1:0] link_crc_error;
-  logic [NUM_PLANES-1:0] link_went_down;
-  logic [NUM_PLANES-1:0] link_entry_dropped;
-
   assign chip_init_done = bm_packer_init_done && packer_init_done && egress_init_done
                           && credit_init_done && csr_init_done;
 
+  // VOQ events; admission drops are not connected, the buffer manager has no such output
   always_comb begin
-    for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      link_crc_error[plane]     = link_events[plane].crc_error;
-      link_went_down[plane]     = link_events[plane].went_down;
-      link_entry_dropped[plane] = link_events[plane].entry_dropped;
+    voq_stat               = '0;
+    voq_stat.enqueue_valid = bm_sched_seg_valid;
+    voq_stat.enqueue_queue = csr_queue_index(bm_sched_seg.voq);
+    voq_stat.enqueue_cells = bm_sched_seg.cells;
+    voq_stat.dequeue_valid = bm_sched_deq_valid;
+    voq_stat.dequeue_queue = csr_queue_index(bm_sched_deq.voq);
+  end
+
+  // Host port events; the packer gives no drop reason yet
+  always_comb begin
+    for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+      host_stat[port]             = '0;
+      host_stat[port].in_beat     = host_fi_tvalid[port] && host_fi_tready[port];
+      host_stat[port].in_last     = host_fi_tlast[port];
+      host_stat[port].in_bytes    = keep_bytes(host_fi_tkeep[port]);
+      host_stat[port].out_beat    = fi_host_tvalid[port] && fi_host_tready[port];
+      host_stat[port].out_last    = fi_host_tlast[port];
+      host_stat[port].out_bytes   = keep_bytes(fi_host_tkeep[port]);
+      host_stat[port].out_class   = fi_host_tuser[port].traffic_class;
+      host_stat[port].drop        = packer_drop[port];
+      host_stat[port].drop_reason = DROP_UNSPECIFIED;
     end
   end
 
-  assign count_pkt_drop   = |packer_drop;
-  assign count_entry_drop = (|link_entry_dropped) || (|entry_rx_overflow) || entry_tx_no_plane
-                            || credit_entry_dropped || sched_grant_dropped;
-  assign err_event        = {
-    1'b0,
-    1'b0,
-    egress_events.loss_declared,
-    count_entry_drop,
-    |link_crc_error,
-    |link_went_down,
-    count_pkt_drop
-  };
+  // Class events; the egress gives no class with its cell, discard, loss and
+  // multicast drop pulses yet, so only pause is connected
+  always_comb begin
+    class_stat        = '0;
+    class_stat.paused = egress_link_paused;
+  end
+
+  always_comb begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      plane_stat[plane].entry_overflow = entry_rx_overflow[plane];
+    end
+  end
+
+  assign chip_stat = '{
+          entry_no_plane: entry_tx_no_plane,
+          credit_entry_dropped: credit_entry_dropped,
+          grant_dropped: sched_grant_dropped
+      };
+
+  // Error events; quiet drop, CRC limit, plane queue bound and credit
+  // conservation have no unit output yet and are not connected
+  always_comb begin
+    error_events                    = '0;
+    error_events.loss_declared      = egress_events.loss_declared;
+    error_events.reassembly_timeout = egress_events.mcast_timeout;
+    error_events.mcast_room_drop    = egress_events.mcast_dropped;
+  end
 
   // Statistics not yet mapped to registers
   logic unused_stats;

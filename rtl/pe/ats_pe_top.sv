@@ -70,40 +70,10 @@ module ats_pe_top
   link_cfg_t [   NUM_LINKS-1:0] csr_link_cfg_unused;
   logic                         csr_init_done;
   logic      [            31:0] csr_table_wdata_hi;
-  logic      [CSR_ERR_BITS-1:0] err_event;
-  logic                         count_hdr_drop;
-  logic                         count_entry_drop;
-  logic      [   NUM_LINKS-1:0] header_drop;
-  logic      [   NUM_LINKS-1:0] down_drop;
-  logic      [   NUM_LINKS-1:0] full_drop;
-  logic      [   NUM_LINKS-1:0] entry_drop;
-  logic      [   NUM_LINKS-1:0] crc_error;
-  logic      [   NUM_LINKS-1:0] went_down;
-
   always_comb begin
     cfg = csr_cfg;
     cfg.link_enable = csr_cfg.link_enable & {MAX_LINKS{ctrl_enable && init_done && csr_init_done}};
   end
-
-  // Event summaries
-  always_comb begin
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      header_drop[link] = input_events[link].header_drop || input_events[link].elastic_drop;
-      down_drop[link] = input_events[link].down_drop;
-      full_drop[link] = input_events[link].full_drop;
-      entry_drop[link]  = input_events[link].entry_route_drop
-                          || input_events[link].entry_overflow_drop
-                          || output_events[link].entry_drop || link_events[link].entry_dropped;
-      crc_error[link] = link_events[link].crc_error;
-      went_down[link] = link_events[link].went_down;
-    end
-  end
-
-  assign count_hdr_drop = |{header_drop, down_drop};
-  assign count_entry_drop = |entry_drop;
-  assign err_event = {
-    1'b0, |down_drop, |full_drop, |entry_drop, |crc_error, |went_down, |header_drop
-  };
 
   ats_csr #(
       .IS_PE    (1'b1),
@@ -139,10 +109,19 @@ module ats_pe_top
       .csr_init_done      (csr_init_done),
       .link_state         (link_state),
       .link_events        (link_events),
-      .err_event          (err_event),
-      .count_pkt_drop     (1'b0),
-      .count_hdr_drop     (count_hdr_drop),
-      .count_entry_drop   (count_entry_drop)
+      .fi_voq_stat        ('0),
+      .fi_host_stat       ('0),
+      .fi_class_stat      ('0),
+      .fi_plane_stat      ('0),
+      .fi_chip_stat       ('0),
+      .fi_errors          ('0),
+      .pe_input_events    (input_events),
+      .pe_output_events   (output_events),
+      // Not connected yet: the PE units have no multicast allowance drop,
+      // pause, per-class output or CRC limit outputs
+      .pe_link_stat       ('0),
+      .pe_class_stat      ('0),
+      .pe_errors          ('0)
   );
 
   // Outputs the CSR block drives for the other variant

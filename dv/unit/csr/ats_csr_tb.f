@@ -1,3 +1,7 @@
 -f rtl/common/common.f
+-f dv/checkers/checkers.f
+rtl/csr/ats_csr_counters.sv
+rtl/csr/ats_csr_count_bank.sv
+rtl/csr/ats_csr_stats.sv
 rtl/csr/ats_csr.sv
 dv/unit/csr/ats_csr_tb.sv
