@@ -207,9 +207,11 @@ PE units
 
 ``ats_pe_ingress`` holds one ``ats_link`` per link, the header check, the
 route and group tables, the elastic buffers and the control entry switch.
-``ats_pe_buffer`` takes at most ``ceil(NUM_LINKS/8)`` cell writes starting per
-cycle and feeds one prefetch buffer per output. ``ats_pe_out_sched`` chooses,
-per output, the class and queue of the next cell.
+``ats_pe_buffer`` starts at most ``ceil(NUM_LINKS/8)`` cell writes and as many
+cell reads per cycle, queues a cell only after the link's CRC verdict at its
+last beat, and feeds a two-cell prefetch buffer per output.
+``ats_pe_out_sched`` chooses, per output, the class and queue of the next
+cell.
 
 CSR
 ---

@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 -f rtl/link/link.f
 rtl/pe/ats_pe_route_table.sv
+rtl/pe/ats_pe_group_table.sv
 rtl/pe/ats_pe_input.sv
 rtl/pe/ats_pe_entry_switch.sv
 rtl/pe/ats_pe_ingress.sv

@@ -6,7 +6,8 @@ Every link delivers good cells into a small elastic buffer, a header check
 routes each unicast cell to an output link, and the cell is written into the
 shared buffer at the input's own phase. Each output link has one queue per
 class for unicast and one for multicast, a scheduler that chooses the next
-queue, and a one-cell prefetch buffer that feeds the link's transmitter.
+queue, and a two-cell prefetch buffer that feeds the link's transmitter.
+The PE never changes a cell and never recomputes its CRC.
 Addressed control entries take a separate path through the control entry
 switch.
 
@@ -28,10 +29,14 @@ switch.
      - Header check, drop events and the two-cell elastic buffer of one link
    * - ``ats_pe_route_table``
      - Route entries in flops and the table port
+   * - ``ats_pe_group_table``
+     - Group member masks in a RAM, its clearing sweep, table commands and
+       member lookups
    * - ``ats_pe_entry_switch``
      - Input entry queues, one arbiter and one entry queue per output
    * - ``ats_pe_buffer``
-     - Lanes, beat steering and the group start multiplexers, around:
+     - Write and read lanes, beat steering, the write pipeline that links or
+       releases each cell, and the group start multiplexers, around:
    * - ``ats_pe_buffer_alloc``
      - Free rings, free counts and the write group choice
    * - ``ats_pe_buffer_group``
@@ -40,17 +45,19 @@ switch.
    * - ``ats_pe_buffer_queues``
      - Head, tail and count of every queue
    * - ``ats_pe_buffer_read_arb``
-     - Read conflict resolution between outputs
+     - Choice of one read per read lane, with group conflicts between lanes
    * - ``ats_pe_buffer_output``
-     - Pick intake, read request, prefetch buffer and unload of one output
+     - Pick intake, read request, two-cell prefetch and unload of one output
    * - ``ats_pe_out_sched``
      - Class choice and pacing of every output
 
 Ingress
 -------
 
-A link hands over a good cell as eight beats on consecutive cycles. The header
-check looks at beat 0 in the cycle it arrives. A cell is kept when its type is
+A link hands over every cell as eight beats as they arrive, with at most one
+gap cycle where the sender's control slot fell, and gives the CRC verdict
+(``rx_cell_good``) with the last beat. The header check looks at beat 0 in the
+cycle it arrives. A cell is kept when its type is
 unicast, bits 11:6 of its destination are zero, the route entry of its
 destination FI is valid and names a link below ``NUM_LINKS``, and that link is
 UP. A cell that fails the check raises ``header_drop``, and a good cell whose
@@ -62,18 +69,33 @@ A kept cell goes into the elastic buffer of its input, a ``ats_ram_1r1w`` of
 sixteen beats holding two cells. The input starts the cell's write into the
 shared buffer in the next data slot of its phase (link number mod 8) after
 beat 0 is stored, and reads beat ``b`` from the elastic buffer so that it
-reaches the buffer one cycle after the start plus ``b``. The link delivers at
-most one cell per eight data slots of the peer, and phase slots come every
-eight or nine cycles, so a cell waits at most nine cycles and two slots are
-enough. A cell that finds both slots in use is dropped with ``elastic_drop``,
-and a bound assertion says this never happens with a peer that keeps its
-phase.
+reaches the buffer one cycle after the start plus ``b``. The start comes at
+least two cycles after beat 0, so beat ``b`` is always stored before it is
+read, also after a gap. The verdict is stored with the cell's slot at its last
+beat and handed to the buffer beside beat 7 (``input_buffer_good``). The link
+delivers at most one cell per eight data slots of the peer, and phase slots
+come every eight or nine cycles, so a cell waits at most nine cycles and two
+slots are enough. A cell that finds both slots in use is dropped with
+``elastic_drop``, and a bound assertion says this never happens with a peer
+that keeps its phase.
+
+The link in this build still drops a bad cell whole itself and has no
+``rx_cell_good`` output, so ``ats_pe_ingress`` ties ``link_rx_cell_good`` high
+for every link. The unit tests drive the verdict directly.
 
 The route table holds one entry per link in flops, reset to FI ``d`` on link
 ``d``, and answers every input's lookup in the same cycle. Table requests are
 always accepted and answered one cycle later with the entry as it stands after
 the request. Another table, or an index at or above ``NUM_LINKS``, reads as
 zero and ignores writes.
+
+The group table is a ``ats_ram_1rw`` of 4,096 x 64 bits with one access per
+cycle. After reset a sweep writes zero to every entry, and ``init_done`` of the
+core follows the end of the sweep. Member lookups take the RAM first. A table
+request that has waited seven cycles takes the next cycle, because lookups
+could otherwise hold it past the time limit of indirect access. Reads and
+writes are answered one cycle after they are taken, a write with the data
+written. Nothing drives the lookup port yet.
 
 Control entry switch
 --------------------
@@ -111,61 +133,79 @@ Writes
 ~~~~~~
 
 In a data slot of phase ``p`` the inputs ``p``, ``p + 8``, ``p + 16`` and so
-on may start a write. Input ``p + 8j`` uses lane ``j``, so there are
+on may start a write. Input ``p + 8j`` uses write lane ``j``, so there are
 ``ceil(NUM_LINKS / 8)`` lanes and at most that many writes start per cycle.
 Each lane carries eight beat buses, one per slice, and the beat bus of slice
 ``b`` is taken from the input whose phase started ``b + 1`` cycles earlier.
 The slice write data is then a multiplexer over lanes only.
 
-The groups are split into one segment per lane. In every cycle lane ``j`` is
-offered the candidate of segment ``(j + r) mod lanes``, where ``r`` steps by
-one per cycle, so every input reaches every segment. Each segment keeps one
-candidate group with a free row, found in the cycle before from the group
-after the previous candidate, so writes rotate through the groups. A group
-that is written in the cycle of the search stays a candidate only if it has a
-second free row, because its count register does not show that write yet.
-A lane whose segment has no candidate drops the cell and raises
-``full_drop``. With one lane every group is offered to every write, so the
-first drop comes when all ``PE_CELLS`` rows hold cells. With more lanes a
-drop can come while another segment still has a free row.
+The allocator keeps ``2 x lanes`` candidate groups, registered: the first
+groups with a free row found from a pointer that steps by one group every
+cycle, so writes spread over all groups. A group popped in the cycle of the
+search stays a candidate only with a second free row, because its count
+register does not show the pop yet. The search counts the free groups with a
+log-depth prefix count. In the start cycle the candidates in which a read
+starts are skipped, and the requesting lanes take the rest in lane order.
+Reads take at most ``lanes`` groups and earlier lanes ``lanes - 1``, so a
+write finds a group whenever more than ``2 x lanes - 1`` groups had a free
+row. Otherwise a lane that finds none drops its cell with ``full_drop``, and
+the checker asserts that every group with a free row was then taken.
+
+A write runs down an eight-stage pipeline beside its group's access pipeline.
+When beat 7 is written the verdict of the cell is there: a good cell is linked
+into its queue, and a bad cell's row is released into its group's free ring.
+A ring takes a read's free and a release in one cycle.
 
 Reads
 ~~~~~
 
-A read may use any group in which no write starts in that cycle. When two
-outputs want one group, the output that lost in the previous cycle wins, and
-between equals a pointer that moves by one output every cycle decides. All
-pairs of outputs are compared at once, so the logic depth grows with the
-logarithm of ``NUM_LINKS`` and there is no priority chain. A loser keeps its
-request and tries again in the next cycle.
+Output ``p + 8j`` reads through read lane ``j``. Each read lane starts at most
+one read per cycle, and slice ``b`` of the lane's read bus is taken from the
+group its read started ``b + 1`` cycles earlier. The read network is
+therefore ``lanes x 8 x groups`` 256-bit multiplexer inputs, the same as the
+write side, and each output's prefetch takes only its own lane's bus.
+
+Reads come before writes. Each cycle the lanes choose in an order that
+rotates by one lane per cycle. A lane takes one of its requesting outputs
+whose group no earlier lane took in that cycle: an output with both prefetch
+cells empty first, then from a pointer that moves by one output every cycle.
+The choice is registered, and the read starts one cycle later, so the write
+allocator sees the read groups as a register. An output granted in a cycle is
+not chosen again in that cycle. A lane idles only while each of its requesting
+outputs wants a group that another lane took, and the checker asserts this.
+
+At full load a lane needs 32 reads of its 33 cycles per frame. Under
+permutation traffic each output wants one group at a time, and a lane that
+loses one output's group to another lane serves another of its outputs.
 
 Queues
 ~~~~~~
 
 Every output has sixteen queues, unicast and multicast for each class, kept
 as linked lists. A queue has head, tail and count registers, and every row has
-a next pointer held beside its group. Cells written in one cycle are linked in
+a next pointer held beside its group. Cells linked in one cycle are linked in
 lane order, so a lane whose queue also takes an earlier lane's cell in the same
-cycle links behind that cell. One flow always uses one lane, so every flow
-stays in order.
+cycle links behind that cell. One flow always uses one lane and every write
+takes the same eight cycles, so every flow stays in order.
 
-Each row also has a reference count. A write sets it to one and a read start
-takes one away. The row returns to its group's free ring when the count
-reaches zero, in the cycle after the read started, and a later write can only
-use it in a later slice cycle than the read.
+Each row also has a reference count. A write sets it to one, a release clears
+it, and a read start takes one away. The row returns to its group's free ring
+when the count reaches zero, in the cycle after the read started, and a later
+write can only use it in a later slice cycle than the read.
 
 Prefetch and unload
 ~~~~~~~~~~~~~~~~~~~
 
 The scheduler gives an output a pick (class and kind) when the output has no
 request and no dequeue in progress. The output stores the queue's head cell
-and requests its group. Slice ``b`` of the read lands in prefetch slot ``b``
-two cycles after the read start plus ``b``. A read may start once the cell
-ahead of it has started leaving the prefetch, and a cell starts leaving once
-its beat 0 has landed and the link shows ``tx_cell_ready``. It leaves as eight
-beats on consecutive cycles, with the header CRC field set to zero for the
-link to fill. While the link is not UP the cell is discarded at the same pace
-and ``cell_discarded`` is raised, so a down output drains its queues.
+and requests a read once one of its two prefetch cells is free, or is the one
+starting to leave in that cycle. Slice ``b`` of the read lands in the prefetch
+cell two cycles after the read start plus ``b``, which is never before beat
+``b`` of the cell it replaces has left. A cell starts leaving once its beat 0
+has landed and the link shows ``tx_cell_ready``, and leaves as eight beats on
+consecutive cycles, unchanged. While the link is not UP the cell is discarded
+at the same pace and ``cell_discarded`` is raised, so a down output drains its
+queues.
 
 .. list-table:: One cell through the buffer, earliest cycles
    :header-rows: 1
@@ -174,26 +214,28 @@ and ``cell_discarded`` is raised, so a down output drains its queues.
      - Write side
      - Read side
    * - ``t``
-     - Input starts in its phase slot. Row taken from the free ring, cell
-       linked to its queue
+     - Input starts in its phase slot, row taken from the free ring
      -
    * - ``t + 1`` to ``t + 8``
-     - Slice ``b`` written in ``t + 1 + b``
-     - Pick of the cell in ``t + 1``
-   * - ``t + 2``
+     - Slice ``b`` written in ``t + 1 + b``, verdict with beat 7, cell linked
+       or released in ``t + 8``
      -
-     - Request wins
-   * - ``t + 3``
+   * - ``t + 9``
      -
-     - Slice 0 read, next pointer and reference count read, row freed, head
-       moved
-   * - ``t + 5``
+     - Pick of the cell
+   * - ``t + 10``
+     -
+     - Read chosen by its lane
+   * - ``t + 11``
+     -
+     - Read starts, next pointer and reference count read, head moved
+   * - ``t + 13``
      -
      - Beat 0 in the prefetch and on its way to the link
 
-The next read of an output may win from the cycle its previous cell starts
-leaving until five cycles later without idling a link that takes cells back to
-back, so a read can lose up to five conflicts in a row.
+Each output's scheduler may save one unused pick, so after an idle time the
+output fills both prefetch cells and runs one cell ahead of its link. A read
+then has a whole cell time, less the read latency, to win its lane.
 
 RAMs and their operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,10 +260,14 @@ cycle.
      - ``ats_ram_1r1w``, 16 x 256 (flops)
      - 1 per input
      - One write (arrival) and one read (departure), never the same beat
+   * - Prefetch
+     - Flops, 2 x 8 x 256
+     - 1 per output
+     - One beat loaded per slice, one beat unloaded
    * - Free ring
      - Flops, 64 x 6 with head, tail and count
      - 1 per group
-     - One pop (write start) and one push (row freed)
+     - One pop (write start), one push from a read and one from a release
    * - Next pointers
      - Flops, 64 x ``log2(PE_CELLS)``
      - 1 per group
@@ -230,7 +276,8 @@ cycle.
    * - Reference counts
      - Flops, 64 x 7
      - 1 per group
-     - One read-modify-write, by the access that starts in the group
+     - One read-modify-write, by the access that starts in the group, and one
+       clear by a release
    * - Queue registers
      - Flops, head, tail and count
      - 16 per output
@@ -268,19 +315,21 @@ Timing
 
 These are the longer paths and how they are kept short:
 
-* The write start: the lane multiplexer, the candidate group (registered in the
-  cycle before), the free ring head, the tail of the lane's queue and the next
-  pointer write all happen in the start cycle. The candidate search itself is
-  a rotating search over at most 16 groups of one segment.
-* Read conflicts: every pair of outputs is compared in parallel, so the depth
-  is a comparison, an OR over the outputs and the write mask of the group.
+* The write start: the lane multiplexer, the candidates and the read groups
+  (both registered in the cycle before), the free ring head and the group
+  start. The candidate search is a rotation and a log-depth prefix count over
+  the groups.
+* The link of a finished write: the verdict and the lane's queue, tail and
+  next pointer write, eight cycles after the start.
+* The read choice: a chain over the lanes, each an eight-way rotating choice,
+  registered before the read starts.
 * The beat crossbars: on the write side a beat is steered first by phase (8
   inputs) and then by lane (``NUM_LINKS / 8``), and on the read side each
-  prefetch slot chooses among the groups' slice outputs.
+  lane's slice chooses among the groups.
 * The entry switch arbiters are one cycle up to 16 links and registered
   two-level trees beyond.
 
-No synthesis run has timed the PE yet, so these paths are not measured.
+The synthesis results are in the timing chapter of the design notes.
 
 Core ports toward the CSR block
 -------------------------------
@@ -306,15 +355,23 @@ Besides the chip's link ports, ``ats_pe_core`` has these ports, which
    * - ``table_req_valid``, ``table_req``, ``table_req_ready``
      - in, in, out
      - ``table_req_t``
-     - Route table access
+     - Route and group table access
+   * - ``table_wdata_hi``
+     - in
+     - 32 bits
+     - Upper word of a group table write (FIs 32 to 63)
    * - ``table_rsp_valid``, ``table_rsp``
      - out
      - ``table_rsp_t``
      - Response, one cycle after a request is taken
+   * - ``table_rdata_hi``
+     - out
+     - 32 bits
+     - Upper word of a group table response
    * - ``init_done``
      - out
      - logic
-     - High from one cycle after reset, because no table needs a sweep yet
+     - High once the group table sweep has ended
    * - ``link_state``
      - out
      - ``link_state_e`` per link
@@ -363,22 +420,27 @@ Assertions
 
 The bound checkers hold these properties as concurrent assertions:
 
-* Every row is free or queued: the free counts plus the queue counts equal
-  ``PE_CELLS``, and a shadow of held rows agrees with the queue counts.
+* Every row is free, being written or queued: the free counts, the writes in
+  flight and the queue counts add up to ``PE_CELLS``, and a shadow of held
+  rows agrees.
 * A write takes a row that is not held and a group that has a free row, and a
-  freed row was held.
-* At most one access starts in a group per cycle, and a read never starts in
-  a group that a write starts in.
-* A read that meets no write and no other output's grant in its group is
-  granted (no output is idle while its prefetch could be filled).
+  freed or released row was held.
+* A unicast cell is dropped only when every group with a row free since the
+  cycle before is taken by a read or a write.
+* At most one access starts in a group per cycle, a read never starts in a
+  group that a write starts in, and two read lanes never start in one group.
+* A read lane idles only while every output of it that requests wants a group
+  another lane took.
 * Writes start only in the input's phase slot and name an existing output.
 * A dequeue is from a queue with cells, and a pick names a queue with cells.
 * A prefetch beat is loaded before it leaves and is not overwritten before it
   has left, a cell leaves as eight consecutive beats, and it starts only while
   the link is UP and has room.
+* A cell from the link is eight beats with at most one gap cycle.
 * A read start finds a reference and a write start finds none.
 * The link delivers whole cells, and the elastic buffer never overflows.
-* An output takes at most one pick per eight data slots, strict classes come
+* An output takes at most one pick per eight data slots and saves at most one,
+  strict classes come
   first, a paused multicast class starts no segment, and multicast segments do
   not interleave.
 * Each input entry is granted by at most one output, an entry toward a link
@@ -394,15 +456,18 @@ Tests
    * - Test
      - What it does
    * - ``pe_buffer_4``, ``pe_buffer_16``
-     - Random writes from every input at full rate with random picks and link
-       backpressure, a reset in mid-traffic, one input per output at full rate
-       (latency bound, so no output idles), all inputs to one output, buffer
-       full with no picks at three loads (exactly ``PE_CELLS`` cells taken,
-       and at 4 links no drop before that), one output down. Every cell's data
-       is compared with a model.
+     - Random writes from every input with one cell in ten failing its CRC,
+       random picks and link backpressure, and a reset in mid-traffic; one
+       input per output at full rate with two permutations, one crossing the
+       read lanes, and all inputs to one output, both with a link model that
+       drains one beat per data slot and fails on an idle slot while a cell
+       has waited 40 cycles; buffer full with no picks at three loads (exactly
+       ``PE_CELLS`` cells taken, and at 4 links no drop before that); one
+       output down. Every cell's data is compared with a model, bad cells must
+       never leave, and every row must be free after each drain.
    * - ``pe_out_sched``
      - Weighted shares against the weights (within 1%), weight zero, an idle
-       class, pacing of exactly four picks per frame, strict classes over
+       class, pacing of four picks per frame with one saved pick at most, strict classes over
        weighted ones, multicast alternation, pause at a segment boundary,
        reset in mid-traffic.
    * - ``pe_entry_switch_64``, ``pe_entry_switch_16``
@@ -413,20 +478,31 @@ Tests
        counted as a drop.
    * - ``pe_core_4``, ``pe_core_16``
      - ``ats_pe_core`` with an FI-side ``ats_link`` on every port, each FI
-       with its own frame offset: training, route table reads, unicast cells
+       with its own frame offset: training, route table reads, group table
+       entries zero after reset, written and read back, unicast cells
        between every pair with data and order checked, bad cells and entries
        counted, control entries switched to the right FI, reachability after
        training, after a route is removed and while a link is down, and a
        link lost in mid-traffic and retrained.
+   * - ``pe_group_table``
+     - The group table alone: the sweep after reset, 1,100 random table reads
+       and writes with no lookups, lookups in half the cycles and a lookup
+       every cycle, each command answered within 64 cycles, every lookup
+       answered with the entry as it stood, and a reset that clears the
+       table.
 
 Not built yet
 -------------
 
-* Multicast: the group table, the allowance toward the FIs, the replication
-  engine and the segment entries on the multicast queues. Multicast cells are
-  dropped by the header check, the multicast queues stay empty, and
-  ``buffer_sched_mc_seg_end`` is tied high in the core. The scheduler's
-  multicast rules are tested in its own testbench only.
+* Multicast: the group lookup of a segment's first cell, the allowance toward
+  the FIs, holding a segment until its last cell, the replication engine, the
+  reference counts above one and the segment entries on the multicast queues.
+  Multicast cells are dropped by the header check, the multicast queues stay
+  empty, and ``buffer_sched_mc_seg_end`` is tied high in the core. The
+  scheduler's multicast rules are tested in its own testbench only. The group
+  table is built and reached through the CSR block, and its lookup port is
+  tested alone.
 * Dynamic thresholds per output and class, and the multicast cap.
-* ``ats_pe_top``: the CSR block does not exist yet, so the top is not in
-  ``rtl/pe.f``.
+* A test of ``ats_pe_top`` at 4 and 16 links with link models on every port.
+* ``rx_cell_good`` from the link: until the link gives it, the ingress ties it
+  high.

@@ -127,15 +127,17 @@ module ats_pe_buffer
 
   assign phase_now = frame.data_slot_index[PHASE_WIDTH-1:0];
 
-  // Gather the inputs that start in this slot
+  // Gather the inputs that start in this slot. An input starts only in its
+  // own phase slot, so the lane takes the OR of its inputs and the frame
+  // stays off this path.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_req[lane]  = 1'b0;
       lane_desc[lane] = '0;
       for (int phase = 0; phase < PHASES; phase++) begin
-        if (phase + PHASES * lane < NUM_LINKS && int'(phase_now) == phase) begin
-          lane_req[lane]  = frame.data_slot && ingress_buffer_start_valid[phase+PHASES*lane];
-          lane_desc[lane] = ingress_buffer_start[phase+PHASES*lane];
+        if (phase + PHASES * lane < NUM_LINKS && ingress_buffer_start_valid[phase+PHASES*lane]) begin
+          lane_req[lane]  = 1'b1;
+          lane_desc[lane] = lane_desc[lane] | ingress_buffer_start[phase+PHASES*lane];
         end
       end
     end
@@ -143,11 +145,11 @@ module ats_pe_buffer
 
   // Hand drops back to their inputs
   always_comb begin
-    buffer_ingress_full_drop = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        if (phase + PHASES * lane < NUM_LINKS && int'(phase_now) == phase) begin
-          buffer_ingress_full_drop[phase+PHASES*lane] = lane_drop[lane];
+        if (phase + PHASES * lane < NUM_LINKS) begin
+          buffer_ingress_full_drop[phase+PHASES*lane] = ingress_buffer_start_valid[phase+PHASES*lane]
+              && lane_drop[lane];
         end
       end
       lane_ptr[lane] = {lane_group[lane], lane_row[lane]};

@@ -17,9 +17,11 @@ module ats_pe_core
     input  pe_cfg_t                           cfg,
     input  logic                              table_req_valid,
     input  table_req_t                        table_req,
+    input  logic              [         31:0] table_wdata_hi,
     output logic                              table_req_ready,
     output logic                              table_rsp_valid,
     output table_rsp_t                        table_rsp,
+    output logic              [         31:0] table_rdata_hi,
     // status and events
     output logic                              init_done,
     output link_state_e       [NUM_LINKS-1:0] link_state,
@@ -29,7 +31,7 @@ module ats_pe_core
 );
 
   logic core_rst_n;
-  logic init_done_q;
+  logic table_init_done;
   frame_t frame;
 
   logic [NUM_LINKS-1:0] start_valid;
@@ -69,17 +71,8 @@ module ats_pe_core
       .data_slot_index(frame.data_slot_index)
   );
 
-  // Every table here is in flops and needs no sweep, so the core is ready
-  // one cycle after reset ends
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      init_done_q <= 1'b0;
-    end else begin
-      if (!init_done_q) init_done_q <= 1'b1;
-    end
-  end
-
-  assign init_done = init_done_q;
+  // The group table sweep is the only initialization
+  assign init_done = table_init_done;
 
   ats_pe_ingress #(
       .NUM_LINKS(NUM_LINKS)
@@ -88,15 +81,18 @@ module ats_pe_core
       .rst_n                     (core_rst_n),
       .frame                     (frame),
       .cfg                       (cfg),
-      .init_done                 (init_done_q),
+      .init_done                 (table_init_done),
       .pe_pcs_tx                 (pe_pcs_tx),
       .pcs_pe_rx                 (pcs_pe_rx),
       .pcs_pe_lock               (pcs_pe_lock),
       .table_req_valid           (table_req_valid),
       .table_req                 (table_req),
+      .table_wdata_hi            (table_wdata_hi),
       .table_req_ready           (table_req_ready),
       .table_rsp_valid           (table_rsp_valid),
       .table_rsp                 (table_rsp),
+      .table_rdata_hi            (table_rdata_hi),
+      .table_init_done           (table_init_done),
       .ingress_buffer_start_valid(start_valid),
       .ingress_buffer_start      (start),
       .ingress_buffer_beat       (beat),

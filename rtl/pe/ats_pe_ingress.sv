@@ -20,9 +20,12 @@ module ats_pe_ingress
     // route table access
     input  logic                                              table_req_valid,
     input  table_req_t                                        table_req,
+    input  logic             [             31:0]              table_wdata_hi,
     output logic                                              table_req_ready,
     output logic                                              table_rsp_valid,
     output table_rsp_t                                        table_rsp,
+    output logic             [             31:0]              table_rdata_hi,
+    output logic                                              table_init_done,
     // cell writes into the shared buffer
     output logic             [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
     output pe_cell_desc_t    [NUM_LINKS-1:0]                  ingress_buffer_start,
@@ -59,18 +62,63 @@ module ats_pe_ingress
   logic [NUM_LINKS-1:0] entry_route_drop;
   logic [NUM_LINKS-1:0] entry_overflow_drop;
 
+  logic route_req_valid;
+  logic route_req_ready;
+  logic route_rsp_valid;
+  table_rsp_t route_rsp;
+  logic group_req_valid;
+  logic group_req_ready;
+  logic group_rsp_valid;
+  table_rsp_t group_rsp;
+  logic [31:0] group_rdata_hi;
+  logic group_lookup_ready;
+  logic group_lookup_rsp_valid;
+  logic [MAX_FI-1:0] group_lookup_mask;
+
+  // Steer table requests; every other table id goes to the route table, which reads it as zero
+  assign group_req_valid = table_req_valid && (table_req.table_id == TABLE_GROUP);
+  assign route_req_valid = table_req_valid && (table_req.table_id != TABLE_GROUP);
+  assign table_req_ready = (table_req.table_id == TABLE_GROUP) ? group_req_ready : route_req_ready;
+  assign table_rsp_valid = route_rsp_valid || group_rsp_valid;
+  assign table_rsp.rdata = (route_rsp_valid ? route_rsp.rdata : '0) |
+      (group_rsp_valid ? group_rsp.rdata : '0);
+  assign table_rdata_hi = group_rsp_valid ? group_rdata_hi : '0;
+
   ats_pe_route_table #(
       .NUM_LINKS(NUM_LINKS)
   ) u_route_table (
       .clk            (clk),
       .rst_n          (rst_n),
-      .table_req_valid(table_req_valid),
+      .table_req_valid(route_req_valid),
       .table_req      (table_req),
-      .table_req_ready(table_req_ready),
-      .table_rsp_valid(table_rsp_valid),
-      .table_rsp      (table_rsp),
+      .table_req_ready(route_req_ready),
+      .table_rsp_valid(route_rsp_valid),
+      .table_rsp      (route_rsp),
       .route_table    (route_table)
   );
+
+  // Multicast cells are still dropped by the header check, so nothing looks
+  // up the group table yet
+  ats_pe_group_table u_group_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_req_valid (group_req_valid),
+      .table_req       (table_req),
+      .table_wdata_hi  (table_wdata_hi),
+      .table_req_ready (group_req_ready),
+      .table_rsp_valid (group_rsp_valid),
+      .table_rsp       (group_rsp),
+      .table_rdata_hi  (group_rdata_hi),
+      .lookup_valid    (1'b0),
+      .lookup_group    ('0),
+      .lookup_ready    (group_lookup_ready),
+      .lookup_rsp_valid(group_lookup_rsp_valid),
+      .lookup_mask     (group_lookup_mask),
+      .init_done       (table_init_done)
+  );
+
+  logic unused_lookup;
+  assign unused_lookup = ^{group_lookup_ready, group_lookup_rsp_valid, group_lookup_mask};
 
   // Reachability: a destination is reached while its routed output is up
   assign up_all = MAX_LINKS'(up);

@@ -33,6 +33,8 @@ module ats_pe_top
   logic table_req_ready;
   logic table_rsp_valid;
   table_rsp_t table_rsp;
+  logic [31:0] table_wdata_hi;
+  logic [31:0] table_rdata_hi;
   logic init_done;
   link_state_e [NUM_LINKS-1:0] link_state;
   link_events_t [NUM_LINKS-1:0] link_events;
@@ -53,9 +55,11 @@ module ats_pe_top
       .cfg            (cfg),
       .table_req_valid(table_req_valid),
       .table_req      (table_req),
+      .table_wdata_hi (table_wdata_hi),
       .table_req_ready(table_req_ready),
       .table_rsp_valid(table_rsp_valid),
       .table_rsp      (table_rsp),
+      .table_rdata_hi (table_rdata_hi),
       .init_done      (init_done),
       .link_state     (link_state),
       .link_events    (link_events),
@@ -69,7 +73,6 @@ module ats_pe_top
   logic                         ctrl_enable;
   link_cfg_t [   NUM_LINKS-1:0] csr_link_cfg_unused;
   logic                         csr_init_done;
-  logic      [            31:0] csr_table_wdata_hi;
   logic      [CSR_ERR_BITS-1:0] err_event;
   logic                         count_hdr_drop;
   logic                         count_entry_drop;
@@ -130,11 +133,11 @@ module ats_pe_top
       .link_cfg           (csr_link_cfg_unused),
       .csr_table_req_valid(table_req_valid),
       .csr_table_req      (table_req),
-      .csr_table_wdata_hi (csr_table_wdata_hi),
+      .csr_table_wdata_hi (table_wdata_hi),
       .csr_table_req_ready(table_req_ready),
       .table_csr_rsp_valid(table_rsp_valid),
       .table_csr_rsp      (table_rsp),
-      .table_csr_rdata_hi (32'd0),
+      .table_csr_rdata_hi (table_rdata_hi),
       .init_done          (init_done),
       .csr_init_done      (csr_init_done),
       .link_state         (link_state),
@@ -147,6 +150,6 @@ module ats_pe_top
 
   // Outputs the CSR block drives for the other variant
   logic unused_csr;
-  assign unused_csr = ^{csr_fi_cfg_unused, csr_link_cfg_unused, csr_table_wdata_hi};
+  assign unused_csr = ^{csr_fi_cfg_unused, csr_link_cfg_unused};
 
 endmodule

@@ -36,6 +36,8 @@ module ats_pe_core_tb;
   logic table_req_ready;
   logic table_rsp_valid;
   table_rsp_t table_rsp;
+  logic [31:0] table_wdata_hi;
+  logic [31:0] table_rdata_hi;
   logic pe_rst_n_sync;
   logic init_done;
   link_state_e [NUM_LINKS-1:0] pe_state;
@@ -122,9 +124,11 @@ module ats_pe_core_tb;
       .cfg            (cfg),
       .table_req_valid(table_req_valid),
       .table_req      (table_req),
+      .table_wdata_hi (table_wdata_hi),
       .table_req_ready(table_req_ready),
       .table_rsp_valid(table_rsp_valid),
       .table_rsp      (table_rsp),
+      .table_rdata_hi (table_rdata_hi),
       .init_done      (init_done),
       .link_state     (pe_state),
       .link_events    (pe_link_events),
@@ -445,6 +449,48 @@ module ats_pe_core_tb;
     rdata = table_rsp.rdata;
   endtask
 
+  // Group table: member mask of FIs 0 to 31 in the low word, 32 to 63 in the high word
+  task automatic group_access(bit write, int index, logic [63:0] wmask, output logic [63:0] rmask);
+    @(negedge clk);
+    table_req_valid = 1'b1;
+    table_req = '{write: write, table_id: TABLE_GROUP, index: 16'(index), wdata: wmask[31:0]};
+    table_wdata_hi = wmask[63:32];
+    do @(posedge clk); while (!table_req_ready);
+    @(negedge clk);
+    table_req_valid = 1'b0;
+    while (!table_rsp_valid) @(negedge clk);
+    rmask = {table_rdata_hi, table_rsp.rdata};
+  endtask
+
+  task automatic check_group_table();
+    logic [63:0] model[int];
+    logic [63:0] rmask;
+    int indices[$];
+    indices = '{0, 1, NUM_GROUPS - 1};
+    repeat (13) indices.push_back(int'(rng.range(2, NUM_GROUPS - 2)));
+    foreach (indices[index]) begin
+      group_access(1'b0, indices[index], '0, rmask);
+      if (rmask != '0) fail($sformatf("group %0d reads %h after reset", indices[index], rmask));
+    end
+    foreach (indices[index]) begin
+      logic [63:0] wmask;
+      logic [255:0] wide;
+      wide = rng.bits256();
+      wmask = wide[63:0];
+      model[indices[index]] = wmask;
+      group_access(1'b1, indices[index], wmask, rmask);
+      if (rmask != wmask) fail($sformatf("group %0d write answered %h", indices[index], rmask));
+    end
+    foreach (indices[index]) begin
+      group_access(1'b0, indices[index], '0, rmask);
+      if (rmask != model[indices[index]]) begin
+        fail($sformatf("group %0d reads %h, wrote %h", indices[index], rmask,
+                       model[indices[index]]));
+      end
+    end
+    $display("[%0d] group table: %0d entries written and read back", cycle, model.num());
+  endtask
+
   task automatic wait_up(string name, int limit);
     int waited;
     waited = 0;
@@ -516,6 +562,7 @@ module ats_pe_core_tb;
     bad_percent = 0;
     table_req_valid = 1'b0;
     table_req = '0;
+    table_wdata_hi = '0;
     for (int link = 0; link < NUM_LINKS; link++) begin
       send_beat[link] = -1;
       recv_beat[link] = 0;
@@ -564,6 +611,7 @@ module ats_pe_core_tb;
     table_write(UNROUTED_FI, 32'h8000_0001);
     table_read(UNROUTED_FI, rdata);
     if (rdata != '0) fail($sformatf("route %0d reads %h", UNROUTED_FI, rdata));
+    check_group_table();
 
     // Training
     wait_up("training", 3000);
