@@ -219,6 +219,8 @@ module ats_fi_voq_sched_engine
 
   // State and tail reads
   logic [NUM_QUEUES-1:0] state_valid_q;
+  logic commit_valid_q;
+  logic [QUEUE_WIDTH-1:0] commit_voq_q;
   logic [(1<<QUEUE_WIDTH)-1:0] state_valid_padded;
   logic [STATE_WIDTH-1:0] state_rdata;
   logic state_write;
@@ -283,16 +285,36 @@ module ats_fi_voq_sched_engine
   assign node_read_addr = state1.cur;
   assign touched1 = touch_valid && (touch_voq == op1_q.voq);
 
-  state_t                  state2_q;
-  logic                    listed2_q;
-  logic   [NODE_WIDTH-1:0] tail2_q;
-  logic                    touched2_q;
+  state_t                           state2_q;
+  logic   [STEP_SLOTS-1:0][CNT-1:0] gap2_q;
+  logic                             grant_ok2_q;
+  logic   [       CNT-1:0]          grant_gap2_q;
+  logic   [       CNT-1:0]          outstanding2_q;
+  logic   [       CNT-1:0]          grant_gap1;
+  logic                             grant_ok1;
+
+  // Take a grant total only if it is ahead of G and not ahead of R. The check
+  // is made as soon as the state is read.
+  assign grant_gap1 = op1_q.grant - state1.grant_total;
+  assign grant_ok1 = (op1_q.kind == OP_GRANT) && count_ahead(
+      op1_q.grant, state1.grant_total
+  ) && !count_ahead(
+      op1_q.grant, state1.req_total
+  );
+  logic                  listed2_q;
+  logic [NODE_WIDTH-1:0] tail2_q;
+  logic                  touched2_q;
 
   always_ff @(posedge clk) begin
     if (op1_q.valid) begin
-      state2_q   <= state1;
-      listed2_q  <= (tail_read_node != state1.cur);
-      tail2_q    <= tail_read_node;
+      state2_q <= state1;
+      for (int i = 0; i < STEP_SLOTS; i++) gap2_q[i] <= state1.ends[i] - state1.grant_total;
+      grant_ok2_q <= grant_ok1;
+      grant_gap2_q <= grant_gap1;
+      outstanding2_q <= grant_ok1 ? state1.req_total - op1_q.grant :
+          state1.req_total - state1.grant_total;
+      listed2_q <= (tail_read_node != state1.cur);
+      tail2_q <= tail_read_node;
       touched2_q <= touched1 || (touch_next_valid && touch_next_voq == op1_q.voq);
     end
   end
@@ -302,11 +324,12 @@ module ats_fi_voq_sched_engine
   // ---------------------------------------------------------------------------
   logic [       CNT-1:0]          grant_new;
   logic [       CNT-1:0]          delta;
-  logic [       CNT-1:0]          consumed;
   logic [STEP_SLOTS-1:0]          end_done;
   logic [STEP_SLOTS-1:0]          end_above;
   logic [STEP_SLOTS-1:0]          end_fits;
   logic [STEP_SLOTS-1:0][CNT-1:0] end_back;
+  logic [STEP_SLOTS-1:0][CNT-1:0] front_after;
+  logic [STEP_SLOTS-1:0][CNT-1:0] ret_after;
   logic                           grant_ok;
   logic                           touched2;
 
@@ -315,14 +338,16 @@ module ats_fi_voq_sched_engine
   // Segments are matched a cycle ahead, from the one arriving at the intake
   assign touched2 = touched2_q;
 
-  // Take a grant total only if it is ahead and within the request
-  assign grant_ok = (op2_q.kind == OP_GRANT) && count_ahead(
-      op2_q.grant, state2_q.grant_total
-  ) && !count_ahead(
-      op2_q.grant, state2_q.req_total
-  );
+  // Grant checked in the last stage
+  assign grant_ok = grant_ok2_q;
   assign grant_new = grant_ok ? op2_q.grant : state2_q.grant_total;
-  assign delta = grant_new - state2_q.grant_total;
+  assign delta = grant_ok2_q ? grant_gap2_q : '0;
+
+  // A step end is used when it is not ahead of the credit used, G less the
+  // balance. Its distance from G is taken a stage early.
+  function automatic logic ahead_of_zero(input logic [CNT-1:0] distance);
+    return (distance != '0) && !distance[CNT-1];
+  endfunction
 
   // Count the used steps here, to keep the pop shift in the next stage short
   logic [SLOT_WIDTH-1:0] done_count;
@@ -332,17 +357,17 @@ module ats_fi_voq_sched_engine
     for (int i = 0; i < STEP_SLOTS; i++) done_count = done_count + SLOT_WIDTH'(end_done[i]);
   end
 
-  // Credit used or returned so far, against the old grant total
-  assign consumed = state2_q.grant_total - balance_read + CNT'(balance_pending);
-
+  // Step ends used, above the new G, and within a return's reach
   always_comb begin
     for (int i = 0; i < STEP_SLOTS; i++) begin
       logic present;
-      present      = (SLOT_WIDTH'(i) < state2_q.end_count);
-      end_done[i]  = present && !count_ahead(state2_q.ends[i], consumed);
-      end_above[i] = present && count_ahead(state2_q.ends[i], grant_new);
-      end_back[i]  = state2_q.grant_total - state2_q.ends[i];
-      end_fits[i]  = present && (end_back[i] <= request_window);
+      present        = (SLOT_WIDTH'(i) < state2_q.end_count);
+      end_done[i]    = present && !ahead_of_zero(gap2_q[i] + balance_read - CNT'(balance_pending));
+      end_above[i]   = present && count_ahead(state2_q.ends[i], grant_new);
+      end_back[i]    = state2_q.grant_total - state2_q.ends[i];
+      end_fits[i]    = present && (end_back[i] <= request_window);
+      front_after[i] = state2_q.front + end_back[i];
+      ret_after[i]   = state2_q.ret_total + end_back[i];
     end
   end
 
@@ -354,6 +379,8 @@ module ats_fi_voq_sched_engine
   logic   [   STEP_SLOTS-1:0]          end_above3_q;
   logic   [   STEP_SLOTS-1:0]          end_fits3_q;
   logic   [   STEP_SLOTS-1:0][CNT-1:0] end_back3_q;
+  logic   [   STEP_SLOTS-1:0][CNT-1:0] front_after3_q;
+  logic   [   STEP_SLOTS-1:0][CNT-1:0] ret_after3_q;
   logic                                listed3_q;
   logic   [   NODE_WIDTH-1:0]          tail3_q;
   logic   [   NODE_WIDTH-1:0]          next3_q;
@@ -375,6 +402,8 @@ module ats_fi_voq_sched_engine
       end_above3_q   <= end_above;
       end_fits3_q    <= end_fits;
       end_back3_q    <= end_back;
+      front_after3_q <= front_after;
+      ret_after3_q   <= ret_after;
       listed3_q      <= listed2_q;
       tail3_q        <= tail2_q;
       next3_q        <= node_read_next;
@@ -383,7 +412,7 @@ module ats_fi_voq_sched_engine
       open3_q        <= open_read_cells;
       touched3_q     <= touched2 || (touch_next_valid && touch_next_voq == op2_q.voq);
       head_valid3_q  <= head_valid[op2_q.voq[CLASS_WIDTH-1:0]];
-      outstanding3_q <= state2_q.req_total - grant_new;
+      outstanding3_q <= outstanding2_q;
       used3_q        <= used[op2_q.voq[UNICAST_WIDTH-1:0]];
     end
   end
@@ -399,6 +428,10 @@ module ats_fi_voq_sched_engine
   logic         [STEP_SLOTS-1:0]          above_left;
   logic         [STEP_SLOTS-1:0]          fits_left;
   logic         [STEP_SLOTS-1:0][CNT-1:0] back_left;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] front_left;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] ret_left;
+  logic         [       CNT-1:0]          front_returned;
+  logic         [       CNT-1:0]          ret_returned;
   logic                                   do_return;
   logic         [       CNT-1:0]          returned;
   logic         [SLOT_WIDTH-1:0]          return_kept;
@@ -421,6 +454,8 @@ module ats_fi_voq_sched_engine
     above_left = '0;
     fits_left = '0;
     back_left = '0;
+    front_left = '0;
+    ret_left = '0;
     for (int i = 0; i < STEP_SLOTS; i++) begin
       for (int j = 0; j < STEP_SLOTS; j++) begin
         if (SLOT_WIDTH'(j) == SLOT_WIDTH'(i) + pops) begin
@@ -428,6 +463,8 @@ module ats_fi_voq_sched_engine
           above_left[i] = end_above3_q[j];
           fits_left[i]  = end_fits3_q[j];
           back_left[i]  = end_back3_q[j];
+          front_left[i] = front_after3_q[j];
+          ret_left[i]   = ret_after3_q[j];
         end
       end
     end
@@ -435,18 +472,24 @@ module ats_fi_voq_sched_engine
 
   // A return gives back whole steps past the one in use, no more than the
   // request window at once, and only when every requested step is granted.
+  // The front and returned total after each possible return are summed a
+  // stage early.
   // A grant or an issue since the sweep queued the return cancels it.
   always_comb begin
-    do_return   = 1'b0;
-    returned    = '0;
-    return_kept = kept;
+    do_return      = 1'b0;
+    returned       = '0;
+    front_returned = '0;
+    ret_returned   = '0;
+    return_kept    = kept;
     if (op3_q.kind == OP_RETURN && unicast3 && !used3_q &&
         state3_q.req_total == state3_q.grant_total && kept > SLOT_WIDTH'(1)) begin
       for (int i = STEP_SLOTS - 2; i >= 0; i--) begin
         if (SLOT_WIDTH'(i) < kept - 1'b1 && fits_left[i]) begin
-          do_return   = 1'b1;
-          returned    = back_left[i];
-          return_kept = SLOT_WIDTH'(i + 1);
+          do_return      = 1'b1;
+          returned       = back_left[i];
+          front_returned = front_left[i];
+          ret_returned   = ret_left[i];
+          return_kept    = SLOT_WIDTH'(i + 1);
         end
       end
     end
@@ -478,14 +521,14 @@ module ats_fi_voq_sched_engine
     decided.grant_total = grant_new3_q;
     decided.ends = ends_left;
     decided.end_count = kept;
+    // The returned cells are added to the kept ends at commit
     if (do_return) begin
       for (int i = 0; i < STEP_SLOTS; i++) begin
-        if (SLOT_WIDTH'(i) < return_kept) decided.ends[i] = ends_left[i] + returned;
-        else decided.ends[i] = '0;
+        if (SLOT_WIDTH'(i) >= return_kept) decided.ends[i] = '0;
       end
       decided.end_count = return_kept;
-      decided.front     = state3_q.front + returned;
-      decided.ret_total = state3_q.ret_total + returned;
+      decided.front     = front_returned;
+      decided.ret_total = ret_returned;
     end
     if (do_request) begin
       decided.req_total = state3_q.req_total + step;
@@ -547,9 +590,16 @@ module ats_fi_voq_sched_engine
     end
   end
 
-  // The open step is taken in this cycle. Its size is the one read two
-  // cycles ago, because a merge since then cancelled the take.
-  assign state_next = state4_q;
+  // Add the returned cells to the kept ends
+  always_comb begin
+    state_next = state4_q;
+    if (do_return4_q) begin
+      for (int i = 0; i < STEP_SLOTS; i++) begin
+        if (SLOT_WIDTH'(i) < state4_q.end_count)
+          state_next.ends[i] = state4_q.ends[i] + returned4_q;
+      end
+    end
+  end
 
   logic unicast4;
   assign unicast4 = (int'(op4_q.voq) < NUM_UNICAST);
@@ -574,28 +624,39 @@ module ats_fi_voq_sched_engine
   assign head_load_group = load_group4_q;
 
   assign want_set_valid = op4_q.valid && more4_q;
-  assign want_set_voq = op4_q.voq;
+  assign want_set_voq = commit_voq_q;
   assign used_set_valid = op4_q.valid && (delta4_q != '0);
 
   // A request refused only for want of step slots waits for cells to issue
   assign blocked_valid = op4_q.valid && unicast4 && op4_q.kind != OP_RETURN;
   assign blocked = blocked4_q;
-  assign used_set_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign used_set_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   assign request_changed_valid = op4_q.valid && unicast4 && changed4_q;
   assign status_changed_valid = op4_q.valid && unicast4 && do_return4_q;
-  assign changed_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign changed_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   assign report_write_valid = op4_q.valid && unicast4;
-  assign report_write_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign report_write_voq = commit_voq_q[UNICAST_WIDTH-1:0];
   assign report_req_total = state_next.req_total;
   assign report_seg_end = seg_end4_q;
   assign report_ret_total = state4_q.ret_total;
   assign report_valid = state_valid_q[NUM_UNICAST-1:0];
 
+  // Keep a copy of the committing queue's number for the flag decoders, so the
+  // operation registers that the pipeline compares stay lightly loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_valid_q <= 1'b0;
+    else commit_valid_q <= op3_q.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (op3_q.valid) commit_voq_q <= op3_q.voq;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_valid_q <= '0;
-    else if (state_write) state_valid_q[op4_q.voq] <= 1'b1;
+    else if (commit_valid_q) state_valid_q[commit_voq_q] <= 1'b1;
   end
 
   // Returns in flight

@@ -44,7 +44,6 @@ module ats_fi_voq_sched_entry
   localparam int REPORT_WIDTH = 3 * CNT;
   localparam int OUT_DEPTH = 4;
   localparam int PAIR_WAIT = 16;
-  localparam int LATE_MARGIN = 64;
   localparam int ELAPSED_WIDTH = TIMER_WIDTH + 1;
 
   typedef enum logic [1:0] {
@@ -187,10 +186,10 @@ module ats_fi_voq_sched_entry
       .flags     (status_flags)
   );
 
-  // A refresh pass starts every REFRESH - ITEMS - LATE_MARGIN cycles and,
-  // once started, takes at least every other entry slot. An item is sent
-  // between one and two slot times per item into its pass, so two sends of it
-  // are never more than REFRESH apart while a pass fits in its period.
+  // A refresh pass starts every REFRESH / 2 cycles, or as soon as the last one
+  // ends if that is later, and takes at least every other entry slot. Two
+  // sends of an item are then at most REFRESH apart while every pass ends
+  // within REFRESH / 2, whatever the rate at which the hub takes entries.
   logic [   ITEM_WIDTH-1:0] sweep_q;
   logic [ELAPSED_WIDTH-1:0] elapsed_q;
   logic [ELAPSED_WIDTH-1:0] period_q;
@@ -269,9 +268,7 @@ module ats_fi_voq_sched_entry
       active_q     <= 1'b0;
       sweep_turn_q <= 1'b0;
     end else begin
-      logic [ELAPSED_WIDTH+1:0] period;
-      period = (ELAPSED_WIDTH + 2)'(refresh_interval) - (ELAPSED_WIDTH + 2)'(ITEMS + LATE_MARGIN);
-      period_q <= period[ELAPSED_WIDTH+1] ? '0 : ELAPSED_WIDTH'(period);
+      period_q <= ELAPSED_WIDTH'(refresh_interval >> 1);
       if (sweep_advance) sweep_q <= sweep_wrap ? '0 : sweep_q + 1'b1;
       if (!active_q && elapsed_q >= period_q) begin
         active_q  <= 1'b1;

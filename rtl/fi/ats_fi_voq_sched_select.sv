@@ -53,6 +53,7 @@ module ats_fi_voq_sched_select
   logic                                                           wrr_valid;
   logic [                 CLASS_WIDTH-1:0]                        chosen;
   logic                                                           fire;
+  logic                                                           refund_q;
 
   // Eligible members: credit and plane room for unicast, allowance for
   // multicast
@@ -141,6 +142,12 @@ module ats_fi_voq_sched_select
   end
 
   // Rate limit: the healthy planes drain one cell each per eight data slots
+  // Return a failed check's token a cycle later, since the check ends late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refund_q <= 1'b0;
+    else refund_q <= refund;
+  end
+
   assign refill   = frame.data_slot && (frame.data_slot_index[2:0] == 3'd0);
   assign may_pick = frame.data_slot && (refill ? (planes_up != '0) : (tokens_q != '0));
 
@@ -149,7 +156,7 @@ module ats_fi_voq_sched_select
       tokens_q <= '0;
     end else begin
       logic [TOKEN_WIDTH:0] next;
-      next = refill ? {1'b0, planes_up} : {1'b0, tokens_q} + (TOKEN_WIDTH + 1)'(refund);
+      next = refill ? {1'b0, planes_up} : {1'b0, tokens_q} + (TOKEN_WIDTH + 1)'(refund_q);
       if (next > {1'b0, planes_up}) next = {1'b0, planes_up};
       if (fire) next = next - 1'b1;
       tokens_q <= TOKEN_WIDTH'(next);

@@ -13,3 +13,4 @@ rtl/fi/ats_fi_voq_sched_entry.sv
 rtl/fi/ats_fi_voq_sched.sv
 dv/unit/common/ats_common_tb_pkg.sv
 dv/unit/fi_voq_sched/ats_fi_voq_sched_tb.sv
+dv/unit/fi_voq_sched/ats_fi_voq_sched_tb64.sv

@@ -1,11 +1,12 @@
 // VOQ scheduler testbench
 
-module ats_fi_voq_sched_tb;
-
+module ats_fi_voq_sched_tb
   import ats_pkg::*;
   import ats_common_tb_pkg::*;
+#(
+    parameter int NUM_FI = 4
+);
 
-  localparam int NUM_FI = 4;
   localparam int NUM_PLANES = 4;
   localparam int VOQ_CELLS = 1024;
   localparam int STEP_LIMIT = 8;
@@ -16,7 +17,12 @@ module ats_fi_voq_sched_tb;
   localparam int NODE_ID = 1;
   localparam int CNT_MOD = 1 << CREDIT_COUNT_WIDTH;
   localparam int SEQ_MOD = 1 << SEQ_WIDTH;
-  localparam int SWEEP_PERIOD = 32;
+  // Scheduler entries taken per frame when every data slot carries a cell:
+  // eight links with three addressed entries in each control beat, shared
+  // half and half with the credit scheduler
+  localparam int FULL_LOAD_ENTRIES = 12;
+  localparam int SWEEP_PERIOD = 1 << $clog2(NUM_UNICAST);
+  localparam int FULL_SIZE_REFRESH = 12288;
 
   logic clk;
   // Checkers sample the reset synchronously in disable iff
@@ -371,6 +377,7 @@ module ats_fi_voq_sched_tb;
   bit     measure_gaps;
   int     request_changes;
   int     ready_percent;
+  bit     ready_full_load;
   int     req_latency_watch;
   int     req_latency_start;
   int     req_latency_seen;
@@ -380,8 +387,11 @@ module ats_fi_voq_sched_tb;
   // the credit and end-of-run checks.
   bit     check_boundaries;
 
+  // The full-load hub takes entries in three bursts of four per frame
   always @(posedge clk) begin
-    hub_sched_entry_ready <= rng.chance(ready_percent);
+    if (ready_full_load)
+      hub_sched_entry_ready <= ((((cycle + 1) % FRAME_CYCLES) % 11) < FULL_LOAD_ENTRIES / 3);
+    else hub_sched_entry_ready <= rng.chance(ready_percent);
   end
 
   // Grants, refreshed grants and entries for other FIs
@@ -709,6 +719,7 @@ module ats_fi_voq_sched_tb;
     grant_refresh_percent = 10;
     grant_foreign_percent = 5;
     ready_percent = 80;
+    ready_full_load = 1'b0;
     seg_gap = 0;
     queue_cap = VOQ_CELLS;
     for (int v = 0; v < NUM_UNICAST; v++) grant_enable[v] = 1'b1;
@@ -1007,6 +1018,73 @@ module ats_fi_voq_sched_tb;
     drain(20000, "refresh");
   endtask
 
+  // Refresh at full size with every data slot carrying a cell, and the hub
+  // taking entries at the rate the control slots leave
+  task automatic test_refresh_full();
+    int window;
+    int issued_before;
+    int slots;
+    int worst;
+    int change_worst;
+    change_worst = 0;
+    cfg.refresh_interval = 16'(FULL_SIZE_REFRESH);
+    cfg.request_window = 14'd2000;
+    grant_delay_min = 1;
+    grant_delay_max = 4;
+    grant_refresh_percent = 0;
+    grant_foreign_percent = 0;
+    spray_sched_planes_up = 4'd8;
+    ready_full_load = 1'b1;
+    // Use every VOQ once, so every one is refreshed
+    for (int v = 0; v < NUM_UNICAST; v++) add_segments(v, 1, 1, 2);
+    drain(40000, "full-size warm-up");
+    $display("  load: segments of 8 to 16 cells on random VOQs, hub taking %0d entries a frame",
+             FULL_LOAD_ENTRIES);
+    req_gap_max = 0;
+    stat_gap_max = 0;
+    issued_before = int'(total_issued());
+    window = 3 * FULL_SIZE_REFRESH;
+    slots = 0;
+    measure_gaps = 1'b1;
+    for (int t = 0; t < window; t++) begin
+      if (frame.data_slot) slots++;
+      if (pending_segments() < 32) begin
+        for (int k = 0; k < 8; k++) add_segments(int'(rng.range(0, NUM_UNICAST - 1)), 1, 8, 16);
+      end
+      // Watch a changed request now and then. A change waits only behind
+      // other changes, which take at least every other entry, so it goes out
+      // within half the interval.
+      if (req_latency_watch >= 0 && cycle - req_latency_start > change_worst)
+        change_worst = cycle - req_latency_start;
+      if (t % 2000 == 1000 && req_latency_watch < 0) begin
+        int v;
+        if (req_latency_seen >= 0)
+          $display("  changed request of a VOQ sent after %0d cycles", req_latency_seen);
+        v = int'(rng.range(0, NUM_UNICAST - 1));
+        req_latency_watch = v;
+        req_latency_start = cycle;
+        req_latency_seen  = -1;
+        add_segments(v, 1, 3, 3);
+      end
+      if (t % FULL_SIZE_REFRESH == 0) $display("  cycle %0d: %0d cells issued", cycle,
+                                                 int'(total_issued()) - issued_before);
+      @(posedge clk);
+    end
+    measure_gaps = 1'b0;
+    worst = (req_gap_max > stat_gap_max) ? req_gap_max : stat_gap_max;
+    $display("  %0d cells in %0d data slots (%0d%%)", int'(total_issued()) - issued_before, slots,
+             100 * (int'(total_issued()) - issued_before) / slots);
+    $display("  longest gap between refreshes: request %0d, status %0d cycles (interval %0d)",
+             req_gap_max, stat_gap_max, FULL_SIZE_REFRESH);
+    if ((int'(total_issued()) - issued_before) * 100 < slots * 90)
+      fail("data slots not kept full by the load");
+    $display("  longest wait of a changed request: %0d cycles", change_worst);
+    if (worst > FULL_SIZE_REFRESH) fail("entry not refreshed within the interval");
+    if (change_worst > FULL_SIZE_REFRESH / 2) fail("changed request not sent ahead of refreshes");
+    if (req_gap_max == 0 || stat_gap_max == 0) fail("no refresh seen");
+    drain(80000, "full-size refresh");
+  endtask
+
   // Discard notes become entries, paired when they share a flow
   task automatic test_discard();
     int v;
@@ -1123,6 +1201,7 @@ module ats_fi_voq_sched_tb;
       "seq_wrap": test_back_to_back(4400);
       "lifetime": test_lifetime();
       "refresh": test_refresh();
+      "refresh_full": test_refresh_full();
       "discard": test_discard();
       "mcast": test_mcast();
       "reset": test_reset();
