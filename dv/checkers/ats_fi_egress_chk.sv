@@ -5,7 +5,7 @@ module ats_fi_egress_chk
   import ats_fi_egress_pkg::*;
 #(
     parameter int NUM_PLANES   = 8,
-    parameter int EGRESS_CELLS = 1024
+    parameter int EGRESS_CELLS = 2048
 ) (
     input logic clk,
     // The assertions sample the reset in their disable condition

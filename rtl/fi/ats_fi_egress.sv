@@ -6,7 +6,7 @@ module ats_fi_egress
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 1024
+    parameter int EGRESS_CELLS = 2048
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -20,6 +20,7 @@ module ats_fi_egress
     input logic       [NUM_PLANES-1:0] link_egress_beat_valid,
     input cell_beat_t [NUM_PLANES-1:0] link_egress_beat,
     input logic       [NUM_PLANES-1:0] link_egress_cell_good,
+    input logic       [NUM_PLANES-1:0] link_egress_up,
 
     // Host ports
     output logic          [NUM_HOST_PORTS-1:0]                      fi_host_tvalid,
@@ -173,6 +174,7 @@ module ats_fi_egress
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg                       (cfg),
+      .plane_up                  (link_egress_up),
       .egress_reseq_cell_valid   (written_valid),
       .egress_reseq_cell         (written_cell),
       .reseq_egress_release_valid(release_valid),

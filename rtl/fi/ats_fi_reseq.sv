@@ -6,14 +6,17 @@ module ats_fi_reseq
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 1024
+    parameter int EGRESS_CELLS = 2048
 ) (
     input logic    clk,
     input logic    rst_n,
-    // Only the loss and multicast timeouts are used here
+    // Only the timeouts and the plane enables are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input fi_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Plane links that are up
+    input logic [NUM_PLANES-1:0] plane_up,
 
     // Cells written into the egress buffer
     input logic        egress_reseq_cell_valid,
@@ -32,11 +35,8 @@ module ats_fi_reseq
     // Source reports from the credit scheduler
     input logic            credit_reseq_status_valid,
     input source_status_t  credit_reseq_status,
-    // Discard entries are taken but not acted on yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic            credit_reseq_discard_valid,
     input source_discard_t credit_reseq_discard,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic init_done,
     output logic loss_declared,
@@ -79,8 +79,22 @@ module ats_fi_reseq
   logic unicast_valid;
   logic mcast_valid;
 
+  reseq_cell_t mcast_cell_q;
+
   assign unicast_valid = egress_reseq_cell_valid && !egress_reseq_cell.mcast;
-  assign mcast_valid   = egress_reseq_cell_valid && egress_reseq_cell.mcast;
+
+  // Multicast cells are checked a cycle after they are written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_valid  <= 1'b0;
+      mcast_cell_q <= '0;
+    end else begin
+      if (egress_reseq_cell_valid || mcast_valid) begin
+        mcast_valid <= egress_reseq_cell_valid && egress_reseq_cell.mcast;
+      end
+      if (egress_reseq_cell_valid && egress_reseq_cell.mcast) mcast_cell_q <= egress_reseq_cell;
+    end
+  end
 
   // Store and pipeline wiring
   logic                                                         tail_rd_en;
@@ -98,12 +112,13 @@ module ats_fi_reseq
   logic           [                 1:0]                        head_set_en;
   logic           [                 1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow;
   logic           [                 1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane;
+  logic           [                 1:0][       NUM_PLANES-1:0] head_set_onehot;
   logic           [                 1:0][    CELL_ID_WIDTH-1:0] head_set_cell;
   logic           [                 1:0][        SEQ_WIDTH-1:0] head_set_seq;
   logic           [      LIST_WIDTH-1:0]                        busy_rd_list;
   logic                                                         busy_rd;
   logic           [FLOW_INDEX_WIDTH-1:0]                        sweep_flow;
-  logic                                                         sweep_busy;
+  logic           [      NUM_PLANES-1:0]                        sweep_busy;
   logic                                                         head_rd_en;
   logic           [FLOW_INDEX_WIDTH-1:0]                        head_rd_flow;
   logic           [      NUM_PLANES-1:0]                        head_rd_valid;
@@ -223,6 +238,7 @@ module ats_fi_reseq
       .head_set_en     (head_set_en),
       .head_set_flow   (head_set_flow),
       .head_set_plane  (head_set_plane),
+      .head_set_onehot (head_set_onehot),
       .head_set_cell   (head_set_cell),
       .head_set_seq    (head_set_seq),
       .pop_last_q      (pop_last_q),
@@ -239,7 +255,7 @@ module ats_fi_reseq
       .init_flow            (init_flow_q),
       .head_set_en          (head_set_en),
       .head_set_flow        (head_set_flow),
-      .head_set_plane       (head_set_plane),
+      .head_set_onehot      (head_set_onehot),
       .head_set_cell        (head_set_cell),
       .head_set_seq         (head_set_seq),
       .head_rd_en           (head_rd_en),
@@ -286,15 +302,20 @@ module ats_fi_reseq
   );
 
   ats_fi_reseq_sweep #(
-      .NUM_FLOWS(NUM_FLOWS)
+      .NUM_FLOWS (NUM_FLOWS),
+      .NUM_PLANES(NUM_PLANES)
   ) u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
       .loss_timeout  (cfg.loss_timeout),
+      .plane_enable  (cfg.plane_enable[NUM_PLANES-1:0]),
+      .plane_up      (plane_up),
       .init_active   (init_active_q),
       .init_flow     (init_flow_q),
       .status_valid  (credit_reseq_status_valid),
       .status        (credit_reseq_status),
+      .discard_valid (credit_reseq_discard_valid),
+      .discard       (credit_reseq_discard),
       .expect_rd_en  (sweep_expect_rd_en),
       .expect_rd_flow(sweep_expect_rd_flow),
       .expect_rd_seq (sweep_expect_rd_seq),
@@ -315,7 +336,7 @@ module ats_fi_reseq
       .rst_n          (rst_n),
       .mcast_timeout  (cfg.mcast_timeout),
       .cell_valid     (mcast_valid),
-      .in_cell        (egress_reseq_cell),
+      .in_cell        (mcast_cell_q),
       .event_valid    (event_valid),
       .event_ready    (event_ready),
       .event_cell     (event_cell),
@@ -323,12 +344,24 @@ module ats_fi_reseq
       .segment_timeout(mcast_timeout)
   );
 
-  // Output: unicast releases and multicast events take turns when both wait
-  logic           prefer_event_q;
-  logic           out_in_valid;
-  logic           out_in_ready;
-  reseq_release_t out_in_data;
+  // Output: a release is registered before the output FIFO, and a pop is
+  // allowed only while the FIFO can take it in the next cycle. Unicast
+  // releases and multicast events take turns when both wait.
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
 
+  logic                              prefer_event_q;
+  logic                              release_q;
+  reseq_release_t                    release_cell_q;
+  logic                              out_in_valid;
+  reseq_release_t                    out_in_data;
+  logic [OUT_COUNT_WIDTH-1:0]        out_count;
+  // The FIFO takes every push that the count allowed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The turn flag runs on every cycle, so it has no enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_event_q <= 1'b0;
@@ -337,13 +370,25 @@ module ats_fi_reseq
     end
   end
 
-  assign release_allow = out_in_ready && !(event_valid && prefer_event_q);
-  assign event_ready   = out_in_ready && (prefer_event_q || !release_valid);
-  assign out_in_valid  = release_valid || (event_valid && event_ready);
-  assign out_in_data   = release_valid ? release_cell : event_cell;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q      <= 1'b0;
+      release_cell_q <= '0;
+    end else begin
+      if (release_valid || release_q) release_q <= release_valid;
+      if (release_valid) release_cell_q <= release_cell;
+    end
+  end
 
-  ats_skid_buffer #(
-      .WIDTH($bits(reseq_release_t))
+  assign release_allow = out_count <= OUT_COUNT_WIDTH'(OUT_DEPTH - 2) &&
+      !(event_valid && prefer_event_q);
+  assign event_ready = !release_q && out_count != OUT_COUNT_WIDTH'(OUT_DEPTH);
+  assign out_in_valid = release_q || (event_valid && event_ready);
+  assign out_in_data = release_q ? release_cell_q : event_cell;
+
+  ats_fifo_flop #(
+      .WIDTH($bits(reseq_release_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -352,7 +397,8 @@ module ats_fi_reseq
       .in_data  (out_in_data),
       .out_valid(reseq_egress_release_valid),
       .out_ready(reseq_egress_release_ready),
-      .out_data (reseq_egress_release)
+      .out_data (reseq_egress_release),
+      .count    (out_count)
   );
 
 endmodule

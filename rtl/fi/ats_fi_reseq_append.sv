@@ -46,6 +46,7 @@ module ats_fi_reseq_append
     output logic [          1:0]                        head_set_en,
     output logic [          1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
     output logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    output logic [          1:0][       NUM_PLANES-1:0] head_set_onehot,
     output logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
     output logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
 
@@ -71,6 +72,11 @@ module ats_fi_reseq_append
   logic     [PLANE_INDEX_WIDTH-1:0] a1_plane_q;
   logic     [    CELL_ID_WIDTH-1:0] a1_cell_q;
   logic     [        SEQ_WIDTH-1:0] a1_seq_q;
+  logic     [    CELL_ID_WIDTH-1:0] a1_link_cell_q;
+  logic     [        SEQ_WIDTH-1:0] a1_link_seq_q;
+  logic                             a2_valid_q;
+  logic     [       LIST_WIDTH-1:0] a2_list_q;
+  logic     [    CELL_ID_WIDTH-1:0] a2_cell_q;
   logic     [ FLOW_INDEX_WIDTH-1:0] a0_flow;
   logic     [PLANE_INDEX_WIDTH-1:0] a0_plane;
   logic                             a1_link;
@@ -91,6 +97,10 @@ module ats_fi_reseq_append
   assign tail_rd_list = {a0_flow, a0_plane};
   assign expect_rd_en = cell_valid;
   assign expect_rd_flow = a0_flow;
+
+  // The new tail's own link is cleared in A1, from a decode made in A0
+  assign link_clear_en = cell_valid;
+  assign link_clear_cell = in_cell.cell_id;
 
   // Busy flag of the list as it will stand in A1: the flag, then this cycle's
   // new heads and list emptied, a new head winning
@@ -114,6 +124,11 @@ module ats_fi_reseq_append
       a1_plane_q <= '0;
       a1_cell_q  <= '0;
       a1_seq_q   <= '0;
+      a1_link_cell_q <= '0;
+      a1_link_seq_q  <= '0;
+      a2_valid_q <= 1'b0;
+      a2_list_q  <= '0;
+      a2_cell_q  <= '0;
     end else begin
       if (cell_valid || a1_valid_q) a1_valid_q <= cell_valid;
       if (cell_valid) begin
@@ -123,21 +138,31 @@ module ats_fi_reseq_append
         a1_cell_q  <= in_cell.cell_id;
         a1_seq_q   <= in_cell.seq;
       end
+      // The link data has registers of its own for the load of the node RAM
+      if (cell_valid && a0_busy) begin
+        a1_link_cell_q <= in_cell.cell_id;
+        a1_link_seq_q  <= in_cell.seq;
+      end
+      if (a1_valid_q || a2_valid_q) a2_valid_q <= a1_valid_q;
+      if (a1_valid_q) begin
+        a2_list_q <= {a1_flow_q, a1_plane_q};
+        a2_cell_q <= a1_cell_q;
+      end
     end
   end
 
   // Stage A1: link behind the tail, or start an empty list
   assign a1_link = a1_valid_q && a1_busy_q;
 
-  assign tail_wr_en = a1_valid_q;
-  assign tail_wr_list = {a1_flow_q, a1_plane_q};
-  assign tail_wr_cell = a1_cell_q;
+  // The tail is written in A2. The next append to the list reads it no
+  // earlier than eight cycles later.
+  assign tail_wr_en = a2_valid_q;
+  assign tail_wr_list = a2_list_q;
+  assign tail_wr_cell = a2_cell_q;
   assign node_wr_en = a1_link;
   assign node_wr_cell = tail_rd_cell;
-  assign node_wr_next = a1_cell_q;
-  assign node_wr_seq = a1_seq_q;
-  assign link_clear_en = a1_valid_q;
-  assign link_clear_cell = a1_cell_q;
+  assign node_wr_next = a1_link_cell_q;
+  assign node_wr_seq = a1_link_seq_q;
 
   assign link_now = '{
           valid: a1_link,
@@ -173,20 +198,23 @@ module ats_fi_reseq_append
       head_set_en     <= '0;
       head_set_flow   <= '0;
       head_set_plane  <= '0;
+      head_set_onehot <= '0;
       head_set_cell   <= '0;
       head_set_seq    <= '0;
     end else begin
       head_set_en[0] <= a1_valid_q && !a1_busy_q;
       head_set_en[1] <= repair_q1 || repair_q2;
-      if (a1_valid_q) begin
+      if (a1_valid_q && !a1_busy_q) begin
         head_set_flow[0]  <= a1_flow_q;
         head_set_plane[0] <= a1_plane_q;
+        head_set_onehot[0] <= NUM_PLANES'(1) << a1_plane_q;
         head_set_cell[0]  <= a1_cell_q;
         head_set_seq[0]   <= a1_seq_q;
       end
       if (repair_q1 || repair_q2) begin
         head_set_flow[1]  <= repair.flow;
         head_set_plane[1] <= repair.plane;
+        head_set_onehot[1] <= NUM_PLANES'(1) << repair.plane;
         head_set_cell[1]  <= repair.cell_id;
         head_set_seq[1]   <= repair.seq;
       end

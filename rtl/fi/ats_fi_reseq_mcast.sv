@@ -6,7 +6,7 @@ module ats_fi_reseq_mcast
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 1024,
+    parameter int EGRESS_CELLS = 2048,
     parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1
 ) (
     input logic                   clk,
@@ -141,9 +141,11 @@ module ats_fi_reseq_mcast
   // Events wait for reassembly in a FIFO deep enough for a cell event per
   // buffer cell and a timeout per plane
   reseq_release_t push_event;
+  logic           event_q;
+  reseq_release_t event_data_q;
   // The fill level is only watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(EGRESS_CELLS + NUM_PLANES + 1)-1:0] event_count;
+  logic [$clog2(EGRESS_CELLS + NUM_PLANES + 2)-1:0] event_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -161,15 +163,26 @@ module ats_fi_reseq_mcast
     push_event.mcast = 1'b1;
   end
 
+  // Events are registered before the FIFO, which holds one more for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q      <= 1'b0;
+      event_data_q <= '0;
+    end else begin
+      if (push || push_timeout || event_q) event_q <= push || push_timeout;
+      if (push || push_timeout) event_data_q <= push_event;
+    end
+  end
+
   ats_fifo_ram #(
       .WIDTH($bits(reseq_release_t)),
-      .DEPTH(EGRESS_CELLS + NUM_PLANES)
+      .DEPTH(EGRESS_CELLS + NUM_PLANES + 1)
   ) u_event_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push || push_timeout),
+      .in_valid (event_q),
       .in_ready (fifo_ready),
-      .in_data  (push_event),
+      .in_data  (event_data_q),
       .out_valid(event_valid),
       .out_ready(event_ready),
       .out_data (event_cell),

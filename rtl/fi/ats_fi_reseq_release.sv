@@ -20,7 +20,7 @@ module ats_fi_reseq_release
     // New list heads from the append pipeline
     input logic [          1:0]                        head_set_en,
     input logic [          1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
-    input logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    input logic [          1:0][       NUM_PLANES-1:0] head_set_onehot,
     input logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
     input logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
 
@@ -98,13 +98,14 @@ module ats_fi_reseq_release
   typedef struct packed {
     logic                         valid;
     logic                         stale;
+    logic [NUM_PLANES-1:0]        onehot;
     logic [PLANE_INDEX_WIDTH-1:0] plane;
   } pick_t;
 
   typedef struct packed {
     logic                         en;
     logic [FLOW_INDEX_WIDTH-1:0]  flow;
-    logic [PLANE_INDEX_WIDTH-1:0] plane;
+    logic [NUM_PLANES-1:0]        onehot;
     logic [CELL_ID_WIDTH-1:0]     cell_id;
     logic [SEQ_WIDTH-1:0]         seq;
   } head_set_t;
@@ -115,11 +116,13 @@ module ats_fi_reseq_release
     flow_state_t result;
     result = state;
     for (int port = 0; port < 2; port++) begin
-      if (sets[port].en && sets[port].flow == state.flow) begin
-        result.head_valid[sets[port].plane] = 1'b1;
-        result.head_cell[sets[port].plane]  = sets[port].cell_id;
-        result.head_seq[sets[port].plane]   = sets[port].seq;
-        result.head_linked[sets[port].plane] = 1'b0;
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (sets[port].en && sets[port].onehot[plane] && sets[port].flow == state.flow) begin
+          result.head_valid[plane]  = 1'b1;
+          result.head_cell[plane]   = sets[port].cell_id;
+          result.head_seq[plane]    = sets[port].seq;
+          result.head_linked[plane] = 1'b0;
+        end
       end
     end
     return result;
@@ -131,7 +134,7 @@ module ats_fi_reseq_release
     logic [NUM_PLANES-1:0] planes;
     planes = '0;
     for (int port = 0; port < 2; port++) begin
-      if (head_sets[port].en && head_sets[port].flow == flow) planes[head_sets[port].plane] = 1'b1;
+      if (head_sets[port].en && head_sets[port].flow == flow) planes = planes | head_sets[port].onehot;
     end
     return planes;
   endfunction
@@ -152,22 +155,31 @@ module ats_fi_reseq_release
   // The helpers below take a whole flow state and use part of it
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Head to pop: the expected number first, else a head behind it
-  function automatic pick_t pick_head(input flow_state_t state);
+  // Head to pop from the heads that hold the expected number and those behind
+  // it: the expected number first, the lowest plane first
+  function automatic pick_t pick_of(input logic [NUM_PLANES-1:0] due,
+                                    input logic [NUM_PLANES-1:0] behind);
     pick_t result;
+    logic [NUM_PLANES-1:0] candidates;
     result = '0;
-    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
-      if (state.head_valid[plane] &&
-          seq_after(state.expect_seq, state.head_seq[plane])) begin
-        result = '{valid: 1'b1, stale: 1'b1, plane: PLANE_INDEX_WIDTH'(plane)};
-      end
-    end
-    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
-      if (state.head_valid[plane] && state.head_seq[plane] == state.expect_seq) begin
-        result = '{valid: 1'b1, stale: 1'b0, plane: PLANE_INDEX_WIDTH'(plane)};
-      end
+    candidates = (due != '0) ? due : behind;
+    result.valid = candidates != '0;
+    result.stale = due == '0;
+    result.onehot = candidates & (~candidates + 1'b1);
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (result.onehot[plane]) result.plane = PLANE_INDEX_WIDTH'(plane);
     end
     return result;
+  endfunction
+
+  function automatic pick_t pick_head(input flow_state_t state);
+    logic [NUM_PLANES-1:0] due;
+    logic [NUM_PLANES-1:0] behind;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      due[plane] = state.head_valid[plane] && state.head_seq[plane] == state.expect_seq;
+      behind[plane] = state.head_valid[plane] && seq_after(state.expect_seq, state.head_seq[plane]);
+    end
+    return pick_of(due, behind);
   endfunction
 
   function automatic logic skip_ready_now(input flow_state_t state);
@@ -205,6 +217,9 @@ module ats_fi_reseq_release
   logic                                wake_gnt_valid;
   logic        [ FLOW_INDEX_WIDTH-1:0] wake_gnt_index;
   logic                                wake_take;
+  logic                                wake_advance;
+  logic                                wake_take_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wake_taken_q;
 
   // Skip requests
   logic                                skip_fifo_valid;
@@ -213,11 +228,18 @@ module ats_fi_reseq_release
   logic        [        SEQ_WIDTH-1:0] skip_fifo_seq;
 
   // Load stage
+  logic                                offer_valid;
+  logic                                offer_skip;
   logic                                cand_valid;
   logic                                cand_skip;
   logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
+  logic        [        SEQ_WIDTH-1:0] cand_skip_seq;
   logic                                cand_busy;
   logic                                issue;
+  logic                                request_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] request_flow_q;
+  logic                                request_skip_q;
+  logic        [        SEQ_WIDTH-1:0] request_skip_seq_q;
   logic                                loading_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] load_flow_q;
   logic                                load_skip_q;
@@ -237,6 +259,20 @@ module ats_fi_reseq_release
   flow_state_t                         act_q;
   logic                                pend_q;
   logic        [PLANE_INDEX_WIDTH-1:0] pend_plane_q;
+  logic        [       NUM_PLANES-1:0] pend_onehot_q;
+  logic        [       NUM_PLANES-1:0] refill;
+  pick_t                               stored_pick;
+  logic                                refill_due;
+  logic        [    CELL_ID_WIDTH-1:0] stored_cell;
+  logic        [        SEQ_WIDTH-1:0] stored_seq;
+  logic                                stored_linked;
+  logic                                refill_pop;
+  logic                                early_pop;
+  logic        [    CELL_ID_WIDTH-1:0] queue_cell;
+  logic        [        SEQ_WIDTH-1:0] queue_seq;
+  logic                                queue_linked;
+  logic        [        SEQ_WIDTH-1:0] pop_seq;
+  logic                                pop_linked;
   logic        [    CELL_ID_WIDTH-1:0] pend_cell_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] pend_flow_q;
   flow_state_t                         refilled;
@@ -255,6 +291,10 @@ module ats_fi_reseq_release
   logic        [       NUM_PLANES-1:0] wb2_keep_q;
   logic                                wb3_valid_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] wb3_flow_q;
+  logic                                pending2_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] pending2_flow_q;
+  logic                                pending3_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] pending3_flow_q;
   logic        [        SEQ_WIDTH-1:0] wb3_seq_q;
   logic        [                  1:0] wake_req_q;
   logic        [                  1:0][FLOW_INDEX_WIDTH-1:0] wake_req_flow_q;
@@ -291,7 +331,7 @@ module ats_fi_reseq_release
     assign sets[port] = '{
             en: head_set_en[port],
             flow: head_set_flow[port],
-            plane: head_set_plane[port],
+            onehot: head_set_onehot[port],
             cell_id: head_set_cell[port],
             seq: head_set_seq[port]
         };
@@ -316,8 +356,8 @@ module ats_fi_reseq_release
       .DEPTH     (NUM_FLOWS)
   ) u_expect_load_ram (
       .clk    (clk),
-      .rd_en  (issue),
-      .rd_addr(cand_flow),
+      .rd_en  (request_q),
+      .rd_addr(request_flow_q),
       .rd_data(load_expect_rd),
       .wr_en  (expect_wr_en),
       .wr_addr(expect_wr_flow),
@@ -405,7 +445,7 @@ module ats_fi_reseq_release
         logic taken;
         logic worth;
         taken = (loading_q && load_flow_q == head_set_flow[port]) ||
-            (issue && cand_flow == head_set_flow[port]);
+            (request_q && request_flow_q == head_set_flow[port]);
         for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
           taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
         end
@@ -413,7 +453,7 @@ module ats_fi_reseq_release
         // read before a write-back of the flow had reached the RAM
         worth = (port == 1) || (act_valid_q && act_q.flow == head_set_flow[port]) ||
             (wb_valid_q && wb_flow_q == head_set_flow[port]) ||
-            (wb2_valid_q && wb2_flow_q == head_set_flow[port]) ||
+            (pending2_q && pending2_flow_q == head_set_flow[port]) ||
             head_set_seq[port] == append_expect_rd_seq ||
             seq_after(append_expect_rd_seq, head_set_seq[port]);
         if (head_set_en[port] || wake_req_q[port]) begin
@@ -450,7 +490,22 @@ module ats_fi_reseq_release
       wb3_valid_q  <= 1'b0;
       wb3_flow_q   <= '0;
       wb3_seq_q    <= '0;
+      pending2_q      <= 1'b0;
+      pending2_flow_q <= '0;
+      pending3_q      <= 1'b0;
+      pending3_flow_q <= '0;
     end else begin
+      // Flows still being written back, for the compares. Unlike the write
+      // addresses they are zero when idle, which keeps them separate
+      // registers with a light load.
+      if (wb_valid_q || pending2_q) begin
+        pending2_q      <= wb_valid_q;
+        pending2_flow_q <= wb_valid_q ? wb_flow_q : '0;
+      end
+      if (pending2_q || pending3_q) begin
+        pending3_q      <= pending2_q;
+        pending3_flow_q <= pending2_flow_q;
+      end
       if (act_leave || wb_valid_q) wb_valid_q <= act_leave;
       if (act_leave) begin
         wb_flow_q   <= act_q.flow;
@@ -489,7 +544,7 @@ module ats_fi_reseq_release
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (wake_q),
-      .advance  (wake_take),
+      .advance  (wake_advance),
       .stall    (1'b0),
       .gnt_valid(wake_gnt_valid),
       .gnt_index(wake_gnt_index)
@@ -511,53 +566,99 @@ module ats_fi_reseq_release
   );
 
   // -------------------------------------------------------------------------
-  // Load stage: skips first, then wakes. A flow already held is not loaded
-  // again, and a flow leaving the active slot this cycle waits one cycle.
+  // Load stage: skips first, then wakes, offered into a candidate register and
+  // decided in the next cycle. A flow already held is not loaded again.
   // -------------------------------------------------------------------------
-  assign cand_skip  = skip_fifo_valid;
-  assign cand_flow  = cand_skip ? skip_fifo_flow : wake_gnt_index;
-  assign cand_valid = !init_active && (cand_skip || (wake_gnt_valid && wake_q[wake_gnt_index]));
+  // A skip stays in its FIFO until decided, so the head is not offered again
+  // while it is the candidate. A wake cleared after the arbiter saw it may
+  // still be offered once, and its load finds nothing to do.
+  assign offer_skip  = skip_fifo_valid && !(cand_valid && cand_skip);
+  assign offer_valid = !init_active && (offer_skip || wake_gnt_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid    <= 1'b0;
+      cand_skip     <= 1'b0;
+      cand_flow     <= '0;
+      cand_skip_seq <= '0;
+    end else begin
+      if (offer_valid || cand_valid) cand_valid <= offer_valid;
+      if (offer_valid) begin
+        cand_skip     <= offer_skip;
+        cand_flow     <= offer_skip ? skip_fifo_flow : wake_gnt_index;
+        cand_skip_seq <= skip_fifo_seq;
+      end
+    end
+  end
 
   // A flow is loaded again only once its write-back and its fresh flags are
   // done
   assign cand_wb = (wb_valid_q && wb_flow_q == cand_flow) ||
-      (wb2_valid_q && wb2_flow_q == cand_flow) || (wb3_valid_q && wb3_flow_q == cand_flow);
+      (pending2_q && pending2_flow_q == cand_flow) || (pending3_q && pending3_flow_q == cand_flow);
 
   always_comb begin
     cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow) ||
-        cand_wb;
+        (request_q && request_flow_q == cand_flow) || cand_wb;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       cand_busy = cand_busy || (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
     end
   end
   assign issue = cand_valid && !cand_busy &&
-      ({1'b0, queue_count_q} + {2'b0, loading_q} < 3'(QUEUE_DEPTH));
-  assign head_rd_en = issue;
-  assign head_rd_flow = cand_flow;
+      ({1'b0, queue_count_q} + {2'b0, loading_q} + {2'b0, request_q} < 3'(QUEUE_DEPTH));
+
+  // The heads of an issued flow are read in the next cycle, from registers
+  assign head_rd_en = request_q;
+  assign head_rd_flow = request_flow_q;
 
   // A held flow already has every head, so its wake is dropped, as is a skip
-  // for it, which the sweep sends again if still due. A flow being written
-  // back keeps its request for the next cycle.
+  // for it, which the sweep sends again if still due. A wake or skip of a
+  // flow being written back, or one that finds the queue full, stays and is
+  // offered again.
   assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_wb));
   assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_wb));
 
+  // The arbiter moves on from every wake it offers
+  assign wake_advance = offer_valid && !offer_skip;
+
+  // A taken wake is cleared a cycle later. The arbiter has moved on by then,
+  // and a wake set in that cycle wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_take_q  <= 1'b0;
+      wake_taken_q <= '0;
+    end else begin
+      if (wake_take || wake_take_q) wake_take_q <= wake_take;
+      if (wake_take) wake_taken_q <= cand_flow;
+    end
+  end
+
   always_comb begin
     wake_clear = '0;
-    if (wake_take) wake_clear[wake_gnt_index] = 1'b1;
+    if (wake_take_q) wake_clear[wake_taken_q] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loading_q       <= 1'b0;
-      load_flow_q     <= '0;
-      load_skip_q     <= 1'b0;
-      load_skip_seq_q <= '0;
+      request_q          <= 1'b0;
+      request_flow_q     <= '0;
+      request_skip_q     <= 1'b0;
+      request_skip_seq_q <= '0;
+      loading_q          <= 1'b0;
+      load_flow_q        <= '0;
+      load_skip_q        <= 1'b0;
+      load_skip_seq_q    <= '0;
     end else begin
-      if (issue || loading_q) loading_q <= issue;
+      if (issue || request_q) request_q <= issue;
       if (issue) begin
-        load_flow_q     <= cand_flow;
-        load_skip_q     <= cand_skip;
-        load_skip_seq_q <= skip_fifo_seq;
+        request_flow_q     <= cand_flow;
+        request_skip_q     <= cand_skip;
+        request_skip_seq_q <= cand_skip_seq;
+      end
+      if (request_q || loading_q) loading_q <= request_q;
+      if (request_q) begin
+        load_flow_q     <= request_flow_q;
+        load_skip_q     <= request_skip_q;
+        load_skip_seq_q <= request_skip_seq_q;
       end
     end
   end
@@ -588,13 +689,17 @@ module ats_fi_reseq_release
   // -------------------------------------------------------------------------
   assign refill_cell = node_rd_next;
 
+  assign refill = (pend_q && pend_linked_q) ? pend_onehot_q : '0;
+
   always_comb begin
     refilled = act_q;
-    if (pend_q && pend_linked_q) begin
-      refilled.head_valid[pend_plane_q]  = 1'b1;
-      refilled.head_cell[pend_plane_q]   = node_rd_next;
-      refilled.head_seq[pend_plane_q]    = node_rd_seq;
-      refilled.head_linked[pend_plane_q] = refill_linked;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (refill[plane]) begin
+        refilled.head_valid[plane]  = 1'b1;
+        refilled.head_cell[plane]   = node_rd_next;
+        refilled.head_seq[plane]    = node_rd_seq;
+        refilled.head_linked[plane] = refill_linked;
+      end
     end
   end
 
@@ -602,10 +707,58 @@ module ats_fi_reseq_release
   // picked from the next one
   assign eff = merge_heads(refilled, sets);
 
-  assign act_pick = pick_head(refilled);
+  // Pick of the active flow. The refilled head arrives late from the link
+  // read, so its compares are made once and chosen per plane, and the cell
+  // is chosen by the one-hot pick.
+  // Only one head can hold the expected number, so a refilled head that holds
+  // it wins outright, and the other heads are picked from registers alone
+  always_comb begin
+    logic [NUM_PLANES-1:0] due;
+    logic [NUM_PLANES-1:0] behind;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      due[plane] = !refill[plane] && act_q.head_valid[plane] &&
+          act_q.head_seq[plane] == act_q.expect_seq;
+      behind[plane] = !refill[plane] && act_q.head_valid[plane] &&
+          seq_after(act_q.expect_seq, act_q.head_seq[plane]);
+    end
+    stored_pick = pick_of(due, behind);
+  end
+
+  assign refill_due = refill != '0 && node_rd_seq == act_q.expect_seq;
+
+  always_comb begin
+    act_pick = stored_pick;
+    if (refill_due) begin
+      act_pick = '{valid: 1'b1, stale: 1'b0, onehot: refill, plane: pend_plane_q};
+    end
+  end
+
+  always_comb begin
+    stored_cell   = '0;
+    stored_seq    = '0;
+    stored_linked = 1'b0;
+    queue_cell   = '0;
+    queue_seq    = '0;
+    queue_linked = 1'b0;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (stored_pick.onehot[plane]) begin
+        stored_cell   = stored_cell | act_q.head_cell[plane];
+        stored_seq    = stored_seq | act_q.head_seq[plane];
+        stored_linked = stored_linked | act_q.head_linked[plane];
+      end
+      if (queue_pick.onehot[plane]) begin
+        queue_cell   = queue_cell | queue_q[0].head_cell[plane];
+        queue_seq    = queue_seq | queue_q[0].head_seq[plane];
+        queue_linked = queue_linked | queue_q[0].head_linked[plane];
+      end
+    end
+  end
+
   assign act_pop = act_valid_q && act_pick.valid && release_allow;
-  assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff);
-  assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff);
+  // A refilled head is only checked for the expected number in its first
+  // cycle, so the flow neither skips nor leaves until it has been checked whole
+  assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff) && refill == '0;
+  assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff) && refill == '0;
 
   assign queue_head = merge_heads(queue_q[0], sets);
   assign queue_pick = pick_head(queue_q[0]);
@@ -616,7 +769,13 @@ module ats_fi_reseq_release
   assign pop = act_pop || take_pop;
   assign pop_state = act_pop ? refilled : queue_q[0];
   assign pop_pick = act_pop ? act_pick : queue_pick;
-  assign pop_cell = pop_state.head_cell[pop_pick.plane];
+  // The refilled head is chosen last, so the link read reaches the pop
+  // through one multiplexer
+  assign refill_pop = act_valid_q && release_allow && refill_due;
+  assign early_pop = act_valid_q && release_allow && stored_pick.valid;
+  assign pop_cell = refill_pop ? node_rd_next : early_pop ? stored_cell : queue_cell;
+  assign pop_seq = refill_pop ? node_rd_seq : early_pop ? stored_seq : queue_seq;
+  assign pop_linked = refill_pop ? refill_linked : early_pop ? stored_linked : queue_linked;
 
   always_comb begin
     next_act = act_q;
@@ -624,7 +783,7 @@ module ats_fi_reseq_release
     if (take) next_act = queue_head;
     if (pop) begin
       next_act = act_pop ? eff : queue_head;
-      next_act.head_valid[pop_pick.plane] = 1'b0;
+      next_act.head_valid = next_act.head_valid & ~pop_pick.onehot;
       if (!pop_pick.stale) begin
         next_act.expect_seq = pop_state.expect_seq + 1'b1;
         next_act.gap        = 1'b0;
@@ -643,6 +802,7 @@ module ats_fi_reseq_release
       act_q        <= '0;
       pend_q       <= 1'b0;
       pend_plane_q <= '0;
+      pend_onehot_q <= '0;
       pend_cell_q  <= '0;
       pend_flow_q  <= '0;
       pend_linked_q <= 1'b0;
@@ -654,16 +814,17 @@ module ats_fi_reseq_release
       if (pend_q || pop) pend_q <= pop;
       if (pop) begin
         pend_plane_q <= pop_pick.plane;
+        pend_onehot_q <= pop_pick.onehot;
         pend_cell_q  <= pop_cell;
         pend_flow_q  <= pop_state.flow;
-        pend_linked_q <= pop_state.head_linked[pop_pick.plane];
+        pend_linked_q <= pop_linked;
       end
     end
   end
 
   // Read the popped cell's link only if it has one. A link written in this
   // cycle is left to the repair, so the read never meets that write.
-  assign node_rd_en = pop && pop_state.head_linked[pop_pick.plane];
+  assign node_rd_en = pop && pop_linked;
   assign node_rd_cell = pop_cell;
 
   // A pop without a next cell empties its list
@@ -682,7 +843,7 @@ module ats_fi_reseq_release
 
   // Write back a flow that left the active slot. Lists that got a new head
   // since it left keep their fresh flags.
-  assign head_wb_keep = wb2_keep_q | set_planes(sets, wb2_flow_q);
+  assign head_wb_keep = wb2_keep_q | set_planes(sets, pending2_flow_q);
   assign head_wb_en   = wb2_valid_q;
   assign head_wb_flow = wb2_flow_q;
   assign head_wb_cell = wb2_cell_q;
@@ -729,7 +890,7 @@ module ats_fi_reseq_release
           gap: pop_state.gap && !pop_pick.stale,
           drop: pop_pick.stale
       };
-  assign release_seq = pop_state.head_seq[pop_pick.plane];
+  assign release_seq = pop_seq;
   assign stale_drop = pop && pop_pick.stale;
 
   assign loss_push = act_skip && loss_room;

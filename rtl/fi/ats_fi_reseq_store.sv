@@ -6,7 +6,7 @@ module ats_fi_reseq_store
 #(
     parameter int NUM_FLOWS = 512,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 1024,
+    parameter int EGRESS_CELLS = 2048,
     parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS),
     parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     parameter int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH
@@ -43,7 +43,7 @@ module ats_fi_reseq_store
     input  logic [      LIST_WIDTH-1:0] busy_rd_list,
     output logic                        busy_rd,
     input  logic [FLOW_INDEX_WIDTH-1:0] sweep_flow,
-    output logic                        sweep_busy,
+    output logic [      NUM_PLANES-1:0] sweep_busy,
 
     // Head load for the release engine, data one cycle after the request
     input  logic                                           head_rd_en,
@@ -137,9 +137,9 @@ module ats_fi_reseq_store
       .wr_data({node_wr_next, node_wr_seq})
   );
 
-  // Set a link from the old tail, and clear the new tail's own link a cycle
-  // later. The new tail is read no earlier than two cycles after its append,
-  // and the two never name one cell in a cycle.
+  // Set a link from the old tail, and clear the new tail's own link in the
+  // cycle after its request, from a decode registered in two parts. The two
+  // never name one cell in a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_clear_q      <= 1'b0;
@@ -241,7 +241,7 @@ module ats_fi_reseq_store
 
   assign busy_rd = busy_q[busy_rd_list[LIST_WIDTH-1:PLANE_INDEX_WIDTH]]
                          [busy_rd_list[PLANE_INDEX_WIDTH-1:0]];
-  assign sweep_busy = |busy_q[sweep_flow];
+  assign sweep_busy = busy_q[sweep_flow];
 
   // Head banks: A holds heads set by appends, R heads written back by the
   // release engine, and the fresh flag says which one is newer

@@ -5,25 +5,32 @@ module ats_fi_reseq_sweep
   import ats_fi_egress_pkg::*;
 #(
     parameter int NUM_FLOWS = 512,
+    parameter int NUM_PLANES = 8,
     parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS)
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic [TIMER_WIDTH-1:0] loss_timeout,
 
+    // Plane links in use and those that are up
+    input logic [NUM_PLANES-1:0] plane_enable,
+    input logic [NUM_PLANES-1:0] plane_up,
+
     input logic                        init_active,
     input logic [FLOW_INDEX_WIDTH-1:0] init_flow,
 
-    // Next sequence numbers reported by the sources
-    input logic           status_valid,
-    input source_status_t status,
+    // Next sequence numbers reported by the sources, and cells they discarded
+    input logic            status_valid,
+    input source_status_t  status,
+    input logic            discard_valid,
+    input source_discard_t discard,
 
     // Flow state of the visited flow
     output logic                        expect_rd_en,
     output logic [FLOW_INDEX_WIDTH-1:0] expect_rd_flow,
     input  logic [       SEQ_WIDTH-1:0] expect_rd_seq,
     output logic [FLOW_INDEX_WIDTH-1:0] busy_flow,
-    input  logic                        busy,
+    input  logic [      NUM_PLANES-1:0] busy,
 
     // Loss declarations
     output logic                        skip_valid,
@@ -43,6 +50,16 @@ module ats_fi_reseq_sweep
     logic                 valid;
     logic [SEQ_WIDTH-1:0] next_seq;
   } report_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SEQ_WIDTH-1:0] seq;
+  } slot_t;
+
+  typedef struct packed {
+    slot_t b;
+    slot_t a;
+  } discards_t;
 
   logic    [     TIMER_WIDTH-1:0] now_q;
   logic    [FLOW_INDEX_WIDTH-1:0] visit_q;
@@ -68,6 +85,25 @@ module ats_fi_reseq_sweep
   logic                           skip_valid_q;
   logic    [FLOW_INDEX_WIDTH-1:0] skip_flow_q;
   logic    [       SEQ_WIDTH-1:0] skip_seq_q;
+  logic                           any_busy;
+  logic    [      NUM_PLANES-1:0] healthy_q;
+  logic    [      NUM_PLANES-1:0][TIMER_WIDTH-1:0] up_time_q;
+  logic                           lists_rule;
+  logic                           lists_past;
+  logic                           discard_wr_en;
+  logic    [FLOW_INDEX_WIDTH-1:0] discard_wr_flow;
+  discards_t                      discard_wr_data;
+  discards_t                      discard_entry;
+  logic                           discard_q;
+  logic    [FLOW_INDEX_WIDTH-1:0] discard_flow_q;
+  discards_t                      discard_ram;
+  discards_t                      discards;
+  discards_t                      discards_next;
+  logic                           discard_hit;
+  logic                           discard_bypass_q;
+  discards_t                      discard_bypass_data_q;
+  logic                           discard_named;
+  logic                           discard_clean;
 
   // Time and visit order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,6 +156,95 @@ module ats_fi_reseq_sweep
 
   assign report = report_bypass_q ? report_bypass_q_data : report_ram;
 
+  // Discard notes, up to two per flow, the latest entry replacing the last.
+  // The visit removes numbers that the flow has passed, and its write goes
+  // first, so an entry that meets it is dropped and its loss waits for the
+  // timeout.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+      discard_flow_q <= '0;
+      discard_entry <= '0;
+    end else begin
+      if (discard_valid || discard_q) discard_q <= discard_valid;
+      if (discard_valid) begin
+        discard_flow_q <= FLOW_INDEX_WIDTH'({discard.src_fi, discard.traffic_class});
+        discard_entry <= '{
+            b: '{valid: discard.b_valid, seq: discard.seq_b},
+            a: '{valid: 1'b1, seq: discard.seq_a}
+        };
+      end
+    end
+  end
+
+  assign discard_wr_en = init_active || discard_clean || discard_q;
+  assign discard_wr_flow = init_active ? init_flow : discard_clean ? check_flow_q : discard_flow_q;
+  assign discard_wr_data = init_active ? '0 : discard_clean ? discards_next : discard_entry;
+  // A cleaning write is for the flow visited last cycle, never the one read
+  assign discard_hit = discard_q && discard_flow_q == visit_q;
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH($bits(discards_t)),
+      .DEPTH     (NUM_FLOWS)
+  ) u_discard_ram (
+      .clk    (clk),
+      .rd_en  (!init_active && !discard_hit),
+      .rd_addr(visit_q),
+      .rd_data(discard_ram),
+      .wr_en  (discard_wr_en),
+      .wr_addr(discard_wr_flow),
+      .wr_data(discard_wr_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_bypass_q      <= 1'b0;
+      discard_bypass_data_q <= '0;
+    end else begin
+      if (!init_active) begin
+        discard_bypass_q      <= discard_hit;
+        discard_bypass_data_q <= discard_entry;
+      end
+    end
+  end
+
+  // A write in the visit's second cycle replaces what was read
+  always_comb begin
+    discards = discard_bypass_q ? discard_bypass_data_q : discard_ram;
+    if (discard_q && discard_flow_q == check_flow_q) discards = discard_entry;
+  end
+
+  always_comb begin
+    discards_next = discards;
+    if (discards.a.valid && seq_after(expect_rd_seq, discards.a.seq)) discards_next.a.valid = 1'b0;
+    if (discards.b.valid && seq_after(expect_rd_seq, discards.b.seq)) discards_next.b.valid = 1'b0;
+  end
+
+  assign discard_clean = check_q && discards_next != discards;
+  assign discard_named = (discards.a.valid && discards.a.seq == expect_rd_seq) ||
+      (discards.b.valid && discards.b.seq == expect_rd_seq);
+
+  // Plane links that have been up for the loss timeout. The list rule holds
+  // only while every enabled plane is such a link.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_time_q <= '0;
+      healthy_q <= '0;
+    end else begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (!plane_up[plane]) begin
+          up_time_q[plane] <= '0;
+        end else if (up_time_q[plane] != '1) begin
+          up_time_q[plane] <= up_time_q[plane] + 1'b1;
+        end
+        healthy_q[plane] <= plane_up[plane] && up_time_q[plane] >= loss_timeout;
+      end
+    end
+  end
+
+  assign lists_rule = plane_enable != '0 && (plane_enable & ~healthy_q) == '0;
+  assign lists_past = lists_rule && (plane_enable & ~busy) == '0;
+
   // Block state of the visited flow
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(block_t)),
@@ -140,8 +265,9 @@ module ats_fi_reseq_sweep
 
   // A flow with waiting cells is blocked on its expected number. The block
   // time is the first visit that saw it, so a declaration never comes early.
+  assign any_busy = busy != '0;
   assign age = now_q - block_rd.since;
-  assign same_block = busy && block_rd.blocked && block_rd.seq == expect_rd_seq;
+  assign same_block = any_busy && block_rd.blocked && block_rd.seq == expect_rd_seq;
   assign due = same_block && loss_timeout != '0 && (block_rd.aged || age >= loss_timeout);
 
   always_comb begin
@@ -149,7 +275,7 @@ module ats_fi_reseq_sweep
     if (same_block) begin
       block_next = block_rd;
       block_next.aged = due;
-    end else if (busy) begin
+    end else if (any_busy) begin
       block_next = '{blocked: 1'b1, aged: 1'b0, seq: expect_rd_seq, since: now_q};
     end
   end
@@ -158,9 +284,13 @@ module ats_fi_reseq_sweep
   assign block_wr_flow = init_active ? init_flow : check_flow_q;
   assign block_wr_data = init_active ? '0 : block_next;
 
-  // Declare only below the source's reported next number. A declaration that
-  // finds the previous one still waiting is made again at the next visit.
-  assign declare = check_q && due && report.valid && seq_after(report.next_seq, expect_rd_seq);
+  // Declare a number that a discard note names, that every plane's list has
+  // passed, or that has been waited on for the timeout, and only below the
+  // source's reported next number. A declaration that finds the previous one
+  // still waiting is made again at the next visit.
+  assign declare = check_q && loss_timeout != '0 &&
+      (due || discard_named || (any_busy && lists_past)) &&
+      report.valid && seq_after(report.next_seq, expect_rd_seq);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

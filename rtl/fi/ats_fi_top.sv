@@ -345,6 +345,7 @@ module ats_fi_top
   logic [NUM_PLANES-1:0]              link_rx_beat_valid;
   cell_beat_t [NUM_PLANES-1:0]        link_rx_beat;
   logic [NUM_PLANES-1:0]              link_rx_cell_good;
+  logic [NUM_PLANES-1:0]              link_up;
   logic [NUM_PLANES-1:0]              link_rx_entry_valid;
   ctrl_entry_t [NUM_PLANES-1:0]       link_rx_entry;
   peer_identity_t [NUM_PLANES-1:0]    link_peer;
@@ -356,6 +357,10 @@ module ats_fi_top
 
   // The link receiver still passes only cells that passed its check
   assign link_rx_cell_good = '1;
+
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link_up
+    assign link_up[plane] = link_state[plane] == LINK_UP;
+  end
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link
     ats_link u_link (
@@ -459,6 +464,7 @@ module ats_fi_top
       .link_egress_beat_valid    (link_rx_beat_valid),
       .link_egress_beat          (link_rx_beat),
       .link_egress_cell_good     (link_rx_cell_good),
+      .link_egress_up            (link_up),
       .fi_host_tvalid            (fi_host_tvalid),
       .fi_host_tready            (fi_host_tready),
       .fi_host_tdata             (fi_host_tdata),

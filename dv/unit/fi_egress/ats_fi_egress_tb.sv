@@ -58,6 +58,7 @@ module ats_fi_egress_tb;
       .link_egress_beat_valid    (beat_valid),
       .link_egress_beat          (beat),
       .link_egress_cell_good     (cell_good),
+      .link_egress_up            ('0),
       .fi_host_tvalid            (tvalid),
       .fi_host_tready            (tready),
       .fi_host_tdata             (tdata),

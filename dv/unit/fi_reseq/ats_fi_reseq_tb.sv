@@ -35,6 +35,9 @@ module ats_fi_reseq_tb;
   credit_end_t    loss;
   logic           status_valid;
   source_status_t status;
+  logic           discard_valid;
+  source_discard_t discard;
+  logic [NUM_PLANES-1:0] plane_up;
   logic           init_done;
   logic           loss_declared;
   logic           stale_drop;
@@ -49,6 +52,7 @@ module ats_fi_reseq_tb;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg                       (cfg),
+      .plane_up                  (plane_up),
       .egress_reseq_cell_valid   (cell_valid),
       .egress_reseq_cell         (cell_in),
       .reseq_egress_release_valid(rel_valid),
@@ -59,8 +63,8 @@ module ats_fi_reseq_tb;
       .reseq_egress_loss         (loss),
       .credit_reseq_status_valid (status_valid),
       .credit_reseq_status       (status),
-      .credit_reseq_discard_valid(1'b0),
-      .credit_reseq_discard      ('0),
+      .credit_reseq_discard_valid(discard_valid),
+      .credit_reseq_discard      (discard),
       .init_done                 (init_done),
       .loss_declared             (loss_declared),
       .stale_drop                (stale_drop),
@@ -110,6 +114,10 @@ module ats_fi_reseq_tb;
   int            last_release_flow = -1;
   longint        last_release_cycle = -10;
   bit            report_status = 1'b1;
+  // Losses that a discard note or the list rule may declare before the timeout
+  bit            early_ok                       [   NUM_FLOWS] [  SEQ_SPACE];
+  longint        early_limit = 0;
+  int            early_seen = 0;
   longint        earliest_loss_margin = 1 << 30;
 
   // Multicast model, per plane in presentation order
@@ -404,7 +412,16 @@ module ats_fi_reseq_tb;
       return;
     end
     seq = lost_order[flow].pop_front();
-    if (block_seen_at[flow][seq] == 0) begin
+    if (early_ok[flow][seq]) begin
+      longint waited;
+      early_ok[flow][seq] = 1'b0;
+      waited = (block_seen_at[flow][seq] == 0) ? 0 : cycle - block_seen_at[flow][seq];
+      early_seen++;
+      if (waited > early_limit) begin
+        fail($sformatf("flow %0d seq %0d declared lost after %0d cycles, limit %0d", flow, seq,
+                       waited, early_limit));
+      end
+    end else if (block_seen_at[flow][seq] == 0) begin
       fail($sformatf("flow %0d seq %0d declared lost before the flow waited on it", flow, seq));
     end else begin
       longint waited;
@@ -597,6 +614,103 @@ module ats_fi_reseq_tb;
     if (stale_drops_seen != stale_drops_expected) fail("loss: late cell not dropped");
   endtask
 
+  // Send one discard note for up to two numbers of a flow
+  task automatic send_discard(int src, int traffic_class, int seq_a, int seq_b);
+    @(posedge clk);
+    discard_valid <= 1'b1;
+    discard <= '{
+        src_fi: FI_ID_WIDTH'(src),
+        traffic_class: CLASS_WIDTH'(traffic_class),
+        b_valid: seq_b >= 0,
+        seq_b: SEQ_WIDTH'(seq_b < 0 ? 0 : seq_b),
+        seq_a: SEQ_WIDTH'(seq_a)
+    };
+    @(posedge clk);
+    discard_valid <= 1'b0;
+  endtask
+
+  // Cells named by discard notes are declared lost within two sweeps, long
+  // before the timeout, one or two to a note, with no plane rule in force
+  task automatic run_discard();
+    int flow;
+    int losses_before;
+    flow = flow_of(2, 6);
+    $display("[%0d] discard: lost cells named by discard notes", cycle);
+    plane_up = '0;
+    early_limit = 2 * NUM_FLOWS + 160;
+    losses_before = losses_seen;
+    for (int round = 0; round < 12; round++) begin
+      int first;
+      int pair;
+      pair = round % 2;
+      first = next_send[flow];
+      early_ok[flow][first] = 1'b1;
+      losses_expected++;
+      send_unicast(2, 6, 0, 0, 1'b1);
+      if (pair != 0) begin
+        early_ok[flow][next_send[flow]] = 1'b1;
+        losses_expected++;
+        send_unicast(2, 6, 1, 0, 1'b1);
+      end
+      for (int sent = 0; sent < 6; sent++) send_unicast(2, 6, (sent + 2) % NUM_PLANES, 0);
+      repeat (40) @(posedge clk);
+      send_discard(2, 6, first, pair != 0 ? (first + 1) % SEQ_SPACE : -1);
+      wait_idle(LOSS_TIMEOUT / 2);
+    end
+    // A note for a number the flow has passed declares nothing
+    send_discard(2, 6, (next_send[flow] + SEQ_SPACE - 3) % SEQ_SPACE, -1);
+    for (int sent = 0; sent < 8; sent++) send_unicast(2, 6, sent % NUM_PLANES, 0);
+    wait_idle(LOSS_TIMEOUT);
+    $display("[%0d] discard: %0d losses declared early", cycle, losses_seen - losses_before);
+    if (losses_seen - losses_before != 18) begin
+      fail($sformatf("discard: %0d losses declared, 18 expected", losses_seen - losses_before));
+    end
+  endtask
+
+  // With every plane up for the timeout, a number that every plane's list has
+  // passed is declared lost within two sweeps. One plane with no cell behind
+  // it holds the declaration to the timeout.
+  task automatic run_lists();
+    int flow;
+    int losses_before;
+    flow = flow_of(1, 2);
+    $display("[%0d] lists: lost cells passed by every plane", cycle);
+    plane_up = '1;
+    repeat (LOSS_TIMEOUT + 10) @(posedge clk);
+    early_limit = 2 * NUM_FLOWS + 160;
+    losses_before = losses_seen;
+    for (int round = 0; round < 10; round++) begin
+      early_ok[flow][next_send[flow]] = 1'b1;
+      losses_expected++;
+      send_unicast(1, 2, 0, 0, 1'b1);
+      for (int sent = 0; sent < 2 * NUM_PLANES; sent++) begin
+        send_unicast(1, 2, sent % NUM_PLANES, 0);
+      end
+      wait_idle(LOSS_TIMEOUT / 2);
+    end
+    if (losses_seen - losses_before != 10) begin
+      fail($sformatf("lists: %0d losses declared early, 10 expected", losses_seen - losses_before));
+    end
+    // Plane 0 gets no later cell, so only the timeout declares the loss
+    losses_expected++;
+    send_unicast(1, 2, 1, 0, 1'b1);
+    for (int sent = 0; sent < 2 * NUM_PLANES; sent++) begin
+      send_unicast(1, 2, 1 + sent % (NUM_PLANES - 1), 0);
+    end
+    wait_idle(LOSS_TIMEOUT * 2);
+    // A plane link that went down and came back holds the rule off again
+    plane_up[2] = 1'b0;
+    repeat (20) @(posedge clk);
+    plane_up[2] = 1'b1;
+    losses_expected++;
+    send_unicast(1, 2, 0, 0, 1'b1);
+    for (int sent = 0; sent < 2 * NUM_PLANES; sent++) send_unicast(1, 2, sent % NUM_PLANES, 0);
+    wait_idle(LOSS_TIMEOUT * 2);
+    $display("[%0d] lists: %0d losses declared", cycle, losses_seen - losses_before);
+    if (losses_seen - losses_before != 12) fail("lists: declarations do not match lost cells");
+    plane_up = '0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -607,12 +721,16 @@ module ats_fi_reseq_tb;
     cfg = '0;
     cfg.loss_timeout = TIMER_WIDTH'(LOSS_TIMEOUT);
     cfg.mcast_timeout = TIMER_WIDTH'(MCAST_TIMEOUT);
+    cfg.plane_enable = MAX_PLANES'((1 << NUM_PLANES) - 1);
     cell_valid = 1'b0;
     cell_in = '0;
     rel_ready = 1'b0;
     loss_ready = 1'b0;
     status_valid = 1'b0;
     status = '0;
+    discard_valid = 1'b0;
+    discard = '0;
+    plane_up = '0;
     for (int id = 0; id < EGRESS_CELLS; id++) free_cells.push_back(id);
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       for (int seq = 0; seq < SEQ_SPACE; seq++) block_seen_at[flow][seq] = 0;
@@ -629,6 +747,8 @@ module ats_fi_reseq_tb;
     if (test_name == "all" || test_name == "back_to_back") run_back_to_back();
     if (test_name == "all" || test_name == "mcast") run_mcast();
     if (test_name == "all" || test_name == "loss") run_loss();
+    if (test_name == "all" || test_name == "discard") run_discard();
+    if (test_name == "all" || test_name == "lists") run_lists();
 
     repeat (20) @(posedge clk);
     if (released == 0 && mcast_events == 0) fail("nothing was released");
