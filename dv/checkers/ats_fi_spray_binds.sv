@@ -34,7 +34,9 @@ bind ats_fi_spray ats_fi_spray_chk #(
     .read_valid        (spray_bm_read_valid),
     .free_valid        (free_valid),
     .discard_valid     (discard_valid),
-    .planes_up         (spray_sched_planes_up)
+    .planes_up         (spray_sched_planes_up),
+    .beat_valid        (spray_link_beat_valid),
+    .beat              (spray_link_beat)
 );
 
 bind ats_fi_spray_alloc ats_fi_spray_alloc_chk #(

@@ -39,7 +39,9 @@ module ats_fi_spray_chk
     input logic         [  NUM_PLANES-1:0]                        read_valid,
     input logic         [  NUM_PLANES-1:0]                        free_valid,
     input logic         [  NUM_PLANES-1:0]                        discard_valid,
-    input logic         [PLANE_ID_WIDTH:0]                        planes_up
+    input logic         [PLANE_ID_WIDTH:0]                        planes_up,
+    input logic         [  NUM_PLANES-1:0]                        beat_valid,
+    input cell_beat_t   [  NUM_PLANES-1:0]                        beat
 );
 
   // The arrival-model test drives allocations regardless of room, so it turns
@@ -133,6 +135,27 @@ module ats_fi_spray_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         read_valid[p] && !purge[p] |-> link_up[p] && cell_ready[p])
     else $error("spray: plane %0d cell started without transmit room", p);
+
+    // Beats toward the link: a cell starts only while the link is ready, and
+    // its beats take consecutive cycles but for the control slot
+    a_beat_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] && beat[p].sop |-> link_up[p] && cell_ready[p])
+    else $error("spray: plane %0d cell started while its link was not ready", p);
+
+    a_beat_control :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] |-> !frame.control_slot)
+    else $error("spray: plane %0d beat in the control slot", p);
+
+    a_beat_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] && !beat[p].eop |=> beat_valid[p] || frame.control_slot)
+    else $error("spray: plane %0d gap inside a cell", p);
+
+    a_beat_after_control :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] && !beat[p].eop ##1 frame.control_slot |=> beat_valid[p])
+    else $error("spray: plane %0d cell not resumed after the control slot", p);
 
     a_discard_purge :
     assert property (@(posedge clk) disable iff (!rst_n) discard_valid[p] |-> purge[p] && read_valid[p])

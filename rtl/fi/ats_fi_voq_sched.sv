@@ -218,7 +218,10 @@ module ats_fi_voq_sched
   logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read;
   logic                                             balance_pending;
   logic                                             adjust_valid;
+  // The adjusted VOQ is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [     UNICAST_WIDTH-1:0]                    adjust_voq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [     UNICAST_WIDTH-1:0]                    adjust_ahead_voq;
   logic                                             adjust_ahead_valid;
   logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_add;
