@@ -180,8 +180,10 @@ Spray allocator and plane queues (``ats_fi_spray``)
 The spray owns one round-robin pointer per destination over the healthy-plane
 mask (local link UP and PE reachability), the plane queues, the per-plane cell
 read at the plane phase, the header stamp and the release. Its plane side
-drives ``ats_link`` ``tx_beat`` directly, with ``header_stamp_t`` merged into
-beat 0.
+drives ``ats_link`` ``tx_beat`` directly. It merges ``header_stamp_t`` into
+beat 0 and folds the stamped fields into the cell CRC. A cell starts on the
+link only in a cycle where ``tx_cell_ready`` is high, and its eight beats
+follow on consecutive cycles, except that the control slot is skipped.
 
 Entry hub (``ats_fi_entry_rx``, ``ats_fi_entry_tx``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -76,7 +76,7 @@ a new one.
 Engine
 ~~~~~~
 
-The engine runs one operation per cycle through five stages. No operation
+The engine runs one operation per cycle through six stages. No operation
 starts on a queue already in the pipeline, so no stage needs forwarding.
 
 .. list-table::
@@ -86,20 +86,26 @@ starts on a queue already in the pipeline, so no stage needs forwarding.
      - Work
    * - E0
      - Choose the operation: a grant, a due return, or a queue from the
-       service set. Grants and the other two take turns when both wait. Read
-       the state RAM and the engine's tail copy.
+       service set. Grants and the other two take turns when both wait.
+   * - E0r
+     - Read the state RAM and the engine's tail copy from the registered
+       choice
    * - E1
-     - Read the node after the sentinel when the list is not empty
+     - Read the node after the sentinel when the list is not empty. Check
+       the grant against G and R, and take the distance of every step end
+       from G. Read the balance.
    * - E2a
-     - Read the balance and the open step. Take the grant if ahead and within
-       R. Compare every step end with the credit used so far and with the new
-       G.
+     - Read the open step. Compare every step end with the credit used so
+       far and with the new G, count the used ends, and sum the front and
+       returned total for each possible return.
    * - E2b
      - Pop used steps, decide a return, choose the next step (returned cells,
-       then the list, then the open step) and check the window
+       then the list, then the open step) and check the window. Announce the
+       take of the open step.
    * - E3
-     - Write the state RAM and the reported totals, adjust the balance, take
-       the open step, free the node, set flags
+     - Add the returned cells to the kept ends, write the state RAM and the
+       reported totals, adjust the balance, take the open step, free the
+       node, set flags
 
 The state RAM entry of a queue holds the sentinel pointer, R, G, the returned
 cells waiting to be requested, the returned total and a ring of up to eight
@@ -126,6 +132,10 @@ Credit and selection
 
 Balances are 14-bit flops per VOQ with two update ports: the engine adds a
 grant's amount or subtracts a return, and the issue stage takes one credit. A
+take is written in the cycle after its commit, and every read counts a take
+in flight. The engine reads the balance in E1 and gets a take committed in
+that same cycle as a separate bit, which E2a adds to the credit used. The
+balance to adjust is read a cycle ahead, from the E2b stage's queue, and a
 take and an adjustment of the same VOQ in one cycle merge into one write.
 
 .. list-table::
@@ -166,8 +176,9 @@ Entries
 ~~~~~~~
 
 The changed sets are flag sets with a round-robin scanner, one word of 16 per
-cycle. Refresh passes start every ``REFRESH - 16 * NUM_FI - 64`` cycles and
-take at least every other entry slot once started, skipping VOQs never used.
+cycle. Refresh passes start every ``REFRESH`` / 2 cycles, or when the last
+pass ends if that is later, and take at least every other entry slot once
+started, skipping VOQs never used.
 Discard notes are paired in a register when consecutive notes share a flow
 (waiting up to 16 cycles for the second) and queued in a RAM FIFO of
 ``NUM_PLANES * (QUEUE_DEPTH + 16)`` entries, enough for every cell queued or
@@ -187,11 +198,22 @@ Spray structure
    * - ``ats_fi_spray_queue``
      - Plane queue with same-slot pass-through
    * - ``ats_fi_spray_plane``
-     - Read start at the plane's phase, stamp merge, release, discard note
+     - Read start at the plane's phase, stamp merge and CRC fold, beat
+       delivery to the link, release, discard note
    * - ``ats_fi_spray_mcast``
      - Multicast map, hash, epoch, allowance, open segment
    * - ``ats_fi_spray``
      - Health and masks, allocation records, reservations, room
+
+The plane registers each beat before the link. A beat read in the last data
+slot of a frame waits in a hold register through the control slot, so the
+beats of a cell reach the link on consecutive cycles but for the control
+slot, which costs a 258-bit register per plane. The CRC fold is an XOR tree of
+the 21 stamped bits into the 32 CRC bits.
+
+The multicast map block tables the plane of each of the eight hash values
+whenever it takes a map, from a staged copy of the usable set, so a head
+segment's plane is a table lookup of its group hash.
 
 The allocator gives a plane when the scheduler commits, not when the
 descriptor arrives. The plane is kept in an allocation record FIFO (16
@@ -245,11 +267,11 @@ Sizes are for the full build, 64 FIs and 32,768 buffer cells.
      - one push (engine), one pop (close)
    * - Tail RAM, two copies
      - 520 x 16 each
-     - one write (close) to both, one read each (intake, engine E0), same
+     - one write (close) to both, one read each (intake, engine E0r), same
        address bypassed
    * - Engine state RAM
      - 520 x 188
-     - one read (E0), one write (E3), never the same queue
+     - one read (E0r), one write (E3), never the same queue
    * - Sequence RAM
      - 520 x 12
      - one read (S3), one write (S4), same address bypassed
@@ -274,6 +296,47 @@ Sizes are for the full build, 64 FIs and 32,768 buffer cells.
    * - Plane queues (flops)
      - 8 x 56 x 46 unicast, 8 x 8 x 46 multicast
      - one write (arrival), one read per plane in its slot
+
+Timing
+------
+
+Both units meet 450 MHz in ``make synth`` at 64 FIs. Most of the scheduler's
+long paths came from wide reads and decoders hanging off one register: a
+9-bit queue number that selects among 512 balances or flags and also decodes
+into 512 flag writes is slow without repair. The fixes keep the function at
+the ports and add no cycle to the issue of a cell.
+
+.. list-table:: Paths fixed in the RTL
+   :header-rows: 1
+
+   * - Path
+     - Fix
+   * - Engine choice, through the busy compare, to the state and tail reads
+     - The choice is registered (E0r) before the reads, and the busy compare
+       covers six stages.
+   * - Issue commit to the balance write, the sweep's used flags and the
+       service set
+     - The take is written a cycle after the commit and counted by every
+       read in the meantime. The notes of use and exhaustion are registered
+       before the flag sets. The returns in flight, which hold the issue,
+       have a pipeline of their own.
+   * - E3 queue number to the balance adjust
+     - The balance is read a cycle ahead into a register, the merge with a
+       take is decided a cycle ahead, and the write uses its own copy of the
+       queue number.
+   * - Segment intake through the open step and the close to the tail RAM
+     - The open step and the tail flag are read a cycle ahead with the
+       writes of that cycle forwarded, and the engine matches segments a
+       cycle ahead from the intake.
+   * - Engine E2a and E2b
+     - The grant check, the step end distances from G and the sums of each
+       possible return move one stage earlier, and the returned cells are
+       added to the kept ends at commit.
+   * - Flag decoders on the E3 queue number
+     - They take a copy of the queue number, so the registers compared by the
+       pipeline stay lightly loaded.
+   * - Spray multicast head to its plane
+     - The plane of each hash value is tabled when a map is taken.
 
 Assertions
 ----------
@@ -359,7 +422,7 @@ stored cell, the rotation of every destination, the plane of every multicast
 segment and the allowance. Both run in Verilator and in the simulator with all
 checkers bound.
 
-.. list-table:: Unit tests (``make test``, 54 runs, all passing)
+.. list-table:: Unit tests (``make test``, 56 runs, all passing)
    :header-rows: 1
 
    * - Test
@@ -385,8 +448,12 @@ checkers bound.
      - Unused grant returned after 626 cycles with a 600-cycle lifetime,
        requested again, the step in use kept
    * - ``fi_voq_sched_refresh``
-     - Longest gap between refreshes 292 cycles against an interval of 400,
-       new segments requested within 17 cycles, ahead of the sweep
+     - Longest gap between refreshes 223 cycles against an interval of 400,
+       new segments requested within 14 cycles, ahead of the sweep
+   * - ``fi_voq_sched_refresh_full``
+     - 64 FIs, 94 % of data slots used, 12 entries taken per frame: longest
+       gap between refreshes 8,535 cycles against 12,288, longest wait of a
+       changed request 3,194 cycles
    * - ``fi_voq_sched_discard``
      - 40 notes named in 29 entries, 11 of them pairs
    * - ``fi_voq_sched_mcast``
@@ -412,25 +479,38 @@ checkers bound.
    * - ``fi_spray_random``, ``fi_spray8_random``
      - Mixed traffic with transmit backpressure
 
+Every spray test checks each sent cell's header CRC against the
+testbench's own bytewise CRC-32 of the cell as sent, with cells stored as the
+packer stores them (CRC formed with the late fields zero). It also checks that
+beat 0 goes out only while ``tx_cell_ready`` is high, that no beat goes out in
+the control slot and that no data slot inside a cell is left empty. A cell
+refused at beat 0 must be released and is accepted only if the link was not
+ready at some point since its read started.
+
 Not built or limited
 --------------------
 
-* The session restart is not built. The flag bits of every entry are zero.
+* The flag bits of every entry are zero.
 * A return keeps the whole step in use, not just the rest of its segment as the
   protocol model does, so a starved VOQ may hold up to one step of credit.
 * A return happens only when R equals G, and returns at most
   ``REQUEST_WINDOW`` cells at a time.
 * At most eight steps per VOQ may be outstanding, requested or granted but not
   used. A VOQ refused for this alone is woken by each cell it issues.
-* Refresh meets ``REFRESH`` only from ``48 * NUM_FI + 64`` cycles up, more than
-  the register's reset value of 256 at full size, because one entry leaves per
-  cycle and every VOQ has two entries.
+* Refresh at 64 FIs needs ``REFRESH`` of 12,288 cycles or more, because every
+  VOQ has two entries and the hub takes about twelve per frame under full
+  data load. The register's reset value is 256.
+* The session restart is not built on the source side: no session state per
+  peer, no session entries, no quiet time and no flush of the source's totals,
+  sequence numbers and balances.
+* A cell refused at beat 0 by a link that lowered ``tx_cell_ready`` after the
+  read started is lost without a DISCARD entry.
 * The grant queue drops a grant entry when four are waiting. The next refresh
   of that grant replaces it.
 * Multicast: one segment open in the whole FI at a time, a two-cycle gap
   between segment starts, multicast queues of eight cells, and multicast cells
   discarded at a dead plane are not named. Unicast cells carry the current
   epoch.
-* Timing at 450 MHz has not been checked by synthesis. The longest paths by
-  design are the S3 commit (a 512-way balance read and the spray's room) and
-  the engine's E2a compare of eight step ends.
+* Synthesis meets 450 MHz for both units at 64 FIs (``make synth``). The
+  scheduler's tightest paths are the engine's E2b step shift and the S3
+  commit.

@@ -94,14 +94,40 @@ reserved payload bits zero.
      - sequence numbers of unicast cells discarded at a dead plane
      - once for each such cell
 
-Changed entries go before refreshes. Every VOQ that has issued or requested
-since reset has its REQUEST and STATUS sent again at least once per
-``REFRESH`` cycles, provided ``REFRESH`` is at least ``48 * NUM_FI + 64``
-cycles (3,136 at full size, 256 for four FIs) and the entry hub takes an entry
-in every cycle. Cycles in which the hub holds ``ready`` low, or discards go
-first, delay a refresh by as many cycles. A DISCARD entry carries two
-numbers of one destination and class when two discard notes of that flow come
-one after the other, and otherwise one number with ``b_valid`` zero.
+Discards go first, then changed entries, and refreshes take what is left.
+Refreshes are sent in passes over every VOQ that has issued or requested since
+reset, each pass sending the VOQ's REQUEST and STATUS. A pass starts
+``REFRESH`` / 2 cycles after the previous one started, or as soon as the
+previous one ends if that is later. While a pass runs it takes at least every
+other entry the hub accepts, so a changed entry waits behind at most one
+refresh. Every entry is therefore sent again within ``REFRESH`` cycles as long
+as each pass ends within ``REFRESH`` / 2 cycles, that is, as long as the hub
+accepts ``64 * NUM_FI`` scheduler entries in any ``REFRESH`` / 2 cycles,
+discards aside.
+
+At full size with every data slot carrying a cell, each of the eight links
+carries three addressed entries in its control beat of each frame, and the
+hub shares them evenly with the credit scheduler, which leaves twelve
+scheduler entries per 33-cycle frame. The interval that the design meets there
+is 12,288 cycles, and you should set ``REFRESH`` to at least that value in a
+64-FI fabric. The loss timeout and the grant lifetime must be derived from it.
+
+.. list-table:: Refresh at 64 FIs, measured by ``make test`` (``fi_voq_sched_refresh_full``)
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - Load
+     - 94 % of data slots issue a cell, segments of 8 to 16 cells on random
+       VOQs, 12 entries accepted per frame
+   * - Longest time between two sends of one REQUEST or STATUS entry
+     - 8,535 cycles with ``REFRESH`` at 12,288
+   * - Longest wait of a changed REQUEST entry
+     - 3,194 cycles
+
+A DISCARD entry carries two numbers of one destination and class when two
+discard notes of that flow come one after the other, and otherwise one number
+with ``b_valid`` zero.
 
 Planes
 ------
@@ -120,12 +146,32 @@ planes. ``room`` for destination ``d`` holds when the plane its pointer gives
 next has fewer than ``NUM_FI - ceil(NUM_FI/NUM_PLANES)`` cells queued or given
 to it but not yet queued.
 
-Each plane link starts a cell only in data slots whose index is its plane
-number modulo 8, and only while its ``tx_cell_ready`` is high. It sends from
-its unicast queue first and from its multicast queue otherwise. Before beat 0
-goes to the link, the header's ``seq``, ``epoch`` and ``seg_len`` are replaced by
-the stamp and its ``crc`` field is set to zero. The cell is released to the
-buffer manager after its last beat.
+Each plane starts a cell buffer read only in data slots whose index is its
+plane number modulo 8, and only while its link's ``tx_cell_ready`` is high. It
+reads from its unicast queue first and from its multicast queue otherwise. The
+cell is released to the buffer manager after its last beat.
+
+Before beat 0 goes to the link, the header's ``seq``, ``epoch`` and ``seg_len``
+are replaced by the stamp. The stored ``crc`` was formed with these three
+fields zero, and the spray XORs it with ``crc32_chunk_term`` of a header column
+that holds only the stamped fields, so the cell leaves with the CRC of the
+bytes it carries and is not stored again.
+
+The beats follow the link's contract for a cell producer:
+
+* Beat 0 is given to the link only in a cycle where ``tx_cell_ready`` is high
+  and the link is UP.
+* Beats 1 to 7 follow on consecutive cycles. The control slot
+  (``frame.control_slot``) is the one cycle that is skipped, and no beat is
+  given in it.
+* Beat ``b`` of a read started in data slot ``s`` reaches the link in data slot
+  ``s`` + 4 + ``b``.
+
+A cell whose beat 0 finds ``tx_cell_ready`` low or the link not UP is not sent.
+It is released like a sent cell and is not named in a DISCARD entry, so its
+destination recovers it as a lost cell. This can only happen when the link
+lowers ``tx_cell_ready`` between the read start and beat 0, four data slots
+later.
 
 When a link leaves UP, the unicast and multicast cells queued for its plane,
 and those given to it but not yet queued, are discarded in the plane's own
