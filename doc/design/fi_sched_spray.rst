@@ -452,8 +452,8 @@ checkers bound.
        new segments requested within 14 cycles, ahead of the sweep
    * - ``fi_voq_sched_refresh_full``
      - 64 FIs, 94 % of data slots used, 12 entries taken per frame: longest
-       gap between refreshes 8,535 cycles against 12,288, longest wait of a
-       changed request 3,194 cycles
+       gap between refreshes 8,589 cycles against 12,288, longest wait of a
+       changed request 3,194 cycles (the larger of the two simulators)
    * - ``fi_voq_sched_discard``
      - 40 notes named in 29 entries, 11 of them pairs
    * - ``fi_voq_sched_mcast``

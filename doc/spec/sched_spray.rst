@@ -121,9 +121,10 @@ is 12,288 cycles, and you should set ``REFRESH`` to at least that value in a
      - 94 % of data slots issue a cell, segments of 8 to 16 cells on random
        VOQs, 12 entries accepted per frame
    * - Longest time between two sends of one REQUEST or STATUS entry
-     - 8,535 cycles with ``REFRESH`` at 12,288
+     - 8,589 cycles in the simulator and 8,535 in Verilator, with
+       ``REFRESH`` at 12,288
    * - Longest wait of a changed REQUEST entry
-     - 3,194 cycles
+     - 1,068 cycles in the simulator and 3,194 in Verilator
 
 A DISCARD entry carries two numbers of one destination and class when two
 discard notes of that flow come one after the other, and otherwise one number
