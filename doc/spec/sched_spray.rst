@@ -102,14 +102,15 @@ previous one ends if that is later. While a pass runs it takes at least every
 other entry the hub accepts, so a changed entry waits behind at most one
 refresh. Every entry is therefore sent again within ``REFRESH`` cycles as long
 as each pass ends within ``REFRESH`` / 2 cycles, that is, as long as the hub
-accepts ``64 * NUM_FI`` scheduler entries in any ``REFRESH`` / 2 cycles,
-discards aside.
+accepts ``32 * NUM_FI`` scheduler entries, discards aside, in any ``REFRESH``
+/ 2 cycles.
 
 At full size with every data slot carrying a cell, each of the eight links
 carries three addressed entries in its control beat of each frame, and the
 hub shares them evenly with the credit scheduler, which leaves twelve
-scheduler entries per 33-cycle frame. The interval that the design meets there
-is 12,288 cycles, and you should set ``REFRESH`` to at least that value in a
+scheduler entries per 33-cycle frame, or 2,234 in 6,144 cycles against the
+2,048 a pass needs. The interval that the design meets there is therefore
+12,288 cycles, and you should set ``REFRESH`` to at least that value in a
 64-FI fabric. The loss timeout and the grant lifetime must be derived from it.
 
 .. list-table:: Refresh at 64 FIs, measured by ``make test`` (``fi_voq_sched_refresh_full``)
