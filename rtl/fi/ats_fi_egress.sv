@@ -390,6 +390,8 @@ module ats_fi_egress
       .rst_n           (rst_n),
       .pause_threshold (cfg.mcast_pause_threshold),
       .resume_threshold(cfg.mcast_resume_threshold),
+      .total_pause_threshold(cfg.mcast_total_pause_threshold),
+      .total_resume_threshold(cfg.mcast_total_resume_threshold),
       .total_limit     (cfg.total_limit),
       .written_valid   (written_valid),
       .written_mcast   (written_cell.mcast),

@@ -11,6 +11,8 @@ module ats_fi_egress_account
 
     input logic [  CELL_COUNT_WIDTH-1:0] pause_threshold,
     input logic [  CELL_COUNT_WIDTH-1:0] resume_threshold,
+    input logic [  CELL_COUNT_WIDTH-1:0] total_pause_threshold,
+    input logic [  CELL_COUNT_WIDTH-1:0] total_resume_threshold,
     input logic [CREDIT_COUNT_WIDTH-1:0] total_limit,
 
     // Cells written and freed
@@ -44,6 +46,7 @@ module ats_fi_egress_account
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_complete;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
   logic                                              paused_q;
+  logic                                              total_paused_q;
 
   // Unicast cells held per class
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,7 +108,18 @@ module ats_fi_egress_account
     end
   end
 
-  assign paused = {NUM_CLASSES{paused_q}};
+  // Pause every multicast class above the total threshold, which counts the
+  // cells of open segments too
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_paused_q <= 1'b0;
+    end else begin
+      if (!total_paused_q && mcast_held_q > total_pause_threshold) total_paused_q <= 1'b1;
+      else if (total_paused_q && mcast_held_q < total_resume_threshold) total_paused_q <= 1'b0;
+    end
+  end
+
+  assign paused = {NUM_CLASSES{paused_q || total_paused_q}};
   assign unicast_held = unicast_q;
 
   // Credit ends: a loss waits for a cycle without a write

@@ -233,13 +233,15 @@ module ats_fi_egress_pack
   always_comb begin
     for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
       logic [CHUNK_INDEX_WIDTH:0] chunk;
+      logic [CHUNK_INDEX_WIDTH-1:0] position;
       logic [CHUNK_INDEX_WIDTH-1:0] next_end;
       logic is_first;
       chunk    = {1'b0, pos} + (CHUNK_INDEX_WIDTH + 1)'(slot);
       next_end = '0;
       window[slot] = '0;
       window[slot].user = visit.user;
-      window[slot].data = positions[(chunk > (CHUNK_INDEX_WIDTH + 1)'(LAST_CHUNK)) ? 0 : int'(chunk) + 1];
+      position = (chunk > (CHUNK_INDEX_WIDTH + 1)'(LAST_CHUNK)) ? '0 : CHUNK_INDEX_WIDTH'(chunk + 1'b1);
+      window[slot].data = positions[position];
       for (int index = MAX_PACKET_ENDS - 1; index >= 0; index--) begin
         if (3'(index) < header.num_ends && {1'b0, header.ends[index].last_chunk} >= chunk) begin
           next_end = header.ends[index].last_chunk;
@@ -283,13 +285,19 @@ module ats_fi_egress_pack
     end
   end
 
+  // Entries move down by the chunks sent and the window fills in behind
+  // them. The sources are chosen by compare, so no index passes an array.
   always_ff @(posedge clk) begin
     if (emit || take != '0) begin
       for (int index = 0; index < QUEUE_CHUNKS; index++) begin
         if (index < int'(kept)) begin
-          queue_q[index] <= queue_q[index+(emit?int'(emit_chunks) : 0)];
+          for (int source = 0; source < QUEUE_CHUNKS; source++) begin
+            if (source == index + (emit ? int'(emit_chunks) : 0)) queue_q[index] <= queue_q[source];
+          end
         end else if (index - int'(kept) < int'(take)) begin
-          queue_q[index] <= window[index-int'(kept)];
+          for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
+            if (slot == index - int'(kept)) queue_q[index] <= window[slot];
+          end
         end
       end
     end

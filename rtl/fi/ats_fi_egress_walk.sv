@@ -63,6 +63,8 @@ module ats_fi_egress_walk
   logic         [              1:0] look_count_q;
   logic         [CELL_ID_WIDTH-1:0] look_head;
   logic         [CELL_ID_WIDTH-1:0] look_tail;
+  logic signed  [DEFICIT_WIDTH-1:0] current_deficit;
+  logic         [ WEIGHT_WIDTH-1:0] advance_weight;
   logic                             chain_asked_q;
   logic                             last;
   logic                             load_walk;
@@ -83,6 +85,16 @@ module ats_fi_egress_walk
 
   assign want = !next_valid_q && !asked_q;
 
+  // Deficit and weight of a weighted class, read without an index past the six
+  always_comb begin
+    current_deficit = '0;
+    advance_weight  = '0;
+    for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
+      if (current_q == CLASS_WIDTH'(index)) current_deficit = deficit_q[index];
+      if (advance_class == CLASS_WIDTH'(index)) advance_weight = egress_weight[index];
+    end
+  end
+
   always_comb begin
     choose_valid  = 1'b0;
     choose_class  = '0;
@@ -95,7 +107,7 @@ module ats_fi_egress_walk
       choose_valid = 1'b1;
       choose_class = 3'd6;
     end else if (nonempty[NUM_WEIGHTED_CLASSES-1:0] != '0) begin
-      if (nonempty[current_q] && deficit_q[current_q] > 0) begin
+      if (nonempty[current_q] && current_deficit > 0) begin
         choose_valid = 1'b1;
         choose_class = current_q;
       end else begin
@@ -119,18 +131,19 @@ module ats_fi_egress_walk
       for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) deficit_q[index] <= '0;
     end else begin
       if (dequeue_valid || response_valid) asked_q <= dequeue_valid;
-      if (want && !choose_valid && advance) begin
-        if (!nonempty[current_q]) deficit_q[current_q] <= '0;
-        deficit_q[advance_class] <= deficit_q[advance_class] + quantum(
-            egress_weight[advance_class]
-        );
-        current_q <= advance_class;
+      for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
+        if (want && !choose_valid && advance) begin
+          if (!nonempty[current_q] && current_q == CLASS_WIDTH'(index)) deficit_q[index] <= '0;
+          if (advance_class == CLASS_WIDTH'(index)) begin
+            deficit_q[index] <= deficit_q[index] + quantum(advance_weight);
+          end
+        end
+        if (response_valid && !response_desc.discard &&
+            response_desc.user.traffic_class == CLASS_WIDTH'(index)) begin
+          deficit_q[index] <= deficit_q[index] - DEFICIT_WIDTH'(response_desc.chunks);
+        end
       end
-      if (response_valid && !response_desc.discard &&
-          32'(response_desc.user.traffic_class) < NUM_WEIGHTED_CLASSES) begin
-        deficit_q[response_desc.user.traffic_class] <=
-            deficit_q[response_desc.user.traffic_class] - DEFICIT_WIDTH'(response_desc.chunks);
-      end
+      if (want && !choose_valid && advance) current_q <= advance_class;
     end
   end
 
@@ -139,7 +152,12 @@ module ats_fi_egress_walk
   // chain is read ahead of the visits, one link per chain slot.
   // -------------------------------------------------------------------------
   assign look_head = look_q[0];
-  assign look_tail = look_q[look_count_q-1'b1];
+  always_comb begin
+    look_tail = '0;
+    for (int index = 0; index < LOOK_DEPTH; index++) begin
+      if (32'(look_count_q) == index + 1) look_tail = look_q[index];
+    end
+  end
   assign last = walk_last_q == look_head;
   assign pop = visit_granted;
   assign load_walk = next_valid_q && (!walk_valid_q || (pop && last));

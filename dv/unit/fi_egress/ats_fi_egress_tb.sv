@@ -113,6 +113,8 @@ module ats_fi_egress_tb;
   int                  good_unicast_cells = 0;
   int                  bad_cells_sent = 0;
   int                  losses_declared = 0;
+  int                  mcast_cells_sent = 0;
+  int                  sent_at_pause = -1;
 
   // Sources
   int                  next_id = 1;
@@ -370,6 +372,7 @@ module ats_fi_egress_tb;
             cell_good[plane] <= !wire_cell[plane].bad;
             if (wire_cell[plane].bad) bad_cells_sent++;
             else if (wire_cell[plane].header.cell_type == CELL_UNICAST) good_unicast_cells++;
+            else mcast_cells_sent++;
           end
           wire_beat[plane] = index + 1;
           if (wire_beat[plane] == BEATS_PER_CELL) wire_busy[plane] = 1'b0;
@@ -432,6 +435,8 @@ module ats_fi_egress_tb;
       end
       if (credit_end_valid) credit_ends++;
       if (events.loss_declared) losses_declared++;
+      if (paused != '0 && sent_at_pause < 0) sent_at_pause = mcast_cells_sent;
+      if (paused != '0 && paused != '1) fail("multicast pause differs between classes");
     end
   end
 
@@ -785,6 +790,54 @@ module ats_fi_egress_tb;
     wait_drained(100000, "stress");
   endtask
 
+  // Multicast pause at one threshold: every port held, multicast sent until
+  // the pause must be on, then the ports released and the pause must end.
+  // The pause may come only once more cells than the threshold were sent.
+  task automatic pause_round(string name, int threshold, int mix, int packets);
+    int base;
+    $display("[%0d] pause: %s threshold %0d", cycle, name, threshold);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b1;
+    base = mcast_cells_sent;
+    sent_at_pause = -1;
+    // The ports take up to about fifty cells into their own buffers
+    for (int index = 0; mcast_cells_sent - base <= threshold + 90; index++) begin
+      wait_planes(8);
+      send_segment(1'b1, index % NUM_FI, index % 4, index % NUM_CLASSES, packets, mix, -1,
+                   index % NUM_PLANES, 4);
+      while (!planes_idle()) @(posedge clk);
+    end
+    wait_cycles(60);
+    if (paused != '1) begin
+      fail($sformatf("%s: no pause after %0d cells, %0d held, %0d open", name, mcast_cells_sent - base,
+                     u_dut.u_account.mcast_held_q, u_dut.u_account.mcast_open_q));
+    end
+    if (sent_at_pause >= 0 && sent_at_pause - base <= threshold) begin
+      fail($sformatf("%s: pause after only %0d cells", name, sent_at_pause - base));
+    end
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b0;
+    wait_drained(100000, name);
+    wait_cycles(60);
+    if (paused != '0) fail($sformatf("%s: pause still on after the buffer drained", name));
+    $display("[%0d] pause: %s on after %0d cells, off once drained", cycle, name,
+             sent_at_pause - base);
+  endtask
+
+  task automatic run_pause();
+    set_ready(100);
+    // Total threshold: open segments of long packets count
+    cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(4000);
+    cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(3000);
+    cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(120);
+    cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(60);
+    pause_round("total", 120, 4, 2);
+    // Threshold of complete packets: short packets, each complete in its cell
+    cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(100);
+    cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(50);
+    cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(4000);
+    cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(3000);
+    pause_round("complete", 100, 0, 40);
+  endtask
+
   // Reset in mid-traffic, then traffic again from a new session
   task automatic run_reset();
     $display("[%0d] reset: traffic, then a reset while it flows", cycle);
@@ -836,6 +889,8 @@ module ats_fi_egress_tb;
     cfg.total_limit = CREDIT_COUNT_WIDTH'(512);
     cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(200);
     cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(100);
+    cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(576);
+    cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(448);
     for (int port = 0; port < NUM_HOST_PORTS; port++) begin
       port_map[port] = (port + 1) % NUM_HOST_PORTS;
       cfg.port_map[port] = HOST_PORT_WIDTH'(port_map[port]);
@@ -871,6 +926,7 @@ module ats_fi_egress_tb;
         check_credit_ends();
       end
       "shares": run_shares();
+      "pause": run_pause();
       "reset": run_reset();
       "stress": run_stress();
       default: fail($sformatf("unknown test %s", test_name));
