@@ -1,8 +1,8 @@
 FI resequencer and egress design
 ================================
 
-The egress path of the FI writes every good cell of its plane links into one
-egress buffer, puts the cells of each unicast flow back in order, rebuilds
+The egress path of the FI writes the cells of its plane links into one egress
+buffer as their beats arrive, keeps those that pass the cell check, puts the cells of each unicast flow back in order, rebuilds
 packets per flow or per multicast plane, and sends them on the four host ports.
 It is two units. ``ats_fi_egress`` takes the plane links, owns the buffer, the
 reassembly and the host ports, and instantiates ``ats_fi_reseq``, which owns
@@ -73,13 +73,21 @@ Ports
    * - ``cfg``
      - in
      - ``fi_cfg_t``
-     - ``node_id``, ``port_map``, ``egress_weight``, ``loss_timeout``,
-       ``mcast_timeout``, ``mcast_pause_threshold``,
-       ``mcast_resume_threshold`` and ``total_limit``
+     - ``node_id``, ``plane_enable``, ``port_map``, ``egress_weight``,
+       ``loss_timeout``, ``mcast_timeout``, the four multicast thresholds
+       and ``total_limit``
    * - ``link_egress_beat_valid``, ``link_egress_beat``
      - in
      - logic, ``cell_beat_t`` per plane
      - ``rx_beat_valid`` and ``rx_beat`` of each plane link
+   * - ``link_egress_cell_good``
+     - in
+     - logic per plane
+     - ``rx_cell_good`` of each plane link, read with the last beat
+   * - ``link_egress_up``
+     - in
+     - logic per plane
+     - The plane link is UP, for loss rule 2
    * - ``fi_host_t*``
      - out, in
      - as the interface specification
@@ -100,7 +108,7 @@ Ports
    * - ``credit_reseq_discard_valid``, ``credit_reseq_discard``
      - in
      - logic, ``source_discard_t``
-     - Discard entries, taken but not used yet
+     - Discard entries, one or two numbers of one flow
    * - ``egress_link_paused``
      - out
      - 8 bits
@@ -125,21 +133,24 @@ write.
 Cell write
 ----------
 
-Each plane's beats enter a nine-entry flop FIFO. Plane ``p`` may start a cell
-in cycles ``p`` mod 8 of a free-running counter, so the cells that finish on
-several planes in one cycle start their writes in different cycles. A cell
-whose first beat arrives in cycle ``a`` starts between ``a + 1`` and ``a + 8``,
-and its beats leave the FIFO one a cycle from then. At most eight beats of a
-plane wait at a time, which is the worst case of the staging, and the ninth
-entry covers the push in the cycle of a full FIFO. The bound checker asserts
-that the staging never refuses a beat.
+Each plane's beats enter an eleven-entry flop FIFO with the check flag. Plane
+``p`` may start a cell in cycles ``p`` mod 8 of a free-running counter, so the
+cells of several planes start their writes in different cycles. A cell starts
+only once its second beat is staged as well. A cell may pause for one cycle at
+the control slot, and this keeps each later beat ahead of its pop. A cell
+whose first beat arrives in cycle ``a`` starts by ``a + 10``, and its beats
+leave the FIFO one a cycle from then. The bound checker asserts that the
+staging never refuses a beat.
 
-In the start cycle (stage W) the header of beat 0 is checked, a cell is
-allocated and the first beat leaves the FIFO. The write tracker then takes beat
-``b`` from the same FIFO in cycle ``s + b`` and writes it into slice ``b`` in
-cycle ``s + 1 + b``. The cell's record goes to the resequencer, its header
-fields to the header store and its credit end to the account in cycle
-``s + 1``.
+In the start cycle (stage W) the header of beat 0 is checked and a cell is
+allocated. The write tracker takes beat ``b`` from the same FIFO in cycle
+``s + b`` and writes it into slice ``b`` in cycle ``s + 1 + b``, and carries
+the cell's record along. With the last beat, in cycle ``s + 7``, the check
+flag decides. A cell that passed goes to the resequencer, its header fields to
+the header store and its credit end to the account in cycle ``s + 8``. A cell
+that failed becomes its plane's spare: the next cell of that plane is written
+into it rather than into a new one, so a failed cell needs no free port. A
+read in the spare's bank gives way to that write.
 
 Egress buffer
 -------------
@@ -150,7 +161,9 @@ a row, and its beat ``b`` is in slice ``b``. A write or a read that starts in
 cycle ``s`` uses slice ``b`` in cycle ``s + 1 + b``, so accesses that start in
 different cycles never meet, and accesses that start together meet on every
 slice. Per cycle one write and up to two reads may start, in three different
-banks.
+banks. The free cells of a bank are a bitmap, set at reset, and a bank gives
+its lowest free row, found in two steps of sixteen. A free sets its bit, so
+any number of frees fit in a cycle.
 
 Two read streams are needed because the four host ports can together drain
 256 bytes a cycle while a cell holds 240, and because a packet that starts
@@ -175,43 +188,59 @@ into an empty list and the release engine when it moves a head on. Each has
 its own bank of head RAMs (one per plane, indexed by flow), and a fresh flag
 per list says which bank is newer. A load reads both banks and picks.
 
-Append (stages A0 to A2). A0 reads the tail and the flow's expected number. A1
-links the cell behind the tail, or makes it the head of an empty list and sets
-busy and fresh. Two appends to one list are eight cycles apart, because one
-plane starts at most one cell per eight cycles. A2 repairs the one race of the
-scheme: when the release engine pops a list's last cell in the cycle of a link
-onto it, or the next, the busy flag is cleared one cycle late and the link is
-lost. A2 compares the engine's report of such pops with the last two links and
-makes the linked cell a new head instead.
+Append (stages A0 to A2). A0 reads the tail and the list's busy flag, and
+decodes the new cell's number for its link flag. A1 links the cell behind the
+tail, or makes it the head of an empty list, and clears the cell's own link
+flag. A2 registers the new head for the release engine and the head banks,
+writes the tail, and repairs the one race of the scheme: when the release
+engine pops a list's last cell in the cycle of a link onto it, or the next, the
+busy flag is cleared one cycle late and the link is lost. A2 compares the
+engine's report of such pops with the last two links and makes the linked cell
+a new head instead. Two appends to one list are eight cycles apart, because one
+plane starts at most one cell per eight cycles, so the late tail write is never
+read early.
 
-Release engine. A new head that may be released (its number is the flow's
-expected one, or behind it) sets the flow's wake flag unless the flow is held
-by the engine already, in which case the head is merged into the held state. A
-registered round-robin tree over the wake flags and a small FIFO of loss
-declarations feed the load stage, which reads the expected number, the gap
-flag and the eight heads of one flow a cycle. A loaded flow with nothing to do
-is dropped, and the others wait in a three-entry queue. The active flow's
-state is in registers. Each cycle it releases the head whose number is the
-expected one (or drops a head behind it), and the popped cell's link is read.
-In the next cycle the link's data gives that list's new head, so one list can
-release in consecutive cycles, and when the flow has nothing left its state is
-written back while the next loaded flow releases in the same cycle. The engine
-therefore releases one cell a cycle, back to back from one flow and from one
-list. The expected number has three RAM copies, for the load, the append and
-the sweep, written together.
+Release engine. Each head in the engine carries whether a cell has been
+linked behind it. Heads that are loaded look up the link flags, and heads that
+are held note every link made behind them. A new head that may be released
+wakes its flow a cycle later, unless a stage loading the flow holds it already.
+A registered round-robin tree over the wake flags and a small FIFO of loss
+declarations offer one candidate a cycle into a register. The next cycle
+decides it, and the cycle after reads the expected number and the eight heads.
+A loaded flow with nothing to do is dropped, and the others wait in a
+three-entry queue. The active flow's state is in registers. Each cycle it
+releases the head whose number is the expected one (or drops a head behind it),
+and the popped cell's link is read if it has one. In the next cycle the link's
+data gives that list's new head. Only one head can hold the expected number,
+so the new head wins when it holds it, and the other heads are picked from
+registers alone. One list can therefore release in consecutive cycles, and the
+engine releases one cell a cycle, back to back from one flow and from one
+list. A new head joins the active flow after its pick, so it is picked from
+the next cycle. A flow that has nothing left is written back to the head and
+expected-number RAMs two cycles after it left, and its fresh flags are cleared
+in the cycle after that. It is not loaded again until then. Releases go
+through a register into a four-entry output FIFO, and a pop is made only while
+the FIFO has room for it.
 
 Loss sweep. One flow is visited per cycle. A flow with cells waiting is blocked
 on its expected number, and the block RAM keeps that number and the cycle of
-the first visit that saw it. A later visit that finds the same number declares
-it lost once ``loss_timeout`` has passed and the report RAM holds a next number
-ahead of it, by sending a skip to the engine, which applies it only if the flow
-still waits on that number. A declaration therefore never comes from an old
-deadline, and never before the timeout.
+the first visit that saw it. A visit declares the number lost, by sending a
+skip to the engine, when the report RAM holds a next number ahead of it and
+one of these holds: the discard RAM names it, every enabled plane link is
+healthy and every enabled plane's list of the flow holds a cell, or a later
+visit finds the same number after ``loss_timeout``. A plane link is healthy
+once it has been UP for ``loss_timeout`` cycles without a break. The engine
+applies a skip only if the flow still waits on that number and no head holds
+or passes it, so a declaration never comes from an old deadline or a stale
+list. The discard RAM keeps the latest entry of each flow, and a visit removes
+numbers that the flow has passed, its write winning over an entry that arrives
+in the same cycle.
 
-Multicast. Each plane has a context in flops (open segment, next number,
+Multicast. Cells are checked a cycle after they are written. Each plane has a context in flops (open segment, next number,
 source and class, idle counter) and each source its latest epoch. A multicast
 cell is checked in the cycle it is written and gives one event into a FIFO of
-``EGRESS_CELLS + NUM_PLANES`` entries. Every entry but a timeout holds a
+``EGRESS_CELLS + NUM_PLANES + 1`` entries, the last for the register
+before it. Every entry but a timeout holds a
 distinct buffer cell, and a plane has at most one timeout waiting per segment
 start. Unicast releases and multicast events take turns at the output.
 
@@ -276,16 +305,16 @@ RAMs
      - Size
      - Accesses per cycle
    * - Buffer slices
-     - 32 of 256 x 256, ``ats_ram_1rw``
+     - 64 of 256 x 256, ``ats_ram_1rw``
      - One: the write or one of the two reads that reach it
    * - Header store
-     - 1,024 x 55, ``ats_ram_1r1w``
+     - 2,048 x 55, ``ats_ram_1r1w``
      - One write (cell write), one read (R0)
    * - Context RAM
      - 520 x 65
      - One read (R0), one write (R1 or clearing)
    * - Chain RAM, two copies
-     - 1,024 x 11 each
+     - 2,048 x 11 each
      - One write each (R1), one read each (walkers of a port pair, alternate
        cycles)
    * - Descriptor RAM
@@ -299,9 +328,9 @@ RAMs
      - One write, one read
    * - Tail RAM
      - 4,096 x 11
-     - One read (A0), one write (A1)
+     - One read (A0), one write (A2)
    * - Node RAM
-     - 1,024 x 23
+     - 2,048 x 23
      - One write (A1), one read (pop)
    * - Head RAMs, two banks of eight
      - 512 x 23 each
@@ -309,9 +338,9 @@ RAMs
        write (flow leaving), one read (load)
    * - Expected number, three copies
      - 512 x 13 and two of 512 x 12
-     - One write (flow leaving or clearing), one read each
+     - One write (flow written back or clearing), one read each
    * - Multicast event FIFO
-     - 1,032 x 24, in ``ats_fifo_ram``
+     - 2,057 x 24, in ``ats_fifo_ram``
      - One write, one read
    * - Report RAM
      - 512 x 13
@@ -319,33 +348,16 @@ RAMs
    * - Block RAM
      - 512 x 30
      - One read and one write (sweep or clearing)
+   * - Discard RAM
+     - 512 x 26
+     - One read (sweep), one write (entry, sweep or clearing)
 
-Every read of an address written in the same cycle is bypassed. Flop arrays
-are the busy and fresh flags (4,096 each), the link flags (1,024), the wake
-flags (512), the free lists (four of 256 x 8), the staging (eight of 9 x 258)
-and the return slots (four ports of 4 x 8 x 256).
-
-Multicast room
---------------
-
-Multicast must not overflow the buffer before pause takes effect. Take the
-host ports stalled and unicast holding its ``TOTAL_LIMIT`` of 512 cells. When
-the count of complete multicast cells crosses ``MCAST_PAUSE``, each of the
-eight planes may be inside a segment whose packets complete only at its end,
-which is up to 54 cells when short packets precede a 9,216-byte one. These
-cells are not counted yet. Before the pause reaches the PE, each plane may
-start one more segment, which is then sent whole, another 54 cells. The room
-needed above the threshold is therefore 8 x 54 x 2 = 864 cells, 624 with
-39-cell segments.
-
-This cannot be met with 1,024 cells. Unicast leaves 512 cells, and the room
-alone needs 864, so even a threshold of zero falls short. The buffer needs
-512 + ``MCAST_PAUSE`` + 864 cells: 1,415 for a threshold of one 39-cell packet,
-so 1,536 cells (six banks), and 1,760 for the reset value of 384, so 1,792
-cells (seven banks). The RTL takes any ``EGRESS_CELLS`` of three to eight banks
-of 256, but only 1,024 has been run. With 1,024 cells the egress protects
-unicast instead: multicast cells beyond ``EGRESS_CELLS - TOTAL_LIMIT`` are
-dropped and counted, which breaks their segments and discards their packets.
+Every read of an address written in the same cycle is bypassed, and the
+append read of an expected number is made a cycle after its request so that
+its match with the write is known from registers. Flop arrays are the busy and
+fresh flags (4,096 each), the link flags (2,048), the wake flags (512), the
+free bitmaps (eight of 256), the staging (eight of 11 x 259) and the return
+slots (four ports, each eight arrays of 4 x 256, one per beat).
 
 Timing
 ------

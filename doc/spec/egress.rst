@@ -1,25 +1,32 @@
 FI egress behaviour
 ===================
 
-This chapter says what an FI does with the good cells its plane links deliver,
-up to the packets on its four host ports. It completes the host interface and
-cell rules of the interface specification. The registers named here are in the
+This chapter says what an FI does with the cells its plane links deliver, up
+to the packets on its four host ports. It completes the host interface and cell
+rules of the interface specification. The registers named here are in the
 register chapter.
 
 Cells taken
 -----------
 
-A cell is taken when its header has a cell type of unicast or multicast, a
+A plane link hands on the beats of a cell as they arrive, eight beats with at
+most one idle cycle between two of them, and flags with the last beat whether
+the end-to-end cell CRC matched. The egress writes the beats into its buffer
+as they come and decides at the last beat. A cell whose check failed is never
+taken. It is not counted, ends no credit, and its room in the buffer is used
+again by the next cell of the same plane.
+
+A checked cell is taken when its header has a cell type of unicast or multicast, a
 source FI below ``NUM_FI`` and, for unicast, a destination equal to the FI's
 own node number. Any other cell is dropped and counted. A multicast cell is
-also dropped when the multicast cells held reach ``EGRESS_CELLS`` minus
-``TOTAL_LIMIT``, and any cell is dropped when the egress buffer has no free
-cell. Nothing is taken while the FI is initializing.
+also dropped when the multicast cells held one cycle before its decision reach
+``EGRESS_CELLS`` minus ``TOTAL_LIMIT``, and any cell is dropped when the egress
+buffer has no free cell. Nothing is taken while the FI is initializing.
 
-Once the FI is initialized, every unicast cell of a valid source addressed to
-this FI ends its credit, whether it is taken or dropped for room. Its credit end is given to the credit
-scheduler in the cycle after the cell's write is decided, which is at most ten
-cycles after its first beat arrived.
+Once the FI is initialized, every checked unicast cell of a valid source
+addressed to this FI ends its credit, whether it is taken or dropped for room.
+Its credit end is given to the credit scheduler in the cycle after its last
+beat is checked, which is at most 18 cycles after its first beat arrived.
 
 A taken cell is malformed when its boundary fields cannot be true: no data
 chunks, more than four ends, ends not in ascending order, an end at or past
@@ -36,16 +43,33 @@ no number is released twice. A cell whose number is behind the flow's next
 expected number (by 1 to 2,047) is dropped when it becomes the oldest cell of
 its plane for the flow.
 
-When a flow has waited for one number for ``LOSS_TIMEOUT`` cycles, with cells
-behind it present, that number is declared lost, provided the source's last
-reported next number is ahead of it. A declaration ends one credit of the flow.
-The wait is measured from a visit of the loss sweep, which visits every flow
-once per ``NUM_FI`` times 8 cycles, so a number is declared lost no earlier than
-``LOSS_TIMEOUT`` cycles and no later than ``LOSS_TIMEOUT`` plus two sweep
-periods and a few cycles after the flow started to wait for it, as long as the
-report allows it.
-A ``LOSS_TIMEOUT`` of 0 turns declarations off. Discard entries from the
-sources are taken but not yet acted on.
+A flow that waits for its expected number declares that number lost in three
+cases:
+
+#. A discard entry of the source named the number.
+#. Every enabled plane link has been UP for at least ``LOSS_TIMEOUT`` cycles,
+   and the flow has a cell waiting from every enabled plane. Each plane
+   delivers a flow's cells in order, so every plane has passed the number.
+#. The flow has waited for the number for ``LOSS_TIMEOUT`` cycles with cells
+   behind it present.
+
+In every case the number must lie behind the source's last reported next
+number, so a cell that the source has not sent yet is never declared lost. A
+declaration ends one credit of the flow.
+
+The loss sweep visits every flow once per ``NUM_FI`` times 8 cycles (the sweep
+period). A number named by a discard entry, or passed by every plane, is
+declared at the first visit that finds the flow waiting for it. A wait for the
+timeout is measured from a visit, so under rule 3 a number is declared lost no
+earlier than ``LOSS_TIMEOUT`` cycles and no later than ``LOSS_TIMEOUT`` plus
+two sweep periods and a few cycles after the flow started to wait for it, as
+long as the report allows it. A ``LOSS_TIMEOUT`` of 0 turns every declaration
+off.
+
+The egress keeps the numbers of the latest discard entry of each flow, one or
+two. A later entry for the flow replaces them, and a number that the flow has
+passed is forgotten at the next visit. A number that is forgotten or replaced
+before the flow waits for it is declared under rule 2 or 3 instead.
 
 Multicast order
 ---------------
@@ -100,10 +124,59 @@ share a busy port in proportion to their weights over many runs.
 Multicast pause
 ---------------
 
-The egress counts the multicast cells it holds that carry only whole packets,
-that is every multicast cell held except those of packets still open. When
-this count goes above ``MCAST_PAUSE`` the FI pauses all multicast classes on
-all plane links, and when it falls below ``MCAST_RESUME`` it resumes them.
+The egress keeps two counts of the multicast cells it holds. The first counts
+the cells that carry only whole packets, that is every multicast cell held
+except those of packets still open. The second counts every multicast cell
+held, open segments included. The FI pauses every multicast class on every
+plane link (``paused`` of the link-local state) while either count is paused:
+
+.. list-table:: Pause thresholds
+   :header-rows: 1
+
+   * - Count
+     - Pause when above
+     - Resume when below
+   * - Cells of whole packets
+     - ``MCAST_PAUSE``
+     - ``MCAST_RESUME``
+   * - Every multicast cell
+     - ``MCAST_TOTAL_PAUSE``
+     - ``MCAST_TOTAL_RESUME``
+
+Multicast room
+--------------
+
+Multicast must not run out of room while a pause travels to the planes. Take
+the host ports stalled and unicast holding its ``TOTAL_LIMIT`` of 512 cells,
+which leaves 1,536 of the 2,048 cells to multicast. When the total count
+crosses ``MCAST_TOTAL_PAUSE``, each of the eight planes may be inside a
+segment, and before the pause takes effect at a PE output it may start one
+more, which is then sent whole. A segment is at most 54 cells (short packets
+ahead of a 9,216-byte one). The cells that arrive while the pause entry waits
+for its control slot and crosses the link are the pause delay.
+
+.. list-table:: Multicast budget at the reset values
+   :header-rows: 1
+
+   * - Item
+     - Cells
+   * - Egress buffer
+     - 2,048
+   * - Unicast, ``TOTAL_LIMIT``
+     - 512
+   * - Total pause threshold, ``MCAST_TOTAL_PAUSE``
+     - 576
+   * - Two 54-cell segments on each of eight planes
+     - 864
+   * - Pause delay, at most 99 cycles at 32 cells per 33 cycles over eight planes
+     - 96
+   * - Left over
+     - 0
+
+If you raise ``MCAST_TOTAL_PAUSE`` or ``TOTAL_LIMIT``, or the pause delay of
+your fabric is longer, lower the other to keep the sum within 2,048. Multicast
+cells beyond ``EGRESS_CELLS`` minus ``TOTAL_LIMIT`` are dropped and counted,
+which breaks their segments and discards their packets.
 
 Counters toward the credit scheduler
 ------------------------------------
@@ -112,10 +185,21 @@ The egress gives the credit scheduler the unicast cells it holds per class.
 A cell counts from its write until it is freed, which is when its last packet
 has been sent, discarded, or when it is dropped.
 
+New sessions
+------------
+
+When the session with a peer FI is flushed (see the credit protocol chapter),
+the egress forgets that source's flows: their expected numbers, reports and
+discard numbers, and the cells and open packets it holds for them. Complete
+packets already queued for a host port are still sent. Until the quiet time
+has passed, the cells of that source are dropped. After a flush the egress
+sends no credit end for a cell of the old session, whether it is freed,
+dropped or declared lost.
+
 Reset
 -----
 
-After reset the egress clears its state for the larger of 256 cycles and
-``NUM_FI`` times 8 plus ``NUM_PLANES`` cycles. It drops cells that arrive
-before then, and every ``tvalid`` stays low from the reset until a packet is
-ready after it. Packets and cells in flight at a reset are lost.
+After reset the egress clears its state for ``NUM_FI`` times 8 plus
+``NUM_PLANES`` cycles. It drops cells that arrive before then, and every
+``tvalid`` stays low from the reset until a packet is ready after it. Packets
+and cells in flight at a reset are lost.

@@ -93,7 +93,15 @@ module ats_fi_egress_account
   // Multicast may hold what the unicast limit leaves of the buffer
   assign mcast_cap = (CELL_COUNT_WIDTH'(total_limit) >= CELL_COUNT_WIDTH'(EGRESS_CELLS)) ? '0 :
       CELL_COUNT_WIDTH'(EGRESS_CELLS) - CELL_COUNT_WIDTH'(total_limit);
-  assign mcast_full = mcast_held_q >= mcast_cap;
+  // The full flag is registered, so a write decides on the count of the
+  // cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_full <= 1'b0;
+    end else begin
+      if (mcast_full != (mcast_held_q >= mcast_cap)) mcast_full <= mcast_held_q >= mcast_cap;
+    end
+  end
 
   // Pause every multicast class above the threshold of complete packets, resume
   // below the lower one
