@@ -11,6 +11,8 @@ module ats_fi_egress_account
 
     input logic [  CELL_COUNT_WIDTH-1:0] pause_threshold,
     input logic [  CELL_COUNT_WIDTH-1:0] resume_threshold,
+    input logic [  CELL_COUNT_WIDTH-1:0] total_pause_threshold,
+    input logic [  CELL_COUNT_WIDTH-1:0] total_resume_threshold,
     input logic [CREDIT_COUNT_WIDTH-1:0] total_limit,
 
     // Cells written and freed
@@ -44,6 +46,7 @@ module ats_fi_egress_account
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_complete;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
   logic                                              paused_q;
+  logic                                              total_paused_q;
 
   // Unicast cells held per class
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,7 +93,15 @@ module ats_fi_egress_account
   // Multicast may hold what the unicast limit leaves of the buffer
   assign mcast_cap = (CELL_COUNT_WIDTH'(total_limit) >= CELL_COUNT_WIDTH'(EGRESS_CELLS)) ? '0 :
       CELL_COUNT_WIDTH'(EGRESS_CELLS) - CELL_COUNT_WIDTH'(total_limit);
-  assign mcast_full = mcast_held_q >= mcast_cap;
+  // The full flag is registered, so a write decides on the count of the
+  // cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_full <= 1'b0;
+    end else begin
+      if (mcast_full != (mcast_held_q >= mcast_cap)) mcast_full <= mcast_held_q >= mcast_cap;
+    end
+  end
 
   // Pause every multicast class above the threshold of complete packets, resume
   // below the lower one
@@ -105,7 +116,18 @@ module ats_fi_egress_account
     end
   end
 
-  assign paused = {NUM_CLASSES{paused_q}};
+  // Pause every multicast class above the total threshold, which counts the
+  // cells of open segments too
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_paused_q <= 1'b0;
+    end else begin
+      if (!total_paused_q && mcast_held_q > total_pause_threshold) total_paused_q <= 1'b1;
+      else if (total_paused_q && mcast_held_q < total_resume_threshold) total_paused_q <= 1'b0;
+    end
+  end
+
+  assign paused = {NUM_CLASSES{paused_q || total_paused_q}};
   assign unicast_held = unicast_q;
 
   // Credit ends: a loss waits for a cycle without a write
