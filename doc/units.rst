@@ -270,8 +270,8 @@ read by the APB, so that neither waits for the other.
      - FI
      - Loss declared, quiet drop, CRC limit, reassembly timeout, multicast
        room drop, plane queue over bound, credit conservation violated
-     - The egress (loss, reassembly timeout, multicast drop). The others are
-       not connected.
+     - The egress (loss, reassembly timeout, multicast drop) and the credit
+       scheduler (conservation). The others are not connected.
    * - ``pe_input_events_t``, ``pe_output_events_t``, one per link
      - PE
      - Header, elastic, down and full drops, entry drops

@@ -141,13 +141,63 @@ GRANT entries
 
 Every grant writes its flow into a changed set: a FIFO of flow numbers with one
 bit per flow, so a flow is queued once however often it changes. A refresh
-sweep starts every ``REFRESH`` cycles and visits one flow per cycle, sending an
-entry for every flow that has been granted since its last flush. Changed flows
-go first, but a running sweep takes every other slot, so one sweep takes at
-most ``2 * NUM_FI * 8`` cycles under load. The refresh interval is therefore met
-when ``NUM_FI * 8`` is within ``REFRESH``, which holds for up to 32 FIs at the
-reset value of 256. At 64 FIs a sweep lasts at least 512 cycles, and you must
-set ``REFRESH`` to 512 or more to keep the stated interval.
+sweep starts every ``REFRESH`` / 2 cycles, or as soon as the previous one ends
+if it takes longer, and visits one flow per cycle, sending an entry for every
+flow that has been granted since its last flush. Changed flows go first, but a
+running sweep takes every other slot, so one sweep takes at most
+``2 * NUM_FI * 8`` cycles under load, and a changed total waits at most two
+slots for each changed flow queued ahead of it.
+
+A flow is sent once in each sweep, so two of its entries are at most
+``REFRESH`` / 2 plus one sweep apart. The refresh interval therefore holds
+whenever a sweep fits in ``REFRESH`` / 2, which at 64 FIs is
+``REFRESH`` = 1,024 with no changed flows and 2,048 in the worst case, where
+the changed set fills every other slot. The reset value of 256 holds up to 16
+FIs with no changed flows, and up to 8 FIs in the worst case.
+
+.. list-table:: Worst resend time at 64 FIs (``fi_credit_refresh_full_*``)
+   :header-rows: 1
+
+   * - ``REFRESH``
+     - Segments
+     - Worst gap between two entries of a flow
+     - Worst wait of a changed total
+     - Interval met
+   * - 256
+     - 1 cell
+     - 704 cycles
+     - 27 cycles
+     - no
+   * - 512
+     - 1 cell
+     - 709 cycles
+     - 29 cycles
+     - no
+   * - 512
+     - up to 16 cells
+     - 598 cycles
+     - 18 cycles
+     - no
+   * - 1,024
+     - 1 cell
+     - 709 cycles
+     - 29 cycles
+     - yes
+   * - 1,024
+     - up to 16 cells
+     - 598 cycles
+     - 18 cycles
+     - yes
+   * - 2,048
+     - 1 cell
+     - 1,172 cycles
+     - 44 cycles
+     - yes
+
+In these runs every one of the 512 flows has been granted once, one weighted
+flow of every source keeps changing, and the hub takes an entry every cycle.
+The figures were measured with the runner and the simulator, with
+``+test=refresh_full`` and the interval and segment size as plusargs.
 
 Ports
 -----
@@ -210,6 +260,12 @@ Ports
      - out
      - logic
      - An entry arrived in a flush cycle and was not taken
+   * - ``conservation_error``
+     - out
+     - logic
+     - The pool count or a class count of credit outstanding is below zero,
+       which only lost conservation causes. It is a level and feeds error
+       status bit 12.
 
 Entries and credit ends are ignored until ``init_done``. Entries from a source
 at or above ``NUM_FI`` are ignored.
@@ -266,6 +322,12 @@ which shows that no credit was lost.
      - Unchanged grants repeated at the refresh interval
    * - ``fi_credit_flush``
      - One source flushed in mid-traffic
+   * - ``fi_credit_refresh_full_1024``, ``fi_credit_refresh_full_seg16``
+     - 64 FIs: every flow granted once, one flow per source kept changing;
+       no flow waits longer than ``REFRESH`` (1,024) between two entries, and
+       no changed total waits more than two slots per changing flow plus 8
+   * - ``fi_credit_refresh_full_256``
+     - As above at the reset ``REFRESH`` of 256. It fails and is a known issue.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the
@@ -273,4 +335,5 @@ class counts add up to the pool count, that no count underflows, that every
 grant fits the pool, the limits and the cap, that a grant lands on E or R, and
 the GRANT entry handshake.
 
-The tests run at ``NUM_FI = 4`` only.
+The tests run at ``NUM_FI = 4``, except the ``refresh_full`` tests, which use
+``ats_fi_credit_sched_tb_full.f`` and run at ``NUM_FI = 64``.

@@ -612,7 +612,7 @@ Counterexample tests
 
 The models found these faults on the way to the rules above. Each is written
 as a directed test for the fabric testbench, or for the credit scheduler's
-own testbench where it says so. None of them has been run yet.
+own testbench where it says so. Only the last has been written and run.
 
 .. list-table::
    :header-rows: 1
@@ -671,4 +671,4 @@ own testbench where it says so. None of them has been run yet.
        flows.
      - No GRANT entry leaves for that source after the flush, and the pool
        counter returns to zero when all traffic has drained.
-     - Not yet run
+     - ``fi_credit_flush_after_pick``, passes in both simulators

@@ -340,7 +340,8 @@ as zero.
      - A plane queue went over its bound
      - reserved
    * - 12
-     - The hardware saw credit conservation violated
+     - The credit scheduler's pool count or a class count of credit
+       outstanding went below zero, which only lost conservation causes
      - reserved
 
 Counters

@@ -37,7 +37,8 @@ module ats_fi_credit_sched
     output logic                                                    flush_ready,
     // status
     output logic                                                    init_done,
-    output logic                                                    entry_dropped
+    output logic                                                    entry_dropped,
+    output logic                                                    conservation_error
 );
 
   localparam int NUM_FLOWS = NUM_FI * NUM_CLASSES;
@@ -393,7 +394,8 @@ module ats_fi_credit_sched
       .grant_wr_valid         (grant_wr_valid),
       .grant_wr_flow          (grant_wr_flow),
       .grant_wr_total         (grant_wr_total),
-      .grant_wr_flush         (grant_wr_flush)
+      .grant_wr_flush         (grant_wr_flush),
+      .count_underflow        (conservation_error)
   );
 
   ats_fi_credit_sched_report #(

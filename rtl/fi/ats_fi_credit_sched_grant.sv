@@ -67,7 +67,8 @@ module ats_fi_credit_sched_grant
     output logic                                                   grant_wr_valid,
     output logic          [  FLOW_WIDTH-1:0]                       grant_wr_flow,
     output logic          [         CNT-1:0]                       grant_wr_total,
-    output logic                                                   grant_wr_flush
+    output logic                                                   grant_wr_flush,
+    output logic                                                   count_underflow
 );
 
   localparam int USED_WIDTH = CNT + 2;
@@ -541,6 +542,21 @@ module ats_fi_credit_sched_grant
         end
       end
     end
+  end
+
+  // Flag a pool or class count below zero, which only lost conservation causes
+  logic class_below_zero;
+
+  always_comb begin
+    class_below_zero = 1'b0;
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      class_below_zero |= class_out_q[traffic_class][USED_WIDTH-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_underflow <= 1'b0;
+    else count_underflow <= pool_used_q[USED_WIDTH-1] || class_below_zero;
   end
 
 endmodule

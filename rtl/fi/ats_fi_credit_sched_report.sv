@@ -103,7 +103,9 @@ module ats_fi_credit_sched_report
       .count    (changed_count)
   );
 
-  // Start a sweep every refresh interval, or as soon as the last one ends
+  // Start a sweep every half refresh interval, or as soon as the last one
+  // ends. A flow is then resent within the interval whenever a sweep fits in
+  // half of it, wherever the flow falls in the two sweeps.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_active_q <= 1'b0;
@@ -111,7 +113,7 @@ module ats_fi_credit_sched_report
       sweep_timer_q  <= '0;
       sweep_turn_q   <= 1'b0;
     end else begin
-      if (!sweep_active_q && enable && sweep_timer_q >= cfg.refresh_interval) begin
+      if (!sweep_active_q && enable && sweep_timer_q >= (cfg.refresh_interval >> 1)) begin
         sweep_active_q <= 1'b1;
         sweep_flow_q   <= '0;
         sweep_timer_q  <= '0;

@@ -451,6 +451,7 @@ module ats_fi_top
   fi_egress_events_t                            egress_events;
   logic                                         credit_init_done;
   logic                                         credit_entry_dropped;
+  logic                                         credit_conservation_error;
   logic                                         credit_flush_ready;
 
   ats_fi_egress #(
@@ -509,7 +510,8 @@ module ats_fi_top
       .flush_source              ('0),
       .flush_ready               (credit_flush_ready),
       .init_done                 (credit_init_done),
-      .entry_dropped             (credit_entry_dropped)
+      .entry_dropped             (credit_entry_dropped),
+      .conservation_error        (credit_conservation_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -563,10 +565,11 @@ module ats_fi_top
           grant_dropped: sched_grant_dropped
       };
 
-  // Error events; quiet drop, CRC limit, plane queue bound and credit
-  // conservation have no unit output yet and are not connected
+  // Error events; quiet drop, CRC limit and the plane queue bound have no
+  // unit output yet and are not connected
   always_comb begin
     error_events                    = '0;
+    error_events.credit_violation   = credit_conservation_error;
     error_events.loss_declared      = egress_events.loss_declared;
     error_events.reassembly_timeout = egress_events.mcast_timeout;
     error_events.mcast_room_drop    = egress_events.mcast_dropped;

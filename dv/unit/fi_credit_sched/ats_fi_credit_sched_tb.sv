@@ -5,7 +5,11 @@
 module ats_fi_credit_sched_tb;
   import ats_pkg::*;
 
+`ifdef ATS_CREDIT_TB_FULL
+  localparam int NUM_FI = 64;
+`else
   localparam int NUM_FI = 4;
+`endif
   localparam int NUM_FLOWS = NUM_FI * NUM_CLASSES;
   localparam int CNT_MOD = 1 << CREDIT_COUNT_WIDTH;
   localparam int SEQ_MOD = 1 << SEQ_WIDTH;
@@ -37,6 +41,7 @@ module ats_fi_credit_sched_tb;
   logic flush_ready;
   logic init_done;
   logic entry_dropped;
+  logic conservation_error;
 
   ats_fi_credit_sched #(
       .NUM_FI(NUM_FI)
@@ -65,7 +70,8 @@ module ats_fi_credit_sched_tb;
       .flush_source              (flush_source),
       .flush_ready               (flush_ready),
       .init_done                 (init_done),
-      .entry_dropped             (entry_dropped)
+      .entry_dropped             (entry_dropped),
+      .conservation_error        (conservation_error)
   );
 
   always #1 clk = !clk;
@@ -444,6 +450,7 @@ module ats_fi_credit_sched_tb;
         end
       end
       check_limits();
+      if (conservation_error) error("the scheduler flags a credit count below zero");
     end
     if (cycle > WATCHDOG) begin
       $display("ERROR watchdog at cycle %0d", cycle);
@@ -728,6 +735,173 @@ module ats_fi_credit_sched_tb;
     full_pool_check(flow_of(3, 1));
   endtask
 
+  // Resend time of every grant entry at the refresh interval under test.
+  // Each flow is granted once, then kept changing or left alone; the gap
+  // between two entries of a flow and the wait of a changed total are measured
+  // against the interval, from the outputs and the grant write alone.
+  longint last_entry[NUM_FLOWS];
+  longint worst_gap;
+  int worst_gap_flow;
+  longint change_at[NUM_FLOWS];
+  longint worst_change;
+  bit measuring = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && measuring) begin
+      if (credit_hub_entry_valid && credit_hub_entry_ready) begin
+        addr_entry_t body;
+        int f;
+        body = addr_entry_t'(credit_hub_entry.body);
+        f = int'(body.dst_fi) * NUM_CLASSES + int'(body.traffic_class);
+        if (last_entry[f] >= 0 && cycle - last_entry[f] > worst_gap) begin
+          worst_gap = cycle - last_entry[f];
+          worst_gap_flow = f;
+        end
+        last_entry[f] = cycle;
+        if (change_at[f] >= 0) begin
+          if (cycle - change_at[f] > worst_change) worst_change = cycle - change_at[f];
+          change_at[f] = -1;
+        end
+      end
+      if (dut.grant_wr_valid && change_at[dut.grant_wr_flow] < 0) begin
+        change_at[dut.grant_wr_flow] = cycle;
+      end
+    end
+  end
+
+  task automatic test_refresh_full();
+    int interval;
+    int segment;
+    int change_bound;
+    if (!$value$plusargs("interval=%d", interval)) interval = 256;
+    if (!$value$plusargs("segment=%d", segment)) segment = 16;
+    // A changed total waits at most two slots for each changed flow ahead of
+    // it, and one flow of every source keeps changing
+    change_bound = 2 * NUM_FI + 8;
+    cfg.refresh_interval = 16'(interval);
+    traffic_on = 1;
+    send_percent = 100;
+    $display("%0d flows, refresh interval %0d, segments up to %0d cells", NUM_FLOWS, interval,
+             segment);
+
+    // Grant every flow once
+    segment_max = 4;
+    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 4;
+    run(6000);
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      if (grant_seen[f] == 0) error($sformatf("flow %0d never granted", f));
+      last_entry[f] = -1;
+      change_at[f]  = -1;
+    end
+
+    // Keep one weighted flow of every source changing, and measure
+    segment_max = segment;
+    for (int source = 0; source < NUM_FI; source++) begin
+      backlog[flow_of(source, source % 6)] = 1 << 30;
+    end
+    worst_gap = 0;
+    worst_change = 0;
+    measuring = 1;
+    run(8 * interval + 4000);
+    measuring = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      if (last_entry[f] < 0) error($sformatf("flow %0d never resent", f));
+    end
+    $display("%0d grants seen; worst resend time %0d cycles (flow %0d), worst wait of a changed total %0d cycles",
+             grants_seen, worst_gap, worst_gap_flow, worst_change);
+    if (worst_gap > interval) begin
+      error($sformatf("a grant entry waited %0d cycles, over the interval of %0d", worst_gap,
+                      interval));
+    end
+    if (worst_change > change_bound) begin
+      error($sformatf("a changed grant total waited %0d cycles", worst_change));
+    end
+    drain(40000);
+  endtask
+
+  // Grant after a flush (credit protocol chapter, counterexample tests): the
+  // flush comes in the cycle after stage 1 picked a flow of the source
+  int watch_source = -1;
+  int watched_entries = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_source >= 0 && credit_hub_entry_valid && credit_hub_entry_ready) begin
+      addr_entry_t body;
+      grant_payload_t payload;
+      body = addr_entry_t'(credit_hub_entry.body);
+      payload = grant_payload_t'(body.payload);
+      if (int'(body.dst_fi) == watch_source) begin
+        watched_entries++;
+        if (payload.grant_total != '0) begin
+          error($sformatf("grant total %0d sent to flushed source %0d", payload.grant_total,
+                          watch_source));
+        end
+      end
+    end
+  end
+
+  task automatic test_flush_after_pick();
+    int victim;
+    int waited;
+    victim = 1;
+    cfg.credit_pool = 14'd64;
+    traffic_on = 1;
+    check_reports = 0;
+    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 1 << 30;
+    run(2000);
+
+    // Wait for stage 1 to pick a flow of the victim
+    waited = 0;
+    forever begin
+      step();
+      @(negedge clk);
+      if (dut.pick_take && int'(dut.pick_flow) / NUM_CLASSES == victim) break;
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) begin
+        error("stage 1 never picked a flow of the victim");
+        break;
+      end
+    end
+    @(posedge clk);
+    $display("cycle %0d: flush of source %0d in the cycle after its pick", cycle, victim);
+    for (int c = 0; c < NUM_CLASSES; c++) frozen[flow_of(victim, c)] = 1;
+    idle_inputs();
+    flush_valid  <= 1'b1;
+    flush_source <= FI_ID_WIDTH'(victim);
+    @(posedge clk);
+    while (!flush_ready) @(posedge clk);
+    flush_valid <= 1'b0;
+
+    // Entries queued toward the hub before the flush ends may still leave
+    @(posedge clk);
+    while (!flush_ready) @(posedge clk);
+    repeat (8) @(posedge clk);
+    watch_source = victim;
+    run(3000);
+    $display("%0d entries to the flushed source after the flush", watched_entries);
+    watch_source = -1;
+
+    // The source starts again from zero
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int f;
+      f = flow_of(victim, c);
+      req_total[f] = 0;
+      seg_ends[f].delete();
+      grant_seen[f] = 0;
+      sent[f] = 0;
+      ended[f] = 0;
+      returned[f] = 0;
+      history[f].delete();
+      sent_request[f] = 1;
+      sent_status[f] = 1;
+      frozen[f] = 0;
+    end
+    run(3000);
+    drain(20000);
+    full_pool_check(flow_of(victim, 2));
+  endtask
+
   task automatic test_flush();
     int victim;
     victim = 2;
@@ -792,6 +966,8 @@ module ats_fi_credit_sched_tb;
       "strict": test_strict();
       "refresh": test_refresh();
       "flush": test_flush();
+      "flush_after_pick": test_flush_after_pick();
+      "refresh_full": test_refresh_full();
       default: error({"unknown test ", test_name});
     endcase
     idle_inputs();
