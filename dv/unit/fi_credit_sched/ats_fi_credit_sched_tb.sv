@@ -362,9 +362,15 @@ module ats_fi_credit_sched_tb;
         entry = ($urandom_range(1) == 0) ? request_entry(f) : status_entry(f);
         have_entry = 1;
       end
+      // Keep the entry with its own flow, so that a flush of that flow's
+      // source also forgets it and no entry of an old session is repeated
       if (have_entry) begin
-        history[f].push_back(entry);
-        if (history[f].size() > 4) void'(history[f].pop_front());
+        addr_entry_t body;
+        int own;
+        body = addr_entry_t'(entry.body);
+        own  = int'(body.src_fi) * NUM_CLASSES + int'(body.traffic_class);
+        history[own].push_back(entry);
+        if (history[own].size() > 4) void'(history[own].pop_front());
       end
     end
     if (have_entry) begin
