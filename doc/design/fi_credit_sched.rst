@@ -75,7 +75,10 @@ released when its flow is granted or no longer waits on shared room. A flow
 whose smallest target exceeds a static limit, or its own cap, never takes the
 hold. Such a flow waits until its credits end; a target above
 ``SOURCE_CAP``, ``CREDIT_POOL`` or a limit is never granted, so the request
-window of the sources must stay below them.
+window of the sources must stay below them. A strict-priority flow whose smallest target is
+above ``CREDIT_POOL`` or a limit is picked again every cycle and keeps every
+lower flow from being granted, so such a request (a request window set above
+the limits, or an entry of an old session) stops the lower classes.
 
 Pipeline
 --------

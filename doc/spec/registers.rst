@@ -291,8 +291,8 @@ Tables
 Error status
 ------------
 
-A bit of ``ERR_STATUS`` is set in the second cycle after its event is seen at
-the CSR block's inputs, and stays set until software writes one to it. When
+A bit of ``ERR_STATUS`` is set two cycles after its event is seen at the CSR
+block's inputs, and stays set until software writes one to it. When
 an event and a clearing write meet in one cycle, the bit stays set. ``irq`` is
 high while ``ERR_STATUS & ERR_ENABLE`` is not zero. Bits marked reserved read
 as zero.
