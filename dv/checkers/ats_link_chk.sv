@@ -17,6 +17,7 @@ module ats_link_chk
     input logic         tx_entry_ready,
     input logic         rx_beat_valid,
     input cell_beat_t   rx_beat,
+    input logic         rx_cell_good,
     input logic         rx_entry_valid,
     input link_state_e  state,
     input link_events_t events
@@ -25,6 +26,18 @@ module ats_link_chk
   logic [2:0] tx_count_q;
   logic [2:0] rx_count_q;
   logic [2:0] history_q;
+  logic rx_gap_q;
+  logic tx_rule_broken;
+
+  // The producer rule is an assertion, except in the testbench run that
+  // breaks it on purpose and counts what this checker finds
+  bit producer_test;
+  int unsigned producer_faults;
+
+  initial begin
+    producer_test   = $test$plusargs("link_producer_test");
+    producer_faults = 0;
+  end
 
   // Beat positions of the producer and of the delivered cells
   always_ff @(posedge clk or negedge rst_n) begin
@@ -32,28 +45,46 @@ module ats_link_chk
       tx_count_q <= '0;
       rx_count_q <= '0;
       history_q  <= '0;
+      rx_gap_q   <= 1'b0;
     end else begin
-      if (tx_beat_valid) tx_count_q <= tx_count_q + 3'd1;
+      if (tx_beat_valid) begin
+        tx_count_q <= tx_beat.eop ? 3'd0 : tx_count_q + 3'd1;
+      end else if (tx_count_q != '0 && !frame.control_slot) begin
+        tx_count_q <= '0;
+      end
       if (rx_beat_valid) rx_count_q <= rx_count_q + 3'd1;
+      if (rx_beat_valid && rx_beat.eop) begin
+        rx_gap_q <= 1'b0;
+      end else if (!rx_beat_valid && rx_count_q != '0) begin
+        rx_gap_q <= 1'b1;
+      end
       history_q <= (history_q == 3'd7) ? history_q : history_q + 3'd1;
     end
   end
 
-  // Producer
-  a_tx_start_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_beat_valid && tx_count_q == '0 && state == LINK_UP |-> tx_cell_ready)
-  else $error("link: cell started while tx_cell_ready low");
+  // Producer: a cell starts while ready, and its beats follow on
+  // consecutive cycles, the control slot excepted, with sop and eop in place
+  always_comb begin
+    tx_rule_broken = 1'b0;
+    if (state == LINK_UP) begin
+      if (tx_beat_valid && tx_count_q == '0 && !tx_cell_ready) tx_rule_broken = 1'b1;
+      if (!tx_beat_valid && tx_count_q != '0 && !frame.control_slot) tx_rule_broken = 1'b1;
+      if (tx_beat_valid && tx_beat.sop != (tx_count_q == 3'd0)) tx_rule_broken = 1'b1;
+      if (tx_beat_valid && tx_beat.eop != (tx_count_q == 3'd7)) tx_rule_broken = 1'b1;
+    end
+  end
 
-  a_tx_sop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_beat_valid |-> tx_beat.sop == (tx_count_q == 3'd0))
-  else $error("link: producer sop on beat %0d", tx_count_q);
+  always @(posedge clk) begin
+    if (rst_n && producer_test && tx_rule_broken) begin
+      producer_faults <= producer_faults + 1;
+      $display("link: producer rule broken at beat %0d (counted)", tx_count_q);
+    end
+  end
 
-  a_tx_eop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_beat_valid |-> tx_beat.eop == (tx_count_q == 3'd7))
-  else $error("link: producer eop on beat %0d", tx_count_q);
+  a_tx_producer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || producer_test) !tx_rule_broken)
+  else $error("link: producer rule broken at beat %0d (ready %0b, valid %0b, sop %0b, eop %0b)",
+              tx_count_q, tx_cell_ready, tx_beat_valid, tx_beat.sop, tx_beat.eop);
 
   a_ready_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) state != LINK_UP |-> !tx_cell_ready)
@@ -131,9 +162,20 @@ module ats_link_chk
       rx_beat_valid |-> rx_beat.eop == (rx_count_q == 3'd7))
   else $error("link: delivered eop on beat %0d", rx_count_q);
 
-  a_rx_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_count_q != '0 |-> rx_beat_valid)
-  else $error("link: gap inside a delivered cell");
+  a_rx_one_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_gap_q && rx_count_q != '0 |-> rx_beat_valid)
+  else $error("link: more than one gap inside a delivered cell");
+
+  a_rx_good_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_beat_valid && rx_beat.eop |-> !$isunknown(rx_cell_good))
+  else $error("link: unknown rx_cell_good at the last beat");
+
+  a_cell_received :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events.cell_received == (rx_beat_valid && rx_beat.eop && rx_cell_good))
+  else $error("link: cell_received disagrees with the delivered cells");
 
   a_rx_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({rx_beat_valid, rx_entry_valid}))

@@ -3,38 +3,59 @@
 module ats_link_tx_chk
   import ats_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input link_state_e                        state,
-    input logic                               in_valid_i1,
-    input logic                               in_slot_i1,
-    input logic        [BEAT_INDEX_WIDTH-1:0] in_beat_i1,
-    input logic        [                 1:0] full_q,
-    input logic                               send_active_q,
-    input logic                               send_start,
-    input logic                               send_slot_q,
-    input logic        [                 2:0] queue_count_q,
-    input logic        [                 2:0] queue_take
+    input logic              clk,
+    input logic              rst_n,
+    input link_state_e       state,
+    input logic              transmit_on,
+    input logic              tx_cell_ready,
+    input logic              intake_take,
+    input logic              elastic_full,
+    input logic        [2:0] elastic_count_q,
+    input logic              head_valid,
+    input logic              head_sop,
+    input logic              send_start,
+    input logic              send_abort,
+    input logic              head_drop,
+    input logic              send_active_q,
+    input logic              plan_phase_slot,
+    input logic              plan_control_slot,
+    input logic        [2:0] queue_count_q,
+    input logic        [2:0] queue_take
 );
 
-  // Slots
-  a_write_free_slot :
+  // With an obedient producer a beat waits at most two cycles, so the
+  // elastic buffer never holds more than two beats and no cell is cut
+  bit producer_test;
+
+  initial producer_test = $test$plusargs("link_producer_test");
+
+  a_elastic_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || producer_test) elastic_count_q <= 3'd2)
+  else $error("link_tx: elastic buffer holds %0d beats", elastic_count_q);
+
+  a_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || producer_test)
+      state == LINK_UP && transmit_on && $past(transmit_on) && !plan_control_slot |->
+      !send_abort && !head_drop)
+  else $error("link_tx: cell beat missing while a cell is sent");
+
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_take |-> !elastic_full)
+  else $error("link_tx: beat written into a full elastic buffer");
+
+  a_start_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid_i1 && in_beat_i1 != 3'd7 && state == LINK_UP |-> !full_q[in_slot_i1])
-  else $error("link_tx: beat written into a full slot");
+      send_start |-> head_valid && head_sop && plan_phase_slot && !send_active_q)
+  else $error("link_tx: cell started off its phase slot or during another");
 
-  a_start_full :
-  assert property (@(posedge clk) disable iff (!rst_n) send_start |-> full_q[send_slot_q])
-  else $error("link_tx: send started from an empty slot");
-
-  a_no_start_while_sending :
-  assert property (@(posedge clk) disable iff (!rst_n) send_start |-> !send_active_q)
-  else $error("link_tx: send started during a send");
+  a_ready_up :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_cell_ready |-> state == LINK_UP)
+  else $error("link_tx: tx_cell_ready while not UP");
 
   a_empty_when_not_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state != LINK_UP |=> full_q == '0 && !send_active_q)
-  else $error("link_tx: cells kept after the link left UP");
+      state != LINK_UP |=> elastic_count_q == '0 && !send_active_q)
+  else $error("link_tx: beats kept after the link left UP");
 
   // Entry queue
   a_queue_bound :

@@ -344,6 +344,10 @@ module ats_fi_top
   ctrl_entry_t [NUM_PLANES-1:0]       hub_link_entry;
   logic [NUM_PLANES-1:0]              link_rx_beat_valid;
   cell_beat_t [NUM_PLANES-1:0]        link_rx_beat;
+  // Not read until the cell buffer links a cell on its good flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PLANES-1:0]              link_rx_cell_good;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PLANES-1:0]              link_rx_entry_valid;
   ctrl_entry_t [NUM_PLANES-1:0]       link_rx_entry;
   peer_identity_t [NUM_PLANES-1:0]    link_peer;
@@ -371,6 +375,7 @@ module ats_fi_top
         .tx_local      (fi_tx_local),
         .rx_beat_valid (link_rx_beat_valid[plane]),
         .rx_beat       (link_rx_beat[plane]),
+        .rx_cell_good  (link_rx_cell_good[plane]),
         .rx_entry_valid(link_rx_entry_valid[plane]),
         .rx_entry      (link_rx_entry[plane]),
         .rx_local      (link_rx_local[plane]),

@@ -19,6 +19,7 @@ module ats_link
     input  link_local_t    tx_local,
     output logic           rx_beat_valid,
     output cell_beat_t     rx_beat,
+    output logic           rx_cell_good,
     output logic           rx_entry_valid,
     output ctrl_entry_t    rx_entry,
     output link_local_t    rx_local,
@@ -38,6 +39,7 @@ module ats_link
   logic [CONTROL_CRC_LSB-1:0] control_body_r3;
   logic rx_hello_valid;
   hello_body_t rx_hello;
+  logic peer_up;
   logic went_up;
   logic went_down;
   logic cell_sent;
@@ -46,12 +48,15 @@ module ats_link
   logic control_received;
   logic entry_dropped;
 
+  assign peer_up = (rx_hello.state == LINK_UP);
+
   ats_link_tx u_tx (
       .clk           (clk),
       .rst_n         (rst_n),
       .frame         (frame),
       .cfg           (cfg),
       .state         (state_q),
+      .peer_up       (peer_up),
       .rx_lock_r1    (rx_lock_r1),
       .link_pcs_tx   (link_pcs_tx),
       .tx_cell_ready (tx_cell_ready),
@@ -78,6 +83,7 @@ module ats_link
       .control_body_r3 (control_body_r3),
       .rx_beat_valid   (rx_beat_valid),
       .rx_beat         (rx_beat),
+      .rx_cell_good    (rx_cell_good),
       .cell_received   (cell_received),
       .control_received(control_received)
   );

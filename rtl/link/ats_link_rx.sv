@@ -1,4 +1,4 @@
-// Plane link receiver: framing, CRC check and cell delivery
+// Plane link receiver
 
 module ats_link_rx
   import ats_pkg::*;
@@ -15,13 +15,13 @@ module ats_link_rx
     output logic       [CONTROL_CRC_LSB-1:0] control_body_r3,
     output logic                             rx_beat_valid,
     output cell_beat_t                       rx_beat,
+    output logic                             rx_cell_good,
     output logic                             cell_received,
     output logic                             control_received
 );
 
   import ats_crc32_pkg::crc32_update256;
 
-  localparam int unsigned SLOTS = 2;
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
 
   // ---------------------------------------------------------------------------
@@ -68,6 +68,7 @@ module ats_link_rx
   logic take_control;
   logic [BEAT_INDEX_WIDTH-1:0] take_beat;
   logic framing_error;
+  logic cut;
   logic in_cell_next;
   logic [BEAT_INDEX_WIDTH-1:0] next_beat_next;
   logic control_in_cell_next;
@@ -81,6 +82,7 @@ module ats_link_rx
     take_control = 1'b0;
     take_beat = '0;
     framing_error = 1'b0;
+    cut = 1'b0;
     in_cell_next = in_cell_q;
     next_beat_next = next_beat_q;
     control_in_cell_next = control_in_cell_q;
@@ -89,19 +91,22 @@ module ats_link_rx
       discard_next = in_cell_q;
       if (in_cell_q) begin
         framing_error = 1'b1;
-        in_cell_next  = 1'b0;
+        cut = 1'b1;
+        in_cell_next = 1'b0;
       end
     end else if (control_r1) begin
       take_control = 1'b1;
       if (in_cell_q && control_in_cell_q) begin
         framing_error = 1'b1;
-        in_cell_next  = 1'b0;
+        cut = 1'b1;
+        in_cell_next = 1'b0;
         discard_next  = 1'b1;
       end else if (in_cell_q) begin
         control_in_cell_next = 1'b1;
       end
     end else if (sop_r1) begin
       framing_error = in_cell_q;
+      cut = in_cell_q;
       take_cell = 1'b1;
       take_beat = '0;
       in_cell_next = 1'b1;
@@ -138,6 +143,7 @@ module ats_link_rx
   logic [BEAT_INDEX_WIDTH-1:0] beat_r2;
   logic [BEAT_WIDTH-1:0] data_r2;
   logic framing_error_r2;
+  logic cut_r2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,10 +151,12 @@ module ats_link_rx
       control_r2 <= 1'b0;
       beat_r2 <= '0;
       framing_error_r2 <= 1'b0;
+      cut_r2 <= 1'b0;
     end else begin
       cell_r2 <= take_cell;
       control_r2 <= take_control;
       framing_error_r2 <= framing_error;
+      cut_r2 <= cut;
       if (take_cell) beat_r2 <= take_beat;
     end
   end
@@ -158,7 +166,7 @@ module ats_link_rx
   end
 
   // ---------------------------------------------------------------------------
-  // CRC, cell store and check
+  // CRC check over the beats as they pass
   // ---------------------------------------------------------------------------
   logic [BEAT_WIDTH-1:0] crc_data;
   logic [31:0] crc_seed;
@@ -166,11 +174,9 @@ module ats_link_rx
   logic [31:0] run_crc_q;
   logic [31:0] header_crc_q;
   logic [31:0] header_crc;
-  logic store_slot_q;
   logic cell_end;
   logic cell_good;
   logic control_good;
-  logic [BEAT_WIDTH-1:0] cell_mem_q[SLOTS][BEATS_PER_CELL];
 
   // One XOR tree serves cell beats and control beats
   always_comb begin
@@ -193,18 +199,61 @@ module ats_link_rx
     if (!rst_n) begin
       run_crc_q <= '0;
       header_crc_q <= '0;
-      store_slot_q <= 1'b0;
     end else begin
       if (cell_r2) run_crc_q <= crc_value;
       if (cell_r2 && beat_r2 == '0) header_crc_q <= data_r2[HEADER_CRC_LSB+:32];
-      if (cell_good && rx_accept) store_slot_q <= !store_slot_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cell_r2) cell_mem_q[store_slot_q][beat_r2] <= data_r2;
+  // ---------------------------------------------------------------------------
+  // Delivery: beats pass on as they arrive, and a cut cell is filled up
+  // ---------------------------------------------------------------------------
+  logic out_open_q;
+  logic [BEAT_INDEX_WIDTH-1:0] out_beat_q;
+  logic fill_q;
+  logic deliver_q;
+  logic lost_q;
+  logic fill_now;
+  logic cell_start;
+  logic start_deliver;
+  logic start_lost;
+  logic pass_now;
+
+  // A cut of the open cell starts the fill in the same cycle. A cell that
+  // starts while the fill runs has no room on the output and is lost.
+  assign fill_now = fill_q || (cut_r2 && out_open_q);
+  assign cell_start = cell_r2 && (beat_r2 == '0);
+  assign start_lost = cell_start && fill_now;
+  assign start_deliver = cell_start && !fill_now && rx_accept;
+  assign pass_now = start_deliver || (!fill_now && cell_r2 && beat_r2 != '0 && deliver_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_open_q <= 1'b0;
+      out_beat_q <= '0;
+      fill_q <= 1'b0;
+      deliver_q <= 1'b0;
+      lost_q <= 1'b0;
+    end else begin
+      if (fill_now) begin
+        out_open_q <= (out_beat_q != LAST_BEAT);
+        out_beat_q <= out_beat_q + 1'b1;
+        fill_q <= (out_beat_q != LAST_BEAT);
+      end else if (pass_now) begin
+        out_open_q <= (beat_r2 != LAST_BEAT);
+        out_beat_q <= beat_r2 + 1'b1;
+      end
+      if (cell_start) begin
+        deliver_q <= start_deliver;
+        lost_q <= start_lost;
+      end else if (cut_r2 || cell_end) begin
+        deliver_q <= 1'b0;
+        lost_q <= 1'b0;
+      end
+    end
   end
 
+  // Errors: a bad or lost cell at its end, a bad control beat
   logic crc_error_r3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,7 +262,7 @@ module ats_link_rx
       control_valid_r3 <= 1'b0;
       control_received <= 1'b0;
     end else begin
-      crc_error_r3 <= (cell_end && !cell_good) || (control_r2 && !control_good);
+      crc_error_r3 <= (cell_end && (!cell_good || lost_q)) || (control_r2 && !control_good);
       control_valid_r3 <= control_good;
       control_received <= control_good;
     end
@@ -225,57 +274,45 @@ module ats_link_rx
 
   assign rx_error_count = 2'(framing_error_r2) + 2'(crc_error_r3);
 
-  // ---------------------------------------------------------------------------
-  // Deliver a good cell on eight consecutive cycles
-  // ---------------------------------------------------------------------------
-  logic deliver_active_q;
-  logic deliver_slot_q;
-  logic [BEAT_INDEX_WIDTH-1:0] deliver_beat_q;
+  // Output register
   logic rx_beat_valid_q;
   logic rx_beat_sop_q;
   logic rx_beat_eop_q;
+  logic rx_cell_good_q;
   logic [BEAT_WIDTH-1:0] rx_beat_data_q;
   logic cell_received_q;
+  logic out_eop;
+  logic out_good;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deliver_active_q <= 1'b0;
-      deliver_slot_q   <= 1'b0;
-      deliver_beat_q   <= '0;
-      cell_received_q  <= 1'b0;
-    end else begin
-      cell_received_q <= cell_good && rx_accept;
-      if (cell_good && rx_accept) begin
-        deliver_active_q <= 1'b1;
-        deliver_slot_q   <= store_slot_q;
-        deliver_beat_q   <= '0;
-      end else if (deliver_active_q) begin
-        deliver_active_q <= (deliver_beat_q != LAST_BEAT);
-        deliver_beat_q   <= deliver_beat_q + 1'b1;
-      end
-    end
-  end
+  assign out_eop  = fill_now ? (out_beat_q == LAST_BEAT) : cell_end;
+  assign out_good = !fill_now && cell_good && rx_accept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_beat_valid_q <= 1'b0;
-      rx_beat_sop_q   <= 1'b0;
-      rx_beat_eop_q   <= 1'b0;
+      rx_beat_sop_q <= 1'b0;
+      rx_beat_eop_q <= 1'b0;
+      rx_cell_good_q <= 1'b0;
+      cell_received_q <= 1'b0;
     end else begin
-      rx_beat_valid_q <= deliver_active_q;
-      if (deliver_active_q) begin
-        rx_beat_sop_q <= (deliver_beat_q == '0);
-        rx_beat_eop_q <= (deliver_beat_q == LAST_BEAT);
+      rx_beat_valid_q <= fill_now || pass_now;
+      cell_received_q <= pass_now && out_good;
+      if (fill_now || pass_now) begin
+        rx_beat_sop_q <= !fill_now && cell_start;
+        rx_beat_eop_q <= out_eop;
+        rx_cell_good_q <= out_good;
       end
     end
   end
 
+  // Filler beats carry whatever the receive register holds
   always_ff @(posedge clk) begin
-    if (deliver_active_q) rx_beat_data_q <= cell_mem_q[deliver_slot_q][deliver_beat_q];
+    if (fill_now || pass_now) rx_beat_data_q <= data_r2;
   end
 
   assign rx_beat_valid = rx_beat_valid_q;
   assign rx_beat = '{sop: rx_beat_sop_q, eop: rx_beat_eop_q, data: rx_beat_data_q};
+  assign rx_cell_good = rx_cell_good_q;
   assign cell_received = cell_received_q;
 
 endmodule

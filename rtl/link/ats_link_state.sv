@@ -27,6 +27,9 @@ module ats_link_state
   localparam int unsigned HOLD_WIDTH = 6;
   localparam logic [SILENCE_WIDTH-1:0] SILENCE_LAST = SILENCE_WIDTH'(LINK_SILENCE_LIMIT - 1);
   localparam logic [HOLD_WIDTH-1:0] HOLD_LAST = HOLD_WIDTH'(FRAME_CYCLES - 1);
+  localparam int unsigned WINDOW_BUCKETS = 8;
+  localparam int unsigned BUCKET_LENGTH_WIDTH = 14;
+  localparam int unsigned ERROR_SUM_WIDTH = 9;
 
   link_state_e state_q;
   link_state_e state_next;
@@ -34,11 +37,6 @@ module ats_link_state
   logic hold_done_q;
   logic [SILENCE_WIDTH-1:0] silence_q;
   logic silence_trip;
-  logic window_open_q;
-  logic [15:0] window_age_q;
-  logic window_last;
-  logic [8:0] error_total_q;
-  logic [8:0] error_sum;
   logic crc_trip;
   logic [1:0] hello_count_q;
   logic hello_good;
@@ -62,35 +60,55 @@ module ats_link_state
     end
   end
 
-  // CRC error window, opened by the first error and closed after the window
-  assign error_sum = error_total_q + 9'(rx_error_count);
-  assign window_last = window_open_q && (window_age_q == cfg.crc_error_window - 16'd1);
+  // CRC error window, slid in eight buckets. The sum covers the open bucket
+  // and the eight before it, so any run of crc_error_window cycles is inside
+  // it and no error older than nine buckets is counted.
+  logic [BUCKET_LENGTH_WIDTH-1:0] bucket_length_q;
+  logic [BUCKET_LENGTH_WIDTH-1:0] bucket_age_q;
+  logic [ERROR_SUM_WIDTH-1:0] bucket_q[WINDOW_BUCKETS+1];
+  logic [ERROR_SUM_WIDTH-1:0] window_sum_q;
+  logic [ERROR_SUM_WIDTH-1:0] error_sum;
+  logic bucket_last;
+
+  // Bucket length, crc_error_window / 8 rounded up, with 0 read as 65,536
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_length_q <= BUCKET_LENGTH_WIDTH'(1);
+    end else begin
+      if (cfg.crc_error_window == '0) begin
+        bucket_length_q <= BUCKET_LENGTH_WIDTH'(17'h1_0000 >> 3);
+      end else begin
+        bucket_length_q <= BUCKET_LENGTH_WIDTH'((17'(cfg.crc_error_window) + 17'd7) >> 3);
+      end
+    end
+  end
+
+  assign bucket_last = (bucket_age_q >= bucket_length_q - 1'b1);
+  assign error_sum = window_sum_q + ERROR_SUM_WIDTH'(rx_error_count);
   assign crc_trip = (cfg.crc_error_limit != '0) && (rx_error_count != '0) &&
-      (error_sum >= 9'(cfg.crc_error_limit));
+      (error_sum >= ERROR_SUM_WIDTH'(cfg.crc_error_limit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_open_q <= 1'b0;
-      window_age_q  <= '0;
-      error_total_q <= '0;
+      bucket_age_q <= '0;
+      window_sum_q <= '0;
+      for (int b = 0; b <= WINDOW_BUCKETS; b++) bucket_q[b] <= '0;
     end else begin
-      if (!live) begin
-        window_open_q <= 1'b0;
-        window_age_q  <= '0;
-        error_total_q <= '0;
-      end else if (window_open_q) begin
-        if (window_last) begin
-          window_open_q <= 1'b0;
-          window_age_q  <= '0;
-          error_total_q <= '0;
-        end else begin
-          window_age_q  <= window_age_q + 16'd1;
-          error_total_q <= error_sum;
+      if (!live || cfg.crc_error_limit == '0) begin
+        bucket_age_q <= '0;
+        window_sum_q <= '0;
+        for (int b = 0; b <= WINDOW_BUCKETS; b++) bucket_q[b] <= '0;
+      end else if (bucket_last) begin
+        bucket_age_q <= '0;
+        window_sum_q <= error_sum - bucket_q[WINDOW_BUCKETS];
+        bucket_q[0] <= ERROR_SUM_WIDTH'(rx_error_count);
+        for (int b = 1; b <= WINDOW_BUCKETS; b++) bucket_q[b] <= bucket_q[b-1];
+      end else begin
+        bucket_age_q <= bucket_age_q + 1'b1;
+        if (rx_error_count != '0) begin
+          window_sum_q <= error_sum;
+          bucket_q[0]  <= bucket_q[0] + ERROR_SUM_WIDTH'(rx_error_count);
         end
-      end else if (rx_error_count != '0) begin
-        window_open_q <= 1'b1;
-        window_age_q  <= 16'd1;
-        error_total_q <= 9'(rx_error_count);
       end
     end
   end

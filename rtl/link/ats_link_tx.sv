@@ -11,11 +11,12 @@ module ats_link_tx
     input  link_cfg_t   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  link_state_e state,
+    input  logic        peer_up,
     input  logic        rx_lock_r1,
     output pcs_beat_t   link_pcs_tx,
     output logic        tx_cell_ready,
     input  logic        tx_beat_valid,
-    // Beats are counted, and sop and eop are checked by assertions only
+    // The eop flag is checked by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input  cell_beat_t  tx_beat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,10 +30,13 @@ module ats_link_tx
 
   import ats_crc32_pkg::crc32_update256;
 
-  localparam int unsigned SLOTS = 2;
+  localparam int unsigned ELASTIC_DEPTH = 4;
+  localparam int unsigned ELASTIC_INDEX_WIDTH = 2;
+  localparam int unsigned ELASTIC_COUNT_WIDTH = 3;
   localparam int unsigned QUEUE_DEPTH = ENTRIES_PER_BEAT;
   localparam int unsigned QUEUE_COUNT_WIDTH = 3;
   localparam int unsigned SLOT_ENTRY_LIMIT = ENTRIES_PER_BEAT - 1;
+  localparam int unsigned READY_LEAD = 3;
   localparam logic [5:0] PLAN_CONTROL_CYCLE = 6'(CONTROL_SLOT_CYCLE - 2);
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
   localparam int unsigned QUEUE_INDEX_WIDTH = $clog2(QUEUE_DEPTH);
@@ -53,111 +57,79 @@ module ats_link_tx
   // ---------------------------------------------------------------------------
   // Cell intake
   // ---------------------------------------------------------------------------
-  logic [BEAT_INDEX_WIDTH-1:0] fill_beat_q;
-  logic fill_slot_q;
-  logic fill_drop_q;
-  logic fill_last;
-  logic fill_keep;
-  logic [SLOTS-1:0] full_q;
-  logic filling;
+  // Ready three data slots before each phase slot: beat 0 taken then leaves on
+  // the phase slot, and later beats never wait more than a cycle
+  logic [BEAT_INDEX_WIDTH-1:0] ready_index;
 
-  logic in_valid_i1;
-  logic [BEAT_WIDTH-1:0] in_data_i1;
-  logic in_slot_i1;
-  logic [BEAT_INDEX_WIDTH-1:0] in_beat_i1;
+  assign ready_index = frame.data_slot_index[BEAT_INDEX_WIDTH-1:0] + BEAT_INDEX_WIDTH'(READY_LEAD);
+  assign tx_cell_ready = up && frame.data_slot && (ready_index == cfg.link_id[BEAT_INDEX_WIDTH-1:0]);
 
-  logic [BEAT_WIDTH-1:0] cell_mem_q[SLOTS][BEATS_PER_CELL];
-  logic [31:0] cell_crc_q[SLOTS];
-  logic [31:0] run_crc_q;
-  logic [31:0] run_crc_next;
-  logic [BEAT_WIDTH-1:0] in_data_masked;
+  // Take a cell only from a sop offered while ready, then its next seven beats
+  logic intake_open_q;
+  logic [BEAT_INDEX_WIDTH-1:0] intake_beat_q;
+  logic elastic_full;
+  logic intake_sop;
+  logic intake_more;
+  logic intake_take;
 
-  logic send_active_q;
-  logic send_slot_q;
-  logic [BEAT_INDEX_WIDTH-1:0] send_beat_q;
-  logic send_start;
-
-  // Producer side: the beat counter runs at the port, the data lands a cycle later
-  assign filling   = (fill_beat_q != '0);
-  assign fill_last = tx_beat_valid && (fill_beat_q == LAST_BEAT);
-  assign fill_keep = fill_last && up && !fill_drop_q;
+  assign intake_sop  = tx_beat_valid && tx_beat.sop && tx_cell_ready;
+  assign intake_more = tx_beat_valid && !tx_beat.sop && intake_open_q;
+  assign intake_take = (intake_sop || intake_more) && !elastic_full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_beat_q <= '0;
-      fill_slot_q <= 1'b0;
-      fill_drop_q <= 1'b0;
+      intake_open_q <= 1'b0;
+      intake_beat_q <= '0;
     end else begin
-      if (tx_beat_valid) fill_beat_q <= fill_beat_q + 1'b1;
-      if (fill_keep) fill_slot_q <= !fill_slot_q;
-      if (fill_last) begin
-        fill_drop_q <= 1'b0;
-      end else if (!up && (filling || tx_beat_valid)) begin
-        fill_drop_q <= 1'b1;
+      if (!up || (tx_beat_valid && !intake_take)) begin
+        intake_open_q <= 1'b0;
+      end else if (intake_sop) begin
+        intake_open_q <= 1'b1;
+        intake_beat_q <= BEAT_INDEX_WIDTH'(1);
+      end else if (intake_more) begin
+        intake_open_q <= (intake_beat_q != LAST_BEAT);
+        intake_beat_q <= intake_beat_q + 1'b1;
       end
     end
   end
 
-  // Ready for one more whole cell: at most one slot full or filling. A new cell
-  // may go into the slot being sent, because its full flag clears when the
-  // send is planned and each beat lands a cycle after the port, so every write
-  // trails the read of the same beat.
-  assign tx_cell_ready = up && !((full_q[0] && full_q[1]) || (filling && (full_q[0] || full_q[1])));
+  // Elastic buffer: beats wait here for at most two cycles
+  logic [BEAT_WIDTH-1:0] elastic_data_q[ELASTIC_DEPTH];
+  logic [ELASTIC_DEPTH-1:0] elastic_sop_q;
+  logic [ELASTIC_INDEX_WIDTH-1:0] elastic_write_q;
+  logic [ELASTIC_INDEX_WIDTH-1:0] elastic_read_q;
+  logic [ELASTIC_COUNT_WIDTH-1:0] elastic_count_q;
+  logic elastic_pop;
+  logic head_valid;
+  logic head_sop;
 
-  // Capture the beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_i1 <= 1'b0;
-      in_slot_i1  <= 1'b0;
-      in_beat_i1  <= '0;
-    end else begin
-      in_valid_i1 <= tx_beat_valid;
-      if (tx_beat_valid) begin
-        in_slot_i1 <= fill_slot_q;
-        in_beat_i1 <= fill_beat_q;
-      end
-    end
-  end
+  assign elastic_full = (elastic_count_q == ELASTIC_COUNT_WIDTH'(ELASTIC_DEPTH));
+  assign head_valid = (elastic_count_q != '0);
+  assign head_sop = elastic_sop_q[elastic_read_q];
 
+  // A popped entry is read one cycle later by the builder. It cannot be
+  // overwritten in between, because a write needs a free entry and the
+  // write pointer only reaches the popped one through a full buffer.
   always_ff @(posedge clk) begin
-    if (tx_beat_valid) in_data_i1 <= tx_beat.data;
+    if (intake_take) elastic_data_q[elastic_write_q] <= tx_beat.data;
   end
-
-  // Clear the header CRC field
-  always_comb begin
-    in_data_masked = in_data_i1;
-    if (in_beat_i1 == '0) in_data_masked[HEADER_CRC_LSB+:32] = '0;
-  end
-
-  // Running CRC, one beat per cycle
-  assign run_crc_next = crc32_update256((in_beat_i1 == '0) ? 32'h0 : run_crc_q, in_data_masked);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_crc_q <= '0;
+      elastic_sop_q   <= '0;
+      elastic_write_q <= '0;
+      elastic_read_q  <= '0;
+      elastic_count_q <= '0;
     end else begin
-      if (in_valid_i1) run_crc_q <= run_crc_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid_i1) cell_mem_q[in_slot_i1][in_beat_i1] <= in_data_masked;
-    if (in_valid_i1 && in_beat_i1 == LAST_BEAT) cell_crc_q[in_slot_i1] <= run_crc_next;
-  end
-
-  // Slot flags: set when the last beat arrives at the port, cleared when the
-  // send starts, and all cleared while the link is not UP
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      full_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (!up) begin
-          full_q[s] <= 1'b0;
-        end else if (fill_keep && fill_slot_q == 1'(s)) begin
-          full_q[s] <= 1'b1;
-        end else if (send_start && send_slot_q == 1'(s)) begin
-          full_q[s] <= 1'b0;
+      if (intake_take) elastic_sop_q[elastic_write_q] <= tx_beat.sop;
+      if (!up) begin
+        elastic_count_q <= '0;
+        elastic_read_q  <= elastic_write_q;
+      end else begin
+        if (intake_take) elastic_write_q <= elastic_write_q + 1'b1;
+        if (elastic_pop) elastic_read_q <= elastic_read_q + 1'b1;
+        if (intake_take != elastic_pop) begin
+          elastic_count_q <= intake_take ? elastic_count_q + 1'b1 : elastic_count_q - 1'b1;
         end
       end
     end
@@ -218,55 +190,23 @@ module ats_link_tx
   // ---------------------------------------------------------------------------
   // Link-local entries
   // ---------------------------------------------------------------------------
-  link_local_t tx_local_q;
   ctrl_entry_t local_entry[ENTRIES_PER_BEAT];
-  hello_body_t hello;
-  pause_body_t pause;
-  reach_body_t reach_low;
-  reach_body_t reach_high;
-  allow_body_t allow;
-  logic [1:0] rotation_q;
-  logic [1:0] local_mask;
+  logic [ENTRIES_PER_BEAT-1:0] local_valid;
+  logic [1:0] local_index[ENTRIES_PER_BEAT];
+  logic [ENTRIES_PER_BEAT-1:0] local_sent;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_local_q <= '0;
-    end else begin
-      if (tx_local != tx_local_q) tx_local_q <= tx_local;
-    end
-  end
-
-  // Build the entries
-  always_comb begin
-    hello = '0;
-    hello.state = state;
-    hello.is_pe = cfg.is_pe;
-    hello.node_id = cfg.node_id;
-    hello.plane_id = cfg.plane_id;
-    hello.link_id = cfg.link_id;
-    pause = '0;
-    pause.paused = tx_local_q.paused;
-    reach_low = '0;
-    reach_low.half = 1'b0;
-    reach_low.reachable = tx_local_q.reachable[31:0];
-    reach_high = '0;
-    reach_high.half = 1'b1;
-    reach_high.reachable = tx_local_q.reachable[63:32];
-    allow = '0;
-    allow.allow_total = tx_local_q.allow_total;
-    local_entry[0] = '{entry_type: ENTRY_HELLO, body: ENTRY_BODY_WIDTH'(hello)};
-    if (cfg.is_pe) begin
-      local_entry[1] = '{entry_type: ENTRY_REACH, body: reach_low};
-      local_entry[2] = '{entry_type: ENTRY_REACH, body: reach_high};
-      local_entry[3] = '{entry_type: ENTRY_ALLOW, body: allow};
-    end else begin
-      local_entry[1] = '{entry_type: ENTRY_PAUSE, body: pause};
-      local_entry[2] = '0;
-      local_entry[3] = '0;
-    end
-  end
-
-  assign local_mask = cfg.is_pe ? 2'd3 : 2'd1;
+  ats_link_tx_local u_local (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .state        (state),
+      .peer_up      (peer_up),
+      .tx_local     (tx_local),
+      .local_sent   (local_sent),
+      .ordered_entry(local_entry),
+      .ordered_valid(local_valid),
+      .ordered_index(local_index)
+  );
 
   // ---------------------------------------------------------------------------
   // Plan the beat two cycles ahead of the wire
@@ -276,10 +216,17 @@ module ats_link_tx
   logic plan_phase_slot;
   plan_kind_e plan_kind;
   ctrl_entry_t plan_entry[ENTRIES_PER_BEAT];
+  logic send_active_q;
+  logic [BEAT_INDEX_WIDTH-1:0] send_beat_q;
+  logic send_next;
+  logic send_start;
+  logic send_abort;
+  logic head_drop;
 
   plan_kind_e plan_kind_p1;
-  logic plan_slot_p1;
-  logic [BEAT_INDEX_WIDTH-1:0] plan_beat_p1;
+  logic plan_sop_p1;
+  logic plan_last_p1;
+  logic [ELASTIC_INDEX_WIDTH-1:0] plan_read_p1;
   ctrl_entry_t plan_entry_p1[ENTRIES_PER_BEAT];
 
   // Slot index of the wire two cycles on
@@ -296,39 +243,46 @@ module ats_link_tx
   assign plan_control_slot = (frame.frame_cycle == PLAN_CONTROL_CYCLE);
   assign plan_phase_slot = !plan_control_slot && (plan_cycle == cfg.link_id[BEAT_INDEX_WIDTH-1:0]);
 
-  // Choose the beat
+  // Cell beats first: the next beat of a cell being sent, or a sop on its
+  // phase slot. A cell whose next beat is missing is ended, and stray beats
+  // at the head are dropped.
+  assign send_next  = up && send_active_q && head_valid && !head_sop;
+  assign send_abort = up && send_active_q && !(head_valid && !head_sop);
+  assign send_start = up && !send_active_q && head_valid && head_sop && plan_phase_slot;
+  assign head_drop  = up && !send_active_q && head_valid && !head_sop;
+
   always_comb begin
-    plan_kind  = PLAN_IDLE;
-    send_start = 1'b0;
+    plan_kind = PLAN_IDLE;
     if (!transmit_on) begin
       plan_kind = PLAN_IDLE;
     end else if (plan_control_slot) begin
       plan_kind = PLAN_CONTROL;
-    end else if (up && send_active_q) begin
+    end else if (send_next || send_start) begin
       plan_kind = PLAN_CELL;
-    end else if (up && plan_phase_slot && full_q[send_slot_q]) begin
-      plan_kind  = PLAN_CELL;
-      send_start = 1'b1;
-    end else if (up && queue_count_q != '0) begin
+    end else if (up && !send_active_q && !head_valid && queue_count_q != '0) begin
       plan_kind = PLAN_CONTROL;
     end
   end
 
+  assign elastic_pop = transmit_on && !plan_control_slot && (send_next || send_start || head_drop);
+
   // Take of the queue, the same choice written with the frame decode last
   logic all_waiting;
-  logic cell_waiting;
 
-  assign all_waiting = transmit_on && up && !send_active_q && queue_count_q != '0;
-  assign cell_waiting = up && !send_active_q && full_q[send_slot_q];
+  assign all_waiting = transmit_on && up && !send_active_q && !head_valid && queue_count_q != '0;
   assign take_slot = transmit_on && plan_control_slot;
-  assign take_all = all_waiting && !plan_control_slot && !(plan_phase_slot && cell_waiting);
+  assign take_all = all_waiting && !plan_control_slot;
 
-  // Addressed entries first, then link-local entries in rotation, filled for
-  // both takes of a control beat and picked late
+  // Addressed entries first, then link-local entries in their order, filled
+  // for both takes of a control beat and picked late
   ctrl_entry_t slot_entry[ENTRIES_PER_BEAT];
   ctrl_entry_t all_entry [ENTRIES_PER_BEAT];
+  logic [ENTRIES_PER_BEAT-1:0] slot_local_sent;
+  logic [ENTRIES_PER_BEAT-1:0] all_local_sent;
 
   always_comb begin
+    slot_local_sent = '0;
+    all_local_sent  = '0;
     for (int j = 0; j < ENTRIES_PER_BEAT; j++) begin
       logic [1:0] slot_offset;
       logic [1:0] all_offset;
@@ -336,60 +290,58 @@ module ats_link_tx
       all_offset  = 2'(j) - 2'(queue_count_q);
       if (QUEUE_COUNT_WIDTH'(j) < control_take) begin
         slot_entry[j] = queue_entry[j];
-      end else if ((slot_offset & ~local_mask) == '0) begin
-        slot_entry[j] = local_entry[(rotation_q+slot_offset)&local_mask];
       end else begin
-        slot_entry[j] = '0;
+        slot_entry[j] = local_entry[slot_offset];
+        if (local_valid[slot_offset]) slot_local_sent[local_index[slot_offset]] = 1'b1;
       end
       if (QUEUE_COUNT_WIDTH'(j) < queue_count_q) begin
         all_entry[j] = queue_entry[j];
-      end else if ((all_offset & ~local_mask) == '0) begin
-        all_entry[j] = local_entry[(rotation_q+all_offset)&local_mask];
       end else begin
-        all_entry[j] = '0;
+        all_entry[j] = local_entry[all_offset];
+        if (local_valid[all_offset]) all_local_sent[local_index[all_offset]] = 1'b1;
       end
       plan_entry[j] = take_slot ? slot_entry[j] : all_entry[j];
     end
   end
 
+  assign local_sent = take_slot ? slot_local_sent : (take_all ? all_local_sent : '0);
+
   // Sender state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       send_active_q <= 1'b0;
-      send_slot_q   <= 1'b0;
       send_beat_q   <= '0;
     end else begin
       if (!up || !transmit_on) begin
         send_active_q <= 1'b0;
-        send_slot_q   <= fill_slot_q;
         send_beat_q   <= '0;
-      end else if (plan_kind == PLAN_CELL) begin
-        send_active_q <= (send_beat_q != LAST_BEAT);
-        send_beat_q   <= send_beat_q + 1'b1;
-        if (send_beat_q == LAST_BEAT) send_slot_q <= !send_slot_q;
+      end else if (!plan_control_slot) begin
+        if (send_start) begin
+          send_active_q <= 1'b1;
+          send_beat_q   <= BEAT_INDEX_WIDTH'(1);
+        end else if (send_next) begin
+          send_active_q <= (send_beat_q != LAST_BEAT);
+          send_beat_q   <= send_beat_q + 1'b1;
+        end else if (send_abort) begin
+          send_active_q <= 1'b0;
+          send_beat_q   <= '0;
+        end
       end
-    end
-  end
-
-  // Rotation moves once per control slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rotation_q <= '0;
-    end else begin
-      if (transmit_on && plan_control_slot) rotation_q <= (rotation_q + 2'd1) & local_mask;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_kind_p1 <= PLAN_IDLE;
-      plan_slot_p1 <= 1'b0;
-      plan_beat_p1 <= '0;
+      plan_sop_p1  <= 1'b0;
+      plan_last_p1 <= 1'b0;
+      plan_read_p1 <= '0;
     end else begin
       plan_kind_p1 <= plan_kind;
       if (plan_kind == PLAN_CELL) begin
-        plan_slot_p1 <= send_slot_q;
-        plan_beat_p1 <= send_beat_q;
+        plan_sop_p1  <= send_start;
+        plan_last_p1 <= send_next && (send_beat_q == LAST_BEAT);
+        plan_read_p1 <= elastic_read_q;
       end
     end
   end
@@ -403,7 +355,6 @@ module ats_link_tx
   // ---------------------------------------------------------------------------
   logic [CONTROL_CRC_LSB-1:0] control_body;
   logic [BEAT_WIDTH-1:0] control_data;
-  logic [BEAT_WIDTH-1:0] cell_data;
   pcs_beat_t wire_next;
   pcs_beat_t wire_q;
   logic cell_sent_q;
@@ -417,19 +368,13 @@ module ats_link_tx
     control_data[CONTROL_CRC_LSB+:32] = crc32_update256(32'h0, {32'h0, control_body});
   end
 
-  // Insert the cell CRC into beat 0
-  always_comb begin
-    cell_data = cell_mem_q[plan_slot_p1][plan_beat_p1];
-    if (plan_beat_p1 == '0) cell_data[HEADER_CRC_LSB+:32] = cell_crc_q[plan_slot_p1];
-  end
-
   always_comb begin
     wire_next = '0;
     unique case (plan_kind_p1)
       PLAN_CELL: begin
         wire_next.valid = 1'b1;
-        wire_next.sop   = (plan_beat_p1 == '0);
-        wire_next.data  = cell_data;
+        wire_next.sop   = plan_sop_p1;
+        wire_next.data  = elastic_data_q[plan_read_p1];
       end
       PLAN_CONTROL: begin
         wire_next.valid   = 1'b1;
@@ -448,7 +393,7 @@ module ats_link_tx
       control_sent_q <= 1'b0;
     end else begin
       wire_q <= wire_next;
-      cell_sent_q <= (plan_kind_p1 == PLAN_CELL) && (plan_beat_p1 == LAST_BEAT);
+      cell_sent_q <= (plan_kind_p1 == PLAN_CELL) && plan_last_p1;
       control_sent_q <= (plan_kind_p1 == PLAN_CONTROL);
     end
   end

@@ -1,3 +1,4 @@
+rtl/link/ats_link_tx_local.sv
 rtl/link/ats_link_tx.sv
 rtl/link/ats_link_rx.sv
 rtl/link/ats_link_rx_control.sv

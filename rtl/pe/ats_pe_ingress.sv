@@ -49,6 +49,10 @@ module ats_pe_ingress
 
   logic [NUM_LINKS-1:0] rx_beat_valid;
   cell_beat_t [NUM_LINKS-1:0] rx_beat;
+  // Not read until the cell buffer links a cell on its good flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0] link_rx_cell_good;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LINKS-1:0] rx_entry_valid;
   ctrl_entry_t [NUM_LINKS-1:0] rx_entry;
   logic [NUM_LINKS-1:0] tx_entry_valid;
@@ -129,6 +133,7 @@ module ats_pe_ingress
         .tx_local      (tx_local),
         .rx_beat_valid (rx_beat_valid[link]),
         .rx_beat       (rx_beat[link]),
+        .rx_cell_good  (link_rx_cell_good[link]),
         .rx_entry_valid(rx_entry_valid[link]),
         .rx_entry      (rx_entry[link]),
         .rx_local      (rx_local),

@@ -14,7 +14,7 @@ module ats_link_tb;
   localparam int PE_LINK = 13;
   localparam int NODE = 13;
   localparam int PLANE = 3;
-  localparam int BM_LATENCY = 3;
+  localparam int READY_LEAD = 3;
 
   // Reaction times given by the specification
   localparam int REACT_LOCK = 2;
@@ -27,8 +27,12 @@ module ats_link_tb;
   typedef enum int {
     PRODUCER_OFF = 0,
     PRODUCER_FI  = 1,
-    PRODUCER_PE  = 2
+    PRODUCER_PE  = 2,
+    PRODUCER_MANUAL = 3
   } producer_mode_e;
+
+  logic manual_valid[SIDES];
+  cell_beat_t manual_beat[SIDES];
 
   logic clk;
   // Checkers sample the resets synchronously in disable iff
@@ -49,6 +53,7 @@ module ats_link_tb;
   link_local_t tx_local[SIDES];
   logic rx_beat_valid[SIDES];
   cell_beat_t rx_beat[SIDES];
+  logic rx_cell_good[SIDES];
   logic rx_entry_valid[SIDES];
   ctrl_entry_t rx_entry[SIDES];
   link_local_t rx_local[SIDES];
@@ -131,6 +136,7 @@ module ats_link_tb;
         .tx_local      (tx_local[s]),
         .rx_beat_valid (rx_beat_valid[s]),
         .rx_beat       (rx_beat[s]),
+        .rx_cell_good  (rx_cell_good[s]),
         .rx_entry_valid(rx_entry_valid[s]),
         .rx_entry      (rx_entry[s]),
         .rx_local      (rx_local[s]),
@@ -182,6 +188,34 @@ module ats_link_tb;
   int entries_checked[SIDES];
   int entries_lost[SIDES];
 
+  logic [BEAT_WIDTH-1:0] wire_expect[SIDES][$];
+  int wire_due[SIDES][$];
+  int wire_given[SIDES][$];
+  int local_last[SIDES][4];
+  int local_gap_max[SIDES][4];
+  int control_beats_seen[SIDES];
+  int cells_bad[SIDES];
+  int rx_at[SIDES][$];
+  bit rx_good_seen[SIDES][$];
+  cell_bits_t rx_cells[SIDES][$];
+
+  // Receive model: every delivered beat with its cycle, flags and good bit
+  typedef struct {
+    int at;
+    logic [BEAT_WIDTH-1:0] data;
+    bit known;
+    bit sop;
+    bit eop;
+    bit good;
+  } rx_expect_t;
+
+  rx_expect_t exp_rx[SIDES][$];
+  bit exp_rx_on[SIDES];
+  int exp_errors[SIDES];
+  int exp_good[SIDES];
+  int exp_bad[SIDES];
+  int fill_pending[SIDES];
+
   int count_crc_error[SIDES];
   int count_entry_dropped[SIDES];
   int count_went_up[SIDES];
@@ -203,11 +237,25 @@ module ats_link_tb;
     header.src_fi = FI_ID_WIDTH'(side);
     cell_value[127:0] = header;
     cell_value[128+:32] = id;
+    cell_value[HEADER_CRC_LSB+:32] = cell_crc(cell_value);
     return cell_value;
   endfunction
 
+  // Link-local entry kind by its wire position in the lists: HELLO, then
+  // PAUSE or REACH low, REACH high, ALLOW
+  function automatic int local_kind(ctrl_entry_t e);
+    reach_body_t reach;
+    reach = reach_body_t'(e.body);
+    unique case (e.entry_type)
+      ENTRY_HELLO: return 0;
+      ENTRY_PAUSE: return 1;
+      ENTRY_REACH: return reach.half ? 2 : 1;
+      ENTRY_ALLOW: return 3;
+      default: return -1;
+    endcase
+  endfunction
+
   task automatic record_cell(int side, cell_bits_t cell_value);
-    cell_value[HEADER_CRC_LSB+:32] = cell_crc(cell_value);
     sent_cells[side].push_back(cell_value);
     cells_made[side]++;
   endtask
@@ -240,11 +288,10 @@ module ats_link_tb;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_tb
     int beat;
-    bit pending;
-    int wait_slots;
     cell_bits_t cell_value;
     cell_bits_t rx_cell;
     int rx_index;
+    int rx_gaps;
     bit entry_hold;
     ctrl_entry_t entry;
     int wire_beat;
@@ -253,58 +300,39 @@ module ats_link_tb;
     int state_up_age;
     link_state_e state_hist[2];
     int lock_age;
-    int slots_since_hello;
-    logic prev_control_slot;
+    int model_hold;
+    bit model_check;
 
-    // Producer, driven at the falling edge for the current cycle
+    // Producer, driven at the falling edge for the current cycle. Beat 0 goes
+    // with tx_cell_ready and the rest follow; the FI producer skips the control
+    // slot as the FI datapath does, the PE producer skips it at random.
     always @(negedge clk) begin
       tx_beat_valid[s] = 1'b0;
       tx_beat[s] = '0;
-      if (!rst_n[s] || producer_mode[s] == PRODUCER_OFF) begin
+      if (producer_mode[s] == PRODUCER_MANUAL) begin
         beat = -1;
-        pending = 1'b0;
-      end else if (producer_mode[s] == PRODUCER_FI) begin
-        // A read starts at the phase slot and beat b comes BM_LATENCY + b data slots later
-        if (frame[s].data_slot) begin
-          if (beat < 0 && pending && wait_slots == 0) begin
-            beat = 0;
-            pending = 1'b0;
-            cell_value = make_cell(s, next_cell_id[s]++);
-          end
-          if (beat >= 0) begin
-            tx_beat_valid[s] = 1'b1;
-            tx_beat[s] = '{
-                sop: beat == 0,
-                eop: beat == 7,
-                data: cell_value[BEAT_WIDTH*beat+:BEAT_WIDTH]
-            };
-            beat++;
-            if (beat == BEATS_PER_CELL) begin
-              record_cell(s, cell_value);
-              beat = -1;
-            end
-          end
-          if (pending && wait_slots > 0) wait_slots--;
-          if (!pending && frame[s].data_slot_index[2:0] == 3'(cfg[s].link_id) &&
-              tx_cell_ready[s] && (rng.range(
-                  0, 99
-              ) >= producer_gap[s])) begin
-            pending = 1'b1;
-            wait_slots = BM_LATENCY - 1;
-          end
-        end
+        tx_beat_valid[s] = manual_valid[s];
+        tx_beat[s] = manual_beat[s];
+      end else if (!rst_n[s] || producer_mode[s] == PRODUCER_OFF) begin
+        beat = -1;
       end else begin
-        if (beat < 0 && tx_cell_ready[s] && (rng.range(0, 99) >= producer_gap[s])) begin
+        bit skip;
+        skip = frame[s].control_slot &&
+            (producer_mode[s] == PRODUCER_FI || rng.range(0, 1) == 0);
+        if (beat < 0 && tx_cell_ready[s] && rng.range(0, 99) >= producer_gap[s]) begin
           beat = 0;
           cell_value = make_cell(s, next_cell_id[s]++);
+          wire_due[s].push_back(cycle + READY_LEAD + ((frame[s].frame_cycle >= 29) ? 1 : 0));
+          wire_given[s].push_back(cycle);
         end
-        if (beat >= 0 && (beat == 0 || rng.range(0, 99) >= producer_gap[s])) begin
+        if (beat >= 0 && !(beat > 0 && skip)) begin
           tx_beat_valid[s] = 1'b1;
           tx_beat[s] = '{
               sop: beat == 0,
               eop: beat == 7,
               data: cell_value[BEAT_WIDTH*beat+:BEAT_WIDTH]
           };
+          wire_expect[s].push_back(tx_beat[s].data);
           beat++;
           if (beat == BEATS_PER_CELL) begin
             record_cell(s, cell_value);
@@ -332,24 +360,53 @@ module ats_link_tb;
       end
     end
 
-    // Cell receiver
+    // Cell receiver: eight beats from sop to eop with at most one gap, good
+    // cells matched against the far side's cells
     always @(negedge clk) begin
       if (!rst_n[s]) begin
         rx_index = 0;
+        rx_gaps = 0;
       end else begin
         if (rx_index != 0 && !rx_beat_valid[s]) begin
-          fail($sformatf("side %0d: gap inside a delivered cell", s));
-          rx_index = 0;
+          rx_gaps++;
+          if (rx_gaps > 1) begin
+            fail($sformatf("side %0d: second gap inside a delivered cell", s));
+            rx_index = 0;
+          end
         end
         if (rx_beat_valid[s]) begin
           if (rx_beat[s].sop != (rx_index == 0) || rx_beat[s].eop != (rx_index == 7)) begin
             fail($sformatf("side %0d: sop or eop wrong on delivered beat %0d", s, rx_index));
           end
+          if (exp_rx_on[s]) begin
+            if (exp_rx[s].size() == 0) begin
+              fail($sformatf("side %0d: beat delivered that the model does not expect", s));
+            end else begin
+              rx_expect_t e;
+              e = exp_rx[s].pop_front();
+              if (e.at != cycle || e.sop != rx_beat[s].sop || e.eop != rx_beat[s].eop ||
+                  (e.known && e.data !== rx_beat[s].data) || (e.eop && e.good != rx_cell_good[s])) begin
+                fail($sformatf(
+                     "side %0d: delivered beat differs: cycle %0d (expected %0d), sop %0b/%0b, eop %0b/%0b, good %0b/%0b, data %s",
+                     s, cycle, e.at, rx_beat[s].sop, e.sop, rx_beat[s].eop, e.eop, rx_cell_good[s],
+                     e.good, (!e.known || e.data === rx_beat[s].data) ? "same" : "differs"));
+              end
+            end
+          end
           rx_cell[BEAT_WIDTH*rx_index+:BEAT_WIDTH] = rx_beat[s].data;
+          rx_at[s].push_back(cycle);
           rx_index++;
           if (rx_index == BEATS_PER_CELL) begin
-            check_cell(s, rx_cell);
+            rx_good_seen[s].push_back(rx_cell_good[s]);
+            rx_cells[s].push_back(rx_cell);
+            if (rx_cell_good[s]) begin
+              check_cell(s, rx_cell);
+            end else begin
+              cells_bad[s]++;
+              $display("[%0d] side %0d: cell delivered with rx_cell_good low", cycle, s);
+            end
             rx_index = 0;
+            rx_gaps = 0;
           end
         end
       end
@@ -393,7 +450,8 @@ module ats_link_tb;
       end
     end
 
-    // Transmit wire rules
+    // Transmit wire rules and the pass-through model: every cell beat leaves
+    // unchanged and in order, beat 0 three data slots after it was given
     always @(negedge clk) begin
       if (!rst_n[s]) begin
         wire_in_cell = 1'b0;
@@ -402,42 +460,53 @@ module ats_link_tb;
         state_hist[0] = LINK_DOWN;
         state_hist[1] = LINK_DOWN;
         lock_age = 0;
-        slots_since_hello = 0;
+        model_hold = READY_LEAD;
+        for (int k = 0; k < 4; k++) local_last[s][k] = -1;
+        wire_expect[s].delete();
+        wire_due[s].delete();
+        wire_given[s].delete();
       end else begin
         // The wire shows the state of two cycles before
         state_up_age = (state_hist[1] == LINK_UP) ? state_up_age + 1 : 0;
         state_hist[1] = state_hist[0];
         state_hist[0] = state[s];
         lock_age = (lock[s] && cfg[s].enable) ? lock_age + 1 : 0;
-        if (frame[s].control_slot && lock_age > 4) begin
-          if (!(wire_tx[s].valid && wire_tx[s].control && wire_tx[s].sop)) begin
-            fail($sformatf("side %0d: no control beat in the control slot", s));
-          end else begin
-            bit local_seen;
-            bit hello_seen;
-            local_seen = 1'b0;
-            hello_seen = 1'b0;
-            control_slot_beats[s]++;
-            for (int j = 0; j < ENTRIES_PER_BEAT; j++) begin
-              ctrl_entry_t e;
-              e = wire_tx[s].data[j*ENTRY_WIDTH+:ENTRY_WIDTH];
-              if (e.entry_type == ENTRY_HELLO) hello_seen = 1'b1;
-              if (e.entry_type inside {ENTRY_HELLO, ENTRY_PAUSE, ENTRY_REACH, ENTRY_ALLOW}) begin
-                local_seen = 1'b1;
-              end
-              if ((s == SIDE_FI && e.entry_type inside {ENTRY_REACH, ENTRY_ALLOW}) ||
-                  (s == SIDE_PE && e.entry_type == ENTRY_PAUSE)) begin
-                fail($sformatf("side %0d: link-local entry of the wrong build", s));
-              end
+        if (state[s] != LINK_UP) begin
+          wire_expect[s].delete();
+          wire_due[s].delete();
+          wire_given[s].delete();
+          model_hold = READY_LEAD;
+        end else if (model_hold > 0) begin
+          model_hold--;
+        end
+        if (state_up_age == 0) begin
+          for (int k = 0; k < 4; k++) local_last[s][k] = -1;
+        end
+        model_check = (model_hold == 0) && (producer_mode[s] != PRODUCER_MANUAL);
+        if (frame[s].control_slot && lock_age > 4 &&
+            !(wire_tx[s].valid && wire_tx[s].control && wire_tx[s].sop)) begin
+          fail($sformatf("side %0d: no control beat in the control slot", s));
+        end
+        if (wire_tx[s].valid && wire_tx[s].control) begin
+          control_beats_seen[s]++;
+          if (frame[s].control_slot) control_slot_beats[s]++;
+          if (wire_tx[s].data[CONTROL_CRC_LSB+:32] != control_crc(wire_tx[s].data)) begin
+            fail($sformatf("side %0d: control beat CRC wrong on the wire", s));
+          end
+          for (int j = 0; j < ENTRIES_PER_BEAT; j++) begin
+            ctrl_entry_t e;
+            int kind;
+            e = wire_tx[s].data[j*ENTRY_WIDTH+:ENTRY_WIDTH];
+            kind = local_kind(e);
+            if ((s == SIDE_FI && e.entry_type inside {ENTRY_REACH, ENTRY_ALLOW}) ||
+                (s == SIDE_PE && e.entry_type == ENTRY_PAUSE)) begin
+              fail($sformatf("side %0d: link-local entry of the wrong build", s));
             end
-            if (!local_seen)
-              fail($sformatf("side %0d: control slot without a link-local entry", s));
-            slots_since_hello = hello_seen ? 0 : slots_since_hello + 1;
-            if (slots_since_hello >= ((s == SIDE_PE) ? 4 : 2)) begin
-              fail($sformatf("side %0d: no HELLO for %0d control slots", s, slots_since_hello));
-            end
-            if (wire_tx[s].data[CONTROL_CRC_LSB+:32] != control_crc(wire_tx[s].data)) begin
-              fail($sformatf("side %0d: control beat CRC wrong on the wire", s));
+            if (kind >= 0 && state_up_age > 0) begin
+              if (local_last[s][kind] >= 0 && cycle - local_last[s][kind] > local_gap_max[s][kind]) begin
+                local_gap_max[s][kind] = cycle - local_last[s][kind];
+              end
+              local_last[s][kind] = cycle;
             end
           end
         end
@@ -447,6 +516,18 @@ module ats_link_tb;
               fail($sformatf("side %0d: cell started outside its phase", s));
             end
             if (state_up_age < 1) fail($sformatf("side %0d: cell started while not UP", s));
+            if (!model_check) begin
+              // Beats on their way when the link left UP, or a broken producer
+            end else if (wire_due[s].size() == 0) begin
+              fail($sformatf("side %0d: cell on the wire that was never given", s));
+            end else begin
+              int due;
+              due = wire_due[s].pop_front();
+              void'(wire_given[s].pop_front());
+              if (due != cycle) begin
+                fail($sformatf("side %0d: cell started in cycle %0d, due in %0d", s, cycle, due));
+              end
+            end
             wire_in_cell = 1'b1;
             wire_beat = 1;
             wire_seen_control = 1'b0;
@@ -457,15 +538,26 @@ module ats_link_tb;
               if (wire_seen_control) straddles[s]++;
             end
           end
+          if (!model_check) begin
+            // As above
+          end else if (wire_expect[s].size() == 0) begin
+            fail($sformatf("side %0d: cell beat on the wire that was never given", s));
+          end else if (wire_expect[s].pop_front() !== wire_tx[s].data) begin
+            fail($sformatf("side %0d: cell beat changed on its way to the wire", s));
+          end
         end else if (wire_tx[s].valid && wire_in_cell) begin
           wire_seen_control = 1'b1;
           if (!frame[s].control_slot)
             fail($sformatf("side %0d: extra control beat inside a cell", s));
-        end else if (wire_in_cell && state_up_age > 0 && lock_age > 4) begin
+        end else if (wire_in_cell && state_up_age > 0 && lock_age > 4 && model_check) begin
           fail($sformatf("side %0d: idle cycle inside a cell", s));
           wire_in_cell = 1'b0;
         end else begin
           wire_in_cell = 1'b0;
+        end
+        if (wire_tx[s].valid && wire_tx[s].control && !frame[s].control_slot &&
+            wire_given[s].size() != 0 && wire_given[s][0] + READY_LEAD <= cycle) begin
+          fail($sformatf("side %0d: extra control beat while a cell beat waits", s));
         end
       end
     end
@@ -491,7 +583,7 @@ module ats_link_tb;
     c.expect_plane_id = PLANE_ID_WIDTH'(PLANE);
     c.crc_error_limit = 8'd4;
     c.crc_error_window = 16'd2000;
-    c.refresh_interval = 16'd0;
+    c.refresh_interval = 16'd256;
     return c;
   endfunction
 
@@ -545,6 +637,10 @@ module ats_link_tb;
 
   task automatic drain(int limit);
     int start;
+    // Let the cells being given finish before the producers stop
+    producer_gap[0] = 100;
+    producer_gap[1] = 100;
+    wait_cycles(12);
     start = cycle;
     producer_mode[0] = PRODUCER_OFF;
     producer_mode[1] = PRODUCER_OFF;
@@ -577,12 +673,13 @@ module ats_link_tb;
     producer_gap[1] = gap;
   endtask
 
-  task automatic snapshot_counts(output int snap[SIDES][4]);
+  task automatic snapshot_counts(output int snap[SIDES][5]);
     for (int s = 0; s < SIDES; s++) begin
       snap[s][0] = count_crc_error[s];
       snap[s][1] = cells_checked[s];
       snap[s][2] = cells_lost[s];
       snap[s][3] = count_went_down[s];
+      snap[s][4] = cells_bad[s];
     end
   endtask
 
@@ -672,7 +769,7 @@ module ats_link_tb;
   endtask
 
   task automatic test_crc();
-    int snap[SIDES][4];
+    int snap[SIDES][5];
     cfg[0] = default_cfg(0);
     cfg[1] = default_cfg(1);
     reset_all(3);
@@ -693,6 +790,7 @@ module ats_link_tb;
     wait_cycles(10 * FRAME_CYCLES);
     expect_equal("PE CRC errors after a bad cell", count_crc_error[1] - snap[1][0], 1);
     expect_equal("PE cells lost after a bad cell", cells_lost[1] - snap[1][2], 1);
+    expect_equal("PE cells delivered with rx_cell_good low", cells_bad[1] - snap[1][4], 1);
 
     // A header beat corrupted toward the FI
     snapshot_counts(snap);
@@ -703,6 +801,7 @@ module ats_link_tb;
     wait_cycles(10 * FRAME_CYCLES);
     expect_equal("FI CRC errors after a bad header", count_crc_error[0] - snap[0][0], 1);
     expect_equal("FI cells lost after a bad header", cells_lost[0] - snap[0][2], 1);
+    expect_equal("FI cells delivered with rx_cell_good low", cells_bad[0] - snap[0][4], 1);
 
     // A control beat corrupted toward the PE: no cell_value lost
     snapshot_counts(snap);
@@ -809,34 +908,117 @@ module ats_link_tb;
     repeat (n) inject(s, '0);
   endtask
 
-  task automatic inject_cell(int s, cell_bits_t cell_value, bit expect_good, int control_after,
-                             int cut_after, int cut_kind);
+  function automatic void expect_beat(int s, int at, logic [BEAT_WIDTH-1:0] data, bit known,
+                                      bit sop, bit eop, bit good);
+    rx_expect_t e;
+    e.at = at;
+    e.data = data;
+    e.known = known;
+    e.sop = sop;
+    e.eop = eop;
+    e.good = good;
+    exp_rx[s].push_back(e);
+  endfunction
+
+  // Filler beats of a cut cell from beat first on, starting three cycles
+  // after the cause arrives
+  function automatic void expect_fill(int s, int first, int cause_at);
+    for (int k = first; k < BEATS_PER_CELL; k++) begin
+      expect_beat(s, cause_at + 3 + k - first, '0, 1'b0, 1'b0, k == BEATS_PER_CELL - 1, 1'b0);
+    end
+    exp_bad[s]++;
+  endfunction
+
+  // Inject one cell toward side s and record what the model expects. A cut
+  // comes before beat cut_after: 0 an idle cycle, 1 two control beats, 2 the
+  // next injected cell's sop (that cell is then lost), 3 loss of lock.
+  task automatic inject_cell(int s, cell_bits_t cell_value, int control_after, int cut_after,
+                             int cut_kind, int corrupt_beat = -1);
+    bit lost;
+    bit bad;
+    bit cut_done;
+    cut_done = 1'b0;
+    lost = (fill_pending[s] >= 0);
+    bad  = (corrupt_beat >= 0);
     cell_value[HEADER_CRC_LSB+:32] = cell_crc(cell_value);
-    if (expect_good) sent_cells[1-s].push_back(cell_value);
+    if (!lost && !bad && cut_after < 0) begin
+      sent_cells[1-s].push_back(cell_value);
+      exp_good[s]++;
+    end else if (!lost && cut_after < 0) begin
+      exp_bad[s]++;
+    end
     for (int b = 0; b < BEATS_PER_CELL; b++) begin
       pcs_beat_t beat;
-      if (b == cut_after) begin
-        unique case (cut_kind)
-          0: inject(s, '0);
-          1: begin
-            inject(s, make_control('0, '0, '0, '0));
-            inject(s, make_control('0, '0, '0, '0));
-          end
-          default: ;
-        endcase
-        if (cut_kind == 2) break;
-      end
       beat = '0;
       beat.valid = 1'b1;
       beat.sop = (b == 0);
       beat.data = cell_value[BEAT_WIDTH*b+:BEAT_WIDTH];
+      if (b == corrupt_beat) beat.data[200] = !beat.data[200];
+      if (b == cut_after) begin
+        exp_errors[s]++;
+        unique case (cut_kind)
+          0: begin
+            expect_fill(s, b, cycle);
+            inject(s, '0);
+            cut_done = 1'b1;
+          end
+          1: begin
+            inject(s, make_control('0, '0, '0, '0));
+            expect_fill(s, b, cycle);
+            inject(s, make_control('0, '0, '0, '0));
+            cut_done = 1'b1;
+          end
+          2: begin
+            fill_pending[s] = b;
+            return;
+          end
+          default: begin
+            expect_fill(s, b, cycle);
+            force_unlock[s] = 1'b1;
+            inject(s, beat);
+            force_unlock[s] = 1'b0;
+            inject_idle(s, 1);
+            return;
+          end
+        endcase
+      end
+      if (lost && b == 0) begin
+        expect_fill(s, fill_pending[s], cycle);
+        fill_pending[s] = -1;
+      end
+      if (!lost && !cut_done) expect_beat(s, cycle + 3, beat.data, 1'b1, b == 0, b == 7, !bad);
       inject(s, beat);
       if (b == control_after) inject(s, make_control('0, '0, '0, '0));
     end
+    if (lost || bad) exp_errors[s]++;
+  endtask
+
+  // Compare the receive model with what was seen since the last snapshot
+  task automatic check_rx_model(string what, int s, int snap[SIDES][5], int good_before,
+                                int bad_before, int errors_before);
+    wait_cycles(12);
+    if (exp_rx[s].size() != 0) begin
+      fail($sformatf("%s: %0d expected beats never delivered", what, exp_rx[s].size()));
+      exp_rx[s].delete();
+    end
+    expect_equal({what, ": good cells"}, cells_checked[s] - snap[s][1], exp_good[s] - good_before);
+    expect_equal({what, ": cells with rx_cell_good low"}, cells_bad[s] - snap[s][4],
+                 exp_bad[s] - bad_before);
+    expect_equal({what, ": errors counted"}, count_crc_error[s] - snap[s][0],
+                 exp_errors[s] - errors_before);
+  endtask
+
+  // Start an injected stream toward side s and take a snapshot for the model
+  task automatic model_mark(int s, output int snap[SIDES][5], output int marks[3]);
+    snapshot_counts(snap);
+    marks[0] = exp_good[s];
+    marks[1] = exp_bad[s];
+    marks[2] = exp_errors[s];
   endtask
 
   task automatic test_framing();
-    int snap[SIDES][4];
+    int snap[SIDES][5];
+    int marks[3];
     int s;
     pcs_beat_t orphan;
     s = SIDE_PE;
@@ -847,57 +1029,113 @@ module ats_link_tb;
     wait_up(20 * FRAME_CYCLES, "framing");
     wait_cycles(3);
     inject_on[s] = 1'b1;
+    exp_rx_on[s] = 1'b1;
     inject_idle(s, 4);
 
-    snapshot_counts(snap);
-    inject_cell(s, make_cell(0, 1000), 1'b1, -1, -1, 0);
-    inject_cell(s, make_cell(0, 1001), 1'b1, 3, -1, 0);
-    inject_idle(s, 20);
-    expect_equal("good injected cells", cells_checked[s] - snap[s][1], 2);
-    expect_equal("errors for good cells", count_crc_error[s] - snap[s][0], 0);
+    model_mark(s, snap, marks);
+    inject_cell(s, make_cell(0, 1000), -1, -1, 0);
+    inject_cell(s, make_cell(0, 1001), 3, -1, 0);
+    inject_idle(s, 4);
+    check_rx_model("good cells, one around a control beat", s, snap, marks[0], marks[1], marks[2]);
 
-    snapshot_counts(snap);
-    inject_cell(s, make_cell(0, 1002), 1'b0, -1, 4, 1);
-    inject_idle(s, 20);
-    expect_equal("errors for a cell with two control beats", count_crc_error[s] - snap[s][0], 1);
+    model_mark(s, snap, marks);
+    inject_cell(s, make_cell(0, 1002), -1, 4, 1);
+    inject_idle(s, 4);
+    check_rx_model("cell cut by a second control beat", s, snap, marks[0], marks[1], marks[2]);
 
-    snapshot_counts(snap);
-    inject_cell(s, make_cell(0, 1003), 1'b0, -1, 5, 2);
-    inject_cell(s, make_cell(0, 1004), 1'b1, -1, -1, 0);
-    inject_idle(s, 20);
-    expect_equal("errors for a cell cut by a sop", count_crc_error[s] - snap[s][0], 1);
+    // The sop of 1004 cuts 1003, and 1004 is lost because the fill of 1003
+    // holds the output
+    model_mark(s, snap, marks);
+    inject_cell(s, make_cell(0, 1003), -1, 5, 2);
+    inject_cell(s, make_cell(0, 1004), -1, -1, 0);
+    inject_cell(s, make_cell(0, 1005), -1, -1, 0);
+    inject_idle(s, 4);
+    check_rx_model("cell cut by a sop", s, snap, marks[0], marks[1], marks[2]);
 
-    snapshot_counts(snap);
-    inject_cell(s, make_cell(0, 1005), 1'b0, -1, 2, 0);
-    inject_idle(s, 20);
-    expect_equal("errors for an idle inside a cell", count_crc_error[s] - snap[s][0], 1);
+    model_mark(s, snap, marks);
+    inject_cell(s, make_cell(0, 1006), -1, 2, 0);
+    inject_idle(s, 4);
+    check_rx_model("cell cut by an idle cycle", s, snap, marks[0], marks[1], marks[2]);
 
-    snapshot_counts(snap);
+    model_mark(s, snap, marks);
     orphan = '0;
     orphan.valid = 1'b1;
     repeat (3) inject(s, orphan);
+    exp_errors[s]++;
     inject_idle(s, 2);
-    inject_cell(s, make_cell(0, 1006), 1'b1, -1, -1, 0);
-    inject_idle(s, 20);
-    expect_equal("errors for a run of orphan beats", count_crc_error[s] - snap[s][0], 1);
-    expect_equal("cells delivered around the faults", cells_checked[s] - snap[s][1], 1);
+    inject_cell(s, make_cell(0, 1007), -1, -1, 0);
+    inject_idle(s, 4);
+    check_rx_model("run of orphan beats", s, snap, marks[0], marks[1], marks[2]);
     if (state[s] != LINK_UP) fail("framing faults took the link down with the limit off");
 
-    // Loss of lock inside a cell_value
-    snapshot_counts(snap);
+    // The link stops accepting in mid-cell: the cell ends with its own
+    // beats and rx_cell_good low, and no error is counted
+    model_mark(s, snap, marks);
     fork
-      inject_cell(s, make_cell(0, 1007), 1'b0, -1, -1, 0);
+      inject_cell(s, make_cell(0, 1008), -1, -1, 0);
       begin
         wait_cycles(4);
-        force_unlock[s] = 1'b1;
-        wait_cycles(1);
-        force_unlock[s] = 1'b0;
+        cfg[s].enable = 1'b0;
       end
     join
-    inject_idle(s, 20);
-    expect_equal("errors for loss of lock inside a cell", count_crc_error[s] - snap[s][0], 1);
+    exp_rx[s][exp_rx[s].size()-1].good = 1'b0;
+    void'(sent_cells[1-s].pop_back());
+    exp_good[s]--;
+    exp_bad[s]++;
+    inject_idle(s, 4);
+    check_rx_model("link disabled in mid-cell", s, snap, marks[0], marks[1], marks[2]);
     inject_on[s] = 1'b0;
+    exp_rx_on[s] = 1'b0;
+    wait_cycles(2 * FRAME_CYCLES);
+    cfg[s].enable = 1'b1;
+    wait_up(30 * FRAME_CYCLES, "after the disable");
+    wait_cycles(3);
+
+    // Loss of lock in mid-cell
+    inject_on[s] = 1'b1;
+    exp_rx_on[s] = 1'b1;
+    inject_idle(s, 4);
+    model_mark(s, snap, marks);
+    inject_cell(s, make_cell(0, 1009), -1, 4, 3);
+    inject_idle(s, 4);
+    check_rx_model("loss of lock in mid-cell", s, snap, marks[0], marks[1], marks[2]);
+    inject_on[s] = 1'b0;
+    exp_rx_on[s] = 1'b0;
     expect_equal("cells lost", cells_lost[s], 0);
+  endtask
+
+  // Streaming receive: a bad beat in every position, cells back to back and
+  // around a control beat
+  task automatic test_stream();
+    int snap[SIDES][5];
+    int marks[3];
+    int s;
+    s = SIDE_PE;
+    cfg[0] = default_cfg(0);
+    cfg[1] = default_cfg(1);
+    cfg[1].crc_error_limit = 8'd0;
+    reset_all(5);
+    wait_up(20 * FRAME_CYCLES, "stream");
+    wait_cycles(3);
+    inject_on[s] = 1'b1;
+    exp_rx_on[s] = 1'b1;
+    inject_idle(s, 2);
+    model_mark(s, snap, marks);
+    for (int k = 0; k < BEATS_PER_CELL; k++) begin
+      inject_cell(s, make_cell(0, 2000 + 4 * k), -1, -1, 0);
+      inject_cell(s, make_cell(0, 2001 + 4 * k), -1, -1, 0, k);
+      inject_cell(s, make_cell(0, 2002 + 4 * k), k, -1, 0, (k + 3) % BEATS_PER_CELL);
+      inject_cell(s, make_cell(0, 2003 + 4 * k), (k + 5) % 7, -1, 0);
+      if (k % 3 == 2) inject(s, make_control('0, '0, '0, '0));
+    end
+    inject_idle(s, 4);
+    check_rx_model("streamed cells", s, snap, marks[0], marks[1], marks[2]);
+    if (cells_checked[s] - snap[s][1] != 16 || cells_bad[s] - snap[s][4] != 16) begin
+      fail("stream: expected 16 good and 16 bad cells");
+    end
+    expect_equal("cell_received events", count_cell_received[s], cells_checked[s]);
+    inject_on[s] = 1'b0;
+    exp_rx_on[s] = 1'b0;
   endtask
 
   // Idle with a keepalive control beat every 30 cycles
@@ -1137,17 +1375,253 @@ module ats_link_tb;
              cells_checked[0] + cells_checked[1]);
   endtask
 
+  // Drive one beat of a hand-made producer sequence
+  task automatic manual_drive(int s, bit valid, bit sop, bit eop, logic [BEAT_WIDTH-1:0] data);
+    manual_valid[s] = valid;
+    manual_beat[s] = '{sop: sop, eop: eop, data: data};
+    wait_cycles(1);
+    manual_valid[s] = 1'b0;
+    manual_beat[s] = '0;
+  endtask
+
+  task automatic wait_ready(int s);
+    while (!tx_cell_ready[s]) wait_cycles(1);
+  endtask
+
+  // Producer rule broken on purpose. The checker counts each broken cycle
+  // instead of failing, and the link must recover for the next good cell.
+  task automatic test_producer();
+    int faults_expected;
+    int bad_before;
+    cell_bits_t cell_value;
+    cfg[0] = default_cfg(0);
+    cfg[1] = default_cfg(1);
+    reset_all(6);
+    wait_up(20 * FRAME_CYCLES, "producer");
+    producer_mode[SIDE_FI] = PRODUCER_MANUAL;
+    manual_valid[SIDE_FI] = 1'b0;
+    manual_beat[SIDE_FI] = '0;
+    wait_cycles(2);
+    faults_expected = 0;
+    bad_before = cells_bad[SIDE_PE];
+
+    // A whole cell started while tx_cell_ready is low: never sent
+    while (tx_cell_ready[SIDE_FI] || frame[SIDE_FI].control_slot) wait_cycles(1);
+    cell_value = make_cell(SIDE_FI, 9000);
+    for (int b = 0; b < BEATS_PER_CELL; b++) begin
+      while (b > 0 && frame[SIDE_FI].control_slot) wait_cycles(1);
+      manual_drive(SIDE_FI, 1'b1, b == 0, b == 7, cell_value[BEAT_WIDTH*b+:BEAT_WIDTH]);
+    end
+    faults_expected++;
+    $display("[%0d] producer: cell started while not ready", cycle);
+    wait_cycles(2 * FRAME_CYCLES);
+
+    // A cell that stops after four beats: sent cut, so the far side fills it
+    wait_ready(SIDE_FI);
+    cell_value = make_cell(SIDE_FI, 9001);
+    for (int b = 0; b < 4; b++) begin
+      while (b > 0 && frame[SIDE_FI].control_slot) wait_cycles(1);
+      manual_drive(SIDE_FI, 1'b1, b == 0, 1'b0, cell_value[BEAT_WIDTH*b+:BEAT_WIDTH]);
+    end
+    while (frame[SIDE_FI].control_slot) wait_cycles(1);
+    manual_drive(SIDE_FI, 1'b0, 1'b0, 1'b0, '0);
+    faults_expected++;
+    $display("[%0d] producer: cell stopped after four beats", cycle);
+    wait_cycles(2 * FRAME_CYCLES);
+
+    // A cell with eop on its seventh beat: seven beats are sent
+    wait_ready(SIDE_FI);
+    cell_value = make_cell(SIDE_FI, 9002);
+    for (int b = 0; b < 7; b++) begin
+      while (b > 0 && frame[SIDE_FI].control_slot) wait_cycles(1);
+      manual_drive(SIDE_FI, 1'b1, b == 0, b == 6, cell_value[BEAT_WIDTH*b+:BEAT_WIDTH]);
+    end
+    faults_expected++;
+    $display("[%0d] producer: eop on the seventh beat", cycle);
+    wait_cycles(2 * FRAME_CYCLES);
+
+    expect_equal("producer rule breaks found by the checker",
+                 int'(g_chip[SIDE_FI].u_link.u_link_chk.producer_faults), faults_expected);
+    expect_equal("producer rule breaks on the PE side",
+                 int'(g_chip[SIDE_PE].u_link.u_link_chk.producer_faults), 0);
+    expect_equal("cut cells the PE side received", cells_bad[SIDE_PE] - bad_before, 2);
+    expect_equal("cells the PE side received whole", cells_checked[SIDE_PE], 0);
+    if (state[SIDE_FI] != LINK_UP || state[SIDE_PE] != LINK_UP) fail("the link left UP");
+
+    // Good traffic afterwards
+    producer_mode[SIDE_FI] = PRODUCER_FI;
+    producer_mode[SIDE_PE] = PRODUCER_PE;
+    wait_cycles(40 * FRAME_CYCLES);
+    drain(300);
+    expect_equal("cells lost after the broken cells", cells_lost[0] + cells_lost[1], 0);
+    if (cells_checked[SIDE_PE] < 100) fail("too few cells after the broken cells");
+  endtask
+
+  // Link-local refresh: the longest gap between two sends of one entry, and
+  // the time a change takes, under full cell and entry load
+  task automatic test_refresh(int interval, bit loaded);
+    int bound[SIDES];
+    int change_limit;
+    cfg[0] = default_cfg(0);
+    cfg[1] = default_cfg(1);
+    cfg[0].refresh_interval = 16'(interval);
+    cfg[1].refresh_interval = 16'(interval);
+    reset_all(9);
+    wait_up(20 * FRAME_CYCLES, "refresh");
+    if (loaded) begin
+      start_traffic(0);
+      entry_rate[0] = 90;
+      entry_rate[1] = 90;
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      for (int k = 0; k < 4; k++) local_gap_max[s][k] = 0;
+    end
+    bound[SIDE_FI] = (interval > 2 * FRAME_CYCLES) ? interval : 2 * FRAME_CYCLES;
+    bound[SIDE_PE] = (interval > 4 * FRAME_CYCLES) ? interval : 4 * FRAME_CYCLES;
+    change_limit = bound[SIDE_PE] + latency + 8;
+
+    // Change the offered state now and then, and time its arrival
+    for (int round = 0; round < 8; round++) begin
+      link_local_t fi_local;
+      link_local_t pe_local;
+      int start;
+      int seen_fi;
+      int seen_pe;
+      fi_local = '0;
+      fi_local.paused = NUM_CLASSES'(rng.next());
+      pe_local = '0;
+      pe_local.reachable = {rng.next(), rng.next()};
+      pe_local.allow_total = CREDIT_COUNT_WIDTH'(rng.next());
+      tx_local[SIDE_FI] = fi_local;
+      tx_local[SIDE_PE] = pe_local;
+      start = cycle;
+      seen_fi = -1;
+      seen_pe = -1;
+      while (cycle - start <= change_limit) begin
+        if (seen_fi < 0 && rx_local[SIDE_PE].paused == fi_local.paused) seen_fi = cycle - start;
+        if (seen_pe < 0 && rx_local[SIDE_FI].reachable == pe_local.reachable &&
+            rx_local[SIDE_FI].allow_total == pe_local.allow_total) begin
+          seen_pe = cycle - start;
+        end
+        wait_cycles(1);
+      end
+      if (seen_fi < 0 || seen_fi > bound[SIDE_FI] + latency + 8) begin
+        fail($sformatf("PAUSE change took %0d cycles", seen_fi));
+      end
+      if (seen_pe < 0 || seen_pe > bound[SIDE_PE] + latency + 8) begin
+        fail($sformatf("REACH and ALLOW change took %0d cycles", seen_pe));
+      end
+      $display("[%0d] change %0d: PAUSE after %0d, REACH and ALLOW after %0d cycles", cycle, round,
+               seen_fi, seen_pe);
+      wait_cycles(rng.range(0, interval));
+    end
+    wait_cycles(4 * interval);
+    for (int s = 0; s < SIDES; s++) begin
+      int kinds;
+      kinds = (s == SIDE_PE) ? 4 : 2;
+      for (int k = 0; k < kinds; k++) begin
+        if (local_gap_max[s][k] == 0) fail($sformatf("side %0d: entry %0d never resent", s, k));
+        if (local_gap_max[s][k] > bound[s]) begin
+          fail($sformatf("side %0d: entry %0d resent after %0d cycles, bound %0d", s, k,
+                         local_gap_max[s][k], bound[s]));
+        end
+        $display("[%0d] side %0d: longest gap between sends of link-local entry %0d: %0d cycles (bound %0d)",
+                 cycle, s, k, local_gap_max[s][k], bound[s]);
+      end
+    end
+    if (loaded) begin
+      drain(400);
+      expect_equal("cells lost", cells_lost[0] + cells_lost[1], 0);
+    end
+  endtask
+
+  // Bad control beats toward the PE side at chosen times, with keepalives
+  task automatic inject_errors_at(int s, int offsets[$]);
+    int start;
+    int next;
+    start = cycle;
+    next  = 0;
+    while (next < offsets.size()) begin
+      pcs_beat_t beat;
+      if (cycle - start == offsets[next]) begin
+        beat = make_control('0, '0, '0, '0);
+        beat.data[3] = !beat.data[3];
+        inject(s, beat);
+        last_error_at = cycle - 1;
+        next++;
+      end else begin
+        inject(s, ((cycle - start) % 30 == 29) ? make_control('0, '0, '0, '0) : '0);
+      end
+      if (state[s] != LINK_UP && next < offsets.size()) begin
+        fail($sformatf("window: link went DOWN after %0d of %0d errors", next, offsets.size()));
+        return;
+      end
+    end
+  endtask
+
+  int last_error_at;
+
+  task automatic window_case(string what, int limit, int window, int offsets[$], bit expect_down);
+    int s;
+    int down_at;
+    s = SIDE_PE;
+    wait_cycles(500);
+    cfg[s].crc_error_limit = 8'(limit);
+    cfg[s].crc_error_window = 16'(window);
+    wait_cycles(2);
+    inject_on[s] = 1'b1;
+    inject_errors_at(s, offsets);
+    down_at = -1;
+    for (int i = 0; i < 10; i++) begin
+      if (down_at < 0 && state[s] != LINK_UP) down_at = cycle;
+      inject(s, (i == 5) ? make_control('0, '0, '0, '0) : '0);
+    end
+    if (expect_down) begin
+      if (down_at < 0) fail($sformatf("%s: link stayed UP", what));
+      else expect_equal({what, ": cycles from the last error to DOWN"}, down_at - last_error_at, REACT_CRC);
+    end else begin
+      if (down_at >= 0) fail($sformatf("%s: link went DOWN", what));
+      else $display("[%0d] %s: link stayed UP as expected", cycle, what);
+    end
+    inject_on[s] = 1'b0;
+    if (state[s] != LINK_UP) recover(what, down_at);
+    wait_cycles(2 * FRAME_CYCLES);
+  endtask
+
+  // Sliding CRC error window
+  task automatic test_window();
+    cfg[0] = default_cfg(0);
+    cfg[1] = default_cfg(1);
+    reset_all(4);
+    wait_up(20 * FRAME_CYCLES, "window");
+    wait_cycles(3);
+    // Three errors in 151 cycles, after a fourth 350 cycles before them: a
+    // window opened by the first error would miss it
+    window_case("three errors in 151 cycles", 3, 400, '{0, 350, 450, 500}, 1'b1);
+    // Two errors 399 cycles apart lie in one window of 400 cycles
+    window_case("two errors 399 cycles apart", 2, 400, '{0, 399}, 1'b1);
+    // Errors 451 cycles apart are more than nine buckets of 50 apart
+    window_case("errors 451 cycles apart", 2, 400, '{0, 451, 902, 1353, 1804}, 1'b0);
+    // Window of 8 cycles, bucket length 1
+    window_case("two errors 8 cycles apart, window 8", 2, 8, '{0, 7}, 1'b1);
+    window_case("errors 10 cycles apart, window 8", 2, 8, '{0, 10, 20, 30}, 1'b0);
+    // Limit 0 turns the check off
+    window_case("limit 0", 0, 400, '{0, 3, 6, 9, 12}, 1'b0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     int unsigned seed;
     int gap;
+    int refresh;
     seed = ats_common_tb_pkg::plusarg_seed(1);
     rng  = new(seed);
     if (!$value$plusargs("test=%s", test_name)) test_name = "train";
     if (!$value$plusargs("latency=%d", latency)) latency = 16;
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
+    if (!$value$plusargs("refresh=%d", refresh)) refresh = 300;
     for (int s = 0; s < SIDES; s++) begin
       rst_n[s] = 1'b0;
       cfg[s]   = '0;
@@ -1169,6 +1643,16 @@ module ats_link_tb;
       count_control_sent[s] = 0;
       count_control_received[s] = 0;
       control_slot_beats[s] = 0;
+      control_beats_seen[s] = 0;
+      cells_bad[s] = 0;
+      exp_rx_on[s] = 1'b0;
+      exp_errors[s] = 0;
+      exp_good[s] = 0;
+      exp_bad[s] = 0;
+      fill_pending[s] = -1;
+      manual_valid[s] = 1'b0;
+      manual_beat[s] = '0;
+      for (int k = 0; k < 4; k++) local_gap_max[s][k] = 0;
       last_beat_at_port[s] = 0;
     end
     $display("ats_link_tb: test %s, seed %0d, latency %0d", test_name, seed, latency);
@@ -1188,6 +1672,11 @@ module ats_link_tb;
       "down_crc": test_down("crc");
       "down_cut": test_down("cut");
       "reset": test_reset();
+      "stream": test_stream();
+      "producer": test_producer();
+      "refresh": test_refresh(refresh, 1'b1);
+      "refresh_idle": test_refresh(refresh, 1'b0);
+      "window": test_window();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
