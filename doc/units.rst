@@ -50,12 +50,15 @@ One instance per plane in the FI and one per link in the PE.
    * - ``tx_cell_ready``
      - out
      - logic
-     - The transmit buffer can take one whole cell.
+     - High in the one cycle per eight data slots in which a cell may start,
+       three data slots before the link's phase slot, while the link is UP.
    * - ``tx_beat_valid``, ``tx_beat``
      - in
      - logic, ``cell_beat_t``
-     - Beats of one cell, header first with the CRC field zero, in order, gaps
-       allowed. A producer starts a cell only while ``tx_cell_ready`` is high.
+     - Beats of one cell, header first with its cell CRC in place, sent on
+       unchanged. A producer gives beat 0 only while ``tx_cell_ready`` is high
+       and the other seven on the cycles that follow, leaving out at most the
+       control-slot cycle.
    * - ``tx_entry_valid``, ``tx_entry``, ``tx_entry_ready``
      - in, in, out
      - ``ctrl_entry_t``
@@ -68,8 +71,14 @@ One instance per plane in the FI and one per link in the PE.
    * - ``rx_beat_valid``, ``rx_beat``
      - out
      - logic, ``cell_beat_t``
-     - A received cell whose CRC was good, as eight beats on consecutive
-       cycles. Cells with a bad CRC are never delivered.
+     - Received cell beats as they arrive, eight from ``sop`` to ``eop`` with
+       at most one gap of one cycle. A cut cell is completed with filler
+       beats.
+   * - ``rx_cell_good``
+     - out
+     - logic
+     - With the ``eop`` beat, 1 when the cell's CRC matched. A consumer links
+       a cell only when it is 1.
    * - ``rx_entry_valid``, ``rx_entry``
      - out
      - logic, ``ctrl_entry_t``
@@ -88,10 +97,9 @@ One instance per plane in the FI and one per link in the PE.
      - ``link_events_t``
      - One-cycle pulses for the statistics.
 
-The link computes the cell CRC over the eight beats in its transmit buffer and
-writes it into the header before sending beat 0. Cells and addressed entries
-are sent only while the link is UP. Cells still in the transmit buffer when the
-link leaves UP are dropped.
+The cell CRC is formed once by the FI and checked by every receiver. The link
+never computes or inserts it, and it holds no cell in either direction. Cells
+and addressed entries are sent only while the link is UP.
 
 FI units
 --------

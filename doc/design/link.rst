@@ -2,13 +2,14 @@ Plane link and FI entry hub design
 ==================================
 
 The plane link (``ats_link``) sits between a PCS and the core of either chip.
-Its transmitter holds two cells and a few addressed entries and builds one
-beat per cycle, two cycles ahead of the wire. Its receiver frames the incoming
-beats, checks the CRC of cells and control beats with one XOR tree, holds a
-cell until its CRC is known and then delivers it in eight consecutive cycles.
-A small state machine runs DOWN, TRAINING and UP. The FI entry hub
-(``ats_fi_entry_rx`` and ``ats_fi_entry_tx``) connects the addressed entries of
-all plane links to the two schedulers of the FI.
+It holds no cell. Its transmitter passes the producer's beats through a
+four-beat elastic buffer to the wire, and builds control beats from a few
+addressed entries and the link-local entries that are due. Its receiver frames
+the incoming beats, passes cell beats on as they arrive, checks the CRC of
+cells and control beats with one XOR tree, and reports the cell result with
+the last beat. A small state machine runs DOWN, TRAINING and UP. The FI entry
+hub (``ats_fi_entry_rx`` and ``ats_fi_entry_tx``) connects the addressed
+entries of all plane links to the two schedulers of the FI.
 
 The behaviour at the ports is specified in the plane link chapter of the
 specification. This note covers how it is built.
@@ -19,19 +20,21 @@ specification. This note covers how it is built.
    * - Module
      - Contents
    * - ``ats_link``
-     - The four parts below and the error pulse spreader. ``rtl/link/link.f``
+     - The parts below and the error pulse spreader. ``rtl/link/link.f``
        lists the files.
    * - ``ats_link_tx``
-     - Cell intake and CRC, the two-cell buffer, the addressed entry queue,
-       the link-local entries, the beat planner and the beat builder
+     - Cell intake, the elastic buffer, the addressed entry queue, the beat
+       planner and the beat builder
+   * - ``ats_link_tx_local``
+     - Link-local entries: change flags, refresh ages and their order
    * - ``ats_link_rx``
-     - Input register, framing, the shared CRC tree, the two-cell store and
-       the delivery counter
+     - Input register, framing, the shared CRC tree, delivery and the filler
+       run
    * - ``ats_link_rx_control``
      - Decode of good control beats, ``rx_local`` and ``peer``, the
        eight-entry received queue and the drop pulse spreader
    * - ``ats_link_state``
-     - Link state, silence counter, CRC error window, HELLO count and the
+     - Link state, silence counter, CRC error buckets, HELLO count and the
        DOWN hold
    * - ``ats_fi_entry_rx``
      - Per-plane sorting, two four-entry FIFOs per plane and two round-robin
@@ -43,33 +46,42 @@ specification. This note covers how it is built.
 Transmitter
 -----------
 
-The producer's beats are counted at the port, so the buffer slot and beat
-number of each beat are known in the cycle it arrives. The beat is registered
-(stage I1) and written into the slot in the next cycle, where the running CRC
-is also advanced. At the last beat the CRC is stored beside the slot. The
-slot's full flag is set from the port side in the cycle the last beat arrives,
-so the planner can see it one cycle later, which is when the stored CRC is
-ready for the builder.
+``tx_cell_ready`` is decoded from the frame timer and the state, so it is
+known ahead and a producer with a read latency (the FI spray) can plan for it.
+The intake takes a beat 0 only in a ready cycle and then the next seven beats,
+and writes each into the elastic buffer straight from the port. The buffer
+has four entries of a beat and its ``sop`` flag.
 
 The planner (stage P) decides in cycle t - 2 what the wire carries in cycle
 t. It computes the slot index of cycle t from the frame cycle, and chooses a
-control beat in the control slot, the next beat of the cell being sent, the
-first beat of a full cell in a phase slot, an extra control beat when entries
-wait, or nothing. For a control beat it also chooses the entries: addressed
-entries from the head of the queue, then link-local entries from the rotation
-pointer. The builder (stage F) in cycle t - 1 either reads the beat from the
-buffer and puts the stored CRC into beat 0, or packs the four entries and
-computes the control beat CRC. The result is registered onto the wire.
+control beat in the control slot, the next beat of the cell being sent, a beat
+0 at the head of the buffer in a phase slot, an extra control beat when
+entries wait and the buffer is empty, or nothing. A beat given in cycle c is
+at the head in cycle c + 1 and can be planned then, for the wire in cycle
+c + 3. That is why ready leads the phase slot by three data slots. A beat
+waits longer only when the wire's control slot comes before the producer's,
+by one cycle, so an obedient producer never has more than two beats in the
+buffer. The planner pops the beat and keeps only its index. The builder
+(stage F) in cycle t - 1 reads the beat from the buffer by that index, or
+packs the four entries and computes the control beat CRC. The result is
+registered onto the wire. A popped entry cannot be overwritten before the
+builder reads it, because the intake writes only into a free entry.
 
-A new cell may be written into the slot that is being sent. This is safe
-because a slot's full flag clears when its send starts, the producer's beats
-reach the buffer one cycle after the port, and the planner never stalls except
-for the one control slot inside a cell. Beat ``b`` of the new cell is
-therefore always written in or after the cycle in which beat ``b`` of the old
-cell is read, and a read in the cycle of the write returns the old value.
+For a control beat the planner takes addressed entries from the head of the
+queue and fills the rest from the registered order of link-local entries. The
+queue holds four entries in a ring, so a control beat can take up to four in
+one cycle while one new entry enters.
 
-The addressed entry queue holds four entries in a shift register, so a
-control beat can take up to four in one cycle while one new entry enters.
+``ats_link_tx_local`` keeps, for each link-local entry, a change flag and its
+age since it was last placed. An entry turns urgent at ``REFRESH - 33 * n``
+cycles. The margin covers ``n`` control slots, and every control slot has one
+free position, so a rotating order among urgent entries sends each one before
+its interval ends. The order (urgent, then changed, each from a rotating
+pointer, or all entries while not UP) is registered, which keeps the
+compaction out of the planner's path. A control beat right after another can
+therefore repeat the first one's link-local entries. The HELLO also stays
+urgent while the last HELLO received shows the far end not UP, so a peer that
+trains again gets a HELLO in every control slot.
 
 Receiver
 --------
@@ -86,31 +98,36 @@ Receiver
        detection, beat number
    * - R3
      - CRC tree (seed 0 for a control beat or beat 0, else the running CRC),
-       store the beat, compare at beat 7 or for a control beat
+       compare at beat 7 or for a control beat, delivery or filler choice,
+       output register
    * - R4
      - Control beat decode, link-local updates, entry queue push
-   * - Delivery
-     - One beat per cycle from the store to the output register
 
-The store has two slots. The write slot changes only when a good cell is
-accepted, so a bad or cut cell is overwritten by the next one. Good cells end
-at least eight cycles apart, so a delivery always ends before the next one
-starts, and beat ``b`` of the cell after next is written at least nine cycles
-after beat ``b`` of the delivered cell was read.
+The delivery logic follows the output cell. It opens a cell on a delivered
+beat 0, passes its later beats, and when framing reports a cut of that cell it
+starts a filler run in the same cycle, one filler per cycle up to beat 7. A
+beat 0 that arrives during a filler run marks its cell lost. That cell is
+counted as an error at its last beat, because the output has no room for it
+and the link keeps no store to delay it.
 
 Error counts reach the state machine as a two-bit number per cycle, one for a
-framing error from R2 and one for a CRC error from R3. The ``crc_error`` event
-spreads them into one pulse per error through a saturating counter.
+framing error from R2 and one for a CRC or lost-cell error from R3. The
+``crc_error`` event spreads them into one pulse per error through a
+saturating counter.
 
 State machine
 -------------
 
 ``ats_link_state`` takes the registered lock, a beat-seen flag from R1, the
 error count and the HELLO of the last good control beat. The silence counter
-counts cycles without a beat while the link is not DOWN. The CRC window opens
-at the first error, counts its age up to ``crc_error_window`` and adds the
-errors it sees. All causes of DOWN act on the state register in the same
-cycle, which gives the reaction times in the specification.
+counts cycles without a beat while the link is not DOWN. The CRC window is a
+shift register of nine bucket counts and their running sum. The open bucket
+takes the errors of ``ceil(W/8)`` cycles, then the buckets shift and the
+oldest count leaves the sum. The trip compares the sum plus the errors of the
+cycle with the limit, so its timing is the same as that of a plain counter.
+The bucket length is registered from the configuration. All causes of DOWN act
+on the state register in the same cycle, which gives the reaction times in
+the specification.
 
 Storage
 -------
@@ -121,11 +138,8 @@ Storage
    * - Array
      - Size
      - Per cycle, worst case
-   * - Transmit cell buffer
-     - 2 x 8 x 256 bits, flops
-     - One beat written, one beat read
-   * - Receive cell store
-     - 2 x 8 x 256 bits, flops
+   * - Transmit elastic buffer
+     - 4 x 257 bits, flops
      - One beat written, one beat read
    * - Transmit entry queue
      - 4 x 56 bits, flops
@@ -133,13 +147,17 @@ Storage
    * - Received entry queue
      - 8 x 56 bits, flops
      - Up to four entries in, one out
+   * - CRC error buckets
+     - 9 x 9 bits, flops
+     - One update
    * - Entry hub FIFOs
      - 2 x ``NUM_PLANES`` x 4 x 56 bits and 2 x 2 x 56 bits, flops
      - One entry in and one out each
 
-No array is larger than 4,096 bits, so none uses a RAM wrapper. Each link
-holds about 11,000 flops, most of them the two cell arrays. A PE of 64 links
-holds 64 of them.
+No array is larger than 4,096 bits, so none uses a RAM wrapper. The link
+synthesizes to 17,730 cells and 3,812 flops, where the version with two cell
+stores in each direction had 43,306 cells and 11,066 flops (``make synth``
+with ``syn/synth_link.f``, doc/design/timing.rst has the method).
 
 FI entry hub
 ------------
@@ -168,20 +186,25 @@ Assertions
    * - Checker
      - Properties
    * - ``ats_link_chk``
-     - Producer starts only when ready, sop and eop on the right beats,
-       ``tx_entry`` handshake, known wire flags, control beats carry sop,
-       a control beat in every control slot while on, silence while off,
-       cells start only in phase slots, cell beats only when the state two cycles before was UP, extra
-       control beats only when UP, delivered cells are eight consecutive
-       beats, UP only from TRAINING, DOWN held one frame, not UP without
-       lock and enable, ``went_up`` and ``went_down`` match the state
+     - The producer rule (beat 0 only while ready, the next seven on the
+       following cycles with only the control slot left out, sop and eop in
+       place), ``tx_entry`` handshake, known wire flags, control beats carry
+       sop, a control beat in every control slot while on, silence while off,
+       cells start only in phase slots, cell beats only when the state two
+       cycles before was UP, extra control beats only when UP, delivered cells
+       have at most one gap, ``rx_cell_good`` known at eop,
+       ``cell_received`` matches the good cells, UP only from TRAINING, DOWN
+       held one frame, not UP without lock and enable, ``went_up`` and
+       ``went_down`` match the state
    * - ``ats_link_tx_chk``
-     - No beat written into a full slot, a send starts only from a full slot
-       and not during another, nothing held after leaving UP, entry queue
-       bounds
+     - Elastic buffer at most two beats and no cell ended early with an
+       obedient producer, no write into a full buffer, cells start only from a
+       beat 0 on a phase slot, ready only when UP, nothing held after leaving
+       UP, entry queue bounds
    * - ``ats_link_rx_chk``
-     - Deliveries never overlap, no beat stored into the slot being
-       delivered
+     - No filler and received beat together, fillers only for an open cell,
+       received beats in order, a new cell only after the last one ended,
+       filler runs end within seven beats
    * - ``ats_link_rx_control_chk``
      - Queue bound, kept entries fit, drops only when full, kept plus dropped
        equals offered, one entry out per cycle while held
@@ -192,17 +215,25 @@ Assertions
      - Source handshakes, at most one plane per entry, and that plane is
        ready, UP and reaches the destination
 
+The producer rule assertion is turned into a count by the plusarg
+``+link_producer_test``, which only the ``link_producer`` test gives. That
+test breaks the rule on purpose and compares the count with its own.
+
 Tests
 -----
 
 The link testbench (``dv/unit/link``) connects an FI-build link and a
 PE-build link through a PCS model with a latency of 16 cycles by default. The
 model can corrupt a cell beat or a control beat, drop a cell beat, drop lock,
-stop all beats, or replace the stream with beats that the test builds. The FI
-side writes cells like the FI spray, starting at its phase slot with beats
-three data slots later, and the PE side writes whenever the link is ready.
-Cells are checked against a table-driven CRC in the testbench. Each test is
-chosen by ``+test``.
+stop all beats, or replace the stream with beats that the test builds. Both
+producers give beat 0 with ``tx_cell_ready``. The FI side leaves out every
+control slot inside a cell, as the FI datapath does, and the PE side leaves it
+out at random. Cells carry their CRC from the producer and are checked
+against a table-driven CRC in the testbench. A wire model checks that every
+cell beat reaches the wire unchanged and that beat 0 leaves in the cycle the
+specification gives. A receive model gives, for injected streams, every beat
+that ``rx_beat`` must show, with its cycle, flags, data and good bit, and the
+errors that must be counted. Each test is chosen by ``+test``.
 
 .. list-table::
    :header-rows: 1
@@ -216,17 +247,35 @@ chosen by ``+test``.
    * - ``hello``
      - HELLO counting and reset, five cycles from the second HELLO to UP
    * - ``cells``
-     - Four cells per frame each way, data, straddling cells, events (also
-       with gaps and latencies of 3 and 40)
+     - Four cells per frame each way, pass-through data and timing on the
+       wire, straddling cells, events (also with gaps and extra control beats,
+       and latencies of 3 and 40)
    * - ``crc``
-     - A bad cell beat, a bad header and a bad control beat each drop only
+     - A bad cell beat, a bad header and a bad control beat each spoil only
        their own cell or beat and count once
+   * - ``stream``
+     - 32 injected cells back to back, a bad beat in every position, cells
+       around a control beat good and bad, each beat checked by the receive
+       model
+   * - ``framing``
+     - Cuts by a second control beat, a sop (and the lost cell after it), an
+       idle cycle and loss of lock, a link disabled in mid-cell, orphan runs,
+       each checked by the receive model
+   * - ``producer``
+     - A cell started without ready, a cell that stops early and one with eop
+       on beat 6: the checker counts three breaks, the far end gets two cut
+       cells, and good traffic then flows without loss
    * - ``entries``
      - Three entries per frame under full cell load, extra control beats,
-       link-local refresh times
-   * - ``framing``
-     - Control beat inside a cell, cuts by a second control beat, a sop, an
-       idle cycle and loss of lock, orphan runs
+       changes of the link-local state
+   * - ``refresh``, ``refresh_short``, ``refresh_idle``
+     - Longest gap between two sends of each link-local entry against the
+       bound of the specification, at ``REFRESH`` of 300 and 40 under full
+       load and 500 without load, and the arrival time of changes
+   * - ``window``
+     - Three errors in 151 cycles after one 350 cycles before them, two
+       errors 399 cycles apart in a window of 400, errors 451 cycles apart,
+       a window of 8, limit 0
    * - ``overflow``
      - A burst of 24 entries into the received queue, drops counted
    * - ``down_lock``, ``down_disable``, ``down_silence``, ``down_crc``,
@@ -242,47 +291,19 @@ exact drop model, fairness of the plane merge under saturation, the plane
 rotation, alternation of the two sources, drops for want of a plane, holding
 under backpressure, and a reset in mid-traffic.
 
-Deliberate test bugs were applied to copies of the RTL, outside the
-repository, to see that the tests fail. These are test bugs, not product
-changes.
-
-.. list-table:: Deliberate test bugs
-   :header-rows: 1
-
-   * - Bug
-     - Test that failed
-   * - No CRC put into beat 0
-     - ``cells``
-   * - A second control beat inside a cell does not cut it
-     - ``framing``
-   * - UP after one passing HELLO
-     - ``hello`` (``train`` still passes)
-   * - Silence limit of 47 cycles
-     - ``down_silence``
-   * - Held cells kept when leaving UP
-     - ``down_lock``, ``down_disable`` (by ``ats_link_tx_chk``)
-   * - DOWN hold one cycle short
-     - ``down_lock`` (by ``ats_link_chk``)
-   * - Received queue takes nine entries
-     - ``overflow`` (by ``ats_link_rx_control_chk``)
-   * - Cells started one slot off the phase
-     - ``cells``
-   * - Entry hub drops an entry whose planes are busy
-     - ``fi_entry``
-
 Limits
 ------
 
 These are known and not built:
 
-* ``cfg.refresh_interval`` is not used. The link-local entries follow a fixed
-  rotation that resends each of them within four control slots, and changed
-  entries are not sent ahead of the rotation.
 * The ``crc_error`` and ``entry_dropped`` pulse spreaders saturate at 15 and
   255 waiting pulses, so a longer burst of errors or drops is undercounted.
 * A link that leaves UP may still put the two beats already planned on the
-  wire, so a cell can be cut after its first beats. The peer drops it as a
-  cut cell and counts an error.
-* The CRC error window is a window that opens at an error, not a sliding one.
+  wire, so a cell can be cut after its first beats. The peer completes it with
+  fillers and counts an error.
+* The CRC error window counts in buckets, so errors that span between W and
+  ``9 * ceil(W/8)`` cycles may also take a link DOWN.
+* A cell whose sop cuts the cell before it is lost, because the fillers of the
+  cut cell hold the output.
 * ``rx_local`` keeps the values of a peer that has gone away until new
   entries arrive.

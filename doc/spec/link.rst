@@ -17,61 +17,87 @@ follows the enable and the link state of cycle t - 2 and the lock of cycle
 t - 3, so a link that is disabled may still send the two beats already on
 their way.
 
-Cell beats and extra control beats are sent only while the link is UP. A cell
-is sent once all eight of its beats are held by the link, starting in the
-first data slot of its phase at least three cycles after its last beat was
-written. Its beats then take consecutive data slots and pause for the control
-slot, so a cell never has an idle cycle inside it and holds at most one control
-beat. In a data slot without a cell beat, an UP link sends an extra control
-beat when it holds at least one addressed entry, and nothing otherwise.
+Cell beats and extra control beats are sent only while the link is UP. The
+link holds no cell. It passes the producer's beats to the wire through an
+elastic buffer of four beats, and a cell beat is never changed on its way.
 
-The link holds up to two cells. ``tx_cell_ready`` is high while the link is UP
-and at most one of the two places is taken, counting a cell that is being
-written. Once high, it stays high until a cell is started or the link leaves
-UP. It rises in the cycle before the first beat of a held cell is sent. A
-producer that checks ``tx_cell_ready`` in each data slot of the link's phase,
-starts a cell when it is high, and writes beat ``b`` in the data slot
-``BM_READ_LATENCY + b`` slots later (3 + ``b``, as the FI does) keeps the link
-at four cells per frame.
+``tx_cell_ready`` is high, while the link is UP, in the data slot three data
+slots before each data slot of the link's phase, and low in every other cycle.
+A producer starts a cell only in a cycle in which ``tx_cell_ready`` is high, by
+giving beat 0 with ``sop`` set in that cycle. It then gives beats 1 to 7, with
+``eop`` on beat 7, in the cycles that follow. It may leave out a control-slot
+cycle (``frame.control_slot``) and must leave out no other cycle. A producer
+that starts a cell at every such cycle keeps the link at four cells per frame.
 
-Addressed entries are taken into a four-entry queue while
-``tx_entry_ready`` is high, which is whenever fewer than four are held. While
-the link is not UP, entries are accepted and discarded.
+Beat 0 of a cell given in cycle t goes on the wire in the phase slot three
+data slots later, that is in cycle t + 3, or t + 4 when the control slot falls
+in between. The other beats follow in consecutive data slots, so a cell never
+has an idle cycle inside it and holds at most one control beat (it straddles
+the control slot). A producer that keeps the rule never makes a beat wait in
+the elastic buffer for more than two cycles, and the buffer then holds at most
+two beats.
 
-When a link leaves UP, the cells it holds are dropped, a cell being sent is
-cut off after the beats already on their way, a cell still being written is
-dropped when its last beat arrives, and the queued addressed entries are
-dropped.
+In a data slot without a cell beat, an UP link sends an extra control beat
+when it holds at least one addressed entry and no cell beat waits in its
+elastic buffer, and nothing otherwise.
+
+A producer that breaks the rule loses cells, not the link:
+
+* a beat 0 given while ``tx_cell_ready`` is low is dropped with the rest of
+  its cell,
+* a cell whose next beat has not arrived when it is due ends on the wire after
+  the beats already sent, its later beats are dropped, and the far end
+  receives it as a cut cell,
+* a beat that would overfill the elastic buffer is dropped with the rest of its
+  cell.
+
+Addressed entries are taken into a four-entry queue while ``tx_entry_ready``
+is high, which is whenever fewer than four are held. While the link is not UP,
+entries are accepted and discarded.
+
+When a link leaves UP, the beats in the elastic buffer are dropped, a cell
+being sent is cut off after the beats already on their way, the rest of a cell
+that the producer is still giving is dropped, and the queued addressed entries
+are dropped.
 
 Control beat contents
 ---------------------
 
 Every control beat starts with the addressed entries it carries, oldest first,
 in positions 0 upward. A control-slot beat carries at most three of them and
-an extra control beat at most four. The positions after them carry link-local
-entries, and the positions left over are empty (type 0).
-
-The link-local entries are taken from a fixed list, starting at a rotation
-pointer and going round the list, each at most once per beat:
+an extra control beat at most four. The positions after them carry the
+link-local entries that are due, in the order given below, and the positions
+left over are empty (type 0).
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - List, in order
+     - Link-local entries
    * - FI (``cfg.is_pe`` = 0)
      - HELLO, PAUSE
    * - PE (``cfg.is_pe`` = 1)
      - HELLO, REACH with bit 32 = 0, REACH with bit 32 = 1, ALLOW
 
-The rotation pointer starts at HELLO after reset and moves to the next entry
-of the list at every control slot in which the link transmits. Every
-control-slot beat therefore carries at least one link-local entry, and each
-link-local entry is sent at least once every two control slots in the FI and
-every four in the PE (132 cycles), whatever the addressed load. This meets a
-``REFRESH`` interval of 132 cycles or more, and ``REFRESH`` does not change
-it. While a link is not UP it sends no addressed entries, so each of its
-control beats carries the whole list.
+An entry has changed when its part of ``tx_local`` has changed since it was
+last placed in a beat, or, for the HELLO, when the link state has changed. An
+entry is urgent once ``REFRESH - 33 * n`` cycles have passed since it was last
+placed in a beat, where ``n`` is the number of link-local entries of the build
+(2 in an FI, 4 in a PE) and a ``REFRESH`` of 0 counts as 65,536. When that
+difference is zero or less, every entry is always urgent. Urgent entries are
+placed first and changed entries after them, each group in a rotating order
+that starts after the entry last placed. Entries that are neither urgent nor
+changed are not sent. While the link is not UP, every entry of the build goes
+into every control beat.
+
+While a link is UP and transmitting, every control-slot beat has a free
+position. Each link-local entry is therefore sent again at most ``REFRESH``
+cycles after its last send, or at most ``33 * n`` cycles after it (66 in an
+FI, 132 in a PE) when ``REFRESH`` is shorter than that. A change goes out ahead
+of the entries that are only waiting for their refresh, and at the latest when
+the changed entry's refresh is due. The order is registered, so a control beat
+that directly follows another one may repeat the link-local entries of the
+first.
 
 A HELLO carries the link's state in the cycle the beat was built and its
 ``PE``, node, plane and link fields from the link configuration. PAUSE, REACH
@@ -84,34 +110,63 @@ The receiver frames beats by ``valid``, ``control`` and ``sop`` while its PCS
 is locked and ignores the port while it is not. A cell starts with a beat that
 has ``sop`` set and ``control`` clear, and its next seven cell beats must
 follow on consecutive cycles, except that one control beat may come between
-two of them. The cell is cut, dropped and counted as one error when any of
-these arrives before its eighth beat:
+two of them.
+
+Cell beats are passed on as they arrive, and the link holds no cell. A cell
+beat at the PCS port in cycle t is on ``rx_beat`` in cycle t + 3, with ``sop``
+on beat 0 and ``eop`` on beat 7. A cell that holds a control beat has a gap of
+one cycle at that point, and no delivered cell has another gap.
+``rx_cell_good`` is valid with the ``eop`` beat. It is 1 when the cell's CRC
+matched and the link still accepted traffic (see below) when the last beat
+arrived. A consumer writes the beats as they arrive and keeps the cell only
+when ``rx_cell_good`` is 1.
+
+A cell is delivered when its beat 0 arrives while the link accepts traffic
+and no filler run (below) is in progress. Every delivered cell has exactly
+eight beats from ``sop`` to ``eop``. A cell is cut when one of these arrives
+before its eighth beat:
 
 * an idle cycle,
 * a second control beat,
-* a cell beat with ``sop`` set, which then starts a new cell,
+* a cell beat with ``sop`` set,
 * loss of lock.
 
-Cell beats without ``sop`` that arrive outside a cell are dropped, and a run of
-them counts as one error. After a cut, the remaining beats of the cut cell are
-dropped without a further count until the next ``sop`` or idle cycle. A
-control beat is processed whether or not it arrives inside a cell.
+The link completes a delivered cell that is cut with filler beats. For a cause
+that arrives in cycle t, the fillers are on ``rx_beat`` in the cycles from
+t + 3 on, one per cycle, up to beat 7, which carries ``eop`` and
+``rx_cell_good`` 0. Filler beats carry no defined data. A cell whose beat 0
+arrives while fillers are being delivered is not delivered at all, which is
+always the case for a cell whose ``sop`` cut the one before it. A cell that is
+being delivered when the link stops accepting traffic is delivered with its
+own beats and ``rx_cell_good`` 0.
 
-A cell whose CRC is wrong counts as one error, and so does a control beat
-whose CRC is wrong. ``events.crc_error`` pulses once for every error. When
-more than one error falls in one cycle, the extra pulses follow in later
-cycles, and up to 15 waiting pulses are kept.
+Cell beats without ``sop`` that arrive outside a cell are dropped. After a
+cut, the remaining beats of the cut cell are dropped until the next ``sop`` or
+idle cycle. A control beat is processed whether or not it arrives inside a
+cell.
 
-A good cell whose last beat arrives in cycle t is delivered on ``rx_beat`` in
-cycles t + 4 to t + 11, and ``events.cell_received`` pulses in cycle t + 3.
+Each of these counts as one error:
+
+* a cell whose CRC is wrong, when its last beat arrives,
+* a cut,
+* a run of cell beats without ``sop`` outside a cell, counted at its first
+  beat,
+* a cell that was not delivered because fillers were being delivered, when its
+  last beat arrives,
+* a control beat whose CRC is wrong.
+
+``events.crc_error`` pulses once for every error. When more than one error
+falls in one cycle, the extra pulses follow in later cycles, and up to 15
+waiting pulses are kept.
+
 From a good control beat that arrives in cycle t, ``rx_local`` and ``peer``
 show the new values in cycle t + 4, and its addressed entries can appear on
 ``rx_entry`` from cycle t + 5.
 
-Good cells and addressed entries are delivered only while the link accepts
-traffic, that is while it is UP, or TRAINING after at least one good HELLO
-(see below) since it entered TRAINING. At other times they are discarded
-without a count. Link-local entries are taken in every state.
+The link accepts traffic while it is UP, or TRAINING after at least one good
+HELLO (see below) since it entered TRAINING. Cells whose beat 0 arrives at
+other times and addressed entries of control beats that arrive at other times
+are discarded without a count. Link-local entries are taken in every state.
 
 Received entries
 ----------------
@@ -173,8 +228,8 @@ gives the first cycle in which ``state`` shows DOWN.
      - cycle t + 2
    * - no beat arrives in cycles t - 47 to t
      - cycle t + 2
-   * - the error that reaches the limit is a cell or control beat CRC error,
-       and that beat arrives in cycle t
+   * - the error that reaches the limit is a bad or lost cell, or a bad
+       control beat, whose last beat arrives in cycle t
      - cycle t + 4
    * - the error that reaches the limit is a cut or an orphan run, and the
        idle cycle or beat that makes it arrives in cycle t
@@ -183,12 +238,18 @@ gives the first cycle in which ``state`` shows DOWN.
 A link therefore leaves UP at most four cycles after its cause, which leaves
 the FI 60 cycles of its 64-cycle budget to remove the plane.
 
-CRC errors are counted in windows. A window opens at an error when none is
-open and covers ``CRC_ERR_WINDOW`` cycles from that one, and a window of 0
-counts as 65,536 cycles. The link goes DOWN when the errors of the open
-window, the opening one included, reach ``CRC_ERR_LIMIT``. A limit of 0 turns
-the check off. Errors that arrive while the link is DOWN are counted in
-``events.crc_error`` but open no window.
+CRC errors are counted in a sliding window of ``CRC_ERR_WINDOW`` cycles (W),
+and a window of 0 counts as 65,536 cycles. The count is kept in buckets of
+``ceil(W/8)`` cycles, the open bucket and the eight before it. An error that
+brings the count to ``CRC_ERR_LIMIT`` takes the link DOWN. So the link goes
+DOWN whenever ``CRC_ERR_LIMIT`` errors fall within any W cycles, and never for
+errors that span more than ``9 * ceil(W/8)`` cycles. Errors that span between
+the two may or may not take it DOWN. An exact window would need the time of
+each of the last ``CRC_ERR_LIMIT - 1`` errors, up to 254 times of 16 bits in
+every link, where the buckets need nine counters. A limit of 0 turns the check
+off. Errors that arrive while the link is DOWN are counted in
+``events.crc_error`` but not in the window, which is empty when the link
+leaves DOWN.
 
 ``events.went_up`` pulses in the first cycle of UP and ``events.went_down`` in
 the first cycle of DOWN after UP. A link that falls back from TRAINING to
@@ -207,7 +268,7 @@ Events
    * - ``control_sent``
      - With every control beat sent
    * - ``cell_received``
-     - Once for every cell delivered, the cycle before its first beat
+     - With the ``eop`` beat of every delivered cell with ``rx_cell_good`` 1
    * - ``control_received``
      - Once for every good control beat, three cycles after it arrives
    * - ``crc_error``
