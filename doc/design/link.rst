@@ -79,7 +79,11 @@ free position, so a rotating order among urgent entries sends each one before
 its interval ends. The order (urgent, then changed, each from a rotating
 pointer, or all entries while not UP) is registered, which keeps the
 compaction out of the planner's path. A control beat right after another can
-therefore repeat the first one's link-local entries. The HELLO also stays
+therefore repeat the first one's link-local entries. Urgent and changed
+entries each have their own rotating pointer, so urgent sends never push a
+changed entry back in its round. A changed entry then waits for at most
+``n - 1`` urgent and ``n - 1`` changed entries, one control slot each, while
+``REFRESH`` leaves room for that, and for its own refresh otherwise. The HELLO also stays
 urgent while the last HELLO received shows the far end not UP, so a peer that
 trains again gets a HELLO in every control slot.
 
@@ -155,7 +159,7 @@ Storage
      - One entry in and one out each
 
 No array is larger than 4,096 bits, so none uses a RAM wrapper. The link
-synthesizes to 17,730 cells and 3,812 flops, where the version with two cell
+synthesizes to 17,836 cells and 3,818 flops, where the version with two cell
 stores in each direction had 43,306 cells and 11,066 flops (``make synth``
 with ``syn/synth_link.f``, doc/design/timing.rst has the method).
 
@@ -249,7 +253,8 @@ errors that must be counted. Each test is chosen by ``+test``.
    * - ``cells``
      - Four cells per frame each way, pass-through data and timing on the
        wire, straddling cells, events (also with gaps and extra control beats,
-       and latencies of 3 and 40)
+       latencies of 3 and 40, and in ``cells_phase`` phases whose ready cycle
+       comes before the control slot and whose phase slot after it)
    * - ``crc``
      - A bad cell beat, a bad header and a bad control beat each spoil only
        their own cell or beat and count once
@@ -265,9 +270,9 @@ errors that must be counted. Each test is chosen by ``+test``.
      - A cell started without ready, a cell that stops early and one with eop
        on beat 6: the checker counts three breaks, the far end gets two cut
        cells, and good traffic then flows without loss
-   * - ``entries``
+   * - ``entries``, ``entries_phase``
      - Three entries per frame under full cell load, extra control beats,
-       changes of the link-local state
+       changes of the link-local state within the bound of the specification
    * - ``refresh``, ``refresh_short``, ``refresh_idle``
      - Longest gap between two sends of each link-local entry against the
        bound of the specification, at ``REFRESH`` of 300 and 40 under full
@@ -290,6 +295,38 @@ and at 8 planes and 64 FIs. It checks routing by type and destination with an
 exact drop model, fairness of the plane merge under saturation, the plane
 rotation, alternation of the two sources, drops for want of a plane, holding
 under backpressure, and a reset in mid-traffic.
+
+Deliberate test bugs were applied to copies of the RTL, outside the
+repository, and run in the simulator to see that the tests fail. These are
+test bugs, not product changes.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - Bug
+     - Test that failed
+   * - A cut does not start the filler run
+     - ``framing``
+   * - A cell lost behind fillers is not counted
+     - ``framing``
+   * - ``rx_cell_good`` ignores that the link stopped accepting
+     - ``framing``
+   * - Filler eop on beat 6
+     - ``framing``
+   * - Ready two data slots ahead instead of three
+     - ``cells`` (by ``ats_link_tx_chk``)
+   * - Extra control beat while a beat 0 waits
+     - ``cells_phase``, ``entries_phase``
+   * - Refresh margin of one frame
+     - ``refresh``
+   * - Changed entries never sent ahead of their refresh
+     - ``refresh``, ``entries``
+   * - Seven buckets leave the sum instead of nine
+     - ``window``
+   * - HELLO not urgent while the far end trains
+     - ``wrong_peer``
+   * - A beat 0 taken without ready
+     - ``producer``
 
 Limits
 ------

@@ -94,8 +94,10 @@ While a link is UP and transmitting, every control-slot beat has a free
 position. Each link-local entry is therefore sent again at most ``REFRESH``
 cycles after its last send, or at most ``33 * n`` cycles after it (66 in an
 FI, 132 in a PE) when ``REFRESH`` is shorter than that. A change goes out ahead
-of the entries that are only waiting for their refresh, and at the latest when
-the changed entry's refresh is due. The order is registered, so a control beat
+of the entries that are only waiting for their refresh. Counted from the cycle
+after ``tx_local`` or the state changes, the changed entry is placed within
+``33 * (3n - 1)`` cycles (165 in an FI, 363 in a PE), or within the resend
+bound above when that is shorter. The order is registered, so a control beat
 that directly follows another one may repeat the link-local entries of the
 first.
 

@@ -154,34 +154,47 @@ module ats_link_tx_local
     end
   end
 
-  // Rotating start, moved past the last entry sent
+  // Rotating starts, one per group, each moved past the last entry it sent
   logic [ENTRIES_PER_BEAT-1:0] ordered_valid_q;
+  logic [ENTRIES_PER_BEAT-1:0] ordered_urgent_q;
   logic [1:0] ordered_index_q[ENTRIES_PER_BEAT];
-  logic [1:0] pointer_q;
-  logic [1:0] last_sent;
-  logic any_sent;
+  logic [1:0] urgent_pointer_q;
+  logic [1:0] changed_pointer_q;
+  logic [1:0] urgent_last;
+  logic [1:0] changed_last;
+  logic urgent_sent;
+  logic changed_sent;
 
   always_comb begin
-    last_sent = pointer_q;
-    any_sent  = 1'b0;
+    urgent_last  = urgent_pointer_q;
+    changed_last = changed_pointer_q;
+    urgent_sent  = 1'b0;
+    changed_sent = 1'b0;
     for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
       if (ordered_valid_q[k] && local_sent[ordered_index_q[k]]) begin
-        last_sent = ordered_index_q[k];
-        any_sent  = 1'b1;
+        if (ordered_urgent_q[k]) begin
+          urgent_last = ordered_index_q[k];
+          urgent_sent = 1'b1;
+        end else begin
+          changed_last = ordered_index_q[k];
+          changed_sent = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q <= '0;
+      urgent_pointer_q  <= '0;
+      changed_pointer_q <= '0;
     end else begin
-      if (any_sent) pointer_q <= last_sent + 2'd1;
+      if (urgent_sent) urgent_pointer_q <= urgent_last + 2'd1;
+      if (changed_sent) changed_pointer_q <= changed_last + 2'd1;
     end
   end
 
-  // Order the candidates: urgent entries, then changed ones, each from the
-  // pointer round, and every entry while the link is not UP. The HELLO is
+  // Order the candidates: urgent entries, then changed ones, each from its
+  // own pointer round, and every entry while the link is not UP. The HELLO is
   // urgent while the far end last reported itself not UP, so a peer that
   // trains again need not wait for a refresh. The order is
   // registered, so it does not yet show the entries of a beat planned in the
@@ -199,9 +212,9 @@ module ats_link_tx_local
     logic [2:0] rank;
     rank = '0;
     for (int r = 0; r < LOCAL_COUNT; r++) begin
-      candidate_index[r] = pointer_q + 2'(r);
+      candidate_index[r] = urgent_pointer_q + 2'(r);
       candidate_valid[r] = urgent[candidate_index[r]];
-      candidate_index[LOCAL_COUNT+r] = pointer_q + 2'(r);
+      candidate_index[LOCAL_COUNT+r] = changed_pointer_q + 2'(r);
       candidate_valid[LOCAL_COUNT+r] = changed_only[candidate_index[LOCAL_COUNT+r]];
     end
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -214,16 +227,19 @@ module ats_link_tx_local
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ordered_valid_q <= '0;
+      ordered_valid_q  <= '0;
+      ordered_urgent_q <= '0;
       for (int k = 0; k < ENTRIES_PER_BEAT; k++) ordered_index_q[k] <= '0;
     end else begin
       for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
-        ordered_valid_q[k] <= 1'b0;
-        ordered_index_q[k] <= '0;
+        ordered_valid_q[k]  <= 1'b0;
+        ordered_urgent_q[k] <= 1'b0;
+        ordered_index_q[k]  <= '0;
         for (int c = 0; c < CANDIDATES; c++) begin
           if (candidate_valid[c] && candidate_rank[c] == 3'(k)) begin
-            ordered_valid_q[k] <= 1'b1;
-            ordered_index_q[k] <= candidate_index[c];
+            ordered_valid_q[k]  <= 1'b1;
+            ordered_urgent_q[k] <= (c < LOCAL_COUNT);
+            ordered_index_q[k]  <= candidate_index[c];
           end
         end
       end

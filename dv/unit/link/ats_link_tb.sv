@@ -10,8 +10,6 @@ module ats_link_tb;
   localparam int SIDES = 2;
   localparam int SIDE_FI = 0;
   localparam int SIDE_PE = 1;
-  localparam int FI_PHASE = 3;
-  localparam int PE_LINK = 13;
   localparam int NODE = 13;
   localparam int PLANE = 3;
   localparam int READY_LEAD = 3;
@@ -74,6 +72,11 @@ module ats_link_tb;
   pcs_beat_t inject_beat[SIDES];
   int faults_done[SIDES];
   logic fault_at_port[SIDES];
+
+  // Link phases, set by plusargs so that a test can put the ready cycle
+  // before the control slot and the phase slot after it
+  int fi_phase;
+  int pe_link;
 
   int errors;
   int cycle;
@@ -577,7 +580,7 @@ module ats_link_tb;
     c.is_pe = (side == SIDE_PE);
     c.node_id = FI_ID_WIDTH'(NODE);
     c.plane_id = PLANE_ID_WIDTH'(PLANE);
-    c.link_id = LINK_ID_WIDTH'((side == SIDE_PE) ? PE_LINK : FI_PHASE);
+    c.link_id = LINK_ID_WIDTH'((side == SIDE_PE) ? pe_link : fi_phase);
     c.check_peer = 1'b0;
     c.expect_node_id = FI_ID_WIDTH'(NODE);
     c.expect_plane_id = PLANE_ID_WIDTH'(PLANE);
@@ -702,11 +705,11 @@ module ats_link_tb;
     expect_equal("FI went_up", count_went_up[0], 1);
     expect_equal("PE went_up", count_went_up[1], 1);
     if (!(peer[0].valid && peer[0].is_pe && peer[0].node_id == NODE && peer[0].plane_id == PLANE &&
-          peer[0].link_id == PE_LINK)) begin
+          peer[0].link_id == pe_link)) begin
       fail($sformatf("FI side peer identity wrong: %p", peer[0]));
     end
     if (!(peer[1].valid && !peer[1].is_pe && peer[1].node_id == NODE &&
-          peer[1].plane_id == PLANE && peer[1].link_id == FI_PHASE)) begin
+          peer[1].plane_id == PLANE && peer[1].link_id == fi_phase)) begin
       fail($sformatf("PE side peer identity wrong: %p", peer[1]));
     end
     start = count_went_down[0] + count_went_down[1];
@@ -749,6 +752,8 @@ module ats_link_tb;
     reset_all(11);
     wait_up(20 * FRAME_CYCLES, "cells");
     start_traffic(gap);
+    entry_rate[0] = 20;
+    entry_rate[1] = 20;
     frames = 300;
     start  = cycle;
     wait_cycles(frames * FRAME_CYCLES);
@@ -764,6 +769,13 @@ module ats_link_tb;
     expect_equal("FI cell_sent events", count_cell_sent[0], cells_made[0]);
     expect_equal("PE cell_received events", count_cell_received[1], cells_checked[1]);
     expect_equal("CRC errors", count_crc_error[0] + count_crc_error[1], 0);
+    for (int s = 0; s < SIDES; s++) begin
+      $display("[%0d] side %0d: %0d extra control beats", cycle, s,
+               control_beats_seen[s] - control_slot_beats[s]);
+      if (gap > 0 && control_beats_seen[s] == control_slot_beats[s]) begin
+        fail($sformatf("side %0d: no extra control beat", s));
+      end
+    end
     if (straddles[0] == 0 || straddles[1] == 0) fail("no cell straddled the control slot");
     else $display("[%0d] straddling cells: %0d and %0d", cycle, straddles[0], straddles[1]);
   endtask
@@ -865,8 +877,8 @@ module ats_link_tb;
       tx_local[SIDE_FI] = fi_local;
       tx_local[SIDE_PE] = pe_local;
       start = cycle;
-      limit_fi = 2 * FRAME_CYCLES + latency + 10;
-      limit_pe = 4 * FRAME_CYCLES + latency + 10;
+      limit_fi = change_bound(SIDE_FI, cfg[SIDE_FI].refresh_interval) + latency + 10;
+      limit_pe = change_bound(SIDE_PE, cfg[SIDE_PE].refresh_interval) + latency + 10;
       seen_fi = -1;
       seen_pe = -1;
       while (cycle - start <= limit_pe + 5) begin
@@ -1144,7 +1156,7 @@ module ats_link_tb;
   endtask
 
   task automatic inject_hello(int s, link_state_e hello_state, int node);
-    inject(s, make_control('0, make_hello(hello_state, 1'b0, node, PLANE, FI_PHASE), '0, '0));
+    inject(s, make_control('0, make_hello(hello_state, 1'b0, node, PLANE, fi_phase), '0, '0));
   endtask
 
   task automatic expect_training(string what);
@@ -1375,6 +1387,17 @@ module ats_link_tb;
              cells_checked[0] + cells_checked[1]);
   endtask
 
+  // Longest time from a change of tx_local to its send, by the specification:
+  // 33 * (3n - 1) cycles, or the resend bound when that is shorter
+  function automatic int change_bound(int s, int interval);
+    int n;
+    int resend;
+    n = (s == SIDE_PE) ? 4 : 2;
+    if (interval == 0) interval = 65536;
+    resend = (interval > FRAME_CYCLES * n) ? interval : FRAME_CYCLES * n;
+    return (resend < FRAME_CYCLES * (3 * n - 1)) ? resend : FRAME_CYCLES * (3 * n - 1);
+  endfunction
+
   // Drive one beat of a hand-made producer sequence
   task automatic manual_drive(int s, bit valid, bit sop, bit eop, logic [BEAT_WIDTH-1:0] data);
     manual_valid[s] = valid;
@@ -1478,7 +1501,7 @@ module ats_link_tb;
     end
     bound[SIDE_FI] = (interval > 2 * FRAME_CYCLES) ? interval : 2 * FRAME_CYCLES;
     bound[SIDE_PE] = (interval > 4 * FRAME_CYCLES) ? interval : 4 * FRAME_CYCLES;
-    change_limit = bound[SIDE_PE] + latency + 8;
+    change_limit = change_bound(SIDE_PE, interval) + latency + 10;
 
     // Change the offered state now and then, and time its arrival
     for (int round = 0; round < 8; round++) begin
@@ -1505,10 +1528,10 @@ module ats_link_tb;
         end
         wait_cycles(1);
       end
-      if (seen_fi < 0 || seen_fi > bound[SIDE_FI] + latency + 8) begin
+      if (seen_fi < 0 || seen_fi > change_bound(SIDE_FI, interval) + latency + 10) begin
         fail($sformatf("PAUSE change took %0d cycles", seen_fi));
       end
-      if (seen_pe < 0 || seen_pe > bound[SIDE_PE] + latency + 8) begin
+      if (seen_pe < 0 || seen_pe > change_bound(SIDE_PE, interval) + latency + 10) begin
         fail($sformatf("REACH and ALLOW change took %0d cycles", seen_pe));
       end
       $display("[%0d] change %0d: PAUSE after %0d, REACH and ALLOW after %0d cycles", cycle, round,
@@ -1535,6 +1558,8 @@ module ats_link_tb;
     end
   endtask
 
+  int last_error_at;
+
   // Bad control beats toward the PE side at chosen times, with keepalives
   task automatic inject_errors_at(int s, int offsets[$]);
     int start;
@@ -1558,8 +1583,6 @@ module ats_link_tb;
       end
     end
   endtask
-
-  int last_error_at;
 
   task automatic window_case(string what, int limit, int window, int offsets[$], bit expect_down);
     int s;
@@ -1622,6 +1645,8 @@ module ats_link_tb;
     if (!$value$plusargs("latency=%d", latency)) latency = 16;
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
     if (!$value$plusargs("refresh=%d", refresh)) refresh = 300;
+    if (!$value$plusargs("fi_phase=%d", fi_phase)) fi_phase = 3;
+    if (!$value$plusargs("pe_link=%d", pe_link)) pe_link = 13;
     for (int s = 0; s < SIDES; s++) begin
       rst_n[s] = 1'b0;
       cfg[s]   = '0;
@@ -1655,7 +1680,8 @@ module ats_link_tb;
       for (int k = 0; k < 4; k++) local_gap_max[s][k] = 0;
       last_beat_at_port[s] = 0;
     end
-    $display("ats_link_tb: test %s, seed %0d, latency %0d", test_name, seed, latency);
+    $display("ats_link_tb: test %s, seed %0d, latency %0d, FI phase %0d, PE link %0d", test_name,
+             seed, latency, fi_phase, pe_link);
     unique case (test_name)
       "train": test_train(1'b0);
       "train_check": test_train(1'b1);
