@@ -87,15 +87,18 @@ placed in a beat, where ``n`` is the number of link-local entries of the build
 difference is zero or less, every entry is always urgent. Urgent entries are
 placed first and changed entries after them, each group in a rotating order
 that starts after the entry last placed. Entries that are neither urgent nor
-changed are not sent. While the link is not UP, every entry of the build goes
-into every control beat.
+changed are not sent. The HELLO is also urgent while the last HELLO received
+shows the far end not UP, so a far end that trains again gets a HELLO in every
+control slot. While the link is not UP, every entry of the build goes into
+every control beat.
 
 While a link is UP and transmitting, every control-slot beat has a free
 position. Each link-local entry is therefore sent again at most ``REFRESH``
 cycles after its last send, or at most ``33 * n`` cycles after it (66 in an
 FI, 132 in a PE) when ``REFRESH`` is shorter than that. A change goes out ahead
-of the entries that are only waiting for their refresh. Counted from the cycle
-after ``tx_local`` or the state changes, the changed entry is placed within
+of the entries that are only waiting for their refresh. While both ends are
+UP, and counted from the cycle after ``tx_local`` or the state changes, the
+changed entry is placed within
 ``33 * (3n - 1)`` cycles (165 in an FI, 363 in a PE), or within the resend
 bound above when that is shorter. The order is registered, so a control beat
 that directly follows another one may repeat the link-local entries of the
