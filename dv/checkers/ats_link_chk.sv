@@ -84,7 +84,8 @@ module ats_link_chk
   a_tx_producer_rule :
   assert property (@(posedge clk) disable iff (!rst_n || producer_test) !tx_rule_broken)
   else $error("link: producer rule broken at beat %0d (ready %0b, valid %0b, sop %0b, eop %0b)",
-              tx_count_q, tx_cell_ready, tx_beat_valid, tx_beat.sop, tx_beat.eop);
+              $sampled(tx_count_q), $sampled(tx_cell_ready), $sampled(tx_beat_valid),
+              $sampled(tx_beat.sop), $sampled(tx_beat.eop));
 
   a_ready_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) state != LINK_UP |-> !tx_cell_ready)
