@@ -365,9 +365,6 @@ module ats_fi_top
 
   assign fi_tx_local = '{paused: egress_link_paused, reachable: '0, allow_total: '0};
 
-  // The link receiver still passes only cells that passed its check
-  assign link_rx_cell_good = '1;
-
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link_up
     assign link_up[plane] = link_state[plane] == LINK_UP;
   end
@@ -390,6 +387,7 @@ module ats_fi_top
         .tx_local      (fi_tx_local),
         .rx_beat_valid (link_rx_beat_valid[plane]),
         .rx_beat       (link_rx_beat[plane]),
+        .rx_cell_good  (link_rx_cell_good[plane]),
         .rx_entry_valid(link_rx_entry_valid[plane]),
         .rx_entry      (link_rx_entry[plane]),
         .rx_local      (link_rx_local[plane]),

@@ -179,6 +179,7 @@ module ats_pe_ingress
         .tx_local      (tx_local),
         .rx_beat_valid (rx_beat_valid[link]),
         .rx_beat       (rx_beat[link]),
+        .rx_cell_good  (link_rx_cell_good[link]),
         .rx_entry_valid(rx_entry_valid[link]),
         .rx_entry      (rx_entry[link]),
         .rx_local      (rx_local),
@@ -186,10 +187,6 @@ module ats_pe_ingress
         .state         (link_state[link]),
         .events        (link_events[link])
     );
-
-    // This link drops a bad cell whole before it reaches the input, so
-    // every cell it delivers is good
-    assign link_rx_cell_good[link] = 1'b1;
 
     assign up[link] = (link_state[link] == LINK_UP);
     assign link_sched_paused[link] = rx_local.paused;
