@@ -125,6 +125,11 @@ FI ports
      - in
      - 4 x 16
      - ``host_rx_user_t``: class, multicast flag, destination
+   * - ``fi_host_stop``
+     - out
+     - 520
+     - Stop per queue, shared by the four host ports: bit ``8 x dest + class``
+       for unicast, ``512 + class`` for multicast (see the packer chapter)
    * - ``fi_host_tvalid``
      - out
      - 4

@@ -138,6 +138,15 @@ port is private to them. Toward the rest of the FI they present:
      - ``cell_read_t``
      - Return a cell to the free list after its read or discard, at most one
        per cycle.
+   * - ``bm_host_stop``
+     - out
+     - ``N_Q`` bits
+     - Stop per queue toward the hosts, placed on ``fi_host_stop`` by the top.
+
+The cell read out carries its CRC in the header, computed by the packer with
+``seq``, ``epoch`` and ``seg_len`` zero. Chunks past ``num_chunks`` read as
+zero. The unit that stamps those fields must fold their CRC terms into the
+header's ``crc``.
 
 VOQ scheduler (``ats_fi_voq_sched``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

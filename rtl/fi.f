@@ -2,6 +2,7 @@
 -f rtl/link/link.f
 rtl/fi/ats_fi_credit_sched_pkg.sv
 rtl/fi/ats_fi_egress_pkg.sv
+rtl/fi/ats_fi_packer_crc_pkg.sv
 rtl/fi/ats_fi_credit_sched.sv
 rtl/fi/ats_fi_credit_sched_end.sv
 rtl/fi/ats_fi_credit_sched_entry.sv
@@ -22,6 +23,8 @@ rtl/fi/ats_fi_entry_rx.sv
 rtl/fi/ats_fi_entry_tx.sv
 rtl/fi/ats_fi_packer.sv
 rtl/fi/ats_fi_packer_close_fifo.sv
+rtl/fi/ats_fi_packer_crc_close.sv
+rtl/fi/ats_fi_packer_crc_terms.sv
 rtl/fi/ats_fi_packer_lane.sv
 rtl/fi/ats_fi_packer_place.sv
 rtl/fi/ats_fi_packer_ring.sv

@@ -31,7 +31,13 @@ pool, a next-pointer RAM or a buffer bank.
      - Cells of the packet in progress and spares from dropped packets
    * - ``ats_fi_packer_close_fifo``
      - Closed cells waiting to write their header and splice, two pushes per
-       cycle
+       cycle through an input register
+   * - ``ats_fi_packer_crc_terms``
+     - CRC terms of the chunks of one beat (stage B)
+   * - ``ats_fi_packer_crc_close``
+     - Final cell CRC of a header leaving the close queue
+   * - ``ats_fi_packer_crc_pkg``
+     - Column shift matrices of the CRC
    * - ``ats_fi_voq_bm``
      - Splice arbiter, dynamic limit, cell accounting
    * - ``ats_fi_voq_bm_pool``
@@ -52,21 +58,31 @@ Packer port pipeline
    * - Stage
      - Work
    * - Slice
-     - ``ats_skid_buffer``, two transfers
+     - ``tkeep`` byte count and check, bytes outside ``tkeep`` cleared, then
+       ``ats_skid_buffer``, two transfers
    * - A
-     - ``tkeep`` and length checks, queue number, admission of a first
-       transfer, choice between a beat and an idle close, table read
+     - Length checks, queue number, admission of a first transfer, choice
+       between a beat and an idle close, table read
    * - B
-     - Table data, forwarded from the last two table writes
+     - Table data, forwarded from the last two table writes, the entry's idle
+       age for stage C, the CRC terms of the beat
    * - C
      - Placement against the entry (first transfer) or the packet context,
-       cell allocation, closes, table write, ring update
+       cell allocation, closes, running CRC, table write (registered), ring
+       update
    * - W
      - Column selection of the four chunks, all written in one cycle, and the
        next-cell link
 
 A first transfer reads the queue's entry at A, and the packet then runs on a
-context register in C until its last transfer writes the entry back. Middle
+context register in C until its last transfer writes the entry back. The table
+write leaves C through a register, so the read enable at A never waits on C.
+A read that meets the registered write is skipped, and the two-entry history
+still covers every write a read can miss, because C writes only when it
+completes a step. Stage B judges the idle age of the entry it passes on for
+the cycle C will see it. A stalled C only sees an age that is too young, which
+delays a close and never makes one early. The age of the newest history entry
+is kept the same way for a step that takes its data from there. Middle
 transfers use no table port, which is where idle closes go. Stage C keeps one
 loop (context to context) of narrow fields: fill, end count and segment
 count. The chunk rotation that the plan names as a long path sits in W, from
@@ -81,21 +97,45 @@ queue. The queue writes one header per cycle into column 0 and presents the
 splice only while stage W holds no unwritten beat, so a segment is never
 visible before its chunks.
 
+The close queue registers its pushes before they enter, and only the valid
+bits wait on the step's completion. It offers room while its cells and the
+registered pushes leave two places.
+
 A dropped packet needs no undo of the table, because its entry is only
 written at the packet end. The cells it took stay in the port's ring as spares
 and serve its next allocations first. Headers written into a cell that the
 dropped packet had filled are rewritten when that cell really closes, and
 links written for it are overwritten by the next real link.
 
-The table entry (107 bits) holds the open cell, its fill, ``cont``,
+The table entry (139 bits) holds the open cell, its fill, ``cont``,
 ``seg_start``, the segment's first cell and length, the ends so far, the
-destination or group, and the time of the last packet end.
+destination or group, the time of the last packet end and the running CRC.
+
+Cell CRC
+--------
+
+The CRC of a cell is affine in its bits, so it is the CRC of an all-zero cell
+XORed with one term per chunk, and a chunk's term depends only on its bits and
+its column. Moving a term one column toward the cell start is a fixed 32 x 32
+matrix over GF(2).
+
+The running CRC of an open cell is kept as if its last chunk sat in column 15.
+When a beat adds ``k`` chunks, stage C moves the running value back by ``k``
+columns and XORs in the beat's terms for a run of ``k`` chunks ending in column
+15. Stage B forms these terms from the beat data alone: the term of each chunk
+in column 15, moved back as needed, summed for every ``k`` that cell X can take
+and for every split point of cell Y. Stage C then only selects by the chunk
+count, so the CRC adds one shift and a few multiplexers to the context loop.
+At the close queue's head the running value is moved to the cell's last chunk,
+and the header's own term and the all-zero constant are added as the header is
+written. A dropped packet never writes its entry, so its chunks never reach a
+stored running CRC.
 
 Idle sweep
 ----------
 
 A copy of each entry's active flag and stamp sits in a small RAM that the
-sweep reads at one entry per cycle, so every entry is visited every ``N_Q``
+sweep reads at one entry per cycle, judging the age a cycle after the read, so every entry is visited every ``N_Q``
 cycles while close requests are taken. An expired entry becomes a request in a
 four-entry queue. The request rides with the next middle transfer, takes a
 free slot at A, or after 16 cycles of waiting takes the slot of a first or last
@@ -109,6 +149,10 @@ Cell buffer
 A cell row is sixteen 128-bit columns. Each column is ``BANKS`` (default 8)
 ``ats_ram_1rw`` banks of ``VOQ_CELLS / BANKS`` rows, and the bank of a cell is
 its low three bits. Bank ``k`` is written only by port ``k`` mod 4.
+
+A plane's read keeps ``num_chunks`` from the header in beat 0 and clears every
+later column past it, so the chunks a cell never wrote read as zero without
+any write at close.
 
 In a data slot each plane reads one beat of its cell, two columns, and the
 phase rule makes the eight beats different, so each column has at most one
@@ -200,18 +244,40 @@ head and restart entries in the cycle of its request, finds the current head
 and registers the response in the next cycle, where it also reads the
 next-cell or segment-link RAM, and writes the new head in the cycle after.
 
-The current head is the restart entry when the queue is stale, else the new
-head of the dequeue one cycle ahead, else the head written two cycles ahead,
-else the RAM. On dequeues of one queue in consecutive cycles, the next-cell
-read address comes straight from the previous read's data through one
-multiplexer: this is the one RAM-to-RAM path in the unit. A splice and a
+The current head is the new head of the dequeue one cycle ahead, else the
+restart entry when the queue is stale, else the head written two cycles ahead,
+else the RAM. The stale bit and the matches with the writes ahead are found in
+the cycle of the request and registered, so at d1 the head is one multiplexer
+with registered selects. On dequeues of one queue in consecutive cycles, the
+next-cell read address comes from the previous read's data through the lane
+selection and that multiplexer: this is the one RAM-to-RAM path in the unit.
+Every next-cell RAM is read on every dequeue and d2 picks the lane, so the read
+enables wait on nothing late. A splice and a
 dequeue of the queue's last cell in the same cycle meet at the segment link,
 which is forwarded from the splice.
 
-Each queue has a 16-bit count in flops, updated by the splice and the dequeue
-of the cycle, and a registered over-limit bit compared with the dynamic limit
-(free cells shifted by ``VOQ_ALPHA_SHIFT``, two cycles old). The class counts
-and the class over-limit bits follow the same updates.
+Each queue has a 16-bit count in flops with its own adder, updated by the
+splice and the dequeue of the cycle, an empty flag beside it for the splice,
+and a registered over-limit bit compared with the dynamic limit (free cells
+shifted by ``VOQ_ALPHA_SHIFT``, two cycles old). The class counts and the
+class over-limit bits follow the same updates. Per-queue flags read by queue
+number are padded to a power of two, so each read is a balanced multiplexer.
+
+At ``VOQ_CELLS`` = 1,024 the next-cell and segment-link tables are flops per
+lane, read by a plain index, and every lane is read on every dequeue. The
+segment link keeps its head and its length in two tables, each within the
+4,096 bits that the flops may hold. Larger builds take ``ats_ram_1r1w`` for
+both, which puts a macro's output on the loop of back-to-back dequeues. That
+loop has not been synthesized at those sizes.
+
+Host stop
+---------
+
+Each queue and each class has a stop flag with hysteresis beside its count.
+The upper level is the limit less ``STOP_MARGIN`` and the lower level is the
+registered upper level less ``STOP_HYSTERESIS``, both held at zero and reset
+above any count. A queue's bit is its own flag ORed with its class's flag.
+The latencies are in the packer chapter of the specification.
 
 Private interface
 -----------------
@@ -400,18 +466,22 @@ Limits and what is not built
 ----------------------------
 
 * The split of the buffer among the host ports means one busy port can use at
-  most a quarter of it.
+  most a quarter of it, and a host that honours the stop can still meet
+  ``tready`` low when its own port's cells run out.
 * The bank conflict bound depends on the traffic, as described above. Only
   ``fi_voq_bm_forward`` drives reads at one bank, and for one frame only.
-* Queue and class occupancy count spliced cells only. A port's open and
-  pending cells of a queue are not counted until the splice, at most the
-  segment limit plus one packet per port and queue.
+* Queue and class occupancy, and so the host stop, count spliced cells only.
+  A port's open and pending cells of a queue are not counted until the
+  splice, at most the segment limit plus one packet per port and queue.
 * Spares stay with their port until it allocates again, and are not returned
   to the pool.
 * An idle close can take one cycle from a port sending only one- and
   two-transfer packets.
-* Timing has not been checked by synthesis. The paths to watch are the
-  RAM-to-RAM next-cell path, the 520-way over-limit selection at A, and the
-  stall chain of a port, which runs from the plane read state through the
-  column ready bits and stages W, C and B to the table read enable at A.
+* Both units meet 450 MHz in ``make synth`` at ``NUM_FI`` = 64
+  (``VOQ_CELLS`` = 1,024 for the manager) with little margin. The packer's
+  worst path runs from the input slice through admission into stage B
+  (43 ps of slack), and the manager's is the loop of back-to-back dequeues
+  (8 ps).
+* The cell CRC raised the packer from about 29,000 to 43,000 um2, mostly in
+  the chunk terms of stage C.
 * No formal proof has been written for either unit.

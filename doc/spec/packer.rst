@@ -29,6 +29,22 @@ open cell for its class belongs to another group, that cell is closed first and
 ends its segment. This happens at the packet's first transfer, also when the
 packet is dropped later for a fault found in a later transfer.
 
+Cell contents and CRC
+---------------------
+
+Bytes of a transfer outside ``tkeep`` are stored as zero, so the padding at the
+end of a packet's last chunk is zero. A chunk past ``num_chunks`` reads back
+from the buffer as zero, whatever its row held before. Every byte of a cell
+read out is therefore defined.
+
+The packer computes the cell CRC while it fills the cell and writes it into
+the header when the cell closes. It is the CRC of the chapter on cells, taken
+with ``crc``, ``seq``, ``epoch`` and ``seg_len`` all zero, because those fields
+are stamped only when the cell leaves its queue. The packer writes them as
+zero. Whoever stamps them must fold their terms into ``crc`` before the cell
+leaves the FI (the CRC is affine in the cell bits, so each stamped bit adds a
+fixed term).
+
 Idle close
 ----------
 
@@ -36,9 +52,9 @@ An open cell whose last chunk ends a packet is closed idle, ending its
 segment, when no packet of the same port and queue has joined it for
 ``IDLE_CLOSE`` cycles. The time counts from the cycle the packet end leaves
 the port's input slice (see below). The cell is never closed earlier. It is
-closed within ``IDLE_CLOSE`` + ``N_Q`` + 17 x ``k`` + 8 cycles, where ``k`` is
+closed within ``IDLE_CLOSE`` + ``N_Q`` + 17 x ``k`` + 11 cycles, where ``k`` is
 the number of other idle closes of the same port in that time, and so always
-within ``IDLE_CLOSE`` + 18 x ``N_Q`` + 8 cycles. A value of 0 closes the cell
+within ``IDLE_CLOSE`` + 18 x ``N_Q`` + 11 cycles. A value of 0 closes the cell
 at the first visit after its packet end.
 
 Host port flow control
@@ -63,7 +79,44 @@ goes back to its owner's pool. Spares are the cells of a dropped packet, which
 the port keeps for its next packets. A port is never held by another port's
 queue or class.
 
-Once admitted, a packet is always taken whole. During initialization every
+Once admitted, a packet is always taken whole.
+
+Stop toward the hosts
+---------------------
+
+``fi_host_stop`` has one bit per queue, numbered like the queues of the
+packer: ``8 x dest + class`` for a unicast destination and ``512 + class``
+for multicast. Bits of destinations at or above ``NUM_FI`` are zero. The four
+host ports share the vector. A host that holds back the packets of a
+destination and class while its bit is high is never held by ``tready`` for
+that queue's limits. ``tready`` low remains for a host that ignores the stop,
+and for a port with no free cell.
+
+A queue's bit is raised when its cells reach the queue limit minus
+``STOP_MARGIN``, and lowered when they fall below that level minus
+``STOP_HYSTERESIS``. Every queue of a class is stopped the same way against
+``CLASS_THRESHOLD`` of the class, by the class's cells. Levels stop at zero.
+A queue over its own level stops only that queue, for every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - First cycle the bit follows it
+   * - Splice handshake (``bm_packer_splice_ready`` with its valid)
+     - 4 cycles after the handshake cycle
+   * - Dequeue request (``sched_bm_deq_valid``)
+     - 3 cycles after the request cycle
+   * - Change of the queue limit (free cells)
+     - 3 cycles after ``stat_free_count`` changes, 4 for the lower level
+   * - Write of ``STOP_MARGIN``, ``STOP_HYSTERESIS`` or ``CLASS_THRESHOLD``
+     - 2 cycles after the configuration changes, 3 for the lower level
+
+The margin must cover the host's reaction time in cells, counting the cells a
+port can still close into the queue after the bit rises. A class threshold at
+or below ``STOP_MARGIN`` keeps its class stopped. While the pools are built
+after reset the queue limit is low, so the bits rise and then fall as free
+cells appear. ``tready`` is low during that time anyway. During initialization every
 ``tready`` is low. A port can also be held briefly by its own closes: an idle
 close takes at most one cycle from the port, and the splices of all four ports
 share one splice per cycle.
@@ -92,7 +145,7 @@ Buffer manager ports
    * - ``BM_READ_LATENCY``
      - 3 data slots from a read start to its beat 0
    * - Initialization
-     - ``VOQ_CELLS`` / 4 + 3 cycles after reset for the pools, ``N_Q`` + 2 for
+     - ``VOQ_CELLS`` / 4 + 3 cycles after reset for the pools, ``N_Q`` + 3 for
        the packer's tables
    * - Segment notices
      - at most one per cycle, in splice order per queue

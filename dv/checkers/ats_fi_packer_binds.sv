@@ -3,8 +3,8 @@
 bind ats_fi_packer_lane ats_fi_packer_chk #(
     .RING_DEPTH       (RING_DEPTH),
     .RING_PTR_WIDTH   (RING_COUNT_WIDTH),
-    .CLOSE_DEPTH      (4),
-    .CLOSE_COUNT_WIDTH(3)
+    .CLOSE_DEPTH      (8),
+    .CLOSE_COUNT_WIDTH(4)
 ) u_packer_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -550,6 +550,7 @@ package ats_pkg;
     packet_end_t [MAX_PACKET_ENDS-1:0] ends;
     logic [DEST_WIDTH-1:0]             dest;
     logic [PACKER_TIME_WIDTH-1:0]      stamp;
+    logic [31:0]                       crc;
   } packer_entry_t;
 
   // One step of a host port's pipeline: a beat, an idle close, or both

@@ -7,6 +7,7 @@ module ats_fi_packer_close_fifo #(
     input  logic                         rst_n,
     input  logic                   [1:0] push,
     input  ats_pkg::packer_close_t [1:0] push_data,
+    input  logic                         commit,
     output logic                         room,
     output logic                         out_valid,
     output ats_pkg::packer_close_t       out_data,
@@ -29,11 +30,29 @@ module ats_fi_packer_close_fifo #(
   logic [1:0] push_count;
   logic do_pop;
 
-  assign push_count = 2'(push[0]) + 2'(push[1]);
+  // Register the pushes before they enter, so the late commit and close
+  // decisions reach two flops and no wide multiplexer. Only the valid bits
+  // wait on the commit.
+  logic [1:0] pending_q;
+  packer_close_t [1:0] pending_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= commit ? push : 2'b00;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_data_q <= push_data;
+  end
+
+  assign push_count = 2'(pending_q[0]) + 2'(pending_q[1]);
   assign do_pop = pop && out_valid;
   assign out_valid = (count_q != '0);
   assign out_data = mem_q[head_q];
-  assign room = (count_q <= COUNT_WIDTH'(DEPTH - 2));
+  assign room = (count_q + COUNT_WIDTH'(push_count) <= COUNT_WIDTH'(DEPTH - 2));
 
   // Move the pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -50,8 +69,8 @@ module ats_fi_packer_close_fifo #(
 
   // Storage, the second push behind the first when both are present
   always_ff @(posedge clk) begin
-    if (push[0]) mem_q[tail_q] <= push_data[0];
-    if (push[1]) mem_q[tail_q+INDEX_WIDTH'(push[0])] <= push_data[1];
+    if (pending_q[0]) mem_q[tail_q] <= pending_data_q[0];
+    if (pending_q[1]) mem_q[tail_q+INDEX_WIDTH'(pending_q[0])] <= pending_data_q[1];
   end
 
 endmodule

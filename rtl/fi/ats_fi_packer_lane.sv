@@ -44,7 +44,8 @@ module ats_fi_packer_lane #(
 
   import ats_pkg::*;
 
-  localparam int BEAT_WIDTH_ALL = HOST_DATA_WIDTH + HOST_KEEP_WIDTH + 1 + HOST_USER_WIDTH;
+  localparam int BYTE_COUNT_WIDTH = $clog2(HOST_KEEP_WIDTH + 1);
+  localparam int BEAT_WIDTH_ALL = HOST_DATA_WIDTH + BYTE_COUNT_WIDTH + 2 + HOST_USER_WIDTH;
   localparam int RING_COUNT_WIDTH = $clog2(RING_DEPTH) + 1;
   localparam int MAX_BEATS = MAX_PACKET_BYTES / HOST_KEEP_WIDTH;
   localparam int WAIT_WIDTH = $clog2(CLOSE_WAIT + 1);
@@ -69,7 +70,18 @@ module ats_fi_packer_lane #(
     end
   end
 
-  assign init_done = !clearing_q;
+  // Wait for the last clear, which leaves through the write register
+  logic cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 1'b0;
+    end else begin
+      cleared_q <= !clearing_q;
+    end
+  end
+
+  assign init_done = cleared_q;
   assign run = init_done && bm_init_done;
 
   // ---------------------------------------------------------------------------
@@ -79,11 +91,32 @@ module ats_fi_packer_lane #(
   logic a_valid;
   logic a_pop;
   logic [HOST_DATA_WIDTH-1:0] a_data;
-  logic [HOST_KEEP_WIDTH-1:0] a_keep;
+  logic [BYTE_COUNT_WIDTH-1:0] bytes;
+  logic a_keep_ok;
   logic a_last;
   host_rx_user_t a_user;
+  logic [BYTE_COUNT_WIDTH-1:0] host_bytes;
+  logic host_keep_ok;
 
   assign host_tready = skid_in_ready && run;
+
+  // Count and check tkeep ahead of the slice, off the admission path
+  always_comb begin
+    host_bytes = '0;
+    for (int i = 0; i < HOST_KEEP_WIDTH; i++)
+    host_bytes = host_bytes + BYTE_COUNT_WIDTH'(host_tkeep[i]);
+  end
+
+  assign host_keep_ok = (host_tkeep != '0) && ((host_tkeep & (host_tkeep + 1'b1)) == '0) &&
+      (host_tlast || &host_tkeep);
+
+  // Clear the bytes outside tkeep, so every stored byte and the cell CRC are defined
+  logic [HOST_DATA_WIDTH-1:0] host_data;
+
+  always_comb begin
+    for (int i = 0; i < HOST_KEEP_WIDTH; i++)
+    host_data[8*i+:8] = host_tkeep[i] ? host_tdata[8*i+:8] : '0;
+  end
 
   ats_skid_buffer #(
       .WIDTH(BEAT_WIDTH_ALL)
@@ -92,10 +125,10 @@ module ats_fi_packer_lane #(
       .rst_n    (rst_n),
       .in_valid (host_tvalid && run),
       .in_ready (skid_in_ready),
-      .in_data  ({host_tdata, host_tkeep, host_tlast, host_tuser}),
+      .in_data  ({host_data, host_bytes, host_keep_ok, host_tlast, host_tuser}),
       .out_valid(a_valid),
       .out_ready(a_pop),
-      .out_data ({a_data, a_keep, a_last, a_user})
+      .out_data ({a_data, bytes, a_keep_ok, a_last, a_user})
   );
 
   // ---------------------------------------------------------------------------
@@ -105,21 +138,13 @@ module ats_fi_packer_lane #(
   logic dropping_q;
   logic [7:0] beat_count_q;
   logic first;
-  logic [6:0] bytes;
-  logic keep_ok;
   logic bad;
   logic [FI_QUEUE_WIDTH-1:0] a_queue;
   logic reserve_ok_q;
   logic admitted;
 
-  always_comb begin
-    bytes = '0;
-    for (int i = 0; i < HOST_KEEP_WIDTH; i++) bytes = bytes + 7'(a_keep[i]);
-  end
-
   assign first = !in_packet_q;
-  assign keep_ok = (a_keep != '0) && ((a_keep & (a_keep + 1'b1)) == '0) && (a_last || &a_keep);
-  assign bad = !keep_ok || (beat_count_q >= 8'(MAX_BEATS)) ||
+  assign bad = !a_keep_ok || (beat_count_q >= 8'(MAX_BEATS)) ||
       (first && a_last && bytes < 7'(MIN_PACKET_BYTES)) ||
       (first && !a_user.mcast && a_user.dest >= DEST_WIDTH'(NUM_FI));
   assign a_queue = a_user.mcast ? MCAST_BASE + FI_QUEUE_WIDTH'(a_user.traffic_class) :
@@ -239,24 +264,20 @@ module ats_fi_packer_lane #(
   logic [QUEUE_WIDTH-1:0] history_queue_q[2];
   packer_entry_t history_entry_q[2];
 
-  assign ram_write = clearing_q || (c_done && table_write);
-  assign ram_write_queue = clearing_q ? clear_queue_q : QUEUE_WIDTH'(table_queue);
-  assign ram_write_data = clearing_q ? '0 : table_data;
-  assign a_read = a_move && (a_op.first || a_op.close) &&
-      !(ram_write && ram_write_queue == a_read_queue);
+  // Register the table write, so the read below never waits on stage C. The
+  // data is taken every cycle and only the valid bit waits on the step.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write <= 1'b0;
+    end else begin
+      ram_write <= clearing_q || (c_done && table_write);
+    end
+  end
 
-  ats_ram_1r1w #(
-      .DATA_WIDTH($bits(packer_entry_t)),
-      .DEPTH     (NUM_QUEUES)
-  ) u_table (
-      .clk    (clk),
-      .rd_en  (a_read),
-      .rd_addr(a_read_queue),
-      .rd_data(ram_rdata),
-      .wr_en  (ram_write),
-      .wr_addr(ram_write_queue),
-      .wr_data(ram_write_data)
-  );
+  always_ff @(posedge clk) begin
+    ram_write_queue <= clearing_q ? clear_queue_q : QUEUE_WIDTH'(table_queue);
+    ram_write_data  <= clearing_q ? '0 : table_data;
+  end
 
   // Last two table writes, which a read may have missed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -275,6 +296,28 @@ module ats_fi_packer_lane #(
       history_entry_q[1] <= history_entry_q[0];
     end
   end
+
+  // Compare both candidates with the write in flight, then pick
+  logic write_meets_close;
+  logic write_meets_beat;
+
+  assign write_meets_close = ram_write && ram_write_queue == close_queue;
+  assign write_meets_beat = ram_write && ram_write_queue == QUEUE_WIDTH'(beat_op.queue_index);
+  assign a_read = a_move && (a_op.first || a_op.close) &&
+      !(a_op.close ? write_meets_close : write_meets_beat);
+
+  ats_ram_1r1w #(
+      .DATA_WIDTH($bits(packer_entry_t)),
+      .DEPTH     (NUM_QUEUES)
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (a_read),
+      .rd_addr(a_read_queue),
+      .rd_data(ram_rdata),
+      .wr_en  (ram_write),
+      .wr_addr(ram_write_queue),
+      .wr_data(ram_write_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage B: forward the table data
@@ -313,14 +356,26 @@ module ats_fi_packer_lane #(
 
   assign b_move = b_valid_q && (!c_valid_q || c_done);
 
+  // Judge the idle time a cycle early, for stage C to use as it is. A stall
+  // in C only delays a close, which the sweep asks for again.
+  logic [PACKER_TIME_WIDTH-1:0] b_idle_time;
+  logic b_idle_expired;
+
+  assign b_idle_time = now + 1'b1 - b_entry.stamp;
+  assign b_idle_expired = b_idle_time >= PACKER_TIME_WIDTH'(idle_limit);
+
   // ---------------------------------------------------------------------------
   // Stage C: place the beat
   // ---------------------------------------------------------------------------
   packer_op_t c_op_q;
   logic [HOST_DATA_WIDTH-1:0] c_data_q;
-  logic [QUEUE_WIDTH-1:0] c_read_queue_q;
   packer_entry_t c_entry_q;
   packer_entry_t c_entry;
+  logic c_forward;
+  logic [HOST_CHUNKS:1][31:0] c_crc_x_term;
+  logic [HOST_CHUNKS-1:0][31:0] c_crc_y_term;
+  logic c_idle_expired_q;
+  logic c_idle_expired;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,16 +387,52 @@ module ats_fi_packer_lane #(
 
   always_ff @(posedge clk) begin
     if (b_move) begin
-      c_op_q         <= b_op_q;
-      c_data_q       <= b_data_q;
-      c_read_queue_q <= b_read_queue_q;
-      c_entry_q      <= b_entry;
+      c_op_q           <= b_op_q;
+      c_data_q         <= b_data_q;
+      c_entry_q        <= b_entry;
+      c_idle_expired_q <= b_idle_expired;
     end
   end
 
-  // The write of the step just ahead
-  assign c_entry = (history_valid_q[0] && history_queue_q[0] == c_read_queue_q) ?
-      history_entry_q[0] : c_entry_q;
+  // Age the newest table write too, for a step that takes it. A fresh write
+  // is one cycle old when stage C sees it.
+  logic history_expired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_expired_q <= 1'b0;
+    end else if (c_done && table_write) begin
+      history_expired_q <= (idle_limit <= TIMER_WIDTH'(1));
+    end else begin
+      history_expired_q <= PACKER_TIME_WIDTH'(now + 1'b1 - history_entry_q[0].stamp) >=
+          PACKER_TIME_WIDTH'(idle_limit);
+    end
+  end
+
+  // Take the write of the step just ahead
+  // Only a write in the cycle the step entered C can be missing from its
+  // entry, so the match is made then and registered
+  logic c_forward_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_forward_q <= 1'b0;
+    end else if (b_move) begin
+      c_forward_q <= c_done && table_write && QUEUE_WIDTH'(table_queue) == b_read_queue_q;
+    end
+  end
+
+  assign c_forward = c_forward_q;
+  assign c_entry = c_forward ? history_entry_q[0] : c_entry_q;
+  assign c_idle_expired = c_forward ? history_expired_q : c_idle_expired_q;
+
+  // Form the beat's CRC terms from the registered data, ahead of the placement
+  ats_fi_packer_crc_terms u_crc_terms (
+      .data  (c_data_q),
+      .chunks(c_op_q.chunks),
+      .x_term(c_crc_x_term),
+      .y_term(c_crc_y_term)
+  );
 
   logic context_valid_q;
   logic [FI_QUEUE_WIDTH-1:0] context_queue_q;
@@ -369,9 +460,11 @@ module ats_fi_packer_lane #(
       .context_entry     (context_entry_q),
       .node_id           (node_id),
       .seg_limit         (seg_limit),
-      .idle_limit        (idle_limit),
+      .idle_expired      (c_idle_expired),
       .now               (now),
       .free_cell         (spare_valid ? spare_cell : pool_cell),
+      .crc_x_term        (c_crc_x_term),
+      .crc_y_term        (c_crc_y_term),
       .alloc             (alloc),
       .next_context_valid(next_context_valid),
       .next_context_queue(next_context_queue),
@@ -452,16 +545,25 @@ module ats_fi_packer_lane #(
   logic w_clear;
 
   ats_fi_packer_close_fifo #(
-      .DEPTH(4)
+      .DEPTH(8)
   ) u_close_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (c_done ? close_push : 2'b00),
+      .push     (close_push),
       .push_data(close_data),
+      .commit   (c_done),
       .room     (close_room),
       .out_valid(record_valid),
       .out_data (record),
       .pop      (record_pop)
+  );
+
+  // Finish the CRC of the header at the head of the queue
+  cell_header_t record_header;
+
+  ats_fi_packer_crc_close u_crc_close (
+      .header_in (record.header),
+      .header_out(record_header)
   );
 
   assign w_clear = !w_valid_q || w_fire;
@@ -528,7 +630,7 @@ module ats_fi_packer_lane #(
     write.data = w_chunk;
     write.valid[0] = record_pop;
     write.cell_ptr[0] = record.cell_ptr;
-    write.data[0] = record.header;
+    write.data[0] = record_header;
   end
 
   assign link_valid = w_fire && w_place_q.link_valid;

@@ -4,31 +4,34 @@ module ats_fi_packer_place #(
     parameter int NUM_FI = 64,
     parameter int PORT   = 0
 ) (
-    input  ats_pkg::packer_op_t                                     op,
-    input  ats_pkg::packer_entry_t                                  table_entry,
-    input  logic                                                    context_valid,
-    input  logic                   [   ats_pkg::FI_QUEUE_WIDTH-1:0] context_queue,
-    input  ats_pkg::packer_entry_t                                  context_entry,
-    input  logic                   [      ats_pkg::FI_ID_WIDTH-1:0] node_id,
-    input  logic                   [    ats_pkg::SEG_LEN_WIDTH-1:0] seg_limit,
-    input  logic                   [      ats_pkg::TIMER_WIDTH-1:0] idle_limit,
-    input  logic                   [ats_pkg::PACKER_TIME_WIDTH-1:0] now,
-    input  logic                   [   ats_pkg::CELL_PTR_WIDTH-1:0] free_cell,
-    output logic                                                    alloc,
-    output logic                                                    next_context_valid,
-    output logic                   [   ats_pkg::FI_QUEUE_WIDTH-1:0] next_context_queue,
-    output ats_pkg::packer_entry_t                                  next_context_entry,
-    output logic                                                    table_write,
-    output logic                   [   ats_pkg::FI_QUEUE_WIDTH-1:0] table_queue,
-    output ats_pkg::packer_entry_t                                  table_data,
-    output logic                   [                           1:0] close_valid,
-    output ats_pkg::packer_close_t [                           1:0] close,
-    output ats_pkg::packer_place_t                                  place,
-    output logic                                                    commit,
-    output logic                                                    cancel
+    input ats_pkg::packer_op_t op,
+    input ats_pkg::packer_entry_t table_entry,
+    input logic context_valid,
+    input logic [ats_pkg::FI_QUEUE_WIDTH-1:0] context_queue,
+    input ats_pkg::packer_entry_t context_entry,
+    input logic [ats_pkg::FI_ID_WIDTH-1:0] node_id,
+    input logic [ats_pkg::SEG_LEN_WIDTH-1:0] seg_limit,
+    input logic idle_expired,
+    input logic [ats_pkg::PACKER_TIME_WIDTH-1:0] now,
+    input logic [ats_pkg::CELL_PTR_WIDTH-1:0] free_cell,
+    input logic [ats_pkg::HOST_CHUNKS:1][ats_crc32_pkg::CRC32_WIDTH-1:0] crc_x_term,
+    input logic [ats_pkg::HOST_CHUNKS-1:0][ats_crc32_pkg::CRC32_WIDTH-1:0] crc_y_term,
+    output logic alloc,
+    output logic next_context_valid,
+    output logic [ats_pkg::FI_QUEUE_WIDTH-1:0] next_context_queue,
+    output ats_pkg::packer_entry_t next_context_entry,
+    output logic table_write,
+    output logic [ats_pkg::FI_QUEUE_WIDTH-1:0] table_queue,
+    output ats_pkg::packer_entry_t table_data,
+    output logic [1:0] close_valid,
+    output ats_pkg::packer_close_t [1:0] close,
+    output ats_pkg::packer_place_t place,
+    output logic commit,
+    output logic cancel
 );
 
   import ats_pkg::*;
+  import ats_fi_packer_crc_pkg::*;
 
   localparam logic [CHUNK_INDEX_WIDTH-1:0] FULL = CHUNK_INDEX_WIDTH'(PAYLOAD_CHUNKS);
   localparam logic [6:0] MCAST_BASE = 7'(NUM_FI);
@@ -45,7 +48,7 @@ module ats_fi_packer_place #(
       logic [FI_ID_WIDTH-1:0] source, logic mcast, logic [CLASS_WIDTH-1:0] traffic_class,
       logic [DEST_WIDTH-1:0] dest, logic seg_start, logic seg_end, logic cont,
       logic [CHUNK_INDEX_WIDTH-1:0] num_chunks, logic [2:0] num_ends,
-      packet_end_t [MAX_PACKET_ENDS-1:0] ends);
+      packet_end_t [MAX_PACKET_ENDS-1:0] ends, logic [31:0] crc);
     cell_header_t header;
     header = '0;
     header.cell_type = mcast ? CELL_MCAST : CELL_UNICAST;
@@ -59,6 +62,7 @@ module ats_fi_packer_place #(
     header.num_chunks = num_chunks;
     header.num_ends = num_ends;
     header.ends = ends;
+    header.crc = crc;
     return header;
   endfunction
 
@@ -141,6 +145,24 @@ module ats_fi_packer_place #(
     end
   end
 
+  // Running CRC of X and Y after the beat
+  logic [31:0] crc_x_in;
+  logic [31:0] crc_x;
+  logic [31:0] crc_y;
+
+  assign crc_x_in = need_new ? '0 : start.crc;
+
+  always_comb begin
+    crc_x = crc_x_in;
+    crc_y = '0;
+    for (int k = 1; k <= HOST_CHUNKS; k++) begin
+      if (chunks_x == 3'(k)) crc_x = crc_apply(CRC_SHIFT[k], crc_x_in) ^ crc_x_term[k];
+    end
+    for (int a = 0; a < HOST_CHUNKS; a++) begin
+      if (chunks_x == 3'(a)) crc_y = crc_y_term[a];
+    end
+  end
+
   assign room_x = FULL - fill_x;
   assign chunks_x = (CHUNK_INDEX_WIDTH'(chunks) < room_x) ? chunks : 3'(room_x);
   assign spill = chunks - chunks_x;
@@ -194,7 +216,8 @@ module ats_fi_packer_place #(
       cont_x,
       full_x ? FULL : fill_x + CHUNK_INDEX_WIDTH'(chunks),
       num_ends_x_out,
-      ends_x_out
+      ends_x_out,
+      crc_x
   );
   assign header_y = make_header(
       node_id,
@@ -206,7 +229,8 @@ module ats_fi_packer_place #(
       1'b1,
       CHUNK_INDEX_WIDTH'(spill),
       3'd1,
-      ends_y
+      ends_y,
+      crc_y
   );
   assign header_old = make_header(
       node_id,
@@ -218,7 +242,8 @@ module ats_fi_packer_place #(
       base.cont,
       base.fill,
       base.num_ends,
-      base.ends
+      base.ends,
+      base.crc
   );
 
   // Update the state after the beat
@@ -237,6 +262,7 @@ module ats_fi_packer_place #(
       after.seg_head = seg_head;
       after.num_ends = 3'(end_y);
       after.ends = end_y ? ends_y : '0;
+      after.crc = crc_y;
     end else begin
       after.active = !seg_end_x;
       after.cell_ptr = cell_x;
@@ -247,21 +273,19 @@ module ats_fi_packer_place #(
       after.seg_head = seg_head;
       after.num_ends = num_ends_x_out;
       after.ends = ends_x_out;
+      after.crc = crc_x;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Idle close, never of the queue whose packet is in progress
   // ---------------------------------------------------------------------------
-  logic [PACKER_TIME_WIDTH-1:0] idle_time;
   logic idle_close;
   logic close_mcast;
   cell_header_t header_idle;
   packer_entry_t closed_entry;
 
-  assign idle_time = now - table_entry.stamp;
-  assign idle_close = op.close && table_entry.active &&
-      idle_time >= PACKER_TIME_WIDTH'(idle_limit) &&
+  assign idle_close = op.close && table_entry.active && idle_expired &&
       !(context_valid && context_queue == op.close_queue);
   assign close_mcast = (op.close_queue[FI_QUEUE_WIDTH-1:CLASS_WIDTH] == MCAST_BASE);
   assign header_idle = make_header(
@@ -274,7 +298,8 @@ module ats_fi_packer_place #(
       table_entry.cont,
       table_entry.fill,
       table_entry.num_ends,
-      table_entry.ends
+      table_entry.ends,
+      table_entry.crc
   );
 
   always_comb begin

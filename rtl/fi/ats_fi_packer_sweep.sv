@@ -39,14 +39,15 @@ module ats_fi_packer_sweep #(
   stamp_t seen;
   logic [REQUEST_COUNT_WIDTH-1:0] request_count;
   logic request_push;
-  // Requests never exceed the depth, because a step needs room for one in flight
+  // Requests never exceed the depth, because a step needs room for two in flight
   /* verilator lint_off UNUSEDSIGNAL */
   logic request_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // One entry per cycle while the request queue has room. An entry being
-  // written is passed over, because a write always leaves it fresh.
-  assign step = enable && (request_count < REQUEST_COUNT_WIDTH'(REQUEST_DEPTH - 1));
+  // One entry per cycle while the request queue has room for the two in
+  // flight. An entry being written is passed over, because a write always
+  // leaves it fresh.
+  assign step = enable && (request_count < REQUEST_COUNT_WIDTH'(REQUEST_DEPTH - 2));
   assign read = step && !(write_valid && write_queue == pointer_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,13 +75,31 @@ module ats_fi_packer_sweep #(
       .wr_data({write_active, write_stamp})
   );
 
-  // Turn expired entries into close requests
+  // Register the entry read, then turn it into a close request if it expired
+  logic judged_valid_q;
+  logic [QUEUE_WIDTH-1:0] judged_queue_q;
+  stamp_t judged_q;
   logic [PACKER_TIME_WIDTH-1:0] idle_time;
 
-  assign idle_time = now - seen.stamp;
-  assign request_push = seen_valid_q && seen.active &&
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judged_valid_q <= 1'b0;
+    end else begin
+      judged_valid_q <= seen_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seen_valid_q) begin
+      judged_queue_q <= seen_queue_q;
+      judged_q       <= seen;
+    end
+  end
+
+  assign idle_time = now - judged_q.stamp;
+  assign request_push = judged_valid_q && judged_q.active &&
       idle_time >= PACKER_TIME_WIDTH'(idle_limit) &&
-      !(busy_valid && busy_queue == seen_queue_q);
+      !(busy_valid && busy_queue == judged_queue_q);
 
   ats_fifo_flop #(
       .WIDTH(QUEUE_WIDTH),
@@ -90,7 +109,7 @@ module ats_fi_packer_sweep #(
       .rst_n    (rst_n),
       .in_valid (request_push),
       .in_ready (request_ready),
-      .in_data  (seen_queue_q),
+      .in_data  (judged_queue_q),
       .out_valid(close_valid),
       .out_ready(close_take),
       .out_data (close_queue),

@@ -17,6 +17,7 @@ module ats_fi_top
     input  logic          [NUM_HOST_PORTS-1:0][HOST_KEEP_WIDTH-1:0] host_fi_tkeep,
     input  logic          [NUM_HOST_PORTS-1:0]                    host_fi_tlast,
     input  host_rx_user_t [NUM_HOST_PORTS-1:0]                    host_fi_tuser,
+    output logic          [ FI_MAX_QUEUES-1:0]                    fi_host_stop,
     // Host ports from the fabric
     output logic          [NUM_HOST_PORTS-1:0]                    fi_host_tvalid,
     input  logic          [NUM_HOST_PORTS-1:0]                    fi_host_tready,
@@ -147,6 +148,7 @@ module ats_fi_top
   logic [NUM_HOST_PORTS-1:0]                             packer_bm_pool_pop;
   logic [NUM_HOST_PORTS-1:0][CELL_COUNT_WIDTH-1:0]       bm_packer_pool_count;
   logic [NUM_QUEUES-1:0]                                 bm_packer_queue_over;
+  logic [NUM_QUEUES-1:0]                                 bm_host_stop;
   logic [NUM_CLASSES-1:0]                                bm_packer_class_over;
   logic [NUM_HOST_PORTS-1:0]                             packer_drop;
   logic [NUM_HOST_PORTS-1:0][CELL_COUNT_WIDTH-1:0]       packer_spare_count;
@@ -204,6 +206,13 @@ module ats_fi_top
       .stat_spare_count      (packer_spare_count)
   );
 
+  // Place the multicast stops at their full-size index
+  always_comb begin
+    fi_host_stop = '0;
+    fi_host_stop[NUM_FI*NUM_CLASSES-1:0] = bm_host_stop[NUM_FI*NUM_CLASSES-1:0];
+    fi_host_stop[NUM_UNICAST_VOQS+:NUM_CLASSES] = bm_host_stop[NUM_FI*NUM_CLASSES+:NUM_CLASSES];
+  end
+
   ats_fi_voq_bm #(
       .NUM_FI    (NUM_FI),
       .VOQ_CELLS (VOQ_CELLS),
@@ -226,6 +235,7 @@ module ats_fi_top
       .bm_packer_pool_count  (bm_packer_pool_count),
       .bm_packer_queue_over  (bm_packer_queue_over),
       .bm_packer_class_over  (bm_packer_class_over),
+      .bm_host_stop          (bm_host_stop),
       .bm_sched_seg_valid    (bm_sched_seg_valid),
       .bm_sched_seg          (bm_sched_seg),
       .sched_bm_deq_valid    (sched_bm_deq_valid),

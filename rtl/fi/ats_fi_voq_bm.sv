@@ -30,6 +30,8 @@ module ats_fi_voq_bm #(
     output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] bm_packer_pool_count,
     output logic [NUM_QUEUES-1:0] bm_packer_queue_over,
     output logic [ats_pkg::NUM_CLASSES-1:0] bm_packer_class_over,
+    // Hosts
+    output logic [NUM_QUEUES-1:0] bm_host_stop,
     // VOQ scheduler
     output logic bm_sched_seg_valid,
     output ats_pkg::seg_enqueue_t bm_sched_seg,
@@ -172,7 +174,10 @@ module ats_fi_voq_bm #(
       .seg             (bm_sched_seg),
       .queue_limit     (queue_limit_q),
       .class_limit     (cfg.class_threshold),
+      .stop_margin     (cfg.stop_margin),
+      .stop_hysteresis (cfg.stop_hysteresis),
       .queue_over      (bm_packer_queue_over),
+      .host_stop       (bm_host_stop),
       .class_over      (bm_packer_class_over),
       .class_count     (stat_class_count),
       .queued_total    (stat_queued_count),

@@ -114,6 +114,43 @@ module ats_fi_voq_bm_cellbuf #(
   logic [BEAT_WIDTH-1:0] out_data_q[NUM_PLANES];
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : gen_plane_out
+    logic [CHUNK_INDEX_WIDTH-1:0] chunks_q;
+    logic [CHUNK_INDEX_WIDTH-1:0] header_chunks;
+    logic [BEAT_WIDTH-1:0] pair_data;
+
+    // Take num_chunks straight from the header column, the one field used here
+    always_comb begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      cell_header_t header;
+      /* verilator lint_on UNUSEDSIGNAL */
+      header = column_data[0];
+      header_chunks = header.num_chunks;
+    end
+
+    // Keep the chunk count from beat 0, and clear the columns past it, which
+    // may hold anything the cell's row held before
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chunks_q <= '0;
+      end else if (data_slot && read_done_q[plane] && read_beat_q[plane] == '0) begin
+        chunks_q <= header_chunks;
+      end
+    end
+
+    always_comb begin
+      pair_data = '0;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        if (read_beat_q[plane] == BEAT_INDEX_WIDTH'(pair)) begin
+          if (pair == 0 || CHUNK_INDEX_WIDTH'(2 * pair) <= chunks_q) begin
+            pair_data[CHUNK_WIDTH-1:0] = column_data[2*pair];
+          end
+          if (pair == 0 || CHUNK_INDEX_WIDTH'(2 * pair + 1) <= chunks_q) begin
+            pair_data[BEAT_WIDTH-1:CHUNK_WIDTH] = column_data[2*pair+1];
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_done_q[plane] <= 1'b0;
@@ -129,11 +166,7 @@ module ats_fi_voq_bm_cellbuf #(
     end
 
     always_ff @(posedge clk) begin
-      if (data_slot && read_done_q[plane]) begin
-        out_data_q[plane] <= {
-          column_data[2*read_beat_q[plane]+1], column_data[2*read_beat_q[plane]]
-        };
-      end
+      if (data_slot && read_done_q[plane]) out_data_q[plane] <= pair_data;
     end
 
     assign beat_valid[plane] = out_valid_q[plane] && data_slot;

@@ -21,7 +21,10 @@ module ats_fi_voq_bm_queues #(
     output ats_pkg::seg_enqueue_t seg,
     input logic [ats_pkg::CELL_COUNT_WIDTH-1:0] queue_limit,
     input logic [ats_pkg::NUM_CLASSES-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] class_limit,
+    input logic [ats_pkg::CELL_COUNT_WIDTH-1:0] stop_margin,
+    input logic [ats_pkg::CELL_COUNT_WIDTH-1:0] stop_hysteresis,
     output logic [NUM_QUEUES-1:0] queue_over,
+    output logic [NUM_QUEUES-1:0] host_stop,
     output logic [ats_pkg::NUM_CLASSES-1:0] class_over,
     output logic [ats_pkg::NUM_CLASSES-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] class_count,
     output logic [ats_pkg::CELL_COUNT_WIDTH-1:0] queued_total,
@@ -35,6 +38,8 @@ module ats_fi_voq_bm_queues #(
   localparam int LANE_BITS = $clog2(LANES);
   localparam int LANE_CELLS = VOQ_CELLS / LANES;
   localparam int INDEX_WIDTH = PTR_WIDTH - LANE_BITS;
+  localparam int NEXT_FLOP_BITS = 4096;
+  localparam int QUEUE_SLOTS = 1 << QUEUE_WIDTH;
 
   typedef struct packed {
     logic [PTR_WIDTH-1:0]     head;
@@ -55,7 +60,16 @@ module ats_fi_voq_bm_queues #(
 
   // Occupancy per queue, and a queue emptied and spliced again since its head was read
   logic [CELL_COUNT_WIDTH-1:0] count_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] empty_q;
   logic [NUM_QUEUES-1:0] stale_q;
+
+  // Per-queue flags padded to every index value, so a read by queue number
+  // is a plain balanced multiplexer with nothing past the end
+  logic [QUEUE_SLOTS-1:0] empty_slots;
+  logic [QUEUE_SLOTS-1:0] stale_slots;
+
+  assign empty_slots = {{(QUEUE_SLOTS - NUM_QUEUES) {1'b1}}, empty_q};
+  assign stale_slots = {{(QUEUE_SLOTS - NUM_QUEUES) {1'b0}}, stale_q};
 
   // ---------------------------------------------------------------------------
   // Splice segments
@@ -108,7 +122,7 @@ module ats_fi_voq_bm_queues #(
 
   // Forward the tail written in the last cycle
   assign s1_tail = (last_tail_valid_q && last_tail_queue_q == s1_queue_q) ? last_tail_cell_q : tail_rdata;
-  assign s1_empty = (32'(s1_queue_q) >= NUM_QUEUES) || (count_q[s1_queue_q] == '0);
+  assign s1_empty = empty_slots[s1_queue_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,12 +178,8 @@ module ats_fi_voq_bm_queues #(
   logic [SEG_LEN_WIDTH-1:0] d2_left_q;
   head_state_t d2_next;
 
-  logic last_head_valid_q;
-  logic [QUEUE_WIDTH-1:0] last_head_queue_q;
   head_state_t last_head_q;
 
-  logic last_restart_valid_q;
-  logic [QUEUE_WIDTH-1:0] last_restart_queue_q;
   seg_ref_t last_restart_q;
 
   seg_ref_t last_link_q;
@@ -185,6 +195,23 @@ module ats_fi_voq_bm_queues #(
   assign head_read = deq_valid && !(d2_valid_q && d2_queue_q == d0_queue);
   assign restart_read = deq_valid && !(restart_write && s1_queue_q == d0_queue);
 
+  // Decide where the head comes from a cycle early, so the next-cell read
+  // address at d1 is one multiplexer away from its sources
+  logic d0_stale;
+  logic d1_stale_q;
+  logic d1_from_d2_q;
+  logic d1_from_last_head_q;
+  logic d1_from_last_restart_q;
+
+  always_comb begin
+    d0_stale = stale_slots[d0_queue];
+    if (restart_write && s1_queue_q == d0_queue) begin
+      d0_stale = 1'b1;
+    end else if (d1_valid_q && d1_queue_q == d0_queue) begin
+      d0_stale = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid_q <= 1'b0;
@@ -195,8 +222,12 @@ module ats_fi_voq_bm_queues #(
 
   always_ff @(posedge clk) begin
     if (deq_valid) begin
-      d1_voq_q   <= deq.voq;
-      d1_queue_q <= d0_queue;
+      d1_voq_q               <= deq.voq;
+      d1_queue_q             <= d0_queue;
+      d1_stale_q             <= d0_stale;
+      d1_from_d2_q           <= d1_valid_q && d1_queue_q == d0_queue && !d0_stale;
+      d1_from_last_head_q    <= d2_valid_q && d2_queue_q == d0_queue;
+      d1_from_last_restart_q <= restart_write && s1_queue_q == d0_queue;
     end
   end
 
@@ -230,15 +261,16 @@ module ats_fi_voq_bm_queues #(
   head_state_t d1_state;
   seg_ref_t d1_restart;
 
-  assign d1_restart = (last_restart_valid_q && last_restart_queue_q == d1_queue_q) ?
-      last_restart_q : restart_rdata;
+  assign d1_restart = d1_from_last_restart_q ? last_restart_q : restart_rdata;
 
+  // The dequeue one ahead comes last, as it closes the loop from the
+  // next-cell read
   always_comb begin
-    if ((32'(d1_queue_q) < NUM_QUEUES) && stale_q[d1_queue_q]) begin
-      d1_state = '{head: d1_restart.head, left: d1_restart.cells, first: 1'b1};
-    end else if (d2_valid_q && d2_queue_q == d1_queue_q) begin
+    if (d1_from_d2_q) begin
       d1_state = d2_next;
-    end else if (last_head_valid_q && last_head_queue_q == d1_queue_q) begin
+    end else if (d1_stale_q) begin
+      d1_state = '{head: d1_restart.head, left: d1_restart.cells, first: 1'b1};
+    end else if (d1_from_last_head_q) begin
       d1_state = last_head_q;
     end else begin
       d1_state = head_rdata;
@@ -251,50 +283,111 @@ module ats_fi_voq_bm_queues #(
   logic d1_in_segment;
   logic [LANE_BITS-1:0] d1_lane;
   logic [INDEX_WIDTH-1:0] d1_index;
-  logic seg_link_read;
-  seg_ref_t seg_link_rdata;
   logic [PTR_WIDTH-1:0] next_rdata[LANES];
   logic [LANE_BITS-1:0] d2_lane_q;
+  logic d2_in_segment_q;
   logic d2_link_hit_q;
 
   assign d1_in_segment = (d1_state.left > SEG_LEN_WIDTH'(1));
   assign d1_lane = d1_state.head[LANE_BITS-1:0];
   assign d1_index = d1_state.head[PTR_WIDTH-1:LANE_BITS];
-  assign seg_link_read = d1_valid_q && !d1_in_segment && !(link_write && s1_tail == d1_state.head);
 
-  ats_ram_1r1w #(
-      .DATA_WIDTH($bits(seg_ref_t)),
-      .DEPTH     (VOQ_CELLS)
-  ) u_seg_link_ram (
-      .clk    (clk),
-      .rd_en  (seg_link_read),
-      .rd_addr(d1_state.head),
-      .rd_data(seg_link_rdata),
-      .wr_en  (link_write),
-      .wr_addr(s1_tail),
-      .wr_data(s1_ref)
-  );
+  // Segment links by lane, like the next cells, so the loop of back-to-back
+  // dequeues never passes a macro's output multiplexer at the tested sizes
+  logic [LANES-1:0][PTR_WIDTH-1:0] seg_head_rdata;
+  logic [LANES-1:0][SEG_LEN_WIDTH-1:0] seg_cells_rdata;
+  logic [LANE_BITS-1:0] s1_tail_lane;
+  logic [INDEX_WIDTH-1:0] s1_tail_index;
+
+  assign s1_tail_lane  = s1_tail[LANE_BITS-1:0];
+  assign s1_tail_index = s1_tail[PTR_WIDTH-1:LANE_BITS];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_seg_link
+    logic write;
+
+    assign write = link_write && s1_tail_lane == LANE_BITS'(lane);
+
+    // Heads and lengths sit in separate tables to keep each within the flop limit
+    if (LANE_CELLS * PTR_WIDTH <= NEXT_FLOP_BITS) begin : gen_flops
+      logic [PTR_WIDTH-1:0] head_q[LANE_CELLS];
+      logic [SEG_LEN_WIDTH-1:0] cells_q[LANE_CELLS];
+      logic [PTR_WIDTH-1:0] head_read_q;
+      logic [SEG_LEN_WIDTH-1:0] cells_read_q;
+
+      always_ff @(posedge clk) begin
+        if (write) begin
+          head_q[s1_tail_index]  <= s1_ref.head;
+          cells_q[s1_tail_index] <= s1_ref.cells;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (d1_valid_q) begin
+          head_read_q  <= head_q[d1_index];
+          cells_read_q <= cells_q[d1_index];
+        end
+      end
+
+      assign seg_head_rdata[lane]  = head_read_q;
+      assign seg_cells_rdata[lane] = cells_read_q;
+    end else begin : gen_ram
+      logic read;
+
+      assign read = d1_valid_q && !(write && s1_tail_index == d1_index);
+
+      ats_ram_1r1w #(
+          .DATA_WIDTH($bits(seg_ref_t)),
+          .DEPTH     (LANE_CELLS)
+      ) u_seg_link_ram (
+          .clk    (clk),
+          .rd_en  (read),
+          .rd_addr(d1_index),
+          .rd_data({seg_head_rdata[lane], seg_cells_rdata[lane]}),
+          .wr_en  (write),
+          .wr_addr(s1_tail_index),
+          .wr_data(s1_ref)
+      );
+    end
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_next
     logic read;
     logic [INDEX_WIDTH-1:0] write_index;
 
     assign write_index = link[lane].cell_ptr[PTR_WIDTH-1:LANE_BITS];
-    assign read = d1_valid_q && d1_in_segment && d1_lane == LANE_BITS'(lane) &&
-        !(link_valid[lane] && write_index == d1_index);
+    // Read every lane, and let d2 pick, so the enable waits on nothing late
+    assign read = d1_valid_q && !(link_valid[lane] && write_index == d1_index);
 
-    ats_ram_1r1w #(
-        .DATA_WIDTH(PTR_WIDTH),
-        .DEPTH     (LANE_CELLS)
-    ) u_next_ram (
-        .clk    (clk),
-        .rd_en  (read),
-        .rd_addr(d1_index),
-        .rd_data(next_rdata[lane]),
-        .wr_en  (link_valid[lane]),
-        .wr_addr(write_index),
-        .wr_data(link[lane].next_ptr[PTR_WIDTH-1:0])
-    );
+    // A small table stays in flops read by a plain index, which synthesis
+    // builds as a balanced multiplexer tree. It closes the loop of
+    // back-to-back dequeues, and the wrapper's search loop is too deep for it.
+    if (LANE_CELLS * PTR_WIDTH <= NEXT_FLOP_BITS) begin : gen_flops
+      logic [PTR_WIDTH-1:0] next_q [LANE_CELLS];
+      logic [PTR_WIDTH-1:0] read_q;
+
+      always_ff @(posedge clk) begin
+        if (link_valid[lane]) next_q[write_index] <= link[lane].next_ptr[PTR_WIDTH-1:0];
+      end
+
+      always_ff @(posedge clk) begin
+        if (read) read_q <= next_q[d1_index];
+      end
+
+      assign next_rdata[lane] = read_q;
+    end else begin : gen_ram
+      ats_ram_1r1w #(
+          .DATA_WIDTH(PTR_WIDTH),
+          .DEPTH     (LANE_CELLS)
+      ) u_next_ram (
+          .clk    (clk),
+          .rd_en  (read),
+          .rd_addr(d1_index),
+          .rd_data(next_rdata[lane]),
+          .wr_en  (link_valid[lane]),
+          .wr_addr(write_index),
+          .wr_data(link[lane].next_ptr[PTR_WIDTH-1:0])
+      );
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,20 +400,24 @@ module ats_fi_voq_bm_queues #(
 
   always_ff @(posedge clk) begin
     if (d1_valid_q) begin
-      d2_queue_q    <= d1_queue_q;
-      d2_left_q     <= d1_state.left;
-      d2_lane_q     <= d1_lane;
-      d2_link_hit_q <= link_write && s1_tail == d1_state.head;
+      d2_queue_q      <= d1_queue_q;
+      d2_left_q       <= d1_state.left;
+      d2_in_segment_q <= d1_in_segment;
+      d2_lane_q       <= d1_lane;
+      d2_link_hit_q   <= link_write && s1_tail == d1_state.head;
     end
   end
 
   // Find the new head
   seg_ref_t d2_link;
 
-  assign d2_link = d2_link_hit_q ? last_link_q : seg_link_rdata;
+  assign d2_link = d2_link_hit_q ? last_link_q : '{
+          head: seg_head_rdata[d2_lane_q],
+          cells: seg_cells_rdata[d2_lane_q]
+      };
 
   always_comb begin
-    if (d2_left_q > SEG_LEN_WIDTH'(1)) begin
+    if (d2_in_segment_q) begin
       d2_next = '{head: next_rdata[d2_lane_q], left: d2_left_q - 1'b1, first: 1'b0};
     end else begin
       d2_next = '{head: d2_link.head, left: d2_link.cells, first: 1'b1};
@@ -328,25 +425,9 @@ module ats_fi_voq_bm_queues #(
   end
 
   // Keep the last writes for forwarding
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_head_valid_q    <= 1'b0;
-      last_restart_valid_q <= 1'b0;
-    end else begin
-      last_head_valid_q    <= d2_valid_q;
-      last_restart_valid_q <= restart_write;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (d2_valid_q) begin
-      last_head_queue_q <= d2_queue_q;
-      last_head_q       <= d2_next;
-    end
-    if (restart_write) begin
-      last_restart_queue_q <= s1_queue_q;
-      last_restart_q       <= s1_ref;
-    end
+    if (d2_valid_q) last_head_q <= d2_next;
+    if (restart_write) last_restart_q <= s1_ref;
     if (link_write) last_link_q <= s1_ref;
   end
 
@@ -371,32 +452,44 @@ module ats_fi_voq_bm_queues #(
   // ---------------------------------------------------------------------------
   // Count occupancy
   // ---------------------------------------------------------------------------
-  logic [CELL_COUNT_WIDTH-1:0] splice_count_next;
-  logic [CELL_COUNT_WIDTH-1:0] deq_count_next;
-  logic same_queue;
+  // Decode the queues of the splice and the dequeue a cycle early, and let
+  // every queue add its own change, so no count passes a 520-way multiplexer
+  logic [NUM_QUEUES-1:0] s1_hit_q;
+  logic [NUM_QUEUES-1:0] d1_hit_q;
 
-  assign same_queue = d1_valid_q && d1_queue_q == s1_queue_q;
-  assign splice_count_next = count_q[s1_queue_q] + CELL_COUNT_WIDTH'(s1_q.cells) -
-      CELL_COUNT_WIDTH'(same_queue);
-  assign deq_count_next = count_q[d1_queue_q] - 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_hit_q <= '0;
+      d1_hit_q <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        s1_hit_q[queue] <= splice_valid && s0_queue == QUEUE_WIDTH'(queue);
+        d1_hit_q[queue] <= deq_valid && d0_queue == QUEUE_WIDTH'(queue);
+      end
+    end
+  end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : gen_count
     logic splice_hit;
     logic deq_hit;
+    logic [CELL_COUNT_WIDTH-1:0] added;
+    logic [CELL_COUNT_WIDTH-1:0] count_next;
 
-    assign splice_hit = s1_valid_q && s1_queue_q == QUEUE_WIDTH'(queue);
-    assign deq_hit = d1_valid_q && d1_queue_q == QUEUE_WIDTH'(queue);
+    assign splice_hit = s1_hit_q[queue];
+    assign deq_hit = d1_hit_q[queue];
+    assign added = splice_hit ? CELL_COUNT_WIDTH'(s1_q.cells) : '0;
+    assign count_next = count_q[queue] + added - CELL_COUNT_WIDTH'(deq_hit);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[queue]    <= '0;
+        empty_q[queue]    <= 1'b1;
         stale_q[queue]    <= 1'b0;
         queue_over[queue] <= 1'b0;
       end else begin
-        if (splice_hit) begin
-          count_q[queue] <= splice_count_next;
-        end else if (deq_hit) begin
-          count_q[queue] <= deq_count_next;
+        if (splice_hit || deq_hit) begin
+          count_q[queue] <= count_next;
+          empty_q[queue] <= (count_next == '0);
         end
         if (restart_write && splice_hit) begin
           stale_q[queue] <= 1'b1;
@@ -404,6 +497,66 @@ module ats_fi_voq_bm_queues #(
           stale_q[queue] <= 1'b0;
         end
         queue_over[queue] <= (count_q[queue] >= queue_limit);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stop the hosts short of the limits
+  // ---------------------------------------------------------------------------
+  // A level is the limit less the margin, and a stop is lowered below the
+  // level less the hysteresis. Both levels hold at zero, and the lower one is
+  // taken from the registered upper one to keep one subtraction per cycle.
+  function automatic logic [CELL_COUNT_WIDTH-1:0] level_below(logic [CELL_COUNT_WIDTH-1:0] limit,
+                                                              logic [CELL_COUNT_WIDTH-1:0] amount);
+    return (limit > amount) ? limit - amount : '0;
+  endfunction
+
+  logic [CELL_COUNT_WIDTH-1:0] queue_raise_q;
+  logic [CELL_COUNT_WIDTH-1:0] queue_lower_q;
+  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_raise_q;
+  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_lower_q;
+  logic [NUM_QUEUES-1:0] queue_stop_q;
+  logic [NUM_CLASSES-1:0] class_stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_raise_q <= '1;
+      queue_lower_q <= '1;
+      class_raise_q <= '1;
+      class_lower_q <= '1;
+    end else begin
+      queue_raise_q <= level_below(queue_limit, stop_margin);
+      queue_lower_q <= level_below(queue_raise_q, stop_hysteresis);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_raise_q[c] <= level_below(class_limit[c], stop_margin);
+        class_lower_q[c] <= level_below(class_raise_q[c], stop_hysteresis);
+      end
+    end
+  end
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : gen_stop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_stop_q[queue] <= 1'b0;
+      end else if (count_q[queue] >= queue_raise_q) begin
+        queue_stop_q[queue] <= 1'b1;
+      end else if (count_q[queue] < queue_lower_q) begin
+        queue_stop_q[queue] <= 1'b0;
+      end
+    end
+
+    assign host_stop[queue] = queue_stop_q[queue] || class_stop_q[queue%NUM_CLASSES];
+  end
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : gen_class_stop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_stop_q[class_index] <= 1'b0;
+      end else if (class_count[class_index] >= class_raise_q[class_index]) begin
+        class_stop_q[class_index] <= 1'b1;
+      end else if (class_count[class_index] < class_lower_q[class_index]) begin
+        class_stop_q[class_index] <= 1'b0;
       end
     end
   end
@@ -438,11 +591,21 @@ module ats_fi_voq_bm_queues #(
   end
 
   // Read one count for statistics
+  logic [QUEUE_SLOTS-1:0][CELL_COUNT_WIDTH-1:0] count_slots;
+  logic [CELL_COUNT_WIDTH-1:0] stat_count;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) count_slots[queue] = count_q[queue];
+    for (int queue = NUM_QUEUES; queue < QUEUE_SLOTS; queue++) count_slots[queue] = '0;
+  end
+
+  assign stat_count = count_slots[stat_queue_index];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_queue_count <= '0;
     end else begin
-      stat_queue_count <= (32'(stat_queue_index) < NUM_QUEUES) ? count_q[stat_queue_index] : '0;
+      stat_queue_count <= stat_count;
     end
   end
 

@@ -370,6 +370,7 @@ module ats_fi_packer_tb;
       item = segments.pop_front();
       foreach (item.cells[k]) begin
         logic [CELL_BYTES*8-1:0] bits;
+        cell_header_t head;
         int index;
         index = int'(item.cells[k]);
         for (int column = 0; column < CELL_COLUMNS; column++) begin
@@ -378,6 +379,11 @@ module ats_fi_packer_tb;
             errors++;
           end
           bits[CHUNK_WIDTH*column+:CHUNK_WIDTH] = memory[index][column];
+        end
+        // Clear the chunks past the header's count, as the buffer manager does
+        head = bits[CHUNK_WIDTH-1:0];
+        for (int column = 1; column < CELL_COLUMNS; column++) begin
+          if (column > int'(head.num_chunks)) bits[CHUNK_WIDTH*column+:CHUNK_WIDTH] = '0;
         end
         if (!written[index][0]) begin
           $display("ERROR cell %0d has no header", item.cells[k]);
@@ -507,6 +513,12 @@ module ats_fi_packer_tb;
         "[%0d] %s: cells %0d packets %0d segments %0d (full %0d limit %0d idle %0d group %0d) max ends %0d",
         cycle, phase, model.cells, model.packets, model.segments, model.full_end_closes,
         model.limit_closes, model.idle_closes, model.group_closes, model.max_ends);
+    $display("[%0d] %s: CRC checked on %0d cells, %0d closed idle and %0d at the segment limit",
+             cycle, phase, model.crc_cells, model.crc_idle_cells, model.crc_limit_cells);
+    if (model.crc_cells != model.cells) begin
+      $display("ERROR %s: CRC checked on %0d of %0d cells", phase, model.crc_cells, model.cells);
+      errors++;
+    end
     $display(
         "[%0d] %s: sent good %0d, bad %0d, drops %0d, column refusals %0d, splice refusals %0d",
         cycle, phase, good, sent_bad, drops_seen, write_refusals, splice_refusals);

@@ -98,6 +98,17 @@ package fi_ingress_tb_pkg;
 
   // Packing model: walks every cell read out of a queue against the packets
   // sent to it and the rules of the cell format
+  // CRC-32 of zlib, bit by bit, written from the polynomial alone
+  function automatic logic [31:0] zlib_crc32(byte unsigned bytes[CELL_BYTES]);
+    logic [31:0] state;
+    state = 32'hFFFF_FFFF;
+    for (int n = 0; n < CELL_BYTES; n++) begin
+      state ^= 32'(bytes[n]);
+      for (int b = 0; b < 8; b++) state = state[0] ? (state >> 1) ^ 32'hEDB8_8320 : state >> 1;
+    end
+    return ~state;
+  endfunction
+
   class fi_pack_model;
     int num_fi;
     int node_id;
@@ -114,6 +125,9 @@ package fi_ingress_tb_pkg;
     int full_end_closes;
     int group_closes;
     int max_ends;
+    int crc_cells;
+    int crc_idle_cells;
+    int crc_limit_cells;
     longint min_idle_gap = 64'h7fffffff;
     int max_error_print = 20;
 
@@ -209,6 +223,7 @@ package fi_ingress_tb_pkg;
       int end_chunk[MAX_PACKET_ENDS];
       bit last_is_end;
       int chunk_count;
+      byte unsigned image[CELL_BYTES];
 
       cells++;
       header = cell_bits[127:0];
@@ -228,8 +243,7 @@ package fi_ingress_tb_pkg;
       if (!is_mcast && header.dest != 12'(queue / NUM_CLASSES)) begin
         error($sformatf("queue %0d: dest %0d", queue, header.dest));
       end
-      if (header.seq != 0 || header.epoch != 0 || header.seg_len != 0 || header.crc != 0 ||
-          header.reserved != 0) begin
+      if (header.seq != 0 || header.epoch != 0 || header.seg_len != 0 || header.reserved != 0) begin
         error($sformatf("queue %0d: stamped fields not zero", queue));
       end
       if (header.seg_start != rsp_start || header.seg_end != rsp_end) begin
@@ -274,7 +288,8 @@ package fi_ingress_tb_pkg;
         return;
       end
 
-      // Walk the chunks against the packets
+      // Walk the chunks against the packets, and build the cell they make
+      foreach (image[n]) image[n] = 8'h00;
       ends_seen   = 0;
       last_is_end = 1'b0;
       for (int c = 0; c < chunk_count; c++) begin
@@ -312,6 +327,7 @@ package fi_ingress_tb_pkg;
         count = packet.len - offset[key];
         if (count > CHUNK_BYTES) count = CHUNK_BYTES;
         for (int i = 0; i < count; i++) begin
+          image[CHUNK_BYTES*(c+1)+i] = packet.data[offset[key]+i];
           if (cell_bits[8*(CHUNK_BYTES*(c+1)+i)+:8] != packet.data[offset[key]+i]) begin
             error($sformatf(
                   "port %0d queue %0d: packet %0d byte %0d differs",
@@ -358,6 +374,40 @@ package fi_ingress_tb_pkg;
         end
       end
       if (ends_seen > max_ends) max_ends = ends_seen;
+
+      // Padding and unused chunks read as zero, and the CRC covers the whole
+      // cell with the CRC and the later stamped fields zero
+      for (int n = CHUNK_BYTES; n < CELL_BYTES; n++) begin
+        if (cell_bits[8*n+:8] != image[n]) begin
+          error($sformatf(
+                "port %0d queue %0d: byte %0d of the cell is %02h, expected %02h",
+                port,
+                queue,
+                n,
+                cell_bits[8*n+:8],
+                image[n]
+                ));
+          break;
+        end
+      end
+      begin
+        cell_header_t bare;
+        logic [31:0] expect_crc;
+        bare = header;
+        bare.crc = '0;
+        for (int n = 0; n < CHUNK_BYTES; n++) image[n] = bare[8*n+:8];
+        expect_crc = zlib_crc32(image);
+        crc_cells++;
+        if (header.crc != expect_crc) begin
+          error($sformatf(
+                "port %0d queue %0d: cell CRC %08h, expected %08h",
+                port,
+                queue,
+                header.crc,
+                expect_crc
+                ));
+        end
+      end
 
       if (int'(header.num_ends) != ends_seen) begin
         error($sformatf(
@@ -430,6 +480,7 @@ package fi_ingress_tb_pkg;
           full_end_closes++;
         end else if (seg_cells[key] >= seg_limit) begin
           limit_closes++;
+          crc_limit_cells++;
         end else if (is_mcast && ((expected[key].size() != 0 &&
                      expected[key][0].dest != last_group[key]) ||
                      dropped_group_change(
@@ -438,6 +489,7 @@ package fi_ingress_tb_pkg;
           group_closes++;
         end else begin
           idle_closes++;
+          crc_idle_cells++;
           if (idle_floor == idle && notice - last_end_time[key] < min_idle_gap)
             min_idle_gap = notice - last_end_time[key];
           if (notice - last_end_time[key] < longint'(idle_floor)) begin

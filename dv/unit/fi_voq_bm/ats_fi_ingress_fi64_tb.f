@@ -1,6 +1,9 @@
 -f rtl/common/common.f
 -f rtl/sim/sim_macros.f
 -f dv/checkers/checkers.f
+rtl/fi/ats_fi_packer_crc_pkg.sv
+rtl/fi/ats_fi_packer_crc_terms.sv
+rtl/fi/ats_fi_packer_crc_close.sv
 rtl/fi/ats_fi_packer_place.sv
 rtl/fi/ats_fi_packer_ring.sv
 rtl/fi/ats_fi_packer_close_fifo.sv

@@ -658,6 +658,12 @@ module ats_fi_ingress_tb #(
         "[%0d] %s: cells %0d packets %0d segments %0d (full %0d limit %0d idle %0d group %0d) max ends %0d",
         cycle, phase, model.cells, model.packets, model.segments, model.full_end_closes,
         model.limit_closes, model.idle_closes, model.group_closes, model.max_ends);
+    $display("[%0d] %s: CRC checked on %0d cells, %0d closed idle and %0d at the segment limit",
+             cycle, phase, model.crc_cells, model.crc_idle_cells, model.crc_limit_cells);
+    if (model.crc_cells != model.cells) begin
+      $display("ERROR %s: CRC checked on %0d of %0d cells", phase, model.crc_cells, model.cells);
+      errors++;
+    end
     $display("[%0d] %s: sent good %0d %0d %0d %0d, bad %0d, drops counted %0d", cycle, phase,
              sent_good[0], sent_good[1], sent_good[2], sent_good[3], sent_bad, drops_seen);
   endtask

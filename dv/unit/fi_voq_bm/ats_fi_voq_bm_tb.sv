@@ -56,6 +56,7 @@ module ats_fi_voq_bm_tb;
   logic [PORTS-1:0][CELL_COUNT_WIDTH-1:0] pool_count;
   logic [NUM_QUEUES-1:0] queue_over;
   logic [NUM_CLASSES-1:0] class_over;
+  logic [NUM_QUEUES-1:0] host_stop;
   logic seg_valid;
   seg_enqueue_t seg;
   logic deq_valid;
@@ -99,6 +100,7 @@ module ats_fi_voq_bm_tb;
       .bm_packer_pool_count  (pool_count),
       .bm_packer_queue_over  (queue_over),
       .bm_packer_class_over  (class_over),
+      .bm_host_stop          (host_stop),
       .bm_sched_seg_valid    (seg_valid),
       .bm_sched_seg          (seg),
       .sched_bm_deq_valid    (deq_valid),
@@ -150,6 +152,26 @@ module ats_fi_voq_bm_tb;
     voq.dst_fi = voq.mcast ? '0 : 6'(queue / NUM_CLASSES);
     voq.traffic_class = 3'(queue % NUM_CLASSES);
     return voq;
+  endfunction
+
+  // Set a cell's chunk count, and the cell as it reads back: every chunk past
+  // the count is zero, whatever was written there
+  function automatic logic [CELL_BYTES*8-1:0] with_chunk_count(logic [CELL_BYTES*8-1:0] data,
+                                                               int chunks);
+    cell_header_t header;
+    header = data[CHUNK_WIDTH-1:0];
+    header.num_chunks = CHUNK_INDEX_WIDTH'(chunks);
+    data[CHUNK_WIDTH-1:0] = header;
+    return data;
+  endfunction
+
+  function automatic logic [CELL_BYTES*8-1:0] visible(logic [CELL_BYTES*8-1:0] data);
+    cell_header_t header;
+    header = data[CHUNK_WIDTH-1:0];
+    for (int column = 1; column < CELL_COLUMNS; column++) begin
+      if (column > int'(header.num_chunks)) data[CHUNK_WIDTH*column+:CHUNK_WIDTH] = '0;
+    end
+    return data;
   endfunction
 
   function automatic int queue_of(voq_id_t voq);
@@ -208,8 +230,9 @@ module ats_fi_voq_bm_tb;
           pool_pop[port] = 1'b1;
           item.cell_ptr  = pool_cell[port];
           for (int i = 0; i < CELL_BYTES / 4; i++) item.data[32*i+:32] = $urandom;
+          item.data = with_chunk_count(item.data, $urandom_range(PAYLOAD_CHUNKS, 1));
           item.seg_start = (build_list[port].size() == 0);
-          item.seg_end   = (build_list[port].size() == build_cells[port] - 1);
+          item.seg_end = (build_list[port].size() == build_cells[port] - 1);
           build_list[port].push_back(item);
           build_written[port].push_back('0);
         end
@@ -409,7 +432,7 @@ module ats_fi_voq_bm_tb;
           void'(plane_start[plane].pop_front());
           plane_beats[plane] = 0;
           cells_checked++;
-          if (plane_cell[plane] != item.wanted.data) begin
+          if (plane_cell[plane] != visible(item.wanted.data)) begin
             $display("ERROR cell %0d of queue %0d read back wrong", item.cell_ptr, item.queue);
             errors++;
           end
@@ -595,9 +618,10 @@ module ats_fi_voq_bm_tb;
   task automatic test_forward();
     logic [CELL_BYTES*8-1:0] data;
     for (int i = 0; i < CELL_BYTES / 4; i++) data[32*i+:32] = $urandom;
-    read_percent   = 0;
-    manual_reads   = 1'b1;
-    forward_beats  = -1;
+    data = with_chunk_count(data, PAYLOAD_CHUNKS);
+    read_percent = 0;
+    manual_reads = 1'b1;
+    forward_beats = -1;
     forward_parked = 0;
     // Start of a frame
     @(negedge clk);
@@ -643,6 +667,116 @@ module ats_fi_voq_bm_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Stop reference: a queue counts a splice from the third cycle after its
+  // handshake and a dequeue from the second cycle after its request, the
+  // levels step through their registers from the free count, and each bit is
+  // registered once more
+  // ---------------------------------------------------------------------------
+  int stop_spliced[3][NUM_QUEUES];
+  int stop_dequeued[2][NUM_QUEUES];
+  int stop_occ[NUM_QUEUES];
+  bit stop_expect[NUM_QUEUES];
+  bit class_stop_expect[NUM_CLASSES];
+  int queue_limit_model;
+  int queue_raise_model;
+  int queue_lower_model;
+  int class_raise_model[NUM_CLASSES];
+  int class_lower_model[NUM_CLASSES];
+  int class_occ_seen[NUM_CLASSES];
+  int stop_raised;
+  int stop_lowered;
+  int stop_checks;
+
+  function automatic int level_below(int limit, int amount);
+    return (limit > amount) ? limit - amount : 0;
+  endfunction
+
+  task automatic stop_clear();
+    foreach (stop_spliced[d, q]) stop_spliced[d][q] = 0;
+    foreach (stop_dequeued[d, q]) stop_dequeued[d][q] = 0;
+    foreach (stop_expect[q]) stop_expect[q] = 1'b0;
+    foreach (class_stop_expect[c]) class_stop_expect[c] = 1'b0;
+    // Reset values: levels above any count
+    queue_limit_model = 0;
+    queue_raise_model = (1 << CELL_COUNT_WIDTH) - 1;
+    queue_lower_model = (1 << CELL_COUNT_WIDTH) - 1;
+    foreach (class_raise_model[c]) class_raise_model[c] = (1 << CELL_COUNT_WIDTH) - 1;
+    foreach (class_lower_model[c]) class_lower_model[c] = (1 << CELL_COUNT_WIDTH) - 1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_clear();
+    end else begin
+      int raise;
+      int lower;
+      int class_occ[NUM_CLASSES];
+
+      // Compare, then step the model one cycle
+      for (int q = 0; q < NUM_QUEUES; q++) stop_occ[q] = stop_spliced[2][q] - stop_dequeued[1][q];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        bit want;
+        want = stop_expect[q] || class_stop_expect[q%NUM_CLASSES];
+        stop_checks++;
+        if (host_stop[q] !== want) begin
+          if (errors < 20) begin
+            $display(
+                "ERROR [%0d] stop of queue %0d is %0b, expected %0b (cells %0d, class %0d/%0d)",
+                cycle, q, host_stop[q], want, stop_occ[q], stat_class_count[q%NUM_CLASSES],
+                class_occ_seen[q%NUM_CLASSES]);
+          end
+          errors++;
+        end
+      end
+      raise = queue_raise_model;
+      lower = queue_lower_model;
+      foreach (class_occ[c]) class_occ_seen[c] = class_occ[c];
+      foreach (class_occ[c]) class_occ[c] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        class_occ[q%NUM_CLASSES] += stop_occ[q];
+        if (stop_occ[q] >= raise) begin
+          if (!stop_expect[q]) stop_raised++;
+          stop_expect[q] = 1'b1;
+        end else if (stop_occ[q] < lower) begin
+          if (stop_expect[q]) stop_lowered++;
+          stop_expect[q] = 1'b0;
+        end
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int class_raise;
+        int class_lower;
+        class_raise = class_raise_model[c];
+        class_lower = class_lower_model[c];
+        if (class_occ[c] >= class_raise) begin
+          class_stop_expect[c] = 1'b1;
+        end else if (class_occ[c] < class_lower) begin
+          class_stop_expect[c] = 1'b0;
+        end
+      end
+      // Step the level registers: the limit from the free count, the upper
+      // level from the limit, the lower level from the upper one
+      queue_lower_model = level_below(queue_raise_model, int'(cfg.stop_hysteresis));
+      queue_raise_model = level_below(queue_limit_model, int'(cfg.stop_margin));
+      queue_limit_model = int'(stat_free_count) >> cfg.voq_alpha_shift;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_lower_model[c] = level_below(class_raise_model[c], int'(cfg.stop_hysteresis));
+        class_raise_model[c] = level_below(int'(cfg.class_threshold[c]), int'(cfg.stop_margin));
+      end
+
+      // Take this cycle's splices and dequeue requests
+      stop_spliced[2]  = stop_spliced[1];
+      stop_spliced[1]  = stop_spliced[0];
+      stop_dequeued[1] = stop_dequeued[0];
+      for (int port = 0; port < PORTS; port++) begin
+        if (splice_valid[port] && splice_ready[port]) begin
+          stop_spliced[0][build_queue[port]] += build_cells[port];
+        end
+      end
+      if (deq_valid) stop_dequeued[0][queue_of(deq.voq)]++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -665,9 +799,21 @@ module ats_fi_voq_bm_tb;
     deq_percent = 60;
     same_percent = 60;
     read_percent = 100;
+    stop_raised = 0;
+    stop_lowered = 0;
+    stop_checks = 0;
     cfg = '0;
+    cfg.stop_margin = 16'd64;
+    cfg.stop_hysteresis = 16'd32;
     cfg.voq_alpha_shift = 3'd2;
     for (int c = 0; c < NUM_CLASSES; c++) cfg.class_threshold[c] = 16'(40 + 10 * c);
+    if (test_name == "stop") begin
+      // A small margin puts the levels among a few busy queues, so the stops
+      // rise and fall many times. The settings stay fixed from reset on.
+      cfg.voq_alpha_shift = 3'd4;
+      cfg.stop_margin = 16'd40;
+      cfg.stop_hysteresis = 16'd6;
+    end
     stat_queue_index = '0;
     clear_state();
     rst_n = 1'b0;
@@ -701,6 +847,16 @@ module ats_fi_voq_bm_tb;
         end
       end
       "forward": test_forward();
+      "stop": begin
+        deq_percent = 40;
+        run(300, 6, 4, 100, "stop");
+        $display("[%0d] stop: %0d raised, %0d lowered, %0d bit checks", cycle, stop_raised,
+                 stop_lowered, stop_checks);
+        if (stop_raised < 10 || stop_lowered < 10) begin
+          $display("ERROR stop: too few stops raised or lowered");
+          errors++;
+        end
+      end
       "reset": begin
         @(negedge clk);
         for (int port = 0; port < PORTS; port++) segments_to_send[port] = 1000;
