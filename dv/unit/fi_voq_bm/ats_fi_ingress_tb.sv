@@ -837,6 +837,29 @@ module ats_fi_ingress_tb #(
     check_phase("free list");
   endtask
 
+  // One port alone, with thresholds that allow it, fills more than a quarter
+  // of the buffer
+  task automatic test_shared();
+    int held;
+    setup(100000, 2, 0, 0, 0, 8, 100);
+    for (int port = 1; port < PORTS; port++) send_count[port] = 0;
+    cfg.voq_alpha_shift = 3'd0;
+    for (int c = 0; c < NUM_CLASSES; c++) cfg.class_threshold[c] = '1;
+    sched_on   = 1'b0;
+    traffic_on = 1'b1;
+    repeat (4000) @(posedge clk);
+    held = int'(stat_queued_count) + int'(stat_held_count[0]);
+    $display("[%0d] shared: port 0 alone holds %0d of %0d cells, tready %04b", cycle, held,
+             VOQ_CELLS, host_tready);
+    if (held <= VOQ_CELLS / PORTS) begin
+      $display("ERROR shared: port 0 alone holds %0d cells, no more than a quarter", held);
+      errors++;
+    end
+    send_count[0] = sent[0] + 1;
+    drain(400000);
+    check_phase("shared");
+  endtask
+
   task automatic test_reset();
     setup(100000, 3, 10, 5, 10, 16, 300);
     traffic_on = 1'b1;
@@ -894,6 +917,7 @@ module ats_fi_ingress_tb #(
       "fullrate": test_fullrate();
       "threshold": test_threshold();
       "freelist": test_freelist();
+      "shared": test_shared();
       "drops": test_random(300, 3, 10, 30, 10, 4, 300, "drops");
       "idle": test_random(400, 4, 60, 0, 30, 50, 60, "idle");
       "reset": test_reset();
