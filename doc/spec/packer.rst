@@ -88,9 +88,10 @@ Stop toward the hosts
 packer: ``8 x dest + class`` for a unicast destination and ``512 + class``
 for multicast. Bits of destinations at or above ``NUM_FI`` are zero. The four
 host ports share the vector. A host that holds back the packets of a
-destination and class while its bit is high is never held by ``tready`` for
-that queue's limits. ``tready`` low remains for a host that ignores the stop,
-and for a port with no free cell.
+destination and class while its bit is high, and whose reaction time the
+margin covers, is not held by ``tready`` because of that queue's or class's
+limits. ``tready`` low remains for a host that ignores the stop, and for a
+port with no free cell.
 
 A queue's bit is raised when its cells reach the queue limit minus
 ``STOP_MARGIN``, and lowered when they fall below that level minus
