@@ -139,17 +139,17 @@ Each lane carries eight beat buses, one per slice, and the beat bus of slice
 ``b`` is taken from the input whose phase started ``b + 1`` cycles earlier.
 The slice write data is then a multiplexer over lanes only.
 
-The allocator keeps ``2 x lanes`` candidate groups, registered: the first
+The allocator keeps ``3 x lanes`` candidate groups, registered: the first
 groups with a free row found from a pointer that steps by one group every
-cycle, so writes spread over all groups. A group popped in the cycle of the
-search stays a candidate only with a second free row, because its count
-register does not show the pop yet. The search counts the free groups with a
-log-depth prefix count. In the start cycle the candidates in which a read
-starts are skipped, and the requesting lanes take the rest in lane order.
-Reads take at most ``lanes`` groups and earlier lanes ``lanes - 1``, so a
-write finds a group whenever more than ``2 x lanes - 1`` groups had a free
-row. Otherwise a lane that finds none drops its cell with ``full_drop``, and
-the checker asserts that every group with a free row was then taken.
+cycle, so writes spread over all groups. The search reads registers only and
+counts the free groups with a log-depth prefix count, so it is off the write
+start path. In the start cycle a candidate is skipped when a read starts in it
+or when it lost its last row to a write in the cycle of the search, and the
+requesting lanes take the rest in lane order. Reads, emptied candidates and
+earlier lanes exclude at most ``3 x lanes - 1`` candidates, so a write finds a
+group whenever more than that many groups had a free row. Otherwise a lane
+that finds none drops its cell with ``full_drop``, and the checker asserts
+that every group with a free row was then taken.
 
 A write runs down an eight-stage pipeline beside its group's access pipeline.
 When beat 7 is written the verdict of the cell is there: a good cell is linked
@@ -316,9 +316,10 @@ Timing
 These are the longer paths and how they are kept short:
 
 * The write start: the lane multiplexer, the candidates and the read groups
-  (both registered in the cycle before), the free ring head and the group
-  start. The candidate search is a rotation and a log-depth prefix count over
-  the groups.
+  (both registered in the cycle before), the free count of each candidate,
+  the free ring head and the group start. The candidate search, a rotation
+  and a log-depth prefix count over the free counts, runs from registers to
+  registers beside it.
 * The link of a finished write: the verdict and the lane's queue, tail and
   next pointer write, eight cycles after the start.
 * The read choice: a chain over the lanes, each an eight-way rotating choice,

@@ -74,7 +74,6 @@ bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
 bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
     .NUM_OUTPUTS      (NUM_OUTPUTS),
     .LANES            (LANES),
-    .CELL_GROUPS      (CELL_GROUPS),
     .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH)
 ) u_read_arb_chk (
     .clk       (clk),

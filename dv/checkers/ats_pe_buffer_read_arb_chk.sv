@@ -3,7 +3,6 @@
 module ats_pe_buffer_read_arb_chk #(
     parameter int NUM_OUTPUTS = 4,
     parameter int LANES = 1,
-    parameter int CELL_GROUPS = 4,
     parameter int GROUP_INDEX_WIDTH = 2
 ) (
     input logic                                          clk,

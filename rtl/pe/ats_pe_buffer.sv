@@ -65,9 +65,9 @@ module ats_pe_buffer
   logic [LANES-1:0][ROW_WIDTH-1:0] lane_row;
   logic [LANES-1:0] lane_drop;
   logic [LANES-1:0][PTR_WIDTH-1:0] lane_ptr;
-  logic [CELL_GROUPS-1:0] write_mask;
-  // Free counts, read flags and queue counts are only watched by the bound checker
+  // Free counts, write and read flags and queue counts are only watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_GROUPS-1:0] write_mask;
   logic [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] free_count;
   logic [CELL_GROUPS-1:0] group_read_valid;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count;

@@ -27,9 +27,11 @@ module ats_pe_buffer_alloc #(
     output logic [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0] alloc_free_count
 );
 
-  // Reads take at most LANES groups and earlier writes LANES - 1, so twice
-  // LANES candidates always leave one for every write
-  localparam int CANDIDATES = (2 * LANES < CELL_GROUPS) ? 2 * LANES : CELL_GROUPS;
+  // The search runs on registers only, so a candidate may have lost its last
+  // row to a write in the cycle of the search. Reads take at most LANES
+  // candidates, such emptied ones LANES and earlier writes LANES - 1, so
+  // three times LANES candidates always leave one for every write.
+  localparam int CANDIDATES = (3 * LANES < CELL_GROUPS) ? 3 * LANES : CELL_GROUPS;
   localparam int RANK_WIDTH = $clog2(CANDIDATES + 2);
   localparam int LEVELS = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1;
   localparam int LANE_RANK_WIDTH = $clog2(LANES + 1);
@@ -62,12 +64,13 @@ module ats_pe_buffer_alloc #(
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
 
-  // Candidates that no read takes, ranked in order
+  // Candidates that still have a row and that no read takes, ranked in order
   always_comb begin
     logic [RANK_WIDTH-1:0] count;
     count = '0;
     for (int cand = 0; cand < CANDIDATES; cand++) begin
-      usable[cand] = cand_valid_q[cand] && !arb_alloc_read_mask[cand_group_q[cand]];
+      usable[cand] = cand_valid_q[cand] && (count_q[cand_group_q[cand]] != '0) &&
+          !arb_alloc_read_mask[cand_group_q[cand]];
       usable_rank[cand] = count;
       count = count + RANK_WIDTH'(usable[cand]);
     end
@@ -114,12 +117,9 @@ module ats_pe_buffer_alloc #(
 
   assign group_pop = alloc_write_mask;
 
-  // A group popped now stays a candidate only with a second free row,
-  // because its count register shows the pop next cycle
+  // Groups with a free row
   always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) begin
-      avail[group] = count_q[group] > FREE_COUNT_WIDTH'(group_pop[group]);
-    end
+    for (int group = 0; group < CELL_GROUPS; group++) avail[group] = (count_q[group] != '0);
   end
 
   // Rotate to the search pointer

@@ -10,7 +10,10 @@ module ats_pe_group_table
     input  logic                           rst_n,
     // table access from the CSR block
     input  logic                           table_req_valid,
+    // The ingress steers requests by table id
+    /* verilator lint_off UNUSEDSIGNAL */
     input  table_req_t                     table_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [             31:0] table_wdata_hi,
     output logic                           table_req_ready,
     output logic                           table_rsp_valid,
