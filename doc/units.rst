@@ -195,8 +195,9 @@ and whose PE reaches the target FI, in round robin.
 Resequencer, egress and credit scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ats_fi_reseq`` and ``ats_fi_egress`` take the ``rx_beat`` streams of every
-plane link. ``ats_fi_credit_sched`` takes the request, status and discard
+``ats_fi_egress``, which holds ``ats_fi_reseq``, takes the ``rx_beat``
+streams of every plane link with the ``rx_cell_good`` flag of each last beat,
+the link states, and the status and discard entries of the credit scheduler. ``ats_fi_credit_sched`` takes the request, status and discard
 entries from ``ats_fi_entry_rx``, gives grant entries to ``ats_fi_entry_tx``,
 and takes one ``credit_end_t`` per cycle from the egress for every unicast cell
 written into the egress buffer, dropped, or declared lost, together with the

@@ -419,6 +419,14 @@ cell touches expected to be discarded.
    * - ``fi_reseq_loss``
      - Lost cells declared after the timeout, none without a report, a late
        copy dropped
+   * - ``fi_reseq_discard``
+     - Lost cells, one or two to a discard entry, declared within two sweep
+       periods with loss rule 2 off; an entry for a passed number declares
+       nothing
+   * - ``fi_reseq_lists``
+     - Lost cells passed by every plane, declared within two sweep periods;
+       a plane with no later cell, and a plane link that went down and came
+       back, each hold the declaration to the timeout
    * - ``fi_reseq_all_wide``
      - All of the above at eight FIs and eight planes
    * - ``fi_egress_traffic``
@@ -438,19 +446,34 @@ cell touches expected to be discarded.
      - All four ports backed up with long packets, released together
    * - ``fi_egress_reset``
      - A reset in mid-traffic, then traffic of a new session
+   * - ``fi_egress_bad_cells``
+     - The loss test with the lost cells sent with a failed check and damaged
+       data, and an idle cycle inside most cells; credit ends equal the
+       checked unicast cells plus the declared losses
+   * - ``fi_egress_mcast_pause``
+     - All ports held while multicast arrives, once against the total
+       threshold with 9,216-byte packets and once against the threshold of
+       whole packets with short ones: the pause comes only past the
+       threshold, and ends once the ports drain
    * - ``fi_egress_traffic_wide``, ``fi_egress_loss_wide``,
        ``fi_egress_stress_wide``
      - Traffic, loss and stress at eight FIs and eight planes
 
+Every egress test drives the plane links with one idle cycle inside about a
+third of the cells, at random, as at the control slot.
+
 Not built yet
 -------------
 
-* Discard entries are taken at the port and ignored, so a cell discarded at a
-  dead plane waits for the loss timeout.
-* A number is not declared lost when every healthy plane's list of the flow has
-  moved past it. Only the timeout declares loss.
-* The restart of a peer (a new session) does not flush that source's flows and
-  cells.
-* The multicast pause has one threshold for all classes, and the buffer is too
-  small for the pause to be lossless, as worked out above.
-* The logic has not been synthesized or timed.
+* A new session of a peer (the credit protocol chapter) does not flush that
+  source's flows and cells in the egress, and the rule that no credit end
+  leaves for a cell of the old session is not enforced.
+* The pause threshold of whole packets counts all classes together, so every
+  multicast class pauses at once, where the plan asks for one count and pause
+  per class.
+* A multicast cell dropped for lack of room is counted, but not raised as an
+  error in the error status.
+* A discard number is not checked against the window ahead of the expected
+  number, so a number out of the window is kept until the flow passes it
+  rather than counted as an error.
+* The egress misses 450 MHz, as given under Timing.

@@ -46,16 +46,31 @@ module ats_fi_egress_queue
     return {id.discard, id.cell_id[CELL_INDEX_WIDTH-1:0]};
   endfunction
 
+  logic            enqueue_q;
+  egress_enqueue_t enqueue_data_q;
+
+  // Every descriptor is taken, and is registered before it is linked
   assign enqueue_ready = 1'b1;
-  assign push = enqueue_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enqueue_q      <= 1'b0;
+      enqueue_data_q <= '0;
+    end else begin
+      if (enqueue_valid || enqueue_q) enqueue_q <= enqueue_valid;
+      if (enqueue_valid) enqueue_data_q <= enqueue;
+    end
+  end
+
+  assign push = enqueue_q;
   assign pop = dequeue_valid && valid_q[dequeue_queue];
 
   // A queue with one descriptor empties on a pop, and a push to it in the same
   // cycle starts it again
   assign pop_last = pop && head_q[dequeue_queue] == tail_q[dequeue_queue] &&
       !pending_q[dequeue_queue];
-  assign push_to_popped = push && pop && enqueue.target == dequeue_queue;
-  assign link_wr_en = push && valid_q[enqueue.target] && !(push_to_popped && pop_last);
+  assign push_to_popped = push && pop && enqueue_data_q.target == dequeue_queue;
+  assign link_wr_en = push && valid_q[enqueue_data_q.target] && !(push_to_popped && pop_last);
 
   // Descriptors and links, indexed by descriptor identity
   ats_ram_1r1w #(
@@ -67,8 +82,8 @@ module ats_fi_egress_queue
       .rd_addr(index_of(head_q[dequeue_queue])),
       .rd_data(response_desc),
       .wr_en  (push),
-      .wr_addr(index_of(enqueue.id)),
-      .wr_data(enqueue.desc)
+      .wr_addr(index_of(enqueue_data_q.id)),
+      .wr_data(enqueue_data_q.desc)
   );
 
   ats_ram_1r1w #(
@@ -80,8 +95,8 @@ module ats_fi_egress_queue
       .rd_addr(index_of(head_q[dequeue_queue])),
       .rd_data(link_rd),
       .wr_en  (link_wr_en),
-      .wr_addr(index_of(tail_q[enqueue.target])),
-      .wr_data(enqueue.id)
+      .wr_addr(index_of(tail_q[enqueue_data_q.target])),
+      .wr_data(enqueue_data_q.id)
   );
 
   // Queue heads and tails. After a pop the next head comes from the link RAM
@@ -107,10 +122,10 @@ module ats_fi_egress_queue
         end
       end
       if (push) begin
-        tail_q[enqueue.target] <= enqueue.id;
-        if (!valid_q[enqueue.target] || (push_to_popped && pop_last)) begin
-          valid_q[enqueue.target] <= 1'b1;
-          head_q[enqueue.target]  <= enqueue.id;
+        tail_q[enqueue_data_q.target] <= enqueue_data_q.id;
+        if (!valid_q[enqueue_data_q.target] || (push_to_popped && pop_last)) begin
+          valid_q[enqueue_data_q.target] <= 1'b1;
+          head_q[enqueue_data_q.target]  <= enqueue_data_q.id;
         end
       end
     end

@@ -115,8 +115,8 @@ module ats_fi_reseq
   logic           [                 1:0][       NUM_PLANES-1:0] head_set_onehot;
   logic           [                 1:0][    CELL_ID_WIDTH-1:0] head_set_cell;
   logic           [                 1:0][        SEQ_WIDTH-1:0] head_set_seq;
-  logic           [      LIST_WIDTH-1:0]                        busy_rd_list;
-  logic                                                         busy_rd;
+  logic           [FLOW_INDEX_WIDTH-1:0]                        busy_rd_flow;
+  logic           [      NUM_PLANES-1:0]                        busy_rd;
   logic           [FLOW_INDEX_WIDTH-1:0]                        sweep_flow;
   logic           [      NUM_PLANES-1:0]                        sweep_busy;
   logic                                                         head_rd_en;
@@ -184,7 +184,7 @@ module ats_fi_reseq
       .head_set_plane (head_set_plane),
       .head_set_cell  (head_set_cell),
       .head_set_seq   (head_set_seq),
-      .busy_rd_list   (busy_rd_list),
+      .busy_rd_flow   (busy_rd_flow),
       .busy_rd        (busy_rd),
       .sweep_flow     (sweep_flow),
       .sweep_busy     (sweep_busy),
@@ -231,7 +231,7 @@ module ats_fi_reseq
       .node_wr_seq     (node_wr_seq),
       .link_clear_en   (link_clear_en),
       .link_clear_cell (link_clear_cell),
-      .busy_rd_list    (busy_rd_list),
+      .busy_rd_flow    (busy_rd_flow),
       .busy_rd         (busy_rd),
       .busy_clear_en   (busy_clear_en),
       .busy_clear_list (busy_clear_list),

@@ -37,8 +37,8 @@ module ats_fi_reseq_append
     output logic [    SEQ_WIDTH-1:0] node_wr_seq,
     output logic                     link_clear_en,
     output logic [CELL_ID_WIDTH-1:0] link_clear_cell,
-    output logic [   LIST_WIDTH-1:0] busy_rd_list,
-    input  logic                     busy_rd,
+    output logic [FLOW_INDEX_WIDTH-1:0] busy_rd_flow,
+    input  logic [      NUM_PLANES-1:0] busy_rd,
     input  logic                     busy_clear_en,
     input  logic [   LIST_WIDTH-1:0] busy_clear_list,
 
@@ -66,14 +66,13 @@ module ats_fi_reseq_append
   } link_op_t;
 
   logic                             a1_valid_q;
-  logic                             a1_busy_q;
-  logic                             a0_busy;
+  logic     [       NUM_PLANES-1:0] a1_busy_q;
+  logic     [       NUM_PLANES-1:0] a0_busy;
+  logic                             a1_busy;
   logic     [ FLOW_INDEX_WIDTH-1:0] a1_flow_q;
   logic     [PLANE_INDEX_WIDTH-1:0] a1_plane_q;
   logic     [    CELL_ID_WIDTH-1:0] a1_cell_q;
   logic     [        SEQ_WIDTH-1:0] a1_seq_q;
-  logic     [    CELL_ID_WIDTH-1:0] a1_link_cell_q;
-  logic     [        SEQ_WIDTH-1:0] a1_link_seq_q;
   logic                             a2_valid_q;
   logic     [       LIST_WIDTH-1:0] a2_list_q;
   logic     [    CELL_ID_WIDTH-1:0] a2_cell_q;
@@ -102,30 +101,33 @@ module ats_fi_reseq_append
   assign link_clear_en = cell_valid;
   assign link_clear_cell = in_cell.cell_id;
 
-  // Busy flag of the list as it will stand in A1: the flag, then this cycle's
-  // new heads and list emptied, a new head winning
-  assign busy_rd_list = {a0_flow, a0_plane};
+  // Busy flags of the flow's lists as they will stand in A1: the flags, then
+  // this cycle's new heads and lists emptied, a new head winning. A1 picks
+  // the plane.
+  assign busy_rd_flow = a0_flow;
 
   always_comb begin
     a0_busy = busy_rd;
-    if (busy_clear_en && busy_clear_list == {a0_flow, a0_plane}) a0_busy = 1'b0;
+    if (busy_clear_en && busy_clear_list[LIST_WIDTH-1:PLANE_INDEX_WIDTH] == a0_flow) begin
+      a0_busy[busy_clear_list[PLANE_INDEX_WIDTH-1:0]] = 1'b0;
+    end
     for (int port = 0; port < 2; port++) begin
-      if (head_set_en[port] && head_set_flow[port] == a0_flow && head_set_plane[port] == a0_plane) begin
-        a0_busy = 1'b1;
+      if (head_set_en[port] && head_set_flow[port] == a0_flow) begin
+        a0_busy = a0_busy | head_set_onehot[port];
       end
     end
   end
 
+  assign a1_busy = a1_busy_q[a1_plane_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a1_valid_q <= 1'b0;
-      a1_busy_q  <= 1'b0;
+      a1_busy_q  <= '0;
       a1_flow_q  <= '0;
       a1_plane_q <= '0;
       a1_cell_q  <= '0;
       a1_seq_q   <= '0;
-      a1_link_cell_q <= '0;
-      a1_link_seq_q  <= '0;
       a2_valid_q <= 1'b0;
       a2_list_q  <= '0;
       a2_cell_q  <= '0;
@@ -138,11 +140,6 @@ module ats_fi_reseq_append
         a1_cell_q  <= in_cell.cell_id;
         a1_seq_q   <= in_cell.seq;
       end
-      // The link data has registers of its own for the load of the node RAM
-      if (cell_valid && a0_busy) begin
-        a1_link_cell_q <= in_cell.cell_id;
-        a1_link_seq_q  <= in_cell.seq;
-      end
       if (a1_valid_q || a2_valid_q) a2_valid_q <= a1_valid_q;
       if (a1_valid_q) begin
         a2_list_q <= {a1_flow_q, a1_plane_q};
@@ -152,7 +149,7 @@ module ats_fi_reseq_append
   end
 
   // Stage A1: link behind the tail, or start an empty list
-  assign a1_link = a1_valid_q && a1_busy_q;
+  assign a1_link = a1_valid_q && a1_busy;
 
   // The tail is written in A2. The next append to the list reads it no
   // earlier than eight cycles later.
@@ -161,8 +158,8 @@ module ats_fi_reseq_append
   assign tail_wr_cell = a2_cell_q;
   assign node_wr_en = a1_link;
   assign node_wr_cell = tail_rd_cell;
-  assign node_wr_next = a1_link_cell_q;
-  assign node_wr_seq = a1_link_seq_q;
+  assign node_wr_next = a1_cell_q;
+  assign node_wr_seq = a1_seq_q;
 
   assign link_now = '{
           valid: a1_link,
@@ -202,9 +199,9 @@ module ats_fi_reseq_append
       head_set_cell   <= '0;
       head_set_seq    <= '0;
     end else begin
-      head_set_en[0] <= a1_valid_q && !a1_busy_q;
+      head_set_en[0] <= a1_valid_q && !a1_busy;
       head_set_en[1] <= repair_q1 || repair_q2;
-      if (a1_valid_q && !a1_busy_q) begin
+      if (a1_valid_q && !a1_busy) begin
         head_set_flow[0]  <= a1_flow_q;
         head_set_plane[0] <= a1_plane_q;
         head_set_onehot[0] <= NUM_PLANES'(1) << a1_plane_q;

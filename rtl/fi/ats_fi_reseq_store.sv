@@ -40,8 +40,8 @@ module ats_fi_reseq_store
     input logic [1:0][        SEQ_WIDTH-1:0] head_set_seq,
 
     // List state lookups
-    input  logic [      LIST_WIDTH-1:0] busy_rd_list,
-    output logic                        busy_rd,
+    input  logic [FLOW_INDEX_WIDTH-1:0] busy_rd_flow,
+    output logic [      NUM_PLANES-1:0] busy_rd,
     input  logic [FLOW_INDEX_WIDTH-1:0] sweep_flow,
     output logic [      NUM_PLANES-1:0] sweep_busy,
 
@@ -239,8 +239,7 @@ module ats_fi_reseq_store
     end
   end
 
-  assign busy_rd = busy_q[busy_rd_list[LIST_WIDTH-1:PLANE_INDEX_WIDTH]]
-                         [busy_rd_list[PLANE_INDEX_WIDTH-1:0]];
+  assign busy_rd = busy_q[busy_rd_flow];
   assign sweep_busy = busy_q[sweep_flow];
 
   // Head banks: A holds heads set by appends, R heads written back by the
