@@ -53,6 +53,7 @@ module ats_fi_egress
   logic                                                                     reseq_init_done;
   logic                                                                     reasm_init_done;
 
+  logic                                                                     alloc_start;
   logic                                                                     alloc_valid;
   logic                                                                     alloc_spare_valid;
   logic            [ CELL_ID_WIDTH-1:0]                                     alloc_spare_cell;
@@ -149,6 +150,7 @@ module ats_fi_egress
       .link_egress_beat_valid(link_egress_beat_valid),
       .link_egress_beat      (link_egress_beat),
       .link_egress_cell_good (link_egress_cell_good),
+      .alloc_start           (alloc_start),
       .alloc_valid           (alloc_valid),
       .alloc_spare_valid     (alloc_spare_valid),
       .alloc_spare_cell      (alloc_spare_cell),
@@ -202,6 +204,7 @@ module ats_fi_egress
   ) u_alloc (
       .clk              (clk),
       .rst_n            (rst_n),
+      .alloc_start      (alloc_start),
       .alloc_valid      (alloc_valid),
       .alloc_spare_valid(alloc_spare_valid),
       .alloc_spare_cell (alloc_spare_cell),

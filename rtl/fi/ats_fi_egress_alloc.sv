@@ -9,7 +9,9 @@ module ats_fi_egress_alloc
     input logic clk,
     input logic rst_n,
 
-    // Cell write in this cycle, into the plane's spare cell if it has one
+    // A cell may start in this cycle, and one is written, into the plane's
+    // spare cell if it has one
+    input  logic                     alloc_start,
     input  logic                     alloc_valid,
     input  logic                     alloc_spare_valid,
     input  logic [CELL_ID_WIDTH-1:0] alloc_spare_cell,
@@ -42,6 +44,9 @@ module ats_fi_egress_alloc
   logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     free_q;
   logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     freed;
   logic [NUM_BANKS-1:0]                     pop;
+  logic                                     pop_q;
+  logic [ BANK_WIDTH-1:0]                   pop_bank_q;
+  logic [BANK_CELLS-1:0]                    pop_row_q;
   logic [NUM_BANKS-1:0]                     has_free;
   logic [NUM_BANKS-1:0][BANK_ROW_WIDTH-1:0] head_row;
   logic [NUM_BANKS-1:0]                     read_bank;
@@ -74,19 +79,41 @@ module ats_fi_egress_alloc
 
   // The free cells of a bank are a bitmap, all set at reset. A bank gives its
   // lowest free row, found in two steps of sixteen.
+  // A write takes its row out of the bitmap a cycle later, and the row is
+  // hidden from the search until then, so the decision to write need not
+  // reach the bitmap in its own cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q      <= 1'b0;
+      pop_bank_q <= '0;
+      pop_row_q  <= '0;
+    end else begin
+      if (pop != '0 || pop_q) pop_q <= pop != '0;
+      if (pop != '0) begin
+        pop_bank_q <= choose_bank;
+        pop_row_q  <= BANK_CELLS'(1) << head_row[index_of(choose_bank)];
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
-    logic [GROUPS_PER_BANK-1:0]  group_free;
-    logic [3:0]             group;
-    logic [GROUP_CELLS-1:0] group_bits;
+    logic [GROUPS_PER_BANK-1:0] group_free;
+    logic [3:0]                 group;
+    logic [GROUP_CELLS-1:0]     group_bits;
+    logic [BANK_CELLS-1:0]      taken;
+    logic [BANK_CELLS-1:0]      visible;
+
+    assign taken = (pop_q && pop_bank_q == BANK_WIDTH'(bank)) ? pop_row_q : '0;
+    assign visible = free_q[bank] & ~taken;
 
     always_comb begin
       for (int index = 0; index < GROUPS_PER_BANK; index++) begin
-        group_free[index] = |free_q[bank][index*GROUP_CELLS+:GROUP_CELLS];
+        group_free[index] = |visible[index*GROUP_CELLS+:GROUP_CELLS];
       end
     end
 
     assign group = first_of(group_free);
-    assign group_bits = free_q[bank][group*GROUP_CELLS+:GROUP_CELLS];
+    assign group_bits = visible[group*GROUP_CELLS+:GROUP_CELLS];
     assign head_row[bank] = {group, first_of(group_bits)};
     assign has_free[bank] = |group_free;
 
@@ -94,12 +121,7 @@ module ats_fi_egress_alloc
       if (!rst_n) begin
         free_q[bank] <= '1;
       end else begin
-        if (pop[bank] || freed[bank] != '0) begin
-          for (int row = 0; row < BANK_CELLS; row++) begin
-            if (freed[bank][row]) free_q[bank][row] <= 1'b1;
-            else if (pop[bank] && head_row[bank] == BANK_ROW_WIDTH'(row)) free_q[bank][row] <= 1'b0;
-          end
-        end
+        if (taken != '0 || freed[bank] != '0) free_q[bank] <= (free_q[bank] & ~taken) | freed[bank];
       end
     end
   end
@@ -143,7 +165,7 @@ module ats_fi_egress_alloc
         end
       end
     end
-    if (!choose_valid && alloc_valid) begin
+    if (!choose_valid && alloc_start) begin
       for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
         bank = bank_of(tent_visit_q[stream].cell_id);
         if (!choose_valid && tent_valid_q[stream] && tent_visit_q[stream].data && has_free[index_of(
@@ -166,7 +188,9 @@ module ats_fi_egress_alloc
   assign alloc_ok = choose_valid;
   assign alloc_cell = alloc_spare_valid ? alloc_spare_cell :
       {choose_bank, head_row[index_of(choose_bank)]};
-  assign grant_valid = tent_valid_q & ~(alloc_valid ? cancel : '0);
+  // A read gives way to a cell that may start, even one that is then dropped,
+  // and is tried again
+  assign grant_valid = tent_valid_q & ~(alloc_start ? cancel : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

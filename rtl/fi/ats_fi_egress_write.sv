@@ -19,6 +19,7 @@ module ats_fi_egress_write
 
     // Allocation, answered in the same cycle. A plane that holds a spare cell
     // reuses it instead.
+    output logic                     alloc_start,
     output logic                     alloc_valid,
     output logic                     alloc_spare_valid,
     output logic [CELL_ID_WIDTH-1:0] alloc_spare_cell,
@@ -167,6 +168,7 @@ module ats_fi_egress_write
   end
 
   // Allocate, unless the cell is dropped
+  assign alloc_start = start && ready;
   assign identity_keep = start && ready && identity_ok;
   assign alloc_valid = identity_keep && !(header.cell_type == CELL_MCAST && mcast_full);
   assign alloc_spare_valid = spare_valid_q[slot_plane];
