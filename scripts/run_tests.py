@@ -29,10 +29,15 @@ VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 # Verilator build options. Lint is a target of its own, so warnings are not
 # fatal here. Random initial state stands in for X, which Verilator lacks.
 VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+    "--main", "--exe", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
-VERILATOR_OPT_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_OPT_LEVELS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# Verilator is given no -j, because that also joins the model's files into
+# one compile unit per job: the fabric model became one or two units of about
+# 90 MB, each left to a single compiler. Its 210 files are now compiled one by
+# one under the shared job pool, and the compiler cache sees the same files on
+# every machine.
 # Line coverage also counts each arm of a branch as a point of its own
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
@@ -100,10 +105,14 @@ def parse_test_line(words, source):
     return test
 
 
-def read_test_lists(root):
+def read_test_lists(root, list_files=()):
     tests, errors = [], []
-    for path in sorted(root.glob("dv/**/tests.txt")):
-        relative = path.relative_to(root)
+    paths = [Path(name).resolve() for name in list_files] or sorted(root.glob("dv/**/tests.txt"))
+    for path in paths:
+        if not path.is_file():
+            errors.append(f"test list {path} not found")
+            continue
+        relative = path.relative_to(root) if path.is_relative_to(root) else path
         for number, line in enumerate(path.read_text().splitlines(), 1):
             source = f"{relative}:{number}"
             try:
@@ -181,6 +190,15 @@ def flatten_filelist(path, root, seen=()):
     return lines
 
 
+def source_bytes(test, root):
+    """Size of a test's sources, which orders the builds."""
+    try:
+        lines = flatten_filelist(root / test.filelist, root)
+    except ListError:
+        return 0
+    return sum(os.path.getsize(line) for line in set(lines) if os.path.isfile(line))
+
+
 def write_filelist(test, root, directory):
     # Keep one copy of each line, because both shipped builds pull the
     # common library
@@ -208,9 +226,9 @@ def stop_all(signal_number, frame):
     os._exit(1)
 
 
-def run_logged(command, cwd, log_path, timeout, env=None):
+def run_logged(command, cwd, log_path, timeout, env=None, append=False):
     """Run a command with its output in a log; return (exit code, timed out)."""
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("# " + shlex.join(str(c) for c in command) + "\n")
         log.flush()
         process = subprocess.Popen(
@@ -262,8 +280,23 @@ class Runner:
         self.build_results = {}
         self.lock = threading.Lock()
         self.print_lock = threading.Lock()
-        self.build_jobs = 1
+        self.jobserver = None
         self.sim_fail_pattern = self.read_sim_fail_pattern()
+
+    def start_jobserver(self):
+        """Give every build's make one pool of compile jobs."""
+        if self.jobs < 2:
+            return
+        path = self.out_dir / "jobserver.fifo"
+        path.unlink(missing_ok=True)
+        os.mkfifo(path)
+        self.jobserver = (path, os.open(path, os.O_RDWR))
+        os.write(self.jobserver[1], b"+" * (self.jobs - 1))
+
+    def make_environment(self):
+        if not self.jobserver:
+            return {}
+        return {"MAKEFLAGS": f" -j{self.jobs} --jobserver-auth=fifo:{self.jobserver[0]}"}
 
     def say(self, text):
         with self.print_lock:
@@ -299,18 +332,24 @@ class Runner:
             command = ["verilator", *VERILATOR_OPTIONS]
             if self.coverage:
                 command += COVERAGE_OPTIONS
-            make_flags = VERILATOR_OPT_LEVELS
-            env = None
-            # Share the compiled Verilator runtime between builds
-            if shutil.which("ccache"):
-                make_flags += " OBJCACHE=ccache"
-                env = dict(os.environ, CCACHE_DIR=str(self.out_dir / "ccache"))
             command += [
                 "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
-                "-o", "simv", "-j", str(self.build_jobs), "-MAKEFLAGS", make_flags,
+                "-o", "simv",
             ]
             log_path = directory / "build.log"
-            exit_code, timed_out = run_logged(command, self.root, log_path, BUILD_TIMEOUT, env)
+            exit_code, timed_out = run_logged(command, self.root, log_path, BUILD_TIMEOUT)
+
+            # Compile under the shared job pool
+            if exit_code == 0 and not timed_out:
+                make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *VERILATOR_OPT_LEVELS]
+                env = dict(os.environ, **self.make_environment())
+                # Share compiled objects between builds, and between runs
+                # where CCACHE_DIR is set
+                if shutil.which("ccache"):
+                    make.append("OBJCACHE=ccache")
+                    env.setdefault("CCACHE_DIR", str(self.out_dir / "ccache"))
+                remaining = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
+                exit_code, timed_out = run_logged(make, self.root, log_path, remaining, env, append=True)
             seconds = time.monotonic() - start
             binary = directory / "obj" / "simv"
             if timed_out:
@@ -409,8 +448,12 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--root", default=str(REPO), help="folder whose dv/**/tests.txt is read")
+    parser.add_argument("--tests", action="append", default=[], metavar="LIST",
+                        help="read this test list instead of dv/**/tests.txt (repeatable)")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--out", default=str(REPO / "build" / "test"), help="build and log folder")
+    parser.add_argument("--first-fail", action="store_true",
+                        help="start no further test once one has failed")
     args = parser.parse_args()
     signal.signal(signal.SIGINT, stop_all)
     signal.signal(signal.SIGTERM, stop_all)
@@ -431,7 +474,7 @@ def main():
         result_file.write_text(line + "\n")
         print(line, flush=True)
 
-    tests, list_errors = read_test_lists(root)
+    tests, list_errors = read_test_lists(root, args.tests)
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [t for t in tests if pattern.search(t.name)]
@@ -449,7 +492,8 @@ def main():
     skipped = [f"{t.name} in {s}: listed for {','.join(t.sims)} only"
                for t in tests for s in chosen if s not in t.sims]
     if not runs:
-        print(f"No test found in {root}/dv/**/tests.txt" + (f" matching '{args.filter}'" if args.filter else ""))
+        lists = " ".join(args.tests) or f"{root}/dv/**/tests.txt"
+        print(f"No test found in {lists}" + (f" matching '{args.filter}'" if args.filter else ""))
         for error in list_errors:
             print(f"error: {error}")
         close(0, len(list_errors))
@@ -461,8 +505,8 @@ def main():
         print(f"error: {error}")
         close(0, len(runs))
         return 1
-    # Start every Verilator build first, so that no worker waits on a build
-    # while another could start
+    # Start every Verilator build first, largest design first, so that no
+    # worker waits on a build while another could start
     keys, first, rest = set(), [], []
     for test, sim in runs:
         key = runner.build_key(test) if sim == "verilator" else None
@@ -471,8 +515,9 @@ def main():
             first.append((test, sim))
         else:
             rest.append((test, sim))
+    first.sort(key=lambda run: -source_bytes(run[0], root))
     runs = first + sorted(rest, key=lambda run: run[1] == "verilator")
-    runner.build_jobs = max(1, runner.jobs // max(1, min(len(keys), runner.jobs)))
+    runner.start_jobserver()
     print(f"Running {len(runs)} tests ({len(tests)} testbenches, {'/'.join(chosen)}) "
           f"on {runner.jobs} jobs{', with coverage' if coverage else ''}", flush=True)
 
@@ -480,7 +525,12 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
         futures = [pool.submit(runner.run, t, s) for t, s in runs]
         for future in concurrent.futures.as_completed(futures):
+            if future.cancelled():
+                continue
             result = future.result()
+            if args.first_fail and result.status == "FAIL":
+                for other in futures:
+                    other.cancel()
             results.append(result)
             extra = ""
             if result.status == "KNOWN":
@@ -493,6 +543,8 @@ def main():
                        f"{result.test.name} ({result.seconds:.1f} s){extra}")
 
     results.sort(key=lambda r: (r.test.name, r.sim))
+    if len(results) < len(runs):
+        skipped.append(f"{len(runs) - len(results)} tests after the first failure")
     passed, failed = print_summary(results, list_errors, skipped)
     close(passed, failed)
     return 1 if failed else 0
