@@ -40,10 +40,10 @@ SYNTH_MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: help lint elab test ci model formal mutants coverage synth pnr versions clean
+.PHONY: help lint elab test long ci model formal mutants coverage synth pnr versions clean
 
 help:
-	@echo "Targets: lint elab test ci synth model formal mutants coverage pnr versions clean"
+	@echo "Targets: lint elab test long ci synth model formal mutants coverage pnr versions clean"
 
 # Shell helpers
 # modules_of FILELIST lists the modules of the files that a filelist names
@@ -188,6 +188,23 @@ test:
 	@cd $(ROOT)
 	python3 scripts/run_tests.py $(TEST_ARGS)
 
+# Long runs that measure the fabric targets, outside CI
+LONG_TESTS := dv/fabric/long_tests.list
+long:
+	@cd $(ROOT)
+	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) $(LONG_ARGS)
+
+# Line and branch coverage of the RTL over the unit and fabric tests in
+# Verilator. Known issues run too, since what they reach before they stop
+# still counts.
+coverage:
+	@cd $(ROOT)
+	rm -rf $(BUILD)/coverage/verilator/*/coverage.dat
+	status=0
+	COVERAGE=1 python3 scripts/run_tests.py --sim verilator --out $(BUILD)/coverage -j $(NPROC) $(COVERAGE_ARGS) || status=$$?
+	python3 scripts/coverage.py --out $(BUILD)/coverage || status=$$?
+	exit $$status
+
 # Continuous integration
 # The closing line of the tests is printed again at the end, so that it is the
 # last line of the run whatever ran after the tests.
@@ -205,6 +222,10 @@ ci:
 	if [ $$status -eq 0 ]; then
 	  echo "== elab"
 	  $(MAKE) --no-print-directory elab || status=$$?
+	fi
+	if [ $$status -eq 0 ] && [ -n "$(strip $(MUTANT_CI_UNITS))" ]; then
+	  echo "== mutants"
+	  $(MAKE) --no-print-directory mutants MUTANT_ARGS="--units $(subst $(eval) ,$(comma),$(strip $(MUTANT_CI_UNITS))) --no-baseline" || status=$$?
 	fi
 	echo "== ci ended with status $$status after $$((SECONDS - start)) s"
 	if [ -f $(BUILD)/test/result.txt ]; then
@@ -258,12 +279,17 @@ model formal:
 	if [ ! -f $@/run.sh ]; then echo "$@: $@/run.sh is missing, so nothing was run"; exit 1; fi
 	bash $@/run.sh
 
-# Deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL
+# Deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL.
+# A unit's rows join CI once its own tests pass. Survivors that are waived
+# or still open are listed with their reasons in MUTANT_SURVIVORS.
+comma := ,
+MUTANT_CI_UNITS :=
+MUTANT_SURVIVORS := dv/mutants/survivors.tsv
 mutants:
 	@cd $(ROOT)
-	python3 scripts/mutants.py run -j $(NPROC) $(MUTANT_ARGS)
+	python3 scripts/mutants.py run -j $(NPROC) --survivors $(MUTANT_SURVIVORS) $(MUTANT_ARGS)
 
-coverage pnr:
+pnr:
 	@echo "$@: not built yet"
 	exit 1
 

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import re
 import shutil
 import subprocess
@@ -154,27 +155,76 @@ def prepare_copy(row, work):
     return True
 
 
+RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL|KNOWN) \S+ (\S+) \([0-9.]+ s\)(?:: (.*))?$", re.M)
+CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed$", re.M)
+NO_KILL = re.compile(r"^(build failed|build timed out|timed out after \d+ s)")
+
+
+def run_tests(root, out, test_filter, log_path, first_fail):
+    command = [sys.executable, str(root / "scripts" / "run_tests.py"), "--root", str(root),
+               "--out", str(out), "--sim", "verilator", "-j", "1", "--filter", test_filter]
+    if first_fail:
+        command.append("--first-fail")
+    # Builds of every copy share one compiler cache
+    env = dict(os.environ, CCACHE_DIR=str(REPO / "build" / "mutants" / "ccache"))
+    result = subprocess.run(command, capture_output=True, text=True, cwd=root, env=env)
+    output = result.stdout + result.stderr
+    log_path.write_text(output)
+    return result.returncode, output
+
+
+def verdict(output):
+    """Judge a mutant's run from the runner's result lines."""
+    failures = [reason or "" for status, _, reason in RESULT_LINE.findall(output) if status == "FAIL"]
+    if any(not NO_KILL.match(reason) for reason in failures):
+        return "killed"
+    if any(reason.startswith("build") for reason in failures):
+        return "does not build"
+    if failures:
+        return "wall-clock time-out (no kill)"
+    closing = CLOSING_LINE.search(output)
+    if closing and int(closing.group(1)) > 0:
+        return "survived"
+    return "runner error"
+
+
+def baseline(test_filter):
+    """Run a filter's tests on the unchanged RTL; return an empty string if they pass."""
+    index = hashlib.sha1(test_filter.encode()).hexdigest()[:8]
+    out = REPO / "build" / "mutants" / "base" / index
+    out.mkdir(parents=True, exist_ok=True)
+    code, output = run_tests(REPO, out / "test", test_filter, out / "run.log", False)
+    closing = CLOSING_LINE.search(output)
+    if code != 0 or not closing or int(closing.group(1)) == 0:
+        return f"tests of '{test_filter}' do not pass unchanged (log {out / 'run.log'})"
+    return ""
+
+
 def run_one(row):
     work = REPO / "build" / "mutants" / f"m{row['id']}"
     if not prepare_copy(row, work):
         return row, "line gone"
-    command = [sys.executable, str(work / "scripts" / "run_tests.py"), "--root", str(work),
-               "--out", str(work / "build" / "test"), "--sim", "verilator", "-j", "1",
-               "--filter", row["test"]]
-    result = subprocess.run(command, capture_output=True, text=True, cwd=work)
-    output = result.stdout + result.stderr
-    (work / "run.log").write_text(output)
-    if "build failed" in output:
-        return row, "does not build"
-    if "timed out" in output:
-        return row, "wall-clock time-out (no kill)"
-    if re.search(r"^\s*FAIL\s", output, re.M):
-        return row, "killed"
-    if re.search(r"^0 passed, 0 failed", output, re.M) or "no test" in output.lower():
-        return row, "test not found"
-    if result.returncode != 0:
-        return row, "runner error"
-    return row, "survived"
+    _, output = run_tests(work, work / "build" / "test", row["test"], work / "run.log", True)
+    return row, verdict(output)
+
+
+def read_survivors(path):
+    """Return {id: (state, reason)} of survivors that are waived or known."""
+    survivors = {}
+    if path:
+        if not Path(path).is_file():
+            raise SystemExit(f"mutants: survivor list {path} not found")
+        for line in Path(path).read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 3 or fields[1] not in ("waived", "known") or not fields[2].strip():
+                raise SystemExit(f"mutants: bad survivor line {line!r}, expected id, waived or known, reason")
+            survivors[fields[0].strip()] = (fields[1], fields[2].strip())
+    waived = [ident for ident, (state, _) in survivors.items() if state == "waived"]
+    if len(waived) > 2:
+        raise SystemExit(f"mutants: {len(waived)} rows waived, at most two may be")
+    return survivors
 
 
 def run(args):
@@ -185,16 +235,46 @@ def run(args):
     chosen = [row for row in rows if units is None or row["unit"] in units]
     if args.id:
         chosen = [row for row in rows if row["id"] in args.id.split(",")]
+    if not chosen:
+        raise SystemExit("mutants: no row matches the units or ids given")
+    survivors = read_survivors(args.survivors)
     print(f"mutants: running {len(chosen)} of {len(rows)} rows", flush=True)
-    results = []
+
+    # Check each filter's tests on the unchanged RTL
+    filters = sorted({row["test"] for row in chosen}) if args.baseline else []
+    broken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_one, chosen):
-            results.append((row, verdict))
-            print(f"mutant {row['id']:>3} {row['unit']:<14} {verdict:<30} {row['file']}:{row['line']}", flush=True)
-    killed = sum(1 for _, v in results if v == "killed")
-    bad = [(r, v) for r, v in results if v != "killed"]
-    print(f"mutants: {killed} killed, {len(bad)} not killed")
-    return 0 if not bad else 1
+        for test_filter, problem in zip(filters, pool.map(baseline, filters)):
+            print(f"baseline '{test_filter}': {problem or 'passed'}", flush=True)
+            if problem:
+                broken[test_filter] = problem
+
+    # Apply each fault and run its tests
+    results = []
+    runnable = [row for row in chosen if row["test"] not in broken]
+    results += [(row, "tests fail unchanged") for row in chosen if row["test"] in broken]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(run_one, runnable):
+            results.append((row, outcome))
+            state, reason = survivors.get(row["id"], ("", ""))
+            note = f" ({state}: {reason})" if outcome == "survived" and state else ""
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {outcome:<30} {row['file']}:{row['line']}{note}",
+                  flush=True)
+
+    # Summary
+    counts = {}
+    for _, outcome in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    failed = [(row, outcome) for row, outcome in results
+              if outcome != "killed" and not (outcome == "survived" and row["id"] in survivors)]
+    for row, outcome in sorted(results, key=lambda item: int(item[0]["id"])):
+        if outcome == "survived" and row["id"] in survivors:
+            state, reason = survivors[row["id"]]
+            print(f"  {state}  mutant {row['id']} ({row['unit']}) survives: {reason}")
+    for row, outcome in sorted(failed, key=lambda item: int(item[0]["id"])):
+        print(f"  FAIL  mutant {row['id']} ({row['unit']}): {outcome}")
+    return 1 if failed else 0
 
 
 def main():
@@ -209,6 +289,10 @@ def main():
     r.add_argument("--units", default="", help="comma-separated units (default all)")
     r.add_argument("--id", default="", help="comma-separated row ids")
     r.add_argument("-j", "--jobs", type=int, default=4)
+    r.add_argument("--no-baseline", dest="baseline", action="store_false",
+                   help="skip the run on unchanged RTL, where make test has just passed")
+    r.add_argument("--survivors", default="",
+                   help="survivors that are waived or known, one 'id<TAB>waived|known<TAB>reason' a line")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
