@@ -192,7 +192,7 @@ test:
 LONG_TESTS := dv/fabric/long_tests.list
 long:
 	@cd $(ROOT)
-	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) $(LONG_ARGS)
+	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) --build-timeout 7200 $(LONG_ARGS)
 
 # Line and branch coverage of the RTL over the unit and fabric tests in
 # Verilator. Known issues run too, since what they reach before they stop

@@ -21,7 +21,7 @@ TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
 SIMULATORS = ("verilator", "sim")
 TEST_KEYS = {"sims", "plusargs", "known", "timeout"}
 DEFAULT_TIMEOUT = 300
-BUILD_TIMEOUT = 1800
+DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
@@ -271,8 +271,9 @@ def judge(exit_code, timed_out, timeout, log_path, fail_pattern):
 # Runner
 
 class Runner:
-    def __init__(self, root, out_dir, jobs, coverage):
+    def __init__(self, root, out_dir, jobs, coverage, build_timeout=DEFAULT_BUILD_TIMEOUT):
         self.root = root
+        self.build_timeout = build_timeout
         self.out_dir = out_dir
         self.jobs = jobs
         self.coverage = coverage
@@ -337,7 +338,7 @@ class Runner:
                 "-o", "simv",
             ]
             log_path = directory / "build.log"
-            exit_code, timed_out = run_logged(command, self.root, log_path, BUILD_TIMEOUT)
+            exit_code, timed_out = run_logged(command, self.root, log_path, self.build_timeout)
 
             # Compile under the shared job pool
             if exit_code == 0 and not timed_out:
@@ -348,12 +349,12 @@ class Runner:
                 if shutil.which("ccache"):
                     make.append("OBJCACHE=ccache")
                     env.setdefault("CCACHE_DIR", str(self.out_dir / "ccache"))
-                remaining = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
+                remaining = max(1, self.build_timeout - int(time.monotonic() - start))
                 exit_code, timed_out = run_logged(make, self.root, log_path, remaining, env, append=True)
             seconds = time.monotonic() - start
             binary = directory / "obj" / "simv"
             if timed_out:
-                error = f"build timed out after {BUILD_TIMEOUT} s"
+                error = f"build timed out after {self.build_timeout} s"
             elif exit_code != 0 or not binary.exists():
                 text = log_path.read_text(errors="replace")
                 error = "build failed: " + (first_match(VERILATOR_FAIL, text) or f"exit code {exit_code}")
@@ -452,6 +453,8 @@ def main():
                         help="read this test list instead of dv/**/tests.txt (repeatable)")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--out", default=str(REPO / "build" / "test"), help="build and log folder")
+    parser.add_argument("--build-timeout", type=int, default=DEFAULT_BUILD_TIMEOUT, metavar="SECONDS",
+                        help=f"limit of one Verilator build (default {DEFAULT_BUILD_TIMEOUT})")
     parser.add_argument("--first-fail", action="store_true",
                         help="start no further test once one has failed")
     args = parser.parse_args()
@@ -500,7 +503,7 @@ def main():
         return 1
 
     try:
-        runner = Runner(root, out_dir, max(1, args.jobs), coverage)
+        runner = Runner(root, out_dir, max(1, args.jobs), coverage, args.build_timeout)
     except ListError as error:
         print(f"error: {error}")
         close(0, len(runs))
