@@ -166,7 +166,8 @@ def run_tests(root, out, test_filter, log_path, first_fail):
     if first_fail:
         command.append("--first-fail")
     # Builds of every copy share one compiler cache
-    env = dict(os.environ, CCACHE_DIR=str(REPO / "build" / "mutants" / "ccache"))
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "mutants" / "ccache"))
     result = subprocess.run(command, capture_output=True, text=True, cwd=root, env=env)
     output = result.stdout + result.stderr
     log_path.write_text(output)
