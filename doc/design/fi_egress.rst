@@ -163,7 +163,10 @@ different cycles never meet, and accesses that start together meet on every
 slice. Per cycle one write and up to two reads may start, in three different
 banks. The free cells of a bank are a bitmap, set at reset, and a bank gives
 its lowest free row, found in two steps of sixteen. A free sets its bit, so
-any number of frees fit in a cycle.
+any number of frees fit in a cycle. A written row leaves the bitmap a cycle
+after the write, and is hidden from the search until then. A read gives way
+to every cell that may start in its cycle, even one that the header check
+then drops, and is tried again.
 
 Two read streams are needed because the four host ports can together drain
 256 bytes a cycle while a cell holds 240, and because a packet that starts
@@ -269,8 +272,9 @@ for two events, which it drains at one descriptor a cycle.
 Host ports
 ----------
 
-Descriptors wait in 32 linked lists (port and class) over a descriptor RAM and
-a link RAM indexed by descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
+Descriptors are registered as they leave reassembly, and wait in 32 linked
+lists (port and class) over a descriptor RAM and a link RAM indexed by
+descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
 
 The walker of a port keeps one descriptor ahead. Classes 7 and 6 go first,
 then deficit round robin over classes 0 to 5, with a quantum of the class
@@ -452,9 +456,10 @@ cell touches expected to be discarded.
        checked unicast cells plus the declared losses
    * - ``fi_egress_mcast_pause``
      - All ports held while multicast arrives, once against the total
-       threshold with 9,216-byte packets and once against the threshold of
-       whole packets with short ones: the pause comes only past the
-       threshold, and ends once the ports drain
+       threshold with 9,216-byte packets of every class, which pauses every
+       class, and once against the threshold of whole packets with short
+       packets of class 3, which pauses class 3 alone: the pause comes only
+       past the threshold, and ends once the ports drain
    * - ``fi_egress_traffic_wide``, ``fi_egress_loss_wide``,
        ``fi_egress_stress_wide``
      - Traffic, loss and stress at eight FIs and eight planes
@@ -468,9 +473,6 @@ Not built yet
 * A new session of a peer (the credit protocol chapter) does not flush that
   source's flows and cells in the egress, and the rule that no credit end
   leaves for a cell of the old session is not enforced.
-* The pause threshold of whole packets counts all classes together, so every
-  multicast class pauses at once, where the plan asks for one count and pause
-  per class.
 * A multicast cell dropped for lack of room is counted, but not raised as an
   error in the error status.
 * A discard number is not checked against the window ahead of the expected

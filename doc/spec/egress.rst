@@ -124,22 +124,26 @@ share a busy port in proportion to their weights over many runs.
 Multicast pause
 ---------------
 
-The egress keeps two counts of the multicast cells it holds. The first counts
-the cells that carry only whole packets, that is every multicast cell held
-except those of packets still open. The second counts every multicast cell
-held, open segments included. The FI pauses every multicast class on every
-plane link (``paused`` of the link-local state) while either count is paused:
+The egress counts, for each class, the multicast cells it holds that carry
+only whole packets, that is every multicast cell of the class held except
+those of packets still open. It also counts every multicast cell held, open
+segments included. A class is paused on every plane link (``paused`` of the
+link-local state) while its own count is paused, and every class is paused
+while the total count is paused:
 
 .. list-table:: Pause thresholds
    :header-rows: 1
 
    * - Count
+     - Pauses
      - Pause when above
      - Resume when below
-   * - Cells of whole packets
+   * - Cells of whole packets, per class
+     - Its class
      - ``MCAST_PAUSE``
      - ``MCAST_RESUME``
    * - Every multicast cell
+     - Every class
      - ``MCAST_TOTAL_PAUSE``
      - ``MCAST_TOTAL_RESUME``
 

@@ -91,7 +91,9 @@ module ats_fi_egress
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_cell;
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_next;
   logic                                                                     mcast_open_add;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_open_add_class;
   logic            [               5:0]                                     mcast_open_sub;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_open_sub_class;
   logic                                                                     packet_discarded;
 
   logic            [NUM_HOST_PORTS-1:0][   NUM_CLASSES-1:0]                 nonempty;
@@ -290,7 +292,9 @@ module ats_fi_egress
       .chain_rd_cell   (chain_rd_cell),
       .chain_rd_next   (chain_rd_next),
       .mcast_open_add  (mcast_open_add),
+      .mcast_open_add_class(mcast_open_add_class),
       .mcast_open_sub  (mcast_open_sub),
+      .mcast_open_sub_class(mcast_open_sub_class),
       .packet_discarded(packet_discarded)
   );
 
@@ -402,7 +406,9 @@ module ats_fi_egress
       .free_valid      (free_valid),
       .free_cell       (free_cell),
       .mcast_open_add  (mcast_open_add),
+      .mcast_open_add_class(mcast_open_add_class),
       .mcast_open_sub  (mcast_open_sub),
+      .mcast_open_sub_class(mcast_open_sub_class),
       .write_end_valid (write_end_valid),
       .write_end       (write_end),
       .loss_valid      (loss_valid),

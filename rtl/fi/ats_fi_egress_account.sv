@@ -23,8 +23,10 @@ module ats_fi_egress_account
     input egress_free_t [ READ_STREAMS:0] free_cell,
 
     // Multicast cells of open packets
-    input logic       mcast_open_add,
-    input logic [5:0] mcast_open_sub,
+    input logic                   mcast_open_add,
+    input logic [CLASS_WIDTH-1:0] mcast_open_add_class,
+    input logic [            5:0] mcast_open_sub,
+    input logic [CLASS_WIDTH-1:0] mcast_open_sub_class,
 
     // Credit ends from the write and from declared losses
     input  logic        write_end_valid,
@@ -42,10 +44,11 @@ module ats_fi_egress_account
 
   logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_q;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_held_q;
-  logic [CELL_COUNT_WIDTH-1:0]                       mcast_open_q;
-  logic [CELL_COUNT_WIDTH-1:0]                       mcast_complete;
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_held_q;
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_open_q;
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_complete;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
-  logic                                              paused_q;
+  logic [     NUM_CLASSES-1:0]                       paused_q;
   logic                                              total_paused_q;
 
   // Unicast cells held per class
@@ -70,11 +73,13 @@ module ats_fi_egress_account
     end
   end
 
-  // Multicast cells held, and those of packets not yet complete
+  // Multicast cells held, in all and per class, and those of packets not yet
+  // complete per class
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mcast_held_q <= '0;
-      mcast_open_q <= '0;
+      class_held_q <= '0;
+      class_open_q <= '0;
     end else begin
       logic [CELL_COUNT_WIDTH-1:0] held;
       held = mcast_held_q;
@@ -83,9 +88,28 @@ module ats_fi_egress_account
         if (free_valid[index] && free_cell[index].mcast) held = held - 1'b1;
       end
       if (held != mcast_held_q) mcast_held_q <= held;
-      if (mcast_open_add || mcast_open_sub != '0) begin
-        mcast_open_q <= mcast_open_q + CELL_COUNT_WIDTH'(mcast_open_add) -
-            CELL_COUNT_WIDTH'(mcast_open_sub);
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        logic [CELL_COUNT_WIDTH-1:0] count;
+        logic [CELL_COUNT_WIDTH-1:0] open;
+        count = class_held_q[traffic_class];
+        if (written_valid && written_mcast && written_class == CLASS_WIDTH'(traffic_class)) begin
+          count = count + 1'b1;
+        end
+        for (int index = 0; index <= READ_STREAMS; index++) begin
+          if (free_valid[index] && free_cell[index].mcast &&
+              free_cell[index].traffic_class == CLASS_WIDTH'(traffic_class)) begin
+            count = count - 1'b1;
+          end
+        end
+        if (count != class_held_q[traffic_class]) class_held_q[traffic_class] <= count;
+        open = class_open_q[traffic_class];
+        if (mcast_open_add && mcast_open_add_class == CLASS_WIDTH'(traffic_class)) begin
+          open = open + 1'b1;
+        end
+        if (mcast_open_sub_class == CLASS_WIDTH'(traffic_class)) begin
+          open = open - CELL_COUNT_WIDTH'(mcast_open_sub);
+        end
+        if (open != class_open_q[traffic_class]) class_open_q[traffic_class] <= open;
       end
     end
   end
@@ -103,16 +127,27 @@ module ats_fi_egress_account
     end
   end
 
-  // Pause every multicast class above the threshold of complete packets, resume
-  // below the lower one
-  assign mcast_complete = (mcast_held_q >= mcast_open_q) ? mcast_held_q - mcast_open_q : '0;
-
+  // Pause a multicast class above the threshold of its cells of complete
+  // packets, resume it below the lower one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      paused_q <= 1'b0;
+      paused_q <= '0;
     end else begin
-      if (!paused_q && mcast_complete > pause_threshold) paused_q <= 1'b1;
-      else if (paused_q && mcast_complete < resume_threshold) paused_q <= 1'b0;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        if (!paused_q[traffic_class] && class_complete[traffic_class] > pause_threshold) begin
+          paused_q[traffic_class] <= 1'b1;
+        end else if (paused_q[traffic_class] && class_complete[traffic_class] < resume_threshold) begin
+          paused_q[traffic_class] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      class_complete[traffic_class] =
+          (class_held_q[traffic_class] >= class_open_q[traffic_class]) ?
+          class_held_q[traffic_class] - class_open_q[traffic_class] : '0;
     end
   end
 
@@ -127,7 +162,7 @@ module ats_fi_egress_account
     end
   end
 
-  assign paused = {NUM_CLASSES{paused_q || total_paused_q}};
+  assign paused = paused_q | {NUM_CLASSES{total_paused_q}};
   assign unicast_held = unicast_q;
 
   // Credit ends: a loss waits for a cycle without a write

@@ -44,8 +44,10 @@ module ats_fi_egress_reasm
     output logic [1:0][CELL_ID_WIDTH-1:0] chain_rd_next,
 
     // Multicast cells that belong to open packets
-    output logic       mcast_open_add,
-    output logic [5:0] mcast_open_sub,
+    output logic                   mcast_open_add,
+    output logic [CLASS_WIDTH-1:0] mcast_open_add_class,
+    output logic [            5:0] mcast_open_sub,
+    output logic [CLASS_WIDTH-1:0] mcast_open_sub_class,
 
     output logic packet_discarded
 );
@@ -353,8 +355,12 @@ module ats_fi_egress_reasm
   assign context_wr_index = init_q ? init_index_q : r1_context_q;
   assign context_wr_data = init_q ? '0 : next_context;
 
+  // A cell added to an open packet has the class of its packet, and the cells
+  // taken off are those of the packet that was open
   assign mcast_open_add = add_open;
+  assign mcast_open_add_class = meta.traffic_class;
   assign mcast_open_sub = sub_open;
+  assign mcast_open_sub_class = r1_context.open_user.traffic_class;
   assign packet_discarded = discard_open;
 
   // Chain of each context, one copy per pair of readers

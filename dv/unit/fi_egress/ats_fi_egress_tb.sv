@@ -436,7 +436,6 @@ module ats_fi_egress_tb;
       if (credit_end_valid) credit_ends++;
       if (events.loss_declared) losses_declared++;
       if (paused != '0 && sent_at_pause < 0) sent_at_pause = mcast_cells_sent;
-      if (paused != '0 && paused != '1) fail("multicast pause differs between classes");
     end
   end
 
@@ -793,7 +792,8 @@ module ats_fi_egress_tb;
   // Multicast pause at one threshold: every port held, multicast sent until
   // the pause must be on, then the ports released and the pause must end.
   // The pause may come only once more cells than the threshold were sent.
-  task automatic pause_round(string name, int threshold, int mix, int packets);
+  task automatic pause_round(string name, int threshold, int mix, int packets,
+                             logic [NUM_CLASSES-1:0] expect_paused, int traffic_class);
     int base;
     $display("[%0d] pause: %s threshold %0d", cycle, name, threshold);
     for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b1;
@@ -802,14 +802,15 @@ module ats_fi_egress_tb;
     // The ports take up to about fifty cells into their own buffers
     for (int index = 0; mcast_cells_sent - base <= threshold + 90; index++) begin
       wait_planes(8);
-      send_segment(1'b1, index % NUM_FI, index % 4, index % NUM_CLASSES, packets, mix, -1,
+      send_segment(1'b1, index % NUM_FI, index % 4,
+                   (traffic_class < 0) ? index % NUM_CLASSES : traffic_class, packets, mix, -1,
                    index % NUM_PLANES, 4);
       while (!planes_idle()) @(posedge clk);
     end
     wait_cycles(60);
-    if (paused != '1) begin
-      fail($sformatf("%s: no pause after %0d cells, %0d held, %0d open", name, mcast_cells_sent - base,
-                     u_dut.u_account.mcast_held_q, u_dut.u_account.mcast_open_q));
+    if (paused != expect_paused) begin
+      fail($sformatf("%s: pause %b after %0d cells, expected %b", name, paused,
+                     mcast_cells_sent - base, expect_paused));
     end
     if (sent_at_pause >= 0 && sent_at_pause - base <= threshold) begin
       fail($sformatf("%s: pause after only %0d cells", name, sent_at_pause - base));
@@ -829,13 +830,14 @@ module ats_fi_egress_tb;
     cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(3000);
     cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(120);
     cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(60);
-    pause_round("total", 120, 4, 2);
-    // Threshold of complete packets: short packets, each complete in its cell
+    pause_round("total", 120, 4, 2, '1, -1);
+    // Threshold of complete packets of one class: short packets of class 3,
+    // each complete in its cell, pause class 3 alone
     cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(100);
     cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(50);
     cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(4000);
     cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(3000);
-    pause_round("complete", 100, 0, 40);
+    pause_round("complete", 100, 0, 40, 8'b0000_1000, 3);
   endtask
 
   // Reset in mid-traffic, then traffic again from a new session
