@@ -2,8 +2,9 @@ FI resequencer and egress design
 ================================
 
 The egress path of the FI writes the cells of its plane links into one egress
-buffer as their beats arrive, keeps those that pass the cell check, puts the cells of each unicast flow back in order, rebuilds
-packets per flow or per multicast plane, and sends them on the four host ports.
+buffer as their beats arrive, keeps those that pass the cell check, puts the
+cells of each unicast flow back in order, rebuilds packets per flow or per
+multicast plane, and sends them on the four host ports.
 It is two units. ``ats_fi_egress`` takes the plane links, owns the buffer, the
 reassembly and the host ports, and instantiates ``ats_fi_reseq``, which owns
 the order of the cells. The port between the two is private to them, so the
@@ -299,6 +300,18 @@ first cell with little of the packet. The bound checker asserts that no packet
 has a gap, and the stress test backs up all four ports and releases them
 together.
 
+Counters and pause
+------------------
+
+``ats_fi_egress_account`` counts the unicast cells held per class for the
+credit scheduler, and the multicast cells held in all and per class.
+Reassembly tells it, with the class, each multicast cell that joins an open
+packet and the cells of a packet that completes or is discarded, so the cells
+of whole packets of a class are its cells held less its open ones. Each class
+has its own pause flag on that count, and one flag on the total pauses every
+class. The full flag that drops multicast is registered. Credit ends of the
+write go first, and a declared loss waits for a cycle without one.
+
 RAMs
 ----
 
@@ -389,8 +402,9 @@ only below the source's last report.
 ``ats_fi_egress_chk`` checks on each host port the AXI4-Stream hold rules,
 ``tkeep`` contiguity and fullness, ``tuser`` steady inside a packet and no gap
 inside a packet, no transfer during initialization, the cell framing of every
-plane link and that the staging never refuses a beat, that a cell is allocated
-only while free, freed only while held and read only while held, that a write
+plane link with at most one idle cycle inside a cell and that the staging
+never refuses a beat, that a cell is allocated only while free and a spare is
+reused only while held, freed only while held and read only while held, that a write
 and the reads that start with it, and two reads, use different banks, the
 enqueue FIFO depth and the unicast count. The common checkers cover the FIFOs,
 the arbiters and the RAM wrappers inside.

@@ -16,21 +16,21 @@ module ats_fi_egress_account
     input logic [CREDIT_COUNT_WIDTH-1:0] total_limit,
 
     // Cells written and freed
-    input logic                           written_valid,
-    input logic                           written_mcast,
-    input logic         [CLASS_WIDTH-1:0] written_class,
-    input logic         [ READ_STREAMS:0] free_valid,
-    input egress_free_t [ READ_STREAMS:0] free_cell,
+    input logic                           written_valid_in,
+    input logic                           written_mcast_in,
+    input logic         [CLASS_WIDTH-1:0] written_class_in,
+    input logic         [ READ_STREAMS:0] free_valid_in,
+    input egress_free_t [ READ_STREAMS:0] free_cell_in,
 
     // Multicast cells of open packets
-    input logic                   mcast_open_add,
-    input logic [CLASS_WIDTH-1:0] mcast_open_add_class,
-    input logic [            5:0] mcast_open_sub,
-    input logic [CLASS_WIDTH-1:0] mcast_open_sub_class,
+    input logic                   mcast_open_add_in,
+    input logic [CLASS_WIDTH-1:0] mcast_open_add_class_in,
+    input logic [            5:0] mcast_open_sub_in,
+    input logic [CLASS_WIDTH-1:0] mcast_open_sub_class_in,
 
     // Credit ends from the write and from declared losses
-    input  logic        write_end_valid,
-    input  credit_end_t write_end,
+    input  logic        write_end_valid_in,
+    input  credit_end_t write_end_in,
     input  logic        loss_valid,
     output logic        loss_ready,
     input  credit_end_t loss,
@@ -42,6 +42,17 @@ module ats_fi_egress_account
     output logic        [NUM_CLASSES-1:0]                       paused
 );
 
+  logic                                              written_valid;
+  logic                                              written_mcast;
+  logic [     CLASS_WIDTH-1:0]                       written_class;
+  logic [      READ_STREAMS:0]                       free_valid;
+  egress_free_t [READ_STREAMS:0]                     free_cell;
+  logic                                              mcast_open_add;
+  logic [     CLASS_WIDTH-1:0]                       mcast_open_add_class;
+  logic [                 5:0]                       mcast_open_sub;
+  logic [     CLASS_WIDTH-1:0]                       mcast_open_sub_class;
+  logic                                              write_end_valid;
+  credit_end_t                                       write_end;
   logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_q;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_held_q;
   logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_held_q;
@@ -50,6 +61,46 @@ module ats_fi_egress_account
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
   logic [     NUM_CLASSES-1:0]                       paused_q;
   logic                                              total_paused_q;
+
+  // Events are registered before they are counted. A write's credit end is
+  // delayed with it, so a cell is never between the credit count and the
+  // held count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid        <= 1'b0;
+      written_mcast        <= 1'b0;
+      written_class        <= '0;
+      free_valid           <= '0;
+      free_cell            <= '0;
+      mcast_open_add       <= 1'b0;
+      mcast_open_add_class <= '0;
+      mcast_open_sub       <= '0;
+      mcast_open_sub_class <= '0;
+      write_end_valid      <= 1'b0;
+      write_end            <= '0;
+    end else begin
+      if (written_valid_in || written_valid) begin
+        written_valid <= written_valid_in;
+        written_mcast <= written_mcast_in;
+        written_class <= written_class_in;
+      end
+      if (free_valid_in != '0 || free_valid != '0) begin
+        free_valid <= free_valid_in;
+        free_cell  <= free_cell_in;
+      end
+      if (mcast_open_add_in || mcast_open_sub_in != '0 || mcast_open_add || mcast_open_sub != '0)
+      begin
+        mcast_open_add       <= mcast_open_add_in;
+        mcast_open_add_class <= mcast_open_add_class_in;
+        mcast_open_sub       <= mcast_open_sub_in;
+        mcast_open_sub_class <= mcast_open_sub_class_in;
+      end
+      if (write_end_valid_in || write_end_valid) begin
+        write_end_valid <= write_end_valid_in;
+        write_end       <= write_end_in;
+      end
+    end
+  end
 
   // Unicast cells held per class
   always_ff @(posedge clk or negedge rst_n) begin

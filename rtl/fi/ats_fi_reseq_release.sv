@@ -245,6 +245,7 @@ module ats_fi_reseq_release
   logic                                load_skip_q;
   logic        [        SEQ_WIDTH-1:0] load_skip_seq_q;
   flow_state_t                         loaded;
+  flow_state_t                         loaded_raw;
   logic                                loaded_eligible;
 
   // Loaded flows waiting for the active slot
@@ -675,10 +676,15 @@ module ats_fi_reseq_release
     raw.head_cell  = head_rd_cell;
     raw.head_seq   = head_rd_seq;
     raw.head_linked = head_rd_linked;
+    loaded_raw     = raw;
     loaded         = merge_heads(raw, sets);
   end
 
-  assign loaded_eligible = pick_head(loaded).valid || skip_ready_now(loaded);
+  // The eligibility is judged on the heads read, and a flow that gets a new
+  // head in this cycle is kept as well, which keeps the merge off the queue
+  // control. A kept flow with nothing to do leaves at once.
+  assign loaded_eligible = pick_head(loaded_raw).valid || skip_ready_now(loaded_raw) ||
+      set_planes(sets, load_flow_q) != '0;
   assign queue_push = loading_q && loaded_eligible;
 
   // -------------------------------------------------------------------------
