@@ -379,14 +379,59 @@ slots (four ports, each eight arrays of 4 x 256, one per beat).
 Timing
 ------
 
-The logic is written for 450 MHz but has not been synthesized yet. The
-tightest loops are these. The release engine compares the node RAM output
-(a popped list's next head) with the expected number, picks a plane and sends
-the chosen cell to the node RAM address in the same cycle. The write stage
-reads the staged header, chooses a bank and takes the free list head into the
-slice address. The repacker selects eight chunks of 16 and compares each with
-four packet ends. Arbiters over more than 16 requesters (the wake flags) use
-``ats_arb_rr_tree``.
+Both units are written for 450 MHz. Every figure below was measured by
+``make synth`` at ``NUM_FI=64`` and the full 2,048 egress cells, with the
+filelist ``rtl/fi.f``. Area is in um2 and slack in ps.
+
+.. list-table:: Synthesis
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area
+     - Worst slack
+     - Worst path
+   * - ``ats_fi_reseq``
+     - 89,699
+     - 15,434
+     - 55,673.9
+     - 39.3
+     - Queued flow's head, through the pop choice, to the release register
+   * - ``ats_fi_egress``
+     - 545,900
+     - 113,829
+     - 335,723.9
+     - -1,259.8
+     - Written cell register, through its load of the tail RAM pins, to the
+       append stage's busy flags
+
+Before the changes below the resequencer missed the clock by 1,567.6 ps
+(73,961 cells at 1,024 egress cells, from the append stage's plane through
+the release engine to the output register), and the egress could not be
+synthesized, because the return slots of a port were one array of 8,192 bits
+of flops. The return slots are now one array per beat. The resequencer met
+the clock after these changes, each of which keeps its ports' behaviour:
+
+* New heads, the write-back and the wake requests are registered, and the
+  RAM write addresses come from registers that drive nothing else, because
+  the unbuffered load of the RAM pins cost over a nanosecond on any path
+  that went on through logic.
+* Each head carries its link flag, so a pop knows at once whether its list has
+  a next cell, and the link lookup is off the pick.
+* The pick of the active flow is made from registers, and the head read from
+  the link RAM is compared once and chosen last.
+* Loads are issued from a candidate register and read their heads a cycle
+  later, and releases pass a register into the output FIFO.
+* The append stage reads a flow's busy flags whole, writes the tail in A2, and
+  decodes the link flag clears a cycle ahead.
+
+The egress misses the clock. The written-cell register drives the tail RAM
+pins of the resequencer and its busy lookup in one net, and the reassembly's
+context read reaches its enqueue FIFO late. Its descriptors are registered
+before the queues link them, the free bitmaps are updated a cycle after a
+write, and the counters take their events from registers, which removed the
+worst paths of earlier runs (1,754.4 ps before them).
 
 Assertions
 ----------
