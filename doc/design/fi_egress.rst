@@ -2,8 +2,9 @@ FI resequencer and egress design
 ================================
 
 The egress path of the FI writes the cells of its plane links into one egress
-buffer as their beats arrive, keeps those that pass the cell check, puts the cells of each unicast flow back in order, rebuilds
-packets per flow or per multicast plane, and sends them on the four host ports.
+buffer as their beats arrive, keeps those that pass the cell check, puts the
+cells of each unicast flow back in order, rebuilds packets per flow or per
+multicast plane, and sends them on the four host ports.
 It is two units. ``ats_fi_egress`` takes the plane links, owns the buffer, the
 reassembly and the host ports, and instantiates ``ats_fi_reseq``, which owns
 the order of the cells. The port between the two is private to them, so the
@@ -163,7 +164,10 @@ different cycles never meet, and accesses that start together meet on every
 slice. Per cycle one write and up to two reads may start, in three different
 banks. The free cells of a bank are a bitmap, set at reset, and a bank gives
 its lowest free row, found in two steps of sixteen. A free sets its bit, so
-any number of frees fit in a cycle.
+any number of frees fit in a cycle. A written row leaves the bitmap a cycle
+after the write, and is hidden from the search until then. A read gives way
+to every cell that may start in its cycle, even one that the header check
+then drops, and is tried again.
 
 Two read streams are needed because the four host ports can together drain
 256 bytes a cycle while a cell holds 240, and because a packet that starts
@@ -269,8 +273,9 @@ for two events, which it drains at one descriptor a cycle.
 Host ports
 ----------
 
-Descriptors wait in 32 linked lists (port and class) over a descriptor RAM and
-a link RAM indexed by descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
+Descriptors are registered as they leave reassembly, and wait in 32 linked
+lists (port and class) over a descriptor RAM and a link RAM indexed by
+descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
 
 The walker of a port keeps one descriptor ahead. Classes 7 and 6 go first,
 then deficit round robin over classes 0 to 5, with a quantum of the class
@@ -294,6 +299,18 @@ against 16 chunks drained, and the twelve words cover the read latency and a
 first cell with little of the packet. The bound checker asserts that no packet
 has a gap, and the stress test backs up all four ports and releases them
 together.
+
+Counters and pause
+------------------
+
+``ats_fi_egress_account`` counts the unicast cells held per class for the
+credit scheduler, and the multicast cells held in all and per class.
+Reassembly tells it, with the class, each multicast cell that joins an open
+packet and the cells of a packet that completes or is discarded, so the cells
+of whole packets of a class are its cells held less its open ones. Each class
+has its own pause flag on that count, and one flag on the total pauses every
+class. The full flag that drops multicast is registered. Credit ends of the
+write go first, and a declared loss waits for a cycle without one.
 
 RAMs
 ----
@@ -362,14 +379,59 @@ slots (four ports, each eight arrays of 4 x 256, one per beat).
 Timing
 ------
 
-The logic is written for 450 MHz but has not been synthesized yet. The
-tightest loops are these. The release engine compares the node RAM output
-(a popped list's next head) with the expected number, picks a plane and sends
-the chosen cell to the node RAM address in the same cycle. The write stage
-reads the staged header, chooses a bank and takes the free list head into the
-slice address. The repacker selects eight chunks of 16 and compares each with
-four packet ends. Arbiters over more than 16 requesters (the wake flags) use
-``ats_arb_rr_tree``.
+Both units are written for 450 MHz. Every figure below was measured by
+``make synth`` at ``NUM_FI=64`` and the full 2,048 egress cells, with the
+filelist ``rtl/fi.f``. Area is in um2 and slack in ps.
+
+.. list-table:: Synthesis
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area
+     - Worst slack
+     - Worst path
+   * - ``ats_fi_reseq``
+     - 89,699
+     - 15,434
+     - 55,673.9
+     - 39.3
+     - Queued flow's head, through the pop choice, to the release register
+   * - ``ats_fi_egress``
+     - 545,900
+     - 113,829
+     - 335,723.9
+     - -1,259.8
+     - Written cell register, through its load of the tail RAM pins, to the
+       append stage's busy flags
+
+Before the changes below the resequencer missed the clock by 1,567.6 ps
+(73,961 cells at 1,024 egress cells, from the append stage's plane through
+the release engine to the output register), and the egress could not be
+synthesized, because the return slots of a port were one array of 8,192 bits
+of flops. The return slots are now one array per beat. The resequencer met
+the clock after these changes, each of which keeps its ports' behaviour:
+
+* New heads, the write-back and the wake requests are registered, and the
+  RAM write addresses come from registers that drive nothing else, because
+  the unbuffered load of the RAM pins cost over a nanosecond on any path
+  that went on through logic.
+* Each head carries its link flag, so a pop knows at once whether its list has
+  a next cell, and the link lookup is off the pick.
+* The pick of the active flow is made from registers, and the head read from
+  the link RAM is compared once and chosen last.
+* Loads are issued from a candidate register and read their heads a cycle
+  later, and releases pass a register into the output FIFO.
+* The append stage reads a flow's busy flags whole, writes the tail in A2, and
+  decodes the link flag clears a cycle ahead.
+
+The egress misses the clock. The written-cell register drives the tail RAM
+pins of the resequencer and its busy lookup in one net, and the reassembly's
+context read reaches its enqueue FIFO late. Its descriptors are registered
+before the queues link them, the free bitmaps are updated a cycle after a
+write, and the counters take their events from registers, which removed the
+worst paths of earlier runs (1,754.4 ps before them).
 
 Assertions
 ----------
@@ -385,8 +447,9 @@ only below the source's last report.
 ``ats_fi_egress_chk`` checks on each host port the AXI4-Stream hold rules,
 ``tkeep`` contiguity and fullness, ``tuser`` steady inside a packet and no gap
 inside a packet, no transfer during initialization, the cell framing of every
-plane link and that the staging never refuses a beat, that a cell is allocated
-only while free, freed only while held and read only while held, that a write
+plane link with at most one idle cycle inside a cell and that the staging
+never refuses a beat, that a cell is allocated only while free and a spare is
+reused only while held, freed only while held and read only while held, that a write
 and the reads that start with it, and two reads, use different banks, the
 enqueue FIFO depth and the unicast count. The common checkers cover the FIFOs,
 the arbiters and the RAM wrappers inside.
@@ -452,9 +515,10 @@ cell touches expected to be discarded.
        checked unicast cells plus the declared losses
    * - ``fi_egress_mcast_pause``
      - All ports held while multicast arrives, once against the total
-       threshold with 9,216-byte packets and once against the threshold of
-       whole packets with short ones: the pause comes only past the
-       threshold, and ends once the ports drain
+       threshold with 9,216-byte packets of every class, which pauses every
+       class, and once against the threshold of whole packets with short
+       packets of class 3, which pauses class 3 alone: the pause comes only
+       past the threshold, and ends once the ports drain
    * - ``fi_egress_traffic_wide``, ``fi_egress_loss_wide``,
        ``fi_egress_stress_wide``
      - Traffic, loss and stress at eight FIs and eight planes
@@ -468,9 +532,6 @@ Not built yet
 * A new session of a peer (the credit protocol chapter) does not flush that
   source's flows and cells in the egress, and the rule that no credit end
   leaves for a cell of the old session is not enforced.
-* The pause threshold of whole packets counts all classes together, so every
-  multicast class pauses at once, where the plan asks for one count and pause
-  per class.
 * A multicast cell dropped for lack of room is counted, but not raised as an
   error in the error status.
 * A discard number is not checked against the window ahead of the expected

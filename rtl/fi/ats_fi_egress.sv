@@ -91,7 +91,9 @@ module ats_fi_egress
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_cell;
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_next;
   logic                                                                     mcast_open_add;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_open_add_class;
   logic            [               5:0]                                     mcast_open_sub;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_open_sub_class;
   logic                                                                     packet_discarded;
 
   logic            [NUM_HOST_PORTS-1:0][   NUM_CLASSES-1:0]                 nonempty;
@@ -290,7 +292,9 @@ module ats_fi_egress
       .chain_rd_cell   (chain_rd_cell),
       .chain_rd_next   (chain_rd_next),
       .mcast_open_add  (mcast_open_add),
+      .mcast_open_add_class(mcast_open_add_class),
       .mcast_open_sub  (mcast_open_sub),
+      .mcast_open_sub_class(mcast_open_sub_class),
       .packet_discarded(packet_discarded)
   );
 
@@ -396,15 +400,17 @@ module ats_fi_egress
       .total_pause_threshold(cfg.mcast_total_pause_threshold),
       .total_resume_threshold(cfg.mcast_total_resume_threshold),
       .total_limit     (cfg.total_limit),
-      .written_valid   (written_valid),
-      .written_mcast   (written_cell.mcast),
-      .written_class   (written_cell.traffic_class),
-      .free_valid      (free_valid),
-      .free_cell       (free_cell),
-      .mcast_open_add  (mcast_open_add),
-      .mcast_open_sub  (mcast_open_sub),
-      .write_end_valid (write_end_valid),
-      .write_end       (write_end),
+      .written_valid_in(written_valid),
+      .written_mcast_in(written_cell.mcast),
+      .written_class_in(written_cell.traffic_class),
+      .free_valid_in   (free_valid),
+      .free_cell_in    (free_cell),
+      .mcast_open_add_in(mcast_open_add),
+      .mcast_open_add_class_in(mcast_open_add_class),
+      .mcast_open_sub_in(mcast_open_sub),
+      .mcast_open_sub_class_in(mcast_open_sub_class),
+      .write_end_valid_in(write_end_valid),
+      .write_end_in    (write_end),
       .loss_valid      (loss_valid),
       .loss_ready      (loss_ready),
       .loss            (loss),

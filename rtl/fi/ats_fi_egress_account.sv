@@ -16,19 +16,21 @@ module ats_fi_egress_account
     input logic [CREDIT_COUNT_WIDTH-1:0] total_limit,
 
     // Cells written and freed
-    input logic                           written_valid,
-    input logic                           written_mcast,
-    input logic         [CLASS_WIDTH-1:0] written_class,
-    input logic         [ READ_STREAMS:0] free_valid,
-    input egress_free_t [ READ_STREAMS:0] free_cell,
+    input logic                           written_valid_in,
+    input logic                           written_mcast_in,
+    input logic         [CLASS_WIDTH-1:0] written_class_in,
+    input logic         [ READ_STREAMS:0] free_valid_in,
+    input egress_free_t [ READ_STREAMS:0] free_cell_in,
 
     // Multicast cells of open packets
-    input logic       mcast_open_add,
-    input logic [5:0] mcast_open_sub,
+    input logic                   mcast_open_add_in,
+    input logic [CLASS_WIDTH-1:0] mcast_open_add_class_in,
+    input logic [            5:0] mcast_open_sub_in,
+    input logic [CLASS_WIDTH-1:0] mcast_open_sub_class_in,
 
     // Credit ends from the write and from declared losses
-    input  logic        write_end_valid,
-    input  credit_end_t write_end,
+    input  logic        write_end_valid_in,
+    input  credit_end_t write_end_in,
     input  logic        loss_valid,
     output logic        loss_ready,
     input  credit_end_t loss,
@@ -40,13 +42,65 @@ module ats_fi_egress_account
     output logic        [NUM_CLASSES-1:0]                       paused
 );
 
+  logic                                              written_valid;
+  logic                                              written_mcast;
+  logic [     CLASS_WIDTH-1:0]                       written_class;
+  logic [      READ_STREAMS:0]                       free_valid;
+  egress_free_t [READ_STREAMS:0]                     free_cell;
+  logic                                              mcast_open_add;
+  logic [     CLASS_WIDTH-1:0]                       mcast_open_add_class;
+  logic [                 5:0]                       mcast_open_sub;
+  logic [     CLASS_WIDTH-1:0]                       mcast_open_sub_class;
+  logic                                              write_end_valid;
+  credit_end_t                                       write_end;
   logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_q;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_held_q;
-  logic [CELL_COUNT_WIDTH-1:0]                       mcast_open_q;
-  logic [CELL_COUNT_WIDTH-1:0]                       mcast_complete;
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_held_q;
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_open_q;
+  logic [     NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] class_complete;
   logic [CELL_COUNT_WIDTH-1:0]                       mcast_cap;
-  logic                                              paused_q;
+  logic [     NUM_CLASSES-1:0]                       paused_q;
   logic                                              total_paused_q;
+
+  // Events are registered before they are counted. A write's credit end is
+  // delayed with it, so a cell is never between the credit count and the
+  // held count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid        <= 1'b0;
+      written_mcast        <= 1'b0;
+      written_class        <= '0;
+      free_valid           <= '0;
+      free_cell            <= '0;
+      mcast_open_add       <= 1'b0;
+      mcast_open_add_class <= '0;
+      mcast_open_sub       <= '0;
+      mcast_open_sub_class <= '0;
+      write_end_valid      <= 1'b0;
+      write_end            <= '0;
+    end else begin
+      if (written_valid_in || written_valid) begin
+        written_valid <= written_valid_in;
+        written_mcast <= written_mcast_in;
+        written_class <= written_class_in;
+      end
+      if (free_valid_in != '0 || free_valid != '0) begin
+        free_valid <= free_valid_in;
+        free_cell  <= free_cell_in;
+      end
+      if (mcast_open_add_in || mcast_open_sub_in != '0 || mcast_open_add || mcast_open_sub != '0)
+      begin
+        mcast_open_add       <= mcast_open_add_in;
+        mcast_open_add_class <= mcast_open_add_class_in;
+        mcast_open_sub       <= mcast_open_sub_in;
+        mcast_open_sub_class <= mcast_open_sub_class_in;
+      end
+      if (write_end_valid_in || write_end_valid) begin
+        write_end_valid <= write_end_valid_in;
+        write_end       <= write_end_in;
+      end
+    end
+  end
 
   // Unicast cells held per class
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,11 +124,13 @@ module ats_fi_egress_account
     end
   end
 
-  // Multicast cells held, and those of packets not yet complete
+  // Multicast cells held, in all and per class, and those of packets not yet
+  // complete per class
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mcast_held_q <= '0;
-      mcast_open_q <= '0;
+      class_held_q <= '0;
+      class_open_q <= '0;
     end else begin
       logic [CELL_COUNT_WIDTH-1:0] held;
       held = mcast_held_q;
@@ -83,9 +139,28 @@ module ats_fi_egress_account
         if (free_valid[index] && free_cell[index].mcast) held = held - 1'b1;
       end
       if (held != mcast_held_q) mcast_held_q <= held;
-      if (mcast_open_add || mcast_open_sub != '0) begin
-        mcast_open_q <= mcast_open_q + CELL_COUNT_WIDTH'(mcast_open_add) -
-            CELL_COUNT_WIDTH'(mcast_open_sub);
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        logic [CELL_COUNT_WIDTH-1:0] count;
+        logic [CELL_COUNT_WIDTH-1:0] open;
+        count = class_held_q[traffic_class];
+        if (written_valid && written_mcast && written_class == CLASS_WIDTH'(traffic_class)) begin
+          count = count + 1'b1;
+        end
+        for (int index = 0; index <= READ_STREAMS; index++) begin
+          if (free_valid[index] && free_cell[index].mcast &&
+              free_cell[index].traffic_class == CLASS_WIDTH'(traffic_class)) begin
+            count = count - 1'b1;
+          end
+        end
+        if (count != class_held_q[traffic_class]) class_held_q[traffic_class] <= count;
+        open = class_open_q[traffic_class];
+        if (mcast_open_add && mcast_open_add_class == CLASS_WIDTH'(traffic_class)) begin
+          open = open + 1'b1;
+        end
+        if (mcast_open_sub_class == CLASS_WIDTH'(traffic_class)) begin
+          open = open - CELL_COUNT_WIDTH'(mcast_open_sub);
+        end
+        if (open != class_open_q[traffic_class]) class_open_q[traffic_class] <= open;
       end
     end
   end
@@ -103,16 +178,27 @@ module ats_fi_egress_account
     end
   end
 
-  // Pause every multicast class above the threshold of complete packets, resume
-  // below the lower one
-  assign mcast_complete = (mcast_held_q >= mcast_open_q) ? mcast_held_q - mcast_open_q : '0;
-
+  // Pause a multicast class above the threshold of its cells of complete
+  // packets, resume it below the lower one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      paused_q <= 1'b0;
+      paused_q <= '0;
     end else begin
-      if (!paused_q && mcast_complete > pause_threshold) paused_q <= 1'b1;
-      else if (paused_q && mcast_complete < resume_threshold) paused_q <= 1'b0;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        if (!paused_q[traffic_class] && class_complete[traffic_class] > pause_threshold) begin
+          paused_q[traffic_class] <= 1'b1;
+        end else if (paused_q[traffic_class] && class_complete[traffic_class] < resume_threshold) begin
+          paused_q[traffic_class] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      class_complete[traffic_class] =
+          (class_held_q[traffic_class] >= class_open_q[traffic_class]) ?
+          class_held_q[traffic_class] - class_open_q[traffic_class] : '0;
     end
   end
 
@@ -127,7 +213,7 @@ module ats_fi_egress_account
     end
   end
 
-  assign paused = {NUM_CLASSES{paused_q || total_paused_q}};
+  assign paused = paused_q | {NUM_CLASSES{total_paused_q}};
   assign unicast_held = unicast_q;
 
   // Credit ends: a loss waits for a cycle without a write
