@@ -27,14 +27,19 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        ``EGRESS_CELLS`` 1,024) and four ``ats_pe_top`` (``NUM_LINKS`` 4,
        ``PE_CELLS`` 256). Plane link ``p`` of FI ``n`` reaches link ``n`` of
        PE ``p`` through a link model. ``tb_fabric8`` is the same at eight
-       planes.
+       planes. The FI's ``fi_host_stop`` output reaches the host models only
+       when ``ATS_FI_HOST_STOP`` is defined, for an FI that has it. Without
+       the define the hosts see every stop bit low.
    * - Host models
      - ``ats_fabric_bfm_pkg.sv``
      - An AXI4-Stream source per FI host port sends packets of a given size,
        destination, class and cast, with idle gaps and an offered rate in
        transfers per thousand cycles (868 is 200 Gb/s on a 512-bit port at
-       450 MHz). An AXI4-Stream sink per egress port drives ``tready``
-       always, never, at random or in an on-off pattern.
+       450 MHz). A source either ignores the stop vector or honours it
+       after a set reaction time, holding back only the packets whose
+       destination and class bit it sees set while later packets to other
+       queues go ahead. An AXI4-Stream sink per egress port drives
+       ``tready`` always, never, at random or in an on-off pattern.
    * - APB masters
      - ``ats_fabric_bfm_pkg.sv``
      - One per chip, with read, write, compare, poll and table tasks on the
@@ -121,10 +126,20 @@ Run every fabric test in both simulators with::
 
     python3 scripts/run_tests.py --filter '^fabric_' --sim both
 
-Add ``--sim verilator`` or ``--sim sim`` to use one simulator. The Verilator
-build of ``tb_fabric`` took 20 minutes on 8 busy cores, and so did that of
-``tb_fabric8``, so expect a long first run. The long runs
-that measure the targets are listed in ``dv/fabric/long_tests.list`` in the
+Add ``--sim verilator`` or ``--sim sim`` to use one simulator. Expect a long
+first run. Verilator writes 194 MB of C++ for ``tb_fabric`` and 270 MB for
+``tb_fabric8``, because it schedules and emits the logic of every chip
+instance on its own (four FIs and four or eight PEs). With two build jobs
+and no ``--output-groups`` it joins the C++ into two files of about 100 MB
+each. On eight cores with a load average near 30, that build of
+``tb_fabric`` was stopped at the runner's 30-minute limit, and the same
+build with 32 output groups, which compiles the files one by one, took 41
+minutes. Hierarchical Verilation, which would compile each chip once, is
+refused for now, because Verilator cannot make a chip library
+(``--lib-create``) while the testbench packages with timing controls are in
+the file list.
+
+The long runs that measure the targets are listed in ``dv/fabric/long_tests.list`` in the
 same format as ``tests.txt``. The runner reads only ``tests.txt`` files, so
 ``make long`` runs that list, and you can run one of them by copying its line
 into a ``tests.txt`` of a scratch tree and pointing ``--root`` at it.
@@ -165,6 +180,12 @@ are in ``dv/fabric/tests.txt`` and use the top ``tb_fabric_selftest``.
        cells and control beats, a tail-and-head cell, a sequence-number
        match, and a lock window with no beat inside it. The transmit checker
        watches the source.
+   * - ``fabric_selftest_stop``
+     - A source that honours the stop vector sends packets alternately to
+       two FIs through the loopback while the testbench raises one FI's stop
+       bit for 400 cycles. No packet to that FI may start while the source
+       sees the bit, packets to the other FI must overtake the held ones,
+       and every packet arrives in order.
    * - ``fabric_selftest_model``
      - The reference model against cases worked out by hand in
        ``dv/tests/cases/fabric_model_cases.txt``: delivery, port maps, every
@@ -176,7 +197,10 @@ Fabric tests
 The fabric tests are in ``dv/fabric/tests.txt`` and use the tops ``tb_fabric``
 (four planes) and ``tb_fabric8`` (eight planes). A test that fails on the
 design stays listed with the reason as a known issue. The status column gives
-the result of the last run in Verilator. Where a test is listed as a known
+the result of the last run in Verilator. The tests from ``fabric_stop_honoured``
+on were last run on a build with the runner's Verilator options and 32
+output groups, started by hand because the runner's own build of the fabric
+took longer than its 30-minute limit on a loaded machine. Where a test is listed as a known
 issue only because of an assertion inside the design or the ``ends`` field,
 the status also gives what the scoreboard saw when that run was repeated with
 assertion failures counted but not stopping the run.
@@ -281,6 +305,133 @@ assertion failures counted but not stopping the run.
        receives every packet.
      - multicast copy
      - Known issue. Multicast is not built.
+   * - ``fabric_stop_honoured``
+     - Host port 0 of FI 0 alternates 256 to 1,024-byte packets in class
+       1 to FI 1 and FI 2 at 500 transfers per thousand cycles. Every port
+       of FIs 2 and 3 floods FI 1, whose host ports take one transfer in
+       ten, so FI 0's queue to FI 1 reaches its limit. The host honours the
+       stop vector 32 cycles after it changes. Over a 20,000-cycle window
+       the flow to FI 2 must deliver 99% of the bytes offered in it, the
+       stop bit of FI 1 class 1 must have been raised and that of FI 2
+       never, and the host may meet ``tready`` low for at most 16 cycles in
+       a row. After the drain every packet has arrived in order and every
+       stop bit is low.
+     - stop raised, packet held back, packet overtaking a held one
+     - Known issue. The FI has no stop output, so the stop bit never rose,
+       the host met ``tready`` low for up to 709 cycles in a row, and the
+       flow to FI 2 kept 0.42 of its offered rate. All 1,323 packets
+       arrived in order.
+   * - ``fabric_stop_ignored``
+     - The same traffic with a host that ignores the stop vector. The host
+       must meet ``tready`` low for more than 16 cycles in a row, the last
+       resort, and every packet must still arrive in flow order.
+     - ``tready`` low on a full queue
+     - Passes. The host met ``tready`` low for up to 716 cycles in a row and
+       all 780 packets arrived in order. The printed rate of the flow to
+       FI 2 is not judged here, because a host held by ``tready`` takes
+       fewer packets from its schedule and the offered bytes are counted
+       from the packets it took.
+   * - ``fabric_voq_port_share``
+     - Host port 0 of FI 0 sends forty 9,216-byte packets to FI 1, whose
+       host ports are stalled, with ``VOQ_ALPHA`` 0 and the other ports
+       idle. Once the port is held for good, the cells it handed over less
+       the cells sent on the planes, the open cell and two transfers in the
+       input slice must exceed a quarter of ``VOQ_CELLS``. Everything
+       arrives once FI 1 drains.
+     - queue at its threshold
+     - Known issue. The buffer is split by host port: the port stopped with
+       221 cells held. All 40 packets arrived after the drain.
+   * - ``fabric_mcast_groups``
+     - Eight packets per port, 60% multicast, to groups of one FI, two FIs
+       (one of them the sender for FI 0 and FI 2), every FI, FI 3 alone and
+       FIs 0 and 1, mixed with unicast in every class. Every copy arrives at
+       every member in order per source port, class and group, and at least
+       one copy reaches its own sender.
+     - multicast copy, copy to the sender
+     - Known issue. Multicast is not built.
+   * - ``fabric_mcast_fi_off``
+     - FI 3 is held in reset with its links silent for the whole run. The
+       other FIs multicast to groups without it and send unicast among
+       themselves. Every copy arrives.
+     - multicast with an FI that no plane reaches
+     - Known issue. Multicast is not built. Not run yet.
+   * - ``fabric_mcast_egress_stall``
+     - FI 0's host ports are stalled while FIs 1 to 3 send twelve 9,216-byte
+       unicast packets each to it. FI 1 (``SEG_LEN`` 1) and FI 2
+       (``SEG_LEN`` 40) send multicast to eight groups that include FI 0,
+       in 39-cell and 54-cell segments. After 4,000 more cycles FI 0's ports
+       are released. No cell may be lost, and segments of both lengths must
+       have been seen on the links.
+     - 39-cell and 54-cell segments at a full egress
+     - Known issue. Multicast is not built. Not run yet.
+   * - ``fabric_mcast_slow_member``
+     - Five host ports send six 9,216-byte multicast packets each in class 2
+       to groups that all include FI 3, whose host ports take one transfer
+       in five. FI 3 has its four multicast pause thresholds at 1. Unicast
+       probes in class 2 from FI 2 to FI 0 and from FI 0 to FI 1 must keep
+       99% of their offered bytes over 20,000 cycles, and every copy must
+       arrive.
+     - pause at a segment boundary
+     - Known issue. Multicast is not built. Not run yet.
+   * - ``fabric_mcast_plane_fail``
+     - Random unicast and multicast to three groups. Once a plane link is
+       seen inside a multicast segment, that whole plane is held down for
+       3,000 cycles. Only packets within the window of the loss rules may be
+       lost, and multicast sent after the plane returns must arrive.
+     - plane lost inside a multicast segment
+     - Known issue. Multicast is not built. Not run yet.
+   * - ``fabric_fi_power_off``
+     - FI 3 sends sixty 9,216-byte packets in class 0 to FI 0, with
+       ``SOURCE_CAP`` 352 at FI 0, while its link models drop every cell it
+       sends. Its credits then stay outstanding with no cell behind them, so
+       it holds FI 0's whole pool. FIs 1 and 2 offer class 0 to FI 0 at 300
+       transfers per thousand cycles and must get less than half of it. FI 3
+       is then powered off (reset held, links silent). After 48 cycles of
+       silence, the reclaim time of ``QUIET_TIME`` (8,192), one ``REFRESH``
+       (256) and 2,000 cycles for grants to travel, FIs 1 and 2 must each
+       deliver 99% of what they offer over 20,000 cycles.
+     - credit reclaimed from an unreachable source
+     - Not run in this form. An earlier form, in which FI 3 was to keep its
+       grants unused behind its own class 7 traffic, did not hold the pool
+       (FI 1 kept its full rate before the power-off), so the stimulus was
+       changed.
+   * - ``fabric_fi_double_reset``
+     - FI 2 is reset in mid-traffic and again 300 cycles after the first
+       reset ends. Only packets to or from FI 2 from the first reset to the
+       quiet time after its links are UP again may be lost, and traffic to
+       and from FI 2 must resume.
+     - reset during the link hold-down
+     - Known issue. FI 2's links were UP again 370 cycles after the reset,
+       and FI 1's credit scheduler checker then saw a credit end for source
+       2 class 1 with none outstanding.
+   * - ``fabric_pe_reset_in_restart``
+     - FI 1 is reset in mid-traffic, and PE 2 is reset 4,000 cycles later,
+       while FI 1 is still restarting. Losses are allowed for FI 1 as above
+       and for every FI while PE 2 is down. Traffic to and from FI 1 must
+       resume.
+     - PE reset during a new session
+     - See below.
+   * - ``fabric_plane_flap``
+     - Under random unicast, FI 1's link on plane 2 is taken down for 1,500
+       cycles three times, then the whole plane three times, with 2,500
+       cycles UP between. ``LINK_DOWN`` must read 6 at FI 1 and at PE 2
+       link 1, and 3 at the other ends.
+     - link down and up repeatedly
+     - Known issue. The three single-link outages and the first loss of the
+       whole plane passed. On the second whole-plane loss the link checker
+       in PE 2 saw the entry handshake into link 3's transmitter drop valid
+       before ready.
+   * - ``fabric_statistics``
+     - Random unicast and multicast with one packet in ten breaking a drop
+       rule, a dropped and two corrupted cells and three corrupted control
+       beats. At the end every FI's ``PKT_DROP`` equals the model's count,
+       and at both ends of every link ``LINK_CELLS_TX``, ``LINK_CELLS_RX``,
+       ``LINK_CRC_ERR`` and ``LINK_DOWN`` equal what the link models saw.
+       ``HDR_DROP`` is zero on every PE.
+     - counter read after faults
+     - Known issue. Every link and drop counter on every chip matched the
+       model. The 114 multicast copies never arrived, because multicast is
+       not built.
 
 Targets
 -------
@@ -331,8 +482,17 @@ The testbench takes these readings where the specification leaves room:
   phase and the host transfer of the reset tests are presented in it.
 * ``PORT_MAP`` is the register of the destination FI, and a multicast copy
   leaves each member on that member's ``PORT_MAP`` entry.
-* Multicast packets of one source port and class arrive in order at each
-  member.
+* Multicast packets of one source port, class and group arrive in order at
+  each member. Packets to different groups may take different planes, so
+  their order is not checked.
+* A host that honours the stop vector holds back only packets whose own stop
+  bit it sees set, and may still meet ``tready`` low for a few cycles while
+  the input slice waits on a splice or a close. The tests allow 16 cycles in
+  a row.
+* The time by which the other sources of a destination regain their rate
+  after a source dies is the link silence timeout (48 cycles), the reclaim
+  time (``QUIET_TIME``), one ``REFRESH`` for the REACH entries, and 2,000
+  cycles for grants and cells to cross the fabric.
 * A unicast destination is compared as the whole 12-bit ``dest`` field.
 * The bytes of a cell beyond its last data chunk have known values, because
   they are covered by the cell CRC.
@@ -357,7 +517,7 @@ built.
    * - R2-1
      - Power one FI off (hold its reset) and send multicast to groups that do
        not contain it. Every member must receive its copies.
-     - Not written. Multicast is not built.
+     - ``fabric_mcast_fi_off``. Known issue, multicast is not built.
    * - R2-2
      - Ten 39-cell segments queued at once to one destination, then 64
        sources with 39-cell packets at the head. Grants end on segment ends
@@ -368,7 +528,8 @@ built.
      - Stop one FI for good while it holds most of a destination's pool. The
        destination reclaims the credit after the quiet time and other sources
        regain full rate.
-     - Credit model only (``make model``). The RTL is not built.
+     - ``fabric_fi_power_off``, and the credit model (``make model``).
+       Known issue, the reclaim is not built.
    * - R2-4
      - A PE loses its outputs to eight FIs while a source sends only to them.
        No plane queue passes its bound.
@@ -376,9 +537,10 @@ built.
    * - R2-5
      - A host port alternates packets to a hot FI and an idle FI. The idle
        destination keeps 99% of its rate.
-     - Not written. The design does not meet it (known issues).
+     - ``fabric_stop_honoured`` and ``fabric_stop_ignored``, with
+       ``fabric_voq_port_share`` for the shared buffer. Known issue, the FI
+       has no stop output and its buffer is split by host port.
    * - R2-6
      - Stall the host ports with unicast at its limit, then send 54-cell
        multicast segments on every plane. No cell is lost.
-     - Not written. Multicast is not built and the egress buffer is too small
-       (known issues).
+     - ``fabric_mcast_egress_stall``. Known issue, multicast is not built.

@@ -43,6 +43,23 @@ package ats_fabric_bfm_pkg;
     longint beats_sent;
     longint bytes_offered;
 
+    // Stop vector handling. A host that honours the stop acts on the vector
+    // as it was stop_delay cycles ago, and holds back only the packets whose
+    // destination and class bit is set; the others overtake them.
+    bit honour_stop;
+    int stop_delay;
+    int pending_limit;
+    ats_fab_packet pending[$];
+    logic [STOP_BITS-1:0] stop_history[$];
+    logic [STOP_BITS-1:0] stop_seen;
+    longint stop_cycles;
+
+    // Backpressure met: cycles with tvalid high and tready low, and the
+    // longest run of them
+    longint ready_wait_cycles;
+    int ready_wait_run;
+    int ready_wait_longest;
+
     function new(string name, int fi, int port, virtual ats_axis_if vif,
                  virtual ats_fabric_ctrl_if ctrl, longint unsigned seed);
       this.name = name;
@@ -54,6 +71,27 @@ package ats_fabric_bfm_pkg;
       rate_permille = 1000;
       offer_time = 0.0;
       starved = 1'b1;
+      pending_limit = 4096;
+    endfunction
+
+    function void clear_stop_record();
+      stop_seen = '0;
+      stop_cycles = 0;
+      ready_wait_cycles = 0;
+      ready_wait_run = 0;
+      ready_wait_longest = 0;
+    endfunction
+
+    // Stop vector as the host sees it after its reaction time
+    function logic [STOP_BITS-1:0] stop_view();
+      if (stop_history.size() == 0) return '0;
+      return stop_history[0];
+    endfunction
+
+    function bit held_back(ats_fab_packet pkt);
+      logic [STOP_BITS-1:0] view;
+      view = stop_view();
+      return honour_stop && view[pkt.stop_bit()] === 1'b1;
     endfunction
 
     // Bytes scheduled in [from, to_cycle)
@@ -70,12 +108,13 @@ package ats_fabric_bfm_pkg;
     endfunction
 
     function bit idle();
-      return queue.size() == 0 && !busy;
+      return queue.size() == 0 && pending.size() == 0 && !busy;
     endfunction
 
     // Drop what is queued, and abandon the packet on the wire
     function void flush();
       queue.delete();
+      pending.delete();
     endfunction
 
     local function void tick();
@@ -84,17 +123,48 @@ package ats_fabric_bfm_pkg;
     endfunction
 
     local task next_edge();
+      logic [STOP_BITS-1:0] stop_now;
       @(posedge vif.clk);
       tick();
       out_of_reset = vif.rst_n ? out_of_reset + 1 : 0;
+
+      // Record the stop vector and the backpressure met
+      stop_now = vif.stop;
+      stop_history.push_back(stop_now);
+      while (stop_history.size() > stop_delay + 1) void'(stop_history.pop_front());
+      if (vif.rst_n && (^stop_now) !== 1'bx) begin
+        stop_seen |= stop_now;
+        if (stop_now != '0) stop_cycles++;
+      end
+      if (vif.rst_n && vif.tvalid && !vif.tready) begin
+        ready_wait_cycles++;
+        ready_wait_run++;
+        if (ready_wait_run > ready_wait_longest) ready_wait_longest = ready_wait_run;
+      end else ready_wait_run = 0;
     endtask
 
+    local function ats_fab_packet pull();
+      if (queue.size() > 0) return queue.pop_front();
+      if (traffic != null) return traffic.next(fi, port, ctrl.cycle);
+      return null;
+    endfunction
+
+    // Packets of one destination and class keep their order, because a
+    // packet is passed over only when its own stop bit is set
     local function ats_fab_packet take();
       ats_fab_packet pkt;
-      if (queue.size() > 0) return queue.pop_front();
-      if (traffic != null) begin
-        pkt = traffic.next(fi, port, ctrl.cycle);
-        return pkt;
+      if (!honour_stop && pending.size() == 0) return pull();
+      while (pending.size() < pending_limit) begin
+        pkt = pull();
+        if (pkt == null) break;
+        pending.push_back(pkt);
+      end
+      foreach (pending[i]) begin
+        if (!held_back(pending[i])) begin
+          pkt = pending[i];
+          pending.delete(i);
+          return pkt;
+        end
       end
       return null;
     endfunction
@@ -120,7 +190,9 @@ package ats_fabric_bfm_pkg;
         // a source held back by tready falls behind it
         if (starved && offer_time < real'(ctrl.cycle)) offer_time = real'(ctrl.cycle);
         starved = 1'b0;
-        pkt.offer_cycle = longint'(offer_time);
+
+        // A timed pattern stamps its own offer time
+        if (pkt.offer_cycle < 0) pkt.offer_cycle = longint'(offer_time);
         offer_time += real'(pkt.beats()) * 1000.0 / real'(rate_permille);
         bytes_offered += pkt.length;
         if (log_offers) begin
@@ -441,6 +513,12 @@ package ats_fabric_bfm_pkg;
     int beats_out;
     ats_fab_cell_record faulted[$];
 
+    // Multicast cells seen, whether the last one left its segment open, and
+    // the lengths of the segments started
+    int mcast_cells_in;
+    bit mcast_open;
+    int mcast_segment_lengths[int];
+
     local pcs_beat_t line_beat[$];
     local int line_tag[$];
     local ats_fab_cell_record inflight[int];
@@ -532,12 +610,22 @@ package ats_fabric_bfm_pkg;
       // Cell beats and their faults
       if (beat.valid && !beat.control) begin
         if (beat.sop) begin
+          header_fields_t h;
+          h = decode_header(beat.data[127:0]);
           current = new();
           current.tag = next_tag++;
           current.cycle = cycle;
           inflight[current.tag] = current;
           cells_in++;
-          action = choose(decode_header(beat.data[127:0]));
+          if (h.cell_type == 2) begin
+            mcast_cells_in++;
+            mcast_open = !h.seg_end;
+            if (h.seg_start) begin
+              if (!mcast_segment_lengths.exists(h.seg_len)) mcast_segment_lengths[h.seg_len] = 0;
+              mcast_segment_lengths[h.seg_len]++;
+            end
+          end
+          action = choose(h);
           if (action == CELL_DROP) begin
             cells_dropped++;
             report(current, "dropped");

@@ -167,12 +167,15 @@ package ats_fabric_env_pkg;
 
     // Assert every reset between edges, and release it on an edge; returns
     // at the edge where rst_n rises
-    task reset_all(int hold = 8);
+    task reset_all(int hold = 8, int fi_off = -1);
+      logic [7:0] release_mask;
+      release_mask = '1;
+      if (fi_off >= 0) release_mask[fi_off] = 1'b0;
       @(negedge ctrl.clk);
       ctrl.fi_rst_n = '0;
       ctrl.pe_rst_n = '0;
       cycles(hold);
-      ctrl.fi_rst_n <= '1;
+      ctrl.fi_rst_n <= release_mask;
       ctrl.pe_rst_n <= '1;
     endtask
 
@@ -203,6 +206,18 @@ package ats_fabric_env_pkg;
       check(ok, $sformatf("%s never reached INIT_DONE", apb.name));
     endtask
 
+    // Hold an FI in reset with its links silent, as if powered off
+    task power_off(int fi, longint until_cycle = 64'h7FFF_FFFF_FFFF);
+      longint from;
+      @(negedge ctrl.clk);
+      ctrl.fi_rst_n[fi] = 1'b0;
+      from = ctrl.cycle + 1;
+      for (int plane = 0; plane < num_planes; plane++) begin
+        up[link_index(fi, plane)].set_down(from, until_cycle);
+        down[link_index(fi, plane)].set_down(from, until_cycle);
+      end
+    endtask
+
     // Program one chip and enable it
     task configure_chip(bit is_pe, int index);
       ats_fab_apb_master apb;
@@ -222,24 +237,30 @@ package ats_fabric_env_pkg;
                                 model.group_members[group][63:32]);
     endtask
 
-    // Every link of the chip UP, polled on its own APB port
-    task wait_chip_up(bit is_pe, int index, int max_reads, output bit ok);
+    // Every link of the chip UP but skip_link, polled on its own APB port
+    task wait_chip_up(bit is_pe, int index, int max_reads, output bit ok, input int skip_link = -1);
       ats_fab_apb_master apb;
       logic [31:0] expected;
+      logic [31:0] mask;
       int links;
       apb = is_pe ? pe_apb[index] : fi_apb[index];
       links = is_pe ? num_fi : num_planes;
       expected = '0;
-      for (int i = 0; i < links; i++) expected[2*i+:2] = 2'(STATE_UP);
-      apb.poll(REG_LINK_STATE0, (links == 16) ? '1 : (32'd1 << (2 * links)) - 1, expected,
-               max_reads, ok);
+      mask = '0;
+      for (int i = 0; i < links; i++) begin
+        if (i == skip_link) continue;
+        expected[2*i+:2] = 2'(STATE_UP);
+        mask[2*i+:2] = 2'b11;
+      end
+      apb.poll(REG_LINK_STATE0, mask, expected, max_reads, ok);
     endtask
 
     // The outer fork keeps wait fork away from the models started earlier
-    task configure_all();
+    task configure_all(int skip_fi = -1);
       fork
         begin
           for (int i = 0; i < num_fi; i++) begin
+            if (i == skip_fi) continue;
             fork
               automatic int k = i;
               configure_chip(1'b0, k);
@@ -257,18 +278,19 @@ package ats_fabric_env_pkg;
       note("every chip configured and enabled");
     endtask
 
-    task wait_all_up(int max_reads = 5000);
+    task wait_all_up(int max_reads = 5000, int skip_fi = -1);
       int down_count;
       down_count = 0;
       fork
         begin
           for (int i = 0; i < num_fi + num_planes; i++) begin
+            if (i == skip_fi) continue;
             fork
               automatic int k = i;
               begin
                 bit ok;
                 if (k < num_fi) wait_chip_up(1'b0, k, max_reads, ok);
-                else wait_chip_up(1'b1, k - num_fi, max_reads, ok);
+                else wait_chip_up(1'b1, k - num_fi, max_reads, ok, skip_fi);
                 if (!ok) begin
                   fail($sformatf(
                        "%s: links not all UP", k < num_fi ? fi_apb[k].name : pe_apb[k-num_fi].name
@@ -284,13 +306,15 @@ package ats_fabric_env_pkg;
       if (down_count == 0) note("every link UP");
     endtask
 
-    // Reset, program and bring up the whole fabric
-    task bring_up();
+    // Reset, program and bring up the whole fabric, or every chip but one
+    // FI held powered off
+    task bring_up(int fi_off = -1);
       start();
-      reset_all();
+      if (fi_off >= 0) power_off(fi_off);
+      reset_all(8, fi_off);
       cycles(3);
-      configure_all();
-      wait_all_up();
+      configure_all(fi_off);
+      wait_all_up(5000, fi_off);
     endtask
 
     // ---------------------------------------------------------------------

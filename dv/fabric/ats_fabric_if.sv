@@ -10,6 +10,7 @@ interface ats_axis_if (
   logic [ 63:0] tkeep;
   logic         tlast;
   logic [ 15:0] tuser;
+  logic [519:0] stop;
 endinterface
 
 interface ats_apb_if (

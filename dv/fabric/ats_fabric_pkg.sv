@@ -44,6 +44,10 @@ package ats_fabric_pkg;
   localparam logic [15:0] REG_MCAST_RESUME = 16'h1AC;
   localparam logic [15:0] REG_EPOCH_MIN = 16'h1B0;
   localparam logic [15:0] REG_QUIET_TIME = 16'h1B4;
+  localparam logic [15:0] REG_STOP_MARGIN = 16'h1B8;
+  localparam logic [15:0] REG_STOP_HYSTERESIS = 16'h1BC;
+  localparam logic [15:0] REG_MCAST_TOTAL_PAUSE = 16'h1C0;
+  localparam logic [15:0] REG_MCAST_TOTAL_RESUME = 16'h1C4;
 
   // PE registers
   localparam logic [15:0] REG_OUT_WEIGHT0 = 16'h100;
@@ -80,6 +84,15 @@ package ats_fabric_pkg;
   localparam int STATE_DOWN = 0;
   localparam int STATE_TRAINING = 1;
   localparam int STATE_UP = 2;
+
+  // Host stop vector: unicast destination x 8 + class, then 512 + class
+  localparam int STOP_BITS = 520;
+  localparam int STOP_MCAST_BASE = 512;
+
+  // Reset values the tests rely on
+  localparam int QUIET_TIME_RESET = 8192;
+  localparam int REFRESH_RESET = 256;
+  localparam int LINK_SILENCE_CYCLES = 48;
 
   localparam int PORTS = 4;
   localparam int PORT_BYTES = 64;
@@ -286,6 +299,10 @@ package ats_fabric_pkg;
 
     function int chunks();
       return (length + 15) / 16;
+    endfunction
+
+    function int stop_bit();
+      return mcast ? STOP_MCAST_BASE + traffic_class : 8 * dest + traffic_class;
     endfunction
 
     // Data of transfer b as the host sends it

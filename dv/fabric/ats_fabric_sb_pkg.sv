@@ -144,8 +144,12 @@ package ats_fabric_sb_pkg;
       return kinds.exists(kind) ? kinds[kind] : 0;
     endfunction
 
-    static function string flow_key(int fi, int src_fi, int src_port, int traffic_class, bit mcast);
-      return $sformatf("%0d/%0d/%0d/%0d/%0d", fi, src_fi, src_port, traffic_class, mcast);
+    // A multicast flow is also split by group, because the specification
+    // sends each group's segments over a plane of its own and promises no
+    // order between groups
+    static function string flow_key(int fi, ats_fab_packet pkt);
+      return $sformatf("%0d/%0d/%0d/%0d/%0d/%0d", fi, pkt.src_fi, pkt.src_port, pkt.traffic_class,
+                       pkt.mcast, pkt.mcast ? pkt.dest : 0);
     endfunction
 
     static function string stream_key(int src_fi, int src_port, int dest, int traffic_class,
@@ -189,7 +193,7 @@ package ats_fabric_sb_pkg;
         oq_free[key] = start + pkt.beats();
         copy.ideal_latency = oq_free[key] - pkt.done_cycle;
 
-        fkey = flow_key(copy.fi, pkt.src_fi, pkt.src_port, pkt.traffic_class, pkt.mcast);
+        fkey = flow_key(copy.fi, pkt);
         flows[fkey].push_back(copy);
         copies[pkt.id].push_back(copy);
         copies_expected++;
@@ -256,7 +260,7 @@ package ats_fabric_sb_pkg;
                  "%s at fi%0d: tuser %h, expected %h", pkt.describe(), rx.fi, rx.user, user));
 
       // Find the copy in its flow; every copy ahead of it was skipped
-      key   = flow_key(rx.fi, pkt.src_fi, pkt.src_port, pkt.traffic_class, pkt.mcast);
+      key   = flow_key(rx.fi, pkt);
       index = -1;
       if (flows.exists(key)) begin
         for (int i = 0; i < flows[key].size(); i++) begin
@@ -402,7 +406,7 @@ package ats_fabric_sb_pkg;
       model.targets(pkt, fis);
       foreach (windows[w]) begin
         bit touches;
-        touches = (pkt.src_fi == windows[w].fi);
+        touches = (windows[w].fi < 0) || (pkt.src_fi == windows[w].fi);
         foreach (fis[i]) if (fis[i] == windows[w].fi) touches = 1'b1;
         if (touches && pkt.done_cycle >= windows[w].from - window_lead &&
             pkt.done_cycle <= windows[w].to_cycle + window_margin) begin
@@ -422,6 +426,21 @@ package ats_fabric_sb_pkg;
         return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // Bytes of one source port's copies delivered at an FI in [from, to_cycle)
+    function longint delivered_bytes(int src_fi, int src_port, int fi, longint from,
+                                     longint to_cycle);
+      longint total;
+      total = 0;
+      foreach (delivered_log[k]) begin
+        if (delivered_log[k].pkt.src_fi != src_fi || delivered_log[k].pkt.src_port != src_port)
+          continue;
+        if (delivered_log[k].fi != fi) continue;
+        if (delivered_log[k].deliver_cycle >= from && delivered_log[k].deliver_cycle < to_cycle)
+          total += delivered_log[k].pkt.length;
+      end
+      return total;
     endfunction
 
     // Judge every copy not delivered; returns the mismatch count

@@ -76,7 +76,7 @@ package ats_fabric_tests_pkg;
       return value;
     endfunction
 
-    task run(string name);
+    virtual task run(string name);
       case (name)
         "one_packet": one_packet();
         "random_unicast": random_unicast();

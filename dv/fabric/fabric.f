@@ -13,5 +13,6 @@ dv/fabric/ats_fabric_bfm_pkg.sv
 dv/fabric/ats_fabric_sb_pkg.sv
 dv/fabric/ats_fabric_env_pkg.sv
 dv/fabric/ats_fabric_tests_pkg.sv
+dv/fabric/ats_fabric_feature_tests_pkg.sv
 dv/fabric/tb_fabric.sv
 dv/fabric/tb_fabric8.sv

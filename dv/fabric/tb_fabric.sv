@@ -6,7 +6,7 @@ module tb_fabric #(
   import ats_pkg::*;
   import ats_fabric_pkg::*;
   import ats_fabric_env_pkg::*;
-  import ats_fabric_tests_pkg::*;
+  import ats_fabric_feature_tests_pkg::*;
 
   localparam int NUM_FI = TB_NUM_FI;
   localparam int STREAMS = NUM_FI * PORTS;
@@ -62,6 +62,7 @@ module tb_fabric #(
     pcs_beat_t [    NUM_PLANES-1:0]                      fi_pcs_tx;
     pcs_beat_t [    NUM_PLANES-1:0]                      pcs_fi_rx;
     logic      [    NUM_PLANES-1:0]                      pcs_fi_lock;
+    logic      [     STOP_BITS-1:0]                      fi_host_stop;
 
     for (genvar port = 0; port < NUM_HOST_PORTS; port++) begin : g_port
       localparam int S = fi * PORTS + port;
@@ -79,6 +80,8 @@ module tb_fabric #(
       assign host_out[S].tlast = fi_host_tlast[port];
       assign host_out[S].tuser = fi_host_tuser[port];
       assign fi_host_tready[port] = host_out[S].tready;
+      assign host_in[S].stop = fi_host_stop;
+      assign host_out[S].stop = '0;
       initial begin
         host_in_vif[S]  = host_in[S];
         host_out_vif[S] = host_out[S];
@@ -95,6 +98,12 @@ module tb_fabric #(
         down_vif[L] = down[L];
       end
     end
+
+`ifndef ATS_FI_HOST_STOP
+    // Tie the stop vector low on a build whose FI has no stop output, so a
+    // test that needs it fails on its own checks
+    assign fi_host_stop = '0;
+`endif
 
     assign fi_apb[fi].rst_n = ctrl.fi_rst_n[fi];
     initial fi_apb_vif[fi] = fi_apb[fi];
@@ -119,6 +128,9 @@ module tb_fabric #(
         .fi_host_tkeep (fi_host_tkeep),
         .fi_host_tlast (fi_host_tlast),
         .fi_host_tuser (fi_host_tuser),
+`ifdef ATS_FI_HOST_STOP
+        .fi_host_stop  (fi_host_stop),
+`endif
         .fi_pcs_tx     (fi_pcs_tx),
         .pcs_fi_rx     (pcs_fi_rx),
         .pcs_fi_lock   (pcs_fi_lock),
@@ -187,7 +199,7 @@ module tb_fabric #(
 
   initial begin
     ats_fabric_env env;
-    ats_fabric_tests tests;
+    ats_fabric_feature_tests tests;
     int seed;
     int errors;
 

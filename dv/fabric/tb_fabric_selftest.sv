@@ -32,10 +32,13 @@ module tb_fabric_selftest;
   ats_axis_if host_out[STREAMS] (.clk(clk));
   virtual ats_axis_if host_in_vif [STREAMS];
   virtual ats_axis_if host_out_vif[STREAMS];
+  logic [STOP_BITS-1:0] stop_vector;
 
   for (genvar i = 0; i < STREAMS; i++) begin : g_stream
     assign host_in[i].rst_n  = ctrl.fi_rst_n[i/PORTS];
     assign host_out[i].rst_n = ctrl.fi_rst_n[i/PORTS];
+    assign host_in[i].stop = stop_vector;
+    assign host_out[i].stop = '0;
     initial begin
       host_in_vif[i] = host_in[i];
       host_out_vif[i] = host_out[i];
@@ -757,6 +760,76 @@ module tb_fabric_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // A host that honours the stop vector through the loopback fabric
+  // ---------------------------------------------------------------------------
+  task automatic test_stop();
+    ats_fab_model model;
+    ats_fab_loopback loopback;
+    ats_fab_scoreboard sb;
+    ats_fab_packet packets[$];
+    longint raise_cycle;
+    longint lower_cycle;
+    int delay;
+    int overtaken;
+
+    model = new(NUM_FI, 4);
+    loopback = new(model);
+    sb = new("stop", model);
+    build_hosts(model, loopback, sb);
+    attach(sb, loopback);
+    start_hosts();
+    stop_vector = '0;
+    reset_all();
+
+    // Alternate packets to FI 1 and FI 2 in class 3, with FI 1 stopped for a
+    // while
+    delay = 20;
+    sources[0].honour_stop = 1'b1;
+    sources[0].stop_delay = delay;
+    sources[0].gap_max = 0;
+    sinks[1*PORTS].set_ready(READY_ALWAYS);
+    sinks[2*PORTS].set_ready(READY_ALWAYS);
+    loop_in[0].set_ready(READY_ALWAYS);
+    for (int n = 0; n < 40; n++) begin
+      ats_fab_packet pkt;
+      pkt = new(0, 0, 3, 1'b0, 1 + n % 2, rng.range(600, 2000));
+      packets.push_back(pkt);
+      sources[0].send(pkt);
+    end
+    cycles(100);
+    @(negedge clk);
+    stop_vector[8*1+3] = 1'b1;
+    raise_cycle = ctrl.cycle;
+    cycles(400);
+    @(negedge clk);
+    stop_vector[8*1+3] = 1'b0;
+    lower_cycle = ctrl.cycle;
+    $display("[%0d] stop: FI 1 class 3 stopped from cycle %0d to %0d, reaction %0d cycles",
+             ctrl.cycle, raise_cycle, lower_cycle, delay);
+    drain(sb, 100000);
+
+    // No packet to FI 1 may start while the host sees the bit, and packets
+    // to FI 2 must overtake the held ones
+    overtaken = 0;
+    foreach (packets[n]) begin
+      if (packets[n].first_cycle > raise_cycle + delay + 4 &&
+          packets[n].first_cycle <= lower_cycle + delay) begin
+        if (packets[n].dest == 1)
+          fail($sformatf("%s started at cycle %0d while stopped", packets[n].describe(),
+                         packets[n].first_cycle));
+        else overtaken++;
+      end
+    end
+    check(overtaken > 0, "no packet to FI 2 was sent while FI 1 was stopped");
+    check(sources[0].stop_seen[8*1+3] === 1'b1, "the source did not record the stop bit");
+    void'(sb.final_check());
+    check(sb.mismatches == 0, $sformatf("scoreboard reports %0d mismatches", sb.mismatches));
+    check(sb.copies_delivered == packets.size(), $sformatf(
+          "%0d of %0d packets delivered", sb.copies_delivered, packets.size()));
+    $display("[%0d] stop: %0d packets to FI 2 overtook the held ones", ctrl.cycle, overtaken);
+  endtask
+
   // Reference model against hand-computed cases
   // ---------------------------------------------------------------------------
   task automatic test_model();
@@ -785,6 +858,7 @@ module tb_fabric_selftest;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     lane.tx_beat = '0;
+    stop_vector = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "bfm";
     rng = new(seed);
@@ -796,6 +870,7 @@ module tb_fabric_selftest;
       "apb": test_apb();
       "link": test_link();
       "model": test_model();
+      "stop": test_stop();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
