@@ -66,13 +66,18 @@ bind ats_fi_credit_sched ats_formal_credit_chk #(
 );
 
 bind ats_fi_reseq ats_formal_reseq_chk #(
+    .NUM_FI       (NUM_FI),
     .CELL_ID_WIDTH($bits(egress_reseq_cell.cell_id)),
     .FLOW_WIDTH   ($bits(reseq_egress_release.index))
 ) u_formal_reseq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .init_done       (init_done),
+    .loss_timeout    (cfg.loss_timeout),
     .cell_valid      (egress_reseq_cell_valid),
     .cell_id         (egress_reseq_cell.cell_id),
+    .cell_mcast      (egress_reseq_cell.mcast),
+    .cell_flow       ({egress_reseq_cell.src_fi, egress_reseq_cell.traffic_class}),
     .cell_seq        (egress_reseq_cell.seq),
     .release_valid   (reseq_egress_release_valid),
     .release_ready   (reseq_egress_release_ready),
@@ -81,5 +86,16 @@ bind ats_fi_reseq ats_formal_reseq_chk #(
     .release_mcast   (reseq_egress_release.mcast),
     .release_index   (reseq_egress_release.index),
     .release_gap     (reseq_egress_release.gap),
-    .release_drop    (reseq_egress_release.drop)
+    .release_drop    (reseq_egress_release.drop),
+    .status_valid    (credit_reseq_status_valid),
+    .status_flow     ({credit_reseq_status.src_fi, credit_reseq_status.traffic_class}),
+    .status_next     (credit_reseq_status.next_seq),
+    .pop_valid       (u_release.release_valid),
+    .pop_flow        (u_release.release_cell.index),
+    .pop_seq         (u_release.release_seq),
+    .pop_stale       (u_release.release_cell.drop),
+    .skip_valid      (u_release.loss_push),
+    .skip_flow       (FLOW_WIDTH'(u_release.act_q.flow)),
+    .skip_seq        (u_release.eff.expect_seq),
+    .engine_free     (u_release.release_allow && u_release.loss_room)
 );
