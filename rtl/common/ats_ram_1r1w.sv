@@ -49,13 +49,13 @@ module ats_ram_1r1w #(
       if (wr_en) mem_q[wr_addr] <= wr_data;
     end
 
-    // Read port, old data on a same-address write. The loop leaves no entry
-    // past the end for depths that are not a power of two.
-    always_comb begin
-      read_word = '0;
-      for (int i = 0; i < DEPTH; i++) begin
-        if (rd_addr == ADDR_WIDTH'(i)) read_word = mem_q[i];
-      end
+    // Read port, old data on a same-address write. An address past the end
+    // of a depth that is not a power of two reads zero, to avoid an unknown
+    // word in simulation.
+    if (DEPTH == 2 ** ADDR_WIDTH) begin : gen_full_read
+      assign read_word = mem_q[rd_addr];
+    end else begin : gen_part_read
+      assign read_word = rd_addr < ADDR_WIDTH'(DEPTH) ? mem_q[rd_addr] : '0;
     end
 
     always_ff @(posedge clk) begin
