@@ -198,8 +198,9 @@ Prefetch and unload
 
 The scheduler gives an output a pick (class and kind) when the output has no
 request and no dequeue in progress. The output stores the queue's head cell
-and requests a read once one of its two prefetch cells is free, or is the one
-starting to leave in that cycle. Slice ``b`` of the read lands in the prefetch
+and requests a read once one of its two prefetch cells is free. A cell is
+free from the cycle after it starts to leave, so the link's ready never
+reaches the read choice. Slice ``b`` of the read lands in the prefetch
 cell two cycles after the read start plus ``b``, which is never before beat
 ``b`` of the cell it replaces has left. A cell starts leaving once its beat 0
 has landed and the link shows ``tx_cell_ready``, and leaves as eight beats on

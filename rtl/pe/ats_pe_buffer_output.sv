@@ -87,9 +87,9 @@ module ats_pe_buffer_output
   assign unload_start = !unload_active_q && slot_valid_q[next_cell_q][0] &&
       (!link_output_up || link_output_cell_ready);
 
-  // A read may start into a free cell, or into the one that starts leaving now
-  assign output_arb_req = req_valid_q &&
-      (!used_q[fill_cell_q] || (unload_start && next_cell_q == fill_cell_q));
+  // A read may start into a free cell. The cell that starts leaving frees a
+  // cycle later, which keeps the link's ready off the read choice path.
+  assign output_arb_req = req_valid_q && !used_q[fill_cell_q];
   assign output_arb_urgent = (used_q == '0);
   assign output_arb_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
   assign output_arb_row = req_ptr_q[ROW_WIDTH-1:0];
