@@ -14,14 +14,17 @@ Frame timing
 Every chip runs one 33-cycle frame. Cycle 32 is the control slot, and cycles 0
 to 31 are data slots 0 to 31 (``frame.data_slot_index``). The FI ingress
 datapath advances only on data slots. A link with phase ``p`` (the plane number
-in an FI, the link number modulo 8 in a PE) starts a cell read and a cell
-transmission only in data slots whose index is ``p`` modulo 8, so each link
-moves at most one cell per eight data slots and four cells per frame. A cell
-whose eight beats reach the control slot simply pauses for that cycle.
+in an FI, the link number modulo 8 in a PE) starts a cell transmission only in
+data slots whose index is ``p`` modulo 8, so each link moves at most one cell
+per eight data slots and four cells per frame. A cell whose eight beats reach
+the control slot simply pauses for that cycle.
 
-Because the plane phases differ, the FI starts at most one cell read per data
-slot, and in any data slot plane ``p`` reads beat ``(s - p) mod 8`` of its cell,
-so the eight planes always read eight different beats.
+The FI reads a cell for plane ``p`` from the cell buffer in data slots whose
+index is ``p + 1`` modulo 8. Its beat 0 then reaches the link in the link's
+ready cycle, three data slots before the next phase slot. Because the plane
+phases differ, the FI starts at most one cell read per data slot, and in any
+data slot ``s`` plane ``p`` reads beat ``(s - p - 1) mod 8`` of its cell, so
+the eight planes always read eight different beats.
 
 Plane link (``ats_link``)
 -------------------------
@@ -135,7 +138,8 @@ port is private to them. Toward the rest of the FI they present:
    * - ``spray_bm_read_valid``, ``spray_bm_read``
      - in
      - ``cell_read_t`` per plane
-     - Start reading a cell for plane ``p``, only in a data slot of phase ``p``.
+     - Start reading a cell for plane ``p``, only in a data slot whose index
+       is ``p + 1`` modulo 8.
    * - ``bm_spray_beat_valid``, ``bm_spray_beat``
      - out
      - ``cell_beat_t`` per plane

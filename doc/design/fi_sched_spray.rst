@@ -4,8 +4,8 @@ VOQ scheduler and spray
 ``ats_fi_voq_sched`` keeps the credit state of the FI's 512 unicast VOQs,
 requests credit for their backlog, picks one cell per data slot and stamps its
 sequence number. ``ats_fi_spray`` gives each picked cell a plane, queues it,
-reads it from the cell buffer at the plane's slot phase and hands its beats to
-the plane link. The two units share a private pair of ports: the scheduler
+reads it from the cell buffer one data slot after the plane's phase slot and
+hands its beats to the plane link. The two units share a private pair of ports: the scheduler
 announces each committed cell to the spray (``sched_spray_alloc``) before its
 descriptor exists, and the spray answers with ``room`` and, per class, consent
 for multicast. The rules seen at the ports are in the specification chapter on
@@ -198,7 +198,7 @@ Spray structure
    * - ``ats_fi_spray_queue``
      - Plane queue with same-slot pass-through
    * - ``ats_fi_spray_plane``
-     - Read start at the plane's phase, stamp merge and CRC fold, beat
+     - Read start after the plane's phase slot, stamp merge and CRC fold, beat
        delivery to the link, release, discard note
    * - ``ats_fi_spray_mcast``
      - Multicast map, hash, epoch, allowance, open segment
@@ -351,8 +351,8 @@ entry types, and the valid-ready rules on the entry port.
 
 ``ats_fi_spray_chk`` checks allocations against room, health and consent, the
 allocation record FIFO, descriptor order and type, one release and one discard
-note per cycle, reads only in the plane's phase and only toward a link with
-room, the queue bound and no refused arrival on every plane, removal from every
+note per cycle, reads only in the plane's read slots and only toward a link
+that is up, beat 0 only in the link's ready cycle, the queue bound and no refused arrival on every plane, removal from every
 mask the cycle after a link leaves UP, and no purging plane in a mask.
 ``ats_fi_spray_alloc_chk`` checks the rotation: under an unchanged mask each
 grant to a destination takes the next healthy plane after its last one.

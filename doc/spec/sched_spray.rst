@@ -149,8 +149,10 @@ next has fewer than ``NUM_FI - ceil(NUM_FI/NUM_PLANES)`` cells queued or given
 to it but not yet queued.
 
 Each plane starts a cell buffer read only in data slots whose index is its
-plane number modulo 8, and only while its link's ``tx_cell_ready`` is high. It
-reads from its unicast queue first and from its multicast queue otherwise. The
+plane number plus one, modulo 8, and only while its link is UP. Beat 0 of the
+cell then reaches the link four data slots later, which is the link's ready
+cycle three data slots before its phase slot. A plane reads from its unicast
+queue first and from its multicast queue otherwise. The
 cell is released to the buffer manager after its last beat.
 
 Before beat 0 goes to the link, the header's ``seq``, ``epoch`` and ``seg_len``
@@ -172,8 +174,7 @@ The beats follow the link's contract for a cell producer:
 A cell whose beat 0 finds ``tx_cell_ready`` low or the link not UP is not sent.
 It is released like a sent cell and is not named in a DISCARD entry, so its
 destination recovers it as a lost cell. This can only happen when the link
-lowers ``tx_cell_ready`` between the read start and beat 0, four data slots
-later.
+leaves UP between the read start and beat 0, four data slots later.
 
 When a link leaves UP, the unicast and multicast cells queued for its plane,
 and those given to it but not yet queued, are discarded in the plane's own

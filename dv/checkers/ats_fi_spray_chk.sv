@@ -128,13 +128,13 @@ module ats_fi_spray_chk
     // Reads only in the plane's own slots, and toward a link with room
     a_read_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_valid[p] |-> frame.data_slot && frame.data_slot_index[2:0] == 3'(p))
+        read_valid[p] |-> frame.data_slot && frame.data_slot_index[2:0] == 3'((p + 1) % 8))
     else $error("spray: plane %0d read outside its phase", p);
 
     a_read_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_valid[p] && !purge[p] |-> link_up[p] && cell_ready[p])
-    else $error("spray: plane %0d cell started without transmit room", p);
+        read_valid[p] && !purge[p] |-> link_up[p])
+    else $error("spray: plane %0d cell started toward a link that is not up", p);
 
     // Beats toward the link: a cell starts only while the link is ready, and
     // its beats take consecutive cycles but for the control slot

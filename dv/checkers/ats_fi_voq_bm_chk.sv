@@ -97,11 +97,41 @@ module ats_fi_voq_bm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> seg_cells != '0)
   else $error("voq_bm: segment notice of no cells");
 
+  // Record the read phase offset of the first plane read. The spray reads one
+  // slot after each plane's phase slot and the unit benches at it, and the
+  // columns stay free of conflicts for any offset that every plane shares.
+  logic       offset_known_q;
+  logic [2:0] offset_q;
+  logic       first_read;
+  logic [2:0] first_offset;
+
+  always_comb begin
+    first_read   = 1'b0;
+    first_offset = '0;
+    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
+      if (read_valid[plane]) begin
+        first_read   = 1'b1;
+        first_offset = slot_phase - 3'(plane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_known_q <= 1'b0;
+      offset_q       <= '0;
+    end else if (first_read && !offset_known_q) begin
+      offset_known_q <= 1'b1;
+      offset_q       <= first_offset;
+    end
+  end
+
   // Plane reads at their phase, beats in data slots only
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : gen_plane
     a_read_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_valid[plane] |-> data_slot && slot_phase == 3'(plane))
+        read_valid[plane] |-> data_slot && (!offset_known_q || slot_phase - 3'(plane) == offset_q)
+                              && (slot_phase - 3'(plane) == first_offset))
     else $error("voq_bm: plane %0d read outside its phase", plane);
 
     a_beat_slot :

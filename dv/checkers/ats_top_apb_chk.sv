@@ -45,10 +45,23 @@ module ats_top_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && pwrite |-> pstrb == 4'hF)
   else $error("apb: write with pstrb %h", $sampled(pstrb));
 
-  // Slave side: every access completes in its access phase
+  // Count wait states of the access under way
+  logic [1:0] wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (psel && penable) begin
+      wait_q <= pready ? 2'd0 : wait_q + 2'd1;
+    end
+  end
+
+  // Slave side: an access completes by its fourth access cycle, since a
+  // counter's low word is read with three wait states and every other
+  // access with none
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
-  else $error("apb: pready low in an access phase");
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && wait_q == 2'd3 |-> pready)
+  else $error("apb: pready low in the fourth access cycle");
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(

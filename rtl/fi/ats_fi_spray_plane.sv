@@ -5,7 +5,8 @@ module ats_fi_spray_plane
   import ats_crc32_pkg::*;
 #(
     parameter int PLANE = 0,
-    parameter int IN_FLIGHT_DEPTH = 3
+    parameter int IN_FLIGHT_DEPTH = 3,
+    parameter int READ_PHASE = (PLANE + 1) % 8
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -70,10 +71,13 @@ module ats_fi_spray_plane
   logic                                     sending_q;
   logic                                     tx_beat_offer;
 
-  // Start a cell in this plane's data slots: unicast first, multicast
-  // otherwise. A purged plane starts reads only to time the release.
-  assign phase_slot = frame.data_slot && (frame.data_slot_index[2:0] == 3'(PLANE));
-  assign may_start = phase_slot && flight_in_ready && (purge || (link_up && cell_ready));
+  // Start a cell in this plane's read slots: unicast first, multicast
+  // otherwise. A purged plane starts reads only to time the release. A read
+  // starts one data slot after the plane's phase slot, because its beat 0
+  // comes four data slots later and the link takes beat 0 only in its ready
+  // cycle, three data slots before the next phase slot.
+  assign phase_slot = frame.data_slot && (frame.data_slot_index[2:0] == 3'(READ_PHASE));
+  assign may_start = phase_slot && flight_in_ready && (purge || link_up);
   assign unicast_pop = may_start && unicast_avail;
   assign mcast_pop = may_start && !unicast_avail && mcast_avail;
   assign start_entry = unicast_avail ? unicast_entry : mcast_entry;

@@ -381,7 +381,7 @@ module ats_fi_spray_bench #(
         if (spray_bm_read_valid[p]) begin
           int ptr;
           ptr = int'(spray_bm_read[p].cell_ptr);
-          if (!frame.data_slot || int'(frame.data_slot_index[2:0]) != p)
+          if (!frame.data_slot || int'(frame.data_slot_index[2:0]) != (p + 1) % 8)
             fail($sformatf("plane %0d read outside its phase", p));
           if (!cells[ptr].live) fail($sformatf("read of a cell not live (%0d)", ptr));
           if (cells[ptr].read_started) fail("cell read twice");
@@ -526,10 +526,8 @@ module ats_fi_spray_bench #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
-        if (spray_bm_read_valid[p] && link_spray_state[p] == LINK_UP && !u_dut.purge_q[p]) begin
-          if (!link_spray_cell_ready[p])
-            fail($sformatf("plane %0d cell started without transmit room", p));
-        end
+        if (spray_bm_read_valid[p] && !u_dut.purge_q[p] && link_spray_state[p] != LINK_UP)
+          fail($sformatf("plane %0d cell started toward a link that is not up", p));
         // A cell starts only while the link is ready, and its beats come on
         // consecutive cycles but for the control slot
         if (spray_link_beat_valid[p] && spray_link_beat[p].sop && !link_spray_cell_ready[p])
