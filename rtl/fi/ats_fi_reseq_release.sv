@@ -112,15 +112,16 @@ module ats_fi_reseq_release
 
   // Merge new heads of the flow into a state
   function automatic flow_state_t merge_heads(input flow_state_t state,
-                                              input head_set_t [1:0] sets);
+                                              input head_set_t [1:0] head_sets);
     flow_state_t result;
     result = state;
     for (int port = 0; port < 2; port++) begin
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
-        if (sets[port].en && sets[port].onehot[plane] && sets[port].flow == state.flow) begin
+        if (head_sets[port].en && head_sets[port].onehot[plane] &&
+            head_sets[port].flow == state.flow) begin
           result.head_valid[plane]  = 1'b1;
-          result.head_cell[plane]   = sets[port].cell_id;
-          result.head_seq[plane]    = sets[port].seq;
+          result.head_cell[plane]   = head_sets[port].cell_id;
+          result.head_seq[plane]    = head_sets[port].seq;
           result.head_linked[plane] = 1'b0;
         end
       end
