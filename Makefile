@@ -195,8 +195,7 @@ long:
 	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) --build-timeout 7200 $(LONG_ARGS)
 
 # Line and branch coverage of the RTL over the unit and fabric tests in
-# Verilator. Known issues run too, since what they reach before they stop
-# still counts.
+# Verilator, merged and summed by unit
 coverage:
 	@cd $(ROOT)
 	rm -rf $(BUILD)/coverage/verilator/*/coverage.dat
