@@ -195,8 +195,7 @@ long:
 	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) --build-timeout 7200 $(LONG_ARGS)
 
 # Line and branch coverage of the RTL over the unit and fabric tests in
-# Verilator. Known issues run too, since what they reach before they stop
-# still counts.
+# Verilator, merged and summed by unit
 coverage:
 	@cd $(ROOT)
 	rm -rf $(BUILD)/coverage/verilator/*/coverage.dat
@@ -283,7 +282,7 @@ model formal:
 # A unit's rows join CI once its own tests pass. Survivors that are waived
 # or still open are listed with their reasons in MUTANT_SURVIVORS.
 comma := ,
-MUTANT_CI_UNITS :=
+MUTANT_CI_UNITS := link csr packer voq_bm voq_sched
 MUTANT_SURVIVORS := dv/mutants/survivors.tsv
 mutants:
 	@cd $(ROOT)
