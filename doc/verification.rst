@@ -410,7 +410,9 @@ assertion failures counted but not stopping the run.
        and for every FI while PE 2 is down. Traffic to and from FI 1 must
        resume.
      - PE reset during a new session
-     - See below.
+     - Known issue. Right after FI 1's reset, before PE 2 is reset, the link
+       checker in PE 3 saw the entry handshake into link 1's transmitter
+       drop valid before ready.
    * - ``fabric_plane_flap``
      - Under random unicast, FI 1's link on plane 2 is taken down for 1,500
        cycles three times, then the whole plane three times, with 2,500
