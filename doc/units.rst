@@ -50,12 +50,15 @@ One instance per plane in the FI and one per link in the PE.
    * - ``tx_cell_ready``
      - out
      - logic
-     - The transmit buffer can take one whole cell.
+     - High in the one cycle per eight data slots in which a cell may start,
+       three data slots before the link's phase slot, while the link is UP.
    * - ``tx_beat_valid``, ``tx_beat``
      - in
      - logic, ``cell_beat_t``
-     - Beats of one cell, header first with the CRC field zero, in order, gaps
-       allowed. A producer starts a cell only while ``tx_cell_ready`` is high.
+     - Beats of one cell, header first with its cell CRC in place, sent on
+       unchanged. A producer gives beat 0 only while ``tx_cell_ready`` is high
+       and the other seven on the cycles that follow, leaving out at most the
+       control-slot cycle.
    * - ``tx_entry_valid``, ``tx_entry``, ``tx_entry_ready``
      - in, in, out
      - ``ctrl_entry_t``
@@ -68,8 +71,14 @@ One instance per plane in the FI and one per link in the PE.
    * - ``rx_beat_valid``, ``rx_beat``
      - out
      - logic, ``cell_beat_t``
-     - A received cell whose CRC was good, as eight beats on consecutive
-       cycles. Cells with a bad CRC are never delivered.
+     - Received cell beats as they arrive, eight from ``sop`` to ``eop`` with
+       at most one gap of one cycle. A cut cell is completed with filler
+       beats.
+   * - ``rx_cell_good``
+     - out
+     - logic
+     - With the ``eop`` beat, 1 when the cell's CRC matched. A consumer links
+       a cell only when it is 1.
    * - ``rx_entry_valid``, ``rx_entry``
      - out
      - logic, ``ctrl_entry_t``
@@ -88,10 +97,9 @@ One instance per plane in the FI and one per link in the PE.
      - ``link_events_t``
      - One-cycle pulses for the statistics.
 
-The link computes the cell CRC over the eight beats in its transmit buffer and
-writes it into the header before sending beat 0. Cells and addressed entries
-are sent only while the link is UP. Cells still in the transmit buffer when the
-link leaves UP are dropped.
+The cell CRC is formed once by the FI and checked by every receiver. The link
+never computes or inserts it, and it holds no cell in either direction. Cells
+and addressed entries are sent only while the link is UP.
 
 FI units
 --------
@@ -138,6 +146,15 @@ port is private to them. Toward the rest of the FI they present:
      - ``cell_read_t``
      - Return a cell to the free list after its read or discard, at most one
        per cycle.
+   * - ``bm_host_stop``
+     - out
+     - ``N_Q`` bits
+     - Stop per queue toward the hosts, placed on ``fi_host_stop`` by the top.
+
+The cell read out carries its CRC in the header, computed by the packer with
+``seq``, ``epoch`` and ``seg_len`` zero. Chunks past ``num_chunks`` read as
+zero. The unit that stamps those fields must fold their CRC terms into the
+header's ``crc``.
 
 VOQ scheduler (``ats_fi_voq_sched``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -180,8 +197,10 @@ Spray allocator and plane queues (``ats_fi_spray``)
 The spray owns one round-robin pointer per destination over the healthy-plane
 mask (local link UP and PE reachability), the plane queues, the per-plane cell
 read at the plane phase, the header stamp and the release. Its plane side
-drives ``ats_link`` ``tx_beat`` directly, with ``header_stamp_t`` merged into
-beat 0.
+drives ``ats_link`` ``tx_beat`` directly. It merges ``header_stamp_t`` into
+beat 0 and folds the stamped fields into the cell CRC. A cell starts on the
+link only in a cycle where ``tx_cell_ready`` is high, and its eight beats
+follow on consecutive cycles, except that the control slot is skipped.
 
 Entry hub (``ats_fi_entry_rx``, ``ats_fi_entry_tx``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,8 +214,9 @@ and whose PE reaches the target FI, in round robin.
 Resequencer, egress and credit scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ats_fi_reseq`` and ``ats_fi_egress`` take the ``rx_beat`` streams of every
-plane link. ``ats_fi_credit_sched`` takes the request, status and discard
+``ats_fi_egress``, which holds ``ats_fi_reseq``, takes the ``rx_beat``
+streams of every plane link with the ``rx_cell_good`` flag of each last beat,
+the link states, and the status and discard entries of the credit scheduler. ``ats_fi_credit_sched`` takes the request, status and discard
 entries from ``ats_fi_entry_rx``, gives grant entries to ``ats_fi_entry_tx``,
 and takes one ``credit_end_t`` per cycle from the egress for every unicast cell
 written into the egress buffer, dropped, or declared lost, together with the
@@ -207,13 +227,84 @@ PE units
 
 ``ats_pe_ingress`` holds one ``ats_link`` per link, the header check, the
 route and group tables, the elastic buffers and the control entry switch.
-``ats_pe_buffer`` takes at most ``ceil(NUM_LINKS/8)`` cell writes starting per
-cycle and feeds one prefetch buffer per output. ``ats_pe_out_sched`` chooses,
-per output, the class and queue of the next cell.
+``ats_pe_buffer`` starts at most ``ceil(NUM_LINKS/8)`` cell writes and as many
+cell reads per cycle, queues a cell only after the link's CRC verdict at its
+last beat, and feeds a two-cell prefetch buffer per output.
+``ats_pe_out_sched`` chooses, per output, the class and queue of the next
+cell.
 
 CSR
 ---
 
 ``ats_csr`` is an APB4 slave. It drives ``fi_cfg_t`` or ``pe_cfg_t``, issues
 ``table_req_t`` requests to the unit that owns a table, and collects the event
-pulses of every unit into counters.
+pulses of every unit into counters and error status bits.
+
+Each event input is a packed struct of one-cycle pulses, defined in the CSR
+section of ``ats_pkg``. The block registers every input once. An array whose
+events can all fire in one cycle (links, classes, host ports, PE outputs and
+classes) counts into small pre-counters, which a rotating flush adds into a
+RAM of 64-bit counters by a pipelined read-modify-write. Each VOQ array takes
+one event per cycle with a queue index and is kept in two RAM copies, one
+updated by a read-modify-write that forwards the last three writes, and one
+read by the APB, so that neither waits for the other.
+
+.. list-table:: Event inputs
+   :header-rows: 1
+
+   * - Input
+     - Chip
+     - Events
+     - Driven today by
+   * - ``link_events_t``, one per link
+     - both
+     - Cells and control beats sent and received, CRC errors, link down,
+       entries dropped
+     - Every ``ats_link``
+   * - ``fi_voq_stat_t``
+     - FI
+     - Segment spliced (queue, cells), cell dequeued (queue), cells refused at
+       admission (queue, cells)
+     - The buffer manager's splice and dequeue outputs. Admission drops are
+       not connected.
+   * - ``fi_host_stat_t``, one per host port
+     - FI
+     - Beats in and out with their bytes, packet ends, class out, packet drop
+       and its reason
+     - The host port handshakes and the packer's drop pulse. The drop reason
+       is not connected.
+   * - ``fi_class_stat_t``
+     - FI
+     - Per class: cell delivered, paused (a level, each rise counts), packet
+       discarded, cell declared lost, multicast cell dropped
+     - The egress pause vector. The others are not connected, because the
+       egress reports them without their class.
+   * - ``fi_plane_stat_t``, one per plane
+     - FI
+     - Entry dropped by the hub's receive queue
+     - The entry hub
+   * - ``fi_chip_stat_t``
+     - FI
+     - Entries dropped for want of a plane, by the credit scheduler, and by
+       the VOQ scheduler
+     - The entry hub and both schedulers
+   * - ``fi_error_events_t``
+     - FI
+     - Loss declared, quiet drop, CRC limit, reassembly timeout, multicast
+       room drop, plane queue over bound, credit conservation violated
+     - The egress (loss, reassembly timeout, multicast drop) and the credit
+       scheduler (conservation). The others are not connected.
+   * - ``pe_input_events_t``, ``pe_output_events_t``, one per link
+     - PE
+     - Header, elastic, down and full drops, entry drops
+     - The PE core
+   * - ``pe_link_stat_t``, ``pe_class_stat_t``, ``pe_error_events_t``
+     - PE
+     - Multicast drops without allowance, pause received, cells sent,
+       refused and dropped per output and class, CRC limit, multicast room
+       drop
+     - Not connected
+
+``pe_class_stat_t`` carries at most one event of each kind per output and
+cycle, so a unit that decides two in one cycle must present them in two
+cycles.

@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 -f rtl/link/link.f
 rtl/pe/ats_pe_route_table.sv
+rtl/pe/ats_pe_group_table.sv
 rtl/pe/ats_pe_input.sv
 rtl/pe/ats_pe_entry_switch.sv
 rtl/pe/ats_pe_ingress.sv
@@ -12,5 +13,8 @@ rtl/pe/ats_pe_buffer_output.sv
 rtl/pe/ats_pe_buffer.sv
 rtl/pe/ats_pe_out_sched.sv
 rtl/pe/ats_pe_core.sv
+rtl/csr/ats_csr_counters.sv
+rtl/csr/ats_csr_count_bank.sv
+rtl/csr/ats_csr_stats.sv
 rtl/csr/ats_csr.sv
 rtl/pe/ats_pe_top.sv

@@ -1,9 +1,10 @@
 FI resequencer and egress design
 ================================
 
-The egress path of the FI writes every good cell of its plane links into one
-egress buffer, puts the cells of each unicast flow back in order, rebuilds
-packets per flow or per multicast plane, and sends them on the four host ports.
+The egress path of the FI writes the cells of its plane links into one egress
+buffer as their beats arrive, keeps those that pass the cell check, puts the
+cells of each unicast flow back in order, rebuilds packets per flow or per
+multicast plane, and sends them on the four host ports.
 It is two units. ``ats_fi_egress`` takes the plane links, owns the buffer, the
 reassembly and the host ports, and instantiates ``ats_fi_reseq``, which owns
 the order of the cells. The port between the two is private to them, so the
@@ -73,13 +74,21 @@ Ports
    * - ``cfg``
      - in
      - ``fi_cfg_t``
-     - ``node_id``, ``port_map``, ``egress_weight``, ``loss_timeout``,
-       ``mcast_timeout``, ``mcast_pause_threshold``,
-       ``mcast_resume_threshold`` and ``total_limit``
+     - ``node_id``, ``plane_enable``, ``port_map``, ``egress_weight``,
+       ``loss_timeout``, ``mcast_timeout``, the four multicast thresholds
+       and ``total_limit``
    * - ``link_egress_beat_valid``, ``link_egress_beat``
      - in
      - logic, ``cell_beat_t`` per plane
      - ``rx_beat_valid`` and ``rx_beat`` of each plane link
+   * - ``link_egress_cell_good``
+     - in
+     - logic per plane
+     - ``rx_cell_good`` of each plane link, read with the last beat
+   * - ``link_egress_up``
+     - in
+     - logic per plane
+     - The plane link is UP, for loss rule 2
    * - ``fi_host_t*``
      - out, in
      - as the interface specification
@@ -100,7 +109,7 @@ Ports
    * - ``credit_reseq_discard_valid``, ``credit_reseq_discard``
      - in
      - logic, ``source_discard_t``
-     - Discard entries, taken but not used yet
+     - Discard entries, one or two numbers of one flow
    * - ``egress_link_paused``
      - out
      - 8 bits
@@ -125,21 +134,24 @@ write.
 Cell write
 ----------
 
-Each plane's beats enter a nine-entry flop FIFO. Plane ``p`` may start a cell
-in cycles ``p`` mod 8 of a free-running counter, so the cells that finish on
-several planes in one cycle start their writes in different cycles. A cell
-whose first beat arrives in cycle ``a`` starts between ``a + 1`` and ``a + 8``,
-and its beats leave the FIFO one a cycle from then. At most eight beats of a
-plane wait at a time, which is the worst case of the staging, and the ninth
-entry covers the push in the cycle of a full FIFO. The bound checker asserts
-that the staging never refuses a beat.
+Each plane's beats enter an eleven-entry flop FIFO with the check flag. Plane
+``p`` may start a cell in cycles ``p`` mod 8 of a free-running counter, so the
+cells of several planes start their writes in different cycles. A cell starts
+only once its second beat is staged as well. A cell may pause for one cycle at
+the control slot, and this keeps each later beat ahead of its pop. A cell
+whose first beat arrives in cycle ``a`` starts by ``a + 10``, and its beats
+leave the FIFO one a cycle from then. The bound checker asserts that the
+staging never refuses a beat.
 
-In the start cycle (stage W) the header of beat 0 is checked, a cell is
-allocated and the first beat leaves the FIFO. The write tracker then takes beat
-``b`` from the same FIFO in cycle ``s + b`` and writes it into slice ``b`` in
-cycle ``s + 1 + b``. The cell's record goes to the resequencer, its header
-fields to the header store and its credit end to the account in cycle
-``s + 1``.
+In the start cycle (stage W) the header of beat 0 is checked and a cell is
+allocated. The write tracker takes beat ``b`` from the same FIFO in cycle
+``s + b`` and writes it into slice ``b`` in cycle ``s + 1 + b``, and carries
+the cell's record along. With the last beat, in cycle ``s + 7``, the check
+flag decides. A cell that passed goes to the resequencer, its header fields to
+the header store and its credit end to the account in cycle ``s + 8``. A cell
+that failed becomes its plane's spare: the next cell of that plane is written
+into it rather than into a new one, so a failed cell needs no free port. A
+read in the spare's bank gives way to that write.
 
 Egress buffer
 -------------
@@ -150,7 +162,12 @@ a row, and its beat ``b`` is in slice ``b``. A write or a read that starts in
 cycle ``s`` uses slice ``b`` in cycle ``s + 1 + b``, so accesses that start in
 different cycles never meet, and accesses that start together meet on every
 slice. Per cycle one write and up to two reads may start, in three different
-banks.
+banks. The free cells of a bank are a bitmap, set at reset, and a bank gives
+its lowest free row, found in two steps of sixteen. A free sets its bit, so
+any number of frees fit in a cycle. A written row leaves the bitmap a cycle
+after the write, and is hidden from the search until then. A read gives way
+to every cell that may start in its cycle, even one that the header check
+then drops, and is tried again.
 
 Two read streams are needed because the four host ports can together drain
 256 bytes a cycle while a cell holds 240, and because a packet that starts
@@ -175,43 +192,59 @@ into an empty list and the release engine when it moves a head on. Each has
 its own bank of head RAMs (one per plane, indexed by flow), and a fresh flag
 per list says which bank is newer. A load reads both banks and picks.
 
-Append (stages A0 to A2). A0 reads the tail and the flow's expected number. A1
-links the cell behind the tail, or makes it the head of an empty list and sets
-busy and fresh. Two appends to one list are eight cycles apart, because one
-plane starts at most one cell per eight cycles. A2 repairs the one race of the
-scheme: when the release engine pops a list's last cell in the cycle of a link
-onto it, or the next, the busy flag is cleared one cycle late and the link is
-lost. A2 compares the engine's report of such pops with the last two links and
-makes the linked cell a new head instead.
+Append (stages A0 to A2). A0 reads the tail and the list's busy flag, and
+decodes the new cell's number for its link flag. A1 links the cell behind the
+tail, or makes it the head of an empty list, and clears the cell's own link
+flag. A2 registers the new head for the release engine and the head banks,
+writes the tail, and repairs the one race of the scheme: when the release
+engine pops a list's last cell in the cycle of a link onto it, or the next, the
+busy flag is cleared one cycle late and the link is lost. A2 compares the
+engine's report of such pops with the last two links and makes the linked cell
+a new head instead. Two appends to one list are eight cycles apart, because one
+plane starts at most one cell per eight cycles, so the late tail write is never
+read early.
 
-Release engine. A new head that may be released (its number is the flow's
-expected one, or behind it) sets the flow's wake flag unless the flow is held
-by the engine already, in which case the head is merged into the held state. A
-registered round-robin tree over the wake flags and a small FIFO of loss
-declarations feed the load stage, which reads the expected number, the gap
-flag and the eight heads of one flow a cycle. A loaded flow with nothing to do
-is dropped, and the others wait in a three-entry queue. The active flow's
-state is in registers. Each cycle it releases the head whose number is the
-expected one (or drops a head behind it), and the popped cell's link is read.
-In the next cycle the link's data gives that list's new head, so one list can
-release in consecutive cycles, and when the flow has nothing left its state is
-written back while the next loaded flow releases in the same cycle. The engine
-therefore releases one cell a cycle, back to back from one flow and from one
-list. The expected number has three RAM copies, for the load, the append and
-the sweep, written together.
+Release engine. Each head in the engine carries whether a cell has been
+linked behind it. Heads that are loaded look up the link flags, and heads that
+are held note every link made behind them. A new head that may be released
+wakes its flow a cycle later, unless a stage loading the flow holds it already.
+A registered round-robin tree over the wake flags and a small FIFO of loss
+declarations offer one candidate a cycle into a register. The next cycle
+decides it, and the cycle after reads the expected number and the eight heads.
+A loaded flow with nothing to do is dropped, and the others wait in a
+three-entry queue. The active flow's state is in registers. Each cycle it
+releases the head whose number is the expected one (or drops a head behind it),
+and the popped cell's link is read if it has one. In the next cycle the link's
+data gives that list's new head. Only one head can hold the expected number,
+so the new head wins when it holds it, and the other heads are picked from
+registers alone. One list can therefore release in consecutive cycles, and the
+engine releases one cell a cycle, back to back from one flow and from one
+list. A new head joins the active flow after its pick, so it is picked from
+the next cycle. A flow that has nothing left is written back to the head and
+expected-number RAMs two cycles after it left, and its fresh flags are cleared
+in the cycle after that. It is not loaded again until then. Releases go
+through a register into a four-entry output FIFO, and a pop is made only while
+the FIFO has room for it.
 
 Loss sweep. One flow is visited per cycle. A flow with cells waiting is blocked
 on its expected number, and the block RAM keeps that number and the cycle of
-the first visit that saw it. A later visit that finds the same number declares
-it lost once ``loss_timeout`` has passed and the report RAM holds a next number
-ahead of it, by sending a skip to the engine, which applies it only if the flow
-still waits on that number. A declaration therefore never comes from an old
-deadline, and never before the timeout.
+the first visit that saw it. A visit declares the number lost, by sending a
+skip to the engine, when the report RAM holds a next number ahead of it and
+one of these holds: the discard RAM names it, every enabled plane link is
+healthy and every enabled plane's list of the flow holds a cell, or a later
+visit finds the same number after ``loss_timeout``. A plane link is healthy
+once it has been UP for ``loss_timeout`` cycles without a break. The engine
+applies a skip only if the flow still waits on that number and no head holds
+or passes it, so a declaration never comes from an old deadline or a stale
+list. The discard RAM keeps the latest entry of each flow, and a visit removes
+numbers that the flow has passed, its write winning over an entry that arrives
+in the same cycle.
 
-Multicast. Each plane has a context in flops (open segment, next number,
+Multicast. Cells are checked a cycle after they are written. Each plane has a context in flops (open segment, next number,
 source and class, idle counter) and each source its latest epoch. A multicast
 cell is checked in the cycle it is written and gives one event into a FIFO of
-``EGRESS_CELLS + NUM_PLANES`` entries. Every entry but a timeout holds a
+``EGRESS_CELLS + NUM_PLANES + 1`` entries, the last for the register
+before it. Every entry but a timeout holds a
 distinct buffer cell, and a plane has at most one timeout waiting per segment
 start. Unicast releases and multicast events take turns at the output.
 
@@ -240,8 +273,9 @@ for two events, which it drains at one descriptor a cycle.
 Host ports
 ----------
 
-Descriptors wait in 32 linked lists (port and class) over a descriptor RAM and
-a link RAM indexed by descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
+Descriptors are registered as they leave reassembly, and wait in 32 linked
+lists (port and class) over a descriptor RAM and a link RAM indexed by
+descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
 
 The walker of a port keeps one descriptor ahead. Classes 7 and 6 go first,
 then deficit round robin over classes 0 to 5, with a quantum of the class
@@ -266,6 +300,18 @@ first cell with little of the packet. The bound checker asserts that no packet
 has a gap, and the stress test backs up all four ports and releases them
 together.
 
+Counters and pause
+------------------
+
+``ats_fi_egress_account`` counts the unicast cells held per class for the
+credit scheduler, and the multicast cells held in all and per class.
+Reassembly tells it, with the class, each multicast cell that joins an open
+packet and the cells of a packet that completes or is discarded, so the cells
+of whole packets of a class are its cells held less its open ones. Each class
+has its own pause flag on that count, and one flag on the total pauses every
+class. The full flag that drops multicast is registered. Credit ends of the
+write go first, and a declared loss waits for a cycle without one.
+
 RAMs
 ----
 
@@ -276,16 +322,16 @@ RAMs
      - Size
      - Accesses per cycle
    * - Buffer slices
-     - 32 of 256 x 256, ``ats_ram_1rw``
+     - 64 of 256 x 256, ``ats_ram_1rw``
      - One: the write or one of the two reads that reach it
    * - Header store
-     - 1,024 x 55, ``ats_ram_1r1w``
+     - 2,048 x 55, ``ats_ram_1r1w``
      - One write (cell write), one read (R0)
    * - Context RAM
      - 520 x 65
      - One read (R0), one write (R1 or clearing)
    * - Chain RAM, two copies
-     - 1,024 x 11 each
+     - 2,048 x 11 each
      - One write each (R1), one read each (walkers of a port pair, alternate
        cycles)
    * - Descriptor RAM
@@ -299,9 +345,9 @@ RAMs
      - One write, one read
    * - Tail RAM
      - 4,096 x 11
-     - One read (A0), one write (A1)
+     - One read (A0), one write (A2)
    * - Node RAM
-     - 1,024 x 23
+     - 2,048 x 23
      - One write (A1), one read (pop)
    * - Head RAMs, two banks of eight
      - 512 x 23 each
@@ -309,9 +355,9 @@ RAMs
        write (flow leaving), one read (load)
    * - Expected number, three copies
      - 512 x 13 and two of 512 x 12
-     - One write (flow leaving or clearing), one read each
+     - One write (flow written back or clearing), one read each
    * - Multicast event FIFO
-     - 1,032 x 24, in ``ats_fifo_ram``
+     - 2,057 x 24, in ``ats_fifo_ram``
      - One write, one read
    * - Report RAM
      - 512 x 13
@@ -319,45 +365,73 @@ RAMs
    * - Block RAM
      - 512 x 30
      - One read and one write (sweep or clearing)
+   * - Discard RAM
+     - 512 x 26
+     - One read (sweep), one write (entry, sweep or clearing)
 
-Every read of an address written in the same cycle is bypassed. Flop arrays
-are the busy and fresh flags (4,096 each), the link flags (1,024), the wake
-flags (512), the free lists (four of 256 x 8), the staging (eight of 9 x 258)
-and the return slots (four ports of 4 x 8 x 256).
-
-Multicast room
---------------
-
-Multicast must not overflow the buffer before pause takes effect. Take the
-host ports stalled and unicast holding its ``TOTAL_LIMIT`` of 512 cells. When
-the count of complete multicast cells crosses ``MCAST_PAUSE``, each of the
-eight planes may be inside a segment whose packets complete only at its end,
-which is up to 54 cells when short packets precede a 9,216-byte one. These
-cells are not counted yet. Before the pause reaches the PE, each plane may
-start one more segment, which is then sent whole, another 54 cells. The room
-needed above the threshold is therefore 8 x 54 x 2 = 864 cells, 624 with
-39-cell segments.
-
-This cannot be met with 1,024 cells. Unicast leaves 512 cells, and the room
-alone needs 864, so even a threshold of zero falls short. The buffer needs
-512 + ``MCAST_PAUSE`` + 864 cells: 1,415 for a threshold of one 39-cell packet,
-so 1,536 cells (six banks), and 1,760 for the reset value of 384, so 1,792
-cells (seven banks). The RTL takes any ``EGRESS_CELLS`` of three to eight banks
-of 256, but only 1,024 has been run. With 1,024 cells the egress protects
-unicast instead: multicast cells beyond ``EGRESS_CELLS - TOTAL_LIMIT`` are
-dropped and counted, which breaks their segments and discards their packets.
+Every read of an address written in the same cycle is bypassed, and the
+append read of an expected number is made a cycle after its request so that
+its match with the write is known from registers. Flop arrays are the busy and
+fresh flags (4,096 each), the link flags (2,048), the wake flags (512), the
+free bitmaps (eight of 256), the staging (eight of 11 x 259) and the return
+slots (four ports, each eight arrays of 4 x 256, one per beat).
 
 Timing
 ------
 
-The logic is written for 450 MHz but has not been synthesized yet. The
-tightest loops are these. The release engine compares the node RAM output
-(a popped list's next head) with the expected number, picks a plane and sends
-the chosen cell to the node RAM address in the same cycle. The write stage
-reads the staged header, chooses a bank and takes the free list head into the
-slice address. The repacker selects eight chunks of 16 and compares each with
-four packet ends. Arbiters over more than 16 requesters (the wake flags) use
-``ats_arb_rr_tree``.
+Both units are written for 450 MHz. Every figure below was measured by
+``make synth`` at ``NUM_FI=64`` and the full 2,048 egress cells, with the
+filelist ``rtl/fi.f``. Area is in um2 and slack in ps.
+
+.. list-table:: Synthesis
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area
+     - Worst slack
+     - Worst path
+   * - ``ats_fi_reseq``
+     - 89,699
+     - 15,434
+     - 55,673.9
+     - 39.3
+     - Queued flow's head, through the pop choice, to the release register
+   * - ``ats_fi_egress``
+     - 545,900
+     - 113,829
+     - 335,723.9
+     - -1,259.8
+     - Written cell register, through its load of the tail RAM pins, to the
+       append stage's busy flags
+
+Before the changes below the resequencer missed the clock by 1,567.6 ps
+(73,961 cells at 1,024 egress cells, from the append stage's plane through
+the release engine to the output register), and the egress could not be
+synthesized, because the return slots of a port were one array of 8,192 bits
+of flops. The return slots are now one array per beat. The resequencer met
+the clock after these changes, each of which keeps its ports' behaviour:
+
+* New heads, the write-back and the wake requests are registered, and the
+  RAM write addresses come from registers that drive nothing else, because
+  the unbuffered load of the RAM pins cost over a nanosecond on any path
+  that went on through logic.
+* Each head carries its link flag, so a pop knows at once whether its list has
+  a next cell, and the link lookup is off the pick.
+* The pick of the active flow is made from registers, and the head read from
+  the link RAM is compared once and chosen last.
+* Loads are issued from a candidate register and read their heads a cycle
+  later, and releases pass a register into the output FIFO.
+* The append stage reads a flow's busy flags whole, writes the tail in A2, and
+  decodes the link flag clears a cycle ahead.
+
+The egress misses the clock. The written-cell register drives the tail RAM
+pins of the resequencer and its busy lookup in one net, and the reassembly's
+context read reaches its enqueue FIFO late. Its descriptors are registered
+before the queues link them, the free bitmaps are updated a cycle after a
+write, and the counters take their events from registers, which removed the
+worst paths of earlier runs (1,754.4 ps before them).
 
 Assertions
 ----------
@@ -373,8 +447,9 @@ only below the source's last report.
 ``ats_fi_egress_chk`` checks on each host port the AXI4-Stream hold rules,
 ``tkeep`` contiguity and fullness, ``tuser`` steady inside a packet and no gap
 inside a packet, no transfer during initialization, the cell framing of every
-plane link and that the staging never refuses a beat, that a cell is allocated
-only while free, freed only while held and read only while held, that a write
+plane link with at most one idle cycle inside a cell and that the staging
+never refuses a beat, that a cell is allocated only while free and a spare is
+reused only while held, freed only while held and read only while held, that a write
 and the reads that start with it, and two reads, use different banks, the
 enqueue FIFO depth and the unicast count. The common checkers cover the FIFOs,
 the arbiters and the RAM wrappers inside.
@@ -407,6 +482,14 @@ cell touches expected to be discarded.
    * - ``fi_reseq_loss``
      - Lost cells declared after the timeout, none without a report, a late
        copy dropped
+   * - ``fi_reseq_discard``
+     - Lost cells, one or two to a discard entry, declared within two sweep
+       periods with loss rule 2 off; an entry for a passed number declares
+       nothing
+   * - ``fi_reseq_lists``
+     - Lost cells passed by every plane, declared within two sweep periods;
+       a plane with no later cell, and a plane link that went down and came
+       back, each hold the declaration to the timeout
    * - ``fi_reseq_all_wide``
      - All of the above at eight FIs and eight planes
    * - ``fi_egress_traffic``
@@ -426,19 +509,32 @@ cell touches expected to be discarded.
      - All four ports backed up with long packets, released together
    * - ``fi_egress_reset``
      - A reset in mid-traffic, then traffic of a new session
+   * - ``fi_egress_bad_cells``
+     - The loss test with the lost cells sent with a failed check and damaged
+       data, and an idle cycle inside most cells; credit ends equal the
+       checked unicast cells plus the declared losses
+   * - ``fi_egress_mcast_pause``
+     - All ports held while multicast arrives, once against the total
+       threshold with 9,216-byte packets of every class, which pauses every
+       class, and once against the threshold of whole packets with short
+       packets of class 3, which pauses class 3 alone: the pause comes only
+       past the threshold, and ends once the ports drain
    * - ``fi_egress_traffic_wide``, ``fi_egress_loss_wide``,
        ``fi_egress_stress_wide``
      - Traffic, loss and stress at eight FIs and eight planes
 
+Every egress test drives the plane links with one idle cycle inside about a
+third of the cells, at random, as at the control slot.
+
 Not built yet
 -------------
 
-* Discard entries are taken at the port and ignored, so a cell discarded at a
-  dead plane waits for the loss timeout.
-* A number is not declared lost when every healthy plane's list of the flow has
-  moved past it. Only the timeout declares loss.
-* The restart of a peer (a new session) does not flush that source's flows and
-  cells.
-* The multicast pause has one threshold for all classes, and the buffer is too
-  small for the pause to be lossless, as worked out above.
-* The logic has not been synthesized or timed.
+* A new session of a peer (the credit protocol chapter) does not flush that
+  source's flows and cells in the egress, and the rule that no credit end
+  leaves for a cell of the old session is not enforced.
+* A multicast cell dropped for lack of room is counted, but not raised as an
+  error in the error status.
+* A discard number is not checked against the window ahead of the expected
+  number, so a number out of the window is kept until the flow passes it
+  rather than counted as an error.
+* The egress misses 450 MHz, as given under Timing.

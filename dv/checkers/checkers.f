@@ -11,6 +11,7 @@ dv/checkers/ats_common_binds.sv
 dv/checkers/ats_pe_buffer_chk.sv
 dv/checkers/ats_pe_buffer_output_chk.sv
 dv/checkers/ats_pe_buffer_group_chk.sv
+dv/checkers/ats_pe_buffer_read_arb_chk.sv
 dv/checkers/ats_pe_out_sched_chk.sv
 dv/checkers/ats_pe_input_chk.sv
 dv/checkers/ats_pe_entry_switch_chk.sv
@@ -42,3 +43,7 @@ dv/checkers/ats_fi_spray_chk.sv
 dv/checkers/ats_fi_spray_alloc_chk.sv
 dv/checkers/ats_fi_spray_queue_chk.sv
 dv/checkers/ats_fi_spray_binds.sv
+dv/checkers/ats_csr_chk.sv
+dv/checkers/ats_csr_counters_chk.sv
+dv/checkers/ats_csr_count_bank_chk.sv
+dv/checkers/ats_csr_binds.sv

@@ -6,7 +6,7 @@ module ats_fi_egress
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 1024
+    parameter int EGRESS_CELLS = 2048
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -16,9 +16,11 @@ module ats_fi_egress
     /* verilator lint_on UNUSEDSIGNAL */
     input fi_cfg_t cfg,
 
-    // Good cells of every plane link
+    // Cell beats of every plane link, with the cell check on each last beat
     input logic       [NUM_PLANES-1:0] link_egress_beat_valid,
     input cell_beat_t [NUM_PLANES-1:0] link_egress_beat,
+    input logic       [NUM_PLANES-1:0] link_egress_cell_good,
+    input logic       [NUM_PLANES-1:0] link_egress_up,
 
     // Host ports
     output logic          [NUM_HOST_PORTS-1:0]                      fi_host_tvalid,
@@ -49,10 +51,12 @@ module ats_fi_egress
   // -------------------------------------------------------------------------
   logic                                                                     ready;
   logic                                                                     reseq_init_done;
-  logic                                                                     alloc_init_done;
   logic                                                                     reasm_init_done;
 
+  logic                                                                     alloc_start;
   logic                                                                     alloc_valid;
+  logic                                                                     alloc_spare_valid;
+  logic            [ CELL_ID_WIDTH-1:0]                                     alloc_spare_cell;
   logic                                                                     alloc_ok;
   logic            [ CELL_ID_WIDTH-1:0]                                     alloc_cell;
   logic                                                                     mcast_full;
@@ -82,13 +86,14 @@ module ats_fi_egress
   logic                                                                     enqueue_ready;
   egress_enqueue_t                                                          enqueue;
   logic                                                                     direct_free_valid;
-  logic                                                                     direct_free_ready;
   egress_free_t                                                             direct_free;
   logic            [               1:0]                                     chain_rd_en;
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_cell;
   logic            [               1:0][ CELL_ID_WIDTH-1:0]                 chain_rd_next;
   logic                                                                     mcast_open_add;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_open_add_class;
   logic            [               5:0]                                     mcast_open_sub;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_open_sub_class;
   logic                                                                     packet_discarded;
 
   logic            [NUM_HOST_PORTS-1:0][   NUM_CLASSES-1:0]                 nonempty;
@@ -130,7 +135,7 @@ module ats_fi_egress
   egress_free_t    [    READ_STREAMS:0]                                     free_cell;
 
   // A cell is taken only once every RAM-backed structure is cleared
-  assign ready = reseq_init_done && alloc_init_done && reasm_init_done;
+  assign ready = reseq_init_done && reasm_init_done;
   assign init_done = ready;
 
   // -------------------------------------------------------------------------
@@ -146,7 +151,11 @@ module ats_fi_egress
       .ready                 (ready),
       .link_egress_beat_valid(link_egress_beat_valid),
       .link_egress_beat      (link_egress_beat),
+      .link_egress_cell_good (link_egress_cell_good),
+      .alloc_start           (alloc_start),
       .alloc_valid           (alloc_valid),
+      .alloc_spare_valid     (alloc_spare_valid),
+      .alloc_spare_cell      (alloc_spare_cell),
       .alloc_ok              (alloc_ok),
       .alloc_cell            (alloc_cell),
       .mcast_full            (mcast_full),
@@ -169,6 +178,7 @@ module ats_fi_egress
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg                       (cfg),
+      .plane_up                  (link_egress_up),
       .egress_reseq_cell_valid   (written_valid),
       .egress_reseq_cell         (written_cell),
       .reseq_egress_release_valid(release_valid),
@@ -196,15 +206,16 @@ module ats_fi_egress
   ) u_alloc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .init_done        (alloc_init_done),
+      .alloc_start      (alloc_start),
       .alloc_valid      (alloc_valid),
+      .alloc_spare_valid(alloc_spare_valid),
+      .alloc_spare_cell (alloc_spare_cell),
       .alloc_ok         (alloc_ok),
       .alloc_cell       (alloc_cell),
       .tent_valid_q     (tent_valid_q),
       .tent_visit_q     (tent_visit_q),
       .grant_valid      (grant_valid),
       .direct_free_valid(direct_free_valid),
-      .direct_free_ready(direct_free_ready),
       .direct_free      (direct_free),
       .free_valid       (free_valid),
       .free_cell        (free_cell)
@@ -275,13 +286,15 @@ module ats_fi_egress
       .enqueue_ready   (enqueue_ready),
       .enqueue         (enqueue),
       .free_valid      (direct_free_valid),
-      .free_ready      (direct_free_ready),
+      .free_ready      (1'b1),
       .free_cell       (direct_free),
       .chain_rd_en     (chain_rd_en),
       .chain_rd_cell   (chain_rd_cell),
       .chain_rd_next   (chain_rd_next),
       .mcast_open_add  (mcast_open_add),
+      .mcast_open_add_class(mcast_open_add_class),
       .mcast_open_sub  (mcast_open_sub),
+      .mcast_open_sub_class(mcast_open_sub_class),
       .packet_discarded(packet_discarded)
   );
 
@@ -384,16 +397,20 @@ module ats_fi_egress
       .rst_n           (rst_n),
       .pause_threshold (cfg.mcast_pause_threshold),
       .resume_threshold(cfg.mcast_resume_threshold),
+      .total_pause_threshold(cfg.mcast_total_pause_threshold),
+      .total_resume_threshold(cfg.mcast_total_resume_threshold),
       .total_limit     (cfg.total_limit),
-      .written_valid   (written_valid),
-      .written_mcast   (written_cell.mcast),
-      .written_class   (written_cell.traffic_class),
-      .free_valid      (free_valid),
-      .free_cell       (free_cell),
-      .mcast_open_add  (mcast_open_add),
-      .mcast_open_sub  (mcast_open_sub),
-      .write_end_valid (write_end_valid),
-      .write_end       (write_end),
+      .written_valid_in(written_valid),
+      .written_mcast_in(written_cell.mcast),
+      .written_class_in(written_cell.traffic_class),
+      .free_valid_in   (free_valid),
+      .free_cell_in    (free_cell),
+      .mcast_open_add_in(mcast_open_add),
+      .mcast_open_add_class_in(mcast_open_add_class),
+      .mcast_open_sub_in(mcast_open_sub),
+      .mcast_open_sub_class_in(mcast_open_sub_class),
+      .write_end_valid_in(write_end_valid),
+      .write_end_in    (write_end),
       .loss_valid      (loss_valid),
       .loss_ready      (loss_ready),
       .loss            (loss),

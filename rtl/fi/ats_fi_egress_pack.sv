@@ -42,7 +42,7 @@ module ats_fi_egress_pack
   logic          [  RETURN_SLOTS-1:0]                     drained_q;
   egress_visit_t                                          visit_q   [RETURN_SLOTS];
   logic          [  RETURN_SLOTS-1:0][BEATS_PER_CELL-1:0] arrived_q;
-  logic          [BEATS_PER_CELL-1:0][    BEAT_WIDTH-1:0] beat_q    [RETURN_SLOTS];
+  logic          [BEATS_PER_CELL-1:0][    BEAT_WIDTH-1:0] slot_beats;
   logic          [    SLOT_WIDTH-1:0]                     wr_slot_q;
   logic          [    SLOT_WIDTH-1:0]                     rd_slot_q;
 
@@ -140,14 +140,20 @@ module ats_fi_egress_pack
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int stream = 0; stream < READ_STREAMS; stream++) begin
-      for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
+  // Slot data, one small array per beat. Two streams never return the same
+  // beat of a cell in one cycle.
+  for (genvar beat = 0; beat < BEATS_PER_CELL; beat++) begin : gen_beat
+    logic [BEAT_WIDTH-1:0] slot_q[RETURN_SLOTS];
+
+    always_ff @(posedge clk) begin
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
         if (ret_valid[stream][beat] && ret_port[stream][beat] == PORT_WIDTH'(PORT)) begin
-          beat_q[ret_slot[stream][beat]][beat] <= ret_data[stream][beat];
+          slot_q[ret_slot[stream][beat]] <= ret_data[stream][beat];
         end
       end
     end
+
+    assign slot_beats[beat] = slot_q[rd_slot_q];
   end
 
   // -------------------------------------------------------------------------
@@ -155,7 +161,7 @@ module ats_fi_egress_pack
   // and one word a cycle out of it, a packet end closing its word
   // -------------------------------------------------------------------------
   assign visit = visit_q[rd_slot_q];
-  assign positions = beat_q[rd_slot_q];
+  assign positions = slot_beats;
   assign header = cell_header_t'(positions[0]);
   assign header_ready = used_q[rd_slot_q] && !drained_q[rd_slot_q] && arrived_q[rd_slot_q][0];
   assign pos = fresh_q ? visit.lo : pos_q;
@@ -227,13 +233,15 @@ module ats_fi_egress_pack
   always_comb begin
     for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
       logic [CHUNK_INDEX_WIDTH:0] chunk;
+      logic [CHUNK_INDEX_WIDTH-1:0] position;
       logic [CHUNK_INDEX_WIDTH-1:0] next_end;
       logic is_first;
       chunk    = {1'b0, pos} + (CHUNK_INDEX_WIDTH + 1)'(slot);
       next_end = '0;
       window[slot] = '0;
       window[slot].user = visit.user;
-      window[slot].data = positions[(chunk > (CHUNK_INDEX_WIDTH + 1)'(LAST_CHUNK)) ? 0 : int'(chunk) + 1];
+      position = (chunk > (CHUNK_INDEX_WIDTH + 1)'(LAST_CHUNK)) ? '0 : CHUNK_INDEX_WIDTH'(chunk + 1'b1);
+      window[slot].data = positions[position];
       for (int index = MAX_PACKET_ENDS - 1; index >= 0; index--) begin
         if (3'(index) < header.num_ends && {1'b0, header.ends[index].last_chunk} >= chunk) begin
           next_end = header.ends[index].last_chunk;
@@ -277,13 +285,19 @@ module ats_fi_egress_pack
     end
   end
 
+  // Entries move down by the chunks sent and the window fills in behind
+  // them. The sources are chosen by compare, so no index passes an array.
   always_ff @(posedge clk) begin
     if (emit || take != '0) begin
       for (int index = 0; index < QUEUE_CHUNKS; index++) begin
         if (index < int'(kept)) begin
-          queue_q[index] <= queue_q[index+(emit?int'(emit_chunks) : 0)];
+          for (int source = 0; source < QUEUE_CHUNKS; source++) begin
+            if (source == index + (emit ? int'(emit_chunks) : 0)) queue_q[index] <= queue_q[source];
+          end
         end else if (index - int'(kept) < int'(take)) begin
-          queue_q[index] <= window[index-int'(kept)];
+          for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
+            if (slot == index - int'(kept)) queue_q[index] <= window[slot];
+          end
         end
       end
     end

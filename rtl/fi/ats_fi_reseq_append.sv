@@ -20,10 +20,9 @@ module ats_fi_reseq_append
     input reseq_cell_t in_cell,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Expected number of the cell's flow, one cycle after the request
+    // Expected number of the cell's flow, read for the release engine
     output logic                        expect_rd_en,
     output logic [FLOW_INDEX_WIDTH-1:0] expect_rd_flow,
-    input  logic [       SEQ_WIDTH-1:0] expect_rd_seq,
 
     // List storage
     output logic                     tail_rd_en,
@@ -38,20 +37,20 @@ module ats_fi_reseq_append
     output logic [    SEQ_WIDTH-1:0] node_wr_seq,
     output logic                     link_clear_en,
     output logic [CELL_ID_WIDTH-1:0] link_clear_cell,
-    output logic [   LIST_WIDTH-1:0] busy_rd_list,
-    input  logic                     busy_rd,
+    output logic [FLOW_INDEX_WIDTH-1:0] busy_rd_flow,
+    input  logic [      NUM_PLANES-1:0] busy_rd,
+    input  logic                     busy_clear_en,
+    input  logic [   LIST_WIDTH-1:0] busy_clear_list,
 
     // New heads: port 0 for a cell into an empty list, port 1 for a repair
     output logic [          1:0]                        head_set_en,
     output logic [          1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
     output logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    output logic [          1:0][       NUM_PLANES-1:0] head_set_onehot,
     output logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
     output logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
-    output logic [SEQ_WIDTH-1:0]                        head_set_expect,
 
-    // Link made last cycle, and a pop of a list's last cell two cycles ago
-    output logic                     link_made_q,
-    output logic [CELL_ID_WIDTH-1:0] link_made_tail_q,
+    // Pop of a list's last cell two cycles ago
     input  logic                     pop_last_q,
     input  logic [CELL_ID_WIDTH-1:0] pop_last_cell_q
 );
@@ -67,10 +66,16 @@ module ats_fi_reseq_append
   } link_op_t;
 
   logic                             a1_valid_q;
+  logic     [       NUM_PLANES-1:0] a1_busy_q;
+  logic     [       NUM_PLANES-1:0] a0_busy;
+  logic                             a1_busy;
   logic     [ FLOW_INDEX_WIDTH-1:0] a1_flow_q;
   logic     [PLANE_INDEX_WIDTH-1:0] a1_plane_q;
   logic     [    CELL_ID_WIDTH-1:0] a1_cell_q;
   logic     [        SEQ_WIDTH-1:0] a1_seq_q;
+  logic                             a2_valid_q;
+  logic     [       LIST_WIDTH-1:0] a2_list_q;
+  logic     [    CELL_ID_WIDTH-1:0] a2_cell_q;
   logic     [ FLOW_INDEX_WIDTH-1:0] a0_flow;
   logic     [PLANE_INDEX_WIDTH-1:0] a0_plane;
   logic                             a1_link;
@@ -92,37 +97,69 @@ module ats_fi_reseq_append
   assign expect_rd_en = cell_valid;
   assign expect_rd_flow = a0_flow;
 
+  // The new tail's own link is cleared in A1, from a decode made in A0
+  assign link_clear_en = cell_valid;
+  assign link_clear_cell = in_cell.cell_id;
+
+  // Busy flags of the flow's lists as they will stand in A1: the flags, then
+  // this cycle's new heads and lists emptied, a new head winning. A1 picks
+  // the plane.
+  assign busy_rd_flow = a0_flow;
+
+  always_comb begin
+    a0_busy = busy_rd;
+    if (busy_clear_en && busy_clear_list[LIST_WIDTH-1:PLANE_INDEX_WIDTH] == a0_flow) begin
+      a0_busy[busy_clear_list[PLANE_INDEX_WIDTH-1:0]] = 1'b0;
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (head_set_en[port] && head_set_flow[port] == a0_flow) begin
+        a0_busy = a0_busy | head_set_onehot[port];
+      end
+    end
+  end
+
+  assign a1_busy = a1_busy_q[a1_plane_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a1_valid_q <= 1'b0;
+      a1_busy_q  <= '0;
       a1_flow_q  <= '0;
       a1_plane_q <= '0;
       a1_cell_q  <= '0;
       a1_seq_q   <= '0;
+      a2_valid_q <= 1'b0;
+      a2_list_q  <= '0;
+      a2_cell_q  <= '0;
     end else begin
       if (cell_valid || a1_valid_q) a1_valid_q <= cell_valid;
       if (cell_valid) begin
+        a1_busy_q  <= a0_busy;
         a1_flow_q  <= a0_flow;
         a1_plane_q <= a0_plane;
         a1_cell_q  <= in_cell.cell_id;
         a1_seq_q   <= in_cell.seq;
       end
+      if (a1_valid_q || a2_valid_q) a2_valid_q <= a1_valid_q;
+      if (a1_valid_q) begin
+        a2_list_q <= {a1_flow_q, a1_plane_q};
+        a2_cell_q <= a1_cell_q;
+      end
     end
   end
 
   // Stage A1: link behind the tail, or start an empty list
-  assign busy_rd_list = {a1_flow_q, a1_plane_q};
-  assign a1_link = a1_valid_q && busy_rd;
+  assign a1_link = a1_valid_q && a1_busy;
 
-  assign tail_wr_en = a1_valid_q;
-  assign tail_wr_list = {a1_flow_q, a1_plane_q};
-  assign tail_wr_cell = a1_cell_q;
+  // The tail is written in A2. The next append to the list reads it no
+  // earlier than eight cycles later.
+  assign tail_wr_en = a2_valid_q;
+  assign tail_wr_list = a2_list_q;
+  assign tail_wr_cell = a2_cell_q;
   assign node_wr_en = a1_link;
   assign node_wr_cell = tail_rd_cell;
   assign node_wr_next = a1_cell_q;
   assign node_wr_seq = a1_seq_q;
-  assign link_clear_en = a1_valid_q;
-  assign link_clear_cell = a1_cell_q;
 
   assign link_now = '{
           valid: a1_link,
@@ -151,21 +188,34 @@ module ats_fi_reseq_append
   assign repair_q2 = pop_last_q && link_q2.valid && link_q2.tail == pop_last_cell_q;
   assign repair = repair_q1 ? link_q1 : link_q2;
 
-  assign link_made_q = link_q1.valid;
-  assign link_made_tail_q = link_q1.tail;
 
-  // New heads
-  assign head_set_en[0] = a1_valid_q && !busy_rd;
-  assign head_set_flow[0] = a1_flow_q;
-  assign head_set_plane[0] = a1_plane_q;
-  assign head_set_cell[0] = a1_cell_q;
-  assign head_set_seq[0] = a1_seq_q;
-  assign head_set_expect = expect_rd_seq;
-
-  assign head_set_en[1] = repair_q1 || repair_q2;
-  assign head_set_flow[1] = repair.flow;
-  assign head_set_plane[1] = repair.plane;
-  assign head_set_cell[1] = repair.cell_id;
-  assign head_set_seq[1] = repair.seq;
+  // New heads, registered so that the release engine merges them from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_set_en     <= '0;
+      head_set_flow   <= '0;
+      head_set_plane  <= '0;
+      head_set_onehot <= '0;
+      head_set_cell   <= '0;
+      head_set_seq    <= '0;
+    end else begin
+      head_set_en[0] <= a1_valid_q && !a1_busy;
+      head_set_en[1] <= repair_q1 || repair_q2;
+      if (a1_valid_q && !a1_busy) begin
+        head_set_flow[0]  <= a1_flow_q;
+        head_set_plane[0] <= a1_plane_q;
+        head_set_onehot[0] <= NUM_PLANES'(1) << a1_plane_q;
+        head_set_cell[0]  <= a1_cell_q;
+        head_set_seq[0]   <= a1_seq_q;
+      end
+      if (repair_q1 || repair_q2) begin
+        head_set_flow[1]  <= repair.flow;
+        head_set_plane[1] <= repair.plane;
+        head_set_onehot[1] <= NUM_PLANES'(1) << repair.plane;
+        head_set_cell[1]  <= repair.cell_id;
+        head_set_seq[1]   <= repair.seq;
+      end
+    end
+  end
 
 endmodule

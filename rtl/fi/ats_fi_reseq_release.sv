@@ -20,10 +20,9 @@ module ats_fi_reseq_release
     // New list heads from the append pipeline
     input logic [          1:0]                        head_set_en,
     input logic [          1:0][ FLOW_INDEX_WIDTH-1:0] head_set_flow,
-    input logic [          1:0][PLANE_INDEX_WIDTH-1:0] head_set_plane,
+    input logic [          1:0][       NUM_PLANES-1:0] head_set_onehot,
     input logic [          1:0][    CELL_ID_WIDTH-1:0] head_set_cell,
     input logic [          1:0][        SEQ_WIDTH-1:0] head_set_seq,
-    input logic [SEQ_WIDTH-1:0]                        head_set_expect,
 
     // Head load and write-back
     output logic                                           head_rd_en,
@@ -35,27 +34,27 @@ module ats_fi_reseq_release
     output logic [FLOW_INDEX_WIDTH-1:0]                    head_wb_flow,
     output logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_wb_cell,
     output logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_wb_seq,
+    output logic [      NUM_PLANES-1:0]                    head_wb_keep,
 
     // Pops
     output logic                     node_rd_en,
     output logic [CELL_ID_WIDTH-1:0] node_rd_cell,
     input  logic [CELL_ID_WIDTH-1:0] node_rd_next,
     input  logic [    SEQ_WIDTH-1:0] node_rd_seq,
-    output logic [CELL_ID_WIDTH-1:0] link_rd_cell,
-    input  logic                     link_rd,
+    input  logic [   NUM_PLANES-1:0] head_rd_linked,
+    output logic [CELL_ID_WIDTH-1:0] refill_cell,
+    input  logic                     refill_linked,
     output logic                     busy_clear_en,
     output logic [   LIST_WIDTH-1:0] busy_clear_list,
     input  logic                     link_now_en,
     input  logic [CELL_ID_WIDTH-1:0] link_now_tail,
-    input  logic                     link_made_q,
-    input  logic [CELL_ID_WIDTH-1:0] link_made_tail_q,
     output logic                     pop_last_q,
     output logic [CELL_ID_WIDTH-1:0] pop_last_cell_q,
 
-    // Expected numbers for the append pipeline and the sweep
+    // Expected numbers of cells in the append pipeline, for the wake, and for
+    // the sweep one cycle after its request
     input  logic                        append_expect_rd_en,
     input  logic [FLOW_INDEX_WIDTH-1:0] append_expect_rd_flow,
-    output logic [       SEQ_WIDTH-1:0] append_expect_rd_seq,
     input  logic                        sweep_expect_rd_en,
     input  logic [FLOW_INDEX_WIDTH-1:0] sweep_expect_rd_flow,
     output logic [       SEQ_WIDTH-1:0] sweep_expect_rd_seq,
@@ -93,23 +92,61 @@ module ats_fi_reseq_release
     logic [NUM_PLANES-1:0]                    head_valid;
     logic [NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_cell;
     logic [NUM_PLANES-1:0][SEQ_WIDTH-1:0]     head_seq;
+    logic [NUM_PLANES-1:0]                    head_linked;
   } flow_state_t;
 
   typedef struct packed {
     logic                         valid;
     logic                         stale;
+    logic [NUM_PLANES-1:0]        onehot;
     logic [PLANE_INDEX_WIDTH-1:0] plane;
   } pick_t;
 
+  typedef struct packed {
+    logic                         en;
+    logic [FLOW_INDEX_WIDTH-1:0]  flow;
+    logic [NUM_PLANES-1:0]        onehot;
+    logic [CELL_ID_WIDTH-1:0]     cell_id;
+    logic [SEQ_WIDTH-1:0]         seq;
+  } head_set_t;
+
   // Merge new heads of the flow into a state
-  function automatic flow_state_t merge_heads(input flow_state_t state);
+  function automatic flow_state_t merge_heads(input flow_state_t state,
+                                              input head_set_t [1:0] sets);
     flow_state_t result;
     result = state;
     for (int port = 0; port < 2; port++) begin
-      if (head_set_en[port] && head_set_flow[port] == state.flow) begin
-        result.head_valid[head_set_plane[port]] = 1'b1;
-        result.head_cell[head_set_plane[port]]  = head_set_cell[port];
-        result.head_seq[head_set_plane[port]]   = head_set_seq[port];
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (sets[port].en && sets[port].onehot[plane] && sets[port].flow == state.flow) begin
+          result.head_valid[plane]  = 1'b1;
+          result.head_cell[plane]   = sets[port].cell_id;
+          result.head_seq[plane]    = sets[port].seq;
+          result.head_linked[plane] = 1'b0;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Planes of a flow that get a new head in this cycle
+  function automatic logic [NUM_PLANES-1:0] set_planes(input head_set_t [1:0] head_sets,
+                                                       input logic [FLOW_INDEX_WIDTH-1:0] flow);
+    logic [NUM_PLANES-1:0] planes;
+    planes = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (head_sets[port].en && head_sets[port].flow == flow) planes = planes | head_sets[port].onehot;
+    end
+    return planes;
+  endfunction
+
+  // Note a link made behind a head in this cycle
+  function automatic flow_state_t note_link(input flow_state_t state, input logic link_en,
+                                            input logic [CELL_ID_WIDTH-1:0] link_tail);
+    flow_state_t result;
+    result = state;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (link_en && state.head_valid[plane] && state.head_cell[plane] == link_tail) begin
+        result.head_linked[plane] = 1'b1;
       end
     end
     return result;
@@ -118,21 +155,31 @@ module ats_fi_reseq_release
   // The helpers below take a whole flow state and use part of it
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Head to pop: the expected number first, else a head behind it
-  function automatic pick_t pick_head(input flow_state_t state);
+  // Head to pop from the heads that hold the expected number and those behind
+  // it: the expected number first, the lowest plane first
+  function automatic pick_t pick_of(input logic [NUM_PLANES-1:0] due,
+                                    input logic [NUM_PLANES-1:0] behind);
     pick_t result;
+    logic [NUM_PLANES-1:0] candidates;
     result = '0;
-    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
-      if (state.head_valid[plane] && seq_after(state.expect_seq, state.head_seq[plane])) begin
-        result = '{valid: 1'b1, stale: 1'b1, plane: PLANE_INDEX_WIDTH'(plane)};
-      end
-    end
-    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
-      if (state.head_valid[plane] && state.head_seq[plane] == state.expect_seq) begin
-        result = '{valid: 1'b1, stale: 1'b0, plane: PLANE_INDEX_WIDTH'(plane)};
-      end
+    candidates = (due != '0) ? due : behind;
+    result.valid = candidates != '0;
+    result.stale = due == '0;
+    result.onehot = candidates & (~candidates + 1'b1);
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (result.onehot[plane]) result.plane = PLANE_INDEX_WIDTH'(plane);
     end
     return result;
+  endfunction
+
+  function automatic pick_t pick_head(input flow_state_t state);
+    logic [NUM_PLANES-1:0] due;
+    logic [NUM_PLANES-1:0] behind;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      due[plane] = state.head_valid[plane] && state.head_seq[plane] == state.expect_seq;
+      behind[plane] = state.head_valid[plane] && seq_after(state.expect_seq, state.head_seq[plane]);
+    end
+    return pick_of(due, behind);
   endfunction
 
   function automatic logic skip_ready_now(input flow_state_t state);
@@ -140,10 +187,19 @@ module ats_fi_reseq_release
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  head_set_t   [                  1:0] sets;
+
   // Expected number copies
   logic                                expect_wr_en;
   logic        [ FLOW_INDEX_WIDTH-1:0] expect_wr_flow;
   logic        [     EXPECT_WIDTH-1:0] expect_wr_data;
+  logic        [        SEQ_WIDTH-1:0] append_expect_rd_seq;
+  logic                                sweep_wr_en;
+  logic        [ FLOW_INDEX_WIDTH-1:0] sweep_wr_flow;
+  logic        [        SEQ_WIDTH-1:0] sweep_wr_seq;
+  logic                                append_rd_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] append_rd_flow_q;
+  logic                                append_hit_q;
   logic        [     EXPECT_WIDTH-1:0] load_expect_rd;
   logic        [        SEQ_WIDTH-1:0] append_expect_ram;
   logic        [        SEQ_WIDTH-1:0] sweep_expect_ram;
@@ -161,6 +217,9 @@ module ats_fi_reseq_release
   logic                                wake_gnt_valid;
   logic        [ FLOW_INDEX_WIDTH-1:0] wake_gnt_index;
   logic                                wake_take;
+  logic                                wake_advance;
+  logic                                wake_take_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wake_taken_q;
 
   // Skip requests
   logic                                skip_fifo_valid;
@@ -169,17 +228,24 @@ module ats_fi_reseq_release
   logic        [        SEQ_WIDTH-1:0] skip_fifo_seq;
 
   // Load stage
+  logic                                offer_valid;
+  logic                                offer_skip;
   logic                                cand_valid;
   logic                                cand_skip;
   logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
+  logic        [        SEQ_WIDTH-1:0] cand_skip_seq;
   logic                                cand_busy;
-  logic                                cand_switching;
   logic                                issue;
+  logic                                request_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] request_flow_q;
+  logic                                request_skip_q;
+  logic        [        SEQ_WIDTH-1:0] request_skip_seq_q;
   logic                                loading_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] load_flow_q;
   logic                                load_skip_q;
   logic        [        SEQ_WIDTH-1:0] load_skip_seq_q;
   flow_state_t                         loaded;
+  flow_state_t                         loaded_raw;
   logic                                loaded_eligible;
 
   // Loaded flows waiting for the active slot
@@ -194,16 +260,56 @@ module ats_fi_reseq_release
   flow_state_t                         act_q;
   logic                                pend_q;
   logic        [PLANE_INDEX_WIDTH-1:0] pend_plane_q;
+  logic        [       NUM_PLANES-1:0] pend_onehot_q;
+  logic        [       NUM_PLANES-1:0] refill;
+  pick_t                               stored_pick;
+  logic                                refill_due;
+  logic        [    CELL_ID_WIDTH-1:0] stored_cell;
+  logic        [        SEQ_WIDTH-1:0] stored_seq;
+  logic                                stored_linked;
+  logic                                refill_pop;
+  logic                                early_pop;
+  logic        [    CELL_ID_WIDTH-1:0] queue_cell;
+  logic        [        SEQ_WIDTH-1:0] queue_seq;
+  logic                                queue_linked;
+  logic        [        SEQ_WIDTH-1:0] pop_seq;
+  logic                                pop_linked;
   logic        [    CELL_ID_WIDTH-1:0] pend_cell_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] pend_flow_q;
+  flow_state_t                         refilled;
   flow_state_t                         eff;
-  logic                                has_next;
+  logic                                pend_linked_q;
+  logic                                wb_valid_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wb_flow_q;
+  logic        [     EXPECT_WIDTH-1:0] wb_expect_q;
+  logic        [       NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] wb_cell_q;
+  logic        [       NUM_PLANES-1:0][    SEQ_WIDTH-1:0] wb_seq_q;
+  logic                                wb2_valid_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wb2_flow_q;
+  logic        [     EXPECT_WIDTH-1:0] wb2_expect_q;
+  logic        [       NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] wb2_cell_q;
+  logic        [       NUM_PLANES-1:0][    SEQ_WIDTH-1:0] wb2_seq_q;
+  logic        [       NUM_PLANES-1:0] wb2_keep_q;
+  logic                                wb3_valid_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] wb3_flow_q;
+  logic                                pending2_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] pending2_flow_q;
+  logic                                pending3_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] pending3_flow_q;
+  logic        [        SEQ_WIDTH-1:0] wb3_seq_q;
+  logic        [                  1:0] wake_req_q;
+  logic        [                  1:0][FLOW_INDEX_WIDTH-1:0] wake_req_flow_q;
+  logic                                cand_wb;
   pick_t                               act_pick;
   logic                                act_pop;
   logic                                act_skip;
   logic                                act_leave;
   logic                                take;
   logic                                take_pop;
+  // The skip fields of the popped flow are not needed for the pop
+  /* verilator lint_off UNUSEDSIGNAL */
   flow_state_t                         pop_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The pick of a pop is valid by definition
   /* verilator lint_off UNUSEDSIGNAL */
   pick_t                               pop_pick;
@@ -222,36 +328,69 @@ module ats_fi_reseq_release
   logic        [                  1:0] loss_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // -------------------------------------------------------------------------
-  // Expected numbers: one copy per reader, written together
-  // -------------------------------------------------------------------------
-  assign expect_wr_en   = init_active || act_leave;
-  assign expect_wr_flow = init_active ? init_flow : act_q.flow;
-  assign expect_wr_data = init_active ? '0 : {eff.gap, eff.expect_seq};
+  for (genvar port = 0; port < 2; port++) begin : gen_set
+    assign sets[port] = '{
+            en: head_set_en[port],
+            flow: head_set_flow[port],
+            onehot: head_set_onehot[port],
+            cell_id: head_set_cell[port],
+            seq: head_set_seq[port]
+        };
+  end
 
+  // -------------------------------------------------------------------------
+  // Expected numbers: one copy per reader. The load and append copies are
+  // written two cycles after a flow leaves, the sweep copy three. Each write
+  // address comes from its own register, which spares the pick logic the load
+  // of the RAM pins.
+  // -------------------------------------------------------------------------
+  assign expect_wr_en   = init_active || wb2_valid_q;
+  assign expect_wr_flow = init_active ? init_flow : wb2_flow_q;
+  assign expect_wr_data = init_active ? '0 : wb2_expect_q;
+  assign sweep_wr_en    = init_active || wb3_valid_q;
+  assign sweep_wr_flow  = init_active ? init_flow : wb3_flow_q;
+  assign sweep_wr_seq   = init_active ? '0 : wb3_seq_q;
+
+  // Loads never read a flow being written back
   ats_ram_1r1w #(
       .DATA_WIDTH(EXPECT_WIDTH),
       .DEPTH     (NUM_FLOWS)
   ) u_expect_load_ram (
       .clk    (clk),
-      .rd_en  (issue),
-      .rd_addr(cand_flow),
+      .rd_en  (request_q),
+      .rd_addr(request_flow_q),
       .rd_data(load_expect_rd),
       .wr_en  (expect_wr_en),
       .wr_addr(expect_wr_flow),
       .wr_data(expect_wr_data)
   );
 
-  assign append_hit = append_expect_rd_en && expect_wr_en && append_expect_rd_flow == expect_wr_flow;
-  assign sweep_hit = sweep_expect_rd_en && expect_wr_en && sweep_expect_rd_flow == expect_wr_flow;
+  // The append read is made a cycle after its request, and its match with
+  // the write of that cycle is known a cycle ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_rd_q      <= 1'b0;
+      append_rd_flow_q <= '0;
+      append_hit_q     <= 1'b0;
+    end else begin
+      if (append_expect_rd_en || append_rd_q) append_rd_q <= append_expect_rd_en;
+      if (append_expect_rd_en) begin
+        append_rd_flow_q <= append_expect_rd_flow;
+        append_hit_q     <= wb_valid_q && wb_flow_q == append_expect_rd_flow;
+      end
+    end
+  end
+
+  assign append_hit = append_rd_q && append_hit_q;
+  assign sweep_hit  = sweep_expect_rd_en && sweep_wr_en && sweep_expect_rd_flow == sweep_wr_flow;
 
   ats_ram_1r1w #(
       .DATA_WIDTH(SEQ_WIDTH),
       .DEPTH     (NUM_FLOWS)
   ) u_expect_append_ram (
       .clk    (clk),
-      .rd_en  (append_expect_rd_en && !append_hit),
-      .rd_addr(append_expect_rd_flow),
+      .rd_en  (append_rd_q && !append_hit_q),
+      .rd_addr(append_rd_flow_q),
       .rd_data(append_expect_ram),
       .wr_en  (expect_wr_en),
       .wr_addr(expect_wr_flow),
@@ -266,9 +405,9 @@ module ats_fi_reseq_release
       .rd_en  (sweep_expect_rd_en && !sweep_hit),
       .rd_addr(sweep_expect_rd_flow),
       .rd_data(sweep_expect_ram),
-      .wr_en  (expect_wr_en),
-      .wr_addr(expect_wr_flow),
-      .wr_data(expect_wr_data[SEQ_WIDTH-1:0])
+      .wr_en  (sweep_wr_en),
+      .wr_addr(sweep_wr_flow),
+      .wr_data(sweep_wr_seq)
   );
 
   // Bypass a write to the address read in the same cycle
@@ -279,13 +418,13 @@ module ats_fi_reseq_release
       bypass_append_seq_q <= '0;
       bypass_sweep_seq_q  <= '0;
     end else begin
-      if (append_expect_rd_en) begin
+      if (append_rd_q) begin
         append_bypass_q     <= append_hit;
         bypass_append_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
       end
       if (sweep_expect_rd_en) begin
         sweep_bypass_q     <= sweep_hit;
-        bypass_sweep_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
+        bypass_sweep_seq_q <= sweep_wr_seq;
       end
     end
   end
@@ -294,24 +433,100 @@ module ats_fi_reseq_release
   assign sweep_expect_rd_seq  = sweep_bypass_q ? bypass_sweep_seq_q : sweep_expect_ram;
 
   // -------------------------------------------------------------------------
-  // Wake requests: a new head that may be released and that no stage holds
+  // Wake requests: a new head that may be released and that no loading or
+  // queued flow holds. They are decoded a cycle later. The active flow is
+  // woken too, because it may leave in this cycle.
   // -------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_req_q      <= '0;
+      wake_req_flow_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        logic taken;
+        logic worth;
+        taken = (loading_q && load_flow_q == head_set_flow[port]) ||
+            (request_q && request_flow_q == head_set_flow[port]);
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
+        end
+        // A repair always wakes, and so does a head whose expected number was
+        // read before a write-back of the flow had reached the RAM
+        worth = (port == 1) || (act_valid_q && act_q.flow == head_set_flow[port]) ||
+            (wb_valid_q && wb_flow_q == head_set_flow[port]) ||
+            (pending2_q && pending2_flow_q == head_set_flow[port]) ||
+            head_set_seq[port] == append_expect_rd_seq ||
+            seq_after(append_expect_rd_seq, head_set_seq[port]);
+        if (head_set_en[port] || wake_req_q[port]) begin
+          wake_req_q[port] <= head_set_en[port] && !taken && worth;
+        end
+        if (head_set_en[port]) wake_req_flow_q[port] <= head_set_flow[port];
+      end
+    end
+  end
+
   always_comb begin
-    logic taken;
-    logic worth;
     wake_set = '0;
     for (int port = 0; port < 2; port++) begin
-      taken = (act_valid_q && !act_leave && act_q.flow == head_set_flow[port]) ||
-          (loading_q && load_flow_q == head_set_flow[port]) ||
-          (issue && cand_flow == head_set_flow[port]);
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
+      if (wake_req_q[port]) wake_set[wake_req_flow_q[port]] = 1'b1;
+    end
+  end
+
+  // Write-back of a flow leaving the active slot: its state is held one
+  // cycle, written to the heads and to two expected-number copies in the next,
+  // and to the sweep copy and the fresh flags in the one after
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q   <= 1'b0;
+      wb_flow_q    <= '0;
+      wb_expect_q  <= '0;
+      wb_cell_q    <= '0;
+      wb_seq_q     <= '0;
+      wb2_valid_q  <= 1'b0;
+      wb2_flow_q   <= '0;
+      wb2_expect_q <= '0;
+      wb2_cell_q   <= '0;
+      wb2_seq_q    <= '0;
+      wb2_keep_q   <= '0;
+      wb3_valid_q  <= 1'b0;
+      wb3_flow_q   <= '0;
+      wb3_seq_q    <= '0;
+      pending2_q      <= 1'b0;
+      pending2_flow_q <= '0;
+      pending3_q      <= 1'b0;
+      pending3_flow_q <= '0;
+    end else begin
+      // Flows still being written back, for the compares. Unlike the write
+      // addresses they are zero when idle, which keeps them separate
+      // registers with a light load.
+      if (wb_valid_q || pending2_q) begin
+        pending2_q      <= wb_valid_q;
+        pending2_flow_q <= wb_valid_q ? wb_flow_q : '0;
       end
-      // A repair always wakes, and so does a head whose expected number was
-      // read before the flow's write-back in this cycle
-      worth = (port == 1) || (act_valid_q && act_leave && act_q.flow == head_set_flow[port]) ||
-          head_set_seq[port] == head_set_expect || seq_after(head_set_expect, head_set_seq[port]);
-      if (head_set_en[port] && !taken && worth) wake_set[head_set_flow[port]] = 1'b1;
+      if (pending2_q || pending3_q) begin
+        pending3_q      <= pending2_q;
+        pending3_flow_q <= pending2_flow_q;
+      end
+      if (act_leave || wb_valid_q) wb_valid_q <= act_leave;
+      if (act_leave) begin
+        wb_flow_q   <= act_q.flow;
+        wb_expect_q <= {eff.gap, eff.expect_seq};
+        wb_cell_q   <= eff.head_cell;
+        wb_seq_q    <= eff.head_seq;
+      end
+      if (wb_valid_q || wb2_valid_q) wb2_valid_q <= wb_valid_q;
+      if (wb_valid_q) begin
+        wb2_flow_q   <= wb_flow_q;
+        wb2_expect_q <= wb_expect_q;
+        wb2_cell_q   <= wb_cell_q;
+        wb2_seq_q    <= wb_seq_q;
+        wb2_keep_q   <= set_planes(sets, wb_flow_q);
+      end
+      if (wb2_valid_q || wb3_valid_q) wb3_valid_q <= wb2_valid_q;
+      if (wb2_valid_q) begin
+        wb3_flow_q <= wb2_flow_q;
+        wb3_seq_q  <= wb2_expect_q[SEQ_WIDTH-1:0];
+      end
     end
   end
 
@@ -330,7 +545,7 @@ module ats_fi_reseq_release
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (wake_q),
-      .advance  (wake_take),
+      .advance  (wake_advance),
       .stall    (1'b0),
       .gnt_valid(wake_gnt_valid),
       .gnt_index(wake_gnt_index)
@@ -352,48 +567,99 @@ module ats_fi_reseq_release
   );
 
   // -------------------------------------------------------------------------
-  // Load stage: skips first, then wakes. A flow already held is not loaded
-  // again, and a flow leaving the active slot this cycle waits one cycle.
+  // Load stage: skips first, then wakes, offered into a candidate register and
+  // decided in the next cycle. A flow already held is not loaded again.
   // -------------------------------------------------------------------------
-  assign cand_skip  = skip_fifo_valid;
-  assign cand_flow  = cand_skip ? skip_fifo_flow : wake_gnt_index;
-  assign cand_valid = !init_active && (cand_skip || (wake_gnt_valid && wake_q[wake_gnt_index]));
+  // A skip stays in its FIFO until decided, so the head is not offered again
+  // while it is the candidate. A wake cleared after the arbiter saw it may
+  // still be offered once, and its load finds nothing to do.
+  assign offer_skip  = skip_fifo_valid && !(cand_valid && cand_skip);
+  assign offer_valid = !init_active && (offer_skip || wake_gnt_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid    <= 1'b0;
+      cand_skip     <= 1'b0;
+      cand_flow     <= '0;
+      cand_skip_seq <= '0;
+    end else begin
+      if (offer_valid || cand_valid) cand_valid <= offer_valid;
+      if (offer_valid) begin
+        cand_skip     <= offer_skip;
+        cand_flow     <= offer_skip ? skip_fifo_flow : wake_gnt_index;
+        cand_skip_seq <= skip_fifo_seq;
+      end
+    end
+  end
+
+  // A flow is loaded again only once its write-back and its fresh flags are
+  // done
+  assign cand_wb = (wb_valid_q && wb_flow_q == cand_flow) ||
+      (pending2_q && pending2_flow_q == cand_flow) || (pending3_q && pending3_flow_q == cand_flow);
 
   always_comb begin
-    cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow);
+    cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow) ||
+        (request_q && request_flow_q == cand_flow) || cand_wb;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       cand_busy = cand_busy || (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
     end
   end
-
-  assign cand_switching = act_valid_q && act_leave && act_q.flow == cand_flow;
   assign issue = cand_valid && !cand_busy &&
-      ({1'b0, queue_count_q} + {2'b0, loading_q} < 3'(QUEUE_DEPTH));
-  assign head_rd_en = issue;
-  assign head_rd_flow = cand_flow;
+      ({1'b0, queue_count_q} + {2'b0, loading_q} + {2'b0, request_q} < 3'(QUEUE_DEPTH));
+
+  // The heads of an issued flow are read in the next cycle, from registers
+  assign head_rd_en = request_q;
+  assign head_rd_flow = request_flow_q;
 
   // A held flow already has every head, so its wake is dropped, as is a skip
-  // for it, which the sweep sends again if still due
-  assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_switching));
-  assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_switching));
+  // for it, which the sweep sends again if still due. A wake or skip of a
+  // flow being written back, or one that finds the queue full, stays and is
+  // offered again.
+  assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_wb));
+  assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_wb));
+
+  // The arbiter moves on from every wake it offers
+  assign wake_advance = offer_valid && !offer_skip;
+
+  // A taken wake is cleared a cycle later. The arbiter has moved on by then,
+  // and a wake set in that cycle wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_take_q  <= 1'b0;
+      wake_taken_q <= '0;
+    end else begin
+      if (wake_take || wake_take_q) wake_take_q <= wake_take;
+      if (wake_take) wake_taken_q <= cand_flow;
+    end
+  end
 
   always_comb begin
     wake_clear = '0;
-    if (wake_take) wake_clear[wake_gnt_index] = 1'b1;
+    if (wake_take_q) wake_clear[wake_taken_q] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loading_q       <= 1'b0;
-      load_flow_q     <= '0;
-      load_skip_q     <= 1'b0;
-      load_skip_seq_q <= '0;
+      request_q          <= 1'b0;
+      request_flow_q     <= '0;
+      request_skip_q     <= 1'b0;
+      request_skip_seq_q <= '0;
+      loading_q          <= 1'b0;
+      load_flow_q        <= '0;
+      load_skip_q        <= 1'b0;
+      load_skip_seq_q    <= '0;
     end else begin
-      if (issue || loading_q) loading_q <= issue;
+      if (issue || request_q) request_q <= issue;
       if (issue) begin
-        load_flow_q     <= cand_flow;
-        load_skip_q     <= cand_skip;
-        load_skip_seq_q <= skip_fifo_seq;
+        request_flow_q     <= cand_flow;
+        request_skip_q     <= cand_skip;
+        request_skip_seq_q <= cand_skip_seq;
+      end
+      if (request_q || loading_q) loading_q <= request_q;
+      if (request_q) begin
+        load_flow_q     <= request_flow_q;
+        load_skip_q     <= request_skip_q;
+        load_skip_seq_q <= request_skip_seq_q;
       end
     end
   end
@@ -409,52 +675,121 @@ module ats_fi_reseq_release
     raw.head_valid = head_rd_valid;
     raw.head_cell  = head_rd_cell;
     raw.head_seq   = head_rd_seq;
-    loaded         = merge_heads(raw);
+    raw.head_linked = head_rd_linked;
+    loaded_raw     = raw;
+    loaded         = merge_heads(raw, sets);
   end
 
-  assign loaded_eligible = pick_head(loaded).valid || skip_ready_now(loaded);
+  // The eligibility is judged on the heads read, and a flow that gets a new
+  // head in this cycle is kept as well, which keeps the merge off the queue
+  // control. A kept flow with nothing to do leaves at once.
+  assign loaded_eligible = pick_head(loaded_raw).valid || skip_ready_now(loaded_raw) ||
+      set_planes(sets, load_flow_q) != '0;
   assign queue_push = loading_q && loaded_eligible;
 
   // -------------------------------------------------------------------------
-  // Active flow
+  // Active flow. Every head carries whether a cell has been linked behind it,
+  // as of the last cycle. The list popped last cycle takes its next head from
+  // the link read, so one list can release in consecutive cycles. A link made
+  // in the cycle of the pop is not seen, and the append pipeline repairs it.
   // -------------------------------------------------------------------------
-  assign link_rd_cell = pend_cell_q;
-  assign has_next = link_rd && !(link_made_q && link_made_tail_q == pend_cell_q);
+  assign refill_cell = node_rd_next;
+
+  assign refill = (pend_q && pend_linked_q) ? pend_onehot_q : '0;
 
   always_comb begin
-    flow_state_t state;
-    state = act_q;
-    if (pend_q && has_next) begin
-      state.head_valid[pend_plane_q] = 1'b1;
-      state.head_cell[pend_plane_q]  = node_rd_next;
-      state.head_seq[pend_plane_q]   = node_rd_seq;
+    refilled = act_q;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (refill[plane]) begin
+        refilled.head_valid[plane]  = 1'b1;
+        refilled.head_cell[plane]   = node_rd_next;
+        refilled.head_seq[plane]    = node_rd_seq;
+        refilled.head_linked[plane] = refill_linked;
+      end
     end
-    eff = merge_heads(state);
   end
 
-  assign act_pick = pick_head(eff);
-  assign act_pop = act_valid_q && act_pick.valid && release_allow;
-  assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff);
-  assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff);
+  // New heads join the state after the pick, so a head set in this cycle is
+  // picked from the next one
+  assign eff = merge_heads(refilled, sets);
 
-  assign queue_head = merge_heads(queue_q[0]);
+  // Pick of the active flow. The refilled head arrives late from the link
+  // read, so its compares are made once and chosen per plane, and the cell
+  // is chosen by the one-hot pick.
+  // Only one head can hold the expected number, so a refilled head that holds
+  // it wins outright, and the other heads are picked from registers alone
+  always_comb begin
+    logic [NUM_PLANES-1:0] due;
+    logic [NUM_PLANES-1:0] behind;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      due[plane] = !refill[plane] && act_q.head_valid[plane] &&
+          act_q.head_seq[plane] == act_q.expect_seq;
+      behind[plane] = !refill[plane] && act_q.head_valid[plane] &&
+          seq_after(act_q.expect_seq, act_q.head_seq[plane]);
+    end
+    stored_pick = pick_of(due, behind);
+  end
+
+  assign refill_due = refill != '0 && node_rd_seq == act_q.expect_seq;
+
+  always_comb begin
+    act_pick = stored_pick;
+    if (refill_due) begin
+      act_pick = '{valid: 1'b1, stale: 1'b0, onehot: refill, plane: pend_plane_q};
+    end
+  end
+
+  always_comb begin
+    stored_cell   = '0;
+    stored_seq    = '0;
+    stored_linked = 1'b0;
+    queue_cell   = '0;
+    queue_seq    = '0;
+    queue_linked = 1'b0;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (stored_pick.onehot[plane]) begin
+        stored_cell   = stored_cell | act_q.head_cell[plane];
+        stored_seq    = stored_seq | act_q.head_seq[plane];
+        stored_linked = stored_linked | act_q.head_linked[plane];
+      end
+      if (queue_pick.onehot[plane]) begin
+        queue_cell   = queue_cell | queue_q[0].head_cell[plane];
+        queue_seq    = queue_seq | queue_q[0].head_seq[plane];
+        queue_linked = queue_linked | queue_q[0].head_linked[plane];
+      end
+    end
+  end
+
+  assign act_pop = act_valid_q && act_pick.valid && release_allow;
+  // A refilled head is only checked for the expected number in its first
+  // cycle, so the flow neither skips nor leaves until it has been checked whole
+  assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff) && refill == '0;
+  assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff) && refill == '0;
+
+  assign queue_head = merge_heads(queue_q[0], sets);
   assign queue_pick = pick_head(queue_q[0]);
   assign take = (!act_valid_q || act_leave) && queue_count_q != '0;
   assign take_pop = take && queue_pick.valid && release_allow;
 
   // Pop from the active flow, or from the flow taken in this cycle
   assign pop = act_pop || take_pop;
-  assign pop_state = act_pop ? eff : queue_head;
+  assign pop_state = act_pop ? refilled : queue_q[0];
   assign pop_pick = act_pop ? act_pick : queue_pick;
-  assign pop_cell = pop_state.head_cell[pop_pick.plane];
+  // The refilled head is chosen last, so the link read reaches the pop
+  // through one multiplexer
+  assign refill_pop = act_valid_q && release_allow && refill_due;
+  assign early_pop = act_valid_q && release_allow && stored_pick.valid;
+  assign pop_cell = refill_pop ? node_rd_next : early_pop ? stored_cell : queue_cell;
+  assign pop_seq = refill_pop ? node_rd_seq : early_pop ? stored_seq : queue_seq;
+  assign pop_linked = refill_pop ? refill_linked : early_pop ? stored_linked : queue_linked;
 
   always_comb begin
     next_act = act_q;
     if (act_valid_q && !act_leave) next_act = eff;
     if (take) next_act = queue_head;
     if (pop) begin
-      next_act = pop_state;
-      next_act.head_valid[pop_pick.plane] = 1'b0;
+      next_act = act_pop ? eff : queue_head;
+      next_act.head_valid = next_act.head_valid & ~pop_pick.onehot;
       if (!pop_pick.stale) begin
         next_act.expect_seq = pop_state.expect_seq + 1'b1;
         next_act.gap        = 1'b0;
@@ -464,6 +799,7 @@ module ats_fi_reseq_release
       next_act.gap        = 1'b1;
       next_act.skip       = 1'b0;
     end
+    next_act = note_link(next_act, link_now_en, link_now_tail);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -472,7 +808,10 @@ module ats_fi_reseq_release
       act_q        <= '0;
       pend_q       <= 1'b0;
       pend_plane_q <= '0;
+      pend_onehot_q <= '0;
       pend_cell_q  <= '0;
+      pend_flow_q  <= '0;
+      pend_linked_q <= 1'b0;
     end else begin
       if (act_valid_q || take) begin
         act_valid_q <= (act_valid_q && !act_leave) || take;
@@ -481,19 +820,22 @@ module ats_fi_reseq_release
       if (pend_q || pop) pend_q <= pop;
       if (pop) begin
         pend_plane_q <= pop_pick.plane;
+        pend_onehot_q <= pop_pick.onehot;
         pend_cell_q  <= pop_cell;
+        pend_flow_q  <= pop_state.flow;
+        pend_linked_q <= pop_linked;
       end
     end
   end
 
-  // Read the popped cell's link, unless it is being written in this cycle,
-  // which makes the cell its list's last
-  assign node_rd_en = pop && !(link_now_en && link_now_tail == pop_cell);
+  // Read the popped cell's link only if it has one. A link written in this
+  // cycle is left to the repair, so the read never meets that write.
+  assign node_rd_en = pop && pop_linked;
   assign node_rd_cell = pop_cell;
 
   // A pop without a next cell empties its list
-  assign busy_clear_en = pend_q && !has_next;
-  assign busy_clear_list = {act_q.flow, pend_plane_q};
+  assign busy_clear_en = pend_q && !pend_linked_q;
+  assign busy_clear_list = {pend_flow_q, pend_plane_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,11 +847,13 @@ module ats_fi_reseq_release
     end
   end
 
-  // Write back a flow leaving the active slot
-  assign head_wb_en   = act_leave;
-  assign head_wb_flow = act_q.flow;
-  assign head_wb_cell = eff.head_cell;
-  assign head_wb_seq  = eff.head_seq;
+  // Write back a flow that left the active slot. Lists that got a new head
+  // since it left keep their fresh flags.
+  assign head_wb_keep = wb2_keep_q | set_planes(sets, pending2_flow_q);
+  assign head_wb_en   = wb2_valid_q;
+  assign head_wb_flow = wb2_flow_q;
+  assign head_wb_cell = wb2_cell_q;
+  assign head_wb_seq  = wb2_seq_q;
 
   // -------------------------------------------------------------------------
   // Loaded flow queue
@@ -522,7 +866,7 @@ module ats_fi_reseq_release
       flow_state_t shifted[QUEUE_DEPTH];
       logic [1:0] count;
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        shifted[entry] = merge_heads(queue_q[entry]);
+        shifted[entry] = note_link(merge_heads(queue_q[entry], sets), link_now_en, link_now_tail);
       end
       count = queue_count_q;
       if (take) begin
@@ -530,7 +874,7 @@ module ats_fi_reseq_release
         count = count - 1'b1;
       end
       if (queue_push) begin
-        shifted[count] = loaded;
+        shifted[count] = note_link(loaded, link_now_en, link_now_tail);
         count = count + 1'b1;
       end
       if (queue_count_q != '0 || queue_push) begin
@@ -552,7 +896,7 @@ module ats_fi_reseq_release
           gap: pop_state.gap && !pop_pick.stale,
           drop: pop_pick.stale
       };
-  assign release_seq = pop_state.head_seq[pop_pick.plane];
+  assign release_seq = pop_seq;
   assign stale_drop = pop && pop_pick.stale;
 
   assign loss_push = act_skip && loss_room;

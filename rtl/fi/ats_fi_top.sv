@@ -6,7 +6,7 @@ module ats_fi_top
     parameter int NUM_FI       = 64,
     parameter int NUM_PLANES   = 8,
     parameter int VOQ_CELLS    = 32768,
-    parameter int EGRESS_CELLS = 1024
+    parameter int EGRESS_CELLS = 2048
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
@@ -17,6 +17,7 @@ module ats_fi_top
     input  logic          [NUM_HOST_PORTS-1:0][HOST_KEEP_WIDTH-1:0] host_fi_tkeep,
     input  logic          [NUM_HOST_PORTS-1:0]                    host_fi_tlast,
     input  host_rx_user_t [NUM_HOST_PORTS-1:0]                    host_fi_tuser,
+    output logic          [ FI_MAX_QUEUES-1:0]                    fi_host_stop,
     // Host ports from the fabric
     output logic          [NUM_HOST_PORTS-1:0]                    fi_host_tvalid,
     input  logic          [NUM_HOST_PORTS-1:0]                    fi_host_tready,
@@ -82,9 +83,12 @@ module ats_fi_top
   logic                             csr_init_done;
   link_state_e  [NUM_PLANES-1:0]    link_state;
   link_events_t [NUM_PLANES-1:0]    link_events;
-  logic         [CSR_ERR_BITS-1:0]  err_event;
-  logic                             count_pkt_drop;
-  logic                             count_entry_drop;
+  fi_voq_stat_t                     voq_stat;
+  fi_host_stat_t [NUM_HOST_PORTS-1:0] host_stat;
+  fi_class_stat_t                   class_stat;
+  fi_plane_stat_t [NUM_PLANES-1:0]  plane_stat;
+  fi_chip_stat_t                    chip_stat;
+  fi_error_events_t                 error_events;
 
   ats_csr #(
       .IS_PE     (1'b0),
@@ -122,10 +126,17 @@ module ats_fi_top
       .csr_init_done      (csr_init_done),
       .link_state         (link_state),
       .link_events        (link_events),
-      .err_event          (err_event),
-      .count_pkt_drop     (count_pkt_drop),
-      .count_hdr_drop     (1'b0),
-      .count_entry_drop   (count_entry_drop)
+      .fi_voq_stat        (voq_stat),
+      .fi_host_stat       (host_stat),
+      .fi_class_stat      (class_stat),
+      .fi_plane_stat      (plane_stat),
+      .fi_chip_stat       (chip_stat),
+      .fi_errors          (error_events),
+      .pe_input_events    ('0),
+      .pe_output_events   ('0),
+      .pe_link_stat       ('0),
+      .pe_class_stat      ('0),
+      .pe_errors          ('0)
   );
 
   // ---------------------------------------------------------------------------
@@ -147,6 +158,7 @@ module ats_fi_top
   logic [NUM_HOST_PORTS-1:0]                             packer_bm_pool_pop;
   logic [NUM_HOST_PORTS-1:0][CELL_COUNT_WIDTH-1:0]       bm_packer_pool_count;
   logic [NUM_QUEUES-1:0]                                 bm_packer_queue_over;
+  logic [NUM_QUEUES-1:0]                                 bm_host_stop;
   logic [NUM_CLASSES-1:0]                                bm_packer_class_over;
   logic [NUM_HOST_PORTS-1:0]                             packer_drop;
   logic [NUM_HOST_PORTS-1:0][CELL_COUNT_WIDTH-1:0]       packer_spare_count;
@@ -204,6 +216,13 @@ module ats_fi_top
       .stat_spare_count      (packer_spare_count)
   );
 
+  // Place the multicast stops at their full-size index
+  always_comb begin
+    fi_host_stop = '0;
+    fi_host_stop[NUM_FI*NUM_CLASSES-1:0] = bm_host_stop[NUM_FI*NUM_CLASSES-1:0];
+    fi_host_stop[NUM_UNICAST_VOQS+:NUM_CLASSES] = bm_host_stop[NUM_FI*NUM_CLASSES+:NUM_CLASSES];
+  end
+
   ats_fi_voq_bm #(
       .NUM_FI    (NUM_FI),
       .VOQ_CELLS (VOQ_CELLS),
@@ -226,6 +245,7 @@ module ats_fi_top
       .bm_packer_pool_count  (bm_packer_pool_count),
       .bm_packer_queue_over  (bm_packer_queue_over),
       .bm_packer_class_over  (bm_packer_class_over),
+      .bm_host_stop          (bm_host_stop),
       .bm_sched_seg_valid    (bm_sched_seg_valid),
       .bm_sched_seg          (bm_sched_seg),
       .sched_bm_deq_valid    (sched_bm_deq_valid),
@@ -344,6 +364,8 @@ module ats_fi_top
   ctrl_entry_t [NUM_PLANES-1:0]       hub_link_entry;
   logic [NUM_PLANES-1:0]              link_rx_beat_valid;
   cell_beat_t [NUM_PLANES-1:0]        link_rx_beat;
+  logic [NUM_PLANES-1:0]              link_rx_cell_good;
+  logic [NUM_PLANES-1:0]              link_up;
   logic [NUM_PLANES-1:0]              link_rx_entry_valid;
   ctrl_entry_t [NUM_PLANES-1:0]       link_rx_entry;
   peer_identity_t [NUM_PLANES-1:0]    link_peer;
@@ -352,6 +374,10 @@ module ats_fi_top
   link_local_t                        fi_tx_local;
 
   assign fi_tx_local = '{paused: egress_link_paused, reachable: '0, allow_total: '0};
+
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link_up
+    assign link_up[plane] = link_state[plane] == LINK_UP;
+  end
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link
     ats_link u_link (
@@ -371,6 +397,7 @@ module ats_fi_top
         .tx_local      (fi_tx_local),
         .rx_beat_valid (link_rx_beat_valid[plane]),
         .rx_beat       (link_rx_beat[plane]),
+        .rx_cell_good  (link_rx_cell_good[plane]),
         .rx_entry_valid(link_rx_entry_valid[plane]),
         .rx_entry      (link_rx_entry[plane]),
         .rx_local      (link_rx_local[plane]),
@@ -441,6 +468,7 @@ module ats_fi_top
   fi_egress_events_t                            egress_events;
   logic                                         credit_init_done;
   logic                                         credit_entry_dropped;
+  logic                                         credit_conservation_error;
   logic                                         credit_flush_ready;
 
   ats_fi_egress #(
@@ -454,6 +482,8 @@ module ats_fi_top
       .cfg                       (cfg),
       .link_egress_beat_valid    (link_rx_beat_valid),
       .link_egress_beat          (link_rx_beat),
+      .link_egress_cell_good     (link_rx_cell_good),
+      .link_egress_up            (link_up),
       .fi_host_tvalid            (fi_host_tvalid),
       .fi_host_tready            (fi_host_tready),
       .fi_host_tdata             (fi_host_tdata),
@@ -499,39 +529,70 @@ module ats_fi_top
       .flush_source              ('0),
       .flush_ready               (credit_flush_ready),
       .init_done                 (credit_init_done),
-      .entry_dropped             (credit_entry_dropped)
+      .entry_dropped             (credit_entry_dropped),
+      .conservation_error        (credit_conservation_error)
   );
 
   // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------
-  logic [NUM_PLANES-1:0] link_crc_error;
-  logic [NUM_PLANES-1:0] link_went_down;
-  logic [NUM_PLANES-1:0] link_entry_dropped;
-
   assign chip_init_done = bm_packer_init_done && packer_init_done && egress_init_done
                           && credit_init_done && csr_init_done;
 
+  // VOQ events; admission drops are not connected, the buffer manager has no such output
   always_comb begin
-    for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      link_crc_error[plane]     = link_events[plane].crc_error;
-      link_went_down[plane]     = link_events[plane].went_down;
-      link_entry_dropped[plane] = link_events[plane].entry_dropped;
+    voq_stat               = '0;
+    voq_stat.enqueue_valid = bm_sched_seg_valid;
+    voq_stat.enqueue_queue = csr_queue_index(bm_sched_seg.voq);
+    voq_stat.enqueue_cells = bm_sched_seg.cells;
+    voq_stat.dequeue_valid = bm_sched_deq_valid;
+    voq_stat.dequeue_queue = csr_queue_index(bm_sched_deq.voq);
+  end
+
+  // Host port events; the packer gives no drop reason yet
+  always_comb begin
+    for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+      host_stat[port]             = '0;
+      host_stat[port].in_beat     = host_fi_tvalid[port] && host_fi_tready[port];
+      host_stat[port].in_last     = host_fi_tlast[port];
+      host_stat[port].in_bytes    = keep_bytes(host_fi_tkeep[port]);
+      host_stat[port].out_beat    = fi_host_tvalid[port] && fi_host_tready[port];
+      host_stat[port].out_last    = fi_host_tlast[port];
+      host_stat[port].out_bytes   = keep_bytes(fi_host_tkeep[port]);
+      host_stat[port].out_class   = fi_host_tuser[port].traffic_class;
+      host_stat[port].drop        = packer_drop[port];
+      host_stat[port].drop_reason = DROP_UNSPECIFIED;
     end
   end
 
-  assign count_pkt_drop   = |packer_drop;
-  assign count_entry_drop = (|link_entry_dropped) || (|entry_rx_overflow) || entry_tx_no_plane
-                            || credit_entry_dropped || sched_grant_dropped;
-  assign err_event        = {
-    1'b0,
-    1'b0,
-    egress_events.loss_declared,
-    count_entry_drop,
-    |link_crc_error,
-    |link_went_down,
-    count_pkt_drop
-  };
+  // Class events; the egress gives no class with its cell, discard, loss and
+  // multicast drop pulses yet, so only pause is connected
+  always_comb begin
+    class_stat        = '0;
+    class_stat.paused = egress_link_paused;
+  end
+
+  always_comb begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      plane_stat[plane].entry_overflow = entry_rx_overflow[plane];
+    end
+  end
+
+  assign chip_stat = '{
+          entry_no_plane: entry_tx_no_plane,
+          credit_entry_dropped: credit_entry_dropped,
+          grant_dropped: sched_grant_dropped
+      };
+
+  // Error events; quiet drop, CRC limit and the plane queue bound have no
+  // unit output yet and are not connected
+  always_comb begin
+    error_events                    = '0;
+    error_events.credit_violation   = credit_conservation_error;
+    error_events.loss_declared      = egress_events.loss_declared;
+    error_events.reassembly_timeout = egress_events.mcast_timeout;
+    error_events.mcast_room_drop    = egress_events.mcast_dropped;
+  end
 
   // Statistics not yet mapped to registers
   logic unused_stats;

@@ -44,13 +44,18 @@ module ats_fi_voq_sched_engine
     input  logic [     SEG_LEN_WIDTH-1:0]                    open_read_cells,
     input  logic                                             touch_valid,
     input  logic [       QUEUE_WIDTH-1:0]                    touch_voq,
-    output logic                                             take_valid,
-    output logic [       QUEUE_WIDTH-1:0]                    take_voq,
+    input  logic                                             touch_next_valid,
+    input  logic [       QUEUE_WIDTH-1:0]                    touch_next_voq,
+    output logic                                             take_ahead_valid,
+    output logic [       QUEUE_WIDTH-1:0]                    take_ahead_voq,
     // Credit balances
     output logic [     UNICAST_WIDTH-1:0]                    balance_read_voq,
     input  logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read,
+    input  logic                                             balance_pending,
     output logic                                             adjust_valid,
     output logic [     UNICAST_WIDTH-1:0]                    adjust_voq,
+    output logic [     UNICAST_WIDTH-1:0]                    adjust_ahead_voq,
+    output logic                                             adjust_ahead_valid,
     output logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_add,
     output logic [CREDIT_COUNT_WIDTH-1:0]                    adjust_sub,
     // Multicast head segments
@@ -77,8 +82,8 @@ module ats_fi_voq_sched_engine
     output logic [CREDIT_COUNT_WIDTH-1:0]                    report_ret_total,
     output logic [       NUM_UNICAST-1:0]                    report_valid,
     // Returns in flight hold the issue of their VOQ
-    output logic [                   3:0]                    hold_valid,
-    output logic [                   3:0][UNICAST_WIDTH-1:0] hold_voq
+    output logic [                   4:0]                    hold_valid,
+    output logic [                   4:0][UNICAST_WIDTH-1:0] hold_voq
 );
 
   localparam int CNT = CREDIT_COUNT_WIDTH;
@@ -131,6 +136,7 @@ module ats_fi_voq_sched_engine
   logic [        UNICAST_WIDTH-1:0] grant_head_voq;
   logic [                  CNT-1:0] grant_head_total;
   op_t                              op0;
+  op_t                              op0_q;
   op_t                              op1_q;
   op_t                              op2_q;
   op_t                              op3_q;
@@ -160,9 +166,12 @@ module ats_fi_voq_sched_engine
   assign grant_dropped = grant_valid && !grant_in_ready;
   assign {grant_head_voq, grant_head_total} = grant_out_data;
 
-  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq);
-    return (op1_q.valid && op1_q.voq == voq) || (op2_q.valid && op2_q.voq == voq) ||
-        (op3_q.valid && op3_q.voq == voq) || (op4_q.valid && op4_q.voq == voq);
+  // Compare a VOQ against every operation in the pipeline
+  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq, input op_t [4:0] ops);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < 5; i++) hit = hit || (ops[i].valid && ops[i].voq == voq);
+    return hit;
   endfunction
 
   // One operation per cycle, never on a VOQ already in the pipeline. Grants
@@ -172,10 +181,12 @@ module ats_fi_voq_sched_engine
   logic return_ready;
   logic want_ready;
   logic service_turn_q;
+  op_t [4:0] in_pipe;
 
-  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq));
-  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq));
-  assign want_ready   = want_pick_valid && !busy(want_pick_voq);
+  assign in_pipe      = {op4_q, op3_q, op2_q, op1_q, op0_q};
+  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq), in_pipe);
+  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq), in_pipe);
+  assign want_ready   = want_pick_valid && !busy(want_pick_voq, in_pipe);
 
   always_comb begin
     op0            = '0;
@@ -208,6 +219,9 @@ module ats_fi_voq_sched_engine
 
   // State and tail reads
   logic [NUM_QUEUES-1:0] state_valid_q;
+  logic commit_valid_q;
+  logic [QUEUE_WIDTH-1:0] commit_voq_q;
+  logic [(1<<QUEUE_WIDTH)-1:0] state_valid_padded;
   logic [STATE_WIDTH-1:0] state_rdata;
   logic state_write;
   state_t state_next;
@@ -217,25 +231,29 @@ module ats_fi_voq_sched_engine
       .DEPTH     (NUM_QUEUES)
   ) u_state (
       .clk    (clk),
-      .rd_en  (op0.valid),
-      .rd_addr(op0.voq),
+      .rd_en  (op0_q.valid),
+      .rd_addr(op0_q.voq),
       .rd_data(state_rdata),
       .wr_en  (state_write),
       .wr_addr(op4_q.voq),
       .wr_data(state_next)
   );
 
-  assign tail_read_valid = op0.valid;
-  assign tail_read_voq   = op0.voq;
+  // Register the choice ahead of the reads, which fan out to wide tables
+  assign tail_read_valid = op0_q.valid;
+  assign balance_read_voq = op1_q.voq[UNICAST_WIDTH-1:0];
+  assign tail_read_voq = op0_q.voq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      op0_q <= '0;
       op1_q <= '0;
       op2_q <= '0;
       op3_q <= '0;
       op4_q <= '0;
     end else begin
-      op1_q <= op0;
+      op0_q <= op0;
+      op1_q <= op0_q;
       op2_q <= op1_q;
       op3_q <= op2_q;
       op4_q <= op3_q;
@@ -249,9 +267,12 @@ module ats_fi_voq_sched_engine
   state_t state1;
   logic   touched1;
 
+  // Pad the flags to the index range, so a read can never pass their end
+  assign state_valid_padded = (1 << QUEUE_WIDTH)'(state_valid_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_known_q <= 1'b0;
-    else state_known_q <= state_valid_q[op0.voq];
+    else state_known_q <= state_valid_padded[op0_q.voq];
   end
 
   // A queue never written starts empty on its own sentinel node
@@ -264,17 +285,37 @@ module ats_fi_voq_sched_engine
   assign node_read_addr = state1.cur;
   assign touched1 = touch_valid && (touch_voq == op1_q.voq);
 
-  state_t                  state2_q;
-  logic                    listed2_q;
-  logic   [NODE_WIDTH-1:0] tail2_q;
-  logic                    touched2_q;
+  state_t                           state2_q;
+  logic   [STEP_SLOTS-1:0][CNT-1:0] gap2_q;
+  logic                             grant_ok2_q;
+  logic   [       CNT-1:0]          grant_gap2_q;
+  logic   [       CNT-1:0]          outstanding2_q;
+  logic   [       CNT-1:0]          grant_gap1;
+  logic                             grant_ok1;
+
+  // Take a grant total only if it is ahead of G and not ahead of R. The check
+  // is made as soon as the state is read.
+  assign grant_gap1 = op1_q.grant - state1.grant_total;
+  assign grant_ok1 = (op1_q.kind == OP_GRANT) && count_ahead(
+      op1_q.grant, state1.grant_total
+  ) && !count_ahead(
+      op1_q.grant, state1.req_total
+  );
+  logic                  listed2_q;
+  logic [NODE_WIDTH-1:0] tail2_q;
+  logic                  touched2_q;
 
   always_ff @(posedge clk) begin
     if (op1_q.valid) begin
-      state2_q   <= state1;
-      listed2_q  <= (tail_read_node != state1.cur);
-      tail2_q    <= tail_read_node;
-      touched2_q <= touched1;
+      state2_q <= state1;
+      for (int i = 0; i < STEP_SLOTS; i++) gap2_q[i] <= state1.ends[i] - state1.grant_total;
+      grant_ok2_q <= grant_ok1;
+      grant_gap2_q <= grant_gap1;
+      outstanding2_q <= grant_ok1 ? state1.req_total - op1_q.grant :
+          state1.req_total - state1.grant_total;
+      listed2_q <= (tail_read_node != state1.cur);
+      tail2_q <= tail_read_node;
+      touched2_q <= touched1 || (touch_next_valid && touch_next_voq == op1_q.voq);
     end
   end
 
@@ -283,48 +324,63 @@ module ats_fi_voq_sched_engine
   // ---------------------------------------------------------------------------
   logic [       CNT-1:0]          grant_new;
   logic [       CNT-1:0]          delta;
-  logic [       CNT-1:0]          consumed;
   logic [STEP_SLOTS-1:0]          end_done;
   logic [STEP_SLOTS-1:0]          end_above;
   logic [STEP_SLOTS-1:0]          end_fits;
   logic [STEP_SLOTS-1:0][CNT-1:0] end_back;
+  logic [STEP_SLOTS-1:0][CNT-1:0] front_after;
+  logic [STEP_SLOTS-1:0][CNT-1:0] ret_after;
   logic                           grant_ok;
   logic                           touched2;
 
-  assign balance_read_voq = op2_q.voq[UNICAST_WIDTH-1:0];
+
   assign open_read_voq = op2_q.voq;
-  assign touched2 = touched2_q || (touch_valid && touch_voq == op2_q.voq);
+  // Segments are matched a cycle ahead, from the one arriving at the intake
+  assign touched2 = touched2_q;
 
-  // Take a grant total only if it is ahead and within the request
-  assign grant_ok = (op2_q.kind == OP_GRANT) && count_ahead(
-      op2_q.grant, state2_q.grant_total
-  ) && !count_ahead(
-      op2_q.grant, state2_q.req_total
-  );
+  // Grant checked in the last stage
+  assign grant_ok = grant_ok2_q;
   assign grant_new = grant_ok ? op2_q.grant : state2_q.grant_total;
-  assign delta = grant_new - state2_q.grant_total;
+  assign delta = grant_ok2_q ? grant_gap2_q : '0;
 
-  // Credit used or returned so far, against the old grant total
-  assign consumed = state2_q.grant_total - balance_read;
+  // A step end is used when it is not ahead of the credit used, G less the
+  // balance. Its distance from G is taken a stage early.
+  function automatic logic ahead_of_zero(input logic [CNT-1:0] distance);
+    return (distance != '0) && !distance[CNT-1];
+  endfunction
 
+  // Count the used steps here, to keep the pop shift in the next stage short
+  logic [SLOT_WIDTH-1:0] done_count;
+
+  always_comb begin
+    done_count = '0;
+    for (int i = 0; i < STEP_SLOTS; i++) done_count = done_count + SLOT_WIDTH'(end_done[i]);
+  end
+
+  // Step ends used, above the new G, and within a return's reach
   always_comb begin
     for (int i = 0; i < STEP_SLOTS; i++) begin
       logic present;
-      present      = (SLOT_WIDTH'(i) < state2_q.end_count);
-      end_done[i]  = present && !count_ahead(state2_q.ends[i], consumed);
-      end_above[i] = present && count_ahead(state2_q.ends[i], grant_new);
-      end_back[i]  = state2_q.grant_total - state2_q.ends[i];
-      end_fits[i]  = present && (end_back[i] <= request_window);
+      present        = (SLOT_WIDTH'(i) < state2_q.end_count);
+      end_done[i]    = present && !ahead_of_zero(gap2_q[i] + balance_read - CNT'(balance_pending));
+      end_above[i]   = present && count_ahead(state2_q.ends[i], grant_new);
+      end_back[i]    = state2_q.grant_total - state2_q.ends[i];
+      end_fits[i]    = present && (end_back[i] <= request_window);
+      front_after[i] = state2_q.front + end_back[i];
+      ret_after[i]   = state2_q.ret_total + end_back[i];
     end
   end
 
   state_t                              state3_q;
   logic   [          CNT-1:0]          grant_new3_q;
   logic   [          CNT-1:0]          delta3_q;
-  logic   [   STEP_SLOTS-1:0]          end_done3_q;
+  logic   [   SLOT_WIDTH-1:0]          pops3_q;
+  logic   [   SLOT_WIDTH-1:0]          kept3_q;
   logic   [   STEP_SLOTS-1:0]          end_above3_q;
   logic   [   STEP_SLOTS-1:0]          end_fits3_q;
   logic   [   STEP_SLOTS-1:0][CNT-1:0] end_back3_q;
+  logic   [   STEP_SLOTS-1:0][CNT-1:0] front_after3_q;
+  logic   [   STEP_SLOTS-1:0][CNT-1:0] ret_after3_q;
   logic                                listed3_q;
   logic   [   NODE_WIDTH-1:0]          tail3_q;
   logic   [   NODE_WIDTH-1:0]          next3_q;
@@ -341,19 +397,22 @@ module ats_fi_voq_sched_engine
       state3_q       <= state2_q;
       grant_new3_q   <= grant_new;
       delta3_q       <= delta;
-      end_done3_q    <= end_done;
+      pops3_q        <= done_count;
+      kept3_q        <= state2_q.end_count - done_count;
       end_above3_q   <= end_above;
       end_fits3_q    <= end_fits;
       end_back3_q    <= end_back;
+      front_after3_q <= front_after;
+      ret_after3_q   <= ret_after;
       listed3_q      <= listed2_q;
       tail3_q        <= tail2_q;
       next3_q        <= node_read_next;
       node_cells3_q  <= node_read_cells;
       node_group3_q  <= node_read_group;
       open3_q        <= open_read_cells;
-      touched3_q     <= touched2;
+      touched3_q     <= touched2 || (touch_next_valid && touch_next_voq == op2_q.voq);
       head_valid3_q  <= head_valid[op2_q.voq[CLASS_WIDTH-1:0]];
-      outstanding3_q <= state2_q.req_total - grant_new;
+      outstanding3_q <= outstanding2_q;
       used3_q        <= used[op2_q.voq[UNICAST_WIDTH-1:0]];
     end
   end
@@ -369,6 +428,10 @@ module ats_fi_voq_sched_engine
   logic         [STEP_SLOTS-1:0]          above_left;
   logic         [STEP_SLOTS-1:0]          fits_left;
   logic         [STEP_SLOTS-1:0][CNT-1:0] back_left;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] front_left;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] ret_left;
+  logic         [       CNT-1:0]          front_returned;
+  logic         [       CNT-1:0]          ret_returned;
   logic                                   do_return;
   logic         [       CNT-1:0]          returned;
   logic         [SLOT_WIDTH-1:0]          return_kept;
@@ -382,16 +445,17 @@ module ats_fi_voq_sched_engine
   logic                                   more;
 
   assign unicast3 = (int'(op3_q.voq) < NUM_UNICAST);
-  assign touched3 = touched3_q || (touch_valid && touch_voq == op3_q.voq);
+  assign touched3 = touched3_q;
 
   always_comb begin
-    pops = '0;
-    for (int i = 0; i < STEP_SLOTS; i++) pops = pops + SLOT_WIDTH'(end_done3_q[i]);
-    kept = state3_q.end_count - pops;
+    pops = pops3_q;
+    kept = kept3_q;
     ends_left = '0;
     above_left = '0;
     fits_left = '0;
     back_left = '0;
+    front_left = '0;
+    ret_left = '0;
     for (int i = 0; i < STEP_SLOTS; i++) begin
       for (int j = 0; j < STEP_SLOTS; j++) begin
         if (SLOT_WIDTH'(j) == SLOT_WIDTH'(i) + pops) begin
@@ -399,6 +463,8 @@ module ats_fi_voq_sched_engine
           above_left[i] = end_above3_q[j];
           fits_left[i]  = end_fits3_q[j];
           back_left[i]  = end_back3_q[j];
+          front_left[i] = front_after3_q[j];
+          ret_left[i]   = ret_after3_q[j];
         end
       end
     end
@@ -406,18 +472,24 @@ module ats_fi_voq_sched_engine
 
   // A return gives back whole steps past the one in use, no more than the
   // request window at once, and only when every requested step is granted.
+  // The front and returned total after each possible return are summed a
+  // stage early.
   // A grant or an issue since the sweep queued the return cancels it.
   always_comb begin
-    do_return   = 1'b0;
-    returned    = '0;
-    return_kept = kept;
+    do_return      = 1'b0;
+    returned       = '0;
+    front_returned = '0;
+    ret_returned   = '0;
+    return_kept    = kept;
     if (op3_q.kind == OP_RETURN && unicast3 && !used3_q &&
         state3_q.req_total == state3_q.grant_total && kept > SLOT_WIDTH'(1)) begin
       for (int i = STEP_SLOTS - 2; i >= 0; i--) begin
         if (SLOT_WIDTH'(i) < kept - 1'b1 && fits_left[i]) begin
-          do_return   = 1'b1;
-          returned    = back_left[i];
-          return_kept = SLOT_WIDTH'(i + 1);
+          do_return      = 1'b1;
+          returned       = back_left[i];
+          front_returned = front_left[i];
+          ret_returned   = ret_left[i];
+          return_kept    = SLOT_WIDTH'(i + 1);
         end
       end
     end
@@ -449,14 +521,14 @@ module ats_fi_voq_sched_engine
     decided.grant_total = grant_new3_q;
     decided.ends = ends_left;
     decided.end_count = kept;
+    // The returned cells are added to the kept ends at commit
     if (do_return) begin
       for (int i = 0; i < STEP_SLOTS; i++) begin
-        if (SLOT_WIDTH'(i) < return_kept) decided.ends[i] = ends_left[i] + returned;
-        else decided.ends[i] = '0;
+        if (SLOT_WIDTH'(i) >= return_kept) decided.ends[i] = '0;
       end
       decided.end_count = return_kept;
-      decided.front     = state3_q.front + returned;
-      decided.ret_total = state3_q.ret_total + returned;
+      decided.front     = front_returned;
+      decided.ret_total = ret_returned;
     end
     if (do_request) begin
       decided.req_total = state3_q.req_total + step;
@@ -489,7 +561,6 @@ module ats_fi_voq_sched_engine
   state_t                     state4_q;
   logic                       do_return4_q;
   logic                       do_load4_q;
-  logic                       open_step4_q;
   logic                       list_step4_q;
   logic   [          CNT-1:0] delta4_q;
   logic   [          CNT-1:0] returned4_q;
@@ -506,7 +577,6 @@ module ats_fi_voq_sched_engine
       state4_q      <= decided;
       do_return4_q  <= do_return;
       do_load4_q    <= do_load;
-      open_step4_q  <= do_request && source == STEP_OPEN;
       list_step4_q  <= (do_request && source == STEP_LIST) || do_load;
       delta4_q      <= delta3_q;
       returned4_q   <= returned;
@@ -520,22 +590,31 @@ module ats_fi_voq_sched_engine
     end
   end
 
-  // The open step is taken in this cycle. Its size is the one read two
-  // cycles ago, because a merge since then cancelled the take.
-  assign state_next = state4_q;
+  // Add the returned cells to the kept ends
+  always_comb begin
+    state_next = state4_q;
+    if (do_return4_q) begin
+      for (int i = 0; i < STEP_SLOTS; i++) begin
+        if (SLOT_WIDTH'(i) < state4_q.end_count)
+          state_next.ends[i] = state4_q.ends[i] + returned4_q;
+      end
+    end
+  end
 
   logic unicast4;
   assign unicast4 = (int'(op4_q.voq) < NUM_UNICAST);
 
   assign state_write = op4_q.valid;
-  assign take_valid = op4_q.valid && open_step4_q;
-  assign take_voq = op4_q.voq;
+  assign take_ahead_valid = op3_q.valid && do_request && source == STEP_OPEN;
+  assign take_ahead_voq = op3_q.voq;
 
   assign free_push_valid = op4_q.valid && list_step4_q;
   assign free_push_node = freed4_q;
 
   assign adjust_valid = op4_q.valid && (delta4_q != '0 || do_return4_q);
   assign adjust_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign adjust_ahead_voq = op3_q.voq[UNICAST_WIDTH-1:0];
+  assign adjust_ahead_valid = op3_q.valid;
   assign adjust_add = delta4_q;
   assign adjust_sub = do_return4_q ? returned4_q : '0;
 
@@ -545,40 +624,63 @@ module ats_fi_voq_sched_engine
   assign head_load_group = load_group4_q;
 
   assign want_set_valid = op4_q.valid && more4_q;
-  assign want_set_voq = op4_q.voq;
+  assign want_set_voq = commit_voq_q;
   assign used_set_valid = op4_q.valid && (delta4_q != '0);
 
   // A request refused only for want of step slots waits for cells to issue
   assign blocked_valid = op4_q.valid && unicast4 && op4_q.kind != OP_RETURN;
   assign blocked = blocked4_q;
-  assign used_set_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign used_set_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   assign request_changed_valid = op4_q.valid && unicast4 && changed4_q;
   assign status_changed_valid = op4_q.valid && unicast4 && do_return4_q;
-  assign changed_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign changed_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   assign report_write_valid = op4_q.valid && unicast4;
-  assign report_write_voq = op4_q.voq[UNICAST_WIDTH-1:0];
+  assign report_write_voq = commit_voq_q[UNICAST_WIDTH-1:0];
   assign report_req_total = state_next.req_total;
   assign report_seg_end = seg_end4_q;
   assign report_ret_total = state4_q.ret_total;
   assign report_valid = state_valid_q[NUM_UNICAST-1:0];
 
+  // Keep a copy of the committing queue's number for the flag decoders, so the
+  // operation registers that the pipeline compares stay lightly loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_valid_q <= 1'b0;
+    else commit_valid_q <= op3_q.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (op3_q.valid) commit_voq_q <= op3_q.voq;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_valid_q <= '0;
-    else if (state_write) state_valid_q[op4_q.voq] <= 1'b1;
+    else if (commit_valid_q) state_valid_q[commit_voq_q] <= 1'b1;
   end
 
   // Returns in flight
-  always_comb begin
-    hold_valid[0] = op1_q.valid && op1_q.kind == OP_RETURN;
-    hold_valid[1] = op2_q.valid && op2_q.kind == OP_RETURN;
-    hold_valid[2] = op3_q.valid && op3_q.kind == OP_RETURN;
-    hold_valid[3] = op4_q.valid && op4_q.kind == OP_RETURN;
-    hold_voq[0]   = op1_q.voq[UNICAST_WIDTH-1:0];
-    hold_voq[1]   = op2_q.voq[UNICAST_WIDTH-1:0];
-    hold_voq[2]   = op3_q.voq[UNICAST_WIDTH-1:0];
-    hold_voq[3]   = op4_q.voq[UNICAST_WIDTH-1:0];
+  // Keep the returns in a pipeline of their own, so the issue's compare does
+  // not load the operation registers, which fan out widely
+  logic [4:0]                    return_valid_q;
+  logic [4:0][UNICAST_WIDTH-1:0] return_voq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= '0;
+    end else begin
+      return_valid_q <= {return_valid_q[3:0], op0.valid && op0.kind == OP_RETURN};
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (op0.valid && op0.kind == OP_RETURN) return_voq_q[0] <= op0.voq[UNICAST_WIDTH-1:0];
+    for (int i = 1; i < 5; i++) begin
+      if (return_valid_q[i-1]) return_voq_q[i] <= return_voq_q[i-1];
+    end
+  end
+
+  assign hold_valid = return_valid_q;
+  assign hold_voq   = return_voq_q;
 
 endmodule

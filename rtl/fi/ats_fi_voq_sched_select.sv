@@ -53,6 +53,7 @@ module ats_fi_voq_sched_select
   logic                                                           wrr_valid;
   logic [                 CLASS_WIDTH-1:0]                        chosen;
   logic                                                           fire;
+  logic                                                           refund_q;
 
   // Eligible members: credit and plane room for unicast, allowance for
   // multicast
@@ -108,11 +109,13 @@ module ats_fi_voq_sched_select
     logic [GROUP_WIDTH_BITS-1:0] wrap_group;
 
     logic [GROUP_WIDTH_BITS+3:0] pointer_wide;
+    logic [(1<<GROUP_WIDTH_BITS)*GROUP-1:0] elig_padded;
 
     assign pointer_wide = (GROUP_WIDTH_BITS + 4)'(pointer_q[c]);
     assign home = pointer_wide[GROUP_WIDTH_BITS+3:4];
     assign home_low = pointer_wide[3:0];
-    assign home_bits = elig1_q[c][home*GROUP+:GROUP];
+    assign elig_padded = ((1 << GROUP_WIDTH_BITS) * GROUP)'(elig1_q[c]);
+    assign home_bits = elig_padded[home*GROUP+:GROUP];
 
     always_comb begin
       for (int i = 0; i < GROUP; i++) after[i] = home_bits[i] && (4'(i) > home_low);
@@ -139,6 +142,12 @@ module ats_fi_voq_sched_select
   end
 
   // Rate limit: the healthy planes drain one cell each per eight data slots
+  // Return a failed check's token a cycle later, since the check ends late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refund_q <= 1'b0;
+    else refund_q <= refund;
+  end
+
   assign refill   = frame.data_slot && (frame.data_slot_index[2:0] == 3'd0);
   assign may_pick = frame.data_slot && (refill ? (planes_up != '0) : (tokens_q != '0));
 
@@ -147,7 +156,7 @@ module ats_fi_voq_sched_select
       tokens_q <= '0;
     end else begin
       logic [TOKEN_WIDTH:0] next;
-      next = refill ? {1'b0, planes_up} : {1'b0, tokens_q} + (TOKEN_WIDTH + 1)'(refund);
+      next = refill ? {1'b0, planes_up} : {1'b0, tokens_q} + (TOKEN_WIDTH + 1)'(refund_q);
       if (next > {1'b0, planes_up}) next = {1'b0, planes_up};
       if (fire) next = next - 1'b1;
       tokens_q <= TOKEN_WIDTH'(next);

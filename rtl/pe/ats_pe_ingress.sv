@@ -20,13 +20,17 @@ module ats_pe_ingress
     // route table access
     input  logic                                              table_req_valid,
     input  table_req_t                                        table_req,
+    input  logic             [             31:0]              table_wdata_hi,
     output logic                                              table_req_ready,
     output logic                                              table_rsp_valid,
     output table_rsp_t                                        table_rsp,
+    output logic             [             31:0]              table_rdata_hi,
+    output logic                                              table_init_done,
     // cell writes into the shared buffer
     output logic             [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
     output pe_cell_desc_t    [NUM_LINKS-1:0]                  ingress_buffer_start,
     output logic             [NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
+    output logic             [NUM_LINKS-1:0]                  ingress_buffer_good,
     input  logic             [NUM_LINKS-1:0]                  buffer_ingress_full_drop,
     // cells from the shared buffer to each output link
     input  logic             [NUM_LINKS-1:0]                  buffer_link_beat_valid,
@@ -49,6 +53,7 @@ module ats_pe_ingress
 
   logic [NUM_LINKS-1:0] rx_beat_valid;
   cell_beat_t [NUM_LINKS-1:0] rx_beat;
+  logic [NUM_LINKS-1:0] link_rx_cell_good;
   logic [NUM_LINKS-1:0] rx_entry_valid;
   ctrl_entry_t [NUM_LINKS-1:0] rx_entry;
   logic [NUM_LINKS-1:0] tx_entry_valid;
@@ -57,18 +62,63 @@ module ats_pe_ingress
   logic [NUM_LINKS-1:0] entry_route_drop;
   logic [NUM_LINKS-1:0] entry_overflow_drop;
 
+  logic route_req_valid;
+  logic route_req_ready;
+  logic route_rsp_valid;
+  table_rsp_t route_rsp;
+  logic group_req_valid;
+  logic group_req_ready;
+  logic group_rsp_valid;
+  table_rsp_t group_rsp;
+  logic [31:0] group_rdata_hi;
+  logic group_lookup_ready;
+  logic group_lookup_rsp_valid;
+  logic [MAX_FI-1:0] group_lookup_mask;
+
+  // Steer table requests; every other table id goes to the route table, which reads it as zero
+  assign group_req_valid = table_req_valid && (table_req.table_id == TABLE_GROUP);
+  assign route_req_valid = table_req_valid && (table_req.table_id != TABLE_GROUP);
+  assign table_req_ready = (table_req.table_id == TABLE_GROUP) ? group_req_ready : route_req_ready;
+  assign table_rsp_valid = route_rsp_valid || group_rsp_valid;
+  assign table_rsp.rdata = (route_rsp_valid ? route_rsp.rdata : '0) |
+      (group_rsp_valid ? group_rsp.rdata : '0);
+  assign table_rdata_hi = group_rsp_valid ? group_rdata_hi : '0;
+
   ats_pe_route_table #(
       .NUM_LINKS(NUM_LINKS)
   ) u_route_table (
       .clk            (clk),
       .rst_n          (rst_n),
-      .table_req_valid(table_req_valid),
+      .table_req_valid(route_req_valid),
       .table_req      (table_req),
-      .table_req_ready(table_req_ready),
-      .table_rsp_valid(table_rsp_valid),
-      .table_rsp      (table_rsp),
+      .table_req_ready(route_req_ready),
+      .table_rsp_valid(route_rsp_valid),
+      .table_rsp      (route_rsp),
       .route_table    (route_table)
   );
+
+  // Multicast cells are still dropped by the header check, so nothing looks
+  // up the group table yet
+  ats_pe_group_table u_group_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_req_valid (group_req_valid),
+      .table_req       (table_req),
+      .table_wdata_hi  (table_wdata_hi),
+      .table_req_ready (group_req_ready),
+      .table_rsp_valid (group_rsp_valid),
+      .table_rsp       (group_rsp),
+      .table_rdata_hi  (group_rdata_hi),
+      .lookup_valid    (1'b0),
+      .lookup_group    ('0),
+      .lookup_ready    (group_lookup_ready),
+      .lookup_rsp_valid(group_lookup_rsp_valid),
+      .lookup_mask     (group_lookup_mask),
+      .init_done       (table_init_done)
+  );
+
+  logic unused_lookup;
+  assign unused_lookup = ^{group_lookup_ready, group_lookup_rsp_valid, group_lookup_mask};
 
   // Reachability: a destination is reached while its routed output is up
   assign up_all = MAX_LINKS'(up);
@@ -129,6 +179,7 @@ module ats_pe_ingress
         .tx_local      (tx_local),
         .rx_beat_valid (rx_beat_valid[link]),
         .rx_beat       (rx_beat[link]),
+        .rx_cell_good  (link_rx_cell_good[link]),
         .rx_entry_valid(rx_entry_valid[link]),
         .rx_entry      (rx_entry[link]),
         .rx_local      (rx_local),
@@ -149,11 +200,13 @@ module ats_pe_ingress
         .frame                   (frame),
         .link_input_beat_valid   (rx_beat_valid[link]),
         .link_input_beat         (rx_beat[link]),
+        .link_input_cell_good    (link_rx_cell_good[link]),
         .route_input_table       (route_table),
         .link_input_up           (up),
         .input_buffer_start_valid(ingress_buffer_start_valid[link]),
         .input_buffer_start      (ingress_buffer_start[link]),
         .input_buffer_beat       (ingress_buffer_beat[link]),
+        .input_buffer_good       (ingress_buffer_good[link]),
         .input_cell_accepted     (input_events[link].cell_accepted),
         .input_header_drop       (input_events[link].header_drop),
         .input_down_drop         (input_events[link].down_drop),
