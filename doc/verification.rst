@@ -27,9 +27,9 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        ``EGRESS_CELLS`` 1,024) and four ``ats_pe_top`` (``NUM_LINKS`` 4,
        ``PE_CELLS`` 256). Plane link ``p`` of FI ``n`` reaches link ``n`` of
        PE ``p`` through a link model. ``tb_fabric8`` is the same at eight
-       planes. The FI's ``fi_host_stop`` output reaches the host models only
-       when ``ATS_FI_HOST_STOP`` is defined, for an FI that has it. Without
-       the define the hosts see every stop bit low.
+       planes. The FI's ``fi_host_stop`` output reaches the host models when
+       ``ATS_FI_HOST_STOP`` is defined, as ``dv/fabric/fabric.f`` does.
+       Without the define the hosts see every stop bit low.
    * - Host models
      - ``ats_fabric_bfm_pkg.sv``
      - An AXI4-Stream source per FI host port sends packets of a given size,
@@ -200,7 +200,10 @@ design stays listed with the reason as a known issue. The status column gives
 the result of the last run in Verilator. The tests from ``fabric_stop_honoured``
 on were last run on a build with the runner's Verilator options and 32
 output groups, started by hand because the runner's own build of the fabric
-took longer than its 30-minute limit on a loaded machine. Where a test is listed as a known
+took longer than its 30-minute limit on a loaded machine. That build was of
+the design before the shared buffer, the stop output and the cell CRC formed
+in the packer were merged, so none of these tests has yet been run against
+them. Where a test is listed as a known
 issue only because of an assertion inside the design or the ``ends`` field,
 the status also gives what the scoreboard saw when that run was repeated with
 assertion failures counted but not stopping the run.

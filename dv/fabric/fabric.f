@@ -1,3 +1,4 @@
++define+ATS_FI_HOST_STOP
 -f rtl/fi.f
 -f rtl/pe.f
 -f dv/checkers/checkers.f
