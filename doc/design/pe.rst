@@ -508,3 +508,8 @@ Not built yet
 * A test of ``ats_pe_top`` at 4 and 16 links with link models on every port.
 * ``rx_cell_good`` from the link: until the link gives it, the ingress ties it
   high.
+* Timing of the read choice. It is a chain over the read lanes. At 32 links
+  ``make synth`` misses the clock by 1,428.6 ps on this chain, and at 16
+  links it missed by 12.6 ps through the link's ready, which no longer
+  reaches it. The 16-link build has not been synthesized again since, and
+  the chain must be made parallel or pipelined for 32 and 64 links.
