@@ -45,10 +45,23 @@ module ats_top_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && pwrite |-> pstrb == 4'hF)
   else $error("apb: write with pstrb %h", $sampled(pstrb));
 
-  // Slave side: every access completes in its access phase
-  a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
-  else $error("apb: pready low in an access phase");
+  // Slave side: a write completes in its first access cycle, and a read in
+  // at most four (three wait states on a counter's low word)
+  int unsigned wait_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_cycles_q <= 0;
+    else if (psel && penable && !pready) wait_cycles_q <= wait_cycles_q + 1;
+    else wait_cycles_q <= 0;
+  end
+
+  a_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite |-> pready)
+  else $error("apb: pready low in a write access phase");
+
+  a_read_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> wait_cycles_q <= 3)
+  else $error("apb: read access longer than three wait states");
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
