@@ -45,23 +45,23 @@ module ats_top_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && pwrite |-> pstrb == 4'hF)
   else $error("apb: write with pstrb %h", $sampled(pstrb));
 
-  // Count wait states of the access under way
-  logic [1:0] wait_q;
+  // Slave side: a write completes in its first access cycle, and a read in
+  // at most four (three wait states on a counter's low word)
+  int unsigned wait_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q <= '0;
-    end else if (psel && penable) begin
-      wait_q <= pready ? 2'd0 : wait_q + 2'd1;
-    end
+    if (!rst_n) wait_cycles_q <= 0;
+    else if (psel && penable && !pready) wait_cycles_q <= wait_cycles_q + 1;
+    else wait_cycles_q <= 0;
   end
 
-  // Slave side: an access completes by its fourth access cycle, since a
-  // counter's low word is read with three wait states and every other
-  // access with none
-  a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && wait_q == 2'd3 |-> pready)
-  else $error("apb: pready low in the fourth access cycle");
+  a_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite |-> pready)
+  else $error("apb: pready low in a write access phase");
+
+  a_read_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> wait_cycles_q <= 3)
+  else $error("apb: read access longer than three wait states");
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
