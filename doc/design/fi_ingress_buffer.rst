@@ -156,7 +156,9 @@ any write at close.
 
 In a data slot each plane reads one beat of its cell, two columns, and the
 phase rule makes the eight beats different, so each column has at most one
-read per cycle. Every port writes at most one chunk per column per cycle, and
+read per cycle. Each plane keeps the column pair it reads as a one-hot copy of
+its beat count, so the read address reaches the columns through one AND-OR
+level over the planes and no beat decode. Every port writes at most one chunk per column per cycle, and
 ports own different banks, so in a column the read can meet at most one port,
 and ports never meet each other. The read always wins. A port's write that
 meets it waits in that port's two-entry queue for the column, and a port's
@@ -365,7 +367,8 @@ Checkers
    * - ``ats_fi_voq_bm_queues_chk``
      - no link written to a cell being dequeued, heads with cells left
    * - ``ats_fi_voq_bm_cellbuf_chk``
-     - one plane per column pair, a plane's reads eight slots apart
+     - one plane per column pair, a plane's reads eight slots apart, a
+       one-hot pair select that matches the beat
 
 Tests
 -----
@@ -426,6 +429,9 @@ product, were run against the listed test. These are deliberate test bugs.
    * - Column writes ignore the read's bank
      - ``fi_voq_bm_fullrate``
      - caught by ``ats_fi_voq_bm_column_chk``
+   * - Pair select shifted by two beats per data slot
+     - ``fi_voq_bm_random``
+     - caught by ``ats_fi_voq_bm_cellbuf_chk``
    * - No read forward from a column write queue
      - ``fi_voq_bm_forward``
      - caught by the testbench

@@ -77,10 +77,11 @@ bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(
 bind ats_fi_voq_bm_cellbuf ats_fi_voq_bm_cellbuf_chk #(
     .NUM_PLANES(NUM_PLANES)
 ) u_cellbuf_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .data_slot (data_slot),
-    .active    (active_q),
-    .beat      (beat_q),
-    .read_valid(read_valid)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .data_slot  (data_slot),
+    .active     (active_q),
+    .beat       (beat_q),
+    .pair_select(pair_select_q),
+    .read_valid (read_valid)
 );

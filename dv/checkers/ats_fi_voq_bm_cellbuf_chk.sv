@@ -3,12 +3,13 @@
 module ats_fi_voq_bm_cellbuf_chk #(
     parameter int NUM_PLANES = 8
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 data_slot,
-    input logic [               NUM_PLANES-1:0] active,
-    input logic [ats_pkg::BEAT_INDEX_WIDTH-1:0] beat      [NUM_PLANES],
-    input logic [               NUM_PLANES-1:0] read_valid
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               data_slot,
+    input logic [NUM_PLANES-1:0]                              active,
+    input logic [ats_pkg::BEAT_INDEX_WIDTH-1:0]               beat        [NUM_PLANES],
+    input logic [NUM_PLANES-1:0][ats_pkg::BEATS_PER_CELL-1:0] pair_select,
+    input logic [NUM_PLANES-1:0]                              read_valid
 );
 
   import ats_pkg::*;
@@ -39,6 +40,13 @@ module ats_fi_voq_bm_cellbuf_chk #(
         data_slot && read_valid[plane] && active[plane] |->
         beat[plane] == BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1))
     else $error("voq_bm cellbuf: plane %0d starts a read inside another", plane);
+
+    // Check that the one-hot pair select follows the beat
+    a_pair_select :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pair_select[plane] == (active[plane] ? BEATS_PER_CELL'(1) << beat[plane] : '0))
+    else $error("voq_bm cellbuf: plane %0d pair select %b at beat %0d", plane, pair_select[plane],
+                beat[plane]);
   end
 
 endmodule

@@ -31,22 +31,28 @@ module ats_fi_voq_bm_cellbuf #(
   logic [NUM_PLANES-1:0] active_q;
   logic [PTR_WIDTH-1:0] cell_q[NUM_PLANES];
   logic [BEAT_INDEX_WIDTH-1:0] beat_q[NUM_PLANES];
+  logic [NUM_PLANES-1:0][PAIRS-1:0] pair_select_q;
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : gen_plane_state
     logic start;
     assign start = data_slot && read_valid[plane];
 
+    // Keep the pair being read as a one-hot copy of the beat, because a
+    // decoded beat put the column forward compare past the clock
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        active_q[plane] <= 1'b0;
-        beat_q[plane]   <= '0;
+        active_q[plane]      <= 1'b0;
+        beat_q[plane]        <= '0;
+        pair_select_q[plane] <= '0;
       end else if (data_slot) begin
         if (start) begin
-          active_q[plane] <= 1'b1;
-          beat_q[plane]   <= '0;
+          active_q[plane]      <= 1'b1;
+          beat_q[plane]        <= '0;
+          pair_select_q[plane] <= PAIRS'(1);
         end else if (active_q[plane]) begin
-          active_q[plane] <= (beat_q[plane] != BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1));
-          beat_q[plane]   <= beat_q[plane] + 1'b1;
+          active_q[plane]      <= (beat_q[plane] != BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1));
+          beat_q[plane]        <= beat_q[plane] + 1'b1;
+          pair_select_q[plane] <= pair_select_q[plane] << 1;
         end
       end
     end
@@ -65,7 +71,7 @@ module ats_fi_voq_bm_cellbuf #(
       pair_read[pair] = 1'b0;
       pair_cell[pair] = '0;
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
-        if (active_q[plane] && beat_q[plane] == BEAT_INDEX_WIDTH'(pair)) begin
+        if (pair_select_q[plane][pair]) begin
           pair_read[pair] = data_slot;
           pair_cell[pair] = pair_cell[pair] | cell_q[plane];
         end
