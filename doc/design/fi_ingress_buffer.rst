@@ -487,7 +487,8 @@ Limits and what is not built
   (``VOQ_CELLS`` = 1,024 for the manager) with little margin. The packer's
   worst path runs from the input slice through admission into stage B
   (43 ps of slack), and the manager's is the loop of back-to-back dequeues
-  (8 ps).
+  (9 ps), ahead of the plane read address into the column forward compare
+  (14 ps).
 * The cell CRC raised the packer from about 29,000 to 43,000 um2, mostly in
   the chunk terms of stage C.
 * No formal proof has been written for either unit.
