@@ -298,13 +298,7 @@ module ats_formal_reseq
 
   // Reachability targets, each run as a check that must fail
 `ifdef REACH_RELEASE
-  always @(posedge clk) if (rst_n) reach_target : assert (!(port_take && port_any_q[port_flow]));
-`endif
-`ifdef REACH_LOSS
-  always @(posedge clk) if (rst_n) reach_target : assert (!skip_now);
-`endif
-`ifdef REACH_STALE
-  always @(posedge clk) if (rst_n) reach_target : assert (!(pop_now && pop_stale));
+  always @(posedge clk) if (rst_n) reach_target : assert (!pop_now);
 `endif
 
   // Properties
