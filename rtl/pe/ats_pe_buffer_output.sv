@@ -63,7 +63,7 @@ module ats_pe_buffer_output
   logic hist_cell_q[HISTORY];
 
   logic [CELLS-1:0][BEATS_PER_CELL-1:0] slot_valid_q;
-  logic [BEAT_WIDTH-1:0] slot_data_q[CELLS][BEATS_PER_CELL];
+  logic [BEAT_WIDTH-1:0] slot_data[CELLS][BEATS_PER_CELL];
 
   // Unload toward the link
   logic unload_active_q;
@@ -202,9 +202,14 @@ module ats_pe_buffer_output
         end
       end
 
+      // Keep each beat in a register of its own slot
+      logic [BEAT_WIDTH-1:0] data_q;
+
       always_ff @(posedge clk) begin
-        if (load) slot_data_q[entry][beat] <= lane_output_rdata[beat];
+        if (load) data_q <= lane_output_rdata[beat];
       end
+
+      assign slot_data[entry][beat] = data_q;
     end
   end
 
@@ -212,7 +217,7 @@ module ats_pe_buffer_output
   assign output_link_beat_valid = unload_start ? link_output_up : (unload_active_q && unload_send_q);
   assign output_link_beat.sop = (unload_beat == '0);
   assign output_link_beat.eop = (unload_beat == LAST_BEAT);
-  assign output_link_beat.data = slot_data_q[unload_cell][unload_beat];
+  assign output_link_beat.data = slot_data[unload_cell][unload_beat];
 
   assign output_cell_sent = unload_start && link_output_up;
   assign output_cell_discarded = unload_start && !link_output_up;
