@@ -24,6 +24,7 @@ DEFAULT_TIMEOUT = 300
 DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
+BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 
 # Verilator build options. Lint is a target of its own, so warnings are not
@@ -351,6 +352,15 @@ class Runner:
                     env.setdefault("CCACHE_DIR", str(self.out_dir / "ccache"))
                 remaining = max(1, self.build_timeout - int(time.monotonic() - start))
                 exit_code, timed_out = run_logged(make, self.root, log_path, remaining, env, append=True)
+                # Build once more without the compiler cache when the compiler
+                # refused a precompiled header. A cached header left by a build
+                # that was stopped midway was seen to be refused this way.
+                if exit_code != 0 and not timed_out and BAD_PCH.search(log_path.read_text(errors="replace")):
+                    for header in (directory / "obj").glob("*.gch"):
+                        header.unlink()
+                    env["CCACHE_DISABLE"] = "1"
+                    remaining = max(1, self.build_timeout - int(time.monotonic() - start))
+                    exit_code, timed_out = run_logged(make, self.root, log_path, remaining, env, append=True)
             seconds = time.monotonic() - start
             binary = directory / "obj" / "simv"
             if timed_out:
