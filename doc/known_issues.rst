@@ -15,28 +15,55 @@ Features not built
 
    * - Item
      - Reason or state
-   * - Multicast
-     - The PE drops multicast cells and advertises an allowance of zero. The
-       group table, replication by reference count, dynamic thresholds and the
-       multicast cap are not built. The FI multicast path sends one open
-       segment at a time and does not name multicast discards.
+   * - PE multicast datapath
+     - The group table is built and reached through the indirect table
+       access, but nothing looks it up yet. The allowance, the segment hold,
+       replication by reference count above one and the release of a segment
+       whose input link goes down are not built, so the PE drops multicast
+       cells and advertises an allowance of zero.
+   * - PE dynamic thresholds
+     - The per-output, per-class thresholds, the multicast cap and their
+       refusal counts are not built. ``ALPHA`` is a register only.
+   * - FI multicast limits
+     - Only one multicast segment can be open in the FI at a time, and
+       multicast cells discarded at a dead plane are not named to their
+       destination. A multicast drop for lack of egress room is counted but
+       raises no error bit.
    * - New session and restart
-     - No FI flushes a peer that was reset, and no unreachable source is
-       reclaimed. The credit scheduler has a flush port that nothing drives
-       yet. The flag bits of the addressed entries are sent as zero.
-   * - Loss declaration from discards
-     - The resequencer takes discard notes and ignores them, and the rule that
-       every healthy plane's list has moved past a number is not built. Loss
-       is declared by the timeout alone.
-   * - Statistics
-     - Only the link counters and the three chip drop counters exist. The per
-       VOQ and per class counters are not built.
-   * - ``make coverage`` and ``make pnr``
+     - Not built in any unit. The scheduler has no per-peer session state,
+       the flag bits of addressed entries are sent as zero, there is no quiet
+       time after reset, the credit scheduler's flush port is tied off, the
+       egress does not flush a restarted source, and no unreachable source is
+       reclaimed (review cases DR-2 and R2-3).
+   * - Shared VOQ buffer
+     - Cell ``c`` still belongs to host port ``c`` mod 4, so one port uses at
+       most a quarter of the buffer, and queue and class counts (and so the
+       host stop) leave out a port's open and pending cells. Unit test
+       ``fi_ingress_shared`` and fabric test ``fabric_voq_port_share`` fail.
+   * - Statistics events not connected
+     - The counters and error bits exist, but these event inputs are driven
+       by zero in the tops: VOQ admission drop, packer drop reason, egress
+       cells delivered, discards, losses and multicast drops per class, the
+       quiet drop, the CRC limit and the plane queue over its bound, and in
+       the PE every per-link, per-class and error event beyond the input and
+       output events.
+   * - Control refresh at full size
+     - The reset ``REFRESH`` of 256 is kept. At 64 FIs the VOQ scheduler
+       meets an interval of 12,288 cycles and the credit scheduler one of
+       1,024 (2,048 by construction), and ``fi_credit_refresh_full_256``
+       fails. The reset value and the timeouts derived from it are not yet
+       changed.
+   * - ``make pnr``
      - Not wired. A layout trial of the PE at 16 links did not finish macro
        placement in 20 minutes (``doc/design/timing.rst``).
+   * - ``make coverage``
+     - Wired, but run on the CSR tests only (95.2% of lines, 89.7% of
+       branches in ``ats_csr``). The whole suite has not been measured.
 
 Failing tests kept as known issues
 ----------------------------------
+
+Each is listed in its ``tests.txt`` with the same reason.
 
 .. list-table::
    :header-rows: 1
@@ -44,27 +71,67 @@ Failing tests kept as known issues
 
    * - Test
      - Reason
-   * - Fabric tests on ``tb_fabric`` and ``tb_fabric8``
-     - Listed in ``dv/fabric/tests.txt`` with their reasons. In the simulator
-       the unused chunks of a cell are unwritten buffer rows, so their value
-       and the cell CRC are unknown and the PE drops the cell.
-   * - ``fabric_reset_fi_alone``
-     - After one FI is reset alone the other flows stall, because the new
-       session is not built.
+   * - ``fabric_reset_fi_alone``, ``fabric_fi_double_reset``,
+       ``fabric_fi_power_off``
+     - The new session is not built, so flows stall after an FI is reset
+       and credit of a dead FI is never reclaimed.
    * - ``fabric_plane_drop_early``
      - A plane lost while the first packets of a flow are sprayed stops that
-       flow, because loss is declared by the timeout alone and only below the
-       reported next number.
-   * - ``fabric_mcast``, ``fabric_mcast_failed_plane``
-     - Multicast is not built.
+       flow until the loss timeout, and only below the reported next number.
+   * - ``fabric_pe_reset_in_restart``, ``fabric_plane_flap``
+     - When a link leaves UP, the PE link transmitter's entry input drops
+       valid before ready, which the link checker (``a_valid_held``) flags.
+   * - ``fabric_mcast``, ``fabric_mcast_failed_plane``,
+       ``fabric_mcast_groups``, ``fabric_mcast_fi_off``,
+       ``fabric_mcast_egress_stall``, ``fabric_mcast_slow_member``,
+       ``fabric_mcast_plane_fail``, ``fabric_statistics``
+     - The PE multicast datapath is not built, so no multicast copy arrives.
+       In ``fabric_statistics`` every link and drop counter matched the
+       model.
+   * - ``fabric_stop_honoured``
+     - Measured before the stop output reached the top: the idle flow kept
+       0.42 of its rate. With the stop built, it still shares the split
+       buffer, and it has not been run since.
+   * - ``fabric_voq_port_share``, ``fi_ingress_shared``
+     - The VOQ buffer is still split among the host ports.
+   * - ``fabric_random_unicast_8planes``
+     - The Verilator build of the eight-plane fabric takes longer than the
+       runner's 30-minute build limit.
+   * - ``fi_reseq_all_wide``
+     - The delivery bound check (``a_progress``) fails: a loss declared by
+       the sweep is held back while the sweep's skip register stays full, so
+       a flow waited 745 cycles against a bound of 744.
+   * - ``fi_credit_refresh_full_256``
+     - The credit scheduler needs 704 cycles to resend every grant at 64 FIs.
 
-Targets not measured
---------------------
+Targets
+-------
 
-The throughput (97%), fairness (within 2% at 1:1:2:4) and isolation (99% and
-1.2 times the latency) targets have tests in ``dv/fabric/long_tests.list`` that
-have not been run. The DWRR shares of the credit scheduler were measured at
-unit level only (``fi_credit_sched`` test ``dwrr``).
+Each figure was measured by ``make long`` (``dv/fabric/long_tests.list``) at
+seed 1 in Verilator, on the RTL before the end-to-end cell CRC was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Target
+     - Requirement
+     - Result
+   * - Throughput
+     - at least 97% of offered traffic
+     - Not measured. The four-plane fabric carries about half of the
+       offered 800 Gb/s, and the run at eight planes does not build within
+       the limit. The four-plane test printed a ratio above one because it
+       counts only packets the host has taken.
+   * - Fairness
+     - each share within 2% of its weight
+     - Missed: shares 0.1267, 0.1267, 0.2399 and 0.5067 against 0.125,
+       0.125, 0.25 and 0.5, so the weight-2 source is 4.0% low.
+   * - Isolation
+     - 99% of throughput and 1.2 times the latency
+     - Missed on latency: the other flows kept all of their offered bytes,
+       but their 99th-percentile latency rose from 1,888 to 8,193 cycles,
+       4.3 times.
 
 Weaknesses
 ----------
@@ -75,58 +142,57 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Hot destination stalls a host port
-     - A port whose packet targets a VOQ at its threshold holds ``tready`` low,
-       which also holds that port's packets to idle destinations. No
-       per-destination stop indication toward the host exists.
-   * - VOQ buffer split by port
-     - Cell ``c`` belongs to host port ``c`` mod 4, so one busy port can use at
-       most a quarter of the buffer, and admission counts spliced cells only.
-   * - Egress room for multicast
-     - Pause headroom for eight open 54-cell segments needs 1,536 to 1,792
-       egress cells. At 1,024 cells multicast beyond the unicast limit is
-       dropped and counted.
-   * - Refresh interval at full size
-     - The reset ``REFRESH`` of 256 cycles cannot be met at 64 FIs: the VOQ
-       scheduler needs at least 3,136 cycles for every entry, and the credit
-       scheduler 512.
-   * - Plane queue bound at four planes
-     - With four planes and cells issued every second data slot, a queue can
-       exceed N - ceil(N/K). The room check keeps the queue in bounds, so the
-       arrival-model test runs at eight planes only.
-   * - Timing of the FI units
-     - The packer, VOQ buffer manager, VOQ scheduler, spray and resequencer
-       miss 450 MHz in synthesis by 245 to 1,573 ps, and the egress cannot be
-       synthesized while one of its memories is over 4,096 bits
-       (``doc/design/timing.rst``).
-   * - Link refresh and error window
-     - Link-local entries are resent by a fixed rotation, not by
-       ``REFRESH``, and the CRC error window opens at the first error instead
-       of sliding.
-   * - PE buffer full above eight links
-     - A unicast cell can be dropped while another part of the buffer still
-       has a free row.
-   * - Packet drop counter
-     - ``PKT_DROP`` counts one drop when two host ports drop a packet in the
-       same cycle.
-   * - Credit ends after a flush
-     - After a source is flushed, the egress must send no credit end for cells
-       of the old session. The specification does not state this yet.
+   * - Timing
+     - ``ats_fi_egress`` misses 450 MHz by 1,259.8 ps and ``ats_pe_top`` at
+       16 links by 564.6 ps (unbuffered nets of high fan-out in the CSR's
+       PE counters), and at 32 links the PE read choice misses by
+       1,428.6 ps (``doc/design/timing.rst``). The credit scheduler meets
+       the clock by 3.1 ps only.
+   * - Elaboration findings
+     - ``make elab`` reports, without failing, reads that can pass the end
+       of an array in ``ats_pe_buffer_read_arb.sv`` and
+       ``ats_csr_counters.sv``.
+   * - Strict class stops lower classes
+     - A strict-class flow whose request is above the pool or a limit is
+       picked every cycle by the credit scheduler and stops the classes
+       below it.
+   * - Cell refused at beat 0
+     - A cell whose link leaves UP between its read start and beat 0 is
+       released without a discard entry, so its destination recovers it by
+       the loss timeout.
+   * - Discard window
+     - The resequencer does not check a discarded number against its
+       window, so a number outside it waits until the flow passes it.
+   * - Link error window
+     - The CRC error window is kept in nine buckets of ``ceil(W/8)`` cycles,
+       so a link can also go down on errors spread over up to
+       ``9 * ceil(W/8)`` cycles.
+   * - Cut cell at a link receiver
+     - A cell whose start cuts the previous cell short is lost with it.
+   * - Buffer manager tables
+     - The next-cell and segment-link tables stay in flops of their own,
+       because the RAM wrapper form missed the dequeue loop by 189 ps.
+       Above 1,024 VOQ cells that loop runs through macros and has not been
+       synthesized.
+   * - Fabric testbench measurements
+     - The throughput test counts offered bytes only for packets the host
+       has taken, the isolation test counts offered and delivered over the
+       same packets, and the fairness test sums whole 9,216-byte packets,
+       which gives about 1.6% granularity.
+   * - Top APB checker
+     - It allows three wait states on every read, while the specification
+       allows them on a counter's low word only.
    * - Proofs
-     - The buffer manager, PE buffer and credit pool proofs are bounded
-       (``doc/design/formal.rst``), and the resequencer has no proof.
+     - Every proof is bounded, and none is a full proof by induction. The
+       resequencer proof reaches no release at its depth of 40, its progress
+       task is undecided, and the PE buffer proof no longer reaches a
+       release, so ``make formal`` fails (``doc/design/formal.rst``).
    * - Mutants
-     - The table is drawn, but ``make mutants`` is not part of CI and has not
-       been run in full. It has 19 control rows and 11 data rows, because a
-       unit with an odd share draws the extra row from control logic.
-   * - Elaboration findings in the FI units
-     - The synthesis tool's elaboration check reports array reads whose index
-       range passes the array's length and functions that read signals other
-       than their arguments, in the VOQ scheduler, spray, resequencer and
-       egress. ``make elab`` prints them without failing, because they are not
-       latches, loops, undriven or multiply driven nets.
-   * - CI time
-     - The fabric testbench takes many minutes to build in Verilator, so CI
-       runs well past its ten-minute aim (32 minutes on eight cores in a
-       clean clone). The eight-plane fabric build takes longer than the runner's
-       30-minute build limit and is listed as a known issue.
+     - Rows 14 to 19 and 26 to 29 have not been run, and rows 5, 12 and 21
+       survive their tests (``dv/mutants/survivors.tsv``). Row 13 is waived
+       as equivalent by reasoning, without a proof.
+   * - Fabric build time
+     - The four-plane fabric takes 13 to 40 minutes to compile in Verilator
+       with the machine loaded, and the eight-plane one longer, because
+       Verilator emits the logic of every chip instance separately (194 MB
+       of C++ at four planes).

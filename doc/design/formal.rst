@@ -178,10 +178,34 @@ that grants and flushes move the pool by exactly their amount, and
 Resequencer
 -----------
 
-No proof of the resequencer has been written. Its smallest size is four
-source FIs and four planes, whose initialization sweep of 32 cycles puts the
-first release near cycle 40, deeper than any of the proofs above reached in
-five minutes. Its order and single-release properties run in simulation only.
+The harness ``ats_formal_reseq`` instantiates ``ats_fi_reseq`` with four
+source FIs, four planes (two enabled) and 128 egress cells, with a loss
+timeout of 2. The unit accepts no fewer FIs or planes, and the package fixes
+the sequence width at 12 bits. Two flows send numbered cells onto two planes.
+Each plane is a two-entry FIFO that hands its oldest cell to the egress or
+loses it, and a source may discard a number with a discard note. The egress
+writes at most one cell a cycle into one of eight free cell numbers.
+Multicast, plane failure, flushes and late reports are left out.
+
+The ghost expected number of each flow moves on every release and every loss
+declaration at the release engine. A release or declaration must carry exactly
+this number (``a_pop_order``, ``a_skip_order``), so no number is reordered,
+repeated, or both released and declared lost. A declaration must lie below the
+last report (``a_skip_reported``), and a dropped cell must lie behind its flow
+(``a_stale_behind``). At the port, released numbers rise, with a step of one
+unless the gap flag is set (``a_release_rise``, ``a_release_step``). The
+progress property (``a_progress``, task ``progress``) bounds the wait for a
+number, while a later cell is held and the report is past it, by the loss
+timeout plus two sweep periods plus 16 cycles. Cycles in which the output or
+loss FIFO holds the engine back are not counted.
+
+The proof is bounded at 40 cycles with ``smtbmc boolector``. Initialization
+takes 32 of them, so no cell leaves the release engine within that depth
+(``reach_release`` is a known failure, listed in ``formal/reseq/known.txt``).
+The progress bound needs about 120 cycles, and its task is not decided within
+600 s. You can therefore rely on the order and loss properties only as far as
+the simulation checker has run them. That checker holds every property above
+and runs in the resequencer unit tests.
 
 Results
 -------
@@ -223,8 +247,8 @@ Results
      - ``reach_release``
      - ``smtbmc yices``
      - 10
-     - reached
-     - 15 s
+     - not reached, so the task fails
+     - 46 s
    * - ``credit``
      - ``bmc``
      - ``abc bmc3``
@@ -238,8 +262,29 @@ Results
      - reached
      - 37 s
 
-No property has failed on the design. The times vary by a factor of two with
-the load of the machine.
+   * - ``reseq``
+     - ``bmc``
+     - ``smtbmc boolector``
+     - 40
+     - pass
+     - 103 s
+   * - ``reseq``
+     - ``progress``
+     - ``smtbmc boolector``
+     - 120
+     - undecided after 600 s (step 41), listed as known
+     - 600 s
+   * - ``reseq``
+     - ``reach_release``
+     - ``smtbmc boolector``
+     - 40
+     - not reached, listed as known
+     - 73 s
+
+No property has failed on the design. The PE buffer's ``reach_release`` is
+no longer reached at depth 10 or 12 since its write allocation was rebuilt,
+so that bounded pass is empty for releases and ``make formal`` fails. The
+times vary by a factor of two with the load of the machine.
 
 Assertions in simulation
 ------------------------
@@ -303,8 +348,7 @@ mutant, applied to a copy and never to the product) to show that it fires.
 All four checkers also pass ``verilator --lint-only -Wall`` with their unit
 and the project's waiver files.
 
-The delivery bound of the resequencer (every number delivered or declared
-lost within ``LOSS_TIMEOUT`` plus two sweep periods, as the FI egress
-behaviour chapter of the specification states, section Unicast order) has no
-assertion yet, because the bound applies only while the source's report is
-ahead and that condition is not modelled.
+The delivery bound of the resequencer is asserted by ``a_progress`` in
+``ats_formal_reseq_chk``. It fails in the unit test ``fi_reseq_all_wide``,
+where a flow waited 745 cycles against a bound of 744: a loss declared by
+the sweep is held back while the sweep's skip register stays full.

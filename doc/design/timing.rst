@@ -23,10 +23,13 @@ Results
 -------
 
 Every figure below was measured by ``make synth`` with the filelist and the
-parameters given, after the fixes described in the next section. Area is in
-um2 and slack in ps.
+parameters given. Area is in um2 and slack in ps. Units other than the tops
+are read through ``rtl/fi.f`` or one of ``syn/synth_*.f`` with the top named.
+Most units were measured on their own branch of the work just before it was
+merged. The FI cell read now starts one data slot after the plane's phase
+slot, a change of one compare that came after the spray was measured.
 
-.. list-table:: Units that are finished
+.. list-table:: Units that meet 450 MHz
    :header-rows: 1
 
    * - Unit
@@ -35,42 +38,77 @@ um2 and slack in ps.
      - Registers
      - Area
      - Worst slack
-     - Worst path after the fixes
-   * - ``ats_pe_top``
-     - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 1,627,096
-     - 355,295
-     - 437,666.0
-     - 33.7
-     - Link receiver, ``control_r2`` to ``control_body_r3``
+     - Worst path
    * - ``ats_link``
      - none
-     - 43,306
-     - 11,066
-     - 6,570.6
-     - 235.1
+     - 17,836
+     - 3,818
+     - 2,736.4
+     - 143.1
      - Link state to the received entry queue
+   * - ``ats_fi_packer``
+     - ``NUM_FI=64``
+     - 145,902
+     - 24,770
+     - 43,117.9
+     - 42.7
+     - Input skid register to ``b_read_queue_q``
+   * - ``ats_fi_voq_bm``
+     - ``NUM_FI=64 VOQ_CELLS=1024``
+     - 395,520
+     - 87,441
+     - 413,490.7
+     - 8.9
+     - ``d2_in_segment_q`` to the segment-link table read (back-to-back dequeues)
+   * - ``ats_fi_voq_sched``
+     - ``NUM_FI=64 VOQ_CELLS=1024``
+     - 122,108
+     - 23,679
+     - 37,459.2
+     - 50.1
+     - ``op0_q`` to ``state_known_q``
+   * - ``ats_fi_voq_sched``
+     - ``NUM_FI=64``
+     - 129,839
+     - 23,799
+     - 175,051.8
+     - 63.6
+     - ``state4_q`` to the state RAM write data
+   * - ``ats_fi_spray``
+     - ``NUM_FI=64``
+     - 111,552
+     - 29,837
+     - 16,620.7
+     - 14.2
+     - ``usable_q`` to ``staged_table_q``
+   * - ``ats_fi_reseq``
+     - ``NUM_FI=64``
+     - 89,699
+     - 15,434
+     - 55,673.9
+     - 39.3
+     - ``queue_q[0]`` to ``release_cell_q``
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
-     - 47,158
-     - 9,085
-     - 14,323.0
-     - 64.0
-     - Taken count RAM output to ``p3_static_ok_q``
-   * - ``ats_csr`` (PE)
-     - ``IS_PE=1 NUM_LINKS=64 PE_CELLS=4096``
-     - 22,074
-     - 3,116
-     - 3,390.7
-     - 140.5
-     - Counter RAM output to the read bypass
+     - 47,250
+     - 9,086
+     - 14,326.7
+     - 3.1
+     - Stage 3 flow to the class room
    * - ``ats_csr`` (FI)
      - ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=32768``
-     - 10,212
-     - 2,328
-     - 1,505.4
-     - 250.6
-     - Counter read index to ``apb_prdata``
+     - 67,580
+     - 17,651
+     - 18,647.4
+     - 83.4
+     - VOQ counter bank forwarding select to its sum
+   * - ``ats_csr`` (PE)
+     - ``IS_PE=1 NUM_LINKS=64 PE_CELLS=4096``
+     - 156,375
+     - 31,392
+     - 32,055.7
+     - 34.4
+     - Output and class counter flush, 64-bit add
    * - ``ats_fi_entry_rx``
      - ``NUM_PLANES=8``
      - 13,709
@@ -86,17 +124,13 @@ um2 and slack in ps.
      - 469.4
      - Route register to ``tx_entry_valid``
 
-The filelists are ``rtl/pe.f`` for the PE, ``syn/synth_link.f``,
-``syn/synth_fi_credit_sched.f``, ``syn/synth_csr.f`` and
-``syn/synth_fi_entry.f`` for the others in the order of the table. Before the
-fixes the PE missed by 91.9 ps (1,619,711 cells), the link by 72.6 ps and the
-credit scheduler by 415.8 ps. The CSR block met the clock in both variants
-without a change.
+The PE at 16 links meets the clock by the layout estimate (113 ps to spare)
+but not by the slack without repair, which the target counts. Before the
+read lanes, the PE at 16 links had 1,623,231 cells, and a run at 32 links did
+not finish. The 32-link figure was taken one commit before the last change to
+the PE read request.
 
-The other FI units are still being designed. They were synthesized for a
-report only, with the filelist ``rtl/fi.f`` and the top named.
-
-.. list-table:: Units still in design
+.. list-table:: Units that miss 450 MHz
    :header-rows: 1
 
    * - Unit
@@ -106,49 +140,32 @@ report only, with the filelist ``rtl/fi.f`` and the top named.
      - Area
      - Worst slack
      - Worst path
-   * - ``ats_fi_packer``
-     - ``NUM_FI=64``
-     - 93,483
-     - 20,040
-     - 29,647.3
-     - -511.1
-     - Lane history queue to the read enable of the lane table macro
-   * - ``ats_fi_voq_bm``
-     - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 310,797
-     - 67,511
-     - 403,400.2
-     - -675.3
-     - ``d2_left_q`` to the read data of a next-pointer flop RAM
-   * - ``ats_fi_voq_sched``
-     - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 112,494
-     - 23,145
-     - 36,326.2
-     - -619.9
-     - Engine ``op4_q`` to the credit balances
-   * - ``ats_fi_spray``
-     - ``NUM_FI=64``
-     - 104,362
-     - 27,705
-     - 15,402.1
-     - -245.3
-     - Port ``sched_spray_mcast_head`` to ``class_plane_q``
-   * - ``ats_fi_reseq``
-     - ``NUM_FI=64``
-     - 74,336
-     - 13,174
-     - 47,729.0
-     - -1,573.4
-     - Append stage plane to the output skid register
+   * - ``ats_pe_top``
+     - ``NUM_LINKS=16 PE_CELLS=1024``
+     - 1,143,081
+     - 279,957
+     - 387,328.2
+     - -564.6
+     - Counter sweep flag of the CSR's PE class counters through unbuffered nets of fan-out 35 to the counter RAM read enables
+   * - ``ats_pe_top``
+     - ``NUM_LINKS=32 PE_CELLS=2048``
+     - 3,262,151
+     - 783,151
+     - 900,944.9
+     - -1,428.6
+     - Read choice chain over four read lanes (``fill_cell_q`` to ``group_row_q``)
    * - ``ats_fi_egress``
      - ``NUM_FI=64``
-     - not built
-     -
-     -
-     -
-     - Synthesis stops, because ``beat_q`` in ``ats_fi_egress_pack`` is a
-       memory of 8,192 bits, over the limit of 4,096
+     - 545,900
+     - 113,829
+     - 335,723.9
+     - -1,259.8
+     - ``u_write.written_cell`` to the tail RAM and ``u_append.a1_busy_q``
+
+The CSR's counters at 16 links map to small register-file macros whose read
+enables are driven from one flag with no buffering until layout. The egress
+misses on the fan-out of its written-cell register and on the path from its
+reassembly context RAM to the enqueue decision.
 
 Fixes
 -----
@@ -208,14 +225,10 @@ register and should be brought in line with the ring.
 Other checks
 ------------
 
-Verilator's lint with ``-Wall`` and slang are clean on ``ats_link``,
-``ats_fi_credit_sched`` and ``ats_pe_top``, with and without the macros.
-``make elab`` on the PE build reports two findings, both SV-276 in
-``ats_csr.sv`` (the reads of ``unit_reg_present`` and ``unit_reg_q`` by an
-index that can pass the 56 registers). They were reported before these fixes
-as well. The index is checked against the count before the read is used,
-but the finding fails the target until the arrays are sized to a power of
-two or the read is written another way.
+Verilator's lint with ``-Wall`` and slang are clean on both shipped builds,
+with and without the macros. ``make elab`` passes on both, and reports without
+failing the reads that can pass the end of an array listed in the known
+issues.
 
 Layout
 ------

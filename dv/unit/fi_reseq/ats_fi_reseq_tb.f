@@ -15,4 +15,6 @@ dv/checkers/ats_common_arb_tree_chk.sv
 dv/checkers/ats_common_binds.sv
 dv/checkers/ats_fi_reseq_chk.sv
 dv/checkers/ats_fi_reseq_binds.sv
+dv/checkers/ats_formal_reseq_chk.sv
+dv/checkers/ats_formal_binds.sv
 dv/unit/fi_reseq/ats_fi_reseq_tb.sv

@@ -41,10 +41,12 @@ this source tree and run one clock at 450 MHz in ASAP7.
 The test command is `make ci`, which runs `make lint` (Verilator `-Wall` and
 slang on each shipped build, waivers with reasons in `rtl/lint/`),
 `make test` (every testbench listed in a `dv/**/tests.txt`, in Verilator and
-in the simulator, with assertions on) and `make elab` (the synthesis tool's
-elaboration check for latches, loops, undriven and multiply driven nets).
-`make formal`, `make model`, `make mutants` and `make synth` run outside CI.
-`tools/README.rst` says which tool runs each step.
+in the simulator, with assertions on), `make elab` (the synthesis tool's
+elaboration check for latches, loops, undriven and multiply driven nets) and
+the deliberate test bugs of the link, CSR, packer, VOQ buffer manager and VOQ
+scheduler (`make mutants`, table in `dv/mutants/mutants.tsv`).
+`make formal`, `make model`, `make long`, `make coverage` and `make synth`
+run outside CI. `tools/README.rst` says which tool runs each step.
 
 ## Status
 
@@ -54,37 +56,53 @@ that measured them.
 Built and tested at unit level:
 
 * common library (RAM wrappers with ASAP7 macro tiling, FIFOs, arbiters,
-  CRC-32, frame timer, reset synchronizer)
-* plane link layer (framing, CRC, control beats, link state) and the FI entry
-  hub
-* PE ingress, shared buffer, output scheduler, control entry switch, PE top
-* FI packer and VOQ buffer manager, VOQ scheduler and credit requester, spray
-  allocator and plane queues, resequencer and egress, egress credit scheduler
-* CSR block for both chips and the C register header
+  CRC-32 by beat and by chunk position, frame timer, reset synchronizer)
+* end-to-end cell CRC: the packer forms each cell's CRC as the cell fills,
+  the spray folds in the fields stamped at dequeue, and no link holds a cell
+  store; receivers write beats as they arrive and link a cell only after its
+  check
+* plane link layer (framing, control beats, link state, link-local entries
+  refreshed by the refresh interval) and the FI entry hub
+* PE ingress, shared buffer with bounded read lanes and a two-cell prefetch
+  per output, group table, output scheduler, control entry switch, PE top
+* FI packer and VOQ buffer manager with a per-queue stop vector toward the
+  hosts (`fi_host_stop`), VOQ scheduler and credit requester, spray
+  allocator and plane queues, resequencer with loss by timeout, discard and
+  plane passage, 2,048-cell egress with multicast pause thresholds, egress
+  credit scheduler
+* CSR block for both chips with 64-bit statistics counters, error status and
+  interrupt, and the C register header
 
-Fabric tests (`make test`, Verilator, four FIs and four PEs at four planes)
-that pass: one packet end to end, random unicast of 64 to 9,216 bytes with
-random `tready`, host drops, reset of the fabric in mid-traffic, reset of a PE
-alone, allocators synchronized onto one plane, cell drop and corruption, plane
-down and plane drop mid-packet, sequence wrap and a weight change with credit
-outstanding. The same tests in the four-state simulator are known issues.
+Fabric tests (`make test`, four FIs and four PEs at four planes) that pass in
+Verilator and in the four-state simulator: one packet end to end, random
+unicast of 64 to 9,216 bytes with random `tready`, host drops, reset of the
+fabric in mid-traffic, reset of a PE alone, allocators synchronized onto one
+plane, cell drop and corruption, plane down and plane drop mid-packet,
+sequence wrap and a weight change with credit outstanding. The host stop test
+with a host that ignores the stop passes in Verilator.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
 counts and what they leave out.
 
 Synthesis at the slow corner (`make synth`, results in
-`doc/design/timing.rst`): the PE top at 16 links, the plane link, the credit
-scheduler and the CSR meet 450 MHz. Five FI units do not yet.
+`doc/design/timing.rst`): the link, packer, VOQ buffer manager, VOQ
+scheduler, spray, resequencer, credit scheduler, entry hub and CSR meet
+450 MHz. The egress and the PE top do not yet.
 
 Proofs (`make formal`): the spray's round robin and the plane queue bound
 N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The buffer
-managers and the credit pool have bounded proofs, whose depths are in
-`doc/design/formal.rst`.
+managers, the credit pool and the resequencer's order have bounded proofs,
+whose depths and gaps are in `doc/design/formal.rst`.
+
+Targets (`make long`, four planes): fairness and isolation are measured and
+missed, and throughput is not yet validly measured; the figures are in
+`doc/known_issues.rst`.
 
 ## Known issues
 
-Every known issue is listed with its reason in `doc/known_issues.rst`.
-Multicast, the session restart in RTL, loss declaration from discard entries,
-timing closure of five FI units and the layout run are not finished, and the
-throughput, fairness and isolation targets have not been measured.
+Every known issue is listed with its reason in `doc/known_issues.rst`. The
+PE multicast datapath and dynamic thresholds, the new session and restart,
+the shared VOQ buffer, part of the statistics events, the refresh reset value
+at full size, timing closure of the egress and the PE, and the layout run are
+not finished, and the three targets are not met.
