@@ -53,7 +53,8 @@ A producer that breaks the rule loses cells, not the link:
 
 Addressed entries are taken into a four-entry queue while ``tx_entry_ready``
 is high, which is whenever fewer than four are held. While the link is not UP,
-entries are accepted and discarded.
+entries are accepted and discarded, and a producer may withdraw an entry that
+it offered when the link left UP.
 
 When a link leaves UP, the beats in the elastic buffer are dropped, a cell
 being sent is cut off after the beats already on their way, the rest of a cell

@@ -91,11 +91,14 @@ module ats_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) state != LINK_UP |-> !tx_cell_ready)
   else $error("link: tx_cell_ready while not UP");
 
+  // Check the entry handshake only while UP. The link takes and discards
+  // entries while it is not UP, so a producer may withdraw one when the link
+  // leaves UP.
   ats_common_handshake_chk #(
       .WIDTH($bits(ctrl_entry_t))
   ) u_tx_entry_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && state == LINK_UP),
       .valid(tx_entry_valid),
       .ready(tx_entry_ready),
       .data (tx_entry)

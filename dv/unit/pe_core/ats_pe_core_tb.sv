@@ -52,6 +52,9 @@ module ats_pe_core_tb;
   logic [NUM_LINKS-1:0] fi_cell_ready;
   logic [NUM_LINKS-1:0] fi_beat_valid;
   cell_beat_t [NUM_LINKS-1:0] fi_beat;
+  logic [NUM_LINKS-1:0] next_beat_valid;
+  cell_beat_t [NUM_LINKS-1:0] next_beat;
+  logic [NUM_LINKS-1:0] cell_armed;
   logic [NUM_LINKS-1:0] fi_entry_valid;
   ctrl_entry_t [NUM_LINKS-1:0] fi_entry;
   logic [NUM_LINKS-1:0] fi_entry_ready;
@@ -99,6 +102,19 @@ module ats_pe_core_tb;
   // Senders
   int send_beat[NUM_LINKS];
   logic [CELL_BITS-1:0] send_data[NUM_LINKS];
+
+  // Beat 0 of an armed cell in the ready cycle, later beats from the register
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (cell_armed[link] && fi_cell_ready[link]) begin
+        fi_beat_valid[link] = 1'b1;
+        fi_beat[link] = '{sop: 1'b1, eop: 1'b0, data: send_data[link][BEAT_WIDTH-1:0]};
+      end else begin
+        fi_beat_valid[link] = next_beat_valid[link];
+        fi_beat[link] = next_beat[link];
+      end
+    end
+  end
   int recv_beat[NUM_LINKS];
   logic [CELL_BITS-1:0] recv_data[NUM_LINKS];
 
@@ -361,18 +377,23 @@ module ats_pe_core_tb;
         entries_sent++;
       end
 
-      // Cell sender: eight beats back to back once the link has room
-      fi_beat_valid[link] <= 1'b0;
-      if (send_beat[link] >= 0) begin
-        fi_beat_valid[link] <= 1'b1;
-        fi_beat[link] <= '{
+      // Cell sender: a cell is armed, its beat 0 goes out in the link's ready
+      // cycle, and beats 1 to 7 follow back to back
+      next_beat_valid[link] <= 1'b0;
+      if (cell_armed[link] && fi_cell_ready[link]) begin
+        cell_armed[link] <= 1'b0;
+        send_beat[link] = 1;
+      end
+      if (send_beat[link] >= 1) begin
+        next_beat_valid[link] <= 1'b1;
+        next_beat[link] <= '{
             sop: send_beat[link] == 0,
             eop: send_beat[link] == BEATS_PER_CELL - 1,
             data: send_data[link][send_beat[link]*BEAT_WIDTH+:BEAT_WIDTH]
         };
         send_beat[link]++;
         if (send_beat[link] == BEATS_PER_CELL) send_beat[link] = -1;
-      end else if (traffic_on && fi_cell_ready[link] && !fi_beat_valid[link] && rng.chance(
+      end else if (traffic_on && !cell_armed[link] && send_beat[link] < 0 && rng.chance(
               load_percent
           )) begin
         int dst;
@@ -393,9 +414,7 @@ module ats_pe_core_tb;
             bad_sent++;
           end
         end
-        fi_beat_valid[link] <= 1'b1;
-        fi_beat[link] <= '{sop: 1'b1, eop: 1'b0, data: send_data[link][BEAT_WIDTH-1:0]};
-        send_beat[link] = 1;
+        cell_armed[link] <= 1'b1;
       end
 
       // Entry sender
@@ -569,8 +588,9 @@ module ats_pe_core_tb;
       lossy_q[link] = 1'b0;
       route_valid[link] = 1'b0;
       received_per_fi[link] = 0;
-      fi_beat_valid[link] = 1'b0;
-      fi_beat[link] = '0;
+      next_beat_valid[link] = 1'b0;
+      next_beat[link] = '0;
+      cell_armed[link] = 1'b0;
       fi_entry_valid[link] = 1'b0;
       fi_entry[link] = '0;
       for (int stage = 0; stage < MAX_DELAY; stage++) begin
