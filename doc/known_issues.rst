@@ -89,9 +89,10 @@ Each is listed in its ``tests.txt`` with the same reason.
        In ``fabric_statistics`` every link and drop counter matched the
        model.
    * - ``fabric_stop_honoured``
-     - Measured before the stop output reached the top: the idle flow kept
-       0.42 of its rate. With the stop built, it still shares the split
-       buffer, and it has not been run since.
+     - The port's quarter of the split VOQ buffer fills before the hot
+       queue's count of spliced cells reaches its raise level, so the stop
+       bit is never raised, ``tready`` is low for up to 732 cycles and the
+       idle flow keeps 0.43 of its rate.
    * - ``fabric_voq_port_share``, ``fi_ingress_shared``
      - The VOQ buffer is still split among the host ports.
    * - ``fabric_random_unicast_8planes``
