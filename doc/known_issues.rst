@@ -75,9 +75,6 @@ Each is listed in its ``tests.txt`` with the same reason.
        ``fabric_fi_power_off``
      - The new session is not built, so flows stall after an FI is reset
        and credit of a dead FI is never reclaimed.
-   * - ``fabric_plane_drop_early``
-     - A plane lost while the first packets of a flow are sprayed stops that
-       flow until the loss timeout, and only below the reported next number.
    * - ``fabric_pe_reset_in_restart``, ``fabric_plane_flap``
      - When a link leaves UP, the PE link transmitter's entry input drops
        valid before ready, which the link checker (``a_valid_held``) flags.

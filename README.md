@@ -77,7 +77,8 @@ Fabric tests (`make test`, four FIs and four PEs at four planes) that pass in
 Verilator and in the four-state simulator: one packet end to end, random
 unicast of 64 to 9,216 bytes with random `tready`, host drops, reset of the
 fabric in mid-traffic, reset of a PE alone, allocators synchronized onto one
-plane, cell drop and corruption, plane down and plane drop mid-packet,
+plane, cell drop and corruption, plane down, plane drop mid-packet and a
+plane lost while a flow's first packets are sprayed,
 sequence wrap and a weight change with credit outstanding. The host stop test
 with a host that ignores the stop passes in Verilator.
 
