@@ -197,16 +197,12 @@ Fabric tests
 The fabric tests are in ``dv/fabric/tests.txt`` and use the tops ``tb_fabric``
 (four planes) and ``tb_fabric8`` (eight planes). A test that fails on the
 design stays listed with the reason as a known issue. The status column gives
-the result of the last run in Verilator. The tests from ``fabric_stop_honoured``
-on were last run on a build with the runner's Verilator options and 32
-output groups, started by hand because the runner's own build of the fabric
-took longer than its 30-minute limit on a loaded machine. That build was of
-the design before the shared buffer, the stop output and the cell CRC formed
-in the packer were merged, so none of these tests has yet been run against
-them. Where a test is listed as a known
-issue only because of an assertion inside the design or the ``ends`` field,
-the status also gives what the scoreboard saw when that run was repeated with
-assertion failures counted but not stopping the run.
+the result of the last run, in Verilator and, where the test is listed for it,
+in the four-state simulator, on the design with the end-to-end cell CRC, the
+stop output and the shared package of this release. Where a test is listed as
+a known issue only because of an assertion inside the design or the ``ends``
+field, the status also gives what the scoreboard saw when that run was
+repeated with assertion failures counted but not stopping the run.
 
 .. list-table::
    :header-rows: 1
@@ -222,14 +218,15 @@ assertion failures counted but not stopping the run.
        the two cells the model predicts at FI 0, at the planes and at FI 1.
        No CRC error, link loss or header drop on any chip.
      - cell sent, cell with a pause
-     - Known issue. Delivered and counted as expected.
+     - Passes in both simulators. Delivered and counted as expected.
    * - ``fabric_random_unicast``, ``_8planes``
      - Eight packets of 64 to 9,216 bytes from every host port to uniform
        random destinations and classes, random gaps and rates, random
        ``tready`` at every egress port. Every packet arrives intact and in
        flow order, and every error counter stays zero.
      - packet length by class, held transfer, back-to-back APB
-     - Known issue. All 128 packets delivered at four planes.
+     - Passes at four planes in both simulators. The eight-plane build is a
+       known issue (build time).
    * - ``fabric_host_drops``
      - A mix of good packets and packets that break each drop rule (short,
        long, ``tkeep`` zero, a hole in ``tkeep``, a partial middle transfer,
@@ -237,7 +234,8 @@ assertion failures counted but not stopping the run.
        the model's count, ``ERR_STATUS`` bit 0 is set, clears on a write of
        one, and drives ``irq`` when enabled.
      - APB error response
-     - Known issue. All good packets delivered, all bad ones dropped.
+     - Passes in both simulators. All good packets delivered, all bad ones
+       dropped.
    * - ``fabric_reset_mid_traffic``
      - Every chip reset at once in mid-traffic, asserted between clock
        edges. In the first cycle out of reset, an APB read of ``ID`` on an FI
@@ -246,62 +244,65 @@ assertion failures counted but not stopping the run.
        cycle, which is not taken while the FI initializes and must arrive
        once the fabric is enabled. New traffic then arrives in full.
      - reset in a packet, transfer held through initialization
-     - Known issue. The first-cycle accesses behave as specified, the held
+     - Passes in both simulators. The first-cycle accesses behave as
+       specified, the held
        packet and all new traffic arrive.
    * - ``fabric_reset_fi_alone``, ``fabric_reset_pe_alone``
      - One chip reset alone in mid-traffic and brought back. Packets to or
        from the reset chip may be lost, no other packet may be.
      - link down and up
-     - Known issue. The PE case passes. After an FI reset, flows between the
+     - The PE case passes in both simulators. The FI case is a known issue.
+       After an FI reset, flows between the
        other FIs stall and a corrupted packet is delivered.
    * - ``fabric_sync_allocators``
      - All 16 host ports start together and send the same 16-cell packets to
        the same destination, round after round, so every allocator starts
        on the same plane. Everything arrives.
      - cell sent on every plane
-     - Known issue. All packets delivered.
+     - Passes in both simulators. All packets delivered.
    * - ``fabric_loss_cell_drop``
      - One cell dropped on an FI-to-PE lane, one on a PE-to-FI lane and one
        corrupted. Only the packets those cells hold may be lost, the PE
        counts one CRC error and sets ``ERR_STATUS`` bit 2, and the FI that
        was to receive the dropped cell sets bit 4.
      - cell dropped, cell corrupted
-     - Known issue. Three packets lost as allowed, all others delivered, and
+     - Passes in both simulators. Three packets lost as allowed, all others delivered, and
        the counters and error bits as expected.
    * - ``fabric_corrupt_straddle``
      - A corrupted cell that holds one packet's tail and the next packet's
        head. Only the packets in that cell may be lost.
      - tail-and-head cell corrupted
-     - Known issue. Four packets lost as allowed, all others delivered.
+     - Passes in both simulators. Four packets lost as allowed, all others delivered.
    * - ``fabric_plane_down``
      - One plane link held down for 3,000 cycles in mid-traffic, then up.
        The link comes back UP, ``LINK_DOWN`` reads 1 at both ends, FI
        ``ERR_STATUS`` bit 1 is set, and only packets to or from that FI
        around the fault may be lost.
      - lock lost inside a cell
-     - Known issue. Eleven packets lost as allowed, all others delivered.
+     - Passes in both simulators. Eleven packets lost as allowed, all others delivered.
    * - ``fabric_plane_drop_mid_packet``
      - Two 9,216-byte packets arrive, a plane is lost while the third is
        sprayed, and five more follow. Only the third may be lost.
      - lock lost inside a cell
-     - Known issue. All eight packets delivered.
+     - Passes in both simulators. All eight packets delivered.
    * - ``fabric_plane_drop_early``
      - Eight 9,216-byte packets from one port, with a plane lost while the
        third is sprayed, about 360 cycles after the links came UP. At least
        six must arrive.
      - lock lost inside a cell
-     - Known issue. Nothing arrived, before or after the fault.
+     - Passes in both simulators, with the discard and plane-passed loss
+       rules.
    * - ``fabric_seq_wrap``
      - More than 4,096 cells on one source, destination and class, with the
        cell numbered 4,095 dropped, so that the window holds a gap while the
        numbers wrap. Only the packets in that cell may be lost.
      - sequence wrap
-     - Known issue. One packet lost as allowed, all others delivered.
+     - Passes in both simulators. One packet lost as allowed, all others delivered.
    * - ``fabric_weight_change``
      - Four sources into one FI under load while the source weights are
        rewritten twice. Everything arrives intact and in order.
      - table write under load
-     - Known issue. All packets delivered.
+     - Passes in both simulators. All packets delivered.
    * - ``fabric_mcast``, ``fabric_mcast_failed_plane``
      - Multicast to groups written in every PE, and to a group with a member
        whose link on one plane failed before the traffic. Every member
@@ -320,10 +321,10 @@ assertion failures counted but not stopping the run.
        a row. After the drain every packet has arrived in order and every
        stop bit is low.
      - stop raised, packet held back, packet overtaking a held one
-     - Known issue. The FI has no stop output, so the stop bit never rose,
-       the host met ``tready`` low for up to 709 cycles in a row, and the
-       flow to FI 2 kept 0.42 of its offered rate. All 1,323 packets
-       arrived in order.
+     - Known issue. The port's quarter of the split VOQ buffer fills before
+       the hot queue's count of spliced cells reaches its raise level, so the
+       stop bit never rose, ``tready`` was low for up to 732 cycles and the
+       idle flow kept 0.43 of its rate.
    * - ``fabric_stop_ignored``
      - The same traffic with a host that ignores the stop vector. The host
        must meet ``tready`` low for more than 16 cycles in a row, the last
@@ -357,7 +358,7 @@ assertion failures counted but not stopping the run.
        other FIs multicast to groups without it and send unicast among
        themselves. Every copy arrives.
      - multicast with an FI that no plane reaches
-     - Known issue. Multicast is not built. Not run yet.
+     - Known issue. Multicast is not built.
    * - ``fabric_mcast_egress_stall``
      - FI 0's host ports are stalled while FIs 1 to 3 send twelve 9,216-byte
        unicast packets each to it. FI 1 (``SEG_LEN`` 1) and FI 2
@@ -366,7 +367,7 @@ assertion failures counted but not stopping the run.
        are released. No cell may be lost, and segments of both lengths must
        have been seen on the links.
      - 39-cell and 54-cell segments at a full egress
-     - Known issue. Multicast is not built. Not run yet.
+     - Known issue. Multicast is not built.
    * - ``fabric_mcast_slow_member``
      - Five host ports send six 9,216-byte multicast packets each in class 2
        to groups that all include FI 3, whose host ports take one transfer
@@ -375,14 +376,14 @@ assertion failures counted but not stopping the run.
        99% of their offered bytes over 20,000 cycles, and every copy must
        arrive.
      - pause at a segment boundary
-     - Known issue. Multicast is not built. Not run yet.
+     - Known issue. Multicast is not built.
    * - ``fabric_mcast_plane_fail``
      - Random unicast and multicast to three groups. Once a plane link is
        seen inside a multicast segment, that whole plane is held down for
        3,000 cycles. Only packets within the window of the loss rules may be
        lost, and multicast sent after the plane returns must arrive.
      - plane lost inside a multicast segment
-     - Known issue. Multicast is not built. Not run yet.
+     - Known issue. Multicast is not built.
    * - ``fabric_fi_power_off``
      - FI 3 sends sixty 9,216-byte packets in class 0 to FI 0, with
        ``SOURCE_CAP`` 352 at FI 0, while its link models drop every cell it
