@@ -156,6 +156,12 @@ Weaknesses
      - ``make elab`` reports, without failing, reads that can pass the end
        of an array in ``ats_pe_buffer_read_arb.sv`` and
        ``ats_csr_counters.sv``.
+   * - Modulo on signals
+     - The egress class rotation (``ats_fi_egress_walk.sv``), the egress bank
+       rotation (``ats_fi_egress_alloc.sv``) and the PE read lane rotation
+       (``ats_pe_buffer_read_arb.sv``) take a signal modulo a constant, which
+       synthesis builds as a small divider. They are to be written as
+       wrapping counters or tables.
    * - Strict class stops lower classes
      - A strict-class flow whose request is above the pool or a limit is
        picked every cycle by the credit scheduler and stops the classes
