@@ -165,7 +165,9 @@ slice. Per cycle one write and up to two reads may start, in three different
 banks. The free cells of a bank are a bitmap, set at reset, and a bank gives
 its lowest free row, found in two steps of sixteen. A free sets its bit, so
 any number of frees fit in a cycle. A written row leaves the bitmap a cycle
-after the write, and is hidden from the search until then. A read gives way
+after the write, and is hidden from the search until then. Each bank holds
+that row decoded in a register of its own, so no register reaches every
+bitmap. A read gives way
 to every cell that may start in its cycle, even one that the header check
 then drops, and is tried again.
 
@@ -192,8 +194,11 @@ into an empty list and the release engine when it moves a head on. Each has
 its own bank of head RAMs (one per plane, indexed by flow), and a fresh flag
 per list says which bank is newer. A load reads both banks and picks.
 
-Append (stages A0 to A2). A0 reads the tail and the list's busy flag, and
-decodes the new cell's number for its link flag. A1 links the cell behind the
+Append (stages A0 to A2). The cell is registered before A0 in two copies. The
+list index that addresses the tail RAM is one, and it is zero when no cell
+arrives so that synthesis keeps it apart from the other, which feeds the busy
+lookup, the link flag decode and the later stages. A0 reads the tail and the
+list's busy flag, and decodes the new cell's number for its link flag. A1 links the cell behind the
 tail, or makes it the head of an empty list, and clears the cell's own link
 flag. A2 registers the new head for the release engine and the head banks,
 writes the tail, and repairs the one race of the scheme: when the release
@@ -252,30 +257,38 @@ Reassembly
 ----------
 
 Stage R0 reads the context (520 contexts at full size, 512 flows and one per
-plane) and the cell's header fields. Stage R1 splits the cell into pieces: a
-continuation of the open packet, whole packets, and a trailing packet start.
+plane) and the cell's header fields, and stage R1 registers them. Stage R2
+splits the cell into pieces: a continuation of the open packet, whole packets,
+and a trailing packet start.
 The whole packets that complete in the cell, with the open packet they may
 complete, form one run descriptor named by the cell. A broken open packet
 gives a discard descriptor named by its last cell, whose visits only free
-cells. A context is written back in R1 and forwarded to R0 when the next event
-is for it. R1 links the cell into the context's chain (two copies, one for
-each pair of host ports) while a packet is open.
+cells. A context is written back in R2. It is forwarded to R1 when the next
+event is for the same context, and to R0 when the event after that one is. R2
+links the cell into the context's chain (two copies, one for each pair of host
+ports) while a packet is open.
 
 A cell is freed by the visit of its last piece. Run visits free every cell but
 the last, and the last when nothing follows the run in it. Cells that carry
 only pieces of a discarded packet, dropped cells and malformed cells are
 freed by reassembly directly.
 
-The enqueue FIFO takes two descriptors a cycle, so a discard and a run of one
-cell enter together. Reassembly takes an event only while the FIFO has room
-for two events, which it drains at one descriptor a cycle.
+The enqueue FIFO holds 16 descriptors and takes two a cycle, so a discard and a
+run of one cell enter together. It drains at one descriptor a cycle.
+Reassembly takes an event only while the FIFO has room for two descriptors of
+each event in R1 and R2 and of the new one, and the direct free FIFO (eight
+entries) has room for one free of each.
 
 Host ports
 ----------
 
 Descriptors are registered as they leave reassembly, and wait in 32 linked
 lists (port and class) over a descriptor RAM and a link RAM indexed by
-descriptor. Port ``p`` dequeues in cycles ``p`` mod 4.
+descriptor. Port ``p`` dequeues in cycles ``p`` mod 4. The tail of a
+descriptor's queue is looked up as it is registered, past the push ahead of
+it, so both RAM write addresses come from registers of their own. The queue is
+registered one-hot for the head and tail updates, and a flag per queue says
+whether its head is its tail, which decides a pop of the last descriptor.
 
 The walker of a port keeps one descriptor ahead. Classes 7 and 6 go first,
 then deficit round robin over classes 0 to 5, with a quantum of the class
@@ -399,12 +412,12 @@ filelist ``rtl/fi.f``. Area is in um2 and slack in ps.
      - 39.3
      - Queued flow's head, through the pop choice, to the release register
    * - ``ats_fi_egress``
-     - 545,900
-     - 113,829
-     - 335,723.9
-     - -1,259.8
-     - Written cell register, through its load of the tail RAM pins, to the
-       append stage's busy flags
+     - 557,217
+     - 116,506
+     - 337,468.8
+     - -316.1
+     - Taken row of a bank, through the free search and the read grants, to
+       a walker's look-ahead register
 
 Before the changes below the resequencer missed the clock by 1,567.6 ps
 (73,961 cells at 1,024 egress cells, from the append stage's plane through
@@ -426,12 +439,28 @@ the clock after these changes, each of which keeps its ports' behaviour:
 * The append stage reads a flow's busy flags whole, writes the tail in A2, and
   decodes the link flag clears a cycle ahead.
 
-The egress misses the clock. The written-cell register drives the tail RAM
-pins of the resequencer and its busy lookup in one net, and the reassembly's
-context read reaches its enqueue FIFO late. Its descriptors are registered
-before the queues link them, the free bitmaps are updated a cycle after a
-write, and the counters take their events from registers, which removed the
-worst paths of earlier runs (1,754.4 ps before them).
+The egress misses the clock. Its descriptors are registered before the queues
+link them, the free bitmaps are updated a cycle after a write, and the
+counters take their events from registers, which removed the worst paths of
+earlier runs (1,754.4 ps before them). It then missed by 1,259.8 ps (545,900
+cells, 113,829 registers, 335,723.9 um2), from the written-cell register,
+which drove the tail RAM pins and the busy lookup in one net. These changes
+took it to the figure in the table:
+
+* The append stage registers the cell once more, with the tail RAM address in
+  a copy of its own. A unicast cell reaches A0 a cycle later.
+* Reassembly registers the context and the header fields in R1 and decides in
+  R2, with the context forwarded from R2 to R1.
+* The queues look up the tail a cycle ahead, register both RAM write
+  addresses, decode the queue one-hot and keep a flag for a queue whose head
+  is its tail.
+* Each bank of the allocator keeps the row taken by the last write decoded.
+
+The paths that still fail start at the taken rows and run through the free
+search of a bank and the read grants to the walkers, the packers and the free
+bitmaps (up to 316.1 ps). Shorter ones run from a walker's class choice to the
+queue heads and flags, from the block RAM of the loss sweep to its skip
+registers, and from the set bank of the heads to the release queue.
 
 Assertions
 ----------

@@ -39,7 +39,7 @@ module ats_fi_egress_chk
     input egress_free_t  [   READ_STREAMS:0] free_cell,
 
     // Reassembly and occupancy
-    input logic [            3:0]                       enqueue_count,
+    input logic [            4:0]                       enqueue_count,
     input logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_held
 );
 
@@ -223,7 +223,7 @@ module ats_fi_egress_chk
   // Reassembly and counters
   // -------------------------------------------------------------------------
   a_enqueue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) enqueue_count <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) enqueue_count <= 5'd16)
   else $error("egress: enqueue FIFO over its depth");
 
   a_unicast_bound :

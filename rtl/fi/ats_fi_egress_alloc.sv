@@ -44,9 +44,7 @@ module ats_fi_egress_alloc
   logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     free_q;
   logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     freed;
   logic [NUM_BANKS-1:0]                     pop;
-  logic                                     pop_q;
-  logic [ BANK_WIDTH-1:0]                   pop_bank_q;
-  logic [BANK_CELLS-1:0]                    pop_row_q;
+  logic [NUM_BANKS-1:0][BANK_CELLS-1:0]     taken_q;
   logic [NUM_BANKS-1:0]                     has_free;
   logic [NUM_BANKS-1:0][BANK_ROW_WIDTH-1:0] head_row;
   logic [NUM_BANKS-1:0]                     read_bank;
@@ -81,21 +79,8 @@ module ats_fi_egress_alloc
   // lowest free row, found in two steps of sixteen.
   // A write takes its row out of the bitmap a cycle later, and the row is
   // hidden from the search until then, so the decision to write need not
-  // reach the bitmap in its own cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_q      <= 1'b0;
-      pop_bank_q <= '0;
-      pop_row_q  <= '0;
-    end else begin
-      if (pop != '0 || pop_q) pop_q <= pop != '0;
-      if (pop != '0) begin
-        pop_bank_q <= choose_bank;
-        pop_row_q  <= BANK_CELLS'(1) << head_row[index_of(choose_bank)];
-      end
-    end
-  end
-
+  // reach the bitmap in its own cycle. The row is held decoded per bank, so
+  // that no register fans out over every bitmap.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
     logic [GROUPS_PER_BANK-1:0] group_free;
     logic [3:0]                 group;
@@ -103,7 +88,17 @@ module ats_fi_egress_alloc
     logic [BANK_CELLS-1:0]      taken;
     logic [BANK_CELLS-1:0]      visible;
 
-    assign taken = (pop_q && pop_bank_q == BANK_WIDTH'(bank)) ? pop_row_q : '0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_q[bank] <= '0;
+      end else begin
+        if (pop[bank] || taken_q[bank] != '0) begin
+          taken_q[bank] <= pop[bank] ? BANK_CELLS'(1) << head_row[bank] : '0;
+        end
+      end
+    end
+
+    assign taken = taken_q[bank];
     assign visible = free_q[bank] & ~taken;
 
     always_comb begin

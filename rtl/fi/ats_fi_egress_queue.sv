@@ -34,6 +34,7 @@ module ats_fi_egress_queue
   desc_id_t [ NUM_QUEUES-1:0] head_q;
   desc_id_t [ NUM_QUEUES-1:0] tail_q;
   logic     [ NUM_QUEUES-1:0] pending_q;
+  logic     [ NUM_QUEUES-1:0] single_q;
   logic     [QUEUE_WIDTH-1:0] pending_queue_q;
   desc_id_t                   link_rd;
   logic                       push;
@@ -46,31 +47,54 @@ module ats_fi_egress_queue
     return {id.discard, id.cell_id[CELL_INDEX_WIDTH-1:0]};
   endfunction
 
-  logic            enqueue_q;
-  egress_enqueue_t enqueue_data_q;
+  logic                                   enqueue_q;
+  egress_enqueue_t                        enqueue_data_q;
+  logic            [      NUM_QUEUES-1:0] enqueue_queue_q;
+  logic            [DESC_INDEX_WIDTH-1:0] desc_wr_index_q;
+  logic            [DESC_INDEX_WIDTH-1:0] link_wr_index_q;
+  desc_id_t                               enqueue_tail;
+  logic                                   push_valid;
 
   // Every descriptor is taken, and is registered before it is linked
   assign enqueue_ready = 1'b1;
 
+  // Look up the tail of the queue a cycle ahead, past the push in flight
+  assign enqueue_tail = (enqueue_q && enqueue_data_q.target == enqueue.target) ?
+      enqueue_data_q.id : tail_q[enqueue.target];
+
+  // Register the descriptor. The queue is kept one-hot for the head and tail
+  // updates, and the two RAM write addresses have registers of their own
+  // because the pins of the RAM macros are a heavy load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enqueue_q      <= 1'b0;
-      enqueue_data_q <= '0;
+      enqueue_q       <= 1'b0;
+      enqueue_data_q  <= '0;
+      enqueue_queue_q <= '0;
+      desc_wr_index_q <= '0;
+      link_wr_index_q <= '0;
     end else begin
-      if (enqueue_valid || enqueue_q) enqueue_q <= enqueue_valid;
-      if (enqueue_valid) enqueue_data_q <= enqueue;
+      if (enqueue_valid || enqueue_q) begin
+        enqueue_q       <= enqueue_valid;
+        enqueue_queue_q <= enqueue_valid ? NUM_QUEUES'(1) << enqueue.target : '0;
+        desc_wr_index_q <= enqueue_valid ? index_of(enqueue.id) : '0;
+      end
+      if (enqueue_valid) begin
+        enqueue_data_q  <= enqueue;
+        link_wr_index_q <= index_of(enqueue_tail);
+      end
     end
   end
 
   assign push = enqueue_q;
+  assign push_valid = |(valid_q & enqueue_queue_q);
   assign pop = dequeue_valid && valid_q[dequeue_queue];
 
   // A queue with one descriptor empties on a pop, and a push to it in the same
-  // cycle starts it again
-  assign pop_last = pop && head_q[dequeue_queue] == tail_q[dequeue_queue] &&
-      !pending_q[dequeue_queue];
-  assign push_to_popped = push && pop && enqueue_data_q.target == dequeue_queue;
-  assign link_wr_en = push && valid_q[enqueue_data_q.target] && !(push_to_popped && pop_last);
+  // cycle starts it again. Whether the head is the tail is kept as a flag, to
+  // keep the compare off the dequeue path.
+  assign pop_last = pop && single_q[dequeue_queue] && !pending_q[dequeue_queue];
+  assign push_to_popped = pop && enqueue_queue_q[dequeue_queue];
+  assign link_wr_en = push_valid && !(push_to_popped && pop_last);
 
   // Descriptors and links, indexed by descriptor identity
   ats_ram_1r1w #(
@@ -82,7 +106,7 @@ module ats_fi_egress_queue
       .rd_addr(index_of(head_q[dequeue_queue])),
       .rd_data(response_desc),
       .wr_en  (push),
-      .wr_addr(index_of(enqueue_data_q.id)),
+      .wr_addr(desc_wr_index_q),
       .wr_data(enqueue_data_q.desc)
   );
 
@@ -95,7 +119,7 @@ module ats_fi_egress_queue
       .rd_addr(index_of(head_q[dequeue_queue])),
       .rd_data(link_rd),
       .wr_en  (link_wr_en),
-      .wr_addr(index_of(tail_q[enqueue_data_q.target])),
+      .wr_addr(link_wr_index_q),
       .wr_data(enqueue_data_q.id)
   );
 
@@ -104,6 +128,7 @@ module ats_fi_egress_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q         <= '0;
+      single_q        <= '0;
       head_q          <= '0;
       tail_q          <= '0;
       pending_q       <= '0;
@@ -111,6 +136,7 @@ module ats_fi_egress_queue
     end else begin
       if (pending_q != '0) begin
         head_q[pending_queue_q]    <= link_rd;
+        single_q[pending_queue_q]  <= link_rd == tail_q[pending_queue_q];
         pending_q[pending_queue_q] <= 1'b0;
       end
       if (pop) begin
@@ -121,11 +147,15 @@ module ats_fi_egress_queue
           pending_queue_q          <= dequeue_queue;
         end
       end
-      if (push) begin
-        tail_q[enqueue_data_q.target] <= enqueue_data_q.id;
-        if (!valid_q[enqueue_data_q.target] || (push_to_popped && pop_last)) begin
-          valid_q[enqueue_data_q.target] <= 1'b1;
-          head_q[enqueue_data_q.target]  <= enqueue_data_q.id;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (enqueue_queue_q[queue]) begin
+          tail_q[queue]   <= enqueue_data_q.id;
+          single_q[queue] <= 1'b0;
+          if (!valid_q[queue] || (push_to_popped && pop_last)) begin
+            valid_q[queue]  <= 1'b1;
+            single_q[queue] <= 1'b1;
+            head_q[queue]   <= enqueue_data_q.id;
+          end
         end
       end
     end

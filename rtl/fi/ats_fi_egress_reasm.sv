@@ -57,9 +57,9 @@ module ats_fi_egress_reasm
   localparam int CONTEXT_INDEX_WIDTH = $clog2(NUM_CONTEXTS);
   localparam int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS);
   localparam int CELL_INDEX_WIDTH = $clog2(EGRESS_CELLS);
-  localparam int ENQUEUE_DEPTH = 8;
+  localparam int ENQUEUE_DEPTH = 16;
   localparam int ENQUEUE_PTR_WIDTH = $clog2(ENQUEUE_DEPTH);
-  localparam int FREE_DEPTH = 4;
+  localparam int FREE_DEPTH = 8;
 
   typedef struct packed {
     logic                         open;
@@ -99,19 +99,25 @@ module ats_fi_egress_reasm
   logic                                      accept;
   logic           [ CONTEXT_INDEX_WIDTH-1:0] r0_context;
   logic                                      r1_valid_q;
-  // The context index was used in R0
-  /* verilator lint_off UNUSEDSIGNAL */
   reseq_release_t                            r1_event_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [ CONTEXT_INDEX_WIDTH-1:0] r1_context_q;
   logic                                      r1_forward_q;
   context_t                                  forward_q;
   context_t                                  context_rd;
   context_t                                  r1_context;
+  cell_meta_t                                meta_rd;
+  logic                                      r2_valid_q;
+  // The context index was used in R0
+  /* verilator lint_off UNUSEDSIGNAL */
+  reseq_release_t                            r2_event_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [ CONTEXT_INDEX_WIDTH-1:0] r2_context_index_q;
+  context_t                                  r2_context_q;
   // The segment end is checked when the cell is written
   /* verilator lint_off UNUSEDSIGNAL */
-  cell_meta_t                                meta;
+  cell_meta_t                                r2_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  context_t                                  next_context;
   logic                                      context_wr_en;
   logic           [ CONTEXT_INDEX_WIDTH-1:0] context_wr_index;
   context_t                                  context_wr_data;
@@ -123,9 +129,10 @@ module ats_fi_egress_reasm
       CONTEXT_INDEX_WIDTH'(NUM_FLOWS + int'(release_cell.index[PLANE_ID_WIDTH-1:0])) :
       CONTEXT_INDEX_WIDTH'(release_cell.index[FLOW_INDEX_WIDTH-1:0]);
 
-  // Room for two enqueues and a free from the event in R1 and this one
-  assign release_ready = !init_q && enqueue_count_q <= (ENQUEUE_PTR_WIDTH + 1)'(ENQUEUE_DEPTH - 4) &&
-      32'(free_count) <= FREE_DEPTH - 2;
+  // Leave room for two enqueues and a free from each event in R1 and R2 and
+  // from this one
+  assign release_ready = !init_q && enqueue_count_q <= (ENQUEUE_PTR_WIDTH + 1)'(ENQUEUE_DEPTH - 6) &&
+      32'(free_count) <= FREE_DEPTH - 3;
   assign accept = release_valid && release_ready;
   assign context_hit = context_wr_en && context_wr_index == r0_context;
 
@@ -149,7 +156,7 @@ module ats_fi_egress_reasm
       .clk    (clk),
       .rd_en  (accept && release_cell.has_cell),
       .rd_addr(release_cell.cell_id[CELL_INDEX_WIDTH-1:0]),
-      .rd_data(meta),
+      .rd_data(meta_rd),
       .wr_en  (meta_wr_en),
       .wr_addr(meta_wr_cell[CELL_INDEX_WIDTH-1:0]),
       .wr_data(meta_wr_data)
@@ -176,9 +183,32 @@ module ats_fi_egress_reasm
   assign r1_context = r1_forward_q ? forward_q : context_rd;
 
   // -------------------------------------------------------------------------
-  // Stage R1: split the cell into pieces
+  // Stage R1: register the context and the header fields
   // -------------------------------------------------------------------------
-  context_t                            next_context;
+  // Take the context from R2 when the event ahead is for the same one, because
+  // its write-back has not reached the RAM yet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_valid_q         <= 1'b0;
+      r2_event_q         <= '0;
+      r2_context_index_q <= '0;
+      r2_context_q       <= '0;
+      r2_meta_q          <= '0;
+    end else begin
+      if (r1_valid_q || r2_valid_q) r2_valid_q <= r1_valid_q;
+      if (r1_valid_q) begin
+        r2_event_q <= r1_event_q;
+        r2_context_index_q <= r1_context_q;
+        r2_context_q       <= (r2_valid_q && r2_context_index_q == r1_context_q) ?
+            next_context : r1_context;
+        r2_meta_q <= meta_rd;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Stage R2: split the cell into pieces
+  // -------------------------------------------------------------------------
   logic                                discard_open;
   logic                                group_valid;
   logic                                direct_free;
@@ -206,21 +236,21 @@ module ats_fi_egress_reasm
     host_tx_user_t user;
     egress_desc_t desc;
 
-    next_context = r1_context;
+    next_context = r2_context_q;
     discard_open = 1'b0;
     group_valid = 1'b0;
     direct_free = 1'b0;
     chain_wr_en = 1'b0;
-    chain_wr_cell = r1_context.tail;
+    chain_wr_cell = r2_context_q.tail;
     add_open = 1'b0;
     sub_open = '0;
     discard_entry = '0;
     group_entry = '0;
     desc = '0;
 
-    num_ends = (meta.num_ends > 3'(MAX_PACKET_ENDS)) ? 3'(MAX_PACKET_ENDS) : meta.num_ends;
+    num_ends = (r2_meta_q.num_ends > 3'(MAX_PACKET_ENDS)) ? 3'(MAX_PACKET_ENDS) : r2_meta_q.num_ends;
     for (int index = 0; index < MAX_PACKET_ENDS; index++) begin
-      ends[index] = meta.ends[index].last_chunk;
+      ends[index] = r2_meta_q.ends[index].last_chunk;
     end
     last_end = '0;
     for (int index = 0; index < MAX_PACKET_ENDS; index++) begin
@@ -229,74 +259,74 @@ module ats_fi_egress_reasm
 
     // A missing or unusable cell breaks the open packet, and so does a cell
     // that starts a packet while one is open
-    lost_before = r1_event_q.gap || (r1_event_q.has_cell && !r1_event_q.drop && meta.malformed);
-    usable = r1_event_q.has_cell && !r1_event_q.drop && !meta.malformed;
-    discard_open = r1_valid_q && r1_context.open && (lost_before || (usable && !meta.cont));
+    lost_before = r2_event_q.gap || (r2_event_q.has_cell && !r2_event_q.drop && r2_meta_q.malformed);
+    usable = r2_event_q.has_cell && !r2_event_q.drop && !r2_meta_q.malformed;
+    discard_open = r2_valid_q && r2_context_q.open && (lost_before || (usable && !r2_meta_q.cont));
 
-    discard_entry.target = {r1_context.open_port, r1_context.open_user.traffic_class};
-    discard_entry.id = '{discard: 1'b1, cell_id: r1_context.tail};
+    discard_entry.target = {r2_context_q.open_port, r2_context_q.open_user.traffic_class};
+    discard_entry.id = '{discard: 1'b1, cell_id: r2_context_q.tail};
     discard_entry.desc = '{
         discard: 1'b1,
-        first_cell: r1_context.start_cell,
-        first_chunk: r1_context.start_chunk,
+        first_cell: r2_context_q.start_cell,
+        first_chunk: r2_context_q.start_chunk,
         last_chunk: CHUNK_INDEX_WIDTH'(LAST_CHUNK),
         free_last: 1'b1,
         first_len: '0,
         chunks: '0,
-        user: r1_context.open_user
+        user: r2_context_q.open_user
     };
     if (discard_open) begin
       next_context.open = 1'b0;
-      sub_open = r1_context.cells;
+      sub_open = r2_context_q.cells;
     end
     if (lost_before) next_context.discarding = 1'b1;
 
     user = '{
         reserved: '0,
-        mcast: meta.mcast,
-        src_port: meta.src_port,
-        src_fi: meta.src_fi,
-        traffic_class: meta.traffic_class
+        mcast: r2_meta_q.mcast,
+        src_port: r2_meta_q.src_port,
+        src_fi: r2_meta_q.src_fi,
+        traffic_class: r2_meta_q.traffic_class
     };
-    port = r1_context.seg_port;
-    if (usable && (meta.seg_start || lost_before || !r1_context.seg_valid)) begin
-      port = port_map[meta.src_port];
+    port = r2_context_q.seg_port;
+    if (usable && (r2_meta_q.seg_start || lost_before || !r2_context_q.seg_valid)) begin
+      port = port_map[r2_meta_q.src_port];
       next_context.seg_port = port;
       next_context.seg_valid = 1'b1;
     end
 
-    cont_open = usable && meta.cont && r1_context.open && !lost_before;
-    garbage_head = usable && meta.cont && !cont_open;
+    cont_open = usable && r2_meta_q.cont && r2_context_q.open && !lost_before;
+    garbage_head = usable && r2_meta_q.cont && !cont_open;
     // Chunks after the last end start a packet, and so does a cell without an
     // end that does not continue one
-    trailing = usable && ((num_ends == '0) ? !meta.cont : last_end != meta.num_chunks - 1'b1);
+    trailing = usable && ((num_ends == '0) ? !r2_meta_q.cont : last_end != r2_meta_q.num_chunks - 1'b1);
     trail_start = (num_ends == '0) ? '0 : last_end + 1'b1;
     first_end = ends[0];
 
-    if (r1_event_q.has_cell && !usable) direct_free = 1'b1;
+    if (r2_event_q.has_cell && !usable) direct_free = 1'b1;
 
     if (cont_open) begin
       chain_wr_en = 1'b1;
       if (num_ends == '0) begin
         // Middle cell of the open packet
-        next_context.tail  = r1_event_q.cell_id;
-        next_context.len   = r1_context.len + CHUNK_COUNT_WIDTH'(meta.num_chunks);
-        next_context.cells = r1_context.cells + 1'b1;
+        next_context.tail  = r2_event_q.cell_id;
+        next_context.len   = r2_context_q.len + CHUNK_COUNT_WIDTH'(r2_meta_q.num_chunks);
+        next_context.cells = r2_context_q.cells + 1'b1;
         add_open           = 1'b1;
       end else begin
         // The open packet ends here
         group_valid             = 1'b1;
-        desc.first_cell         = r1_context.start_cell;
-        desc.first_chunk        = r1_context.start_chunk;
-        desc.first_len          = r1_context.len + CHUNK_COUNT_WIDTH'(ends[0]) + 1'b1;
-        sub_open                = r1_context.cells;
+        desc.first_cell         = r2_context_q.start_cell;
+        desc.first_chunk        = r2_context_q.start_chunk;
+        desc.first_len          = r2_context_q.len + CHUNK_COUNT_WIDTH'(ends[0]) + 1'b1;
+        sub_open                = r2_context_q.cells;
         next_context.discarding = 1'b0;
       end
     end else if (garbage_head) begin
       // The head continues a discarded packet; whole packets may follow
       if (num_ends >= 3'd2) begin
         group_valid      = 1'b1;
-        desc.first_cell  = r1_event_q.cell_id;
+        desc.first_cell  = r2_event_q.cell_id;
         desc.first_chunk = ends[0] + 1'b1;
         desc.first_len   = CHUNK_COUNT_WIDTH'(ends[1] - ends[0]);
         first_end        = ends[1];
@@ -308,7 +338,7 @@ module ats_fi_egress_reasm
       next_context.discarding = 1'b0;
       if (num_ends != '0) begin
         group_valid      = 1'b1;
-        desc.first_cell  = r1_event_q.cell_id;
+        desc.first_cell  = r2_event_q.cell_id;
         desc.first_chunk = '0;
         desc.first_len   = CHUNK_COUNT_WIDTH'(ends[0]) + 1'b1;
       end
@@ -319,17 +349,17 @@ module ats_fi_egress_reasm
     desc.free_last     = !trailing;
     desc.chunks        = desc.first_len + CHUNK_COUNT_WIDTH'(last_end - first_end);
     desc.user          = user;
-    group_entry.target = {port, meta.traffic_class};
-    group_entry.id     = '{discard: 1'b0, cell_id: r1_event_q.cell_id};
+    group_entry.target = {port, r2_meta_q.traffic_class};
+    group_entry.id     = '{discard: 1'b0, cell_id: r2_event_q.cell_id};
     group_entry.desc   = desc;
 
     // A packet that continues in the next cell opens here
     if (trailing) begin
       next_context.open        = 1'b1;
-      next_context.start_cell  = r1_event_q.cell_id;
+      next_context.start_cell  = r2_event_q.cell_id;
       next_context.start_chunk = trail_start;
-      next_context.len         = CHUNK_COUNT_WIDTH'(meta.num_chunks - trail_start);
-      next_context.tail        = r1_event_q.cell_id;
+      next_context.len         = CHUNK_COUNT_WIDTH'(r2_meta_q.num_chunks - trail_start);
+      next_context.tail        = r2_event_q.cell_id;
       next_context.cells       = 6'd1;
       next_context.open_port   = port;
       next_context.open_user   = user;
@@ -338,29 +368,29 @@ module ats_fi_egress_reasm
       next_context.open = 1'b0;
     end
 
-    if (!r1_valid_q) begin
+    if (!r2_valid_q) begin
       direct_free = 1'b0;
       group_valid = 1'b0;
       chain_wr_en = 1'b0;
       add_open    = 1'b0;
       sub_open    = '0;
     end
-    if (!r1_event_q.mcast) begin
+    if (!r2_event_q.mcast) begin
       add_open = 1'b0;
       sub_open = '0;
     end
   end
 
-  assign context_wr_en = init_q || r1_valid_q;
-  assign context_wr_index = init_q ? init_index_q : r1_context_q;
+  assign context_wr_en = init_q || r2_valid_q;
+  assign context_wr_index = init_q ? init_index_q : r2_context_index_q;
   assign context_wr_data = init_q ? '0 : next_context;
 
   // A cell added to an open packet has the class of its packet, and the cells
   // taken off are those of the packet that was open
   assign mcast_open_add = add_open;
-  assign mcast_open_add_class = meta.traffic_class;
+  assign mcast_open_add_class = r2_meta_q.traffic_class;
   assign mcast_open_sub = sub_open;
-  assign mcast_open_sub_class = r1_context.open_user.traffic_class;
+  assign mcast_open_sub_class = r2_context_q.open_user.traffic_class;
   assign packet_discarded = discard_open;
 
   // Chain of each context, one copy per pair of readers
@@ -375,7 +405,7 @@ module ats_fi_egress_reasm
         .rd_data(chain_rd_next[copy]),
         .wr_en  (chain_wr_en),
         .wr_addr(chain_wr_cell[CELL_INDEX_WIDTH-1:0]),
-        .wr_data(r1_event_q.cell_id)
+        .wr_data(r2_event_q.cell_id)
     );
   end
 
@@ -424,9 +454,9 @@ module ats_fi_egress_reasm
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign free_entry = '{
-          cell_id: r1_event_q.cell_id,
-          mcast: meta.mcast,
-          traffic_class: meta.traffic_class
+          cell_id: r2_event_q.cell_id,
+          mcast: r2_meta_q.mcast,
+          traffic_class: r2_meta_q.traffic_class
       };
 
   ats_fifo_flop #(

@@ -65,6 +65,14 @@ module ats_fi_reseq_append
     logic [SEQ_WIDTH-1:0]              seq;
   } link_op_t;
 
+  logic     [ FLOW_INDEX_WIDTH-1:0] in_flow;
+  logic     [PLANE_INDEX_WIDTH-1:0] in_plane;
+  logic                             a0_valid_q;
+  logic     [       LIST_WIDTH-1:0] a0_list_q;
+  logic     [ FLOW_INDEX_WIDTH-1:0] a0_flow_q;
+  logic     [PLANE_INDEX_WIDTH-1:0] a0_plane_q;
+  logic     [    CELL_ID_WIDTH-1:0] a0_cell_q;
+  logic     [        SEQ_WIDTH-1:0] a0_seq_q;
   logic                             a1_valid_q;
   logic     [       NUM_PLANES-1:0] a1_busy_q;
   logic     [       NUM_PLANES-1:0] a0_busy;
@@ -89,17 +97,45 @@ module ats_fi_reseq_append
   link_op_t                         repair;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign in_flow = FLOW_INDEX_WIDTH'({in_cell.src_fi, in_cell.traffic_class});
+  assign in_plane = PLANE_INDEX_WIDTH'(in_cell.plane);
+
+  // Register the cell twice. The list copy drives only the tail and
+  // expected-number RAM pins, and it is zero when idle so that synthesis does
+  // not merge it with the copy that feeds the busy lookup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a0_valid_q <= 1'b0;
+      a0_list_q  <= '0;
+      a0_flow_q  <= '0;
+      a0_plane_q <= '0;
+      a0_cell_q  <= '0;
+      a0_seq_q   <= '0;
+    end else begin
+      if (cell_valid || a0_valid_q) begin
+        a0_valid_q <= cell_valid;
+        a0_list_q  <= cell_valid ? {in_flow, in_plane} : '0;
+      end
+      if (cell_valid) begin
+        a0_flow_q  <= in_flow;
+        a0_plane_q <= in_plane;
+        a0_cell_q  <= in_cell.cell_id;
+        a0_seq_q   <= in_cell.seq;
+      end
+    end
+  end
+
   // Stage A0: look up the tail and the flow's expected number
-  assign a0_flow = FLOW_INDEX_WIDTH'({in_cell.src_fi, in_cell.traffic_class});
-  assign a0_plane = PLANE_INDEX_WIDTH'(in_cell.plane);
-  assign tail_rd_en = cell_valid;
-  assign tail_rd_list = {a0_flow, a0_plane};
-  assign expect_rd_en = cell_valid;
-  assign expect_rd_flow = a0_flow;
+  assign a0_flow = a0_flow_q;
+  assign a0_plane = a0_plane_q;
+  assign tail_rd_en = a0_valid_q;
+  assign tail_rd_list = a0_list_q;
+  assign expect_rd_en = a0_valid_q;
+  assign expect_rd_flow = a0_flow_q;
 
   // The new tail's own link is cleared in A1, from a decode made in A0
-  assign link_clear_en = cell_valid;
-  assign link_clear_cell = in_cell.cell_id;
+  assign link_clear_en = a0_valid_q;
+  assign link_clear_cell = a0_cell_q;
 
   // Busy flags of the flow's lists as they will stand in A1: the flags, then
   // this cycle's new heads and lists emptied, a new head winning. A1 picks
@@ -132,13 +168,13 @@ module ats_fi_reseq_append
       a2_list_q  <= '0;
       a2_cell_q  <= '0;
     end else begin
-      if (cell_valid || a1_valid_q) a1_valid_q <= cell_valid;
-      if (cell_valid) begin
+      if (a0_valid_q || a1_valid_q) a1_valid_q <= a0_valid_q;
+      if (a0_valid_q) begin
         a1_busy_q  <= a0_busy;
         a1_flow_q  <= a0_flow;
         a1_plane_q <= a0_plane;
-        a1_cell_q  <= in_cell.cell_id;
-        a1_seq_q   <= in_cell.seq;
+        a1_cell_q  <= a0_cell_q;
+        a1_seq_q   <= a0_seq_q;
       end
       if (a1_valid_q || a2_valid_q) a2_valid_q <= a1_valid_q;
       if (a1_valid_q) begin
