@@ -147,7 +147,9 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_fi_egress`` misses 450 MHz by 1,259.8 ps and ``ats_pe_top`` at
+     - ``ats_fi_egress`` misses 450 MHz by 316.1 ps (from the allocator's
+       taken rows through the read grants to the walkers and free bitmaps,
+       with the layout estimate 5 ps inside the clock) and ``ats_pe_top`` at
        16 links by 564.6 ps (unbuffered nets of high fan-out in the CSR's
        PE counters), and at 32 links the PE read choice misses by
        1,428.6 ps (``doc/design/timing.rst``). The credit scheduler meets

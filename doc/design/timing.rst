@@ -156,16 +156,19 @@ the PE read request.
      - Read choice chain over four read lanes (``fill_cell_q`` to ``group_row_q``)
    * - ``ats_fi_egress``
      - ``NUM_FI=64``
-     - 545,900
-     - 113,829
-     - 335,723.9
-     - -1,259.8
-     - ``u_write.written_cell`` to the tail RAM and ``u_append.a1_busy_q``
+     - 557,217
+     - 116,506
+     - 337,468.8
+     - -316.1
+     - A bank's taken-row register through the free search and the read grant
+       to a walker's ``look_q``
 
 The CSR's counters at 16 links map to small register-file macros whose read
 enables are driven from one flag with no buffering until layout. The egress
-misses on the fan-out of its written-cell register and on the path from its
-reassembly context RAM to the enqueue decision.
+went from -1,259.8 ps to -316.1 ps when its append stage, reassembly context
+and queue tails were pipelined. The resequencer's figure above was taken
+before its append stage gained that register, and has not been measured
+since.
 
 Fixes
 -----
