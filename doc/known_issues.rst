@@ -75,9 +75,9 @@ Each is listed in its ``tests.txt`` with the same reason.
        ``fabric_fi_power_off``
      - The new session is not built, so flows stall after an FI is reset
        and credit of a dead FI is never reclaimed.
-   * - ``fabric_pe_reset_in_restart``, ``fabric_plane_flap``
-     - When a link leaves UP, the PE link transmitter's entry input drops
-       valid before ready, which the link checker (``a_valid_held``) flags.
+   * - ``fabric_pe_reset_in_restart``
+     - The new session is not built, so a PE reset during an FI's restart is
+       not recovered as the credit protocol chapter requires.
    * - ``fabric_mcast``, ``fabric_mcast_failed_plane``,
        ``fabric_mcast_groups``, ``fabric_mcast_fi_off``,
        ``fabric_mcast_egress_stall``, ``fabric_mcast_slow_member``,
@@ -93,8 +93,10 @@ Each is listed in its ``tests.txt`` with the same reason.
    * - ``fabric_voq_port_share``, ``fi_ingress_shared``
      - The VOQ buffer is still split among the host ports.
    * - ``fabric_random_unicast_8planes``
-     - The Verilator build of the eight-plane fabric takes longer than the
-       runner's 30-minute build limit.
+     - It passes, in both simulators, but its Verilator build took 1,600 s in
+       CI against the runner's limit of 1,800 s, so it is kept as a known
+       issue in Verilator until the build is shorter. Its four-state run is
+       required.
    * - ``fi_reseq_all_wide``
      - The delivery bound check (``a_progress``) fails: a loss declared by
        the sweep is held back while the sweep's skip register stays full, so
@@ -200,9 +202,10 @@ Weaknesses
        task is undecided, and the PE buffer proof no longer reaches a
        release, so ``make formal`` fails (``doc/design/formal.rst``).
    * - Mutants
-     - Rows 14 to 19 and 26 to 29 have not been run, and rows 5, 12 and 21
-       survive their tests (``dv/mutants/survivors.tsv``). Row 13 is waived
-       as equivalent by reasoning, without a proof.
+     - Rows 14 to 19 and 26 to 29 have not been run, and rows 5, 9, 12 and
+       21 survive their tests (``dv/mutants/survivors.tsv``). Row 9 survives
+       since the VOQ scheduler was pipelined. Row 13 is waived as equivalent
+       by reasoning, without a proof.
    * - Fabric build time
      - The four-plane fabric takes 13 to 40 minutes to compile in Verilator
        with the machine loaded, and the eight-plane one longer, because

@@ -225,8 +225,9 @@ repeated with assertion failures counted but not stopping the run.
        ``tready`` at every egress port. Every packet arrives intact and in
        flow order, and every error counter stays zero.
      - packet length by class, held transfer, back-to-back APB
-     - Passes at four planes in both simulators. The eight-plane build is a
-       known issue (build time).
+     - Passes at four and eight planes in both simulators. The eight-plane
+       Verilator run is kept as a known issue because its build comes close
+       to the runner's limit.
    * - ``fabric_host_drops``
      - A mix of good packets and packets that break each drop rule (short,
        long, ``tkeep`` zero, a hole in ``tkeep``, a partial middle transfer,
@@ -423,10 +424,9 @@ repeated with assertion failures counted but not stopping the run.
        cycles UP between. ``LINK_DOWN`` must read 6 at FI 1 and at PE 2
        link 1, and 3 at the other ends.
      - link down and up repeatedly
-     - Known issue. The three single-link outages and the first loss of the
-       whole plane passed. On the second whole-plane loss the link checker
-       in PE 2 saw the entry handshake into link 3's transmitter drop valid
-       before ready.
+     - Passes. The link checker now checks the entry handshake only while
+       the link is UP, as the link chapter allows a producer to withdraw an
+       entry when the link leaves UP.
    * - ``fabric_statistics``
      - Random unicast and multicast with one packet in ten breaking a drop
        rule, a dropped and two corrupted cells and three corrupted control

@@ -79,8 +79,10 @@ unicast of 64 to 9,216 bytes with random `tready`, host drops, reset of the
 fabric in mid-traffic, reset of a PE alone, allocators synchronized onto one
 plane, cell drop and corruption, plane down, plane drop mid-packet and a
 plane lost while a flow's first packets are sprayed,
-sequence wrap and a weight change with credit outstanding. The host stop test
-with a host that ignores the stop passes in Verilator.
+sequence wrap and a weight change with credit outstanding. Random unicast
+also passes at eight planes in both simulators, and the host stop test with a
+host that ignores the stop and repeated plane loss under load pass in
+Verilator.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
