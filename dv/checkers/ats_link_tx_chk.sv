@@ -24,13 +24,16 @@ module ats_link_tx_chk
 );
 
   // With an obedient producer a beat waits at most two cycles, so the
-  // elastic buffer never holds more than two beats and no cell is cut
+  // elastic buffer never holds more than two beats and no cell is cut.
+  // Beats taken in the cycle the lock is lost stay until the link leaves UP
+  // a cycle later, so the bound is checked only after a transmitting cycle.
   bit producer_test;
 
   initial producer_test = $test$plusargs("link_producer_test");
 
   a_elastic_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || producer_test) elastic_count_q <= 3'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || producer_test)
+      $past(transmit_on) |-> elastic_count_q <= 3'd2)
   else $error("link_tx: elastic buffer holds %0d beats", elastic_count_q);
 
   a_no_abort :

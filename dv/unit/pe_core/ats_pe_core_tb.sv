@@ -5,6 +5,7 @@
 module ats_pe_core_tb;
   import ats_pkg::*;
   import ats_common_tb_pkg::*;
+  import ats_link_tb_pkg::cell_crc;
 
 `ifdef ATS_PE_TB_LINKS
   localparam int NUM_LINKS = `ATS_PE_TB_LINKS;
@@ -60,6 +61,7 @@ module ats_pe_core_tb;
   logic [NUM_LINKS-1:0] fi_entry_ready;
   logic [NUM_LINKS-1:0] fi_rx_valid;
   cell_beat_t [NUM_LINKS-1:0] fi_rx_beat;
+  logic [NUM_LINKS-1:0] fi_rx_good;
   logic [NUM_LINKS-1:0] fi_rx_entry_valid;
   ctrl_entry_t [NUM_LINKS-1:0] fi_rx_entry;
   link_local_t [NUM_LINKS-1:0] fi_rx_local;
@@ -201,6 +203,7 @@ module ats_pe_core_tb;
         .tx_local      ('0),
         .rx_beat_valid (fi_rx_valid[link]),
         .rx_beat       (fi_rx_beat[link]),
+        .rx_cell_good  (fi_rx_good[link]),
         .rx_entry_valid(fi_rx_entry_valid[link]),
         .rx_entry      (fi_rx_entry[link]),
         .rx_local      (fi_rx_local[link]),
@@ -243,7 +246,8 @@ module ats_pe_core_tb;
     return 1'b1;
   endfunction
 
-  // A cell from FI src: random payload, header fields the PE reads
+  // A cell from FI src: random payload, header fields the PE reads and the
+  // end-to-end CRC
   function automatic logic [CELL_BITS-1:0] make_cell(int src, int dst, int class_index,
                                                      cell_type_e cell_type);
     logic [CELL_BITS-1:0] data;
@@ -261,21 +265,20 @@ module ats_pe_core_tb;
     end
     header.crc = '0;
     data[CHUNK_WIDTH-1:0] = header;
+    data[HEADER_CRC_LSB+:32] = cell_crc(data);
     return data;
   endfunction
 
-  // Match a received cell to the head of its flow; a lossy flow may skip
+  // Match a received cell, CRC included, to the head of its flow; a lossy
+  // flow may skip
   function automatic void receive_cell(int fi, logic [CELL_BITS-1:0] data);
     cell_header_t header;
     int src;
     int class_index;
-    logic [CELL_BITS-1:0] masked;
     bit found;
     header = cell_header_t'(data[CHUNK_WIDTH-1:0]);
     src = int'(header.src_fi);
     class_index = int'(header.traffic_class);
-    masked = data;
-    masked[HEADER_CRC_LSB+:32] = '0;
     if (int'(header.dest) != fi || src >= NUM_LINKS || header.cell_type != CELL_UNICAST) begin
       fail($sformatf(
            "FI %0d: cell for %0d from %0d of type %0d", fi, header.dest, src, header.cell_type));
@@ -285,7 +288,7 @@ module ats_pe_core_tb;
     while (flow_q[src][fi][class_index].size() != 0) begin
       logic [CELL_BITS-1:0] expected;
       expected = flow_q[src][fi][class_index].pop_front();
-      if (expected == masked) begin
+      if (expected == data) begin
         found = 1'b1;
         break;
       end
@@ -328,7 +331,14 @@ module ats_pe_core_tb;
         break;
       end
       if (!(lossy_q[src] || lossy_q[fi])) begin
-        fail($sformatf("FI %0d: entry from %0d out of order or corrupt", fi, src));
+        fail($sformatf(
+             "FI %0d: entry from %0d out of order or corrupt (got %h, expected %h, %0d more waiting)",
+             fi,
+             src,
+             entry,
+             expected,
+             entry_q[src][fi].size()
+             ));
         return;
       end
       entry_lost++;
@@ -352,14 +362,15 @@ module ats_pe_core_tb;
       if (output_events[link].entry_drop) entry_queue_drops++;
       if (output_events[link].cell_discarded) discards++;
 
-      // Cells arriving at FI link
+      // Cells arriving at FI link, kept only with a good verdict
       if (fi_rx_valid[link]) begin
         if (fi_rx_beat[link].sop) recv_beat[link] = 0;
         recv_data[link][recv_beat[link]*BEAT_WIDTH+:BEAT_WIDTH] = fi_rx_beat[link].data;
         recv_beat[link]++;
         if (fi_rx_beat[link].eop) begin
           if (recv_beat[link] != BEATS_PER_CELL) fail($sformatf("FI %0d: short cell", link));
-          else receive_cell(link, recv_data[link]);
+          else if (fi_rx_good[link]) receive_cell(link, recv_data[link]);
+          else if (!lossy_q[link]) fail($sformatf("FI %0d: bad cell on a loss-free link", link));
           recv_beat[link] = 0;
         end
       end
