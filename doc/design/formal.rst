@@ -103,13 +103,15 @@ PE shared buffer
 The harness ``ats_formal_pe_buffer`` instantiates ``ats_pe_buffer`` with two
 links and 128 cells, the smallest size the allocator accepts (two groups of 64
 rows). The frame is driven as the frame timer drives it, 32 data slots and the
-control slot. Cells are routed to existing links only, and the scheduler picks
-only queues that show ready. The cell data is not observed, so synthesis
-removes the slice RAMs from the model.
+control slot. Cells are routed to existing links only, the CRC verdict of
+every cell is free, and the scheduler picks only queues that show ready. The
+cell data is not observed, so synthesis removes the slice RAMs from the model.
 
 The write, read and release events are taken inside the unit (the allocator
-grant, the read arbiter grant and the group free). Every row has one ghost
-owner: free, a queue or a read.
+grant, the read arbiter grant, the group free and the release of a bad
+cell's row). Every row has one ghost owner: free, a queue or a read. A row is
+owned by its queue from the write start, so a bad cell's row goes from its
+queue back to free without a read.
 
 .. list-table::
    :header-rows: 1
@@ -124,19 +126,23 @@ owner: free, a queue or a read.
      - unlabelled, in the output loop
    * - A read frees its row in the next cycle (one reference per row)
      - unlabelled, in the output loop
-   * - A row is freed only after its read, and each group's free count equals
-       its free rows
+   * - A row is freed only after its read or as a bad cell's row, and each
+       group's free count equals its free rows
      - unlabelled, in the group loop
 
-The depth of 10 cycles reaches the release of a watched row
-(``reach_release``), but a trial reach check found no second write within
-it. Each link may start a write only once every eight cycles, in its own
-phase. This proof therefore checks the ownership of single rows only. The order assertion is
-not exercised, and row reuse (a freed row goes to the end of its group's free
-ring, behind 63 others) lies far beyond the depth. Both are checked in
-simulation only. A depth of 12 took about six minutes and was not kept. A
-trial with four links reached two rows in one queue after five cycles, but had
-not reached the second read after eight cycles and two minutes.
+A cell is linked eight cycles after its write starts and read three cycles
+after that, so the first release of a row comes 15 cycles after reset. The
+proof runs ``abc bmc3`` to a depth of 16 cycles, which reaches the release of
+a watched row (``reach_release``) in its last cycle. The order assertion is
+not exercised, because the second read of one queue lies beyond the depth,
+and row reuse (a freed row goes to the end of its group's free ring, behind
+63 others) lies far beyond it. Both are checked in simulation only.
+
+Before the verdict input was driven by the harness, it was left unconnected
+and taken as free by the solver, and the release of a bad cell's row then
+failed the free count check at step 12. The earlier depth of 10 was too short
+to show it, and also too short for any release since the write pipeline was
+rebuilt.
 
 Credit scheduler
 ----------------
@@ -239,16 +245,16 @@ Results
      - 15 s
    * - ``pe_buffer``
      - ``bmc``
-     - ``smtbmc yices``
-     - 10
+     - ``abc bmc3``
+     - 16
      - pass
-     - 88 s
+     - 85 s
    * - ``pe_buffer``
      - ``reach_release``
-     - ``smtbmc yices``
-     - 10
-     - not reached, so the task fails
-     - 46 s
+     - ``abc bmc3``
+     - 16
+     - reached
+     - 62 s
    * - ``credit``
      - ``bmc``
      - ``abc bmc3``
@@ -281,10 +287,10 @@ Results
      - not reached, listed as known
      - 73 s
 
-No property has failed on the design. The PE buffer's ``reach_release`` is
-no longer reached at depth 10 or 12 since its write allocation was rebuilt,
-so that bounded pass is empty for releases and ``make formal`` fails. The
-times vary by a factor of two with the load of the machine.
+No property has failed on the design. The resequencer's ``reach_release``
+and undecided ``progress`` tasks are known failures, listed in
+``formal/reseq/known.txt``, which do not fail the run. The times vary by a
+factor of two with the load of the machine.
 
 Assertions in simulation
 ------------------------

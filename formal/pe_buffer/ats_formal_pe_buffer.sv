@@ -9,6 +9,7 @@ module ats_formal_pe_buffer
     input logic                                  clk,
     input logic          [NUM_LINKS-1:0]         start_valid,
     input pe_cell_desc_t [NUM_LINKS-1:0]         start,
+    input logic          [NUM_LINKS-1:0]         good,
     input logic          [NUM_LINKS-1:0]         pick_valid,
     input pe_pick_t      [NUM_LINKS-1:0]         pick,
     input logic          [NUM_LINKS-1:0]         link_up,
@@ -74,6 +75,7 @@ module ats_formal_pe_buffer
       .ingress_buffer_start_valid(start_valid),
       .ingress_buffer_start      (start),
       .ingress_buffer_beat       ('0),
+      .ingress_buffer_good       (good),
       .buffer_ingress_full_drop  (full_drop),
       .buffer_sched_uc_ready     (uc_ready),
       .buffer_sched_mc_ready     (mc_ready),
@@ -110,6 +112,8 @@ module ats_formal_pe_buffer
   logic [NUM_LINKS-1:0][QUEUE_WIDTH-1:0] read_queue;
   logic [CELL_GROUPS-1:0] release_valid;
   logic [CELL_GROUPS-1:0][PTR_WIDTH-1:0] release_cell;
+  logic [CELL_GROUPS-1:0] bad_valid;
+  logic [CELL_GROUPS-1:0][PTR_WIDTH-1:0] bad_cell;
 
   assign write_valid = u_buffer.lane_grant[0];
   assign write_cell = {u_buffer.lane_group[0], u_buffer.lane_row[0]};
@@ -125,6 +129,8 @@ module ats_formal_pe_buffer
   for (genvar group = 0; group < CELL_GROUPS; group++) begin : gen_release
     assign release_valid[group] = u_buffer.group_free_valid[group];
     assign release_cell[group] = {GROUP_INDEX_WIDTH'(group), u_buffer.group_free_row[group]};
+    assign bad_valid[group] = u_buffer.release_valid[group];
+    assign bad_cell[group] = {GROUP_INDEX_WIDTH'(group), u_buffer.release_row[group]};
   end
 
   // Ghost state: owner and queue of every row, order of two watched rows
@@ -168,6 +174,7 @@ module ats_formal_pe_buffer
     if (rst_n) begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
         if (release_valid[group]) owner_q[release_cell[group]] <= OWNER_FREE;
+        if (bad_valid[group]) owner_q[bad_cell[group]] <= OWNER_FREE;
       end
       for (int out = 0; out < NUM_LINKS; out++) begin
         if (read_valid[out]) owner_q[read_cell[out]] <= OWNER_READ;
@@ -235,9 +242,13 @@ module ats_formal_pe_buffer
       end
 
       for (int group = 0; group < CELL_GROUPS; group++) begin
-        // A row goes back only after its read, and the free count matches
+        // A row goes back only after its read, or as a bad cell's row that
+        // was never linked, and the free count matches
         if (release_valid[group]) begin
           assert (owner_q[release_cell[group]] == OWNER_READ);
+        end
+        if (bad_valid[group]) begin
+          assert (owner_q[bad_cell[group]] == OWNER_QUEUE);
         end
         assert (u_buffer.free_count[group] == free_owned[group]);
       end

@@ -4,12 +4,13 @@ reach_release
 
 [options]
 mode bmc
-bmc: depth 10
-~bmc: depth 10
+bmc: depth 16
+~bmc: depth 16
+~bmc: aigsmt none
 
 [engines]
-bmc: smtbmc yices
-~bmc: smtbmc yices
+bmc: abc bmc3
+~bmc: abc bmc3
 
 [script]
 reach_release: read_slang -D REACH_RELEASE --top ats_formal_pe_buffer ats_pkg.sv ats_ram_1rw.sv ats_pe_buffer_alloc.sv ats_pe_buffer_group.sv ats_pe_buffer_queues.sv ats_pe_buffer_read_arb.sv ats_pe_buffer_output.sv ats_pe_buffer.sv ats_formal_pe_buffer.sv
