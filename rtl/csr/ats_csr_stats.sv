@@ -3,34 +3,34 @@
 module ats_csr_stats
   import ats_pkg::*;
 #(
-    parameter  bit          IS_PE = 1'b0,
-    parameter  int unsigned PORTS = 8,
+    parameter  bit          IS_PE            = 1'b0,
+    parameter  int unsigned PORTS            = 8,
     localparam int unsigned PORT_INDEX_WIDTH = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // Counter reads
-    input  logic                                          read_setup,
-    input  logic                                          read_done,
-    input  logic              [     APB_ADDR_WIDTH-1:0]   read_addr,
-    output logic                                          read_hit,
-    output logic                                          read_wait,
-    output logic              [     APB_DATA_WIDTH-1:0]   read_data,
+    input  logic                                   read_setup,
+    input  logic                                   read_done,
+    input  logic              [APB_ADDR_WIDTH-1:0] read_addr,
+    output logic                                   read_hit,
+    output logic                                   read_wait,
+    output logic              [APB_DATA_WIDTH-1:0] read_data,
     // Events
-    input  link_events_t      [              PORTS-1:0]   link_events,
-    input  fi_voq_stat_t                                  fi_voq_stat,
-    input  fi_host_stat_t     [     NUM_HOST_PORTS-1:0]   fi_host_stat,
-    input  fi_class_stat_t                                fi_class_stat,
-    input  fi_plane_stat_t    [              PORTS-1:0]   fi_plane_stat,
-    input  fi_chip_stat_t                                 fi_chip_stat,
-    input  fi_error_events_t                              fi_errors,
-    input  pe_input_events_t  [              PORTS-1:0]   pe_input_events,
-    input  pe_output_events_t [              PORTS-1:0]   pe_output_events,
-    input  pe_link_stat_t     [              PORTS-1:0]   pe_link_stat,
-    input  pe_class_stat_t    [              PORTS-1:0]   pe_class_stat,
-    input  pe_error_events_t                              pe_errors,
-    output logic              [CSR_ERR_BITS-1:0]          err_event,
-    output logic                                          init_done
+    input  link_events_t      [         PORTS-1:0] link_events,
+    input  fi_voq_stat_t                           fi_voq_stat,
+    input  fi_host_stat_t     [NUM_HOST_PORTS-1:0] fi_host_stat,
+    input  fi_class_stat_t                         fi_class_stat,
+    input  fi_plane_stat_t    [         PORTS-1:0] fi_plane_stat,
+    input  fi_chip_stat_t                          fi_chip_stat,
+    input  fi_error_events_t                       fi_errors,
+    input  pe_input_events_t  [         PORTS-1:0] pe_input_events,
+    input  pe_output_events_t [         PORTS-1:0] pe_output_events,
+    input  pe_link_stat_t     [         PORTS-1:0] pe_link_stat,
+    input  pe_class_stat_t    [         PORTS-1:0] pe_class_stat,
+    input  pe_error_events_t                       pe_errors,
+    output logic              [  CSR_ERR_BITS-1:0] err_event,
+    output logic                                   init_done
 );
 
   localparam int unsigned COUNTER_WIDTH = 64;
@@ -105,15 +105,15 @@ module ats_csr_stats
   // ---------------------------------------------------------------------------
   // Decode the counter address
   // ---------------------------------------------------------------------------
-  logic [15:0] addr;
-  logic        addr_counter;
-  logic        addr_legacy;
-  logic        addr_chip;
-  logic        addr_high;
-  block_e      addr_block;
-  logic [ 9:0] addr_index;
-  logic [ 4:0] addr_field;
-  logic [ 1:0] addr_kind;
+  logic   [15:0] addr;
+  logic          addr_counter;
+  logic          addr_legacy;
+  logic          addr_chip;
+  logic          addr_high;
+  block_e        addr_block;
+  logic   [ 9:0] addr_index;
+  logic   [ 4:0] addr_field;
+  logic   [ 1:0] addr_kind;
 
   assign addr = 16'(read_addr);
 
@@ -193,18 +193,18 @@ module ats_csr_stats
 
   // Register the decoded read of a low word or a first-map address in the
   // setup phase, and start it in the first access cycle
-  logic                 start;
-  logic                 start_q;
-  block_e               block_q;
-  logic                 legacy_q;
-  logic [          9:0] index_q;
-  logic [          4:0] field_q;
-  logic [          1:0] kind_q;
-  logic                 start_link;
-  logic                 start_class;
-  logic                 start_host;
-  logic                 start_pe_class;
-  logic [VOQ_KINDS-1:0] start_voq;
+  logic                   start;
+  logic                   start_q;
+  block_e                 block_q;
+  logic                   legacy_q;
+  logic   [          9:0] index_q;
+  logic   [          4:0] field_q;
+  logic   [          1:0] kind_q;
+  logic                   request_link;
+  logic                   request_class;
+  logic                   request_host;
+  logic                   request_pe_class;
+  logic   [VOQ_KINDS-1:0] start_voq;
 
   assign start = read_setup && ((addr_counter && !addr_high) || addr_legacy);
 
@@ -228,21 +228,22 @@ module ats_csr_stats
     end
   end
 
-  assign start_link     = start_q && (block_q == BLOCK_LINK);
-  assign start_class    = start_q && (block_q == BLOCK_CLASS);
-  assign start_host     = start_q && (block_q == BLOCK_HOST);
-  assign start_pe_class = start_q && (block_q == BLOCK_PE_CLASS);
+  // Counter arrays register their read themselves, from the setup phase
+  assign request_link     = start && (addr_block == BLOCK_LINK);
+  assign request_class    = start && (addr_block == BLOCK_CLASS);
+  assign request_host     = start && (addr_block == BLOCK_HOST);
+  assign request_pe_class = start && (addr_block == BLOCK_PE_CLASS);
   always_comb begin
     for (int kind = 0; kind < VOQ_KINDS; kind++) begin
       start_voq[kind] = start_q && (block_q == BLOCK_VOQ) && (32'(kind_q) == kind);
     end
   end
 
-  assign read_hit  = addr_counter || addr_legacy || addr_chip;
+  assign read_hit = addr_counter || addr_legacy || addr_chip;
 
   // Events and starts that one variant leaves unused
   logic unused_variant;
-  assign unused_variant = ^{addr[1:0], pe_class_q, start_pe_class, start_class, start_host,
+  assign unused_variant = ^{addr[1:0], pe_class_q, request_pe_class, request_class, request_host,
                             start_voq, fi_class_q, fi_paused_prev_q, fi_voq_q, index_q, field_q};
   assign read_wait = (addr_counter && !addr_high) || addr_legacy;
 
@@ -292,8 +293,7 @@ module ats_csr_stats
         link_amount_all[port][8] = LINK_AMOUNT_WIDTH'(pe_input_q[port].elastic_drop);
         link_amount_all[port][9] = LINK_AMOUNT_WIDTH'(pe_input_q[port].down_drop);
         link_amount_all[port][10] = LINK_AMOUNT_WIDTH'(pe_input_q[port].full_drop);
-        link_amount_all[port][11] =
-            LINK_AMOUNT_WIDTH'(pe_link_q[port].mcast_no_allowance_drop);
+        link_amount_all[port][11] = LINK_AMOUNT_WIDTH'(pe_link_q[port].mcast_no_allowance_drop);
         link_amount_all[port][12] = LINK_AMOUNT_WIDTH'(pe_link_q[port].pause_received);
       end else begin
         link_amount_all[port][6] = LINK_AMOUNT_WIDTH'(link_events_q[port].entry_dropped)
@@ -308,14 +308,14 @@ module ats_csr_stats
       .AMOUNT_WIDTH (LINK_AMOUNT_WIDTH),
       .COUNTER_WIDTH(COUNTER_WIDTH)
   ) u_link_counters (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_amount(link_amount),
-      .read_valid  (start_link),
-      .read_index  (index_q[PORT_INDEX_WIDTH-1:0]),
-      .read_field  (field_q[$clog2(LINK_FIELDS)-1:0]),
-      .read_value  (link_value),
-      .init_done   (link_init_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .event_amount      (link_amount),
+      .read_request      (request_link),
+      .read_request_index(addr_index[PORT_INDEX_WIDTH-1:0]),
+      .read_request_field(addr_field[$clog2(LINK_FIELDS)-1:0]),
+      .read_value        (link_value),
+      .init_done         (link_init_done)
   );
 
   if (!IS_PE) begin : gen_fi
@@ -328,8 +328,7 @@ module ats_csr_stats
     always_comb begin
       class_amount = '0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        class_amount[class_index][0] =
-            CLASS_AMOUNT_WIDTH'(fi_class_q.cell_delivered[class_index]);
+        class_amount[class_index][0] = CLASS_AMOUNT_WIDTH'(fi_class_q.cell_delivered[class_index]);
         for (int port = 0; port < NUM_HOST_PORTS; port++) begin
           class_amount[class_index][1] += CLASS_AMOUNT_WIDTH'(
               fi_host_q[port].out_beat && fi_host_q[port].out_last
@@ -350,14 +349,14 @@ module ats_csr_stats
         .AMOUNT_WIDTH (CLASS_AMOUNT_WIDTH),
         .COUNTER_WIDTH(COUNTER_WIDTH)
     ) u_class_counters (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .event_amount(class_amount),
-        .read_valid  (start_class),
-        .read_index  (index_q[CLASS_WIDTH-1:0]),
-        .read_field  (field_q[$clog2(CLASS_FIELDS)-1:0]),
-        .read_value  (class_value),
-        .init_done   (class_init_done)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .event_amount      (class_amount),
+        .read_request      (request_class),
+        .read_request_index(addr_index[CLASS_WIDTH-1:0]),
+        .read_request_field(addr_field[$clog2(CLASS_FIELDS)-1:0]),
+        .read_value        (class_value),
+        .init_done         (class_init_done)
     );
 
     // Host port counters
@@ -388,14 +387,14 @@ module ats_csr_stats
         .AMOUNT_WIDTH (HOST_AMOUNT_WIDTH),
         .COUNTER_WIDTH(COUNTER_WIDTH)
     ) u_host_counters (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .event_amount(host_amount),
-        .read_valid  (start_host),
-        .read_index  (index_q[HOST_PORT_WIDTH-1:0]),
-        .read_field  (field_q[$clog2(HOST_FIELDS)-1:0]),
-        .read_value  (host_value),
-        .init_done   (host_init_done)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .event_amount      (host_amount),
+        .read_request      (request_host),
+        .read_request_index(addr_index[HOST_PORT_WIDTH-1:0]),
+        .read_request_field(addr_field[$clog2(HOST_FIELDS)-1:0]),
+        .read_value        (host_value),
+        .init_done         (host_init_done)
     );
 
     // VOQ counters: enqueued, dequeued and dropped cells
@@ -403,8 +402,8 @@ module ats_csr_stats
     logic [VOQ_KINDS-1:0][QUEUE_INDEX_WIDTH-1:0] voq_index;
     logic [VOQ_KINDS-1:0][    SEG_LEN_WIDTH-1:0] voq_amount;
 
-    assign voq_valid  = {fi_voq_q.drop_valid, fi_voq_q.dequeue_valid, fi_voq_q.enqueue_valid};
-    assign voq_index  = {
+    assign voq_valid = {fi_voq_q.drop_valid, fi_voq_q.dequeue_valid, fi_voq_q.enqueue_valid};
+    assign voq_index = {
       QUEUE_INDEX_WIDTH'(fi_voq_q.drop_queue),
       QUEUE_INDEX_WIDTH'(fi_voq_q.dequeue_queue),
       QUEUE_INDEX_WIDTH'(fi_voq_q.enqueue_queue)
@@ -439,10 +438,12 @@ module ats_csr_stats
       pe_class_amount = '0;
       for (int port = 0; port < PORTS; port++) begin
         pe_class_amount[port][{2'd0, pe_class_q[port].sent_class}] = pe_class_q[port].sent_valid;
-        pe_class_amount[port][{2'd1, pe_class_q[port].refused_class}] =
-            pe_class_q[port].refused_valid;
-        pe_class_amount[port][{2'd2, pe_class_q[port].full_drop_class}] =
-            pe_class_q[port].full_drop_valid;
+        pe_class_amount[port][{
+          2'd1, pe_class_q[port].refused_class
+        }] = pe_class_q[port].refused_valid;
+        pe_class_amount[port][{
+          2'd2, pe_class_q[port].full_drop_class
+        }] = pe_class_q[port].full_drop_valid;
       end
     end
 
@@ -452,14 +453,14 @@ module ats_csr_stats
         .AMOUNT_WIDTH (1),
         .COUNTER_WIDTH(COUNTER_WIDTH)
     ) u_pe_class_counters (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .event_amount(pe_class_amount),
-        .read_valid  (start_pe_class),
-        .read_index  (index_q[PORT_INDEX_WIDTH-1:0]),
-        .read_field  (field_q[$clog2(PE_CLASS_FIELDS)-1:0]),
-        .read_value  (pe_class_value),
-        .init_done   (pe_class_init_done)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .event_amount      (pe_class_amount),
+        .read_request      (request_pe_class),
+        .read_request_index(addr_index[PORT_INDEX_WIDTH-1:0]),
+        .read_request_field(addr_field[$clog2(PE_CLASS_FIELDS)-1:0]),
+        .read_value        (pe_class_value),
+        .init_done         (pe_class_init_done)
     );
 
     assign class_value     = '0;
@@ -545,12 +546,12 @@ module ats_csr_stats
     any_mcast     = pe_errors_q.mcast_room_drop;
     any_malformed = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
-      any_down      |= link_events_q[port].went_down;
-      any_crc       |= link_events_q[port].crc_error;
-      any_header    |= pe_input_q[port].header_drop || pe_input_q[port].elastic_drop;
-      any_full      |= pe_input_q[port].full_drop;
+      any_down |= link_events_q[port].went_down;
+      any_crc |= link_events_q[port].crc_error;
+      any_header |= pe_input_q[port].header_drop || pe_input_q[port].elastic_drop;
+      any_full |= pe_input_q[port].full_drop;
       any_down_drop |= pe_input_q[port].down_drop;
-      any_mcast     |= pe_link_q[port].mcast_no_allowance_drop;
+      any_mcast |= pe_link_q[port].mcast_no_allowance_drop;
     end
     for (int port = 0; port < NUM_HOST_PORTS; port++) begin
       any_malformed |= fi_host_q[port].drop && (fi_host_q[port].drop_reason == DROP_MALFORMED);
@@ -595,7 +596,7 @@ module ats_csr_stats
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  logic [               31:0] snapshot_q;
+  logic [             31:0] snapshot_q;
   logic [COUNTER_WIDTH-1:0] block_value;
 
   always_comb begin
@@ -609,7 +610,7 @@ module ats_csr_stats
           if (32'(kind_q) == kind) block_value = voq_value[kind];
         end
       end
-      default: block_value = link_value;
+      default:        block_value = link_value;
     endcase
   end
 
