@@ -1,6 +1,11 @@
 // APB4 port checker
 
-module ats_top_apb_chk (
+module ats_top_apb_chk
+  import ats_pkg::*;
+#(
+    parameter bit IS_PE = 1'b0,
+    parameter int PORTS = 8
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        psel,
@@ -45,9 +50,35 @@ module ats_top_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && pwrite |-> pstrb == 4'hF)
   else $error("apb: write with pstrb %h", $sampled(pstrb));
 
-  // Slave side: a write completes in its first access cycle, and a read in
-  // at most four (three wait states on a counter's low word)
+  // Slave side: every access completes in its first access cycle, except a
+  // read of a counter's low word, which completes in its fourth
+  localparam int LINK_FIELDS = IS_PE ? 13 : 7;
+  localparam int VOQ_QUEUES = 520;
+
+  function automatic bit below(int value, int base, int span);
+    return value >= base && value < base + span;
+  endfunction
+
+  // Low words of the counter arrays and the first map's link counters
+  function automatic bit counter_low_word(logic [15:0] address);
+    int word;
+    word = int'({address[15:2], 2'b00});
+    if (below(word, 'h400, 16 * PORTS)) return 1'b1;
+    if (word[2]) return 1'b0;
+    if (below(word, 'h1000, 128 * PORTS)) return (((word - 'h1000) % 128) / 8) < LINK_FIELDS;
+    if (IS_PE) return below(word, 'h4000, 'h3000) && (((word - 'h4000) % 'h1000) / 64) < PORTS;
+    if (below(word, 'h3000, 64 * NUM_CLASSES)) return ((word % 64) / 8) < 6;
+    if (below(word, 'h3200, 64 * NUM_HOST_PORTS)) return 1'b1;
+    for (int kind = 0; kind < 3; kind++) begin
+      if (below(word, 'h8000 + 'h2000 * kind, 8 * VOQ_QUEUES)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic counter_read;
   int unsigned wait_cycles_q;
+
+  assign counter_read = psel && penable && !pwrite && counter_low_word(paddr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_cycles_q <= 0;
@@ -59,9 +90,16 @@ module ats_top_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite |-> pready)
   else $error("apb: pready low in a write access phase");
 
-  a_read_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> wait_cycles_q <= 3)
-  else $error("apb: read access longer than three wait states");
+  a_read_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pwrite && !counter_read |-> pready)
+  else $error("apb: pready low in a read of 0x%04h, which is no counter low word", $sampled(paddr));
+
+  a_counter_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_read |-> pready == (wait_cycles_q == 3))
+  else $error("apb: counter read of 0x%04h ready after %0d wait states, not three", $sampled(paddr),
+              $sampled(wait_cycles_q));
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
@@ -82,6 +120,8 @@ module ats_top_apb_chk (
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite);
   c_error :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pslverr);
+  c_counter_read :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_read && pready);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable ##1 psel && !penable);
 

@@ -71,7 +71,10 @@ module ats_top_fi_chk
     );
   end
 
-  ats_top_apb_chk u_apb_chk (
+  ats_top_apb_chk #(
+      .IS_PE(1'b0),
+      .PORTS(NUM_PLANES)
+  ) u_apb_chk (
       .clk    (clk),
       .rst_n  (rst_n),
       .psel   (apb_psel),

@@ -31,7 +31,10 @@ module ats_top_pe_chk
     );
   end
 
-  ats_top_apb_chk u_apb_chk (
+  ats_top_apb_chk #(
+      .IS_PE(1'b1),
+      .PORTS(NUM_LINKS)
+  ) u_apb_chk (
       .clk    (clk),
       .rst_n  (rst_n),
       .psel   (apb_psel),

@@ -118,6 +118,25 @@ module ats_csr_tb;
       .pe_errors          (pe_errors)
   );
 
+  // The chip's APB port rules, counter wait states included
+  ats_top_apb_chk #(
+      .IS_PE(IS_PE),
+      .PORTS(PORTS)
+  ) u_apb_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (4'hF),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .irq    (irq)
+  );
+
   int errors = 0;
   int checks = 0;
   longint cycle = 0;
