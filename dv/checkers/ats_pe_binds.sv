@@ -74,14 +74,15 @@ bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
 bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
     .NUM_OUTPUTS      (NUM_OUTPUTS),
     .LANES            (LANES),
-    .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH)
+    .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
+    .STAGE_LANES      (STAGE_LANES)
 ) u_read_arb_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .request   (request),
     .group     (output_arb_group),
-    .lane_valid(lane_pick_valid),
-    .lane_group(lane_group)
+    .lane_valid(arb_lane_valid),
+    .lane_group(arb_lane_group)
 );
 
 bind ats_pe_out_sched ats_pe_out_sched_chk #(

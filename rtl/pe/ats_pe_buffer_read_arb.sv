@@ -5,7 +5,8 @@ module ats_pe_buffer_read_arb #(
     parameter int LANES = 1,
     parameter int CELL_GROUPS = 4,
     parameter int ROW_WIDTH = 6,
-    parameter int GROUP_INDEX_WIDTH = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1
+    parameter int GROUP_INDEX_WIDTH = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1,
+    parameter int STAGE_LANES = 2
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -22,26 +23,79 @@ module ats_pe_buffer_read_arb #(
 );
 
   localparam int PHASES = 8;
-  localparam int PHASE_WIDTH = $clog2(PHASES);
   localparam int PER_LANE = (NUM_OUTPUTS < PHASES) ? NUM_OUTPUTS : PHASES;
-  localparam int LANE_INDEX_WIDTH = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int POINTER_WIDTH = (PER_LANE > 1) ? $clog2(PER_LANE) : 1;
+  localparam int ORDER_LANES = (LANES < STAGE_LANES) ? LANES : STAGE_LANES;
+  localparam int ORDER_WIDTH = (ORDER_LANES > 1) ? $clog2(ORDER_LANES) : 1;
+  localparam int STAGES = LANES / ORDER_LANES;
+  localparam int STAGE_OUTPUTS = ORDER_LANES * PER_LANE;
+  localparam int BOUNDARIES = (STAGES > 1) ? STAGES - 1 : 1;
+  localparam logic [POINTER_WIDTH-1:0] LAST_POINTER = POINTER_WIDTH'(PER_LANE - 1);
+  localparam logic [ORDER_WIDTH-1:0] LAST_ORDER = ORDER_WIDTH'(ORDER_LANES - 1);
 
   if (LANES * PER_LANE != NUM_OUTPUTS) begin : gen_size_check
     $error("ats_pe_buffer_read_arb: outputs must fill whole lanes");
   end
 
-  // Output p + 8j reads through lane j. Each lane starts at most one read
-  // per cycle, so the read data crosses a lane-wide network only.
-  logic [PHASE_WIDTH-1:0] pointer_q;
-  logic [LANE_INDEX_WIDTH-1:0] lane_first_q;
-  logic [CELL_GROUPS-1:0] claimed[LANES+1];
-  logic [LANES-1:0] lane_pick_valid;
-  logic [LANES-1:0][PHASE_WIDTH-1:0] lane_pick;
+  if (STAGE_LANES < 1 || STAGE_LANES > 2 || STAGES * ORDER_LANES != LANES) begin : gen_stage_check
+    $error("ats_pe_buffer_read_arb: stages hold one or two lanes and lanes fill whole stages");
+  end
+
+  // First candidate at or after the pointer, wrapping round
+  function automatic logic [PER_LANE-1:0] first_from(logic [PER_LANE-1:0] candidates,
+                                                     logic [POINTER_WIDTH-1:0] pointer);
+    logic [PER_LANE-1:0] upper;
+    logic [PER_LANE-1:0] pool;
+    logic [PER_LANE-1:0] chosen;
+    logic found;
+    for (int step = 0; step < PER_LANE; step++) begin
+      upper[step] = candidates[step] && (POINTER_WIDTH'(step) >= pointer);
+    end
+    pool   = (upper != '0) ? upper : candidates;
+    chosen = '0;
+    found  = 1'b0;
+    for (int step = 0; step < PER_LANE; step++) begin
+      chosen[step] = pool[step] && !found;
+      found = found || pool[step];
+    end
+    return chosen;
+  endfunction
+
+  // An output about to run dry first, then any
+  function automatic logic [PER_LANE-1:0] lane_pick(logic [PER_LANE-1:0] available,
+                                                    logic [PER_LANE-1:0] urgent,
+                                                    logic [POINTER_WIDTH-1:0] pointer);
+    logic [PER_LANE-1:0] pressing;
+    pressing = available & urgent;
+    return first_from((pressing != '0) ? pressing : available, pointer);
+  endfunction
+
+  // Output p + 8j reads through lane j, and each lane starts at most one read
+  // per cycle, so the read data crosses a lane-wide network only. The lanes
+  // choose in stages of STAGE_LANES lanes, one stage per cycle, and a stage
+  // skips the groups that the earlier stages took for the same read cycle.
+  // Within a stage the lane order rotates every cycle.
+  logic [POINTER_WIDTH-1:0] pointer_q;
+  logic [ORDER_WIDTH-1:0] order_first_q;
   logic [NUM_OUTPUTS-1:0] request;
+  logic [NUM_OUTPUTS-1:0] pending;
+  // Choices made in this cycle by every stage, kept for the testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_OUTPUTS-1:0] grant;
-  logic [CELL_GROUPS-1:0] group_valid;
-  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_row;
-  logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Choices between the stages, one set per later read cycle. A build with
+  // one stage reads none of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BOUNDARIES-1:0][NUM_OUTPUTS-1:0] pick_q;
+  logic [BOUNDARIES-1:0][CELL_GROUPS-1:0] claimed_q;
+  logic [BOUNDARIES-1:0][CELL_GROUPS-1:0][ROW_WIDTH-1:0] row_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Choice of the last stage, complete for the next read cycle
+  logic [NUM_OUTPUTS-1:0] final_pick;
+  logic [CELL_GROUPS-1:0] final_claimed;
+  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] final_row;
 
   // Registered choice
   logic [NUM_OUTPUTS-1:0] grant_q;
@@ -50,56 +104,156 @@ module ats_pe_buffer_read_arb #(
   logic [LANES-1:0] lane_valid_q;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group_q;
 
-  // The choice is registered and the read starts a cycle later, so an
-  // output granted now may not be chosen again
-  assign request = output_arb_req & ~grant_q;
-
-  // Lanes choose in rotating order, each among its outputs whose group no
-  // earlier lane took: an output about to run dry first, then from a
-  // pointer that moves every cycle
+  // An output chosen for a later read cycle is not chosen again before its grant
   always_comb begin
-    claimed[0] = '0;
-    lane_pick_valid = '0;
-    lane_pick = '0;
-    for (int order = 0; order < LANES; order++) begin
-      int lane;
-      logic found;
-      logic [PHASE_WIDTH-1:0] choice;
-      lane = int'(LANE_INDEX_WIDTH'(lane_first_q + LANE_INDEX_WIDTH'(order)));
-      if (LANES == 1) lane = 0;
-      found = 1'b0;
-      choice = '0;
-      for (int pass = 1; pass >= 0; pass--) begin
-        for (int step = PER_LANE - 1; step >= 0; step--) begin
-          int out;
-          out = lane * PER_LANE + int'(PHASE_WIDTH'(pointer_q + PHASE_WIDTH'(step))) % PER_LANE;
-          if (request[out] && !claimed[order][output_arb_group[out]] &&
-              (pass == 1 || output_arb_urgent[out])) begin
-            found  = 1'b1;
-            choice = PHASE_WIDTH'(out - lane * PER_LANE);
+    pending = grant_q;
+    for (int boundary = 0; boundary < STAGES - 1; boundary++) pending |= pick_q[boundary];
+  end
+
+  assign request = output_arb_req & ~pending;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : gen_stage
+    localparam int FIRST = stage * STAGE_OUTPUTS;
+
+    logic [CELL_GROUPS-1:0] claimed_in;
+    logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] row_in;
+    logic [NUM_OUTPUTS-1:0] pick_in;
+    logic [STAGE_OUTPUTS-1:0] blocked;
+    logic [STAGE_OUTPUTS-1:0][STAGE_OUTPUTS-1:0] same_group;
+    logic [ORDER_LANES-1:0][PER_LANE-1:0] alone_pick;
+    logic [ORDER_LANES-1:0][PER_LANE-1:0][PER_LANE-1:0] after_pick;
+    logic [STAGE_OUTPUTS-1:0] stage_pick;
+    logic [NUM_OUTPUTS-1:0] pick_out;
+    logic [CELL_GROUPS-1:0] claimed_out;
+    logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] row_out;
+
+    if (stage == 0) begin : gen_first
+      assign claimed_in = '0;
+      assign row_in = '0;
+      assign pick_in = '0;
+    end else begin : gen_later
+      assign claimed_in = claimed_q[stage-1];
+      assign row_in = row_q[stage-1];
+      assign pick_in = pick_q[stage-1];
+    end
+
+    // Compare the groups of the stage's outputs with the earlier claims and
+    // with each other, all from registers
+    always_comb begin
+      for (int out = 0; out < STAGE_OUTPUTS; out++) begin
+        blocked[out] = 1'b0;
+        for (int group = 0; group < CELL_GROUPS; group++) begin
+          if (claimed_in[group] && output_arb_group[FIRST+out] == GROUP_INDEX_WIDTH'(group)) begin
+            blocked[out] = 1'b1;
+          end
+        end
+        for (int other = 0; other < STAGE_OUTPUTS; other++) begin
+          same_group[out][other] = (output_arb_group[FIRST+out] == output_arb_group[FIRST+other]);
+        end
+      end
+    end
+
+    // Choose for each lane alone, and again for every output that the other
+    // lane of the stage may take, then keep the order of this cycle. This
+    // keeps a stage one lane choice and one selection deep.
+    always_comb begin
+      for (int lane = 0; lane < ORDER_LANES; lane++) begin
+        int other;
+        logic [PER_LANE-1:0] available;
+        logic [PER_LANE-1:0] urgent;
+        other = ORDER_LANES - 1 - lane;
+        for (int step = 0; step < PER_LANE; step++) begin
+          available[step] = request[FIRST+lane*PER_LANE+step] && !blocked[lane*PER_LANE+step];
+          urgent[step] = output_arb_urgent[FIRST+lane*PER_LANE+step];
+        end
+        alone_pick[lane] = lane_pick(available, urgent, pointer_q);
+        for (int taken = 0; taken < PER_LANE; taken++) begin
+          logic [PER_LANE-1:0] clear;
+          for (int step = 0; step < PER_LANE; step++) begin
+            clear[step] = available[step] && !same_group[lane*PER_LANE+step][other*PER_LANE+taken];
+          end
+          after_pick[lane][taken] = lane_pick(clear, urgent, pointer_q);
+        end
+      end
+    end
+
+    always_comb begin
+      stage_pick = '0;
+      for (int lane = 0; lane < ORDER_LANES; lane++) begin
+        int other;
+        logic [PER_LANE-1:0] second;
+        other  = ORDER_LANES - 1 - lane;
+        second = (alone_pick[other] == '0) ? alone_pick[lane] : '0;
+        for (int taken = 0; taken < PER_LANE; taken++) begin
+          if (alone_pick[other][taken]) second = second | after_pick[lane][taken];
+        end
+        if (ORDER_LANES == 1 || order_first_q == ORDER_WIDTH'(lane)) begin
+          stage_pick[lane*PER_LANE+:PER_LANE] = alone_pick[lane];
+        end else begin
+          stage_pick[lane*PER_LANE+:PER_LANE] = second;
+        end
+      end
+    end
+
+    // Add the stage's groups and rows to the set
+    always_comb begin
+      pick_out = pick_in;
+      pick_out[FIRST+:STAGE_OUTPUTS] = stage_pick;
+      claimed_out = claimed_in;
+      row_out = row_in;
+      for (int out = 0; out < STAGE_OUTPUTS; out++) begin
+        for (int group = 0; group < CELL_GROUPS; group++) begin
+          if (stage_pick[out] && output_arb_group[FIRST+out] == GROUP_INDEX_WIDTH'(group)) begin
+            claimed_out[group] = 1'b1;
+            row_out[group] = row_out[group] | output_arb_row[FIRST+out];
           end
         end
       end
-      lane_pick_valid[lane] = found;
-      lane_pick[lane] = choice;
-      claimed[order+1] = claimed[order];
-      if (found) claimed[order+1][output_arb_group[lane*PER_LANE+int'(choice)]] = 1'b1;
+    end
+
+    assign grant[FIRST+:STAGE_OUTPUTS] = stage_pick;
+
+    if (stage < STAGES - 1) begin : gen_boundary
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pick_q[stage] <= '0;
+          claimed_q[stage] <= '0;
+          row_q[stage] <= '0;
+        end else begin
+          if (pick_out != '0 || pick_q[stage] != '0) begin
+            pick_q[stage] <= pick_out;
+            claimed_q[stage] <= claimed_out;
+            row_q[stage] <= row_out;
+          end
+        end
+      end
+    end else begin : gen_last
+      assign final_pick = pick_out;
+      assign final_claimed = claimed_out;
+      assign final_row = row_out;
     end
   end
 
-  // Grants and group starts
+  if (STAGES == 1) begin : gen_no_boundary
+    assign pick_q = '0;
+    assign claimed_q = '0;
+    assign row_q = '0;
+  end
+
+  // Register the complete choice. The read starts a cycle later, so the
+  // write allocator sees the read groups as a register.
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group;
+
   always_comb begin
-    grant = '0;
-    group_valid = '0;
-    for (int group = 0; group < CELL_GROUPS; group++) group_row[group] = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      int out;
-      out = lane * PER_LANE + int'(lane_pick[lane]);
-      lane_group[lane] = output_arb_group[out];
-      if (lane_pick_valid[lane]) begin
-        grant[out] = 1'b1;
-        group_valid[output_arb_group[out]] = 1'b1;
-        group_row[output_arb_group[out]] = output_arb_row[out];
+      lane_valid[lane] = 1'b0;
+      lane_group[lane] = '0;
+      for (int step = 0; step < PER_LANE; step++) begin
+        if (final_pick[lane*PER_LANE+step]) begin
+          lane_valid[lane] = 1'b1;
+          lane_group[lane] = lane_group[lane] | output_arb_group[lane*PER_LANE+step];
+        end
       end
     end
   end
@@ -109,17 +263,17 @@ module ats_pe_buffer_read_arb #(
       grant_q <= '0;
       group_valid_q <= '0;
       lane_valid_q <= '0;
-      for (int group = 0; group < CELL_GROUPS; group++) group_row_q[group] <= '0;
-      for (int lane = 0; lane < LANES; lane++) lane_group_q[lane] <= '0;
+      group_row_q <= '0;
+      lane_group_q <= '0;
     end else begin
-      if (grant != '0 || grant_q != '0) grant_q <= grant;
-      if (group_valid != '0 || group_valid_q != '0) group_valid_q <= group_valid;
-      if (lane_pick_valid != '0 || lane_valid_q != '0) lane_valid_q <= lane_pick_valid;
+      if (final_pick != '0 || grant_q != '0) grant_q <= final_pick;
+      if (final_claimed != '0 || group_valid_q != '0) group_valid_q <= final_claimed;
+      if (lane_valid != '0 || lane_valid_q != '0) lane_valid_q <= lane_valid;
       for (int group = 0; group < CELL_GROUPS; group++) begin
-        if (group_valid[group]) group_row_q[group] <= group_row[group];
+        if (final_claimed[group]) group_row_q[group] <= final_row[group];
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_pick_valid[lane]) lane_group_q[lane] <= lane_group[lane];
+        if (lane_valid[lane]) lane_group_q[lane] <= lane_group[lane];
       end
     end
   end
@@ -130,14 +284,14 @@ module ats_pe_buffer_read_arb #(
   assign arb_lane_valid = lane_valid_q;
   assign arb_lane_group = lane_group_q;
 
-  // Pointer and lane order move every cycle
+  // Pointer and lane order move every cycle, wrapping at their counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '0;
-      lane_first_q <= '0;
+      order_first_q <= '0;
     end else begin
-      pointer_q <= pointer_q + 1'b1;
-      lane_first_q <= (LANES > 1) ? lane_first_q + 1'b1 : '0;
+      pointer_q <= (pointer_q == LAST_POINTER) ? '0 : pointer_q + 1'b1;
+      order_first_q <= (order_first_q == LAST_ORDER) ? '0 : order_first_q + 1'b1;
     end
   end
 
