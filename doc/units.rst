@@ -248,7 +248,10 @@ Each event input is a packed struct of one-cycle pulses, defined in the CSR
 section of ``ats_pkg``. The block registers every input once. An array whose
 events can all fire in one cycle (links, classes, host ports, PE outputs and
 classes) counts into small pre-counters, which a rotating flush adds into a
-RAM of 64-bit counters by a pipelined read-modify-write. Each VOQ array takes
+RAM of 64-bit counters by a pipelined read-modify-write. A counter read is
+decoded in the APB setup phase, and its RAM address is registered then, one
+register for each RAM bank of up to eight fields, so that the macro pins are
+driven from flops. Each VOQ array takes
 one event per cycle with a queue index and is kept in two RAM copies, one
 updated by a read-modify-write that forwards the last three writes, and one
 read by the APB, so that neither waits for the other.
@@ -263,7 +266,7 @@ read by the APB, so that neither waits for the other.
    * - ``link_events_t``, one per link
      - both
      - Cells and control beats sent and received, CRC errors, link down,
-       entries dropped
+       down on the CRC error limit, entries dropped
      - Every ``ats_link``
    * - ``fi_voq_stat_t``
      - FI
@@ -302,11 +305,19 @@ read by the APB, so that neither waits for the other.
      - PE
      - Header, elastic, down and full drops, entry drops
      - The PE core
-   * - ``pe_link_stat_t``, ``pe_class_stat_t``, ``pe_error_events_t``
+   * - ``pe_class_stat_t``, one per link
      - PE
-     - Multicast drops without allowance, pause received, cells sent,
-       refused and dropped per output and class, CRC limit, multicast room
-       drop
+     - Cells sent, refused and dropped per output and class
+     - The PE core (cells sent, by the class in the header). Refusals and
+       full drops by class are not connected.
+   * - ``pe_error_events_t``
+     - PE
+     - CRC limit, multicast room drop
+     - The PE top (CRC limit, from the links' ``crc_limit``). The multicast
+       room drop is not connected.
+   * - ``pe_link_stat_t``, one per link
+     - PE
+     - Multicast drops without allowance, pause received
      - Not connected
 
 ``pe_class_stat_t`` carries at most one event of each kind per output and

@@ -20,8 +20,9 @@ switch.
      - Reset synchronizer, frame timer, ingress, buffer and output scheduler.
        Tests use it alone, with ``cfg`` and the table port driven directly.
    * - ``ats_pe_top``
-     - Chip ports, the CSR block and the core. Not in the build yet, see
-       below.
+     - Chip ports, the CSR block and the core. It gates the links' enables
+       until both are initialized and raises the CRC limit error from the
+       links' ``crc_limit`` events.
    * - ``ats_pe_ingress``
      - One ``ats_link`` and one ``ats_pe_input`` per link, the route table,
        the control entry switch and the reachability vector
@@ -79,9 +80,8 @@ slots are enough. A cell that finds both slots in use is dropped with
 ``elastic_drop``, and a bound assertion says this never happens with a peer
 that keeps its phase.
 
-The link in this build still drops a bad cell whole itself and has no
-``rx_cell_good`` output, so ``ats_pe_ingress`` ties ``link_rx_cell_good`` high
-for every link. The unit tests drive the verdict directly.
+The link passes every cell through as it arrives and gives its CRC verdict
+(``rx_cell_good``) with the last beat, and the ingress hands it on unchanged.
 
 The route table holds one entry per link in flops, reset to FI ``d`` on link
 ``d``, and answers every input's lookup in the same cycle. Table requests are
@@ -165,14 +165,26 @@ group its read started ``b + 1`` cycles earlier. The read network is
 therefore ``lanes x 8 x groups`` 256-bit multiplexer inputs, the same as the
 write side, and each output's prefetch takes only its own lane's bus.
 
-Reads come before writes. Each cycle the lanes choose in an order that
-rotates by one lane per cycle. A lane takes one of its requesting outputs
-whose group no earlier lane took in that cycle: an output with both prefetch
-cells empty first, then from a pointer that moves by one output every cycle.
-The choice is registered, and the read starts one cycle later, so the write
-allocator sees the read groups as a register. An output granted in a cycle is
-not chosen again in that cycle. A lane idles only while each of its requesting
-outputs wants a group that another lane took, and the checker asserts this.
+Reads come before writes. The lanes choose in stages of two lanes, one stage
+per cycle, so the reads that start in one cycle are chosen over
+``lanes / 2`` cycles (one cycle up to 16 links, two at 32 and four at 64).
+Stage ``s`` holds lanes ``2s`` and ``2s + 1``, and every lane chooses in every
+cycle, each stage for a different read cycle. A lane takes one of its
+requesting outputs whose group no lane of an earlier stage, and no lane ahead
+of it in its own stage, took for the same read cycle: an output with both
+prefetch cells empty first, then the first from a pointer that steps by one
+output every cycle and wraps at the lane's outputs. The order of the two lanes
+of a stage swaps every cycle, and an earlier stage always goes first.
+
+Each stage compares the groups of its outputs with the groups that the
+earlier stages claimed, which arrive as a register, and with each other's
+groups. Both lane orders are chosen in parallel and the order of the cycle is
+kept, so a stage is two lane choices deep. The last stage's choice is
+registered, and the read starts one cycle later, so the write allocator sees
+the read groups as a register. An output chosen for a later read cycle is
+held out of every stage until its grant. A lane idles only while each of its
+requesting outputs wants a group that another lane took for the same read
+cycle, and the checker asserts this against the requests the lane saw.
 
 At full load a lane needs 32 reads of its 33 cycles per frame. Under
 permutation traffic each output wants one group at a time, and a lane that
@@ -233,6 +245,9 @@ queues.
    * - ``t + 13``
      -
      - Beat 0 in the prefetch and on its way to the link
+
+The table holds up to 16 links. At 32 and 64 links the read choice takes
+``lanes / 2`` cycles, so the read side runs one and three cycles later.
 
 Each output's scheduler may save one unused pick, so after an idle time the
 output fills both prefetch cells and runs one cell ahead of its link. A read
@@ -323,8 +338,9 @@ These are the longer paths and how they are kept short:
   registers beside it.
 * The link of a finished write: the verdict and the lane's queue, tail and
   next pointer write, eight cycles after the start.
-* The read choice: a chain over the lanes, each an eight-way rotating choice,
-  registered before the read starts.
+* The read choice: two lanes per stage, each an eight-way rotating choice,
+  with the claims of earlier stages and the choice of the last stage
+  registered.
 * The beat crossbars: on the write side a beat is steered first by phase (8
   inputs) and then by lane (``NUM_LINKS / 8``), and on the read side each
   lane's slice chooses among the groups.
@@ -337,7 +353,9 @@ Core ports toward the CSR block
 -------------------------------
 
 Besides the chip's link ports, ``ats_pe_core`` has these ports, which
-``ats_pe_top`` connects to the CSR block.
+``ats_pe_top`` connects to the CSR block. The CSR block's per-link multicast
+allowance drop and pause inputs, and the multicast room error, are still
+driven by zero in the top.
 
 .. list-table::
    :header-rows: 1
@@ -390,6 +408,11 @@ Besides the chip's link ports, ``ats_pe_core`` has these ports, which
      - out
      - ``pe_output_events_t`` per link
      - One-cycle pulses of the output side, below
+   * - ``class_stat``
+     - out
+     - ``pe_class_stat_t`` per link
+     - ``sent_valid`` with ``cell_sent`` and the class from the header of the
+       cell's beat 0. The threshold refusal and full drop fields are zero.
 
 .. list-table:: Event pulses
    :header-rows: 1
@@ -481,9 +504,11 @@ Tests
    * - ``pe_core_4``, ``pe_core_16``
      - ``ats_pe_core`` with an FI-side ``ats_link`` on every port, each FI
        with its own frame offset: training, route table reads, group table
-       entries zero after reset, written and read back, unicast cells
-       between every pair with data and order checked, bad cells and entries
-       counted, control entries switched to the right FI, reachability after
+       entries zero after reset, written and read back, unicast cells with
+       their end-to-end CRC between every pair, compared whole and in order
+       and kept only with a good verdict, bad cells and entries counted,
+       cells sent per output and class matched with the cells each FI
+       received, control entries switched to the right FI, reachability after
        training, after a route is removed and while a link is down, and a
        link lost in mid-traffic and retrained.
    * - ``pe_group_table``
@@ -506,10 +531,3 @@ Not built yet
   tested alone.
 * Dynamic thresholds per output and class, and the multicast cap.
 * A test of ``ats_pe_top`` at 4 and 16 links with link models on every port.
-* ``rx_cell_good`` from the link: until the link gives it, the ingress ties it
-  high.
-* Timing of the read choice. It is a chain over the read lanes. At 32 links
-  ``make synth`` misses the clock by 1,428.6 ps on this chain, and at 16
-  links it missed by 12.6 ps through the link's ready, which no longer
-  reaches it. The 16-link build has not been synthesized again since, and
-  the chain must be made parallel or pipelined for 32 and 64 links.

@@ -281,6 +281,9 @@ Events
      - Once for every error counted under Reception
    * - ``went_up``, ``went_down``
      - As given under Link state
+   * - ``crc_limit``
+     - In the first cycle of DOWN when the link left UP or TRAINING because
+       its CRC error window reached ``CRC_ERR_LIMIT``
    * - ``entry_dropped``
      - Once for every received addressed entry dropped
 

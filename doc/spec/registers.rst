@@ -389,7 +389,8 @@ Counter arrays
      - ``VOQ_DROP``: cells refused at admission to queue ``q``
    * - 0x4000 + 64 ``o`` + 8 ``c``
      - PE
-     - ``OUT_CELLS``: cells of class ``c`` sent on output ``o``
+     - ``OUT_CELLS``: cells of class ``c`` (the class field of the cell
+       header) handed to output link ``o`` while it was UP
    * - 0x5000 + 64 ``o`` + 8 ``c``
      - PE
      - ``OUT_REFUSED``: cells of class ``c`` for output ``o`` refused at the

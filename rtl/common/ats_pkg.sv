@@ -305,6 +305,7 @@ package ats_pkg;
     logic went_down;
     logic went_up;
     logic entry_dropped;
+    logic crc_limit;
   } link_events_t;
 
   // ---------------------------------------------------------------------------

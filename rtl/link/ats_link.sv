@@ -42,6 +42,7 @@ module ats_link
   logic peer_up;
   logic went_up;
   logic went_down;
+  logic crc_limit;
   logic cell_sent;
   logic control_sent;
   logic cell_received;
@@ -115,7 +116,8 @@ module ats_link
       .state          (state_q),
       .rx_accept      (rx_accept),
       .went_up        (went_up),
-      .went_down      (went_down)
+      .went_down      (went_down),
+      .crc_limit      (crc_limit)
   );
 
   assign state = state_q;
@@ -145,7 +147,8 @@ module ats_link
           crc_error: (error_pending_q != '0),
           went_down: went_down,
           went_up: went_up,
-          entry_dropped: entry_dropped
+          entry_dropped: entry_dropped,
+          crc_limit: crc_limit
       };
 
 endmodule

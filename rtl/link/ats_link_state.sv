@@ -20,7 +20,8 @@ module ats_link_state
     output link_state_e       state,
     output logic              rx_accept,
     output logic              went_up,
-    output logic              went_down
+    output logic              went_down,
+    output logic              crc_limit
 );
 
   localparam int unsigned SILENCE_WIDTH = 6;
@@ -179,20 +180,26 @@ module ats_link_state
     end
   end
 
-  // Flag the first cycle of UP, and of DOWN after UP
+  // Flag the first cycle of UP, of DOWN after UP, and of DOWN on the CRC
+  // error limit from UP or TRAINING
+  logic crc_limit_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       went_up_q   <= 1'b0;
       went_down_q <= 1'b0;
+      crc_limit_q <= 1'b0;
     end else begin
       went_up_q   <= (state_next == LINK_UP) && (state_q != LINK_UP);
       went_down_q <= (state_next == LINK_DOWN) && (state_q == LINK_UP);
+      crc_limit_q <= (state_next == LINK_DOWN) && (state_q != LINK_DOWN) && crc_trip;
     end
   end
 
   assign state = state_q;
   assign went_up = went_up_q;
   assign went_down = went_down_q;
+  assign crc_limit = crc_limit_q;
   assign rx_accept = (state_q == LINK_UP) || (state_q == LINK_TRAINING && hello_count_q != '0);
 
 endmodule

@@ -27,7 +27,8 @@ module ats_pe_core
     output link_state_e       [NUM_LINKS-1:0] link_state,
     output link_events_t      [NUM_LINKS-1:0] link_events,
     output pe_input_events_t  [NUM_LINKS-1:0] input_events,
-    output pe_output_events_t [NUM_LINKS-1:0] output_events
+    output pe_output_events_t [NUM_LINKS-1:0] output_events,
+    output pe_class_stat_t    [NUM_LINKS-1:0] class_stat
 );
 
   logic core_rst_n;
@@ -161,6 +162,22 @@ module ats_pe_core
           cell_discarded: cell_discarded[link],
           entry_drop: entry_drop[link]
       };
+    end
+  end
+
+  // Count a sent cell by the class in its header, which leaves with beat 0.
+  // Threshold refusals and full drops by class belong to the buffer.
+  // Only the class of the header is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_header_t [NUM_LINKS-1:0] sent_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      sent_header[link] = out_beat[link].data[CHUNK_WIDTH-1:0];
+      class_stat[link] = '0;
+      class_stat[link].sent_valid = cell_sent[link];
+      class_stat[link].sent_class = sent_header[link].traffic_class;
     end
   end
 

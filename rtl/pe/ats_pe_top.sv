@@ -40,6 +40,8 @@ module ats_pe_top
   link_events_t [NUM_LINKS-1:0] link_events;
   pe_input_events_t [NUM_LINKS-1:0] input_events;
   pe_output_events_t [NUM_LINKS-1:0] output_events;
+  pe_class_stat_t [NUM_LINKS-1:0] class_stat;
+  pe_error_events_t pe_errors;
 
   // The core holds the reset synchronizer, and the CSR block uses its output
   ats_pe_core #(
@@ -64,8 +66,18 @@ module ats_pe_top
       .link_state     (link_state),
       .link_events    (link_events),
       .input_events   (input_events),
-      .output_events  (output_events)
+      .output_events  (output_events),
+      .class_stat     (class_stat)
   );
+
+  // A link that goes down on its CRC error limit raises the chip's error bit.
+  // The multicast room drop belongs to the buffer.
+  always_comb begin
+    pe_errors = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      pe_errors.crc_limit = pe_errors.crc_limit || link_events[link].crc_limit;
+    end
+  end
 
   // Links train only once the chip is initialized and enabled
   pe_cfg_t                      csr_cfg;
@@ -120,11 +132,10 @@ module ats_pe_top
       .fi_errors          ('0),
       .pe_input_events    (input_events),
       .pe_output_events   (output_events),
-      // Not connected yet: the PE units have no multicast allowance drop,
-      // pause, per-class output or CRC limit outputs
+      // The multicast allowance drops and pause changes are not driven yet
       .pe_link_stat       ('0),
-      .pe_class_stat      ('0),
-      .pe_errors          ('0)
+      .pe_class_stat      (class_stat),
+      .pe_errors          (pe_errors)
   );
 
   // Outputs the CSR block drives for the other variant

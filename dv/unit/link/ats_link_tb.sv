@@ -223,6 +223,7 @@ module ats_link_tb;
   int count_entry_dropped[SIDES];
   int count_went_up[SIDES];
   int count_went_down[SIDES];
+  int count_crc_limit[SIDES];
   int count_cell_sent[SIDES];
   int count_cell_received[SIDES];
   int count_control_sent[SIDES];
@@ -445,6 +446,7 @@ module ats_link_tb;
         count_entry_dropped[s] += int'(events[s].entry_dropped);
         count_went_up[s] += int'(events[s].went_up);
         count_went_down[s] += int'(events[s].went_down);
+        count_crc_limit[s] += int'(events[s].crc_limit);
         count_cell_sent[s] += int'(events[s].cell_sent);
         count_cell_received[s] += int'(events[s].cell_received);
         count_control_sent[s] += int'(events[s].control_sent);
@@ -1342,6 +1344,9 @@ module ats_link_tb;
     end
     recover(cause, down_at);
     expect_equal("PE went_down", count_went_down[SIDE_PE], 1);
+    expect_equal("PE went down on the CRC limit", count_crc_limit[SIDE_PE],
+                 (cause == "crc" || cause == "cut") ? 1 : 0);
+    expect_equal("FI went down on the CRC limit", count_crc_limit[SIDE_FI], 0);
 
     // Traffic flows again without loss once both ends are UP
     wait_cycles(4 * FRAME_CYCLES);
@@ -1663,6 +1668,7 @@ module ats_link_tb;
       count_entry_dropped[s] = 0;
       count_went_up[s] = 0;
       count_went_down[s] = 0;
+      count_crc_limit[s] = 0;
       count_cell_sent[s] = 0;
       count_cell_received[s] = 0;
       count_control_sent[s] = 0;

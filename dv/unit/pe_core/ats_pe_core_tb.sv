@@ -45,6 +45,7 @@ module ats_pe_core_tb;
   link_events_t [NUM_LINKS-1:0] pe_link_events;
   pe_input_events_t [NUM_LINKS-1:0] input_events;
   pe_output_events_t [NUM_LINKS-1:0] output_events;
+  pe_class_stat_t [NUM_LINKS-1:0] class_stat;
 
   // FI side
   frame_t [NUM_LINKS-1:0] fi_frame;
@@ -90,6 +91,8 @@ module ats_pe_core_tb;
   int entries_bad_sent;
   int entry_lost;
   int received_per_fi[NUM_LINKS];
+  int received_by_class[NUM_LINKS][NUM_CLASSES];
+  int sent_by_class[NUM_LINKS][NUM_CLASSES];
 
   // Event totals from the PE
   int header_drops;
@@ -151,7 +154,8 @@ module ats_pe_core_tb;
       .link_state     (pe_state),
       .link_events    (pe_link_events),
       .input_events   (input_events),
-      .output_events  (output_events)
+      .output_events  (output_events),
+      .class_stat     (class_stat)
   );
 
   // FI n sits on link n of this plane, with its own frame
@@ -310,6 +314,7 @@ module ats_pe_core_tb;
            "FI %0d: unexpected cell from %0d class %0d seq %0d", fi, src, class_index, header.seq));
     cells_received++;
     received_per_fi[fi]++;
+    if (found) received_by_class[fi][class_index]++;
   endfunction
 
   function automatic void receive_entry(int fi, ctrl_entry_t entry);
@@ -361,6 +366,7 @@ module ats_pe_core_tb;
       if (input_events[link].entry_overflow_drop) entry_overflow_drops++;
       if (output_events[link].entry_drop) entry_queue_drops++;
       if (output_events[link].cell_discarded) discards++;
+      if (class_stat[link].sent_valid) sent_by_class[link][int'(class_stat[link].sent_class)]++;
 
       // Cells arriving at FI link, kept only with a good verdict
       if (fi_rx_valid[link]) begin
@@ -579,6 +585,28 @@ module ats_pe_core_tb;
       fail($sformatf("%s: %0d cells or entries never arrived", name, outstanding()));
   endtask
 
+  // On loss-free links every cell counted as sent by class arrives at its FI
+  task automatic check_class_counts(string name);
+    int total;
+    total = 0;
+    for (int fi = 0; fi < NUM_LINKS; fi++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        total += sent_by_class[fi][class_index];
+        if (sent_by_class[fi][class_index] != received_by_class[fi][class_index]) begin
+          fail($sformatf(
+               "%s: output %0d class %0d counted %0d cells sent, FI received %0d",
+               name,
+               fi,
+               class_index,
+               sent_by_class[fi][class_index],
+               received_by_class[fi][class_index]
+               ));
+        end
+      end
+    end
+    $display("[%0d] %s: %0d cells sent by class match the FIs", cycle, name, total);
+  endtask
+
   initial begin
     logic [31:0] rdata;
     int kill;
@@ -599,6 +627,10 @@ module ats_pe_core_tb;
       lossy_q[link] = 1'b0;
       route_valid[link] = 1'b0;
       received_per_fi[link] = 0;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        received_by_class[link][class_index] = 0;
+        sent_by_class[link][class_index] = 0;
+      end
       next_beat_valid[link] = 1'b0;
       next_beat[link] = '0;
       cell_armed[link] = 1'b0;
@@ -674,6 +706,7 @@ module ats_pe_core_tb;
       if (received_per_fi[fi] == 0) fail($sformatf("traffic: FI %0d received nothing", fi));
     end
     if (entries_received == 0) fail("traffic: no entry switched");
+    check_class_counts("traffic");
 
     // An FI without a route: its cells and entries are dropped, no FI reaches it
     $display("[%0d] route of FI 1 removed", cycle);
@@ -691,6 +724,7 @@ module ats_pe_core_tb;
     check_reach("route back");
     if (header_drops != bad_sent)
       fail($sformatf("route removed: %0d header drops for %0d bad cells", header_drops, bad_sent));
+    check_class_counts("route removed");
     if (entry_route_drops != entries_bad_sent) begin
       fail($sformatf(
            "route removed: %0d entry drops for %0d unrouted entries",
