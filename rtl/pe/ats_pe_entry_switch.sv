@@ -28,6 +28,9 @@ module ats_pe_entry_switch
   localparam int LINK_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
   localparam int ARB_GROUP = 16;
   localparam int INPUT_COUNT_WIDTH = $clog2(INPUT_DEPTH + 1);
+  localparam int BODY_DEPTH = INPUT_DEPTH - 1;
+  localparam int BODY_INDEX_WIDTH = (BODY_DEPTH > 1) ? $clog2(BODY_DEPTH) : 1;
+  localparam logic [BODY_INDEX_WIDTH-1:0] LAST_BODY = BODY_INDEX_WIDTH'(BODY_DEPTH - 1);
 
   typedef struct packed {
     logic [LINK_INDEX_WIDTH-1:0] out_link;
@@ -64,11 +67,9 @@ module ats_pe_entry_switch
     routed_entry_t head_next;
     ctrl_entry_t head_q;
     logic [NUM_LINKS-1:0] head_request_q;
-    // Occupancy and readiness of the rest are known from count_q
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic body_ready;
-    logic [$clog2(INPUT_DEPTH)-1:0] body_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    routed_entry_t body_q[BODY_DEPTH];
+    logic [BODY_INDEX_WIDTH-1:0] body_write_q;
+    logic [BODY_INDEX_WIDTH-1:0] body_read_q;
 
     assign body = addr_entry_t'(link_switch_entry[in].body);
     assign route = route_switch_table[body.dst_fi];
@@ -99,20 +100,40 @@ module ats_pe_entry_switch
       end
     end
 
-    ats_fifo_flop #(
-        .WIDTH($bits(routed_entry_t)),
-        .DEPTH(INPUT_DEPTH - 1)
-    ) u_input_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (accept && !to_head),
-        .in_ready (body_ready),
-        .in_data  (push_data),
-        .out_valid(body_valid),
-        .out_ready(in_pop[in]),
-        .out_data (body_data),
-        .count    (body_count)
-    );
+    // Rest of the queue. An accepted entry is written behind the head
+    // whenever the head is taken, also when it moves straight to the head in
+    // this cycle, so that the write does not wait for the arbiters. The write
+    // pointer moves only for an entry that stays behind the head.
+    always_ff @(posedge clk) begin
+      for (int slot = 0; slot < BODY_DEPTH; slot++) begin
+        if (accept && count_q != '0 && body_write_q == BODY_INDEX_WIDTH'(slot)) begin
+          body_q[slot] <= push_data;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        body_write_q <= '0;
+        body_read_q  <= '0;
+      end else begin
+        if (accept && !to_head) begin
+          body_write_q <= (body_write_q == LAST_BODY) ? '0 : body_write_q + 1'b1;
+        end
+        if (in_pop[in] && body_valid) begin
+          body_read_q <= (body_read_q == LAST_BODY) ? '0 : body_read_q + 1'b1;
+        end
+      end
+    end
+
+    assign body_valid = (count_q > INPUT_COUNT_WIDTH'(1));
+
+    always_comb begin
+      body_data = '0;
+      for (int slot = 0; slot < BODY_DEPTH; slot++) begin
+        if (body_read_q == BODY_INDEX_WIDTH'(slot)) body_data = body_q[slot];
+      end
+    end
 
     // Refill the head from the rest of the queue, or straight from the input
     assign head_load = (in_pop[in] && body_valid) || (accept && to_head);
