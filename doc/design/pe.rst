@@ -106,6 +106,13 @@ output link in a four-entry queue of its input. An entry without a valid route,
 or whose output is not UP, is dropped with ``entry_route_drop``, and one that
 finds the input queue full with ``entry_overflow_drop``.
 
+The head of each input queue sits in its own register with its output link
+decoded one-hot, so the arbiters start from flops, and three entries wait
+behind it in the switch. An accepted entry is written into the next free slot
+behind the head whenever the head is taken, even when it moves straight to the
+head in that cycle, so the slot write does not wait for the grants. Only the
+slot pointer depends on the grant.
+
 Each output has an arbiter over the inputs whose queue head names it. Up to
 16 links it is a one-cycle round-robin arbiter (``ats_arb_rr``). Beyond 16 it
 is the registered two-level arbiter ``ats_arb_rr_tree``, and its winner is
