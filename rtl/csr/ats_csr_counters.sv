@@ -205,7 +205,7 @@ module ats_csr_counters #(
     localparam int unsigned WIDTH = COUNT * COUNTER_WIDTH;
 
     logic [INDEX_WIDTH-1:0] read_address_q;
-    logic [      WIDTH-1:0] read_word;
+    logic [      WIDTH-1:0] bank_word;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -222,13 +222,13 @@ module ats_csr_counters #(
         .clk    (clk),
         .rd_en  (1'b1),
         .rd_addr(read_address_q),
-        .rd_data(read_word),
+        .rd_data(bank_word),
         .wr_en  (write_valid_q),
         .wr_addr(write_index_q),
         .wr_data(write_word_q[FIRST+:COUNT])
     );
 
-    assign ram_rd_data[FIRST+:COUNT] = read_word;
+    assign ram_rd_data[FIRST+:COUNT] = bank_word;
   end
 
   // ---------------------------------------------------------------------------
