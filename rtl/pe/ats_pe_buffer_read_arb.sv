@@ -41,33 +41,29 @@ module ats_pe_buffer_read_arb #(
     $error("ats_pe_buffer_read_arb: stages hold one or two lanes and lanes fill whole stages");
   end
 
-  // First candidate at or after the pointer, wrapping round
-  function automatic logic [PER_LANE-1:0] first_from(logic [PER_LANE-1:0] candidates,
-                                                     logic [POINTER_WIDTH-1:0] pointer);
-    logic [PER_LANE-1:0] upper;
-    logic [PER_LANE-1:0] pool;
+  // Lowest set bit
+  function automatic logic [PER_LANE-1:0] lowest_one(logic [PER_LANE-1:0] candidates);
     logic [PER_LANE-1:0] chosen;
     logic found;
-    for (int step = 0; step < PER_LANE; step++) begin
-      upper[step] = candidates[step] && (POINTER_WIDTH'(step) >= pointer);
-    end
-    pool   = (upper != '0) ? upper : candidates;
     chosen = '0;
     found  = 1'b0;
     for (int step = 0; step < PER_LANE; step++) begin
-      chosen[step] = pool[step] && !found;
-      found = found || pool[step];
+      chosen[step] = candidates[step] && !found;
+      found = found || candidates[step];
     end
     return chosen;
   endfunction
 
-  // An output about to run dry first, then any
-  function automatic logic [PER_LANE-1:0] lane_pick(logic [PER_LANE-1:0] available,
-                                                    logic [PER_LANE-1:0] urgent,
-                                                    logic [POINTER_WIDTH-1:0] pointer);
+  // An output about to run dry first, then any, each the first at or after
+  // the pointer, wrapping round. The four searches run side by side.
+  function automatic logic [PER_LANE-1:0] lane_pick(
+      logic [PER_LANE-1:0] available, logic [PER_LANE-1:0] urgent, logic [PER_LANE-1:0] above);
     logic [PER_LANE-1:0] pressing;
     pressing = available & urgent;
-    return first_from((pressing != '0) ? pressing : available, pointer);
+    if ((pressing & above) != '0) return lowest_one(pressing & above);
+    if (pressing != '0) return lowest_one(pressing);
+    if ((available & above) != '0) return lowest_one(available & above);
+    return lowest_one(available);
   endfunction
 
   // Output p + 8j reads through lane j, and each lane starts at most one read
@@ -76,6 +72,7 @@ module ats_pe_buffer_read_arb #(
   // skips the groups that the earlier stages took for the same read cycle.
   // Within a stage the lane order rotates every cycle.
   logic [POINTER_WIDTH-1:0] pointer_q;
+  logic [PER_LANE-1:0] above_pointer;
   logic [ORDER_WIDTH-1:0] order_first_q;
   logic [NUM_OUTPUTS-1:0] request;
   logic [NUM_OUTPUTS-1:0] pending;
@@ -111,6 +108,13 @@ module ats_pe_buffer_read_arb #(
   end
 
   assign request = output_arb_req & ~pending;
+
+  // Outputs at or after the pointer
+  always_comb begin
+    for (int step = 0; step < PER_LANE; step++) begin
+      above_pointer[step] = (POINTER_WIDTH'(step) >= pointer_q);
+    end
+  end
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : gen_stage
     localparam int FIRST = stage * STAGE_OUTPUTS;
@@ -166,13 +170,13 @@ module ats_pe_buffer_read_arb #(
           available[step] = request[FIRST+lane*PER_LANE+step] && !blocked[lane*PER_LANE+step];
           urgent[step] = output_arb_urgent[FIRST+lane*PER_LANE+step];
         end
-        alone_pick[lane] = lane_pick(available, urgent, pointer_q);
+        alone_pick[lane] = lane_pick(available, urgent, above_pointer);
         for (int taken = 0; taken < PER_LANE; taken++) begin
           logic [PER_LANE-1:0] clear;
           for (int step = 0; step < PER_LANE; step++) begin
             clear[step] = available[step] && !same_group[lane*PER_LANE+step][other*PER_LANE+taken];
           end
-          after_pick[lane][taken] = lane_pick(clear, urgent, pointer_q);
+          after_pick[lane][taken] = lane_pick(clear, urgent, above_pointer);
         end
       end
     end
