@@ -129,7 +129,10 @@ FI ports
      - out
      - 520
      - Stop per queue, shared by the four host ports: bit ``8 x dest + class``
-       for unicast, ``512 + class`` for multicast (see the packer chapter)
+       for unicast, ``512 + class`` for multicast. A bit rises when the
+       queue's cells, open cells included, reach its admission limit less
+       ``STOP_MARGIN``, and falls below that level less ``STOP_HYSTERESIS``
+       (see the packer chapter)
    * - ``fi_host_tvalid``
      - out
      - 4

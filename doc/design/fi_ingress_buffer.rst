@@ -9,9 +9,10 @@ the buffer as its beats arrive, writes the header when a cell closes, and at a
 segment end hands the whole segment over, which the manager splices onto the
 queue's tail in one step.
 
-The buffer is divided among the host ports by the two low bits of the cell
-number. A port only takes its own cells, so the four ports never compete for a
-pool, a next-pointer RAM or a buffer bank.
+The buffer is shared. Any port takes any free cell, so the free list, the
+next-cell tables and the buffer banks are reached by all four ports. Each of
+them is either rotated among the ports, so that no two meet, or arbitrated
+with a small queue per port.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -41,13 +42,15 @@ pool, a next-pointer RAM or a buffer bank.
    * - ``ats_fi_voq_bm``
      - Splice arbiter, dynamic limit, cell accounting
    * - ``ats_fi_voq_bm_pool``
-     - Four free pools and the build sweep
+     - Free cells in four lanes, rotated over the ports, and the build sweep
    * - ``ats_fi_voq_bm_queues``
-     - Splice and dequeue pipelines, next and segment links, queue counts
+     - Splice and dequeue pipelines, link slots, next and segment links, queue
+       counts
    * - ``ats_fi_voq_bm_cellbuf``
      - Plane read sequencing and beat assembly around sixteen columns
    * - ``ats_fi_voq_bm_column``
-     - Bank RAMs of one column, the per-port write queues and read forwarding
+     - Bank RAMs of one column, the per-port write queues, bank arbitration,
+       read forwarding and the voiding of freed cells
 
 Packer port pipeline
 --------------------
@@ -148,7 +151,7 @@ Cell buffer
 
 A cell row is sixteen 128-bit columns. Each column is ``BANKS`` (default 8)
 ``ats_ram_1rw`` banks of ``VOQ_CELLS / BANKS`` rows, and the bank of a cell is
-its low three bits. Bank ``k`` is written only by port ``k`` mod 4.
+its low three bits.
 
 A plane's read keeps ``num_chunks`` from the header in beat 0 and clears every
 later column past it, so the chunks a cell never wrote read as zero without
@@ -158,20 +161,32 @@ In a data slot each plane reads one beat of its cell, two columns, and the
 phase rule makes the eight beats different, so each column has at most one
 read per cycle. Each plane keeps the column pair it reads as a one-hot copy of
 its beat count, so the read address reaches the columns through one AND-OR
-level over the planes and no beat decode. Every port writes at most one chunk per column per cycle, and
-ports own different banks, so in a column the read can meet at most one port,
-and ports never meet each other. The read always wins. A port's write that
-meets it waits in that port's two-entry queue for the column, and a port's
-later writes to that column go behind it to keep their order. A read of a cell
-whose chunk is still queued takes the queued data. A port is held only when
-one of its column queues is full and its head is blocked again.
+level over the planes and no beat decode.
 
-The worst case is a run of reads in one column that all hit one bank of one
-port, which holds that port's writes to that column for the length of the
-run. The run is bounded only by the traffic, not by construction: a port whose
-queue fills is slowed and loses nothing. At full rate on every port with
-every plane reading (test ``fi_ingress_fullrate``), 5,963 chunk writes were
-parked, no column queue held more than two, and no port was held by a column.
+Every port writes at most one chunk per column per cycle, and any port may
+write any bank. In a column, each port offers the head of its write queue, or
+its new write when the queue is empty. Each bank goes to the read first, then
+to a queue head, then to a new write, and among equals to the port first in
+an order that rotates every cycle. A write that loses waits in its port's
+queue for the column (``WRITE_QUEUE_DEPTH``, default 2), and the port's later
+writes to that column go behind it to keep their order. The heads are
+arbitrated from registered state and the read alone, so a port's ready has
+no path from another port's write. A port is held only when one of its column
+queues is full and its head loses again.
+
+A read of a cell whose chunk is still queued takes the queued data. Only the
+port that holds the cell can have such a write, and the newest one wins. When
+a cell is freed, every queued write to it is voided in the next cycle and
+leaves its queue without writing. The new owner's first write reaches a
+column at least four cycles after the free, so a stale write of the old owner
+never lands on top of the new data.
+
+A run of reads on one bank of a column holds the queued writes to that bank
+for the length of the run. The run is bounded only by the traffic, not by
+construction: a port whose queue fills is slowed and loses nothing. At full
+rate on every port with every plane reading (test ``fi_ingress_fullrate``),
+the ports took 2,991 to 3,000 beats in 3,000 cycles, 6,490 chunk writes were
+parked and no column queue held more than two.
 
 .. list-table:: RAMs of the manager (per instance, operations per cycle)
    :header-rows: 1
@@ -183,15 +198,15 @@ parked, no column queue held more than two, and no port was held by a column.
    * - Column bank (16 x ``BANKS``)
      - ``VOQ_CELLS / BANKS`` x 128
      - one plane read
-     - one chunk of the owning port, never with the read
-   * - Pool (4, in ``ats_fifo_ram``)
+     - one chunk of the port that won it, never with the read
+   * - Free lane (4, in ``ats_fifo_ram``)
      - ``VOQ_CELLS / 4`` x index
-     - one allocation
+     - one allocation, by the port of the lane's turn
      - one free or build entry
    * - Next cell (4)
      - ``VOQ_CELLS / 4`` x pointer
      - one dequeue inside a segment
-     - one link of the owning port
+     - one link, from the slot of the lane's turn
    * - Segment link
      - ``VOQ_CELLS`` x (pointer + 7)
      - one dequeue at a segment end
@@ -232,8 +247,16 @@ Queues
 ------
 
 A queue is a list of segments. Inside a segment the cells are linked in the
-next-cell RAM of the port that owns them, written when the port takes the
-following cell. A splice onto a non-empty queue writes the new segment's first
+next-cell table of the cell's lane (its two low bits), written when the port
+takes the following cell. Each port holds its links in one slot per lane, and
+in each cycle lane ``L`` is written from the slot of port ``L`` minus a
+rotating turn, so every lane takes one link per cycle and a link waits at
+most four cycles. A port whose slot for a lane is still full holds its next
+link to that lane in stage W. The first dequeue that reads a link comes at
+least five cycles after the port gave it, because the segment is spliced only
+after the beat that made the link has left stage W, and the splice takes four
+cycles to reach the dequeue's read. The queues checker asserts that no link
+of a cell being dequeued is still in a slot. A splice onto a non-empty queue writes the new segment's first
 cell and length into the segment-link RAM at the old tail. A splice onto an
 empty queue leaves them in the restart RAM and marks the queue stale, and the
 next dequeue starts from there. Only splices write the tail RAM and only
@@ -258,12 +281,18 @@ enables wait on nothing late. A splice and a
 dequeue of the queue's last cell in the same cycle meet at the segment link,
 which is forwarded from the splice.
 
-Each queue has a 16-bit count in flops with its own adder, updated by the
-splice and the dequeue of the cycle, an empty flag beside it for the splice,
-and a registered over-limit bit compared with the dynamic limit (free cells
-shifted by ``VOQ_ALPHA_SHIFT``, two cycles old). The class counts and the
-class over-limit bits follow the same updates. Per-queue flags read by queue
-number are padded to a power of two, so each read is a balanced multiplexer.
+Each queue has two 16-bit counts in flops, each with its own adder. The list
+count follows the splices and the dequeues and only sets the empty flag that
+a splice needs. The occupancy follows the cells the ports take for the queue,
+the cells a dropped packet gives back and the dequeues, so it includes open
+and pending cells. Each port reports at most one cell taken and one given back
+per cycle (``packer_bm_count``), and every event is decoded to its queue a
+cycle early, so a queue adds at most four and subtracts at most five in a
+cycle and no count passes a 520-way multiplexer. The registered over-limit
+bit compares the occupancy with the dynamic limit (free cells shifted by
+``VOQ_ALPHA_SHIFT``, two cycles old). The class counts and the class
+over-limit bits follow the same events. Per-queue flags read by queue number
+are padded to a power of two, so each read is a balanced multiplexer.
 
 At ``VOQ_CELLS`` = 1,024 the next-cell and segment-link tables are flops per
 lane, read by a plain index, and every lane is read on every dequeue. The
@@ -275,7 +304,8 @@ loop has not been synthesized at those sizes.
 Host stop
 ---------
 
-Each queue and each class has a stop flag with hysteresis beside its count.
+Each queue and each class has a stop flag with hysteresis beside its
+occupancy.
 The upper level is the limit less ``STOP_MARGIN`` and the lower level is the
 registered upper level less ``STOP_HYSTERESIS``, both held at zero and reset
 above any count. A queue's bit is its own flag ORed with its class's flag.
@@ -305,7 +335,16 @@ The types are in the ``fi_packer`` section of ``ats_pkg``.
    * - ``packer_bm_link_valid``, ``packer_bm_link``
      - out
      - ``packer_bm_link_t`` per port
-     - Next cell of a cell of that port
+     - Next cell of a cell the port holds
+   * - ``bm_packer_link_ready``
+     - in
+     - 4 bits per port
+     - The port's link slot of each lane takes a link this cycle
+   * - ``packer_bm_count``
+     - out
+     - ``packer_bm_count_t`` per port
+     - A cell taken for a queue and a cell given back by a dropped packet,
+       at most one of each per cycle
    * - ``packer_bm_splice_valid``, ``packer_bm_splice``,
        ``bm_packer_splice_ready``
      - out, out, in
@@ -316,11 +355,11 @@ The types are in the ``fi_packer`` section of ``ats_pkg``.
        ``packer_bm_pool_pop``
      - in, in, out
      - per port
-     - Head of the port's pool
-   * - ``bm_packer_pool_count``
+     - Head of the free lane whose turn the port has this cycle
+   * - ``bm_packer_free_count``
      - in
-     - per port
-     - Cells in the port's pool
+     - one count
+     - Free cells, registered
    * - ``bm_packer_queue_over``, ``bm_packer_class_over``
      - in
      - ``N_Q`` bits, 8 bits
@@ -333,11 +372,14 @@ The types are in the ``fi_packer`` section of ``ats_pkg``.
 Admission reserve
 -----------------
 
-A first transfer is admitted only when the port has at least 44 cells, which
-covers the 39 cells of a 9,216-byte packet starting in the last chunk of a
-cell, the cells the two beats in B and C may still take, and the one-cycle lag
-of the registered check. A packet therefore never waits for a cell once it has
-started, and nothing else is needed to keep the ports lossless.
+A first transfer is admitted only when the free cells number at least 176, or
+the port's spares at least 44. Forty-four cells cover the 39 cells of a
+9,216-byte packet starting in the last chunk of a cell, the cells the two
+beats in B and C may still take, and the lag of the registered check, and 176
+covers that on all four ports at once. Cells move from the free lanes only to
+packets in progress, so the free cells always cover what the packets in
+progress still need, and nothing else is needed to keep the ports lossless.
+A port waits at most three cycles for the turn of a lane that holds a cell.
 
 Checkers
 --------
@@ -354,7 +396,7 @@ Checkers
        entries with fill 1 to 14 and 1 to 4 ends, close queue and ring bounds,
        at most 40 cells per packet
    * - ``ats_fi_voq_bm_chk``
-     - writes only to ready columns and own cells, one splice grant per cycle,
+     - writes only to ready columns, one splice grant per cycle,
        no empty segment or notice, dequeue only of a non-empty queue, response
        at the fixed latency, reads at the plane's phase, beats only in data
        slots, pool plus held plus splices in flight plus queued plus in read
@@ -363,9 +405,10 @@ Checkers
        free and queued) and a free of a cell not dequeued
    * - ``ats_fi_voq_bm_column_chk``
      - write queue bounds, no write lost, a bank never read and written in one
-       cycle, one bank per read
+       cycle, never written by two ports, one bank per read
    * - ``ats_fi_voq_bm_queues_chk``
-     - no link written to a cell being dequeued, heads with cells left
+     - no link written to a cell being dequeued, no link of a cell being
+       dequeued still in its slot, heads with cells left
    * - ``ats_fi_voq_bm_cellbuf_chk``
      - one plane per column pair, a plane's reads eight slots apart, a
        one-hot pair select that matches the beat
@@ -471,14 +514,12 @@ the other tests come well after the limit.
 Limits and what is not built
 ----------------------------
 
-* The split of the buffer among the host ports means one busy port can use at
-  most a quarter of it, and a host that honours the stop can still meet
-  ``tready`` low when its own port's cells run out.
 * The bank conflict bound depends on the traffic, as described above. Only
   ``fi_voq_bm_forward`` drives reads at one bank, and for one frame only.
-* Queue and class occupancy, and so the host stop, count spliced cells only.
-  A port's open and pending cells of a queue are not counted until the
-  splice, at most the segment limit plus one packet per port and queue.
+* The cells of a packet in progress are counted to its queue as they are
+  taken, and the stop levels and limits see them two to four cycles later.
+* A dropped packet that had taken cells holds its port's next drop for up to
+  40 cycles while its cells leave the queue's count.
 * Spares stay with their port until it allocates again, and are not returned
   to the pool.
 * An idle close can take one cycle from a port sending only one- and

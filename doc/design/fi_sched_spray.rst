@@ -201,7 +201,7 @@ Spray structure
      - Read start after the plane's phase slot, stamp merge and CRC fold, beat
        delivery to the link, release, discard note
    * - ``ats_fi_spray_mcast``
-     - Multicast map, hash, epoch, allowance, open segment
+     - Multicast map, hash, epoch, allowance, open segments
    * - ``ats_fi_spray``
      - Health and masks, allocation records, reservations, room
 
@@ -213,7 +213,14 @@ the 21 stamped bits into the 32 CRC bits.
 
 The multicast map block tables the plane of each of the eight hash values
 whenever it takes a map, from a staged copy of the usable set, so a head
-segment's plane is a table lookup of its group hash.
+segment's plane is a table lookup of its group hash. Each class keeps its own
+open segment (plane, epoch, cells left), and a plane is busy while any class
+holds an open segment on it. A class whose head maps to a busy plane waits
+for that segment to complete, so cells of two segments never share a plane
+queue. A start sets the busy bit in the next cycle, before the scheduler can
+commit another start. The checker ``ats_fi_spray_mcast_chk`` asserts one open
+segment per plane and that a class starts a segment only when its last one is
+complete.
 
 The allocator gives a plane when the scheduler commits, not when the
 descriptor arrives. The plane is kept in an allocation record FIFO (16
@@ -507,7 +514,7 @@ Not built or limited
   read started is lost without a DISCARD entry.
 * The grant queue drops a grant entry when four are waiting. The next refresh
   of that grant replaces it.
-* Multicast: one segment open in the whole FI at a time, a two-cycle gap
+* Multicast: one open segment per class and per plane, a two-cycle gap
   between segment starts, multicast queues of eight cells, and multicast cells
   discarded at a dead plane are not named. Unicast cells carry the current
   epoch.

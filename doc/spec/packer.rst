@@ -69,15 +69,23 @@ admitted when all of these hold:
 * the queue holds fewer cells than the free cells shifted right by
   ``VOQ_ALPHA_SHIFT``,
 * the packet's class holds fewer cells than ``CLASS_THRESHOLD`` of that class,
-* the port's own free cells, counting its spares, number at least 44.
+* the free cells number at least 176, four times 44, or the port's own spares
+  number at least 44.
 
-A queue holds the cells of the segments spliced onto it and not yet dequeued,
-and a class the sum over its queues. The free cells are those in the four
-port pools. The buffer's cells are divided among the host ports: cell ``c``
-belongs to port ``c`` mod 4, a port fills only its own cells, and a freed cell
-goes back to its owner's pool. Spares are the cells of a dropped packet, which
-the port keeps for its next packets. A port is never held by another port's
-queue or class.
+The buffer is shared. Any host port can take any free cell, and a freed cell
+becomes free for every port. The free cells are the cells that no port and no
+queue holds. Spares are the cells of a dropped packet, which the port keeps
+and uses first for its next packets. The 176 free cells cover one packet of
+the longest kind in progress on each of the four ports, so a packet that has
+started never waits for a freed cell.
+
+A queue holds every cell taken for it and not yet dequeued: its open cells,
+the closed cells of segments not yet spliced, and the spliced cells. A cell
+is counted from the cycle its packet takes it. When a packet is dropped after
+it took cells, those cells leave its queue's count one per cycle, and the
+port takes no further transfer from its slice into a second dropped packet
+until they have all left. A class holds the sum over its queues. A port is
+never held by another queue's or another class's limit.
 
 Once admitted, a packet is always taken whole.
 
@@ -91,9 +99,9 @@ host ports share the vector. A host that holds back the packets of a
 destination and class while its bit is high, and whose reaction time the
 margin covers, is not held by ``tready`` because of that queue's or class's
 limits. ``tready`` low remains for a host that ignores the stop, and for a
-port with no free cell.
+buffer whose free cells are below the reserve.
 
-A queue's bit is raised when its cells reach the queue limit minus
+A queue's bit is raised when the cells it holds reach the queue limit minus
 ``STOP_MARGIN``, and lowered when they fall below that level minus
 ``STOP_HYSTERESIS``. Every queue of a class is stopped the same way against
 ``CLASS_THRESHOLD`` of the class, by the class's cells. Levels stop at zero.
@@ -104,8 +112,8 @@ A queue over its own level stops only that queue, for every port.
 
    * - Event
      - First cycle the bit follows it
-   * - Splice handshake (``bm_packer_splice_ready`` with its valid)
-     - 4 cycles after the handshake cycle
+   * - A cell taken for the queue (stage C of the port's pipeline)
+     - 4 cycles after the cycle the packet's beat leaves stage C
    * - Dequeue request (``sched_bm_deq_valid``)
      - 3 cycles after the request cycle
    * - Change of the queue limit (free cells)
@@ -113,14 +121,16 @@ A queue over its own level stops only that queue, for every port.
    * - Write of ``STOP_MARGIN``, ``STOP_HYSTERESIS`` or ``CLASS_THRESHOLD``
      - 2 cycles after the configuration changes, 3 for the lower level
 
-The margin must cover the host's reaction time in cells, counting the cells a
-port can still close into the queue after the bit rises. A class threshold at
-or below ``STOP_MARGIN`` keeps its class stopped. While the pools are built
-after reset the queue limit is low, so the bits rise and then fall as free
-cells appear. ``tready`` is low during that time anyway. During initialization every
-``tready`` is low. A port can also be held briefly by its own closes: an idle
-close takes at most one cycle from the port, and the splices of all four ports
-share one splice per cycle.
+The margin must cover the host's reaction time in cells, counting the cells
+of a packet already started: a port at full rate takes about one cell every
+four cycles, and a packet of 9,216 bytes takes up to 39 cells. A class
+threshold at or below ``STOP_MARGIN`` keeps its class stopped. While the free
+cells are counted after reset the queue limit is low, so the bits rise and
+then fall as free cells appear. ``tready`` is low during that time anyway.
+During initialization every ``tready`` is low. A port can also be held
+briefly by its own closes and by the buffer: an idle close takes at most one
+cycle from the port, the splices of all four ports share one splice per
+cycle, and two ports whose chunks meet on one buffer bank wait their turn.
 
 Drops
 -----
@@ -174,8 +184,14 @@ Statistics
 
    * - Port
      - Meaning
-   * - ``stat_drop``
-     - Packet dropped at host port ``i``, one pulse per packet
+   * - ``stat_drop``, ``stat_drop_reason``
+     - Packet dropped at host port ``i``, one pulse per packet, with its
+       reason: malformed (``tkeep`` or destination), longer than 9,216 bytes,
+       or shorter than 64 bytes, in that order when a transfer has several
+   * - ``stat_voq_drop``
+     - Cells that a dropped packet had taken, with its queue, one record per
+       packet and at most one per cycle. A packet dropped at its first
+       transfer took no cell and gives no record.
    * - ``stat_spare_count``
      - Spare cells each host port holds
    * - ``stat_class_count``
@@ -183,10 +199,15 @@ Statistics
    * - ``stat_queue_index``, ``stat_queue_count``
      - Cells held by one queue, one cycle after the index
    * - ``stat_free_count``
-     - Cells in the four pools, two cycles old
+     - Free cells, two cycles old
    * - ``stat_queued_count``
      - Cells spliced and not dequeued
    * - ``stat_in_read_count``
      - Cells dequeued and not yet freed
    * - ``stat_held_count``
-     - Cells each host port has taken from its pool and not spliced
+     - Cells each host port has taken and not spliced
+
+The FI counts ``VOQ_ENQ`` from the segment notices, ``VOQ_DEQ`` from the
+dequeue responses and ``VOQ_DROP`` from ``stat_voq_drop``. Admission itself
+never drops a cell, so ``VOQ_DROP`` counts only the cells of packets dropped
+under the host interface rules after they had taken cells.

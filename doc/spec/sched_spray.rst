@@ -195,12 +195,16 @@ of planes in the map, it goes to the ``(h mod n)``-th plane of the map counted
 from plane 0. Every cell is stamped with the epoch current when its segment
 started, and unicast cells with the current epoch.
 
-One multicast segment is open in the FI at a time. A segment starts only when
-its plane is healthy, its multicast queue has room, and the plane's multicast
-allowance covers the whole segment: the ``ALLOW`` total of the link, less the
-cells of segments started on the plane since the link last became UP. Once
-started, a segment always completes on its plane, also when the plane fails,
-in which case its cells are discarded without a note.
+Each multicast queue has at most one open segment, and each plane carries at
+most one open segment, so segments of different classes can be open at once
+on different planes, and the cells of two segments never mix on one link. A
+segment starts only when its plane is healthy, carries no open segment, its
+plane multicast queue has room, and the plane's multicast allowance covers
+the whole segment: the ``ALLOW`` total of the link, less the cells of
+segments started on the plane since the link last became UP. Two segment
+starts are at least three cycles apart. Once started, a segment always
+completes on its plane, also when the plane fails, in which case its cells
+are discarded without a note.
 
 Parameters
 ----------

@@ -69,3 +69,16 @@ bind ats_fi_spray_queue ats_fi_spray_queue_chk #(
     .pop_data  (pop_data),
     .count     (count)
 );
+
+bind ats_fi_spray_mcast ats_fi_spray_mcast_chk #(
+    .NUM_PLANES (NUM_PLANES),
+    .PLANE_WIDTH(PLANE_WIDTH)
+) u_mcast_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .open       (open_q),
+    .open_plane (open_plane_q),
+    .alloc_valid(alloc_valid),
+    .alloc_class(alloc_class),
+    .alloc_start(alloc_start)
+);

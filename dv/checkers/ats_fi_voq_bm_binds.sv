@@ -22,7 +22,12 @@ bind ats_fi_voq_bm ats_fi_voq_bm_chk #(
     .pool_valid(bm_packer_pool_valid),
     .pool_cell(bm_packer_pool_cell),
     .pool_pop(packer_bm_pool_pop),
-    .pool_count(bm_packer_pool_count),
+    .lane_count({
+      CELL_COUNT_WIDTH'(pool_count[3]),
+      CELL_COUNT_WIDTH'(pool_count[2]),
+      CELL_COUNT_WIDTH'(pool_count[1]),
+      CELL_COUNT_WIDTH'(pool_count[0])
+    }),
     .held_count(stat_held_count),
     .s0_valid(splice_valid_q),
     .s0_cells(splice_q.cells),
@@ -58,7 +63,8 @@ bind ats_fi_voq_bm_column ats_fi_voq_bm_column_chk #(
     .count      (queue_count_q),
     .read_valid (read_valid),
     .bank_read  (bank_read),
-    .bank_write (bank_write)
+    .bank_write (bank_write),
+    .issue_bank (candidate_bank)
 );
 
 bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(
@@ -69,8 +75,10 @@ bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(
     .d1_valid     (d1_valid_q),
     .d1_in_segment(d1_in_segment),
     .d1_head      (d1_state.head),
-    .link_valid   (link_valid),
-    .link         (link),
+    .lane_write   (lane_write),
+    .lane_index   (lane_write_index),
+    .slot_valid   (slot_valid_q),
+    .slot_index   (slot_index_q),
     .d1_left      (d1_state.left)
 );
 

@@ -21,7 +21,7 @@ module ats_fi_voq_bm_chk #(
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] pool_valid,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_PTR_WIDTH-1:0] pool_cell,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] pool_pop,
-    input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] pool_count,
+    input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] lane_count,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] held_count,
     input logic s0_valid,
     input logic [ats_pkg::SEG_LEN_WIDTH-1:0] s0_cells,
@@ -52,19 +52,6 @@ module ats_fi_voq_bm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         (write[lane].valid & ~write_ready[lane]) == '0)
     else $error("voq_bm: port %0d writes a column that is not ready", lane);
-
-    logic [CELL_COLUMNS-1:0] foreign;
-
-    always_comb begin
-      for (int column = 0; column < CELL_COLUMNS; column++) begin
-        foreign[column] = write[lane].valid[column] &&
-            write[lane].cell_ptr[column][1:0] != 2'(lane);
-      end
-    end
-
-    a_write_own_cells :
-    assert property (@(posedge clk) disable iff (!rst_n) foreign == '0)
-    else $error("voq_bm: port %0d writes a cell of another port", lane);
 
     a_pool_pop :
     assert property (@(posedge clk) disable iff (!rst_n) pool_pop[lane] |-> pool_valid[lane] && init_done)
@@ -148,7 +135,7 @@ module ats_fi_voq_bm_chk #(
         (s0_valid ? (CELL_COUNT_WIDTH + 3)'(s0_cells) : '0) +
         (s1_valid ? (CELL_COUNT_WIDTH + 3)'(s1_cells) : '0);
     for (int lane = 0; lane < LANES; lane++) begin
-      total = total + (CELL_COUNT_WIDTH + 3)'(pool_count[lane]) +
+      total = total + (CELL_COUNT_WIDTH + 3)'(lane_count[lane]) +
           (CELL_COUNT_WIDTH + 3)'(held_count[lane]);
     end
   end
@@ -158,7 +145,7 @@ module ats_fi_voq_bm_chk #(
       init_done |-> total == (CELL_COUNT_WIDTH + 3)'(VOQ_CELLS))
   else $error("voq_bm: %0d cells accounted for, %0d built", total, VOQ_CELLS);
 
-  // Cell states: free in a pool, held by a port or queued, or in read
+  // Cell states: free, held by a port or queued, or in read
   typedef enum logic [1:0] {
     CELL_FREE,
     CELL_HELD,

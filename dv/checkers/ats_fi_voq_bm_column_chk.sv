@@ -15,7 +15,8 @@ module ats_fi_voq_bm_column_chk #(
     input logic [            COUNT_WIDTH-1:0] count      [ats_pkg::NUM_HOST_PORTS],
     input logic                               read_valid,
     input logic [                  BANKS-1:0] bank_read,
-    input logic [                  BANKS-1:0] bank_write
+    input logic [                  BANKS-1:0] bank_write,
+    input logic [          $clog2(BANKS)-1:0] issue_bank [ats_pkg::NUM_HOST_PORTS]
 );
 
   import ats_pkg::*;
@@ -45,6 +46,16 @@ module ats_fi_voq_bm_column_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         write_valid[lane] |-> issue[lane] || push[lane])
     else $error("voq_bm column: port %0d write dropped", lane);
+  end
+
+  // Two ports never win one bank
+  for (genvar lane = 0; lane < NUM_HOST_PORTS; lane++) begin : gen_pair
+    for (genvar other = lane + 1; other < NUM_HOST_PORTS; other++) begin : gen_other
+      a_one_writer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue[lane] && issue[other] |-> issue_bank[lane] != issue_bank[other])
+      else $error("voq_bm column: ports %0d and %0d write one bank", lane, other);
+    end
   end
 
   // A bank serves the read or one write, never both

@@ -40,6 +40,7 @@ dv/checkers/ats_fi_egress_binds.sv
 dv/checkers/ats_fi_voq_sched_chk.sv
 dv/checkers/ats_fi_voq_sched_binds.sv
 dv/checkers/ats_fi_spray_chk.sv
+dv/checkers/ats_fi_spray_mcast_chk.sv
 dv/checkers/ats_fi_spray_alloc_chk.sv
 dv/checkers/ats_fi_spray_queue_chk.sv
 dv/checkers/ats_fi_spray_binds.sv

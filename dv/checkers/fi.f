@@ -10,6 +10,7 @@ dv/checkers/ats_fi_packer_chk.sv
 dv/checkers/ats_fi_reseq_chk.sv
 dv/checkers/ats_fi_spray_alloc_chk.sv
 dv/checkers/ats_fi_spray_chk.sv
+dv/checkers/ats_fi_spray_mcast_chk.sv
 dv/checkers/ats_fi_spray_queue_chk.sv
 dv/checkers/ats_fi_voq_bm_cellbuf_chk.sv
 dv/checkers/ats_fi_voq_bm_chk.sv

@@ -54,6 +54,7 @@ module ats_formal_bm #(
   packer_bm_splice_t splice;
   logic [LANES-1:0] link_valid;
   packer_bm_link_t [LANES-1:0] link;
+  logic [LANES-1:0][LANES-1:0] link_ready;
   logic deq_valid;
   dequeue_req_t deq;
   logic rsp_valid;
@@ -92,6 +93,8 @@ module ats_formal_bm #(
       .splice          (splice),
       .link_valid      (link_valid),
       .link            (link),
+      .link_ready      (link_ready),
+      .count_event     ('0),
       .deq_valid       (deq_valid),
       .deq             (deq),
       .rsp_valid       (rsp_valid),
@@ -123,6 +126,7 @@ module ats_formal_bm #(
   logic watch_start_q;
   logic watch_end_q;
   logic watch_ahead_q;
+  logic [LANES-1:0][1:0] link_age_q;
 
   // Hold the watched cells from an open initial value
   always @(posedge clk) begin
@@ -131,23 +135,33 @@ module ats_formal_bm #(
   end
 
   initial begin
+    for (int lane = 0; lane < LANES; lane++) link_age_q[lane] = 2'd2;
     for (int index = 0; index < VOQ_CELLS; index++) owner_q[index] = OWNER_POOL;
     for (int lane = 0; lane < LANES; lane++) open_len_q[lane] = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) announced_q[queue] = '0;
     watch_ahead_q = 1'b0;
   end
 
-  // Packer model: pops extend the open segment of the port, a splice hands it over
+  // Packer model: pops extend the open segment of the port, and a splice
+  // hands it over two cycles after the port's last link at the earliest, as
+  // the packer's close queue and the manager's splice register do
   logic [LANES-1:0] pop_taken;
+  logic [LANES-1:0] pop_link_ok;
   logic [PTR_WIDTH-1:0] splice_head;
   logic [PTR_WIDTH-1:0] splice_tail;
 
-  assign pool_pop = rst_n ? pop_request : '0;
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_pop
+    assign pop_link_ok[lane] = (open_len_q[lane] == '0) ||
+        link_ready[lane][open_cell_q[lane][open_len_q[lane]-1][LANE_BITS-1:0]];
+  end
+
+  assign pool_pop = rst_n ? (pop_request & pop_link_ok) : '0;
   assign pop_taken = pool_pop & pool_valid;
 
   assign splice_head = open_cell_q[splice_lane][0];
   assign splice_tail = open_cell_q[splice_lane][open_len_q[splice_lane]-1];
-  assign splice_valid = rst_n && splice_request && open_len_q[splice_lane] != '0;
+  assign splice_valid = rst_n && splice_request && open_len_q[splice_lane] != '0 &&
+      link_age_q[splice_lane] != 2'd0 && !pop_taken[splice_lane];
 
   always_comb begin
     splice = '0;
@@ -211,6 +225,8 @@ module ats_formal_bm #(
       if (free_valid) owner_q[free_cell] <= OWNER_POOL;
 
       for (int lane = 0; lane < LANES; lane++) begin
+        if (link_valid[lane]) link_age_q[lane] <= 2'd0;
+        else if (link_age_q[lane] != 2'd2) link_age_q[lane] <= link_age_q[lane] + 1'b1;
         if (pop_taken[lane]) owner_q[pool_cell[lane]] <= OWNER_PACKER;
         if (splice_valid && splice_lane == LANE_BITS'(lane)) begin
           open_len_q[lane] <= POOL_COUNT_WIDTH'(pop_taken[lane]);
@@ -282,11 +298,8 @@ module ats_formal_bm #(
     assume (watch_first != watch_second);
     if (rst_n) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        // A popped cell comes from its own pool and is free
-        if (pop_taken[lane]) begin
-          assert (pool_cell[lane][LANE_BITS-1:0] == LANE_BITS'(lane));
-          assert (owner_q[pool_cell[lane]] == OWNER_POOL);
-        end
+        // A popped cell is free
+        if (pop_taken[lane]) assert (owner_q[pool_cell[lane]] == OWNER_POOL);
 
         // No free cell is lost or counted twice
         if (pool_init_done) begin

@@ -537,6 +537,22 @@ package ats_pkg;
   localparam int unsigned PACKER_TIME_WIDTH = 17;
   localparam int unsigned FI_QUEUE_WIDTH = 10;
 
+  // Cells a port takes for a queue and gives back from a dropped packet, one
+  // of each per cycle, so queue counts include open and pending cells
+  typedef struct packed {
+    logic                      take_valid;
+    logic [FI_QUEUE_WIDTH-1:0] take_queue;
+    logic                      release_valid;
+    logic [FI_QUEUE_WIDTH-1:0] release_queue;
+  } packer_bm_count_t;
+
+  // Cells given up by a dropped packet, counted to its queue
+  typedef struct packed {
+    logic                      valid;
+    logic [FI_QUEUE_WIDTH-1:0] queue_index;
+    logic [SEG_LEN_WIDTH-1:0]  cells;
+  } packer_drop_stat_t;
+
   // Open-cell table entry of one host port and queue
   typedef struct packed {
     logic                              active;

@@ -23,18 +23,22 @@ module ats_fi_packer #(
     input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COLUMNS-1:0] bm_packer_write_ready,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_link_valid,
     output ats_pkg::packer_bm_link_t [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_link,
+    input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::NUM_HOST_PORTS-1:0] bm_packer_link_ready,
+    output ats_pkg::packer_bm_count_t [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_count,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_splice_valid,
     output ats_pkg::packer_bm_splice_t [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_splice,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] bm_packer_splice_ready,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] bm_packer_pool_valid,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_PTR_WIDTH-1:0] bm_packer_pool_cell,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_pool_pop,
-    input logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] bm_packer_pool_count,
+    input logic [ats_pkg::CELL_COUNT_WIDTH-1:0] bm_packer_free_count,
     input logic [NUM_QUEUES-1:0] bm_packer_queue_over,
     input logic [ats_pkg::NUM_CLASSES-1:0] bm_packer_class_over,
     // Status
     output logic init_done,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0] stat_drop,
+    output ats_pkg::packet_drop_reason_e [ats_pkg::NUM_HOST_PORTS-1:0] stat_drop_reason,
+    output ats_pkg::packer_drop_stat_t stat_voq_drop,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] stat_spare_count
 );
 
@@ -75,6 +79,8 @@ module ats_fi_packer #(
 
   // Run one pipeline per port
   logic [LANES-1:0] lane_init_done;
+  packer_drop_stat_t [LANES-1:0] lane_drop_stat;
+  logic [LANES-1:0] drop_stat_taken;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     ats_fi_packer_lane #(
@@ -99,21 +105,56 @@ module ats_fi_packer #(
         .write_ready (bm_packer_write_ready[lane]),
         .link_valid  (packer_bm_link_valid[lane]),
         .link        (packer_bm_link[lane]),
+        .link_ready  (bm_packer_link_ready[lane]),
+        .count_event (packer_bm_count[lane]),
         .splice_valid(packer_bm_splice_valid[lane]),
         .splice      (packer_bm_splice[lane]),
         .splice_ready(bm_packer_splice_ready[lane]),
         .pool_valid  (bm_packer_pool_valid[lane]),
         .pool_cell   (bm_packer_pool_cell[lane]),
         .pool_pop    (packer_bm_pool_pop[lane]),
-        .pool_count  (bm_packer_pool_count[lane]),
+        .free_count  (bm_packer_free_count),
         .queue_over  (bm_packer_queue_over),
         .class_over  (bm_packer_class_over),
         .init_done   (lane_init_done[lane]),
         .drop        (stat_drop[lane]),
+        .drop_reason (stat_drop_reason[lane]),
+        .drop_stat   (lane_drop_stat[lane]),
+        .drop_stat_taken(drop_stat_taken[lane]),
         .spare_cells (stat_spare_count[lane])
     );
   end
 
   assign init_done = &lane_init_done;
+
+  // Pass on one port's dropped cells per cycle, in rotating order
+  logic [LANES-1:0] drop_request;
+  logic [$clog2(LANES)-1:0] drop_index;
+  logic drop_any;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_drop_request
+    assign drop_request[lane] = lane_drop_stat[lane].valid;
+  end
+
+  ats_arb_rr #(
+      .N(LANES)
+  ) u_drop_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (drop_request),
+      .advance  (1'b1),
+      .gnt      (drop_stat_taken),
+      .gnt_index(drop_index),
+      .gnt_valid(drop_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_voq_drop <= '0;
+    end else begin
+      stat_voq_drop       <= lane_drop_stat[drop_index];
+      stat_voq_drop.valid <= drop_any;
+    end
+  end
 
 endmodule

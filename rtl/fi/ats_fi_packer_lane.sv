@@ -27,18 +27,23 @@ module ats_fi_packer_lane #(
     input  logic                       [     ats_pkg::CELL_COLUMNS-1:0] write_ready,
     output logic                                                        link_valid,
     output ats_pkg::packer_bm_link_t                                    link,
+    input  logic                       [   ats_pkg::NUM_HOST_PORTS-1:0] link_ready,
+    output ats_pkg::packer_bm_count_t                                   count_event,
     output logic                                                        splice_valid,
     output ats_pkg::packer_bm_splice_t                                  splice,
     input  logic                                                        splice_ready,
     input  logic                                                        pool_valid,
     input  logic                       [   ats_pkg::CELL_PTR_WIDTH-1:0] pool_cell,
     output logic                                                        pool_pop,
-    input  logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] pool_count,
+    input  logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] free_count,
     input  logic                       [                NUM_QUEUES-1:0] queue_over,
     input  logic                       [      ats_pkg::NUM_CLASSES-1:0] class_over,
     // Status
     output logic                                                        init_done,
     output logic                                                        drop,
+    output ats_pkg::packet_drop_reason_e                                drop_reason,
+    output ats_pkg::packer_drop_stat_t                                  drop_stat,
+    input  logic                                                        drop_stat_taken,
     output logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] spare_cells
 );
 
@@ -50,6 +55,9 @@ module ats_fi_packer_lane #(
   localparam int MAX_BEATS = MAX_PACKET_BYTES / HOST_KEEP_WIDTH;
   localparam int WAIT_WIDTH = $clog2(CLOSE_WAIT + 1);
   localparam int RESERVE_MARGIN = 4;
+  localparam int PORT_RESERVE = MAX_PACKET_CELLS + RESERVE_MARGIN;
+  localparam int SHARED_RESERVE = NUM_HOST_PORTS * PORT_RESERVE;
+  localparam int LANE_BITS = $clog2(NUM_HOST_PORTS);
   localparam logic [QUEUE_WIDTH-1:0] LAST_QUEUE = QUEUE_WIDTH'(NUM_QUEUES - 1);
   localparam logic [FI_QUEUE_WIDTH-1:0] MCAST_BASE = FI_QUEUE_WIDTH'(NUM_FI * NUM_CLASSES);
 
@@ -152,16 +160,19 @@ module ats_fi_packer_lane #(
   assign admitted = (32'(a_queue) < NUM_QUEUES) && !queue_over[QUEUE_WIDTH'(a_queue)] && !class_over[a_user.traffic_class] &&
       reserve_ok_q;
 
-  // A port starts a packet only with room for all of it. The margin covers
-  // the cells that beats still in B and C may take, and this register's lag.
+  // A port starts a packet only when the shared free cells cover a whole
+  // packet on every port, or its own spares cover one. Every packet in
+  // progress then finishes without waiting for a freed cell. The margin
+  // covers the cells that beats still in B and C may take, and the lag of
+  // the free count.
   logic [RING_COUNT_WIDTH-1:0] spare_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_ok_q <= 1'b0;
     end else begin
-      reserve_ok_q <= (pool_count + CELL_COUNT_WIDTH'(spare_count)) >=
-          CELL_COUNT_WIDTH'(MAX_PACKET_CELLS + RESERVE_MARGIN);
+      reserve_ok_q <= (free_count >= CELL_COUNT_WIDTH'(SHARED_RESERVE)) ||
+          (spare_count >= RING_COUNT_WIDTH'(PORT_RESERVE));
     end
   end
 
@@ -229,6 +240,19 @@ module ats_fi_packer_lane #(
     end
   end
 
+  // Name the fault of a dropped packet
+  packet_drop_reason_e reason;
+
+  always_comb begin
+    if (!a_keep_ok || (first && !a_user.mcast && a_user.dest >= DEST_WIDTH'(NUM_FI))) begin
+      reason = DROP_MALFORMED;
+    end else if (beat_count_q >= 8'(MAX_BEATS)) begin
+      reason = DROP_LONG;
+    end else begin
+      reason = DROP_SHORT;
+    end
+  end
+
   // Track the packet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,8 +260,10 @@ module ats_fi_packer_lane #(
       dropping_q   <= 1'b0;
       beat_count_q <= '0;
       drop         <= 1'b0;
+      drop_reason  <= DROP_UNSPECIFIED;
     end else begin
       drop <= a_pop && !dropping_q && bad;
+      if (a_pop && !dropping_q && bad) drop_reason <= reason;
       if (a_pop) begin
         in_packet_q  <= !a_last;
         dropping_q   <= !a_last && (dropping_q || bad);
@@ -483,8 +509,10 @@ module ats_fi_packer_lane #(
   logic w_fire;
   logic close_room;
 
+  logic release_busy;
+
   assign c_done = c_valid_q && (!w_valid_q || w_fire) && close_room &&
-      (!alloc || spare_valid || pool_valid);
+      (!alloc || spare_valid || pool_valid) && !(cancel && release_busy);
   assign pool_pop = c_done && alloc && !spare_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,6 +529,52 @@ module ats_fi_packer_lane #(
 
   assign spare_cells = CELL_COUNT_WIDTH'(spare_count);
 
+  // Count every cell taken for a queue, and give back the cells of a dropped
+  // packet one per cycle. A second drop waits while the first is given back.
+  logic [FI_QUEUE_WIDTH-1:0] c_queue;
+  logic [RING_COUNT_WIDTH-1:0] packet_cells;
+  logic take_q;
+  logic [FI_QUEUE_WIDTH-1:0] take_queue_q;
+  logic [RING_COUNT_WIDTH-1:0] release_left_q;
+  logic [FI_QUEUE_WIDTH-1:0] release_queue_q;
+
+  assign c_queue = c_op_q.first ? c_op_q.queue_index : context_queue_q;
+  assign release_busy = (release_left_q != '0) || drop_stat.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q          <= 1'b0;
+      take_queue_q    <= '0;
+      release_left_q  <= '0;
+      release_queue_q <= '0;
+      drop_stat       <= '0;
+    end else begin
+      take_q <= c_done && alloc;
+      if (c_done && alloc) take_queue_q <= c_queue;
+      if (c_done && cancel) begin
+        release_left_q  <= packet_cells;
+        release_queue_q <= c_queue;
+      end else if (release_left_q != '0) begin
+        release_left_q <= release_left_q - 1'b1;
+      end
+      if (c_done && cancel && packet_cells != '0) begin
+        drop_stat.valid       <= 1'b1;
+        drop_stat.queue_index <= c_queue;
+        drop_stat.cells       <= SEG_LEN_WIDTH'(packet_cells);
+      end else if (drop_stat_taken) begin
+        drop_stat.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    count_event = '0;
+    count_event.take_valid = take_q;
+    count_event.take_queue = take_queue_q;
+    count_event.release_valid = (release_left_q != '0);
+    count_event.release_queue = release_queue_q;
+  end
+
   ats_fi_packer_ring #(
       .DEPTH(RING_DEPTH)
   ) u_ring (
@@ -513,7 +587,8 @@ module ats_fi_packer_lane #(
       .cancel     (c_done && cancel),
       .spare_valid(spare_valid),
       .spare_cell (spare_cell),
-      .spare_count(spare_count)
+      .spare_count(spare_count),
+      .packet_count(packet_cells)
   );
 
   // Sweep for idle cells, fed with every table write
@@ -622,7 +697,12 @@ module ats_fi_packer_lane #(
     end
   end
 
-  assign w_fire = w_valid_q && ((w_mask & ~write_ready) == '0);
+  // A new link needs its lane slot in the buffer manager
+  logic w_link_ok;
+
+  assign w_link_ok = !w_place_q.link_valid ||
+      link_ready[w_place_q.link.cell_ptr[LANE_BITS-1:0]];
+  assign w_fire = w_valid_q && ((w_mask & ~write_ready) == '0) && w_link_ok;
 
   always_comb begin
     write.valid = w_fire ? w_mask : '0;

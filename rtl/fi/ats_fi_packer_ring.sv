@@ -13,7 +13,8 @@ module ats_fi_packer_ring #(
     input  logic                               cancel,
     output logic                               spare_valid,
     output logic [ats_pkg::CELL_PTR_WIDTH-1:0] spare_cell,
-    output logic [              PTR_WIDTH-1:0] spare_count
+    output logic [              PTR_WIDTH-1:0] spare_count,
+    output logic [              PTR_WIDTH-1:0] packet_count
 );
 
   import ats_pkg::*;
@@ -28,6 +29,7 @@ module ats_fi_packer_ring #(
   logic [PTR_WIDTH-1:0] tail_next;
 
   assign spare_count = packet_head_q - spare_head_q;
+  assign packet_count = tail_q - packet_head_q;
   assign spare_valid = (spare_count != '0);
   assign spare_cell  = ring_q[spare_head_q[INDEX_WIDTH-1:0]];
   assign tail_next   = tail_q + PTR_WIDTH'(alloc);

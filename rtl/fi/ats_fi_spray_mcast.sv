@@ -48,11 +48,11 @@ module ats_fi_spray_mcast
   logic                                             map_change;
   logic [  NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] class_plane_q;
   logic [  NUM_CLASSES-1:0][       GROUP_WIDTH-1:0] class_group_q;
-  logic                                             open_q;
-  logic [  CLASS_WIDTH-1:0]                         open_class_q;
-  logic [  PLANE_WIDTH-1:0]                         open_plane_q;
-  logic [  EPOCH_WIDTH-1:0]                         open_epoch_q;
-  logic [SEG_LEN_WIDTH-1:0]                         open_left_q;
+  logic [  NUM_CLASSES-1:0]                         open_q;
+  logic [  NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] open_plane_q;
+  logic [  NUM_CLASSES-1:0][       EPOCH_WIDTH-1:0] open_epoch_q;
+  logic [  NUM_CLASSES-1:0][     SEG_LEN_WIDTH-1:0] open_left_q;
+  logic [   NUM_PLANES-1:0]                         plane_busy;
   logic [              1:0]                         guard_q;
   logic [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] sent_q;
   logic [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] avail_q;
@@ -168,45 +168,53 @@ module ats_fi_spray_mcast
     end
   end
 
-  // One segment at a time. A start waits for the allowance to cover the whole
-  // segment, and the next start waits two cycles for the allowance to settle.
+  // One open segment per multicast queue, and at most one per plane, so the
+  // cells of two segments never mix on a link. A start waits for the
+  // allowance to cover the whole segment, and the next start waits two cycles
+  // for the allowance to settle.
+  always_comb begin
+    plane_busy = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (open_q[c]) plane_busy[open_plane_q[c]] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic [PLANE_WIDTH-1:0] plane;
       plane = class_plane_q[c];
-      if (open_q) begin
-        mcast_ok[c] = (open_class_q == CLASS_WIDTH'(c)) && queue_room[open_plane_q];
+      if (open_q[c]) begin
+        mcast_ok[c] = queue_room[open_plane_q[c]];
       end else begin
         mcast_ok[c] = head[c].valid && (class_group_q[c] == head[c].group) &&
             (map_prev_q == map_q) && (map_q != '0) && (guard_q == '0) && healthy[plane] &&
-            queue_room[plane] && (avail_q[plane] >= CREDIT_COUNT_WIDTH'(head[c].cells));
+            !plane_busy[plane] && queue_room[plane] &&
+            (avail_q[plane] >= CREDIT_COUNT_WIDTH'(head[c].cells));
       end
     end
   end
 
   assign start_plane = class_plane_q[alloc_class];
-  assign alloc_plane = alloc_start ? start_plane : open_plane_q;
-  assign alloc_epoch = alloc_start ? epoch_q : open_epoch_q;
-  assign left = alloc_start ? alloc_cells - 1'b1 : open_left_q - 1'b1;
+  assign alloc_plane = alloc_start ? start_plane : open_plane_q[alloc_class];
+  assign alloc_epoch = alloc_start ? epoch_q : open_epoch_q[alloc_class];
+  assign left = alloc_start ? alloc_cells - 1'b1 : open_left_q[alloc_class] - 1'b1;
 
-  // Open segment
+  // Open segments
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q       <= 1'b0;
-      open_class_q <= '0;
+      open_q       <= '0;
       open_plane_q <= '0;
       open_epoch_q <= '0;
       open_left_q  <= '0;
       guard_q      <= '0;
     end else begin
       if (alloc_valid) begin
-        open_q      <= (left != '0);
-        open_left_q <= left;
+        open_q[alloc_class]      <= (left != '0);
+        open_left_q[alloc_class] <= left;
       end
       if (alloc_valid && alloc_start) begin
-        open_class_q <= alloc_class;
-        open_plane_q <= start_plane;
-        open_epoch_q <= epoch_q;
+        open_plane_q[alloc_class] <= start_plane;
+        open_epoch_q[alloc_class] <= epoch_q;
       end
       if (alloc_valid && alloc_start) guard_q <= START_GUARD;
       else if (guard_q != '0) guard_q <= guard_q - 1'b1;

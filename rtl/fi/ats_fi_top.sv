@@ -156,7 +156,11 @@ module ats_fi_top
   logic [NUM_HOST_PORTS-1:0]                             bm_packer_pool_valid;
   logic [NUM_HOST_PORTS-1:0][CELL_PTR_WIDTH-1:0]         bm_packer_pool_cell;
   logic [NUM_HOST_PORTS-1:0]                             packer_bm_pool_pop;
-  logic [NUM_HOST_PORTS-1:0][CELL_COUNT_WIDTH-1:0]       bm_packer_pool_count;
+  logic [CELL_COUNT_WIDTH-1:0]                           bm_packer_free_count;
+  logic [NUM_HOST_PORTS-1:0][NUM_HOST_PORTS-1:0]         bm_packer_link_ready;
+  packer_bm_count_t [NUM_HOST_PORTS-1:0]                 packer_bm_count;
+  packet_drop_reason_e [NUM_HOST_PORTS-1:0]              packer_drop_reason;
+  packer_drop_stat_t                                     packer_voq_drop;
   logic [NUM_QUEUES-1:0]                                 bm_packer_queue_over;
   logic [NUM_QUEUES-1:0]                                 bm_host_stop;
   logic [NUM_CLASSES-1:0]                                bm_packer_class_over;
@@ -202,17 +206,21 @@ module ats_fi_top
       .bm_packer_write_ready (bm_packer_write_ready),
       .packer_bm_link_valid  (packer_bm_link_valid),
       .packer_bm_link        (packer_bm_link),
+      .bm_packer_link_ready  (bm_packer_link_ready),
+      .packer_bm_count       (packer_bm_count),
       .packer_bm_splice_valid(packer_bm_splice_valid),
       .packer_bm_splice      (packer_bm_splice),
       .bm_packer_splice_ready(bm_packer_splice_ready),
       .bm_packer_pool_valid  (bm_packer_pool_valid),
       .bm_packer_pool_cell   (bm_packer_pool_cell),
       .packer_bm_pool_pop    (packer_bm_pool_pop),
-      .bm_packer_pool_count  (bm_packer_pool_count),
+      .bm_packer_free_count  (bm_packer_free_count),
       .bm_packer_queue_over  (bm_packer_queue_over),
       .bm_packer_class_over  (bm_packer_class_over),
       .init_done             (packer_init_done),
       .stat_drop             (packer_drop),
+      .stat_drop_reason      (packer_drop_reason),
+      .stat_voq_drop         (packer_voq_drop),
       .stat_spare_count      (packer_spare_count)
   );
 
@@ -236,13 +244,15 @@ module ats_fi_top
       .bm_packer_write_ready (bm_packer_write_ready),
       .packer_bm_link_valid  (packer_bm_link_valid),
       .packer_bm_link        (packer_bm_link),
+      .bm_packer_link_ready  (bm_packer_link_ready),
+      .packer_bm_count       (packer_bm_count),
       .packer_bm_splice_valid(packer_bm_splice_valid),
       .packer_bm_splice      (packer_bm_splice),
       .bm_packer_splice_ready(bm_packer_splice_ready),
       .bm_packer_pool_valid  (bm_packer_pool_valid),
       .bm_packer_pool_cell   (bm_packer_pool_cell),
       .packer_bm_pool_pop    (packer_bm_pool_pop),
-      .bm_packer_pool_count  (bm_packer_pool_count),
+      .bm_packer_free_count  (bm_packer_free_count),
       .bm_packer_queue_over  (bm_packer_queue_over),
       .bm_packer_class_over  (bm_packer_class_over),
       .bm_host_stop          (bm_host_stop),
@@ -539,7 +549,7 @@ module ats_fi_top
   assign chip_init_done = bm_packer_init_done && packer_init_done && egress_init_done
                           && credit_init_done && csr_init_done;
 
-  // VOQ events; admission drops are not connected, the buffer manager has no such output
+  // VOQ events: splices, dequeues, and the cells of dropped packets
   always_comb begin
     voq_stat               = '0;
     voq_stat.enqueue_valid = bm_sched_seg_valid;
@@ -547,9 +557,14 @@ module ats_fi_top
     voq_stat.enqueue_cells = bm_sched_seg.cells;
     voq_stat.dequeue_valid = bm_sched_deq_valid;
     voq_stat.dequeue_queue = csr_queue_index(bm_sched_deq.voq);
+    voq_stat.drop_valid    = packer_voq_drop.valid;
+    voq_stat.drop_queue    = (packer_voq_drop.queue_index >= FI_QUEUE_WIDTH'(NUM_FI * NUM_CLASSES)) ?
+        FI_QUEUE_WIDTH'(NUM_UNICAST_VOQS) + FI_QUEUE_WIDTH'(packer_voq_drop.queue_index[CLASS_WIDTH-1:0]) :
+        packer_voq_drop.queue_index;
+    voq_stat.drop_cells    = packer_voq_drop.cells;
   end
 
-  // Host port events; the packer gives no drop reason yet
+  // Host port events
   always_comb begin
     for (int port = 0; port < NUM_HOST_PORTS; port++) begin
       host_stat[port]             = '0;
@@ -561,7 +576,7 @@ module ats_fi_top
       host_stat[port].out_bytes   = keep_bytes(fi_host_tkeep[port]);
       host_stat[port].out_class   = fi_host_tuser[port].traffic_class;
       host_stat[port].drop        = packer_drop[port];
-      host_stat[port].drop_reason = DROP_UNSPECIFIED;
+      host_stat[port].drop_reason = packer_drop_reason[port];
     end
   end
 

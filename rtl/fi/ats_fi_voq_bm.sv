@@ -21,13 +21,15 @@ module ats_fi_voq_bm #(
     output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COLUMNS-1:0] bm_packer_write_ready,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_link_valid,
     input ats_pkg::packer_bm_link_t [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_link,
+    output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::NUM_HOST_PORTS-1:0] bm_packer_link_ready,
+    input ats_pkg::packer_bm_count_t [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_count,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_splice_valid,
     input ats_pkg::packer_bm_splice_t [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_splice,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0] bm_packer_splice_ready,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0] bm_packer_pool_valid,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_PTR_WIDTH-1:0] bm_packer_pool_cell,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] packer_bm_pool_pop,
-    output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COUNT_WIDTH-1:0] bm_packer_pool_count,
+    output logic [ats_pkg::CELL_COUNT_WIDTH-1:0] bm_packer_free_count,
     output logic [NUM_QUEUES-1:0] bm_packer_queue_over,
     output logic [ats_pkg::NUM_CLASSES-1:0] bm_packer_class_over,
     // Hosts
@@ -72,7 +74,7 @@ module ats_fi_voq_bm #(
   end
 
   // ---------------------------------------------------------------------------
-  // Hold the free pools
+  // Hold the free cells
   // ---------------------------------------------------------------------------
   logic [LANES-1:0][PTR_WIDTH-1:0] pool_cell;
   logic [LANES-1:0][POOL_COUNT_WIDTH-1:0] pool_count;
@@ -94,8 +96,7 @@ module ats_fi_voq_bm #(
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_pool_out
-    assign bm_packer_pool_cell[lane]  = CELL_PTR_WIDTH'(pool_cell[lane]);
-    assign bm_packer_pool_count[lane] = CELL_COUNT_WIDTH'(pool_count[lane]);
+    assign bm_packer_pool_cell[lane] = CELL_PTR_WIDTH'(pool_cell[lane]);
   end
 
   assign init_done = pool_init_done;
@@ -116,6 +117,7 @@ module ats_fi_voq_bm #(
   end
 
   assign stat_free_count = free_total_q;
+  assign bm_packer_free_count = free_total_q;
 
   // ---------------------------------------------------------------------------
   // Grant one splice per cycle
@@ -166,6 +168,8 @@ module ats_fi_voq_bm #(
       .splice          (splice_q),
       .link_valid      (packer_bm_link_valid),
       .link            (packer_bm_link),
+      .link_ready      (bm_packer_link_ready),
+      .count_event     (packer_bm_count),
       .deq_valid       (sched_bm_deq_valid),
       .deq             (sched_bm_deq),
       .rsp_valid       (bm_sched_deq_valid),
@@ -202,7 +206,9 @@ module ats_fi_voq_bm #(
       .read_valid (spray_bm_read_valid),
       .read       (spray_bm_read),
       .beat_valid (bm_spray_beat_valid),
-      .beat       (bm_spray_beat)
+      .beat       (bm_spray_beat),
+      .free_valid (spray_bm_free_valid),
+      .free_cell  (spray_bm_free.cell_ptr[PTR_WIDTH-1:0])
   );
 
   // ---------------------------------------------------------------------------

@@ -15,7 +15,9 @@ module ats_fi_voq_bm_cellbuf #(
     input logic [NUM_PLANES-1:0] read_valid,
     input ats_pkg::cell_read_t [NUM_PLANES-1:0] read,
     output logic [NUM_PLANES-1:0] beat_valid,
-    output ats_pkg::cell_beat_t [NUM_PLANES-1:0] beat
+    output ats_pkg::cell_beat_t [NUM_PLANES-1:0] beat,
+    input logic free_valid,
+    input logic [PTR_WIDTH-1:0] free_cell
 );
 
   import ats_pkg::*;
@@ -79,6 +81,23 @@ module ats_fi_voq_bm_cellbuf #(
     end
   end
 
+  // Take each freed cell to the columns a cycle later, which is before any
+  // port can have taken it again
+  logic void_valid_q;
+  logic [PTR_WIDTH-1:0] void_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      void_valid_q <= 1'b0;
+    end else begin
+      void_valid_q <= free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_valid) void_cell_q <= free_cell;
+  end
+
   // Build the columns
   logic [CHUNK_WIDTH-1:0] column_data[CELL_COLUMNS];
 
@@ -108,7 +127,9 @@ module ats_fi_voq_bm_cellbuf #(
         .write_ready(lane_ready),
         .read_valid (pair_read[column/2]),
         .read_cell  (pair_cell[column/2]),
-        .read_data  (column_data[column])
+        .read_data  (column_data[column]),
+        .void_valid (void_valid_q),
+        .void_cell  (void_cell_q)
     );
   end
 

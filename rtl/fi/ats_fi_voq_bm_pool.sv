@@ -1,4 +1,4 @@
-// Free cell pools, one per host port
+// Shared free cell pool
 
 module ats_fi_voq_bm_pool #(
     parameter int VOQ_CELLS   = 1024,
@@ -24,7 +24,7 @@ module ats_fi_voq_bm_pool #(
   localparam int INDEX_WIDTH = PTR_WIDTH - LANE_BITS;
   localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(LANE_CELLS - 1);
 
-  // Build every pool from its own cells in order
+  // Build every lane from its own cells in order
   logic sweep_active_q;
   logic [INDEX_WIDTH-1:0] sweep_index_q;
 
@@ -40,12 +40,44 @@ module ats_fi_voq_bm_pool #(
 
   assign init_done = !sweep_active_q;
 
-  // Keep one FIFO per port
+  // Rotate the lanes over the ports every cycle. Each port meets every lane
+  // once in four cycles, so any port can take any free cell, and no lane is
+  // popped twice in a cycle.
+  logic [LANE_BITS-1:0] turn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= turn_q + 1'b1;
+    end
+  end
+
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0][INDEX_WIDTH-1:0] lane_index;
+  logic [LANES-1:0] lane_pop;
+
+  always_comb begin
+    for (int port = 0; port < LANES; port++) begin
+      logic [LANE_BITS-1:0] lane;
+      lane = LANE_BITS'(port) + turn_q;
+      cell_valid[port] = lane_valid[lane];
+      cell_ptr[port] = {lane_index[lane], lane};
+    end
+  end
+
+  always_comb begin
+    lane_pop = '0;
+    for (int port = 0; port < LANES; port++) begin
+      if (pop[port]) lane_pop[LANE_BITS'(port)+turn_q] = 1'b1;
+    end
+  end
+
+  // Keep one FIFO per lane, a freed cell going back to the lane of its number
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_pool
     logic push;
     logic [INDEX_WIDTH-1:0] push_index;
-    logic [INDEX_WIDTH-1:0] out_index;
-    // A pool holds at most its own cells, so it is never full
+    // A lane holds at most its own cells, so it is never full
     /* verilator lint_off UNUSEDSIGNAL */
     logic in_ready;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -63,13 +95,11 @@ module ats_fi_voq_bm_pool #(
         .in_valid (push),
         .in_ready (in_ready),
         .in_data  (push_index),
-        .out_valid(cell_valid[lane]),
-        .out_ready(pop[lane]),
-        .out_data (out_index),
+        .out_valid(lane_valid[lane]),
+        .out_ready(lane_pop[lane]),
+        .out_data (lane_index[lane]),
         .count    (count[lane])
     );
-
-    assign cell_ptr[lane] = {out_index, LANE_BITS'(lane)};
   end
 
 endmodule

@@ -13,6 +13,8 @@ module ats_fi_voq_bm_queues #(
     input ats_pkg::packer_bm_splice_t splice,
     input logic [ats_pkg::NUM_HOST_PORTS-1:0] link_valid,
     input ats_pkg::packer_bm_link_t [ats_pkg::NUM_HOST_PORTS-1:0] link,
+    output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::NUM_HOST_PORTS-1:0] link_ready,
+    input ats_pkg::packer_bm_count_t [ats_pkg::NUM_HOST_PORTS-1:0] count_event,
     input logic deq_valid,
     input ats_pkg::dequeue_req_t deq,
     output logic rsp_valid,
@@ -350,13 +352,75 @@ module ats_fi_voq_bm_queues #(
     end
   end
 
+  // Hold each port's links in one slot per lane, and write lane L from port
+  // L - turn, so every lane takes one link per cycle and any port may link a
+  // cell of any lane. A link waits at most four cycles. The first dequeue
+  // that reads it comes at least five cycles after the port wrote it, because
+  // its segment is spliced only after the beat that made the link has left
+  // stage W, and the splice takes four cycles to reach d1.
+  logic [LANE_BITS-1:0] link_turn_q;
+  logic [LANES-1:0][LANES-1:0] slot_valid_q;
+  logic [INDEX_WIDTH-1:0] slot_index_q[LANES][LANES];
+  logic [PTR_WIDTH-1:0] slot_next_q[LANES][LANES];
+  logic [LANES-1:0] lane_write;
+  logic [INDEX_WIDTH-1:0] lane_write_index[LANES];
+  logic [PTR_WIDTH-1:0] lane_write_next[LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_turn_q <= '0;
+    end else begin
+      link_turn_q <= link_turn_q + 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < LANES; port++) begin : gen_link_slot
+    logic [LANE_BITS-1:0] own_lane;
+    logic [LANE_BITS-1:0] link_lane;
+
+    assign own_lane  = LANE_BITS'(port) + link_turn_q;
+    assign link_lane = link[port].cell_ptr[LANE_BITS-1:0];
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+      logic fill;
+
+      assign fill = link_valid[port] && link_lane == LANE_BITS'(lane);
+      assign link_ready[port][lane] = !slot_valid_q[port][lane] || own_lane == LANE_BITS'(lane);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_valid_q[port][lane] <= 1'b0;
+        end else if (fill) begin
+          slot_valid_q[port][lane] <= 1'b1;
+        end else if (own_lane == LANE_BITS'(lane)) begin
+          slot_valid_q[port][lane] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (fill) begin
+          slot_index_q[port][lane] <= link[port].cell_ptr[PTR_WIDTH-1:LANE_BITS];
+          slot_next_q[port][lane]  <= link[port].next_ptr[PTR_WIDTH-1:0];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [LANE_BITS-1:0] writer;
+      writer = LANE_BITS'(lane) - link_turn_q;
+      lane_write[lane] = slot_valid_q[writer][lane];
+      lane_write_index[lane] = slot_index_q[writer][lane];
+      lane_write_next[lane] = slot_next_q[writer][lane];
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_next
     logic read;
-    logic [INDEX_WIDTH-1:0] write_index;
 
-    assign write_index = link[lane].cell_ptr[PTR_WIDTH-1:LANE_BITS];
     // Read every lane, and let d2 pick, so the enable waits on nothing late
-    assign read = d1_valid_q && !(link_valid[lane] && write_index == d1_index);
+    assign read = d1_valid_q && !(lane_write[lane] && lane_write_index[lane] == d1_index);
 
     // Keep a small table in flops of its own, read by a plain index. It
     // closes the loop of back-to-back dequeues, which missed the clock by
@@ -366,7 +430,7 @@ module ats_fi_voq_bm_queues #(
       logic [PTR_WIDTH-1:0] read_q;
 
       always_ff @(posedge clk) begin
-        if (link_valid[lane]) next_q[write_index] <= link[lane].next_ptr[PTR_WIDTH-1:0];
+        if (lane_write[lane]) next_q[lane_write_index[lane]] <= lane_write_next[lane];
       end
 
       always_ff @(posedge clk) begin
@@ -383,9 +447,9 @@ module ats_fi_voq_bm_queues #(
           .rd_en  (read),
           .rd_addr(d1_index),
           .rd_data(next_rdata[lane]),
-          .wr_en  (link_valid[lane]),
-          .wr_addr(write_index),
-          .wr_data(link[lane].next_ptr[PTR_WIDTH-1:0])
+          .wr_en  (lane_write[lane]),
+          .wr_addr(lane_write_index[lane]),
+          .wr_data(lane_write_next[lane])
       );
     end
   end
@@ -452,19 +516,42 @@ module ats_fi_voq_bm_queues #(
   // ---------------------------------------------------------------------------
   // Count occupancy
   // ---------------------------------------------------------------------------
-  // Decode the queues of the splice and the dequeue a cycle early, and let
-  // every queue add its own change, so no count passes a 520-way multiplexer
+  // A queue's list count covers its spliced cells and only decides whether
+  // the list is empty. Its occupancy counts every cell taken for it, open and
+  // pending cells included, and sets the limits and the stop. Decode every
+  // event a cycle early and let each queue add its own change, so no count
+  // passes a 520-way multiplexer.
   logic [NUM_QUEUES-1:0] s1_hit_q;
   logic [NUM_QUEUES-1:0] d1_hit_q;
+  logic [LANES-1:0][NUM_QUEUES-1:0] take_hit_q;
+  logic [LANES-1:0][NUM_QUEUES-1:0] release_hit_q;
+  logic [CELL_COUNT_WIDTH-1:0] occupancy_q[NUM_QUEUES];
+  packer_bm_count_t [LANES-1:0] count_event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_hit_q <= '0;
-      d1_hit_q <= '0;
+      count_event_q <= '0;
+    end else begin
+      count_event_q <= count_event;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_hit_q      <= '0;
+      d1_hit_q      <= '0;
+      take_hit_q    <= '0;
+      release_hit_q <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         s1_hit_q[queue] <= splice_valid && s0_queue == QUEUE_WIDTH'(queue);
         d1_hit_q[queue] <= deq_valid && d0_queue == QUEUE_WIDTH'(queue);
+        for (int port = 0; port < LANES; port++) begin
+          take_hit_q[port][queue] <= count_event[port].take_valid &&
+              count_event[port].take_queue == FI_QUEUE_WIDTH'(queue);
+          release_hit_q[port][queue] <= count_event[port].release_valid &&
+              count_event[port].release_queue == FI_QUEUE_WIDTH'(queue);
+        end
       end
     end
   end
@@ -474,18 +561,30 @@ module ats_fi_voq_bm_queues #(
     logic deq_hit;
     logic [CELL_COUNT_WIDTH-1:0] added;
     logic [CELL_COUNT_WIDTH-1:0] count_next;
+    logic [2:0] taken;
+    logic [2:0] given_back;
 
     assign splice_hit = s1_hit_q[queue];
     assign deq_hit = d1_hit_q[queue];
     assign added = splice_hit ? CELL_COUNT_WIDTH'(s1_q.cells) : '0;
     assign count_next = count_q[queue] + added - CELL_COUNT_WIDTH'(deq_hit);
 
+    always_comb begin
+      taken = '0;
+      given_back = 3'(deq_hit);
+      for (int port = 0; port < LANES; port++) begin
+        taken = taken + 3'(take_hit_q[port][queue]);
+        given_back = given_back + 3'(release_hit_q[port][queue]);
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count_q[queue]    <= '0;
-        empty_q[queue]    <= 1'b1;
-        stale_q[queue]    <= 1'b0;
-        queue_over[queue] <= 1'b0;
+        count_q[queue]     <= '0;
+        empty_q[queue]     <= 1'b1;
+        stale_q[queue]     <= 1'b0;
+        occupancy_q[queue] <= '0;
+        queue_over[queue]  <= 1'b0;
       end else begin
         if (splice_hit || deq_hit) begin
           count_q[queue] <= count_next;
@@ -496,7 +595,11 @@ module ats_fi_voq_bm_queues #(
         end else if (deq_hit) begin
           stale_q[queue] <= 1'b0;
         end
-        queue_over[queue] <= (count_q[queue] >= queue_limit);
+        if (taken != given_back) begin
+          occupancy_q[queue] <= occupancy_q[queue] + CELL_COUNT_WIDTH'(taken) -
+              CELL_COUNT_WIDTH'(given_back);
+        end
+        queue_over[queue] <= (occupancy_q[queue] >= queue_limit);
       end
     end
   end
@@ -539,9 +642,9 @@ module ats_fi_voq_bm_queues #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_stop_q[queue] <= 1'b0;
-      end else if (count_q[queue] >= queue_raise_q) begin
+      end else if (occupancy_q[queue] >= queue_raise_q) begin
         queue_stop_q[queue] <= 1'b1;
-      end else if (count_q[queue] < queue_lower_q) begin
+      end else if (occupancy_q[queue] < queue_lower_q) begin
         queue_stop_q[queue] <= 1'b0;
       end
     end
@@ -561,21 +664,29 @@ module ats_fi_voq_bm_queues #(
     end
   end
 
-  // Count classes and the total
+  // Count classes the same way
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : gen_class
-    logic [CELL_COUNT_WIDTH-1:0] add;
-    logic sub;
+    logic [2:0] taken;
+    logic [2:0] given_back;
 
-    assign add = (s1_valid_q && s1_q.voq.traffic_class == CLASS_WIDTH'(class_index)) ?
-        CELL_COUNT_WIDTH'(s1_q.cells) : '0;
-    assign sub = d1_valid_q && d1_voq_q.traffic_class == CLASS_WIDTH'(class_index);
+    always_comb begin
+      taken = '0;
+      given_back = 3'(d1_valid_q && d1_voq_q.traffic_class == CLASS_WIDTH'(class_index));
+      for (int port = 0; port < LANES; port++) begin
+        taken = taken + 3'(count_event_q[port].take_valid &&
+            count_event_q[port].take_queue[CLASS_WIDTH-1:0] == CLASS_WIDTH'(class_index));
+        given_back = given_back + 3'(count_event_q[port].release_valid &&
+            count_event_q[port].release_queue[CLASS_WIDTH-1:0] == CLASS_WIDTH'(class_index));
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         class_count[class_index] <= '0;
         class_over[class_index]  <= 1'b0;
       end else begin
-        class_count[class_index] <= class_count[class_index] + add - CELL_COUNT_WIDTH'(sub);
+        class_count[class_index] <= class_count[class_index] + CELL_COUNT_WIDTH'(taken) -
+            CELL_COUNT_WIDTH'(given_back);
         class_over[class_index]  <= (class_count[class_index] >= class_limit[class_index]);
       end
     end
@@ -595,7 +706,7 @@ module ats_fi_voq_bm_queues #(
   logic [CELL_COUNT_WIDTH-1:0] stat_count;
 
   always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) count_slots[queue] = count_q[queue];
+    for (int queue = 0; queue < NUM_QUEUES; queue++) count_slots[queue] = occupancy_q[queue];
     for (int queue = NUM_QUEUES; queue < QUEUE_SLOTS; queue++) count_slots[queue] = '0;
   end
 

@@ -49,7 +49,11 @@ module ats_fi_packer_tb;
   logic [PORTS-1:0] pool_valid;
   logic [PORTS-1:0][CELL_PTR_WIDTH-1:0] pool_cell;
   logic [PORTS-1:0] pool_pop;
-  logic [PORTS-1:0][CELL_COUNT_WIDTH-1:0] pool_count;
+  logic [CELL_COUNT_WIDTH-1:0] free_count;
+  logic [PORTS-1:0][PORTS-1:0] link_ready;
+  packer_bm_count_t [PORTS-1:0] count_event;
+  packet_drop_reason_e [PORTS-1:0] stat_drop_reason;
+  packer_drop_stat_t stat_voq_drop;
   logic [NUM_QUEUES-1:0] queue_over;
   logic [NUM_CLASSES-1:0] class_over;
   logic packer_init_done;
@@ -73,17 +77,21 @@ module ats_fi_packer_tb;
       .bm_packer_write_ready (write_ready),
       .packer_bm_link_valid  (link_valid),
       .packer_bm_link        (link),
+      .bm_packer_link_ready  (link_ready),
+      .packer_bm_count       (count_event),
       .packer_bm_splice_valid(splice_valid),
       .packer_bm_splice      (splice),
       .bm_packer_splice_ready(splice_ready),
       .bm_packer_pool_valid  (pool_valid),
       .bm_packer_pool_cell   (pool_cell),
       .packer_bm_pool_pop    (pool_pop),
-      .bm_packer_pool_count  (pool_count),
+      .bm_packer_free_count  (free_count),
       .bm_packer_queue_over  (queue_over),
       .bm_packer_class_over  (class_over),
       .init_done             (packer_init_done),
       .stat_drop             (stat_drop),
+      .stat_drop_reason      (stat_drop_reason),
+      .stat_voq_drop         (stat_voq_drop),
       .stat_spare_count      (stat_spare_count)
   );
 
@@ -196,7 +204,11 @@ module ats_fi_packer_tb;
         if (beat_index[port] == 0) begin
           packet.first_time = cycle;
           if (!packet.bad()) model.add_packet(packet);
-          else model.add_dropped(packet);
+          else begin
+            model.add_dropped(packet);
+            reason_expected[port].push_back(packet.kind == PKT_SHORT ? DROP_SHORT :
+                                            packet.kind == PKT_LONG ? DROP_LONG : DROP_MALFORMED);
+          end
         end
         if (beat_index[port] == 0) fi_ingress_tb_pkg::entering[port].push_back(packet);
         if (beat_index[port] == packet.beat_data.size() - 1) begin
@@ -272,13 +284,54 @@ module ats_fi_packer_tb;
 
   // Offers on the falling edge
   always @(negedge clk) begin
+    int total;
+    total = 0;
     for (int port = 0; port < PORTS; port++) begin
       pool_valid[port] = rst_n && bm_init_done && !pool_hold && pool[port].size() != 0;
       pool_cell[port]  = (pool[port].size() != 0) ? pool[port][0] : '0;
-      pool_count[port] = CELL_COUNT_WIDTH'(pool_hold ? 0 : pool[port].size());
+      total += pool[port].size();
       for (int column = 0; column < CELL_COLUMNS; column++) begin
         write_ready[port][column] = ($urandom_range(99) < ready_percent);
       end
+      for (int lane = 0; lane < PORTS; lane++) link_ready[port][lane] = ($urandom_range(99) < ready_percent);
+    end
+    free_count = CELL_COUNT_WIDTH'(pool_hold ? 0 : total);
+  end
+
+  // Cells taken and given back per queue, and the drop reasons in order per port
+  int taken_cells[NUM_QUEUES];
+  int released_cells[NUM_QUEUES];
+  int spliced_cells[NUM_QUEUES];
+  int dropped_cells_seen;
+  packet_drop_reason_e reason_expected[PORTS][$];
+  int reasons_checked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (count_event[port].take_valid) taken_cells[int'(count_event[port].take_queue)]++;
+        if (count_event[port].release_valid) released_cells[int'(count_event[port].release_queue)]++;
+        if (link_valid[port] && !link_ready[port][link[port].cell_ptr[1:0]]) begin
+          $display("ERROR port %0d linked into a lane slot that was full", port);
+          errors++;
+        end
+        if (stat_drop[port]) begin
+          if (reason_expected[port].size() == 0) begin
+            $display("ERROR port %0d dropped a packet that had no fault", port);
+            errors++;
+          end else begin
+            packet_drop_reason_e want;
+            want = reason_expected[port].pop_front();
+            reasons_checked++;
+            if (stat_drop_reason[port] != want) begin
+              $display("ERROR port %0d drop reason %s, expected %s", port,
+                       stat_drop_reason[port].name(), want.name());
+              errors++;
+            end
+          end
+        end
+      end
+      if (stat_voq_drop.valid) dropped_cells_seen += int'(stat_voq_drop.cells);
     end
   end
 
@@ -355,6 +408,7 @@ module ats_fi_packer_tb;
                      splice[port].cells, walk, splice[port].tail);
             errors++;
           end
+          spliced_cells[item.queue] += int'(splice[port].cells);
           model.seg_notice(item.queue, cycle, int'(splice[port].cells),
                            splice[port].voq.mcast ? int'(splice[port].group) : 0);
           segments.push_back(item);
@@ -421,6 +475,14 @@ module ats_fi_packer_tb;
       for (int k = 0; k < LANE_CELLS; k++) pool[port].push_back(CELL_PTR_WIDTH'(k * PORTS + port));
     end
     for (int index = 0; index < VOQ_CELLS; index++) held[index] = 1'b0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      taken_cells[queue] = 0;
+      released_cells[queue] = 0;
+      spliced_cells[queue] = 0;
+    end
+    for (int port = 0; port < PORTS; port++) reason_expected[port].delete();
+    dropped_cells_seen = 0;
+    reasons_checked = 0;
     segments.delete();
     queue_over = '0;
     class_over = '0;
@@ -488,7 +550,24 @@ module ats_fi_packer_tb;
 
   task automatic check_phase(string phase);
     int good;
+    int released_total;
     model.final_check();
+    released_total = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      released_total += released_cells[queue];
+      if (taken_cells[queue] - released_cells[queue] != spliced_cells[queue]) begin
+        $display("ERROR %s: queue %0d took %0d cells and gave back %0d, %0d spliced", phase, queue,
+                 taken_cells[queue], released_cells[queue], spliced_cells[queue]);
+        errors++;
+      end
+    end
+    if (dropped_cells_seen != released_total) begin
+      $display("ERROR %s: %0d cells of dropped packets counted, %0d given back", phase,
+               dropped_cells_seen, released_total);
+      errors++;
+    end
+    $display("[%0d] %s: queue counts checked, %0d cells given back by dropped packets, %0d drop reasons checked",
+             cycle, phase, released_total, reasons_checked);
     // Each phase has a model of its own, so its errors are taken here
     errors += model.errors;
     model.errors = 0;

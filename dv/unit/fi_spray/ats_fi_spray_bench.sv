@@ -327,6 +327,12 @@ module ats_fi_spray_bench #(
     end
   end
 
+  // Cycles in which segments of two classes are open at once
+  int mcast_overlap_cycles;
+  always @(posedge clk) begin
+    if (rst_n && $countones(u_dut.u_mcast.open_q) > 1) mcast_overlap_cycles++;
+  end
+
   // Multicast segments waiting at the head of each class; a head leaves at
   // the clock edge after its last cell, as the scheduler's own does
   int mcast_segments_left;
@@ -897,6 +903,9 @@ module ats_fi_spray_bench #(
         "  multicast: %0d segments, %0d epochs seen, cells started on plane 0 to 3: %0d %0d %0d %0d",
         segment_count, epoch_changes, mcast_read_on[0], mcast_read_on[1], mcast_read_on[2],
         mcast_read_on[3]);
+    $display("  multicast: segments of two or more classes open at once on %0d cycles",
+             mcast_overlap_cycles);
+    if (mcast_overlap_cycles == 0) fail("no two multicast segments were ever open at once");
     unicast_on = 1'b0;
     wait_mcast_idle(20000);
     settle(8000);
@@ -917,8 +926,8 @@ module ats_fi_spray_bench #(
         $display("  class %0d head %0d cells %0d left %0d group %0d ok %0d", c, heads[c].valid,
                  heads[c].cells, head_left[c], heads[c].group, spray_sched_mcast_ok[c]);
       end
-      $display("  open %0d class %0d plane %0d left %0d guard %0d map %b count %0d",
-               u_dut.u_mcast.open_q, u_dut.u_mcast.open_class_q, u_dut.u_mcast.open_plane_q,
+      $display("  open %b plane %h left %h guard %0d map %b count %0d",
+               u_dut.u_mcast.open_q, u_dut.u_mcast.open_plane_q,
                u_dut.u_mcast.open_left_q, u_dut.u_mcast.guard_q, u_dut.u_mcast.map_q,
                $countones(u_dut.u_mcast.map_q));
     end
@@ -963,6 +972,7 @@ module ats_fi_spray_bench #(
     mcast_segments_left = 0;
     sync_next_dst = 0;
     segment_count = 0;
+    mcast_overlap_cycles = 0;
     epoch_seen = -1;
     epoch_changes = 0;
     epoch_changed_at = 0;

@@ -65,7 +65,11 @@ module ats_fi_ingress_tb #(
   logic [PORTS-1:0] pool_valid;
   logic [PORTS-1:0][CELL_PTR_WIDTH-1:0] pool_cell;
   logic [PORTS-1:0] pool_pop;
-  logic [PORTS-1:0][CELL_COUNT_WIDTH-1:0] pool_count;
+  logic [CELL_COUNT_WIDTH-1:0] free_count;
+  logic [PORTS-1:0][PORTS-1:0] link_ready;
+  packer_bm_count_t [PORTS-1:0] count_event;
+  packet_drop_reason_e [PORTS-1:0] stat_drop_reason;
+  packer_drop_stat_t stat_voq_drop;
   logic [NUM_QUEUES-1:0] queue_over;
   logic [NUM_CLASSES-1:0] class_over;
   logic bm_init_done;
@@ -110,17 +114,21 @@ module ats_fi_ingress_tb #(
       .bm_packer_write_ready (write_ready),
       .packer_bm_link_valid  (link_valid),
       .packer_bm_link        (link),
+      .bm_packer_link_ready  (link_ready),
+      .packer_bm_count       (count_event),
       .packer_bm_splice_valid(splice_valid),
       .packer_bm_splice      (splice),
       .bm_packer_splice_ready(splice_ready),
       .bm_packer_pool_valid  (pool_valid),
       .bm_packer_pool_cell   (pool_cell),
       .packer_bm_pool_pop    (pool_pop),
-      .bm_packer_pool_count  (pool_count),
+      .bm_packer_free_count  (free_count),
       .bm_packer_queue_over  (queue_over),
       .bm_packer_class_over  (class_over),
       .init_done             (packer_init_done),
       .stat_drop             (stat_drop),
+      .stat_drop_reason      (stat_drop_reason),
+      .stat_voq_drop         (stat_voq_drop),
       .stat_spare_count      (stat_spare_count)
   );
 
@@ -137,13 +145,15 @@ module ats_fi_ingress_tb #(
       .bm_packer_write_ready (write_ready),
       .packer_bm_link_valid  (link_valid),
       .packer_bm_link        (link),
+      .bm_packer_link_ready  (link_ready),
+      .packer_bm_count       (count_event),
       .packer_bm_splice_valid(splice_valid),
       .packer_bm_splice      (splice),
       .bm_packer_splice_ready(splice_ready),
       .bm_packer_pool_valid  (pool_valid),
       .bm_packer_pool_cell   (pool_cell),
       .packer_bm_pool_pop    (pool_pop),
-      .bm_packer_pool_count  (pool_count),
+      .bm_packer_free_count  (free_count),
       .bm_packer_queue_over  (queue_over),
       .bm_packer_class_over  (class_over),
       .bm_sched_seg_valid    (seg_valid),
@@ -651,6 +661,20 @@ module ats_fi_ingress_tb #(
       end
     end
     repeat (20) @(posedge clk);
+    // Every queue and class count has come back to zero
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (u_bm.u_queues.occupancy_q[queue] != '0) begin
+        $display("ERROR queue %0d still counts %0d cells after the drain", queue,
+                 u_bm.u_queues.occupancy_q[queue]);
+        errors++;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (stat_class_count[c] != '0) begin
+        $display("ERROR class %0d still counts %0d cells after the drain", c, stat_class_count[c]);
+        errors++;
+      end
+    end
   endtask
 
   task automatic report(string phase);
@@ -802,7 +826,7 @@ module ats_fi_ingress_tb #(
     other_before = accepted_beats[1];
     repeat (2000) @(posedge clk);
     $display("[%0d] threshold: port 0 stalled %0d cycles, queue %0d holds %0d, over %0b", cycle,
-             stalled_cycles[0], blocked_queue, u_bm.u_queues.count_q[blocked_queue],
+             stalled_cycles[0], blocked_queue, u_bm.u_queues.occupancy_q[blocked_queue],
              queue_over[blocked_queue]);
     if (!queue_over[blocked_queue] || host_tready[0]) begin
       $display("ERROR threshold: blocked queue not over its limit, or port 0 still ready");

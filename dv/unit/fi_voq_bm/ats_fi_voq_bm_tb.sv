@@ -53,7 +53,9 @@ module ats_fi_voq_bm_tb;
   logic [PORTS-1:0] pool_valid;
   logic [PORTS-1:0][CELL_PTR_WIDTH-1:0] pool_cell;
   logic [PORTS-1:0] pool_pop;
-  logic [PORTS-1:0][CELL_COUNT_WIDTH-1:0] pool_count;
+  logic [CELL_COUNT_WIDTH-1:0] free_count;
+  logic [PORTS-1:0][PORTS-1:0] link_ready;
+  packer_bm_count_t [PORTS-1:0] count_event;
   logic [NUM_QUEUES-1:0] queue_over;
   logic [NUM_CLASSES-1:0] class_over;
   logic [NUM_QUEUES-1:0] host_stop;
@@ -91,13 +93,15 @@ module ats_fi_voq_bm_tb;
       .bm_packer_write_ready (write_ready),
       .packer_bm_link_valid  (link_valid),
       .packer_bm_link        (link),
+      .bm_packer_link_ready  (link_ready),
+      .packer_bm_count       (count_event),
       .packer_bm_splice_valid(splice_valid),
       .packer_bm_splice      (splice),
       .bm_packer_splice_ready(splice_ready),
       .bm_packer_pool_valid  (pool_valid),
       .bm_packer_pool_cell   (pool_cell),
       .packer_bm_pool_pop    (pool_pop),
-      .bm_packer_pool_count  (pool_count),
+      .bm_packer_free_count  (free_count),
       .bm_packer_queue_over  (queue_over),
       .bm_packer_class_over  (class_over),
       .bm_host_stop          (host_stop),
@@ -211,6 +215,7 @@ module ats_fi_voq_bm_tb;
       link_valid[port] = 1'b0;
       link[port] = '0;
       pool_pop[port] = 1'b0;
+      count_event[port] = '0;
       if (!rst_n) begin
         building[port] = 1'b0;
         build_list[port].delete();
@@ -228,6 +233,8 @@ module ats_fi_voq_bm_tb;
         if (building[port] && build_list[port].size() < build_cells[port] && pool_valid[port]) begin
           cell_t item;
           pool_pop[port] = 1'b1;
+          count_event[port].take_valid = 1'b1;
+          count_event[port].take_queue = FI_QUEUE_WIDTH'(build_queue[port]);
           item.cell_ptr  = pool_cell[port];
           for (int i = 0; i < CELL_BYTES / 4; i++) item.data[32*i+:32] = $urandom;
           item.data = with_chunk_count(item.data, $urandom_range(PAYLOAD_CHUNKS, 1));
@@ -250,8 +257,9 @@ module ats_fi_voq_bm_tb;
             end
           end
         end
-        // Link cells in order
-        if (links_done[port] < build_list[port].size() - 1) begin
+        // Link cells in order, each when its lane slot has room
+        if (links_done[port] < build_list[port].size() - 1 &&
+            link_ready[port][build_list[port][links_done[port]].cell_ptr[1:0]]) begin
           link_valid[port] = 1'b1;
           link[port].cell_ptr = build_list[port][links_done[port]].cell_ptr;
           link[port].next_ptr = build_list[port][links_done[port]+1].cell_ptr;
@@ -280,6 +288,15 @@ module ats_fi_voq_bm_tb;
   int avail[NUM_QUEUES];
   int splice_queue_now;
 
+  // A queue counts every cell taken for it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (count_event[port].take_valid) model_count[int'(count_event[port].take_queue)]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     splice_queue_now = -1;
     if (rst_n) begin
@@ -288,7 +305,6 @@ module ats_fi_voq_bm_tb;
           int queue;
           queue = build_queue[port];
           foreach (build_list[port][k]) expected[queue].push_back(build_list[port][k]);
-          model_count[queue] += build_cells[port];
           build_list[port].delete();
           build_written[port].delete();
           building[port] = 1'b0;
@@ -499,11 +515,9 @@ module ats_fi_voq_bm_tb;
       errors++;
     end
     repeat (4) @(posedge clk);
-    for (int port = 0; port < PORTS; port++) begin
-      if (int'(pool_count[port]) != VOQ_CELLS / PORTS) begin
-        $display("ERROR pool %0d holds %0d cells after initialization", port, pool_count[port]);
-        errors++;
-      end
+    if (int'(free_count) != VOQ_CELLS) begin
+      $display("ERROR %0d free cells after initialization", free_count);
+      errors++;
     end
   endtask
 
@@ -527,8 +541,7 @@ module ats_fi_voq_bm_tb;
     read_percent = 0;
     // Let reads and frees in flight finish, so the pools stand still
     repeat (40) @(posedge clk);
-    free_total = 0;
-    for (int port = 0; port < PORTS; port++) free_total += int'(pool_count[port]);
+    free_total = int'(free_count);
     limit = free_total >> cfg.voq_alpha_shift;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       @(negedge clk);
@@ -667,12 +680,12 @@ module ats_fi_voq_bm_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Stop reference: a queue counts a splice from the third cycle after its
-  // handshake and a dequeue from the second cycle after its request, the
+  // Stop reference: a queue counts a cell taken and a dequeue from the second
+  // cycle after the event, the
   // levels step through their registers from the free count, and each bit is
   // registered once more
   // ---------------------------------------------------------------------------
-  int stop_spliced[3][NUM_QUEUES];
+  int stop_taken[2][NUM_QUEUES];
   int stop_dequeued[2][NUM_QUEUES];
   int stop_occ[NUM_QUEUES];
   bit stop_expect[NUM_QUEUES];
@@ -692,7 +705,7 @@ module ats_fi_voq_bm_tb;
   endfunction
 
   task automatic stop_clear();
-    foreach (stop_spliced[d, q]) stop_spliced[d][q] = 0;
+    foreach (stop_taken[d, q]) stop_taken[d][q] = 0;
     foreach (stop_dequeued[d, q]) stop_dequeued[d][q] = 0;
     foreach (stop_expect[q]) stop_expect[q] = 1'b0;
     foreach (class_stop_expect[c]) class_stop_expect[c] = 1'b0;
@@ -713,7 +726,7 @@ module ats_fi_voq_bm_tb;
       int class_occ[NUM_CLASSES];
 
       // Compare, then step the model one cycle
-      for (int q = 0; q < NUM_QUEUES; q++) stop_occ[q] = stop_spliced[2][q] - stop_dequeued[1][q];
+      for (int q = 0; q < NUM_QUEUES; q++) stop_occ[q] = stop_taken[1][q] - stop_dequeued[1][q];
       for (int q = 0; q < NUM_QUEUES; q++) begin
         bit want;
         want = stop_expect[q] || class_stop_expect[q%NUM_CLASSES];
@@ -763,14 +776,11 @@ module ats_fi_voq_bm_tb;
         class_raise_model[c] = level_below(int'(cfg.class_threshold[c]), int'(cfg.stop_margin));
       end
 
-      // Take this cycle's splices and dequeue requests
-      stop_spliced[2]  = stop_spliced[1];
-      stop_spliced[1]  = stop_spliced[0];
+      // Take this cycle's cells taken and dequeue requests
+      stop_taken[1] = stop_taken[0];
       stop_dequeued[1] = stop_dequeued[0];
       for (int port = 0; port < PORTS; port++) begin
-        if (splice_valid[port] && splice_ready[port]) begin
-          stop_spliced[0][build_queue[port]] += build_cells[port];
-        end
+        if (count_event[port].take_valid) stop_taken[0][int'(count_event[port].take_queue)]++;
       end
       if (deq_valid) stop_dequeued[0][queue_of(deq.voq)]++;
     end
