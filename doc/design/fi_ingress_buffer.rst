@@ -78,7 +78,9 @@ Packer port pipeline
        next-cell link
 
 A first transfer reads the queue's entry at A, and the packet then runs on a
-context register in C until its last transfer writes the entry back. The table
+context register in C until its last transfer writes the entry back. Stage B
+loads its data whenever it is free and keeps the beat and close decisions of
+A as two bits, so the admission decision reaches only a few flops. The table
 write leaves C through a register, so the read enable at A never waits on C.
 A read that meets the registered write is skipped, and the two-entry history
 still covers every write a read can miss, because C writes only when it
@@ -525,11 +527,13 @@ Limits and what is not built
 * An idle close can take one cycle from a port sending only one- and
   two-transfer packets.
 * Both units meet 450 MHz in ``make synth`` at ``NUM_FI`` = 64
-  (``VOQ_CELLS`` = 1,024 for the manager) with little margin. The packer's
-  worst path runs from the input slice through admission into stage B
-  (43 ps of slack), and the manager's is the loop of back-to-back dequeues
-  (9 ps), ahead of the plane read address into the column forward compare
-  (14 ps).
+  (``VOQ_CELLS`` = 1,024 for the manager) with little margin. The packer
+  (147,792 cells, 43,340 um2) has 64 ps of slack from stage B's close bit
+  into stage C's idle flag. The manager (504,793 cells, 429,631 um2) has
+  24 ps on the loop of back-to-back dequeues, and its layout estimate meets
+  the clock by 2 ps. The shared buffer added about 13,000 registers to the
+  manager, most of them in the second count per queue and the column
+  arbitration.
 * The cell CRC raised the packer from about 29,000 to 43,000 um2, mostly in
   the chunk terms of stage C.
 * No formal proof has been written for either unit.

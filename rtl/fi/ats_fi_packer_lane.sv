@@ -210,7 +210,6 @@ module ats_fi_packer_lane #(
   logic a_move;
   logic a_read;
   logic [QUEUE_WIDTH-1:0] a_read_queue;
-  packer_op_t a_op;
   logic b_valid_q;
   logic b_move;
 
@@ -218,17 +217,11 @@ module ats_fi_packer_lane #(
   assign beat_go = beat_wants && !(close_valid && close_starved && !middle);
   assign close_go = close_valid && (middle || !beat_go);
 
-  always_comb begin
-    a_op = beat_go ? beat_op : '0;
-    a_op.close = close_go;
-    a_op.close_queue = FI_QUEUE_WIDTH'(close_queue);
-  end
-
   assign a_has_op = run && (beat_go || close_go);
   assign a_move = a_has_op && (!b_valid_q || b_move);
   assign a_pop = run && (discard || (beat_go && a_move));
   assign close_take = close_go && a_move;
-  assign a_read_queue = a_op.close ? close_queue : QUEUE_WIDTH'(a_op.queue_index);
+  assign a_read_queue = close_go ? close_queue : QUEUE_WIDTH'(beat_op.queue_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,8 +322,8 @@ module ats_fi_packer_lane #(
 
   assign write_meets_close = ram_write && ram_write_queue == close_queue;
   assign write_meets_beat = ram_write && ram_write_queue == QUEUE_WIDTH'(beat_op.queue_index);
-  assign a_read = a_move && (a_op.first || a_op.close) &&
-      !(a_op.close ? write_meets_close : write_meets_beat);
+  assign a_read = a_move && ((beat_go && beat_op.first) || close_go) &&
+      !(close_go ? write_meets_close : write_meets_beat);
 
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(packer_entry_t)),
@@ -348,9 +341,13 @@ module ats_fi_packer_lane #(
   // ---------------------------------------------------------------------------
   // Stage B: forward the table data
   // ---------------------------------------------------------------------------
-  packer_op_t b_op_q;
+  packer_op_t b_beat_op_q;
+  logic b_beat_q;
+  logic b_close_q;
+  logic [QUEUE_WIDTH-1:0] b_close_queue_q;
+  packer_op_t b_op;
   logic [HOST_DATA_WIDTH-1:0] b_data_q;
-  logic [QUEUE_WIDTH-1:0] b_read_queue_q;
+  logic [QUEUE_WIDTH-1:0] b_read_queue;
   packer_entry_t b_entry;
   logic c_valid_q;
 
@@ -362,18 +359,35 @@ module ats_fi_packer_lane #(
     end
   end
 
+  // Load the data whenever B is free, and the beat and close decisions as two
+  // bits, so the admission decision reaches only a few flops. A step that
+  // does not move leaves B empty, and the data it loaded is never used.
+  logic b_free;
+
+  assign b_free = !b_valid_q || b_move;
+
   always_ff @(posedge clk) begin
-    if (a_move) begin
-      b_op_q         <= a_op;
-      b_data_q       <= a_data;
-      b_read_queue_q <= a_read_queue;
+    if (b_free) begin
+      b_beat_op_q     <= beat_op;
+      b_beat_q        <= beat_go;
+      b_close_q       <= close_go;
+      b_close_queue_q <= close_queue;
+      b_data_q        <= a_data;
     end
   end
 
   always_comb begin
-    if (history_valid_q[0] && history_queue_q[0] == b_read_queue_q) begin
+    b_op = b_beat_q ? b_beat_op_q : '0;
+    b_op.close = b_close_q;
+    b_op.close_queue = FI_QUEUE_WIDTH'(b_close_queue_q);
+  end
+
+  assign b_read_queue = b_close_q ? b_close_queue_q : QUEUE_WIDTH'(b_beat_op_q.queue_index);
+
+  always_comb begin
+    if (history_valid_q[0] && history_queue_q[0] == b_read_queue) begin
       b_entry = history_entry_q[0];
-    end else if (history_valid_q[1] && history_queue_q[1] == b_read_queue_q) begin
+    end else if (history_valid_q[1] && history_queue_q[1] == b_read_queue) begin
       b_entry = history_entry_q[1];
     end else begin
       b_entry = ram_rdata;
@@ -413,7 +427,7 @@ module ats_fi_packer_lane #(
 
   always_ff @(posedge clk) begin
     if (b_move) begin
-      c_op_q           <= b_op_q;
+      c_op_q           <= b_op;
       c_data_q         <= b_data_q;
       c_entry_q        <= b_entry;
       c_idle_expired_q <= b_idle_expired;
@@ -444,7 +458,7 @@ module ats_fi_packer_lane #(
     if (!rst_n) begin
       c_forward_q <= 1'b0;
     end else if (b_move) begin
-      c_forward_q <= c_done && table_write && QUEUE_WIDTH'(table_queue) == b_read_queue_q;
+      c_forward_q <= c_done && table_write && QUEUE_WIDTH'(table_queue) == b_read_queue;
     end
   end
 
@@ -535,32 +549,43 @@ module ats_fi_packer_lane #(
   logic [RING_COUNT_WIDTH-1:0] packet_cells;
   logic take_q;
   logic [FI_QUEUE_WIDTH-1:0] take_queue_q;
+  logic cancel_q;
+  logic [RING_COUNT_WIDTH-1:0] cancel_cells_q;
+  logic [FI_QUEUE_WIDTH-1:0] cancel_queue_q;
   logic [RING_COUNT_WIDTH-1:0] release_left_q;
   logic [FI_QUEUE_WIDTH-1:0] release_queue_q;
 
   assign c_queue = c_op_q.first ? c_op_q.queue_index : context_queue_q;
-  assign release_busy = (release_left_q != '0) || drop_stat.valid;
+  assign release_busy = cancel_q || (release_left_q != '0) || drop_stat.valid;
+
+  // Register the step's queue and cells every cycle, and only the valid bits
+  // on the step's completion, which keeps c_done's load small
+  always_ff @(posedge clk) begin
+    take_queue_q   <= c_queue;
+    cancel_cells_q <= packet_cells;
+    cancel_queue_q <= c_queue;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_q          <= 1'b0;
-      take_queue_q    <= '0;
+      cancel_q        <= 1'b0;
       release_left_q  <= '0;
       release_queue_q <= '0;
       drop_stat       <= '0;
     end else begin
-      take_q <= c_done && alloc;
-      if (c_done && alloc) take_queue_q <= c_queue;
-      if (c_done && cancel) begin
-        release_left_q  <= packet_cells;
-        release_queue_q <= c_queue;
+      take_q   <= c_done && alloc;
+      cancel_q <= c_done && cancel;
+      if (cancel_q) begin
+        release_left_q  <= cancel_cells_q;
+        release_queue_q <= cancel_queue_q;
       end else if (release_left_q != '0) begin
         release_left_q <= release_left_q - 1'b1;
       end
-      if (c_done && cancel && packet_cells != '0) begin
+      if (cancel_q && cancel_cells_q != '0) begin
         drop_stat.valid       <= 1'b1;
-        drop_stat.queue_index <= c_queue;
-        drop_stat.cells       <= SEG_LEN_WIDTH'(packet_cells);
+        drop_stat.queue_index <= cancel_queue_q;
+        drop_stat.cells       <= SEG_LEN_WIDTH'(cancel_cells_q);
       end else if (drop_stat_taken) begin
         drop_stat.valid <= 1'b0;
       end
