@@ -521,7 +521,7 @@ Limits and what is not built
 * The cells of a packet in progress are counted to its queue as they are
   taken, and the stop levels and limits see them two to four cycles later.
 * A dropped packet that had taken cells holds its port's next drop for up to
-  40 cycles while its cells leave the queue's count.
+  42 cycles while its cells leave the queue's count.
 * Spares stay with their port until it allocates again, and are not returned
   to the pool.
 * An idle close can take one cycle from a port sending only one- and

@@ -82,9 +82,10 @@ started never waits for a freed cell.
 A queue holds every cell taken for it and not yet dequeued: its open cells,
 the closed cells of segments not yet spliced, and the spliced cells. A cell
 is counted from the cycle its packet takes it. When a packet is dropped after
-it took cells, those cells leave its queue's count one per cycle, and the
-port takes no further transfer from its slice into a second dropped packet
-until they have all left. A class holds the sum over its queues. A port is
+it took cells, those cells leave its queue's count one per cycle. A second
+packet of the same port that is dropped in that time waits in the port's
+pipeline until they have all left, which can hold the port for up to 42
+cycles. A class holds the sum over its queues. A port is
 never held by another queue's or another class's limit.
 
 Once admitted, a packet is always taken whole.

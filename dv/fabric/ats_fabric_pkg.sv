@@ -62,6 +62,9 @@ package ats_fabric_pkg;
   localparam logic [15:0] REG_LINK_CELLS_RX = 16'h404;
   localparam logic [15:0] REG_LINK_CRC_ERR = 16'h408;
   localparam logic [15:0] REG_LINK_DOWN = 16'h40C;
+  localparam logic [15:0] REG_HOST_COUNTERS = 16'h3200;
+  localparam logic [15:0] REG_VOQ_ENQ = 16'h8000;
+  localparam logic [15:0] REG_VOQ_DEQ = 16'hA000;
 
   // Tables and reset values
   localparam int TBL_ROUTE = 0;

@@ -189,9 +189,12 @@ package ats_fabric_tests_pkg;
       ats_fab_list_traffic traffic;
       packet_kind_e kinds[$];
       logic [31:0] value;
+      int reasons[][PORTS][3];
 
       traffic = new();
       kinds   = '{PKT_SHORT, PKT_LONG, PKT_KEEP_ZERO, PKT_KEEP_HOLE, PKT_MID_PARTIAL, PKT_BAD_DEST};
+      reasons = new[env.num_fi];
+      foreach (reasons[fi, port, r]) reasons[fi][port][r] = 0;
       for (int i = 0; i < env.num_fi * PORTS; i++) begin
         for (int n = 0; n < 8; n++) begin
           ats_fab_packet pkt;
@@ -206,6 +209,15 @@ package ats_fabric_tests_pkg;
           if (kind == PKT_BAD_DEST) dest = rng.range(env.num_fi, 63);
           pkt = new(i / PORTS, i % PORTS, rng.range(0, 7), 1'b0, dest, length, kind);
           traffic.add(pkt);
+          // Reason by the interface rules: short, long, else malformed. Half
+          // a transfer alone is a short packet.
+          if (kind == PKT_SHORT || (kind == PKT_MID_PARTIAL && pkt.beats() == 1)) begin
+            reasons[i/PORTS][i%PORTS][0]++;
+          end else if (kind == PKT_LONG) begin
+            reasons[i/PORTS][i%PORTS][1]++;
+          end else if (kind != PKT_GOOD) begin
+            reasons[i/PORTS][i%PORTS][2]++;
+          end
         end
       end
       random_hosts(700, 1000, 10, 1000);
@@ -215,6 +227,49 @@ package ats_fabric_tests_pkg;
       expect_all_delivered();
       env.check(env.sb.packets_dropped > 0, "no packet broke a drop rule");
       env.check_clean_links();
+
+      // Drops by port and reason, and every cell of a queue counted in and out
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        longint enqueued;
+        longint dequeued;
+        longint sent;
+        enqueued = 0;
+        dequeued = 0;
+        sent = 0;
+        for (int port = 0; port < PORTS; port++) begin
+          int total;
+          total = reasons[fi][port][0] + reasons[fi][port][1] + reasons[fi][port][2];
+          env.read_counter(1'b0, fi, REG_HOST_COUNTERS + 16'(64 * port + 8 * 4), value);
+          env.check(value == 32'(total), $sformatf("fi%0d.p%0d: %0d packets dropped, model %0d",
+                                                   fi, port, value, total));
+          for (int r = 0; r < 3; r++) begin
+            env.read_counter(1'b0, fi, REG_HOST_COUNTERS + 16'(64 * port + 8 * (5 + r)), value);
+            env.check(value == 32'(reasons[fi][port][r]), $sformatf(
+                      "fi%0d.p%0d: %0d drops of reason %0d, model %0d", fi, port, value, r,
+                      reasons[fi][port][r]));
+          end
+        end
+        for (int queue = 0; queue < 8 * env.num_fi + 8; queue++) begin
+          int index;
+          logic [31:0] dequeue_value;
+          index = (queue < 8 * env.num_fi) ? queue : STOP_MCAST_BASE + queue - 8 * env.num_fi;
+          env.read_counter(1'b0, fi, REG_VOQ_ENQ + 16'(8 * index), value);
+          env.read_counter(1'b0, fi, REG_VOQ_DEQ + 16'(8 * index), dequeue_value);
+          env.check(value == dequeue_value, $sformatf(
+                    "fi%0d: queue %0d counts %0d cells in and %0d out after the drain", fi, index,
+                    value, dequeue_value));
+          enqueued += value;
+          dequeued += dequeue_value;
+        end
+        for (int plane = 0; plane < env.num_planes; plane++) begin
+          sent += env.up[env.link_index(fi, plane)].cells_in;
+        end
+        env.check(dequeued == sent, $sformatf(
+                  "fi%0d: VOQ_DEQ sums to %0d cells, %0d left on the plane links", fi, dequeued,
+                  sent));
+        env.note($sformatf("fi%0d: %0d cells through the VOQs, drop counters by reason match", fi,
+                           enqueued));
+      end
 
       // Error bit 0 and the interrupt
       for (int fi = 0; fi < env.num_fi; fi++) begin
