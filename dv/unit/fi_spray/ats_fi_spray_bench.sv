@@ -188,6 +188,8 @@ module ats_fi_spray_bench #(
   bit                           sync_mode;
   int                           alloc_count      [     NUM_FI];
   int                           segment_count;
+  // Segment that each class has open
+  int class_segment[NUM_CLASSES];
   int                           segment_plane    [int];
   int                           segment_epoch    [int];
   int                           mcast_read_on    [ NUM_PLANES];
@@ -293,8 +295,11 @@ module ats_fi_spray_bench #(
           first = (head_left[choice] == int'(heads[choice].cells));
           ptr = new_cell(1'b1, 0, choice, first ? int'(heads[choice].cells) : 0,
                          int'(heads[choice].group));
-          if (first) segment_count++;
-          cells[ptr].segment = segment_count;
+          if (first) begin
+            segment_count++;
+            class_segment[choice] = segment_count;
+          end
+          cells[ptr].segment = class_segment[choice];
           alloc.mcast = 1'b1;
           alloc.traffic_class = CLASS_WIDTH'(choice);
           alloc.seg_start = first;
