@@ -27,18 +27,23 @@ module ats_fi_packer_lane #(
     input  logic                       [     ats_pkg::CELL_COLUMNS-1:0] write_ready,
     output logic                                                        link_valid,
     output ats_pkg::packer_bm_link_t                                    link,
+    input  logic                       [   ats_pkg::NUM_HOST_PORTS-1:0] link_ready,
+    output ats_pkg::packer_bm_count_t                                   count_event,
     output logic                                                        splice_valid,
     output ats_pkg::packer_bm_splice_t                                  splice,
     input  logic                                                        splice_ready,
     input  logic                                                        pool_valid,
     input  logic                       [   ats_pkg::CELL_PTR_WIDTH-1:0] pool_cell,
     output logic                                                        pool_pop,
-    input  logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] pool_count,
+    input  logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] free_count,
     input  logic                       [                NUM_QUEUES-1:0] queue_over,
     input  logic                       [      ats_pkg::NUM_CLASSES-1:0] class_over,
     // Status
     output logic                                                        init_done,
     output logic                                                        drop,
+    output ats_pkg::packet_drop_reason_e                                drop_reason,
+    output ats_pkg::packer_drop_stat_t                                  drop_stat,
+    input  logic                                                        drop_stat_taken,
     output logic                       [ ats_pkg::CELL_COUNT_WIDTH-1:0] spare_cells
 );
 
@@ -50,6 +55,9 @@ module ats_fi_packer_lane #(
   localparam int MAX_BEATS = MAX_PACKET_BYTES / HOST_KEEP_WIDTH;
   localparam int WAIT_WIDTH = $clog2(CLOSE_WAIT + 1);
   localparam int RESERVE_MARGIN = 4;
+  localparam int PORT_RESERVE = MAX_PACKET_CELLS + RESERVE_MARGIN;
+  localparam int SHARED_RESERVE = NUM_HOST_PORTS * PORT_RESERVE;
+  localparam int LANE_BITS = $clog2(NUM_HOST_PORTS);
   localparam logic [QUEUE_WIDTH-1:0] LAST_QUEUE = QUEUE_WIDTH'(NUM_QUEUES - 1);
   localparam logic [FI_QUEUE_WIDTH-1:0] MCAST_BASE = FI_QUEUE_WIDTH'(NUM_FI * NUM_CLASSES);
 
@@ -152,16 +160,19 @@ module ats_fi_packer_lane #(
   assign admitted = (32'(a_queue) < NUM_QUEUES) && !queue_over[QUEUE_WIDTH'(a_queue)] && !class_over[a_user.traffic_class] &&
       reserve_ok_q;
 
-  // A port starts a packet only with room for all of it. The margin covers
-  // the cells that beats still in B and C may take, and this register's lag.
+  // A port starts a packet only when the shared free cells cover a whole
+  // packet on every port, or its own spares cover one. Every packet in
+  // progress then finishes without waiting for a freed cell. The margin
+  // covers the cells that beats still in B and C may take, and the lag of
+  // the free count.
   logic [RING_COUNT_WIDTH-1:0] spare_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_ok_q <= 1'b0;
     end else begin
-      reserve_ok_q <= (pool_count + CELL_COUNT_WIDTH'(spare_count)) >=
-          CELL_COUNT_WIDTH'(MAX_PACKET_CELLS + RESERVE_MARGIN);
+      reserve_ok_q <= (free_count >= CELL_COUNT_WIDTH'(SHARED_RESERVE)) ||
+          (spare_count >= RING_COUNT_WIDTH'(PORT_RESERVE));
     end
   end
 
@@ -199,7 +210,6 @@ module ats_fi_packer_lane #(
   logic a_move;
   logic a_read;
   logic [QUEUE_WIDTH-1:0] a_read_queue;
-  packer_op_t a_op;
   logic b_valid_q;
   logic b_move;
 
@@ -207,17 +217,11 @@ module ats_fi_packer_lane #(
   assign beat_go = beat_wants && !(close_valid && close_starved && !middle);
   assign close_go = close_valid && (middle || !beat_go);
 
-  always_comb begin
-    a_op = beat_go ? beat_op : '0;
-    a_op.close = close_go;
-    a_op.close_queue = FI_QUEUE_WIDTH'(close_queue);
-  end
-
   assign a_has_op = run && (beat_go || close_go);
   assign a_move = a_has_op && (!b_valid_q || b_move);
   assign a_pop = run && (discard || (beat_go && a_move));
   assign close_take = close_go && a_move;
-  assign a_read_queue = a_op.close ? close_queue : QUEUE_WIDTH'(a_op.queue_index);
+  assign a_read_queue = close_go ? close_queue : QUEUE_WIDTH'(beat_op.queue_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,6 +233,19 @@ module ats_fi_packer_lane #(
     end
   end
 
+  // Name the fault of a dropped packet
+  packet_drop_reason_e reason;
+
+  always_comb begin
+    if (!a_keep_ok || (first && !a_user.mcast && a_user.dest >= DEST_WIDTH'(NUM_FI))) begin
+      reason = DROP_MALFORMED;
+    end else if (beat_count_q >= 8'(MAX_BEATS)) begin
+      reason = DROP_LONG;
+    end else begin
+      reason = DROP_SHORT;
+    end
+  end
+
   // Track the packet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,8 +253,10 @@ module ats_fi_packer_lane #(
       dropping_q   <= 1'b0;
       beat_count_q <= '0;
       drop         <= 1'b0;
+      drop_reason  <= DROP_UNSPECIFIED;
     end else begin
       drop <= a_pop && !dropping_q && bad;
+      if (a_pop && !dropping_q && bad) drop_reason <= reason;
       if (a_pop) begin
         in_packet_q  <= !a_last;
         dropping_q   <= !a_last && (dropping_q || bad);
@@ -303,8 +322,8 @@ module ats_fi_packer_lane #(
 
   assign write_meets_close = ram_write && ram_write_queue == close_queue;
   assign write_meets_beat = ram_write && ram_write_queue == QUEUE_WIDTH'(beat_op.queue_index);
-  assign a_read = a_move && (a_op.first || a_op.close) &&
-      !(a_op.close ? write_meets_close : write_meets_beat);
+  assign a_read = a_move && ((beat_go && beat_op.first) || close_go) &&
+      !(close_go ? write_meets_close : write_meets_beat);
 
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(packer_entry_t)),
@@ -322,9 +341,13 @@ module ats_fi_packer_lane #(
   // ---------------------------------------------------------------------------
   // Stage B: forward the table data
   // ---------------------------------------------------------------------------
-  packer_op_t b_op_q;
+  packer_op_t b_beat_op_q;
+  logic b_beat_q;
+  logic b_close_q;
+  logic [QUEUE_WIDTH-1:0] b_close_queue_q;
+  packer_op_t b_op;
   logic [HOST_DATA_WIDTH-1:0] b_data_q;
-  logic [QUEUE_WIDTH-1:0] b_read_queue_q;
+  logic [QUEUE_WIDTH-1:0] b_read_queue;
   packer_entry_t b_entry;
   logic c_valid_q;
 
@@ -336,18 +359,35 @@ module ats_fi_packer_lane #(
     end
   end
 
+  // Load the data whenever B is free, and the beat and close decisions as two
+  // bits, so the admission decision reaches only a few flops. A step that
+  // does not move leaves B empty, and the data it loaded is never used.
+  logic b_free;
+
+  assign b_free = !b_valid_q || b_move;
+
   always_ff @(posedge clk) begin
-    if (a_move) begin
-      b_op_q         <= a_op;
-      b_data_q       <= a_data;
-      b_read_queue_q <= a_read_queue;
+    if (b_free) begin
+      b_beat_op_q     <= beat_op;
+      b_beat_q        <= beat_go;
+      b_close_q       <= close_go;
+      b_close_queue_q <= close_queue;
+      b_data_q        <= a_data;
     end
   end
 
   always_comb begin
-    if (history_valid_q[0] && history_queue_q[0] == b_read_queue_q) begin
+    b_op = b_beat_q ? b_beat_op_q : '0;
+    b_op.close = b_close_q;
+    b_op.close_queue = FI_QUEUE_WIDTH'(b_close_queue_q);
+  end
+
+  assign b_read_queue = b_close_q ? b_close_queue_q : QUEUE_WIDTH'(b_beat_op_q.queue_index);
+
+  always_comb begin
+    if (history_valid_q[0] && history_queue_q[0] == b_read_queue) begin
       b_entry = history_entry_q[0];
-    end else if (history_valid_q[1] && history_queue_q[1] == b_read_queue_q) begin
+    end else if (history_valid_q[1] && history_queue_q[1] == b_read_queue) begin
       b_entry = history_entry_q[1];
     end else begin
       b_entry = ram_rdata;
@@ -387,7 +427,7 @@ module ats_fi_packer_lane #(
 
   always_ff @(posedge clk) begin
     if (b_move) begin
-      c_op_q           <= b_op_q;
+      c_op_q           <= b_op;
       c_data_q         <= b_data_q;
       c_entry_q        <= b_entry;
       c_idle_expired_q <= b_idle_expired;
@@ -418,7 +458,7 @@ module ats_fi_packer_lane #(
     if (!rst_n) begin
       c_forward_q <= 1'b0;
     end else if (b_move) begin
-      c_forward_q <= c_done && table_write && QUEUE_WIDTH'(table_queue) == b_read_queue_q;
+      c_forward_q <= c_done && table_write && QUEUE_WIDTH'(table_queue) == b_read_queue;
     end
   end
 
@@ -483,8 +523,10 @@ module ats_fi_packer_lane #(
   logic w_fire;
   logic close_room;
 
+  logic release_busy;
+
   assign c_done = c_valid_q && (!w_valid_q || w_fire) && close_room &&
-      (!alloc || spare_valid || pool_valid);
+      (!alloc || spare_valid || pool_valid) && !(cancel && release_busy);
   assign pool_pop = c_done && alloc && !spare_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,6 +543,63 @@ module ats_fi_packer_lane #(
 
   assign spare_cells = CELL_COUNT_WIDTH'(spare_count);
 
+  // Count every cell taken for a queue, and give back the cells of a dropped
+  // packet one per cycle. A second drop waits while the first is given back.
+  logic [FI_QUEUE_WIDTH-1:0] c_queue;
+  logic [RING_COUNT_WIDTH-1:0] packet_cells;
+  logic take_q;
+  logic [FI_QUEUE_WIDTH-1:0] take_queue_q;
+  logic cancel_q;
+  logic [RING_COUNT_WIDTH-1:0] cancel_cells_q;
+  logic [FI_QUEUE_WIDTH-1:0] cancel_queue_q;
+  logic [RING_COUNT_WIDTH-1:0] release_left_q;
+  logic [FI_QUEUE_WIDTH-1:0] release_queue_q;
+
+  assign c_queue = c_op_q.first ? c_op_q.queue_index : context_queue_q;
+  assign release_busy = cancel_q || (release_left_q != '0) || drop_stat.valid;
+
+  // Register the step's queue and cells every cycle, and only the valid bits
+  // on the step's completion, which keeps c_done's load small
+  always_ff @(posedge clk) begin
+    take_queue_q   <= c_queue;
+    cancel_cells_q <= packet_cells;
+    cancel_queue_q <= c_queue;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q          <= 1'b0;
+      cancel_q        <= 1'b0;
+      release_left_q  <= '0;
+      release_queue_q <= '0;
+      drop_stat       <= '0;
+    end else begin
+      take_q   <= c_done && alloc;
+      cancel_q <= c_done && cancel;
+      if (cancel_q) begin
+        release_left_q  <= cancel_cells_q;
+        release_queue_q <= cancel_queue_q;
+      end else if (release_left_q != '0) begin
+        release_left_q <= release_left_q - 1'b1;
+      end
+      if (cancel_q && cancel_cells_q != '0) begin
+        drop_stat.valid       <= 1'b1;
+        drop_stat.queue_index <= cancel_queue_q;
+        drop_stat.cells       <= SEG_LEN_WIDTH'(cancel_cells_q);
+      end else if (drop_stat_taken) begin
+        drop_stat.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    count_event = '0;
+    count_event.take_valid = take_q;
+    count_event.take_queue = take_queue_q;
+    count_event.release_valid = (release_left_q != '0);
+    count_event.release_queue = release_queue_q;
+  end
+
   ats_fi_packer_ring #(
       .DEPTH(RING_DEPTH)
   ) u_ring (
@@ -513,7 +612,8 @@ module ats_fi_packer_lane #(
       .cancel     (c_done && cancel),
       .spare_valid(spare_valid),
       .spare_cell (spare_cell),
-      .spare_count(spare_count)
+      .spare_count(spare_count),
+      .packet_count(packet_cells)
   );
 
   // Sweep for idle cells, fed with every table write
@@ -622,7 +722,12 @@ module ats_fi_packer_lane #(
     end
   end
 
-  assign w_fire = w_valid_q && ((w_mask & ~write_ready) == '0);
+  // A new link needs its lane slot in the buffer manager
+  logic w_link_ok;
+
+  assign w_link_ok = !w_place_q.link_valid ||
+      link_ready[w_place_q.link.cell_ptr[LANE_BITS-1:0]];
+  assign w_fire = w_valid_q && ((w_mask & ~write_ready) == '0) && w_link_ok;
 
   always_comb begin
     write.valid = w_fire ? w_mask : '0;

@@ -188,6 +188,8 @@ module ats_fi_spray_bench #(
   bit                           sync_mode;
   int                           alloc_count      [     NUM_FI];
   int                           segment_count;
+  // Segment that each class has open
+  int class_segment[NUM_CLASSES];
   int                           segment_plane    [int];
   int                           segment_epoch    [int];
   int                           mcast_read_on    [ NUM_PLANES];
@@ -293,8 +295,11 @@ module ats_fi_spray_bench #(
           first = (head_left[choice] == int'(heads[choice].cells));
           ptr = new_cell(1'b1, 0, choice, first ? int'(heads[choice].cells) : 0,
                          int'(heads[choice].group));
-          if (first) segment_count++;
-          cells[ptr].segment = segment_count;
+          if (first) begin
+            segment_count++;
+            class_segment[choice] = segment_count;
+          end
+          cells[ptr].segment = class_segment[choice];
           alloc.mcast = 1'b1;
           alloc.traffic_class = CLASS_WIDTH'(choice);
           alloc.seg_start = first;
@@ -325,6 +330,12 @@ module ats_fi_spray_bench #(
       sched_spray_desc_valid = 1'b1;
       sched_spray_desc = desc;
     end
+  end
+
+  // Cycles in which segments of two classes are open at once
+  int mcast_overlap_cycles;
+  always @(posedge clk) begin
+    if (rst_n && $countones(u_dut.u_mcast.open_q) > 1) mcast_overlap_cycles++;
   end
 
   // Multicast segments waiting at the head of each class; a head leaves at
@@ -897,6 +908,9 @@ module ats_fi_spray_bench #(
         "  multicast: %0d segments, %0d epochs seen, cells started on plane 0 to 3: %0d %0d %0d %0d",
         segment_count, epoch_changes, mcast_read_on[0], mcast_read_on[1], mcast_read_on[2],
         mcast_read_on[3]);
+    $display("  multicast: segments of two or more classes open at once on %0d cycles",
+             mcast_overlap_cycles);
+    if (mcast_overlap_cycles == 0) fail("no two multicast segments were ever open at once");
     unicast_on = 1'b0;
     wait_mcast_idle(20000);
     settle(8000);
@@ -917,8 +931,8 @@ module ats_fi_spray_bench #(
         $display("  class %0d head %0d cells %0d left %0d group %0d ok %0d", c, heads[c].valid,
                  heads[c].cells, head_left[c], heads[c].group, spray_sched_mcast_ok[c]);
       end
-      $display("  open %0d class %0d plane %0d left %0d guard %0d map %b count %0d",
-               u_dut.u_mcast.open_q, u_dut.u_mcast.open_class_q, u_dut.u_mcast.open_plane_q,
+      $display("  open %b plane %h left %h guard %0d map %b count %0d",
+               u_dut.u_mcast.open_q, u_dut.u_mcast.open_plane_q,
                u_dut.u_mcast.open_left_q, u_dut.u_mcast.guard_q, u_dut.u_mcast.map_q,
                $countones(u_dut.u_mcast.map_q));
     end
@@ -963,6 +977,7 @@ module ats_fi_spray_bench #(
     mcast_segments_left = 0;
     sync_next_dst = 0;
     segment_count = 0;
+    mcast_overlap_cycles = 0;
     epoch_seen = -1;
     epoch_changes = 0;
     epoch_changed_at = 0;
