@@ -80,8 +80,11 @@ Until every sweep has finished, the chip is initializing:
 An APB access in the first cycle after reset ends is accepted as above. The
 sweep of the largest full-size table takes at most 33,000 cycles.
 
-An FI that leaves reset starts a new session toward every other FI. The rules
-for that are in the credit protocol chapter.
+An FI that leaves reset starts a new session toward every other FI. It keeps
+every plane link DOWN for 16,384 cycles after reset (twice the reset value of
+``QUIET_TIME``), or until its initialization sweep ends if that is later, and
+takes no cell or entry from a peer until their session is UP. The rules for
+that are in the credit protocol chapter.
 
 FI ports
 --------

@@ -211,9 +211,19 @@ Entry hub (``ats_fi_entry_rx``, ``ats_fi_entry_tx``)
 
 ``ats_fi_entry_rx`` merges the received addressed entries of every plane and
 sends grants to the scheduler and requests, status and discards to the credit
-scheduler, at most one entry per cycle to each. ``ats_fi_entry_tx`` spreads the
-entries of the scheduler and the credit scheduler over the links that are UP
-and whose PE reaches the target FI, in round robin.
+scheduler, at most one entry per cycle to each, from peers whose session is
+UP only. Session entries go to ``ats_fi_session``. ``ats_fi_entry_tx`` spreads
+the session entries and the entries of the scheduler and the credit scheduler
+over the links that are UP and whose PE reaches the target FI, in round
+robin, and drops a scheduler's entry to a peer whose session is not UP.
+
+Sessions (``ats_fi_session``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ats_fi_session`` keeps the session state with every peer FI, sends the
+session entries, drives ``session_open`` to the entry hub and the egress, and
+flushes the egress, the VOQ scheduler and the credit scheduler, one peer at a
+time. It holds every plane link DOWN for 16,384 cycles after reset.
 
 Resequencer, egress and credit scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

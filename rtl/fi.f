@@ -35,6 +35,7 @@ rtl/fi/ats_fi_reseq_mcast.sv
 rtl/fi/ats_fi_reseq_release.sv
 rtl/fi/ats_fi_reseq_store.sv
 rtl/fi/ats_fi_reseq_sweep.sv
+rtl/fi/ats_fi_session.sv
 rtl/fi/ats_fi_spray.sv
 rtl/fi/ats_fi_spray_alloc.sv
 rtl/fi/ats_fi_spray_mcast.sv

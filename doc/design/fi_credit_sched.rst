@@ -276,20 +276,19 @@ at or above ``NUM_FI`` are ignored.
 Flush and session restart
 -------------------------
 
-The session handshake and the reclaim of an unreachable source are not built.
-The chapter of the specification that defines the session flags was not
-available when this unit was written, so the entry flags are ignored and no
-session state is kept. What is built is the flush hook that the restart and
-the reclaim will use. A flush freezes the source (its entries are dropped and
-its flows are not picked), waits for the grant path to drain, then clears the
-eight flows one per cycle. Each clear releases the flow's credits outstanding
+The session state is kept in ``ats_fi_session`` (see the design chapter on
+FI sessions), which drives the flush port of this unit. The entry hub passes
+an entry to this unit only while the session of its source is UP, so the unit
+itself ignores the entry flags. A flush freezes the source (its entries are
+dropped and its flows are not picked), waits for the grant path to drain,
+then clears the eight flows one per cycle. Each clear releases the flow's credits outstanding
 from the pool and the class count, zeroes R, E, the returned total, the next
 sequence number, G and the deficit, and records the current end count as the
 new base. The grant totals of zero are sent in GRANT entries.
 
 The egress must not send a credit end for a cell of the flushed session after
-the flush, because the flush has already released that credit. This contract
-is to be fixed in the specification together with the quiet time.
+the flush, because the flush has already released that credit. The session
+unit asks this unit for the flush only after the egress has taken its own.
 
 Verification
 ------------

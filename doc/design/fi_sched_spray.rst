@@ -39,6 +39,10 @@ Scheduler structure
      - Flag set with a round-robin word scanner, used for the service set and
        the two changed sets
 
+A session flush of a destination runs in the engine as eight flush
+operations, one per class, queued behind the grants already taken. The
+design chapter on FI sessions describes what they write.
+
 Queues are numbered ``8 * destination + class`` for unicast and ``8 * NUM_FI +
 class`` for multicast.
 
@@ -460,6 +464,9 @@ checkers bound.
      - Multicast held without consent, segments with their length and numbers
    * - ``fi_voq_sched_reset``
      - Reset in mid-traffic, numbering and requests start again
+   * - ``fi_voq_sched_flush``, ``_flush_seed4``
+     - Eleven session flushes in mid-traffic: every cell sent once over the
+       sessions, numbering from 0 and no cell without a new grant
    * - ``fi_spray_rotation``, ``fi_spray8_rotation``
      - Each destination's next plane, also with one plane out of reach
    * - ``fi_spray_bound``, ``fi_spray8_bound``
@@ -490,7 +497,8 @@ ready at some point since its read started.
 Not built or limited
 --------------------
 
-* The flag bits of every entry are zero.
+* The flag bits of every entry are zero. Session entries come from
+  ``ats_fi_session``.
 * A return keeps the whole step in use, not just the rest of its segment as the
   protocol model does, so a starved VOQ may hold up to one step of credit.
 * A return happens only when R equals G, and returns at most
@@ -500,9 +508,9 @@ Not built or limited
 * Refresh at 64 FIs needs ``REFRESH`` of 12,288 cycles or more, because every
   VOQ has two entries and the hub takes about twelve per frame under full
   data load. The register's reset value is 256.
-* The session restart is not built on the source side: no session state per
-  peer, no session entries, no quiet time and no flush of the source's totals,
-  sequence numbers and balances.
+* A flush keeps the rest of a segment whose first cells were sent and sends
+  it in the next session, where the destination discards it (see the credit
+  protocol chapter).
 * A cell refused at beat 0 by a link that lowered ``tx_cell_ready`` after the
   read started is lost without a DISCARD entry.
 * The grant queue drops a grant entry when four are waiting. The next refresh

@@ -86,7 +86,8 @@ sender toward the receiver.
      - Zero. A receiver ignores it.
 
 A session entry is a STATUS entry for class 0 with ``SYNC`` set. Every other
-entry has ``SYNC`` and ``ACK`` clear.
+entry has ``SYNC`` and ``ACK`` clear, and a receiver drops an entry that is
+not a session entry but has either flag set.
 
 Normal operation
 ----------------
@@ -258,8 +259,20 @@ set, or when it receives any other entry after it has received a session
 entry in this SYNC phase. The second way is needed because the peer may
 already be UP and no longer sends session entries.
 
+In SYNC a session entry is sent on entering the state, at once after each
+session entry received from the peer, and then every ``REFRESH`` cycles. A
+session that is UP answers each session entry with ``ACK`` that arrives in its
+settle time by one session entry with ``ACK``. Without that answer a peer that
+sees no other entry from this FI, because no flow between the two carries
+traffic in that direction, would stay in SYNC. The answer cannot open a newer
+session of the peer, because the peer spends ``QUIET_TIME`` in QUIET after a
+reset or a flush, and an answer arrives at most ``2 * T`` after the entry it
+answers was sent. Answers stop after the settle time, so two sessions that
+are both UP do not keep answering each other. A peer whose answers were all
+lost in that time comes UP with the first other entry of this FI.
+
 For the first ``QUIET_TIME`` / 2 cycles after it comes up (the settle time) a
-session ignores session entries. After that, a session entry without ``ACK``
+session ignores session entries without ``ACK``. After that, a session entry without ``ACK``
 means that the peer has started a new session, and the session flushes. A
 session entry with ``ACK`` is a late entry of the handshake and is ignored.
 
@@ -278,6 +291,18 @@ enters QUIET. A flush happens when:
   restarts as soon as the peer is reachable again. This is how the credit
   held by a peer that died is reclaimed.
 
+The session times are counted in ticks of ``QUIET_TIME`` / 16 + 1 cycles
+(integer division), and a time that starts between two ticks waits one tick
+more. The quiet time and the reclaim time therefore last from ``QUIET_TIME``
+to ``QUIET_TIME`` + ``QUIET_TIME`` / 16 + 24 cycles, and the settle time from
+``QUIET_TIME`` / 2 to ``QUIET_TIME`` / 2 + ``QUIET_TIME`` / 16 + 24 cycles,
+counting the registers on the way. Every bound in the timing table is a lower
+bound, so the longer times keep it. The quiet time after a flush is counted
+from the cycle in which the last unit took the flush.
+
+An FI also stays in a session with itself, since its own flows cross the
+planes as every other flow does.
+
 .. list-table:: What a flush clears
    :header-rows: 1
 
@@ -290,16 +315,41 @@ enters QUIET. A flush happens when:
        outstanding are released to the pool and limits.
      - Complete packets already queued for a host port
    * - Source (flows to the peer)
-     - Request, grant and return totals, sequence numbers, credit balance,
-       and the rest of a segment whose first cells were sent
-     - Whole segments not yet sent, which are requested again in the next
+     - Request, grant and return totals, sequence numbers and credit balance
+     - Every cell not yet sent, which is requested again in the next
        session. Cells already stamped still leave their plane queues and are
        dropped at the peer.
 
 A reset clears the source's queues as well.
 
-After a reset an FI keeps every plane link DOWN for at least twice the reset
-value of ``QUIET_TIME``, and longer if the initialization sweep takes longer.
+The source keeps the rest of a segment whose first cells were sent and sends
+it in the next session, where it arrives as the continuation of a packet
+whose start the destination never received. The destination discards those
+cells up to the next packet start, as it does after any loss, and their
+credit ends as for any cell written into the egress buffer. The source does
+not drop them itself because the VOQ buffer has one release port, used by
+the plane links, and a second one for a case that costs at most one segment
+per flow and flush is not worth its area.
+
+The steps that were requested and not sent are requested again at once in
+the next session, so the first request total of a flow after a flush may be
+ahead of the grant total by more than ``REQUEST_WINDOW``, by at most the
+credit balance the flow held when it was flushed. Every step is still within
+the window, and the destination grants up to the oldest step end when the
+whole request does not fit, so the largest grant unit stays within the
+bounds of the window.
+
+The units are flushed one peer at a time. The egress takes the flush first,
+and the credit scheduler takes it only after that, so no credit end of the
+old session reaches the credit scheduler after it has released that credit.
+The VOQ scheduler queues its flush behind the grant entries it has already
+taken, and every later grant entry of the peer is dropped at the hub.
+
+After a reset an FI keeps every plane link DOWN for twice the reset value of
+``QUIET_TIME``, 16,384 cycles, and longer if the initialization sweep takes
+longer. The hold-down does not follow a value written to ``QUIET_TIME``, so
+software that raises ``QUIET_TIME`` above its reset value in any FI loses
+this guarantee.
 Every peer therefore sees it unreachable for the reclaim time and flushes
 before any of its old cells could arrive while the reset FI grants credit to
 others.
@@ -380,7 +430,10 @@ bypass. A stale read of the resolve or return table only makes credits
 outstanding look larger, which is safe.
 
 A flush of a session closes the gate first, so the ports drop that peer's
-entries and cells from then on. For each flow of the peer a flush operation
+entries and cells from then on. In the FI the gate is the session state
+itself: the entry hub passes an entry of the peer only while its session is
+UP, and the egress drops the peer's cells while its bit of
+``session_egress_source_open`` is clear. For each flow of the peer a flush operation
 then enters stage 1 ahead of any grant, but only once no port stage and no
 scheduler stage holds the flow, so the counts it reads are final. Stage 2
 subtracts the flow's credits outstanding from the counters, stage 3 zeroes the
@@ -611,8 +664,8 @@ Counterexample tests
 --------------------
 
 The models found these faults on the way to the rules above. Each is written
-as a directed test for the fabric testbench, or for the credit scheduler's
-own testbench where it says so. Only the last has been written and run.
+as a directed test for the fabric testbench, or for a unit testbench where it
+says so.
 
 .. list-table::
    :header-rows: 1
@@ -657,7 +710,9 @@ own testbench where it says so. Only the last has been written and run.
      - FI 0's links stay DOWN for at least twice ``QUIET_TIME``. FI 2 flushes
        its session before FI 0's links come up. Cells in flight toward FI 0
        never exceed ``CREDIT_POOL``.
-     - Not yet run
+     - The fabric form is not run. The session testbench checks that the
+       hold-down lasts 16,384 cycles from reset (``fi_session_handshake``),
+       passes in both simulators.
    * - Reclaim timer restart
      - Take all links of FI 3 down for ``QUIET_TIME`` / 2 cycles, bring them
        up, and 100 cycles later take them down for good, with a cell of FI 3
@@ -665,7 +720,11 @@ own testbench where it says so. Only the last has been written and run.
      - FI 0 reclaims FI 3's credit ``QUIET_TIME`` cycles after the second
        outage began, not earlier, and cells in flight toward FI 0 never exceed
        ``CREDIT_POOL``.
-     - Not yet run
+     - The fabric form is not run. The session testbench takes peer 3 out of
+       reach on every plane in the same pattern and checks that the flush
+       comes ``QUIET_TIME`` to ``QUIET_TIME`` + ``QUIET_TIME`` / 16 + 24
+       cycles after the second outage began (``fi_session_reclaim``), passes
+       in both simulators.
    * - Grant after a flush (credit scheduler testbench)
      - Flush a source's session in the cycle after stage 1 picked one of its
        flows.

@@ -1,6 +1,7 @@
 // Checker binds for the FI entry hub
 
 bind ats_fi_entry_rx ats_fi_entry_rx_chk #(
+    .NUM_FI    (NUM_FI),
     .NUM_PLANES(NUM_PLANES)
 ) u_fi_entry_rx_chk (
     .clk                   (clk),
@@ -11,6 +12,8 @@ bind ats_fi_entry_rx ats_fi_entry_rx_chk #(
     .hub_sched_entry       (hub_sched_entry),
     .hub_credit_entry_valid(hub_credit_entry_valid),
     .hub_credit_entry      (hub_credit_entry),
+    .session_open          (session_open),
+    .event_session_drop    (event_session_drop),
     .event_foreign         (event_foreign),
     .event_overflow        (event_overflow)
 );

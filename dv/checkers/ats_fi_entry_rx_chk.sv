@@ -3,6 +3,7 @@
 module ats_fi_entry_rx_chk
   import ats_pkg::*;
 #(
+    parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8
 ) (
     input logic                          clk,
@@ -13,11 +14,40 @@ module ats_fi_entry_rx_chk
     input ctrl_entry_t                   hub_sched_entry,
     input logic                          hub_credit_entry_valid,
     input ctrl_entry_t                   hub_credit_entry,
+    input logic        [     NUM_FI-1:0] session_open,
+    input logic        [            1:0] event_session_drop,
     input logic        [ NUM_PLANES-1:0] event_foreign,
     input logic        [ NUM_PLANES-1:0] event_overflow
 );
 
   localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
+  localparam int unsigned SRC_FI_LSB = DST_FI_LSB - FI_ID_WIDTH;
+
+  logic [MAX_FI-1:0] open_q;
+  logic [FI_ID_WIDTH-1:0] sched_source;
+  logic [FI_ID_WIDTH-1:0] credit_source;
+
+  always_ff @(posedge clk) open_q <= MAX_FI'(session_open);
+  assign sched_source = hub_sched_entry.body[SRC_FI_LSB+:FI_ID_WIDTH];
+  assign credit_source = hub_credit_entry.body[SRC_FI_LSB+:FI_ID_WIDTH];
+
+  // Entries pass only from a peer whose session was UP when they were filtered,
+  // and never with the SYNC or ACK flag
+  a_sched_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hub_sched_entry_valid |-> open_q[sched_source] &&
+      hub_sched_entry.body[ENTRY_FLAGS_LSB+:2] == '0)
+  else $error("fi_entry_rx: grant passed from a peer without a session");
+
+  a_credit_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hub_credit_entry_valid |-> open_q[credit_source] &&
+      hub_credit_entry.body[ENTRY_FLAGS_LSB+:2] == '0)
+  else $error("fi_entry_rx: entry passed from a peer without a session");
+
+  a_session_drop_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(event_session_drop))
+  else $error("fi_entry_rx: unknown session drop event");
 
   a_sched_grant :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,6 +24,8 @@ dv/checkers/ats_link_binds.sv
 dv/checkers/ats_fi_entry_rx_chk.sv
 dv/checkers/ats_fi_entry_tx_chk.sv
 dv/checkers/ats_fi_entry_binds.sv
+dv/checkers/ats_fi_session_chk.sv
+dv/checkers/ats_fi_session_binds.sv
 dv/checkers/ats_fi_packer_chk.sv
 dv/checkers/ats_fi_packer_binds.sv
 dv/checkers/ats_fi_voq_bm_chk.sv

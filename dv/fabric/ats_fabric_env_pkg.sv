@@ -308,13 +308,24 @@ package ats_fabric_env_pkg;
 
     // Reset, program and bring up the whole fabric, or every chip but one
     // FI held powered off
+    // An FI keeps its links DOWN for twice the reset QUIET_TIME after reset,
+    // and its sessions come UP a few refresh intervals after its links
     task bring_up(int fi_off = -1);
+      longint released;
       start();
       if (fi_off >= 0) power_off(fi_off);
       reset_all(8, fi_off);
+      released = ctrl.cycle;
       cycles(3);
       configure_all(fi_off);
+      wait_hold_down(released);
       wait_all_up(5000, fi_off);
+      cycles(SESSION_UP_CYCLES);
+    endtask
+
+    task wait_hold_down(longint released);
+      if (ctrl.cycle < released + 2 * QUIET_TIME_RESET)
+        cycles(int'(released + 2 * QUIET_TIME_RESET - ctrl.cycle));
     endtask
 
     // ---------------------------------------------------------------------

@@ -91,6 +91,9 @@ package ats_fabric_pkg;
 
   // Reset values the tests rely on
   localparam int QUIET_TIME_RESET = 8192;
+  // Links UP to every session UP: REACH entries, then a session entry each
+  // way at the reset REFRESH
+  localparam int SESSION_UP_CYCLES = 1000;
   localparam int REFRESH_RESET = 256;
   localparam int LINK_SILENCE_CYCLES = 48;
 

@@ -303,6 +303,7 @@ package ats_fabric_tests_pkg;
 
       // Nothing is taken before ENABLE, then the held packet goes through
       env.configure_all();
+      env.wait_hold_down(release_edge);
       env.wait_all_up();
       env.drain(8000);
       env.check(first.done_cycle > 0, "the packet presented after reset was never taken");
@@ -335,7 +336,7 @@ package ats_fabric_tests_pkg;
       env.reset_chip(is_pe, index);
       env.cycles(3);
       env.configure_chip(is_pe, index);
-      env.wait_chip_up(is_pe, index, 5000, ok);
+      env.wait_chip_up(is_pe, index, 40000, ok);
       env.check(ok, "links of the reset chip not UP again");
       if (is_pe)
         for (int fi = 0; fi < env.num_fi; fi++) env.sb.expose_link(fi, from, env.ctrl.cycle);

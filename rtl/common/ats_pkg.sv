@@ -643,6 +643,33 @@ package ats_pkg;
   } fi_egress_events_t;
   // ---- end fi_egress ----
 
+  // ---- fi_session ----
+  // Reset value of QUIET_TIME; the plane links stay DOWN for twice this after a reset
+  localparam int unsigned QUIET_TIME_RESET = 8192;
+
+  typedef enum logic [1:0] {
+    SESSION_QUIET = 2'd0,
+    SESSION_SYNC  = 2'd1,
+    SESSION_UP    = 2'd2
+  } session_state_e;
+
+  // Flags of an addressed entry
+  typedef struct packed {
+    logic reserved;
+    logic ack;
+    logic sync;
+  } entry_flags_t;
+
+  localparam int unsigned ENTRY_FLAGS_LSB = ENTRY_PAYLOAD_WIDTH;
+  localparam int unsigned ENTRY_CLASS_LSB = ENTRY_FLAGS_LSB + $bits(entry_flags_t);
+
+  // A session entry is a STATUS entry for class 0 with SYNC set
+  function automatic logic session_entry(input ctrl_entry_t entry);
+    return entry.entry_type == ENTRY_STATUS && entry.body[ENTRY_CLASS_LSB+:CLASS_WIDTH] == '0 &&
+        entry.body[ENTRY_FLAGS_LSB];
+  endfunction
+  // ---- end fi_session ----
+
   // ---- csr ----
   // Error status bits, one per event (register chapter, error status table)
   localparam int unsigned CSR_ERR_BITS = 13;

@@ -3,24 +3,34 @@
 module ats_fi_entry_rx
   import ats_pkg::*;
 #(
+    parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
     parameter int FIFO_DEPTH = 4
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic        [FI_ID_WIDTH-1:0] node_id,
-    input  logic        [ NUM_PLANES-1:0] rx_entry_valid,
-    input  ctrl_entry_t [ NUM_PLANES-1:0] rx_entry,
-    output logic                          hub_sched_entry_valid,
-    output ctrl_entry_t                   hub_sched_entry,
-    output logic                          hub_credit_entry_valid,
-    output ctrl_entry_t                   hub_credit_entry,
-    output logic        [ NUM_PLANES-1:0] event_foreign,
-    output logic        [ NUM_PLANES-1:0] event_overflow
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic        [        FI_ID_WIDTH-1:0] node_id,
+    input  logic        [         NUM_PLANES-1:0] rx_entry_valid,
+    input  ctrl_entry_t [         NUM_PLANES-1:0] rx_entry,
+    output logic                                  hub_sched_entry_valid,
+    output ctrl_entry_t                           hub_sched_entry,
+    output logic                                  hub_credit_entry_valid,
+    output ctrl_entry_t                           hub_credit_entry,
+    // sessions
+    input  logic        [             NUM_FI-1:0] session_open,
+    output logic                                  hub_session_entry_valid,
+    output logic        [        FI_ID_WIDTH-1:0] hub_session_entry_source,
+    output logic                                  hub_session_entry_ack,
+    output logic        [                    1:0] hub_session_other_valid,
+    output logic        [1:0][    FI_ID_WIDTH-1:0] hub_session_other_source,
+    output logic        [                    1:0] event_session_drop,
+    output logic        [         NUM_PLANES-1:0] event_foreign,
+    output logic        [         NUM_PLANES-1:0] event_overflow
 );
 
   localparam int unsigned INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
+  localparam int unsigned SRC_FI_LSB = DST_FI_LSB - FI_ID_WIDTH;
 
   logic [NUM_PLANES-1:0] to_sched;
   logic [NUM_PLANES-1:0] to_credit;
@@ -135,10 +145,74 @@ module ats_fi_entry_rx
     if (credit_gnt_valid) credit_entry_q <= credit_out_entry[credit_gnt_index];
   end
 
-  assign hub_sched_entry_valid = sched_valid_q;
-  assign hub_sched_entry = sched_entry_q;
-  assign hub_credit_entry_valid = credit_valid_q;
-  assign hub_credit_entry = credit_entry_q;
+  // Session filter: session entries go to the session unit, and any other
+  // entry passes only from a peer whose session is UP
+  logic [MAX_FI-1:0] open_padded;
+  logic [FI_ID_WIDTH-1:0] sched_source;
+  logic [FI_ID_WIDTH-1:0] credit_source;
+  logic credit_session;
+  logic credit_flagged;
+  logic sched_flagged;
+  logic sched_pass;
+  logic credit_pass;
+  logic sched_out_q;
+  logic credit_out_q;
+  logic session_valid_q;
+  logic session_ack_q;
+  logic [1:0] other_valid_q;
+  logic [1:0] session_drop_q;
+  ctrl_entry_t sched_out_entry_q;
+  ctrl_entry_t credit_out_entry_q;
+  logic [FI_ID_WIDTH-1:0] session_source_q;
+  logic [1:0][FI_ID_WIDTH-1:0] other_source_q;
+
+  assign open_padded = MAX_FI'(session_open);
+  assign sched_source = sched_entry_q.body[SRC_FI_LSB+:FI_ID_WIDTH];
+  assign credit_source = credit_entry_q.body[SRC_FI_LSB+:FI_ID_WIDTH];
+  assign credit_session = session_entry(credit_entry_q);
+  // Flag bits on any other entry make it malformed
+  assign credit_flagged = credit_entry_q.body[ENTRY_FLAGS_LSB+:2] != '0;
+  assign sched_flagged = sched_entry_q.body[ENTRY_FLAGS_LSB+:2] != '0;
+  assign sched_pass = sched_valid_q && !sched_flagged && open_padded[sched_source];
+  assign credit_pass = credit_valid_q && !credit_flagged && open_padded[credit_source];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_out_q     <= 1'b0;
+      credit_out_q    <= 1'b0;
+      session_valid_q <= 1'b0;
+      other_valid_q   <= '0;
+      session_drop_q  <= '0;
+    end else begin
+      sched_out_q     <= sched_pass;
+      credit_out_q    <= credit_pass;
+      session_valid_q <= credit_valid_q && credit_session;
+      other_valid_q   <= {sched_valid_q && !sched_flagged, credit_valid_q && !credit_flagged};
+      session_drop_q  <= {sched_valid_q && !sched_pass,
+                          credit_valid_q && !credit_session && !credit_pass};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_valid_q) sched_out_entry_q <= sched_entry_q;
+    if (credit_valid_q) begin
+      credit_out_entry_q <= credit_entry_q;
+      session_source_q   <= credit_source;
+      session_ack_q      <= credit_entry_q.body[ENTRY_FLAGS_LSB+1];
+    end
+    other_source_q <= {sched_source, credit_source};
+  end
+
+  assign hub_sched_entry_valid = sched_out_q;
+  assign hub_sched_entry = sched_out_entry_q;
+  assign hub_credit_entry_valid = credit_out_q;
+  assign hub_credit_entry = credit_out_entry_q;
+  assign hub_session_entry_valid = session_valid_q;
+  assign hub_session_entry_source = session_source_q;
+  assign hub_session_entry_ack = session_ack_q;
+  assign hub_session_other_valid = other_valid_q;
+  assign hub_session_other_source = other_source_q;
+  assign event_session_drop = session_drop_q;
   assign event_foreign = foreign_q;
   assign event_overflow = overflow_q;
 

@@ -14,6 +14,10 @@ module ats_fi_entry_tx
     input  logic                                     credit_hub_entry_valid,
     input  ctrl_entry_t                              credit_hub_entry,
     output logic                                     hub_credit_entry_ready,
+    input  logic                                     session_hub_entry_valid,
+    input  ctrl_entry_t                              session_hub_entry,
+    output logic                                     hub_session_entry_ready,
+    input  logic        [    NUM_FI-1:0]             session_open,
     input  link_state_e [NUM_PLANES-1:0]             link_state,
     input  logic        [NUM_PLANES-1:0][MAX_FI-1:0] link_reachable,
     input  logic        [NUM_PLANES-1:0]             tx_entry_ready,
@@ -29,10 +33,13 @@ module ats_fi_entry_tx
   // Input registers, so the sources see a registered ready
   logic sched_valid;
   logic credit_valid;
+  logic session_valid;
   logic sched_take;
   logic credit_take;
+  logic session_take;
   ctrl_entry_t sched_entry;
   ctrl_entry_t credit_entry;
+  ctrl_entry_t session_entry_in;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The FIFO fill levels are not needed
@@ -65,6 +72,21 @@ module ats_fi_entry_tx
       .out_data (credit_entry),
       .count    ()
   );
+
+  ats_fifo_flop #(
+      .WIDTH($bits(ctrl_entry_t)),
+      .DEPTH(INPUT_DEPTH)
+  ) u_session_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (session_hub_entry_valid),
+      .in_ready (hub_session_entry_ready),
+      .in_data  (session_hub_entry),
+      .out_valid(session_valid),
+      .out_ready(session_take),
+      .out_data (session_entry_in),
+      .count    ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Route stage
@@ -83,14 +105,21 @@ module ats_fi_entry_tx
   /* verilator lint_on UNUSEDSIGNAL */
   logic plane_gnt_valid;
   logic in_range;
+  logic route_session_q;
+  logic [MAX_FI-1:0] open_padded;
+  logic route_closed;
 
   // Planes that are UP and whose PE reaches the destination
   assign route_dst_fi = route_entry_q.body[DST_FI_LSB+:FI_ID_WIDTH];
   assign in_range = (32'(route_dst_fi) < NUM_FI);
 
+  // Only session entries go to a peer whose session is not UP
+  assign open_padded = MAX_FI'(session_open);
+  assign route_closed = in_range && !route_session_q && !open_padded[route_dst_fi];
+
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
-      eligible[p] = route_valid_q && in_range && (link_state[p] == LINK_UP) &&
+      eligible[p] = route_valid_q && in_range && !route_closed && (link_state[p] == LINK_UP) &&
           link_reachable[p][route_dst_fi];
     end
   end
@@ -116,12 +145,15 @@ module ats_fi_entry_tx
   assign route_leave = route_valid_q && (plane_gnt_valid || eligible == '0);
   assign route_load = !route_valid_q || route_leave;
 
-  // Alternate between the two sources
+  // Session entries first, then alternate between the two schedulers
   always_comb begin
-    sched_take  = 1'b0;
-    credit_take = 1'b0;
+    sched_take   = 1'b0;
+    credit_take  = 1'b0;
+    session_take = 1'b0;
     if (route_load) begin
-      if (sched_valid && credit_valid) begin
+      if (session_valid) begin
+        session_take = 1'b1;
+      end else if (sched_valid && credit_valid) begin
         sched_take  = credit_last_q;
         credit_take = !credit_last_q;
       end else begin
@@ -136,13 +168,16 @@ module ats_fi_entry_tx
       route_valid_q <= 1'b0;
       credit_last_q <= 1'b0;
     end else begin
-      if (route_load) route_valid_q <= sched_take || credit_take;
+      if (route_load) route_valid_q <= sched_take || credit_take || session_take;
       if (sched_take || credit_take) credit_last_q <= credit_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_take || credit_take) route_entry_q <= credit_take ? credit_entry : sched_entry;
+    if (sched_take || credit_take || session_take) begin
+      route_entry_q   <= session_take ? session_entry_in : credit_take ? credit_entry : sched_entry;
+      route_session_q <= session_take;
+    end
   end
 
   logic no_plane_q;
@@ -151,7 +186,7 @@ module ats_fi_entry_tx
     if (!rst_n) begin
       no_plane_q <= 1'b0;
     end else begin
-      no_plane_q <= route_valid_q && (eligible == '0);
+      no_plane_q <= route_valid_q && !route_closed && (eligible == '0);
     end
   end
 

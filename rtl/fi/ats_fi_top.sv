@@ -287,6 +287,9 @@ module ats_fi_top
   ctrl_entry_t                               sched_hub_entry;
   logic                                      hub_sched_entry_ready;
   logic                                      sched_grant_dropped;
+  logic                                      session_sched_flush_valid;
+  logic [FI_ID_WIDTH-1:0]                    session_sched_flush_dest;
+  logic                                      sched_session_flush_ready;
   logic [NUM_PLANES-1:0]                     link_cell_ready;
   link_local_t [NUM_PLANES-1:0]              link_rx_local;
   logic [NUM_PLANES-1:0]                     spray_link_beat_valid;
@@ -322,6 +325,9 @@ module ats_fi_top
       .sched_hub_entry_valid    (sched_hub_entry_valid),
       .sched_hub_entry          (sched_hub_entry),
       .hub_sched_entry_ready    (hub_sched_entry_ready),
+      .session_sched_flush_valid(session_sched_flush_valid),
+      .session_sched_flush_dest (session_sched_flush_dest),
+      .sched_session_flush_ready(sched_session_flush_ready),
       .sched_grant_dropped      (sched_grant_dropped)
   );
 
@@ -372,6 +378,7 @@ module ats_fi_top
   logic [NUM_PLANES-1:0][MAX_FI-1:0]  link_reachable;
   logic [NUM_CLASSES-1:0]             egress_link_paused;
   link_local_t                        fi_tx_local;
+  logic                               session_link_hold;
 
   assign fi_tx_local = '{paused: egress_link_paused, reachable: '0, allow_total: '0};
 
@@ -387,7 +394,7 @@ module ats_fi_top
         .cfg           (link_cfg[plane]),
         .link_pcs_tx   (fi_pcs_tx[plane]),
         .pcs_link_rx   (pcs_fi_rx[plane]),
-        .pcs_link_lock (pcs_fi_lock[plane] && chip_init_done),
+        .pcs_link_lock (pcs_fi_lock[plane] && chip_init_done && !session_link_hold),
         .tx_cell_ready (link_cell_ready[plane]),
         .tx_beat_valid (spray_link_beat_valid[plane]),
         .tx_beat       (spray_link_beat[plane]),
@@ -417,8 +424,19 @@ module ats_fi_top
   logic [NUM_PLANES-1:0]   entry_rx_foreign;
   logic [NUM_PLANES-1:0]   entry_rx_overflow;
   logic                    entry_tx_no_plane;
+  logic [NUM_FI-1:0]       session_open;
+  logic                    hub_session_entry_valid;
+  logic [FI_ID_WIDTH-1:0]  hub_session_entry_source;
+  logic                    hub_session_entry_ack;
+  logic [1:0]              hub_session_other_valid;
+  logic [1:0][FI_ID_WIDTH-1:0] hub_session_other_source;
+  logic [1:0]              entry_rx_session_drop;
+  logic                    session_hub_entry_valid;
+  ctrl_entry_t             session_hub_entry;
+  logic                    hub_session_entry_ready;
 
   ats_fi_entry_rx #(
+      .NUM_FI    (NUM_FI),
       .NUM_PLANES(NUM_PLANES)
   ) u_entry_rx (
       .clk                   (clk),
@@ -430,6 +448,13 @@ module ats_fi_top
       .hub_sched_entry       (hub_sched_entry),
       .hub_credit_entry_valid(hub_credit_entry_valid),
       .hub_credit_entry      (hub_credit_entry),
+      .session_open          (session_open),
+      .hub_session_entry_valid(hub_session_entry_valid),
+      .hub_session_entry_source(hub_session_entry_source),
+      .hub_session_entry_ack (hub_session_entry_ack),
+      .hub_session_other_valid(hub_session_other_valid),
+      .hub_session_other_source(hub_session_other_source),
+      .event_session_drop    (entry_rx_session_drop),
       .event_foreign         (entry_rx_foreign),
       .event_overflow        (entry_rx_overflow)
   );
@@ -446,6 +471,10 @@ module ats_fi_top
       .credit_hub_entry_valid(credit_hub_entry_valid),
       .credit_hub_entry      (credit_hub_entry),
       .hub_credit_entry_ready(hub_credit_entry_ready),
+      .session_hub_entry_valid(session_hub_entry_valid),
+      .session_hub_entry     (session_hub_entry),
+      .hub_session_entry_ready(hub_session_entry_ready),
+      .session_open          (session_open),
       .link_state            (link_state),
       .link_reachable        (link_reachable),
       .tx_entry_ready        (link_entry_ready),
@@ -453,6 +482,78 @@ module ats_fi_top
       .tx_entry              (hub_link_entry),
       .event_no_plane        (entry_tx_no_plane)
   );
+
+  // ---------------------------------------------------------------------------
+  // Sessions with the peer FIs
+  // ---------------------------------------------------------------------------
+  logic                                  session_credit_flush_valid;
+  logic [FI_ID_WIDTH-1:0]                session_credit_flush_source;
+  logic                                  credit_flush_ready;
+  logic                                  session_egress_flush_valid;
+  logic [FI_ID_WIDTH-1:0]                session_egress_flush_source;
+  logic                                  egress_session_flush_ready;
+  logic [NUM_FI-1:0]                     session_egress_source_open;
+  logic [NUM_PLANES-1:0]                 cell_arrival_valid;
+  logic [NUM_PLANES-1:0][FI_ID_WIDTH-1:0] cell_arrival_source;
+  logic                                  session_quiet_drop;
+  logic                                  session_flush_event;
+
+  // Only the source and the type of an arriving header are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_header_t [NUM_PLANES-1:0]         arrival_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Data cells by source, for the quiet drop count
+  always_comb begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      arrival_header[plane] = cell_header_t'(link_rx_beat[plane].data[$bits(cell_header_t)-1:0]);
+      cell_arrival_valid[plane] = link_rx_beat_valid[plane] && link_rx_beat[plane].sop &&
+          arrival_header[plane].cell_type inside {CELL_UNICAST, CELL_MCAST};
+      cell_arrival_source[plane] = arrival_header[plane].src_fi;
+    end
+  end
+
+  ats_fi_session #(
+      .NUM_FI    (NUM_FI),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_session (
+      .clk                        (clk),
+      .rst_n                      (core_rst_n),
+      .node_id                    (cfg.node_id),
+      .quiet_time                 (cfg.quiet_time),
+      .refresh_interval           (cfg.refresh_interval),
+      .link_state                 (link_state),
+      .link_reachable             (link_reachable),
+      .link_hold                  (session_link_hold),
+      .hub_session_entry_valid    (hub_session_entry_valid),
+      .hub_session_entry_source   (hub_session_entry_source),
+      .hub_session_entry_ack      (hub_session_entry_ack),
+      .hub_session_other_valid    (hub_session_other_valid),
+      .hub_session_other_source   (hub_session_other_source),
+      .session_hub_entry_valid    (session_hub_entry_valid),
+      .session_hub_entry          (session_hub_entry),
+      .hub_session_entry_ready    (hub_session_entry_ready),
+      .session_open               (session_open),
+      .session_credit_flush_valid (session_credit_flush_valid),
+      .session_credit_flush_source(session_credit_flush_source),
+      .credit_session_flush_ready (credit_flush_ready),
+      .session_sched_flush_valid  (session_sched_flush_valid),
+      .session_sched_flush_dest   (session_sched_flush_dest),
+      .sched_session_flush_ready  (sched_session_flush_ready),
+      .session_egress_flush_valid (session_egress_flush_valid),
+      .session_egress_flush_source(session_egress_flush_source),
+      .egress_session_flush_ready (egress_session_flush_ready),
+      .cell_arrival_valid         (cell_arrival_valid),
+      .cell_arrival_source        (cell_arrival_source),
+      .quiet_drop                 (session_quiet_drop),
+      .flush_event                (session_flush_event)
+  );
+
+  assign session_egress_source_open = session_open;
+
+  // The egress has no flush port yet, so its flush is taken at once and the
+  // egress neither forgets a flushed source nor drops its cells
+  assign egress_session_flush_ready = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Egress and credit scheduler
@@ -469,7 +570,6 @@ module ats_fi_top
   logic                                         credit_init_done;
   logic                                         credit_entry_dropped;
   logic                                         credit_conservation_error;
-  logic                                         credit_flush_ready;
 
   ats_fi_egress #(
       .NUM_FI      (NUM_FI),
@@ -525,8 +625,8 @@ module ats_fi_top
       .table_req_ready           (csr_table_req_ready),
       .table_rsp_valid           (table_csr_rsp_valid),
       .table_rsp                 (table_csr_rsp),
-      .flush_valid               (1'b0),
-      .flush_source              ('0),
+      .flush_valid               (session_credit_flush_valid),
+      .flush_source              (session_credit_flush_source),
       .flush_ready               (credit_flush_ready),
       .init_done                 (credit_init_done),
       .entry_dropped             (credit_entry_dropped),
@@ -584,10 +684,11 @@ module ats_fi_top
           grant_dropped: sched_grant_dropped
       };
 
-  // Error events; quiet drop, CRC limit and the plane queue bound have no
-  // unit output yet and are not connected
+  // Error events; CRC limit and the plane queue bound have no unit output yet
+  // and are not connected
   always_comb begin
     error_events                    = '0;
+    error_events.quiet_drop         = session_quiet_drop;
     error_events.credit_violation   = credit_conservation_error;
     error_events.loss_declared      = egress_events.loss_declared;
     error_events.reassembly_timeout = egress_events.mcast_timeout;
@@ -598,7 +699,8 @@ module ats_fi_top
   logic unused_stats;
   assign unused_stats = ^{csr_pe_cfg_unused, csr_table_wdata_hi, packer_spare_count, bm_class_count,
                           bm_free_count, bm_queued_count, bm_in_read_count, bm_held_count,
-                          bm_queue_count, link_peer, entry_rx_foreign, credit_flush_ready,
-                          egress_events};
+                          bm_queue_count, link_peer, entry_rx_foreign, entry_rx_session_drop,
+                          session_flush_event, session_egress_flush_valid,
+                          session_egress_flush_source, session_egress_source_open, egress_events};
 
 endmodule

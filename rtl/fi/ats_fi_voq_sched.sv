@@ -44,6 +44,10 @@ module ats_fi_voq_sched
     output logic                             sched_hub_entry_valid,
     output ctrl_entry_t                      sched_hub_entry,
     input  logic                             hub_sched_entry_ready,
+    // Session flush of one destination
+    input  logic                             session_sched_flush_valid,
+    input  logic          [ FI_ID_WIDTH-1:0] session_sched_flush_dest,
+    output logic                             sched_session_flush_ready,
     // Events
     output logic                             sched_grant_dropped
 );
@@ -218,6 +222,9 @@ module ats_fi_voq_sched
   logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read;
   logic                                             balance_pending;
   logic                                             adjust_valid;
+  logic                                             adjust_clear;
+  logic                                             seq_clear_valid;
+  logic [     UNICAST_WIDTH-1:0]                    seq_clear_voq;
   // The adjusted VOQ is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [     UNICAST_WIDTH-1:0]                    adjust_voq;
@@ -261,6 +268,9 @@ module ats_fi_voq_sched
       .grant_voq            (grant_voq_q),
       .grant_total          (grant_total_q),
       .grant_dropped        (sched_grant_dropped),
+      .flush_valid          (session_sched_flush_valid),
+      .flush_dest           (session_sched_flush_dest),
+      .flush_ready          (sched_session_flush_ready),
       .return_valid         (return_valid),
       .return_voq           (return_voq),
       .return_take          (return_take),
@@ -290,6 +300,7 @@ module ats_fi_voq_sched
       .balance_read         (balance_read),
       .balance_pending      (balance_pending),
       .adjust_valid         (adjust_valid),
+      .adjust_clear         (adjust_clear),
       .adjust_voq           (adjust_voq),
       .adjust_ahead_voq     (adjust_ahead_voq),
       .adjust_ahead_valid   (adjust_ahead_valid),
@@ -315,6 +326,8 @@ module ats_fi_voq_sched
       .report_seg_end       (report_seg_end),
       .report_ret_total     (report_ret_total),
       .report_valid         (report_valid),
+      .seq_clear_valid      (seq_clear_valid),
+      .seq_clear_voq        (seq_clear_voq),
       .hold_valid           (hold_valid),
       .hold_voq             (hold_voq)
   );
@@ -331,6 +344,7 @@ module ats_fi_voq_sched
       .clk               (clk),
       .rst_n             (rst_n),
       .adjust_valid      (adjust_valid),
+      .adjust_clear      (adjust_clear),
       .adjust_ahead_valid(adjust_ahead_valid),
       .adjust_ahead_voq  (adjust_ahead_voq),
       .adjust_add        (adjust_add),
@@ -482,7 +496,9 @@ module ats_fi_voq_sched
       .seq_write_valid(seq_write_valid),
       .seq_write_voq  (seq_write_voq),
       .seq_write_next (seq_write_next),
-      .seq_valid      (seq_valid)
+      .seq_valid      (seq_valid),
+      .seq_clear_valid(seq_clear_valid),
+      .seq_clear_voq  (seq_clear_voq)
   );
 
   // Register the notes of use, which decode into the flag sets

@@ -9,6 +9,7 @@ module ats_fi_voq_sched_credit
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          adjust_valid,
+    input  logic                          adjust_clear,
     input  logic                          adjust_ahead_valid,
     input  logic [         VOQ_WIDTH-1:0] adjust_ahead_voq,
     input  logic [CREDIT_COUNT_WIDTH-1:0] adjust_add,
@@ -82,7 +83,7 @@ module ats_fi_voq_sched_credit
 
   // A take and an adjustment of one VOQ in one cycle merge into one write
   assign same = same_q && adjust_valid;
-  assign adjusted = adjust_old_q + adjust_add - adjust_sub - CREDIT_COUNT_WIDTH'(same);
+  assign adjusted = adjust_clear ? '0 : adjust_old_q + adjust_add - adjust_sub - CREDIT_COUNT_WIDTH'(same);
 
   // Read the balance to adjust a cycle ahead. Only a take can write it in
   // between, because the engine adjusts each VOQ once in its pipeline. The

@@ -21,6 +21,10 @@ module ats_fi_voq_sched_engine
     input  logic [     UNICAST_WIDTH-1:0]                    grant_voq,
     input  logic [CREDIT_COUNT_WIDTH-1:0]                    grant_total,
     output logic                                             grant_dropped,
+    // Session flush of the eight VOQs of one destination
+    input  logic                                             flush_valid,
+    input  logic [       FI_ID_WIDTH-1:0]                    flush_dest,
+    output logic                                             flush_ready,
     input  logic                                             return_valid,
     input  logic [     UNICAST_WIDTH-1:0]                    return_voq,
     output logic                                             return_take,
@@ -53,6 +57,7 @@ module ats_fi_voq_sched_engine
     input  logic [CREDIT_COUNT_WIDTH-1:0]                    balance_read,
     input  logic                                             balance_pending,
     output logic                                             adjust_valid,
+    output logic                                             adjust_clear,
     output logic [     UNICAST_WIDTH-1:0]                    adjust_voq,
     output logic [     UNICAST_WIDTH-1:0]                    adjust_ahead_voq,
     output logic                                             adjust_ahead_valid,
@@ -81,6 +86,9 @@ module ats_fi_voq_sched_engine
     output logic [CREDIT_COUNT_WIDTH-1:0]                    report_seg_end,
     output logic [CREDIT_COUNT_WIDTH-1:0]                    report_ret_total,
     output logic [       NUM_UNICAST-1:0]                    report_valid,
+    // Sequence numbers restart at zero after a flush
+    output logic                                             seq_clear_valid,
+    output logic [     UNICAST_WIDTH-1:0]                    seq_clear_voq,
     // Returns in flight hold the issue of their VOQ
     output logic [                   4:0]                    hold_valid,
     output logic [                   4:0][UNICAST_WIDTH-1:0] hold_voq
@@ -88,12 +96,17 @@ module ats_fi_voq_sched_engine
 
   localparam int CNT = CREDIT_COUNT_WIDTH;
   localparam int SLOT_WIDTH = $clog2(STEP_SLOTS + 1);
-  localparam int GRANT_WIDTH = UNICAST_WIDTH + CNT;
+  localparam int GRANT_WIDTH = 1 + UNICAST_WIDTH + CNT;
+  // Cycles from taking a flush to queueing its operations, so every grant
+  // entry of the destination that passed the hub's session filter is queued
+  // ahead of them
+  localparam logic [1:0] FLUSH_DELAY = 2'd2;
 
   typedef enum logic [1:0] {
     OP_SERVICE = 2'd0,
     OP_GRANT   = 2'd1,
-    OP_RETURN  = 2'd2
+    OP_RETURN  = 2'd2,
+    OP_FLUSH   = 2'd3
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -135,6 +148,14 @@ module ats_fi_voq_sched_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic [        UNICAST_WIDTH-1:0] grant_head_voq;
   logic [                  CNT-1:0] grant_head_total;
+  logic                             grant_head_flush;
+  logic                             grant_push;
+  logic [          GRANT_WIDTH-1:0] grant_push_data;
+  logic                             flush_active_q;
+  logic [          FI_ID_WIDTH-1:0] flush_dest_q;
+  logic [          CLASS_WIDTH-1:0] flush_class_q;
+  logic [                      1:0] flush_delay_q;
+  logic                             flush_push;
   op_t                              op0;
   op_t                              op0_q;
   op_t                              op1_q;
@@ -146,15 +167,46 @@ module ats_fi_voq_sched_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             grant_pop;
 
+  // Queue the flush operations of a destination behind its last grants. A
+  // flush operation takes the slot of a grant arriving in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_active_q <= 1'b0;
+      flush_class_q  <= '0;
+      flush_delay_q  <= '0;
+    end else begin
+      if (flush_valid && flush_ready) begin
+        flush_active_q <= 1'b1;
+        flush_class_q  <= '0;
+        flush_delay_q  <= '0;
+      end else if (flush_active_q && flush_delay_q != FLUSH_DELAY) begin
+        flush_delay_q <= flush_delay_q + 1'b1;
+      end else if (flush_push) begin
+        flush_class_q <= flush_class_q + 1'b1;
+        if (flush_class_q == CLASS_WIDTH'(NUM_CLASSES - 1)) flush_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_valid && flush_ready) flush_dest_q <= flush_dest;
+  end
+
+  assign flush_ready = !flush_active_q;
+  assign flush_push = flush_active_q && flush_delay_q == FLUSH_DELAY && grant_in_ready;
+  assign grant_push = flush_push || grant_valid;
+  assign grant_push_data = flush_push ? {1'b1, UNICAST_WIDTH'({flush_dest_q, flush_class_q}), CNT'(0)}
+                                      : {1'b0, grant_voq, grant_total};
+
   ats_fifo_flop #(
       .WIDTH(GRANT_WIDTH),
       .DEPTH(GRANT_DEPTH)
   ) u_grants (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (grant_valid),
+      .in_valid (grant_push),
       .in_ready (grant_in_ready),
-      .in_data  ({grant_voq, grant_total}),
+      .in_data  (grant_push_data),
       .out_valid(grant_out_valid),
       .out_ready(grant_pop),
       .out_data (grant_out_data),
@@ -163,8 +215,8 @@ module ats_fi_voq_sched_engine
 
   // A grant entry lost to a full queue is harmless, because the grant total
   // comes again with the next refresh
-  assign grant_dropped = grant_valid && !grant_in_ready;
-  assign {grant_head_voq, grant_head_total} = grant_out_data;
+  assign grant_dropped = grant_valid && (!grant_in_ready || flush_push);
+  assign {grant_head_flush, grant_head_voq, grant_head_total} = grant_out_data;
 
   // Compare a VOQ against every operation in the pipeline
   function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq, input op_t [4:0] ops);
@@ -195,7 +247,7 @@ module ats_fi_voq_sched_engine
     want_pick_take = 1'b0;
     if (grant_ready && !(service_turn_q && (return_ready || want_ready))) begin
       op0.valid = 1'b1;
-      op0.kind  = OP_GRANT;
+      op0.kind  = grant_head_flush ? OP_FLUSH : OP_GRANT;
       op0.voq   = QUEUE_WIDTH'(grant_head_voq);
       op0.grant = grant_head_total;
       grant_pop = 1'b1;
@@ -349,6 +401,10 @@ module ats_fi_voq_sched_engine
     return (distance != '0) && !distance[CNT-1];
   endfunction
 
+  // Credit used so far, G less the balance, for a flush
+  logic [CNT-1:0] consumed;
+  assign consumed = state2_q.grant_total - balance_read + CNT'(balance_pending);
+
   // Count the used steps here, to keep the pop shift in the next stage short
   logic [SLOT_WIDTH-1:0] done_count;
 
@@ -391,6 +447,7 @@ module ats_fi_voq_sched_engine
   logic                                head_valid3_q;
   logic   [          CNT-1:0]          outstanding3_q;
   logic                                used3_q;
+  logic   [          CNT-1:0]          consumed3_q;
 
   always_ff @(posedge clk) begin
     if (op2_q.valid) begin
@@ -414,6 +471,7 @@ module ats_fi_voq_sched_engine
       head_valid3_q  <= head_valid[op2_q.voq[CLASS_WIDTH-1:0]];
       outstanding3_q <= outstanding2_q;
       used3_q        <= used[op2_q.voq[UNICAST_WIDTH-1:0]];
+      consumed3_q    <= consumed;
     end
   end
 
@@ -440,6 +498,9 @@ module ats_fi_voq_sched_engine
   logic                                   fits;
   logic                                   do_request;
   logic                                   do_load;
+  logic                                   flush3;
+  state_t                                 flushed;
+  logic         [       CNT-1:0]          flushed_seg_end;
   state_t                                 decided;
   logic         [       CNT-1:0]          seg_end;
   logic                                   more;
@@ -513,7 +574,9 @@ module ats_fi_voq_sched_engine
 
   assign fits = (kept < SLOT_WIDTH'(STEP_SLOTS)) &&
       ((outstanding3_q == '0) || (outstanding3_q + step <= request_window));
-  assign do_request = unicast3 && (op3_q.kind != OP_RETURN) && (source != STEP_NONE) && fits;
+  assign flush3 = unicast3 && op3_q.kind == OP_FLUSH;
+  assign do_request = unicast3 && (op3_q.kind != OP_RETURN) && !flush3 && (source != STEP_NONE) &&
+      fits;
   assign do_load = !unicast3 && !head_valid3_q && listed3_q;
 
   always_comb begin
@@ -537,6 +600,22 @@ module ats_fi_voq_sched_engine
       if (source == STEP_FRONT) decided.front = '0;
     end
     if ((do_request && source == STEP_LIST) || do_load) decided.cur = next3_q;
+    if (flush3) decided = flushed;
+  end
+
+  // A flush starts a new session at zero: the steps requested and not yet
+  // sent are requested again from zero, the returned cells stay at the front,
+  // and the grant and returned totals are cleared
+  always_comb begin
+    flushed             = state3_q;
+    flushed.req_total   = state3_q.req_total - consumed3_q;
+    flushed.grant_total = '0;
+    flushed.ret_total   = '0;
+    flushed.end_count   = kept;
+    for (int i = 0; i < STEP_SLOTS; i++) begin
+      flushed.ends[i] = (SLOT_WIDTH'(i) < kept) ? ends_left[i] - consumed3_q : '0;
+    end
+    flushed_seg_end = (kept != '0) ? flushed.ends[0] : flushed.req_total;
   end
 
   // Oldest requested step end above the grant total, or the request total
@@ -550,7 +629,7 @@ module ats_fi_voq_sched_engine
   // Come back while there is more to request and the last request went
   // through, or after a return to request its cells
   always_comb begin
-    more = do_return;
+    more = do_return || flush3;
     if (do_request && source == STEP_FRONT) more = listed3_q || (open3_q != '0);
     if (do_request && source == STEP_LIST) more = (next3_q != tail3_q) || (open3_q != '0);
   end
@@ -571,6 +650,7 @@ module ats_fi_voq_sched_engine
   logic   [   NODE_WIDTH-1:0] freed4_q;
   logic                       changed4_q;
   logic                       blocked4_q;
+  logic                       flush4_q;
 
   always_ff @(posedge clk) begin
     if (op3_q.valid) begin
@@ -580,12 +660,13 @@ module ats_fi_voq_sched_engine
       list_step4_q  <= (do_request && source == STEP_LIST) || do_load;
       delta4_q      <= delta3_q;
       returned4_q   <= returned;
-      seg_end4_q    <= seg_end;
+      seg_end4_q    <= flush3 ? flushed_seg_end : seg_end;
+      flush4_q      <= flush3;
       more4_q       <= more;
       load_cells4_q <= node_cells3_q;
       load_group4_q <= node_group3_q;
       freed4_q      <= state3_q.cur;
-      changed4_q    <= do_request || (delta3_q != '0) || do_return;
+      changed4_q    <= do_request || (delta3_q != '0) || do_return || flush3;
       blocked4_q    <= (source != STEP_NONE) && (kept == SLOT_WIDTH'(STEP_SLOTS));
     end
   end
@@ -611,7 +692,8 @@ module ats_fi_voq_sched_engine
   assign free_push_valid = op4_q.valid && list_step4_q;
   assign free_push_node = freed4_q;
 
-  assign adjust_valid = op4_q.valid && (delta4_q != '0 || do_return4_q);
+  assign adjust_valid = op4_q.valid && (delta4_q != '0 || do_return4_q || flush4_q);
+  assign adjust_clear = flush4_q;
   assign adjust_voq = op4_q.voq[UNICAST_WIDTH-1:0];
   assign adjust_ahead_voq = op3_q.voq[UNICAST_WIDTH-1:0];
   assign adjust_ahead_valid = op3_q.valid;
@@ -633,7 +715,7 @@ module ats_fi_voq_sched_engine
   assign used_set_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   assign request_changed_valid = op4_q.valid && unicast4 && changed4_q;
-  assign status_changed_valid = op4_q.valid && unicast4 && do_return4_q;
+  assign status_changed_valid = op4_q.valid && unicast4 && (do_return4_q || flush4_q);
   assign changed_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   assign report_write_valid = op4_q.valid && unicast4;
@@ -642,6 +724,8 @@ module ats_fi_voq_sched_engine
   assign report_seg_end = seg_end4_q;
   assign report_ret_total = state4_q.ret_total;
   assign report_valid = state_valid_q[NUM_UNICAST-1:0];
+  assign seq_clear_valid = op4_q.valid && flush4_q;
+  assign seq_clear_voq = commit_voq_q[UNICAST_WIDTH-1:0];
 
   // Keep a copy of the committing queue's number for the flag decoders, so the
   // operation registers that the pipeline compares stay lightly loaded
@@ -669,12 +753,14 @@ module ats_fi_voq_sched_engine
     if (!rst_n) begin
       return_valid_q <= '0;
     end else begin
-      return_valid_q <= {return_valid_q[3:0], op0.valid && op0.kind == OP_RETURN};
+      return_valid_q <= {return_valid_q[3:0], op0.valid && (op0.kind == OP_RETURN || op0.kind == OP_FLUSH)};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op0.valid && op0.kind == OP_RETURN) return_voq_q[0] <= op0.voq[UNICAST_WIDTH-1:0];
+    if (op0.valid && (op0.kind == OP_RETURN || op0.kind == OP_FLUSH)) begin
+      return_voq_q[0] <= op0.voq[UNICAST_WIDTH-1:0];
+    end
     for (int i = 1; i < 5; i++) begin
       if (return_valid_q[i-1]) return_voq_q[i] <= return_voq_q[i-1];
     end

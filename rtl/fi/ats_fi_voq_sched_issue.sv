@@ -63,7 +63,9 @@ module ats_fi_voq_sched_issue
     output logic                                                seq_write_valid,
     output logic         [UNICAST_WIDTH-1:0]                    seq_write_voq,
     output logic         [    SEQ_WIDTH-1:0]                    seq_write_next,
-    output logic         [  NUM_UNICAST-1:0]                    seq_valid
+    output logic         [  NUM_UNICAST-1:0]                    seq_valid,
+    input  logic                                                seq_clear_valid,
+    input  logic         [UNICAST_WIDTH-1:0]                    seq_clear_voq
 );
 
   typedef struct packed {
@@ -207,6 +209,7 @@ module ats_fi_voq_sched_issue
       stamp_known_q   <= seq_known_padded[queue_index];
       stamp_forward_q <= commit && stamp_valid_q && (stamp_q.queue_index == queue_index);
       if (stamp_valid_q) seq_known_q[stamp_q.queue_index] <= 1'b1;
+      if (seq_clear_valid) seq_known_q[QUEUE_WIDTH'(seq_clear_voq)] <= 1'b0;
     end
   end
 

@@ -13,6 +13,12 @@ module ats_fi_entry_tb #(
   localparam int DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
   localparam int SOURCE_SCHED = 0;
   localparam int SOURCE_CREDIT = 1;
+  localparam int SOURCE_SESSION = 2;
+  localparam int NUM_SOURCES = 3;
+  // Transmit outcome of an entry
+  localparam int TX_DROP = 0;
+  localparam int TX_SEND = 1;
+  localparam int TX_CLOSED = 2;
 
   logic clk;
   // Checkers sample the reset synchronously in disable iff
@@ -28,6 +34,16 @@ module ats_fi_entry_tb #(
   ctrl_entry_t hub_credit_entry;
   logic [NUM_PLANES-1:0] event_foreign;
   logic [NUM_PLANES-1:0] event_overflow;
+  logic [NUM_FI-1:0] session_open;
+  logic session_in_valid;
+  logic [FI_ID_WIDTH-1:0] session_in_source;
+  logic session_in_ack;
+  logic [1:0] other_valid;
+  logic [1:0][FI_ID_WIDTH-1:0] other_source;
+  logic [1:0] event_session_drop;
+  logic session_hub_entry_valid;
+  ctrl_entry_t session_hub_entry;
+  logic hub_session_entry_ready;
 
   logic sched_hub_entry_valid;
   ctrl_entry_t sched_hub_entry;
@@ -75,6 +91,7 @@ module ats_fi_entry_tb #(
   endtask
 
   ats_fi_entry_rx #(
+      .NUM_FI    (NUM_FI),
       .NUM_PLANES(NUM_PLANES)
   ) u_rx (
       .clk                   (clk),
@@ -86,6 +103,13 @@ module ats_fi_entry_tb #(
       .hub_sched_entry       (hub_sched_entry),
       .hub_credit_entry_valid(hub_credit_entry_valid),
       .hub_credit_entry      (hub_credit_entry),
+      .session_open          (session_open),
+      .hub_session_entry_valid(session_in_valid),
+      .hub_session_entry_source(session_in_source),
+      .hub_session_entry_ack (session_in_ack),
+      .hub_session_other_valid(other_valid),
+      .hub_session_other_source(other_source),
+      .event_session_drop    (event_session_drop),
       .event_foreign         (event_foreign),
       .event_overflow        (event_overflow)
   );
@@ -102,6 +126,10 @@ module ats_fi_entry_tb #(
       .credit_hub_entry_valid(credit_hub_entry_valid),
       .credit_hub_entry      (credit_hub_entry),
       .hub_credit_entry_ready(hub_credit_entry_ready),
+      .session_hub_entry_valid(session_hub_entry_valid),
+      .session_hub_entry     (session_hub_entry),
+      .hub_session_entry_ready(hub_session_entry_ready),
+      .session_open          (session_open),
       .link_state            (link_state),
       .link_reachable        (link_reachable),
       .tx_entry_ready        (tx_entry_ready),
@@ -129,6 +157,20 @@ module ats_fi_entry_tb #(
     return int'(e.body[DST_FI_LSB+:FI_ID_WIDTH]);
   endfunction
 
+  function automatic ctrl_entry_t with_flags(ctrl_entry_t e, bit sync, bit ack);
+    addr_entry_t body;
+    body = addr_entry_t'(e.body);
+    body.flags = {1'b0, ack, sync};
+    body.traffic_class = '0;
+    e.body = ENTRY_BODY_WIDTH'(body);
+    return e;
+  endfunction
+
+  // Session state as the hub sees it
+  function automatic bit peer_open(int peer);
+    return peer < NUM_FI && session_open[peer];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Receive side: model of what each plane should deliver
   // ---------------------------------------------------------------------------
@@ -146,6 +188,13 @@ module ats_fi_entry_tb #(
   int rx_delivered_credit;
   int rx_foreign;
   int rx_overflow;
+  bit rx_session_mode;
+  bit rx_expect_session[NUM_PLANES][$];
+  int rx_filtered;
+  int rx_session_drops;
+  int rx_others_expected;
+  int rx_others_seen;
+  int rx_sessions_seen;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -170,6 +219,21 @@ module ats_fi_entry_tb #(
           end else begin
             void'(rx_expect_credit[p].pop_back());
           end
+        end
+      end
+
+      // Session entries and notes of other entries
+      rx_session_drops += int'(event_session_drop[0]) + int'(event_session_drop[1]);
+      rx_others_seen += int'(other_valid[0]) + int'(other_valid[1]);
+      if (session_in_valid) begin
+        int p;
+        p = int'(session_in_source);
+        rx_sessions_seen++;
+        if (p >= NUM_PLANES || rx_expect_session[p].size() == 0 ||
+            rx_expect_session[p][0] != session_in_ack) begin
+          fail($sformatf("unexpected session entry from %0d, ACK %b", p, session_in_ack));
+        end else begin
+          void'(rx_expect_session[p].pop_front());
         end
       end
 
@@ -216,7 +280,32 @@ module ats_fi_entry_tb #(
           dst = (rng.range(0, 99) < rx_mine_percent) ? NODE : NODE + 1 + rng.range(0, 60);
           rx_entry[p] = make_entry(kind, dst, p, rx_serial++);
           rx_offered++;
-          if (dst == NODE && kind == ENTRY_GRANT) begin
+          if (rx_session_mode) begin
+            int form;
+            bit ack;
+            form = rng.range(0, 9);
+            ack  = rng.range(0, 1);
+            dst  = NODE;
+            rx_entry[p] = make_entry(kind, dst, p, rx_serial);
+            rx_last_mine[p] = kind inside {ENTRY_GRANT, ENTRY_REQUEST, ENTRY_STATUS, ENTRY_DISCARD}
+                || form < 3;
+            rx_last_sched[p] = kind == ENTRY_GRANT && form >= 3;
+            if (form < 3) begin
+              // Session entry
+              rx_entry[p] = with_flags(make_entry(ENTRY_STATUS, dst, p, 0), 1'b1, ack);
+              rx_entry[p].body[ENTRY_PAYLOAD_WIDTH-1:0] = '0;
+              rx_expect_session[p].push_back(ack);
+            end else if (form == 3 && kind inside {ENTRY_GRANT, ENTRY_REQUEST, ENTRY_DISCARD}) begin
+              // Flags on any other entry make it malformed
+              rx_entry[p] = with_flags(rx_entry[p], ack, 1'b1);
+              rx_filtered++;
+            end else if (kind inside {ENTRY_GRANT, ENTRY_REQUEST, ENTRY_STATUS, ENTRY_DISCARD}) begin
+              rx_others_expected++;
+              if (!peer_open(p)) rx_filtered++;
+              else if (kind == ENTRY_GRANT) rx_expect_sched[p].push_back(rx_entry[p]);
+              else rx_expect_credit[p].push_back(rx_entry[p]);
+            end
+          end else if (dst == NODE && kind == ENTRY_GRANT) begin
             rx_last_mine[p]  = 1'b1;
             rx_last_sched[p] = 1'b1;
             rx_expect_sched[p].push_back(rx_entry[p]);
@@ -232,27 +321,35 @@ module ats_fi_entry_tb #(
   // ---------------------------------------------------------------------------
   // Transmit side
   // ---------------------------------------------------------------------------
-  int tx_rate[2];
+  int tx_rate[NUM_SOURCES];
   int tx_dst_limit;
   int tx_ready_percent;
-  ctrl_entry_t tx_expect[2][$];
-  bit tx_routable[2][$];
-  bit tx_hold[2];
-  ctrl_entry_t tx_entry_held[2];
+  ctrl_entry_t tx_expect[NUM_SOURCES][$];
+  int tx_routable[NUM_SOURCES][$];
+  bit tx_hold[NUM_SOURCES];
+  ctrl_entry_t tx_entry_held[NUM_SOURCES];
   int tx_serial;
-  int tx_sent[2];
+  int tx_sent[NUM_SOURCES];
   int tx_dropped_seen;
+  int tx_closed_seen;
   int tx_no_plane_events;
   int tx_plane_count[NUM_PLANES];
   int tx_plane_order[$];
 
-  function automatic bit routable(int dst);
-    if (dst >= NUM_FI) return 1'b0;
+  function automatic int routable(int dst, int source);
+    if (dst >= NUM_FI) return TX_DROP;
+    if (source != SOURCE_SESSION && !peer_open(dst)) return TX_CLOSED;
     for (int p = 0; p < NUM_PLANES; p++) begin
-      if (link_state[p] == LINK_UP && link_reachable[p][dst]) return 1'b1;
+      if (link_state[p] == LINK_UP && link_reachable[p][dst]) return TX_SEND;
     end
-    return 1'b0;
+    return TX_DROP;
   endfunction
+
+  task automatic count_unsent(int s);
+    if (tx_routable[s][0] == TX_SEND) fail($sformatf("routable entry %h was dropped", tx_expect[s][0]));
+    else if (tx_routable[s][0] == TX_CLOSED) tx_closed_seen++;
+    else tx_dropped_seen++;
+  endtask
 
   // Outputs depend on the plane readiness driven at the falling edge, so they
   // are sampled at the rising edge
@@ -268,16 +365,15 @@ module ats_fi_entry_tb #(
           tx_plane_count[p]++;
           tx_plane_order.push_back(p);
           while (tx_expect[s].size() > 0 && tx_expect[s][0] != tx_entry[p]) begin
-            if (tx_routable[s][0])
-              fail($sformatf("routable entry %h was dropped", tx_expect[s][0]));
-            tx_dropped_seen++;
+            count_unsent(s);
             void'(tx_expect[s].pop_front());
             void'(tx_routable[s].pop_front());
           end
           if (tx_expect[s].size() == 0) begin
             fail($sformatf("unexpected entry %h on plane %0d", tx_entry[p], p));
           end else begin
-            if (!tx_routable[s][0]) fail($sformatf("unroutable entry %h was sent", tx_entry[p]));
+            if (tx_routable[s][0] != TX_SEND)
+              fail($sformatf("unroutable entry %h was sent", tx_entry[p]));
             void'(tx_expect[s].pop_front());
             void'(tx_routable[s].pop_front());
             tx_sent[s]++;
@@ -292,8 +388,10 @@ module ats_fi_entry_tb #(
     if (!rst_n) begin
       tx_hold[0] = 1'b0;
       tx_hold[1] = 1'b0;
+      tx_hold[2] = 1'b0;
       sched_hub_entry_valid = 1'b0;
       credit_hub_entry_valid = 1'b0;
+      session_hub_entry_valid = 1'b0;
       tx_entry_ready = '0;
     end else begin
       // Plane readiness
@@ -301,14 +399,25 @@ module ats_fi_entry_tb #(
       tx_entry_ready[p] = (rng.range(0, 99) < tx_ready_percent);
 
       // Sources hold an entry until it is taken
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
         if (!tx_hold[s] && rng.range(0, 99) < tx_rate[s]) begin
           int dst;
           dst = rng.range(0, tx_dst_limit - 1);
           tx_entry_held[s] =
               make_entry((s == SOURCE_SCHED) ? ENTRY_REQUEST : ENTRY_GRANT, dst, s, tx_serial++);
+          if (s == SOURCE_SESSION)
+            tx_entry_held[s] = with_flags(make_entry(ENTRY_STATUS, dst, s, tx_serial), 1'b1,
+                                          tx_serial[0]);
           tx_hold[s] = 1'b1;
         end
+      end
+      session_hub_entry_valid = tx_hold[SOURCE_SESSION];
+      session_hub_entry = tx_entry_held[SOURCE_SESSION];
+      if (tx_hold[SOURCE_SESSION] && hub_session_entry_ready) begin
+        tx_expect[SOURCE_SESSION].push_back(tx_entry_held[SOURCE_SESSION]);
+        tx_routable[SOURCE_SESSION].push_back(routable(entry_dst(tx_entry_held[SOURCE_SESSION]),
+                                                       SOURCE_SESSION));
+        tx_hold[SOURCE_SESSION] = 1'b0;
       end
       sched_hub_entry_valid = tx_hold[SOURCE_SCHED];
       sched_hub_entry = tx_entry_held[SOURCE_SCHED];
@@ -316,12 +425,14 @@ module ats_fi_entry_tb #(
       credit_hub_entry = tx_entry_held[SOURCE_CREDIT];
       if (tx_hold[SOURCE_SCHED] && hub_sched_entry_ready) begin
         tx_expect[SOURCE_SCHED].push_back(tx_entry_held[SOURCE_SCHED]);
-        tx_routable[SOURCE_SCHED].push_back(routable(entry_dst(tx_entry_held[SOURCE_SCHED])));
+        tx_routable[SOURCE_SCHED].push_back(routable(entry_dst(tx_entry_held[SOURCE_SCHED]),
+                                                     SOURCE_SCHED));
         tx_hold[SOURCE_SCHED] = 1'b0;
       end
       if (tx_hold[SOURCE_CREDIT] && hub_credit_entry_ready) begin
         tx_expect[SOURCE_CREDIT].push_back(tx_entry_held[SOURCE_CREDIT]);
-        tx_routable[SOURCE_CREDIT].push_back(routable(entry_dst(tx_entry_held[SOURCE_CREDIT])));
+        tx_routable[SOURCE_CREDIT].push_back(routable(entry_dst(tx_entry_held[SOURCE_CREDIT]),
+                                                      SOURCE_CREDIT));
         tx_hold[SOURCE_CREDIT] = 1'b0;
       end
     end
@@ -331,12 +442,12 @@ module ats_fi_entry_tb #(
   task automatic tx_drain();
     tx_rate[0] = 0;
     tx_rate[1] = 0;
+    tx_rate[2] = 0;
     tx_ready_percent = 100;
     wait_cycles(20);
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
       while (tx_expect[s].size() > 0) begin
-        if (tx_routable[s][0]) fail($sformatf("routable entry %h never sent", tx_expect[s][0]));
-        tx_dropped_seen++;
+        count_unsent(s);
         void'(tx_expect[s].pop_front());
         void'(tx_routable[s].pop_front());
       end
@@ -465,6 +576,48 @@ module ats_fi_entry_tb #(
     tx_drain();
   endtask
 
+  // Session filter on both sides, with a fixed pattern of open peers per round
+  task automatic test_session();
+    $display("[%0d] session filter: receive", cycle);
+    rx_session_mode = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      session_open = NUM_FI'(rng.next());
+      if (round == 0) session_open = '1;
+      if (round == 1) session_open = '0;
+      rx_rate = 10;
+      wait_cycles(400);
+      rx_rate = 0;
+      wait_cycles(40);
+    end
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (rx_expect_sched[p].size() + rx_expect_credit[p].size() + rx_expect_session[p].size() != 0)
+        fail($sformatf("plane %0d: entries never delivered", p));
+    end
+    $display("[%0d] %0d session entries, %0d filtered (%0d drop events), %0d notes of %0d", cycle,
+             rx_sessions_seen, rx_filtered, rx_session_drops, rx_others_seen, rx_others_expected);
+    if (rx_overflow != 0) fail("overflow at the low rate");
+    if (rx_filtered != rx_session_drops) fail("session drop events do not match the filtered entries");
+    if (rx_others_seen != rx_others_expected) fail("notes of other entries do not match");
+    if (rx_sessions_seen == 0 || rx_filtered == 0) fail("no session entry or no filtered entry");
+    rx_session_mode = 1'b0;
+
+    $display("[%0d] session filter: transmit", cycle);
+    for (int round = 0; round < 20; round++) begin
+      session_open = NUM_FI'(rng.next());
+      set_planes(80, 70);
+      tx_ready_percent = 60;
+      tx_dst_limit = NUM_FI;
+      tx_rate[SOURCE_SCHED] = 50;
+      tx_rate[SOURCE_CREDIT] = 50;
+      tx_rate[SOURCE_SESSION] = 30;
+      wait_cycles(100);
+      tx_drain();
+    end
+    $display("[%0d] %0d session entries sent, %0d entries to closed peers dropped, %0d without a plane",
+             cycle, tx_sent[SOURCE_SESSION], tx_closed_seen, tx_dropped_seen);
+    if (tx_sent[SOURCE_SESSION] == 0 || tx_closed_seen == 0) fail("no session entry sent or none dropped");
+  endtask
+
   initial begin
     int unsigned seed;
     seed = ats_common_tb_pkg::plusarg_seed(1);
@@ -484,6 +637,16 @@ module ats_fi_entry_tb #(
     tx_serial = 0;
     tx_sent[0] = 0;
     tx_sent[1] = 0;
+    tx_sent[2] = 0;
+    tx_rate[2] = 0;
+    tx_closed_seen = 0;
+    session_open = '1;
+    rx_session_mode = 1'b0;
+    rx_filtered = 0;
+    rx_session_drops = 0;
+    rx_others_expected = 0;
+    rx_others_seen = 0;
+    rx_sessions_seen = 0;
     tx_dropped_seen = 0;
     tx_no_plane_events = 0;
     for (int p = 0; p < NUM_PLANES; p++) begin
@@ -497,8 +660,17 @@ module ats_fi_entry_tb #(
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(2);
-    test_rx();
-    test_tx();
+    if ($test$plusargs("test=session")) begin
+      test_session();
+    end else begin
+      test_rx();
+      test_tx();
+      run_reset();
+    end
+    finish_test();
+  end
+
+  task automatic run_reset();
 
     // Reset in mid-traffic, then run again
     $display("[%0d] reset in mid-traffic", cycle);
@@ -518,10 +690,10 @@ module ats_fi_entry_tb #(
       rx_expect_sched[p].delete();
       rx_expect_credit[p].delete();
     end
-    tx_expect[0].delete();
-    tx_expect[1].delete();
-    tx_routable[0].delete();
-    tx_routable[1].delete();
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      tx_expect[s].delete();
+      tx_routable[s].delete();
+    end
     tx_no_plane_events = 0;
     tx_dropped_seen = 0;
     rst_n = 1'b1;
@@ -534,13 +706,15 @@ module ats_fi_entry_tb #(
       end
     end
     tx_drain();
+  endtask
 
+  task automatic finish_test();
     if (errors != 0) begin
       $display("%0d errors", errors);
       $fatal(1, "TEST FAILED");
     end
     $display("TEST PASSED");
     $finish;
-  end
+  endtask
 
 endmodule

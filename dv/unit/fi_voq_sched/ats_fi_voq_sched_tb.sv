@@ -75,6 +75,9 @@ module ats_fi_voq_sched_tb
   ctrl_entry_t                      sched_hub_entry;
   logic                             hub_sched_entry_ready;
   logic                             sched_grant_dropped;
+  logic                             flush_valid;
+  logic          [ FI_ID_WIDTH-1:0] flush_dest;
+  logic                             flush_ready;
 
   ats_fi_voq_sched #(
       .NUM_FI    (NUM_FI),
@@ -108,6 +111,9 @@ module ats_fi_voq_sched_tb
       .sched_hub_entry_valid    (sched_hub_entry_valid),
       .sched_hub_entry          (sched_hub_entry),
       .hub_sched_entry_ready    (hub_sched_entry_ready),
+      .session_sched_flush_valid(flush_valid),
+      .session_sched_flush_dest (flush_dest),
+      .sched_session_flush_ready(flush_ready),
       .sched_grant_dropped      (sched_grant_dropped)
   );
 
@@ -386,6 +392,13 @@ module ats_fi_voq_sched_tb
   // the request. Runs with short grant lifetimes skip this check and rely on
   // the credit and end-of-run checks.
   bit     check_boundaries;
+  // A destination whose session is being flushed: the hub passes no entry
+  // either way until its quiet time is over
+  bit     flushing              [NUM_FI];
+  // After a flush the steps requested and not sent are requested again at
+  // once, so the first request of the new session may pass the window by the
+  // credit the flow held when it was flushed
+  longint window_slack          [NUM_UNICAST];
 
   // The full-load hub takes entries in three bursts of four per frame
   always @(posedge clk) begin
@@ -403,12 +416,14 @@ module ats_fi_voq_sched_tb
       for (int k = 0; k < NUM_UNICAST && !sent; k++) begin
         int v;
         v = (grant_scan + k) % NUM_UNICAST;
-        if (grant_enable[v] && dst_req[v] > dst_grant[v] && cycle >= grant_next[v]) begin
+        if (grant_enable[v] && !flushing[v/NUM_CLASSES] && dst_req[v] > dst_grant[v] &&
+            cycle >= grant_next[v]) begin
           longint target;
           target = (rng.chance(grant_to_end_percent) && dst_end[v] > dst_grant[v]) ? dst_end[v] :
               dst_req[v];
           send_grant(v, target, NODE_ID);
           dst_grant[v] = target;
+          if (target == dst_req[v]) window_slack[v] = 0;
           grant_next[v] = cycle + int'(rng.range(grant_delay_min, grant_delay_max));
           grant_scan = (v + 1) % NUM_UNICAST;
           sent = 1'b1;
@@ -417,7 +432,7 @@ module ats_fi_voq_sched_tb
       if (!sent && rng.chance(grant_refresh_percent)) begin
         int v;
         v = int'(rng.range(0, NUM_UNICAST - 1));
-        send_grant(v, dst_grant[v], NODE_ID);
+        if (!flushing[v/NUM_CLASSES]) send_grant(v, dst_grant[v], NODE_ID);
       end else if (!sent && rng.chance(grant_foreign_percent)) begin
         int v;
         v = int'(rng.range(0, NUM_UNICAST - 1));
@@ -468,7 +483,8 @@ module ats_fi_voq_sched_tb
 
   // Entries from the scheduler
   always @(posedge clk) begin
-    if (rst_n && sched_hub_entry_valid && hub_sched_entry_ready) begin
+    if (rst_n && sched_hub_entry_valid && hub_sched_entry_ready &&
+        !flushing[sched_hub_entry.body[ENTRY_BODY_WIDTH-1-:FI_ID_WIDTH]]) begin
       addr_entry_t body;
       int v;
       body = addr_entry_t'(sched_hub_entry.body);
@@ -493,7 +509,7 @@ module ats_fi_voq_sched_tb
             end
             // Past the window only as one step requested with nothing
             // outstanding; the model's grant is never behind the scheduler's
-            if (total - dst_grant[v] > longint'(cfg.request_window) &&
+            if (total - dst_grant[v] > longint'(cfg.request_window) + window_slack[v] &&
                 !(dst_req[v] == dst_grant[v] && total - dst_req[v] <= longint'(max_single_step(
                     v
                 )))) begin
@@ -1137,6 +1153,70 @@ module ats_fi_voq_sched_tb
     drain(30000, "after reset");
   endtask
 
+  // Flush the session of one destination in mid-traffic. The next session
+  // starts every count and sequence number at zero and must send each cell not
+  // yet sent exactly once.
+  int flushes_done;
+  int flush_quiet;
+
+  task automatic flush_destination(int dest);
+    int waited;
+    flushing[dest] = 1'b1;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    flush_valid = 1'b1;
+    flush_dest  = FI_ID_WIDTH'(dest);
+    waited = 0;
+    @(posedge clk);
+    while (!flush_ready) begin
+      waited++;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    flush_valid = 1'b0;
+    if (waited > 30) fail($sformatf("flush of %0d waited %0d cycles", dest, waited));
+    repeat (flush_quiet) @(posedge clk);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int v;
+      v = dest * NUM_CLASSES + c;
+      if (desc_count[v] != issued[v] || dequeued[v].size() != 0)
+        fail($sformatf("VOQ %0d still issuing at the end of the quiet time", v));
+      window_slack[v] = dst_grant[v] - issued[v] - dst_ret[v];
+      enqueued[v] -= issued[v];
+      issued[v] = 0;
+      desc_count[v] = 0;
+      expect_seq[v] = 0;
+      dst_req[v] = 0;
+      dst_end[v] = 0;
+      dst_grant[v] = 0;
+      dst_ret[v] = 0;
+      dst_returned[v] = 1'b1;
+      grant_next[v] = cycle;
+    end
+    flushing[dest] = 1'b0;
+    flushes_done++;
+  endtask
+
+  task automatic test_flush();
+    // Cells left over from a flushed session are requested again from zero,
+    // so request totals no longer fall on the segment ends counted from the
+    // start of the test
+    check_boundaries = 1'b0;
+    flush_quiet = 200;
+    for (int round = 0; round < 10; round++) begin
+      int dest;
+      for (int k = 0; k < 30; k++) add_segments(int'(rng.range(0, NUM_UNICAST - 1)), 1, 1, 12);
+      repeat (int'(rng.range(30, 400))) @(posedge clk);
+      dest = int'(rng.range(0, NUM_FI - 1));
+      $display("  [%0d] flush destination %0d with %0d cells issued", cycle, dest, total_issued());
+      flush_destination(dest);
+      // Two flushes back to back
+      if (round == 5) flush_destination((dest + 1) % NUM_FI);
+    end
+    drain(40000, "flushes in mid-traffic");
+    $display("  %0d flushes", flushes_done);
+  endtask
+
   function automatic longint total_issued();
     longint sum;
     sum = 0;
@@ -1168,6 +1248,12 @@ module ats_fi_voq_sched_tb
     request_changes = 0;
     hub_sched_entry_valid = 1'b0;
     spray_sched_discard_valid = 1'b0;
+    flush_valid = 1'b0;
+    flush_dest = '0;
+    flushes_done = 0;
+    flush_quiet = 200;
+    for (int f = 0; f < NUM_FI; f++) flushing[f] = 1'b0;
+    for (int v = 0; v < NUM_UNICAST; v++) window_slack[v] = 0;
     bm_sched_seg_valid = 1'b0;
     next_ptr = 0;
     set_defaults();
@@ -1205,6 +1291,7 @@ module ats_fi_voq_sched_tb
       "discard": test_discard();
       "mcast": test_mcast();
       "reset": test_reset();
+      "flush": test_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (50) @(posedge clk);

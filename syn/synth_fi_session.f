@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+rtl/fi/ats_fi_session.sv
