@@ -28,7 +28,7 @@ module ats_fi_entry_rx_chk
   logic [FI_ID_WIDTH-1:0] credit_source;
 
   always_ff @(posedge clk) open_q <= MAX_FI'(session_open);
-  assign sched_source = hub_sched_entry.body[SRC_FI_LSB+:FI_ID_WIDTH];
+  assign sched_source  = hub_sched_entry.body[SRC_FI_LSB+:FI_ID_WIDTH];
   assign credit_source = hub_credit_entry.body[SRC_FI_LSB+:FI_ID_WIDTH];
 
   // Entries pass only from a peer whose session was UP when they were filtered,

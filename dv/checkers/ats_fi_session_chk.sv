@@ -5,20 +5,20 @@ module ats_fi_session_chk
 #(
     parameter int NUM_FI = 64
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input session_state_e [NUM_FI-1:0]            state,
-    input logic           [NUM_FI-1:0]            session_open,
-    input logic           [NUM_FI-1:0]            flush_pending,
-    input logic                                   link_hold,
-    input logic                                   session_hub_entry_valid,
-    input ctrl_entry_t                            session_hub_entry,
-    input logic                                   session_credit_flush_valid,
-    input logic           [   FI_ID_WIDTH-1:0]    session_credit_flush_source,
-    input logic                                   session_egress_flush_valid,
-    input logic           [   FI_ID_WIDTH-1:0]    session_egress_flush_source,
-    input logic                                   session_sched_flush_valid,
-    input logic           [   FI_ID_WIDTH-1:0]    session_sched_flush_dest
+    input logic                             clk,
+    input logic                             rst_n,
+    input session_state_e [     NUM_FI-1:0] state,
+    input logic           [     NUM_FI-1:0] session_open,
+    input logic           [     NUM_FI-1:0] flush_pending,
+    input logic                             link_hold,
+    input logic                             session_hub_entry_valid,
+    input ctrl_entry_t                      session_hub_entry,
+    input logic                             session_credit_flush_valid,
+    input logic           [FI_ID_WIDTH-1:0] session_credit_flush_source,
+    input logic                             session_egress_flush_valid,
+    input logic           [FI_ID_WIDTH-1:0] session_egress_flush_source,
+    input logic                             session_sched_flush_valid,
+    input logic           [FI_ID_WIDTH-1:0] session_sched_flush_dest
 );
 
   logic [MAX_FI-1:0] open_padded;
@@ -30,15 +30,17 @@ module ats_fi_session_chk
   // A session comes UP only from SYNC, and leaves UP only for QUIET
   for (genvar peer = 0; peer < NUM_FI; peer++) begin : g_peer
     a_up_from_sync :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        state[peer] == SESSION_UP && $past(state[peer]) != SESSION_UP |->
-        $past(state[peer]) == SESSION_SYNC)
+    assert property (@(posedge clk) disable iff (!rst_n) state[peer] == SESSION_UP && $past(
+        state[peer]
+    ) != SESSION_UP |-> $past(
+        state[peer]
+    ) == SESSION_SYNC)
     else $error("fi_session: peer %0d UP without SYNC", peer);
 
     a_down_to_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        state[peer] != SESSION_UP && $past(state[peer]) == SESSION_UP |->
-        state[peer] == SESSION_QUIET && flush_pending[peer])
+    assert property (@(posedge clk) disable iff (!rst_n) state[peer] != SESSION_UP && $past(
+        state[peer]
+    ) == SESSION_UP |-> state[peer] == SESSION_QUIET && flush_pending[peer])
     else $error("fi_session: peer %0d left UP without a flush", peer);
 
     a_quiet_while_flushing :
@@ -79,8 +81,9 @@ module ats_fi_session_chk
 
   // Session entries are STATUS entries for class 0 with SYNC, to a peer not QUIET
   a_entry_form :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      session_hub_entry_valid |-> session_entry(session_hub_entry))
+  assert property (@(posedge clk) disable iff (!rst_n) session_hub_entry_valid |-> session_entry(
+      session_hub_entry
+  ))
   else $error("fi_session: malformed session entry");
 
   // The hold-down ends once and never returns before a reset
@@ -89,9 +92,16 @@ module ats_fi_session_chk
   else $error("fi_session: link hold raised again");
 
   a_open_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({session_open, link_hold, session_hub_entry_valid, session_credit_flush_valid,
-                   session_egress_flush_valid, session_sched_flush_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        session_open,
+        link_hold,
+        session_hub_entry_valid,
+        session_credit_flush_valid,
+        session_egress_flush_valid,
+        session_sched_flush_valid
+      }
+  ))
   else $error("fi_session: unknown control output");
 
 endmodule

@@ -7,25 +7,25 @@ module ats_fi_entry_rx
     parameter int NUM_PLANES = 8,
     parameter int FIFO_DEPTH = 4
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic        [        FI_ID_WIDTH-1:0] node_id,
-    input  logic        [         NUM_PLANES-1:0] rx_entry_valid,
-    input  ctrl_entry_t [         NUM_PLANES-1:0] rx_entry,
-    output logic                                  hub_sched_entry_valid,
-    output ctrl_entry_t                           hub_sched_entry,
-    output logic                                  hub_credit_entry_valid,
-    output ctrl_entry_t                           hub_credit_entry,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic        [FI_ID_WIDTH-1:0]                  node_id,
+    input  logic        [ NUM_PLANES-1:0]                  rx_entry_valid,
+    input  ctrl_entry_t [ NUM_PLANES-1:0]                  rx_entry,
+    output logic                                           hub_sched_entry_valid,
+    output ctrl_entry_t                                    hub_sched_entry,
+    output logic                                           hub_credit_entry_valid,
+    output ctrl_entry_t                                    hub_credit_entry,
     // sessions
-    input  logic        [             NUM_FI-1:0] session_open,
-    output logic                                  hub_session_entry_valid,
-    output logic        [        FI_ID_WIDTH-1:0] hub_session_entry_source,
-    output logic                                  hub_session_entry_ack,
-    output logic        [                    1:0] hub_session_other_valid,
-    output logic        [1:0][    FI_ID_WIDTH-1:0] hub_session_other_source,
-    output logic        [                    1:0] event_session_drop,
-    output logic        [         NUM_PLANES-1:0] event_foreign,
-    output logic        [         NUM_PLANES-1:0] event_overflow
+    input  logic        [     NUM_FI-1:0]                  session_open,
+    output logic                                           hub_session_entry_valid,
+    output logic        [FI_ID_WIDTH-1:0]                  hub_session_entry_source,
+    output logic                                           hub_session_entry_ack,
+    output logic        [            1:0]                  hub_session_other_valid,
+    output logic        [            1:0][FI_ID_WIDTH-1:0] hub_session_other_source,
+    output logic        [            1:0]                  event_session_drop,
+    output logic        [ NUM_PLANES-1:0]                  event_foreign,
+    output logic        [ NUM_PLANES-1:0]                  event_overflow
 );
 
   localparam int unsigned INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
@@ -184,12 +184,13 @@ module ats_fi_entry_rx
       other_valid_q   <= '0;
       session_drop_q  <= '0;
     end else begin
-      sched_out_q     <= sched_pass;
-      credit_out_q    <= credit_pass;
+      sched_out_q <= sched_pass;
+      credit_out_q <= credit_pass;
       session_valid_q <= credit_valid_q && credit_session;
-      other_valid_q   <= {sched_valid_q && !sched_flagged, credit_valid_q && !credit_flagged};
-      session_drop_q  <= {sched_valid_q && !sched_pass,
-                          credit_valid_q && !credit_session && !credit_pass};
+      other_valid_q <= {sched_valid_q && !sched_flagged, credit_valid_q && !credit_flagged};
+      session_drop_q <= {
+        sched_valid_q && !sched_pass, credit_valid_q && !credit_session && !credit_pass
+      };
     end
   end
 

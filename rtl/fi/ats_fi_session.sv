@@ -7,45 +7,45 @@ module ats_fi_session
     parameter int NUM_PLANES = 8,
     parameter int HOLD_CYCLES = 2 * QUIET_TIME_RESET
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic        [           FI_ID_WIDTH-1:0] node_id,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic        [FI_ID_WIDTH-1:0]                  node_id,
     // The tick is a sixteenth of the quiet time
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [           TIMER_WIDTH-1:0] quiet_time,
+    input  logic        [TIMER_WIDTH-1:0]                  quiet_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [           TIMER_WIDTH-1:0] refresh_interval,
+    input  logic        [TIMER_WIDTH-1:0]                  refresh_interval,
     // plane links
-    input  link_state_e [            NUM_PLANES-1:0] link_state,
-    input  logic        [NUM_PLANES-1:0][MAX_FI-1:0] link_reachable,
-    output logic                                     link_hold,
+    input  link_state_e [ NUM_PLANES-1:0]                  link_state,
+    input  logic        [ NUM_PLANES-1:0][     MAX_FI-1:0] link_reachable,
+    output logic                                           link_hold,
     // entries taken by the hub
-    input  logic                                     hub_session_entry_valid,
-    input  logic        [           FI_ID_WIDTH-1:0] hub_session_entry_source,
-    input  logic                                     hub_session_entry_ack,
-    input  logic        [                       1:0] hub_session_other_valid,
-    input  logic        [1:0][       FI_ID_WIDTH-1:0] hub_session_other_source,
+    input  logic                                           hub_session_entry_valid,
+    input  logic        [FI_ID_WIDTH-1:0]                  hub_session_entry_source,
+    input  logic                                           hub_session_entry_ack,
+    input  logic        [            1:0]                  hub_session_other_valid,
+    input  logic        [            1:0][FI_ID_WIDTH-1:0] hub_session_other_source,
     // session entries to send
-    output logic                                     session_hub_entry_valid,
-    output ctrl_entry_t                              session_hub_entry,
-    input  logic                                     hub_session_entry_ready,
+    output logic                                           session_hub_entry_valid,
+    output ctrl_entry_t                                    session_hub_entry,
+    input  logic                                           hub_session_entry_ready,
     // peers whose session is UP
-    output logic        [                NUM_FI-1:0] session_open,
+    output logic        [     NUM_FI-1:0]                  session_open,
     // flushes
-    output logic                                     session_credit_flush_valid,
-    output logic        [           FI_ID_WIDTH-1:0] session_credit_flush_source,
-    input  logic                                     credit_session_flush_ready,
-    output logic                                     session_sched_flush_valid,
-    output logic        [           FI_ID_WIDTH-1:0] session_sched_flush_dest,
-    input  logic                                     sched_session_flush_ready,
-    output logic                                     session_egress_flush_valid,
-    output logic        [           FI_ID_WIDTH-1:0] session_egress_flush_source,
-    input  logic                                     egress_session_flush_ready,
+    output logic                                           session_credit_flush_valid,
+    output logic        [FI_ID_WIDTH-1:0]                  session_credit_flush_source,
+    input  logic                                           credit_session_flush_ready,
+    output logic                                           session_sched_flush_valid,
+    output logic        [FI_ID_WIDTH-1:0]                  session_sched_flush_dest,
+    input  logic                                           sched_session_flush_ready,
+    output logic                                           session_egress_flush_valid,
+    output logic        [FI_ID_WIDTH-1:0]                  session_egress_flush_source,
+    input  logic                                           egress_session_flush_ready,
     // cells arriving on each plane, by source
-    input  logic        [            NUM_PLANES-1:0] cell_arrival_valid,
-    input  logic        [NUM_PLANES-1:0][FI_ID_WIDTH-1:0] cell_arrival_source,
-    output logic                                     quiet_drop,
-    output logic                                     flush_event
+    input  logic        [ NUM_PLANES-1:0]                  cell_arrival_valid,
+    input  logic        [ NUM_PLANES-1:0][FI_ID_WIDTH-1:0] cell_arrival_source,
+    output logic                                           quiet_drop,
+    output logic                                           flush_event
 );
 
   localparam int PEER_WIDTH = $clog2(NUM_FI);
@@ -107,12 +107,12 @@ module ats_fi_session
   // ---------------------------------------------------------------------------
   // Registered inputs
   // ---------------------------------------------------------------------------
-  logic                                   entry_valid_q;
-  logic [FI_ID_WIDTH-1:0]                 entry_source_q;
-  logic                                   entry_ack_q;
-  logic [1:0]                             other_valid_q;
-  logic [1:0][FI_ID_WIDTH-1:0]            other_source_q;
-  logic [NUM_FI-1:0]                      reachable_q;
+  logic                                    entry_valid_q;
+  logic [FI_ID_WIDTH-1:0]                  entry_source_q;
+  logic                                    entry_ack_q;
+  logic [            1:0]                  other_valid_q;
+  logic [            1:0][FI_ID_WIDTH-1:0] other_source_q;
+  logic [     NUM_FI-1:0]                  reachable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,12 +310,12 @@ module ats_fi_session
   // ---------------------------------------------------------------------------
   // Session entries, one peer per cycle in turn
   // ---------------------------------------------------------------------------
-  logic [PEER_WIDTH-1:0] send_scan_q;
-  logic                  send_valid_q;
-  ctrl_entry_t           send_entry_q;
-  logic                  send_load;
-  addr_entry_t           send_body;
-  entry_flags_t          send_flags;
+  logic         [PEER_WIDTH-1:0] send_scan_q;
+  logic                          send_valid_q;
+  ctrl_entry_t                   send_entry_q;
+  logic                          send_load;
+  addr_entry_t                   send_body;
+  entry_flags_t                  send_flags;
 
   assign send_load = (!send_valid_q || hub_session_entry_ready) && due_q[send_scan_q] &&
       state_q[send_scan_q] != SESSION_QUIET;
@@ -326,9 +326,9 @@ module ats_fi_session
   end
 
   always_comb begin
-    send_flags      = '0;
-    send_flags.sync = 1'b1;
-    send_flags.ack  = state_q[send_scan_q] == SESSION_UP || got_sync_q[send_scan_q];
+    send_flags              = '0;
+    send_flags.sync         = 1'b1;
+    send_flags.ack          = state_q[send_scan_q] == SESSION_UP || got_sync_q[send_scan_q];
     send_body               = '0;
     send_body.dst_fi        = FI_ID_WIDTH'(send_scan_q);
     send_body.src_fi        = node_id;

@@ -401,9 +401,18 @@ module ats_fi_voq_sched_engine
     return (distance != '0) && !distance[CNT-1];
   endfunction
 
-  // Credit used so far, G less the balance, for a flush
-  logic [CNT-1:0] consumed;
-  assign consumed = state2_q.grant_total - balance_read + CNT'(balance_pending);
+  // Step ends and R less the credit used so far (G less the balance), which a
+  // flush keeps as the new session's requests. They share the sum that finds
+  // the used steps, so the decide stage needs no adder for them.
+  logic [STEP_SLOTS-1:0][CNT-1:0] end_unused;
+  logic [       CNT-1:0]          req_unused;
+
+  always_comb begin
+    for (int i = 0; i < STEP_SLOTS; i++) begin
+      end_unused[i] = gap2_q[i] + balance_read - CNT'(balance_pending);
+    end
+    req_unused = state2_q.req_total - state2_q.grant_total + balance_read - CNT'(balance_pending);
+  end
 
   // Count the used steps here, to keep the pop shift in the next stage short
   logic [SLOT_WIDTH-1:0] done_count;
@@ -418,7 +427,7 @@ module ats_fi_voq_sched_engine
     for (int i = 0; i < STEP_SLOTS; i++) begin
       logic present;
       present        = (SLOT_WIDTH'(i) < state2_q.end_count);
-      end_done[i]    = present && !ahead_of_zero(gap2_q[i] + balance_read - CNT'(balance_pending));
+      end_done[i]    = present && !ahead_of_zero(end_unused[i]);
       end_above[i]   = present && count_ahead(state2_q.ends[i], grant_new);
       end_back[i]    = state2_q.grant_total - state2_q.ends[i];
       end_fits[i]    = present && (end_back[i] <= request_window);
@@ -447,7 +456,8 @@ module ats_fi_voq_sched_engine
   logic                                head_valid3_q;
   logic   [          CNT-1:0]          outstanding3_q;
   logic                                used3_q;
-  logic   [          CNT-1:0]          consumed3_q;
+  logic   [   STEP_SLOTS-1:0][CNT-1:0] end_unused3_q;
+  logic   [          CNT-1:0]          req_unused3_q;
 
   always_ff @(posedge clk) begin
     if (op2_q.valid) begin
@@ -471,7 +481,8 @@ module ats_fi_voq_sched_engine
       head_valid3_q  <= head_valid[op2_q.voq[CLASS_WIDTH-1:0]];
       outstanding3_q <= outstanding2_q;
       used3_q        <= used[op2_q.voq[UNICAST_WIDTH-1:0]];
-      consumed3_q    <= consumed;
+      end_unused3_q  <= end_unused;
+      req_unused3_q  <= req_unused;
     end
   end
 
@@ -488,6 +499,7 @@ module ats_fi_voq_sched_engine
   logic         [STEP_SLOTS-1:0][CNT-1:0] back_left;
   logic         [STEP_SLOTS-1:0][CNT-1:0] front_left;
   logic         [STEP_SLOTS-1:0][CNT-1:0] ret_left;
+  logic         [STEP_SLOTS-1:0][CNT-1:0] unused_left;
   logic         [       CNT-1:0]          front_returned;
   logic         [       CNT-1:0]          ret_returned;
   logic                                   do_return;
@@ -517,15 +529,17 @@ module ats_fi_voq_sched_engine
     back_left = '0;
     front_left = '0;
     ret_left = '0;
+    unused_left = '0;
     for (int i = 0; i < STEP_SLOTS; i++) begin
       for (int j = 0; j < STEP_SLOTS; j++) begin
         if (SLOT_WIDTH'(j) == SLOT_WIDTH'(i) + pops) begin
-          ends_left[i]  = state3_q.ends[j];
+          ends_left[i] = state3_q.ends[j];
           above_left[i] = end_above3_q[j];
-          fits_left[i]  = end_fits3_q[j];
-          back_left[i]  = end_back3_q[j];
+          fits_left[i] = end_fits3_q[j];
+          back_left[i] = end_back3_q[j];
           front_left[i] = front_after3_q[j];
-          ret_left[i]   = ret_after3_q[j];
+          ret_left[i] = ret_after3_q[j];
+          unused_left[i] = end_unused3_q[j];
         end
       end
     end
@@ -608,12 +622,12 @@ module ats_fi_voq_sched_engine
   // and the grant and returned totals are cleared
   always_comb begin
     flushed             = state3_q;
-    flushed.req_total   = state3_q.req_total - consumed3_q;
+    flushed.req_total   = req_unused3_q;
     flushed.grant_total = '0;
     flushed.ret_total   = '0;
     flushed.end_count   = kept;
     for (int i = 0; i < STEP_SLOTS; i++) begin
-      flushed.ends[i] = (SLOT_WIDTH'(i) < kept) ? ends_left[i] - consumed3_q : '0;
+      flushed.ends[i] = (SLOT_WIDTH'(i) < kept) ? unused_left[i] : '0;
     end
     flushed_seg_end = (kept != '0) ? flushed.ends[0] : flushed.req_total;
   end
@@ -753,7 +767,9 @@ module ats_fi_voq_sched_engine
     if (!rst_n) begin
       return_valid_q <= '0;
     end else begin
-      return_valid_q <= {return_valid_q[3:0], op0.valid && (op0.kind == OP_RETURN || op0.kind == OP_FLUSH)};
+      return_valid_q <= {
+        return_valid_q[3:0], op0.valid && (op0.kind == OP_RETURN || op0.kind == OP_FLUSH)
+      };
     end
   end
 

@@ -94,48 +94,48 @@ module ats_fi_entry_tb #(
       .NUM_FI    (NUM_FI),
       .NUM_PLANES(NUM_PLANES)
   ) u_rx (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .node_id               (FI_ID_WIDTH'(NODE)),
-      .rx_entry_valid        (rx_entry_valid),
-      .rx_entry              (rx_entry),
-      .hub_sched_entry_valid (hub_sched_entry_valid),
-      .hub_sched_entry       (hub_sched_entry),
-      .hub_credit_entry_valid(hub_credit_entry_valid),
-      .hub_credit_entry      (hub_credit_entry),
-      .session_open          (session_open),
-      .hub_session_entry_valid(session_in_valid),
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .node_id                 (FI_ID_WIDTH'(NODE)),
+      .rx_entry_valid          (rx_entry_valid),
+      .rx_entry                (rx_entry),
+      .hub_sched_entry_valid   (hub_sched_entry_valid),
+      .hub_sched_entry         (hub_sched_entry),
+      .hub_credit_entry_valid  (hub_credit_entry_valid),
+      .hub_credit_entry        (hub_credit_entry),
+      .session_open            (session_open),
+      .hub_session_entry_valid (session_in_valid),
       .hub_session_entry_source(session_in_source),
-      .hub_session_entry_ack (session_in_ack),
-      .hub_session_other_valid(other_valid),
+      .hub_session_entry_ack   (session_in_ack),
+      .hub_session_other_valid (other_valid),
       .hub_session_other_source(other_source),
-      .event_session_drop    (event_session_drop),
-      .event_foreign         (event_foreign),
-      .event_overflow        (event_overflow)
+      .event_session_drop      (event_session_drop),
+      .event_foreign           (event_foreign),
+      .event_overflow          (event_overflow)
   );
 
   ats_fi_entry_tx #(
       .NUM_FI    (NUM_FI),
       .NUM_PLANES(NUM_PLANES)
   ) u_tx (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .sched_hub_entry_valid (sched_hub_entry_valid),
-      .sched_hub_entry       (sched_hub_entry),
-      .hub_sched_entry_ready (hub_sched_entry_ready),
-      .credit_hub_entry_valid(credit_hub_entry_valid),
-      .credit_hub_entry      (credit_hub_entry),
-      .hub_credit_entry_ready(hub_credit_entry_ready),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_hub_entry_valid  (sched_hub_entry_valid),
+      .sched_hub_entry        (sched_hub_entry),
+      .hub_sched_entry_ready  (hub_sched_entry_ready),
+      .credit_hub_entry_valid (credit_hub_entry_valid),
+      .credit_hub_entry       (credit_hub_entry),
+      .hub_credit_entry_ready (hub_credit_entry_ready),
       .session_hub_entry_valid(session_hub_entry_valid),
-      .session_hub_entry     (session_hub_entry),
+      .session_hub_entry      (session_hub_entry),
       .hub_session_entry_ready(hub_session_entry_ready),
-      .session_open          (session_open),
-      .link_state            (link_state),
-      .link_reachable        (link_reachable),
-      .tx_entry_ready        (tx_entry_ready),
-      .tx_entry_valid        (tx_entry_valid),
-      .tx_entry              (tx_entry),
-      .event_no_plane        (event_no_plane)
+      .session_open           (session_open),
+      .link_state             (link_state),
+      .link_reachable         (link_reachable),
+      .tx_entry_ready         (tx_entry_ready),
+      .tx_entry_valid         (tx_entry_valid),
+      .tx_entry               (tx_entry),
+      .event_no_plane         (event_no_plane)
   );
 
   function automatic ctrl_entry_t make_entry(entry_type_e kind, int dst, int tag, int serial);
@@ -284,8 +284,8 @@ module ats_fi_entry_tb #(
             int form;
             bit ack;
             form = rng.range(0, 9);
-            ack  = rng.range(0, 1);
-            dst  = NODE;
+            ack = rng.range(0, 1);
+            dst = NODE;
             rx_entry[p] = make_entry(kind, dst, p, rx_serial);
             rx_last_mine[p] = kind inside {ENTRY_GRANT, ENTRY_REQUEST, ENTRY_STATUS, ENTRY_DISCARD}
                 || form < 3;
@@ -346,7 +346,8 @@ module ats_fi_entry_tb #(
   endfunction
 
   task automatic count_unsent(int s);
-    if (tx_routable[s][0] == TX_SEND) fail($sformatf("routable entry %h was dropped", tx_expect[s][0]));
+    if (tx_routable[s][0] == TX_SEND)
+      fail($sformatf("routable entry %h was dropped", tx_expect[s][0]));
     else if (tx_routable[s][0] == TX_CLOSED) tx_closed_seen++;
     else tx_dropped_seen++;
   endtask
@@ -406,8 +407,9 @@ module ats_fi_entry_tb #(
           tx_entry_held[s] =
               make_entry((s == SOURCE_SCHED) ? ENTRY_REQUEST : ENTRY_GRANT, dst, s, tx_serial++);
           if (s == SOURCE_SESSION)
-            tx_entry_held[s] = with_flags(make_entry(ENTRY_STATUS, dst, s, tx_serial), 1'b1,
-                                          tx_serial[0]);
+            tx_entry_held[s] = with_flags(
+              make_entry(ENTRY_STATUS, dst, s, tx_serial), 1'b1, tx_serial[0]
+            );
           tx_hold[s] = 1'b1;
         end
       end
@@ -415,8 +417,8 @@ module ats_fi_entry_tb #(
       session_hub_entry = tx_entry_held[SOURCE_SESSION];
       if (tx_hold[SOURCE_SESSION] && hub_session_entry_ready) begin
         tx_expect[SOURCE_SESSION].push_back(tx_entry_held[SOURCE_SESSION]);
-        tx_routable[SOURCE_SESSION].push_back(routable(entry_dst(tx_entry_held[SOURCE_SESSION]),
-                                                       SOURCE_SESSION));
+        tx_routable[SOURCE_SESSION].push_back(
+            routable(entry_dst(tx_entry_held[SOURCE_SESSION]), SOURCE_SESSION));
         tx_hold[SOURCE_SESSION] = 1'b0;
       end
       sched_hub_entry_valid = tx_hold[SOURCE_SCHED];
@@ -425,14 +427,14 @@ module ats_fi_entry_tb #(
       credit_hub_entry = tx_entry_held[SOURCE_CREDIT];
       if (tx_hold[SOURCE_SCHED] && hub_sched_entry_ready) begin
         tx_expect[SOURCE_SCHED].push_back(tx_entry_held[SOURCE_SCHED]);
-        tx_routable[SOURCE_SCHED].push_back(routable(entry_dst(tx_entry_held[SOURCE_SCHED]),
-                                                     SOURCE_SCHED));
+        tx_routable[SOURCE_SCHED].push_back(routable(
+                                            entry_dst(tx_entry_held[SOURCE_SCHED]), SOURCE_SCHED));
         tx_hold[SOURCE_SCHED] = 1'b0;
       end
       if (tx_hold[SOURCE_CREDIT] && hub_credit_entry_ready) begin
         tx_expect[SOURCE_CREDIT].push_back(tx_entry_held[SOURCE_CREDIT]);
-        tx_routable[SOURCE_CREDIT].push_back(routable(entry_dst(tx_entry_held[SOURCE_CREDIT]),
-                                                      SOURCE_CREDIT));
+        tx_routable[SOURCE_CREDIT].push_back(
+            routable(entry_dst(tx_entry_held[SOURCE_CREDIT]), SOURCE_CREDIT));
         tx_hold[SOURCE_CREDIT] = 1'b0;
       end
     end
@@ -596,7 +598,8 @@ module ats_fi_entry_tb #(
     $display("[%0d] %0d session entries, %0d filtered (%0d drop events), %0d notes of %0d", cycle,
              rx_sessions_seen, rx_filtered, rx_session_drops, rx_others_seen, rx_others_expected);
     if (rx_overflow != 0) fail("overflow at the low rate");
-    if (rx_filtered != rx_session_drops) fail("session drop events do not match the filtered entries");
+    if (rx_filtered != rx_session_drops)
+      fail("session drop events do not match the filtered entries");
     if (rx_others_seen != rx_others_expected) fail("notes of other entries do not match");
     if (rx_sessions_seen == 0 || rx_filtered == 0) fail("no session entry or no filtered entry");
     rx_session_mode = 1'b0;
@@ -613,9 +616,11 @@ module ats_fi_entry_tb #(
       wait_cycles(100);
       tx_drain();
     end
-    $display("[%0d] %0d session entries sent, %0d entries to closed peers dropped, %0d without a plane",
-             cycle, tx_sent[SOURCE_SESSION], tx_closed_seen, tx_dropped_seen);
-    if (tx_sent[SOURCE_SESSION] == 0 || tx_closed_seen == 0) fail("no session entry sent or none dropped");
+    $display(
+        "[%0d] %0d session entries sent, %0d entries to closed peers dropped, %0d without a plane",
+        cycle, tx_sent[SOURCE_SESSION], tx_closed_seen, tx_dropped_seen);
+    if (tx_sent[SOURCE_SESSION] == 0 || tx_closed_seen == 0)
+      fail("no session entry sent or none dropped");
   endtask
 
   initial begin

@@ -153,7 +153,7 @@ module ats_fi_session_tb #(
     end else begin
       // Session entries sent
       if (out_valid && out_ready) begin
-        addr_entry_t body;
+        addr_entry_t  body;
         entry_flags_t flags;
         body  = addr_entry_t'(out_entry.body);
         flags = entry_flags_t'(body.flags);
@@ -263,9 +263,9 @@ module ats_fi_session_tb #(
     cell_valid = '0;
     wait_cycles(3);
     for (int peer = 0; peer < NUM_FI; peer++) begin
-      sent_count[peer] = 0;
+      sent_count[peer]   = 0;
       egress_taken[peer] = 0;
-      sched_taken[peer] = 0;
+      sched_taken[peer]  = 0;
       credit_taken[peer] = 0;
     end
     rst_n = 1'b1;
@@ -305,7 +305,8 @@ module ats_fi_session_tb #(
     send_session(0, 1'b1);
     wait_cycles(QUIET - 20);
     for (int peer = 0; peer < NUM_FI; peer++) begin
-      if (sent_count[peer] != 0) fail($sformatf("session entry to %0d within the quiet time", peer));
+      if (sent_count[peer] != 0)
+        fail($sformatf("session entry to %0d within the quiet time", peer));
       if (session_open[peer]) fail("session UP within the quiet time");
     end
     if (!link_hold) fail("link hold released early");
@@ -329,8 +330,8 @@ module ats_fi_session_tb #(
       count = sent_count[3];
       wait_cycles(6 * REFRESH);
       if (sent_count[3] - count < 4 || sent_count[3] - count > 7)
-        fail($sformatf("%0d session entries to peer 3 in %0d cycles", sent_count[3] - count,
-                       6 * REFRESH));
+        fail($sformatf(
+             "%0d session entries to peer 3 in %0d cycles", sent_count[3] - count, 6 * REFRESH));
     end
     handshake(1);
     handshake(3);
@@ -368,8 +369,12 @@ module ats_fi_session_tb #(
     if (session_open[2]) fail("session entry after the settle time did not flush");
     wait_cycles(200);
     if (egress_taken[2] != 1 || sched_taken[2] != 1 || credit_taken[2] != 1)
-      fail($sformatf("flush of peer 2 taken %0d, %0d, %0d times", egress_taken[2],
-                     sched_taken[2], credit_taken[2]));
+      fail($sformatf(
+           "flush of peer 2 taken %0d, %0d, %0d times",
+           egress_taken[2],
+           sched_taken[2],
+           credit_taken[2]
+           ));
     for (int peer = 0; peer < NUM_FI; peer++) begin
       if (peer != 2 && (egress_taken[peer] != 0 || !session_open[peer]))
         fail($sformatf("peer %0d touched by the flush of peer 2", peer));
@@ -422,8 +427,7 @@ module ats_fi_session_tb #(
     wait_cycles(2 * QUIET);
     if (!session_open[3]) fail("peer reachable on plane 0 was reclaimed");
 
-    $display("[%0d] peer 3 out of reach for half the quiet time, back, then out for good",
-             cycle);
+    $display("[%0d] peer 3 out of reach for half the quiet time, back, then out for good", cycle);
     set_reach(3, 1'b0);
     wait_cycles(QUIET / 2);
     set_reach(3, 1'b1);
@@ -433,10 +437,9 @@ module ats_fi_session_tb #(
     wait_open(3, 1'b0, 2 * QUIET, waited);
     if (session_open[3]) fail("unreachable peer never reclaimed");
     else if (cycle - start < QUIET || cycle - start > QUIET + SLACK)
-      fail($sformatf("reclaim after %0d cycles, expected %0d to %0d", cycle - start, QUIET,
-                     QUIET + SLACK));
-    else $display("[%0d] reclaimed %0d cycles after the second outage began", cycle,
-                  cycle - start);
+      fail($sformatf(
+           "reclaim after %0d cycles, expected %0d to %0d", cycle - start, QUIET, QUIET + SLACK));
+    else $display("[%0d] reclaimed %0d cycles after the second outage began", cycle, cycle - start);
 
     $display("[%0d] own links down: every peer reclaimed", cycle);
     set_reach(3, 1'b1);
@@ -449,8 +452,13 @@ module ats_fi_session_tb #(
     wait_cycles(200 + 8 * NUM_FI);
     for (int peer = 0; peer < NUM_FI; peer++) begin
       if (egress_taken[peer] != 1 || sched_taken[peer] != 1 || credit_taken[peer] != 1)
-        fail($sformatf("peer %0d flushed %0d, %0d, %0d times", peer, egress_taken[peer],
-                       sched_taken[peer], credit_taken[peer]));
+        fail($sformatf(
+             "peer %0d flushed %0d, %0d, %0d times",
+             peer,
+             egress_taken[peer],
+             sched_taken[peer],
+             credit_taken[peer]
+             ));
     end
 
     $display("[%0d] unreachable peer in SYNC is not flushed again", cycle);
@@ -473,7 +481,8 @@ module ats_fi_session_tb #(
     @(negedge clk);
     cell_valid = '0;
     wait_cycles(4);
-    if (quiet_drops != 1) fail($sformatf("%0d quiet drop pulses for one cycle of cells", quiet_drops));
+    if (quiet_drops != 1)
+      fail($sformatf("%0d quiet drop pulses for one cycle of cells", quiet_drops));
     for (int peer = 0; peer < NUM_FI; peer++) handshake(peer);
     quiet_drops = 0;
     @(negedge clk);
@@ -494,7 +503,9 @@ module ats_fi_session_tb #(
     for (int round = 0; round < 400; round++) begin
       int peer;
       peer = rng.range(0, NUM_FI - 1);
-      case (rng.range(0, 5))
+      case (rng.range(
+          0, 5
+      ))
         0: send_session(peer, 1'b0);
         1: send_session(peer, 1'b1);
         2: send_other(peer, rng.range(0, 1));
@@ -525,15 +536,20 @@ module ats_fi_session_tb #(
     end
     for (int peer = 0; peer < NUM_FI; peer++) begin
       if (egress_taken[peer] != credit_taken[peer] || egress_taken[peer] != sched_taken[peer])
-        fail($sformatf("peer %0d: flushes %0d, %0d, %0d not paired", peer, egress_taken[peer],
-                       sched_taken[peer], credit_taken[peer]));
+        fail($sformatf(
+             "peer %0d: flushes %0d, %0d, %0d not paired",
+             peer,
+             egress_taken[peer],
+             sched_taken[peer],
+             credit_taken[peer]
+             ));
     end
   endtask
 
   initial begin
     int unsigned seed;
     seed = ats_common_tb_pkg::plusarg_seed(1);
-    rng = new(seed);
+    rng  = new(seed);
     if (!$value$plusargs("test=%s", test_name)) test_name = "handshake";
     ready_percent = 100;
     flush_ready_percent = 50;
