@@ -157,6 +157,18 @@ the next STATUS reports 0, and marks the REQUEST and STATUS entries as
 changed. The hub drops them until the session is UP again, and the refresh
 sends them after that.
 
+Timing
+------
+
+``make synth`` with ``syn/synth_fi_session.f`` at ``NUM_FI=64 NUM_PLANES=8``
+gives 7,315 cells, 1,194 of them registers, 1,003.9 um2 and a worst slack of
+864.2 ps, from the registered session entry through the peer compare to a
+timer. The hub's new stage and input leave ``ats_fi_entry_rx`` at 543.9 ps and
+``ats_fi_entry_tx`` at 145.5 ps (route register, through the open bit of the
+destination and the plane choice, to the route register), and the flush
+operation leaves ``ats_fi_voq_sched`` at ``NUM_FI=64 VOQ_CELLS=1024`` at
+150.1 ps, all at ``NUM_FI=64``.
+
 Verification
 ------------
 

@@ -645,7 +645,7 @@ package ats_pkg;
 
   // ---- fi_session ----
   // Reset value of QUIET_TIME; the plane links stay DOWN for twice this after a reset
-  localparam int unsigned QUIET_TIME_RESET = 8192;
+  localparam int unsigned QUIET_TIME_RESET_VALUE = 8192;
 
   typedef enum logic [1:0] {
     SESSION_QUIET = 2'd0,

@@ -5,7 +5,7 @@ module ats_fi_session
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int HOLD_CYCLES = 2 * QUIET_TIME_RESET
+    parameter int HOLD_CYCLES = 2 * QUIET_TIME_RESET_VALUE
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,

@@ -12,7 +12,7 @@ module ats_fi_session_tb #(
   localparam int NODE = 1;
   localparam int QUIET = 320;
   localparam int REFRESH = 64;
-  localparam int HOLD = 2 * QUIET_TIME_RESET;
+  localparam int HOLD = 2 * QUIET_TIME_RESET_VALUE;
   // A timer of n ticks ends between its length and n ticks of QUIET / 16 + 1
   // cycles, and the registered inputs and outputs add a few cycles
   localparam int TICK = QUIET / 16 + 1;
