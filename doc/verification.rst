@@ -253,8 +253,10 @@ repeated with assertion failures counted but not stopping the run.
        from the reset chip may be lost, no other packet may be.
      - link down and up
      - The PE case passes in both simulators. The FI case is a known issue.
-       After an FI reset, flows between the
-       other FIs stall and a corrupted packet is delivered.
+       With the session built and the egress not yet flushing a source, a
+       run in the four-state simulator (seed 1) delivered nine packets of
+       FI 2 at FI 0 and FI 1 joined across its restart, with wrong ``tuser``
+       and lengths.
    * - ``fabric_sync_allocators``
      - All 16 host ports start together and send the same 16-cell packets to
        the same destination, round after round, so every allocator starts
@@ -396,10 +398,13 @@ repeated with assertion failures counted but not stopping the run.
        (256) and 2,000 cycles for grants to travel, FIs 1 and 2 must each
        deliver 99% of what they offer over 20,000 cycles.
      - credit reclaimed from an unreachable source
-     - Not run in this form. An earlier form, in which FI 3 was to keep its
-       grants unused behind its own class 7 traffic, did not hold the pool
-       (FI 1 kept its full rate before the power-off), so the stimulus was
-       changed.
+     - Passes in the four-state simulator, run by hand at seed 1: FI 1 got
+       none of its offered bytes while FI 3 held the pool, and after the
+       reclaim FIs 1 and 2 delivered 514,395 and 520,232 bytes in cycles
+       33,998 to 53,998 against 365,844 and 365,686 offered (the offered
+       count takes only packets the host has taken, so the ratio is above
+       one). Not run in Verilator since the session was built, so it stays a
+       known issue there.
    * - ``fabric_fi_double_reset``
      - FI 2 is reset in mid-traffic and again 300 cycles after the first
        reset ends. Only packets to or from FI 2 from the first reset to the

@@ -227,4 +227,11 @@ Not built or limited
   at once and the egress neither forgets a flushed source nor drops its cells.
   Until it does, a flushed source can send a credit end that the credit
   scheduler has already released.
-* The fabric tests of the restart have not been run with the session built.
+* Fabric runs in the four-state simulator at seed 1: ``fabric_one_packet``,
+  ``fabric_random_unicast``, ``fabric_reset_mid_traffic``,
+  ``fabric_reset_pe_alone`` and ``fabric_fi_power_off`` pass with the
+  hold-down and the sessions, and ``fabric_reset_fi_alone`` fails until the
+  egress flushes a source. None was run in Verilator, whose fabric build did
+  not finish in the time at hand.
+* A flush writes the state of all eight VOQs of the peer, so a VOQ that never
+  carried traffic joins the refresh after it.
