@@ -393,7 +393,7 @@ repeated with assertion failures counted but not stopping the run.
        transfers per thousand cycles and must get less than half of it. FI 3
        is then powered off (reset held, links silent). After 48 cycles of
        silence, the reclaim time of ``QUIET_TIME`` (8,192), one ``REFRESH``
-       (256) and 2,000 cycles for grants to travel, FIs 1 and 2 must each
+       (4,096) and 2,000 cycles for grants to travel, FIs 1 and 2 must each
        deliver 99% of what they offer over 20,000 cycles.
      - credit reclaimed from an unreachable source
      - Not run in this form. An earlier form, in which FI 3 was to keep its

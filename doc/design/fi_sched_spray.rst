@@ -176,14 +176,18 @@ Entries
 ~~~~~~~
 
 The changed sets are flag sets with a round-robin scanner, one word of 16 per
-cycle. Refresh passes start every ``REFRESH`` / 2 cycles, or when the last
-pass ends if that is later, and take at least every other entry slot once
-started, skipping VOQs never used.
+cycle. The refresh sweep is a counter over destination, entry type and class,
+with the destination in the low bits and offset by the node number plus one,
+and the VOQ of the next step is registered ahead of the choice.
+``ats_fi_refresh_pace`` lets one step fall due per
+``(7 / 8) * REFRESH / (16 * NUM_FI)`` cycles by a phase accumulator and counts
+up to 31 due steps. A step of a VOQ never used is taken without an entry.
 Discard notes are paired in a register when consecutive notes share a flow
 (waiting up to 16 cycles for the second) and queued in a RAM FIFO of
 ``NUM_PLANES * (QUEUE_DEPTH + 16)`` entries, enough for every cell queued or
-given to every plane. The order is discards, a refresh pass in progress
-(alternating with changes), changed requests, changed status.
+given to every plane. The order is discards, a due refresh step (alternating
+with changes, or first while the sweep lags its pace by more than three
+steps), changed requests, changed status.
 
 Spray structure
 ---------------
@@ -422,7 +426,7 @@ stored cell, the rotation of every destination, the plane of every multicast
 segment and the allowance. Both run in Verilator and in the simulator with all
 checkers bound.
 
-.. list-table:: Unit tests (``make test``, 56 runs, all passing)
+.. list-table:: Unit tests (``make test``, 58 runs, all passing but the known issue)
    :header-rows: 1
 
    * - Test
@@ -451,9 +455,14 @@ checkers bound.
      - Longest gap between refreshes 223 cycles against an interval of 400,
        new segments requested within 14 cycles, ahead of the sweep
    * - ``fi_voq_sched_refresh_full``
-     - 64 FIs, 94 % of data slots used, 12 entries taken per frame: longest
-       gap between refreshes 8,589 cycles against 12,288, longest wait of a
-       changed request 3,194 cycles (the larger of the two simulators)
+     - 64 FIs at the reset ``REFRESH`` of 4,096, 94 % of data slots used, the
+       hub taking 64 entries in 99 cycles (four per control beat): longest
+       gap between refreshes 3,588 cycles, longest wait of a changed request
+       104 cycles
+   * - ``fi_voq_sched_refresh_full_three``
+     - As above with 48 entries in 99 cycles (three per control beat): longest
+       gap 3,602 cycles, but a changed request waited 2,758 cycles against the
+       test's bound of ``REFRESH`` / 2. It fails and is a known issue.
    * - ``fi_voq_sched_discard``
      - 40 notes named in 29 entries, 11 of them pairs
    * - ``fi_voq_sched_mcast``
@@ -497,9 +506,10 @@ Not built or limited
   ``REQUEST_WINDOW`` cells at a time.
 * At most eight steps per VOQ may be outstanding, requested or granted but not
   used. A VOQ refused for this alone is woken by each cell it issues.
-* Refresh at 64 FIs needs ``REFRESH`` of 12,288 cycles or more, because every
-  VOQ has two entries and the hub takes about twelve per frame under full
-  data load. The register's reset value is 256.
+* At three addressed entries per control beat, the refresh at the reset
+  ``REFRESH`` takes most of the scheduler's entry slots, and changed entries
+  wait up to 2,758 cycles. The link carries four unless a link-local entry is
+  due.
 * The session restart is not built on the source side: no session state per
   peer, no session entries, no quiet time and no flush of the source's totals,
   sequence numbers and balances.

@@ -40,8 +40,8 @@ specification. This note covers how it is built.
      - Per-plane sorting, two four-entry FIFOs per plane and two round-robin
        merges
    * - ``ats_fi_entry_tx``
-     - Two input FIFOs, the source alternation and one route stage with a
-       round-robin plane choice
+     - Two input FIFOs, the source arbiter (two turns to one) and one route
+       stage with a round-robin plane choice
 
 Transmitter
 -----------
@@ -74,9 +74,10 @@ one cycle while one new entry enters.
 
 ``ats_link_tx_local`` keeps, for each link-local entry, a change flag and its
 age since it was last placed. An entry turns urgent at ``REFRESH - 33 * n``
-cycles. The margin covers ``n`` control slots, and every control slot has one
-free position, so a rotating order among urgent entries sends each one before
-its interval ends. The order (urgent, then changed, each from a rotating
+cycles. The margin covers ``n`` control slots, and every control slot keeps
+one free position while an entry is due, so a rotating order among urgent
+entries sends each one before its interval ends. A control slot with no
+link-local entry due carries four addressed entries. The order (urgent, then changed, each from a rotating
 pointer, or all entries while not UP) is registered, which keeps the
 compaction out of the planner's path. A control beat right after another can
 therefore repeat the first one's link-local entries. Urgent and changed
@@ -174,8 +175,9 @@ entries as foreign. A full FIFO drops the entry and counts it. Two
 picks are registered.
 
 ``ats_fi_entry_tx`` registers the two sources through two-entry FIFOs, so
-their ready signals are flops. The source arbiter alternates when both have
-an entry. The route stage holds one entry, finds the planes that are UP and
+their ready signals are flops. When both have an entry, the source arbiter
+gives the VOQ scheduler two turns and the credit scheduler the third, counted
+by a two-bit run of scheduler turns. The route stage holds one entry, finds the planes that are UP and
 reach its destination, and offers it to the round-robin arbiter over those
 that are also ready. Because a plane is only chosen when its link is ready, a
 valid on ``tx_entry`` is always taken in the same cycle. An entry with no

@@ -227,7 +227,19 @@ must keep the following relations.
        while the reset FI grants its full pool to others.
 
 The last row assumes that REACH entries show a change of a PE link at every
-FI within ``QUIET_TIME``.
+FI within ``QUIET_TIME``, which holds while ``QUIET_TIME`` is greater than
+``REFRESH`` plus ``T``.
+
+The loss timeout and the grant lifetime are set from the refresh interval:
+``LOSS_TIMEOUT`` resets to ``REFRESH`` and ``GRANT_LIFETIME`` to half of it.
+Each ends a credit that nothing else will end, and the entry that tells the
+destination about it (the STATUS entry with ``next_seq`` or ``ret_total``) may
+be lost once and come only with the next refresh. So the credit of a lost cell
+is back in the pool within ``REFRESH`` plus ``LOSS_TIMEOUT`` plus two loss
+sweeps, and that of an unused grant within ``GRANT_LIFETIME`` plus two grant
+sweeps plus ``REFRESH``, both within two refresh intervals and two sweeps at
+the reset values. If you change ``REFRESH``, change the two timeouts with it,
+and keep ``LOSS_TIMEOUT`` above ``T``.
 
 Sessions
 --------

@@ -65,10 +65,11 @@ Control beat contents
 ---------------------
 
 Every control beat starts with the addressed entries it carries, oldest first,
-in positions 0 upward. A control-slot beat carries at most three of them and
-an extra control beat at most four. The positions after them carry the
-link-local entries that are due, in the order given below, and the positions
-left over are empty (type 0).
+in positions 0 upward. A control-slot beat carries at most three of them
+while a link-local entry is due (urgent or changed, below) and at most four
+otherwise, and an extra control beat at most four. The positions after them
+carry the link-local entries that are due, in the order given below, and the
+positions left over are empty (type 0).
 
 .. list-table::
    :header-rows: 1
@@ -94,10 +95,11 @@ control slot. While the link is not UP, every entry of the build goes into
 every control beat.
 
 While a link is UP and transmitting, every control-slot beat has a free
-position. Each link-local entry is therefore sent again at most ``REFRESH``
-cycles after its last send, or at most ``33 * n`` cycles after it (66 in an
-FI, 132 in a PE) when ``REFRESH`` is shorter than that. A change goes out ahead
-of the entries that are only waiting for their refresh. While both ends are
+position while a link-local entry is due. Each link-local entry is therefore
+sent again at most ``REFRESH`` cycles after its last send, or at most
+``33 * n`` cycles after it (66 in an FI, 132 in a PE) when ``REFRESH`` is
+shorter than that. A change goes out ahead of the entries that are only
+waiting for their refresh. While both ends are
 UP, and counted from the cycle after ``tx_local`` or the state changes, the
 changed entry is placed within
 ``33 * (3n - 1)`` cycles (165 in an FI, 363 in a PE), or within the resend
@@ -291,10 +293,34 @@ An FI sends each addressed entry it owns on exactly one plane link, chosen in
 rotation among the links that are UP and whose PE reaches the entry's
 destination FI by its last REACH entries. An entry for which no such link
 exists, or whose destination is at or above ``NUM_FI``, is dropped, since its
-owner sends it again within ``REFRESH`` cycles. Request, status and discard
-entries and grant entries take turns.
+owner sends it again within ``REFRESH`` cycles. While both wait, grant
+entries take every third turn and request, status and discard entries the
+other two, because the VOQ scheduler owns two refreshed entries per flow and
+the credit scheduler one.
 
 An FI takes from its plane links the grant entries addressed to itself for its
 VOQ scheduler and the request, status and discard entries addressed to itself
 for its credit scheduler. Entries addressed to another FI, and link-local or
 unknown types, are dropped.
+
+Refresh budget
+^^^^^^^^^^^^^^
+
+With every data slot carrying a cell, addressed entries travel only in the
+control slots. Each FI then owns 24 refreshed entries per peer FI (a REQUEST
+and a STATUS per VOQ, and a GRANT per flow), 1,536 at 64 FIs. Its eight plane
+links carry four addressed entries in every control beat that has no
+link-local entry due, close to 96 in 99 cycles. The VOQ scheduler gets two
+thirds of them, 64 in 99 cycles, and the credit scheduler one third, 32.
+
+At the reset ``REFRESH`` of 4,096 a pass of either sweep lasts 3,584 cycles.
+In that time the VOQ scheduler's sweep sends 1,024 entries of the 2,317 that
+the hub takes from it, and the credit scheduler's sweep 512 of 1,158. The rest
+is left to changed entries, more than half of the control slots. A sweep that
+lags its pace takes every entry of its share, so it keeps its pace as long as
+``REFRESH`` is at least ``8 / 7 * 33 / 32 * 24 * NUM_FI`` cycles, about 1,810
+at 64 FIs.
+
+Link-local entries use the same interval. Each is due once per interval unless
+it changes, so at the reset value they take a position in about one control
+beat in 60 at an FI and one in 30 at a PE.

@@ -81,8 +81,9 @@ Common registers
    * - 0x030
      - ``REFRESH``
      - RW
-     - 256
-     - [15:0] refresh interval of every owned control entry, in cycles
+     - 4,096
+     - [15:0] refresh interval of every owned control entry, in cycles, 0
+       for 65,536
    * - 0x040 to 0x04C
      - ``LINK_STATE0`` to ``LINK_STATE3``
      - RO
@@ -159,7 +160,8 @@ FI registers
    * - 0x14C
      - ``GRANT_LIFETIME``
      - 2,048
-     - [15:0] cycles a grant may stay unused before it is returned
+     - [15:0] cycles a grant may stay unused before it is returned, reset to
+       ``REFRESH`` / 2
    * - 0x150
      - ``CREDIT_POOL``
      - 352
@@ -179,7 +181,8 @@ FI registers
    * - 0x180
      - ``LOSS_TIMEOUT``
      - 4,096
-     - [15:0] cycles a unicast flow may stay blocked on one number
+     - [15:0] cycles a unicast flow may stay blocked on one number, reset to
+       ``REFRESH``
    * - 0x184
      - ``MCAST_TIMEOUT``
      - 4,096

@@ -94,38 +94,43 @@ reserved payload bits zero.
      - sequence numbers of unicast cells discarded at a dead plane
      - once for each such cell
 
-Discards go first, then changed entries, and refreshes take what is left.
-Refreshes are sent in passes over every VOQ that has issued or requested since
-reset, each pass sending the VOQ's REQUEST and STATUS. A pass starts
-``REFRESH`` / 2 cycles after the previous one started, or as soon as the
-previous one ends if that is later. While a pass runs it takes at least every
-other entry the hub accepts, so a changed entry waits behind at most one
-refresh. Every entry is therefore sent again within ``REFRESH`` cycles as long
-as each pass ends within ``REFRESH`` / 2 cycles, that is, as long as the hub
-accepts ``32 * NUM_FI`` scheduler entries, discards aside, in any ``REFRESH``
-/ 2 cycles.
+Discards go first, then changed entries, and refresh entries take what is
+left. A changed entry is queued once however often it changes before it is
+sent, and it carries the values current when it is sent.
 
-At full size with every data slot carrying a cell, each of the eight links
-carries three addressed entries in its control beat of each frame, and the
-hub shares them evenly with the credit scheduler, which leaves twelve
-scheduler entries per 33-cycle frame, or 2,234 in 6,144 cycles against the
-2,048 a pass needs. The interval that the design meets there is therefore
-12,288 cycles, and you should set ``REFRESH`` to at least that value in a
-64-FI fabric. The loss timeout and the grant lifetime must be derived from it.
+The refresh is a sweep over the REQUEST and STATUS items of every VOQ, paced
+so that one pass takes seven eighths of ``REFRESH`` whatever the load. The
+sweep steps through the destinations fastest, starting after this FI's own
+node number, then through the two entry types and the classes, and a step
+that finds a VOQ that has neither issued nor requested since reset sends
+nothing. While a step is due, the sweep takes at least every other entry the
+hub accepts, and every entry while it is more than three steps behind its
+pace. Two sends of one item are therefore at most ``REFRESH`` cycles apart as
+long as the hub accepts at least ``16 * NUM_FI`` scheduler entries in every
+seven eighths of ``REFRESH``. A ``REFRESH`` of 0 counts as 65,536.
 
-.. list-table:: Refresh at 64 FIs, measured by ``make test`` (``fi_voq_sched_refresh_full``)
+The sweeps of all FIs address different destinations at any one time, so the
+refresh load on a PE output is the same as on an FI link. The budget at full
+size is given under `FI entry spreading`_.
+
+.. list-table:: VOQ scheduler refresh at 64 FIs (``make test``)
    :header-rows: 1
 
-   * - Condition
-     - Result
-   * - Load
-     - 94 % of data slots issue a cell, segments of 8 to 16 cells on random
-       VOQs, 12 entries accepted per frame
-   * - Longest time between two sends of one REQUEST or STATUS entry
-     - 8,589 cycles in the simulator and 8,535 in Verilator, with
-       ``REFRESH`` at 12,288
-   * - Longest wait of a changed REQUEST entry
-     - 1,068 cycles in the simulator and 3,194 in Verilator
+   * - Test
+     - Hub
+     - Longest time between two sends of one item
+     - Longest wait of a changed REQUEST
+   * - ``fi_voq_sched_refresh_full``
+     - 64 entries in 99 cycles (four per control beat)
+     - 3,588 cycles
+     - 104 cycles
+   * - ``fi_voq_sched_refresh_full_three``
+     - 48 entries in 99 cycles (three per control beat)
+     - 3,602 cycles
+     - 2,758 cycles
+
+In both runs ``REFRESH`` is 4,096, 94 % of the data slots issue a cell, and
+segments of 8 to 16 cells arrive on random VOQs.
 
 A DISCARD entry carries two numbers of one destination and class when two
 discard notes of that flow come one after the other, and otherwise one number

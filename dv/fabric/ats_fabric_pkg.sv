@@ -91,7 +91,7 @@ package ats_fabric_pkg;
 
   // Reset values the tests rely on
   localparam int QUIET_TIME_RESET = 8192;
-  localparam int REFRESH_RESET = 256;
+  localparam int REFRESH_RESET = 4096;
   localparam int LINK_SILENCE_CYCLES = 48;
 
   localparam int PORTS = 4;

@@ -283,7 +283,7 @@ module ats_csr
       link_enable_lo_q <= '1;
       link_enable_hi_q <= '1;
       link_cfg_q       <= 32'h0400_0800;
-      refresh_q        <= 16'd256;
+      refresh_q        <= 16'd4096;
       tbl_addr_q       <= '0;
       tbl_wdata0_q     <= '0;
       tbl_wdata1_q     <= '0;

@@ -31,7 +31,8 @@ module ats_fi_credit_sched_report
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam int CHANGED_COUNT_WIDTH = $clog2(NUM_FLOWS + 1);
-  localparam logic [FLOW_WIDTH-1:0] LAST_FLOW = FLOW_WIDTH'(NUM_FLOWS - 1);
+  localparam int SOURCE_WIDTH = (NUM_FI > 1) ? $clog2(NUM_FI) : 1;
+  localparam int SWEEP_WIDTH = SOURCE_WIDTH + CLASS_WIDTH;
 
   logic        [          NUM_FLOWS-1:0] live_q;
   logic        [          NUM_FLOWS-1:0] queued_q;
@@ -45,10 +46,15 @@ module ats_fi_credit_sched_report
   logic        [CHANGED_COUNT_WIDTH-1:0] changed_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                  sweep_active_q;
+  logic        [        SWEEP_WIDTH-1:0] sweep_q;
+  logic        [        SWEEP_WIDTH-1:0] sweep_next;
+  logic        [         FLOW_WIDTH-1:0] sweep_item_flow;
+  logic                                  sweep_item_in_range;
   logic        [         FLOW_WIDTH-1:0] sweep_flow_q;
-  logic        [        TIMER_WIDTH-1:0] sweep_timer_q;
+  logic                                  sweep_in_range_q;
   logic                                  sweep_turn_q;
+  logic                                  sweep_due;
+  logic                                  sweep_behind;
   logic                                  sweep_step;
   logic                                  sweep_send;
 
@@ -103,35 +109,48 @@ module ats_fi_credit_sched_report
       .count    (changed_count)
   );
 
-  // Start a sweep every half refresh interval, or as soon as the last one
-  // ends. A flow is then resent within the interval whenever a sweep fits in
-  // half of it, wherever the flow falls in the two sweeps.
+  // The sweep visits every flow at the paced rate, sources in the low bits
+  // and counted from the next node, so that the sweeps of all FIs address
+  // different sources at any one time
+  always_comb begin
+    logic [SOURCE_WIDTH-1:0] source;
+    sweep_next = sweep_step ? sweep_q + 1'b1 : sweep_q;
+    source = sweep_next[SOURCE_WIDTH-1:0] + cfg.node_id[SOURCE_WIDTH-1:0] + 1'b1;
+    sweep_item_flow = FLOW_WIDTH'({source, sweep_next[SWEEP_WIDTH-1-:CLASS_WIDTH]});
+    sweep_item_in_range = (32'(source) < NUM_FI);
+  end
+
+  ats_fi_refresh_pace #(
+      .STEP_WIDTH(SWEEP_WIDTH)
+  ) u_pace (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .refresh_interval(cfg.refresh_interval),
+      .step            (sweep_step),
+      .due             (sweep_due),
+      .behind          (sweep_behind)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_active_q <= 1'b0;
-      sweep_flow_q   <= '0;
-      sweep_timer_q  <= '0;
-      sweep_turn_q   <= 1'b0;
+      sweep_q          <= '0;
+      sweep_flow_q     <= '0;
+      sweep_in_range_q <= 1'b0;
+      sweep_turn_q     <= 1'b0;
     end else begin
-      if (!sweep_active_q && enable && sweep_timer_q >= (cfg.refresh_interval >> 1)) begin
-        sweep_active_q <= 1'b1;
-        sweep_flow_q   <= '0;
-        sweep_timer_q  <= '0;
-      end else begin
-        if (sweep_timer_q != '1) sweep_timer_q <= sweep_timer_q + 1'b1;
-        if (sweep_step) begin
-          sweep_flow_q <= sweep_flow_q + 1'b1;
-          if (sweep_flow_q == LAST_FLOW) sweep_active_q <= 1'b0;
-        end
-      end
+      sweep_q          <= sweep_next;
+      sweep_flow_q     <= sweep_item_flow;
+      sweep_in_range_q <= sweep_item_in_range;
       if (sweep_step || changed_pop) sweep_turn_q <= changed_pop;
     end
   end
 
-  // Changed flows first, but a running sweep gets every other slot
+  // Changed flows first, but a due step takes every other slot, and every
+  // slot while the sweep lags its pace
   assign space = (32'(out_count) + 32'(rd_valid_q)) < OUT_DEPTH;
-  assign sweep_step = enable && space && sweep_active_q && (!changed_valid || sweep_turn_q);
-  assign sweep_send = sweep_step && live_q[sweep_flow_q];
+  assign sweep_step = enable && space && sweep_due && (!changed_valid || sweep_turn_q || sweep_behind);
+  assign sweep_send = sweep_step && sweep_in_range_q && live_q[sweep_flow_q];
   assign changed_pop = enable && space && changed_valid && !sweep_step;
   assign issue = changed_pop || sweep_send;
   assign issue_flow = changed_pop ? changed_flow : sweep_flow_q;

@@ -73,7 +73,7 @@ module ats_fi_entry_tx
   logic [FI_ID_WIDTH-1:0] route_dst_fi;
   logic route_leave;
   logic route_load;
-  logic credit_last_q;
+  logic [1:0] sched_run_q;
   logic [NUM_PLANES-1:0] eligible;
   logic [NUM_PLANES-1:0] open;
   logic [NUM_PLANES-1:0] plane_gnt;
@@ -116,14 +116,15 @@ module ats_fi_entry_tx
   assign route_leave = route_valid_q && (plane_gnt_valid || eligible == '0);
   assign route_load = !route_valid_q || route_leave;
 
-  // Alternate between the two sources
+  // The VOQ scheduler owns two entries per flow and the credit scheduler one,
+  // so while both wait the credit scheduler takes every third turn
   always_comb begin
     sched_take  = 1'b0;
     credit_take = 1'b0;
     if (route_load) begin
       if (sched_valid && credit_valid) begin
-        sched_take  = credit_last_q;
-        credit_take = !credit_last_q;
+        credit_take = (sched_run_q == 2'd2);
+        sched_take  = !credit_take;
       end else begin
         sched_take  = sched_valid;
         credit_take = credit_valid;
@@ -134,10 +135,11 @@ module ats_fi_entry_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       route_valid_q <= 1'b0;
-      credit_last_q <= 1'b0;
+      sched_run_q   <= 2'd0;
     end else begin
       if (route_load) route_valid_q <= sched_take || credit_take;
-      if (sched_take || credit_take) credit_last_q <= credit_take;
+      if (credit_take) sched_run_q <= 2'd0;
+      else if (sched_take && sched_run_q != 2'd2) sched_run_q <= sched_run_q + 1'b1;
     end
   end
 

@@ -39,12 +39,11 @@ module ats_fi_voq_sched_entry
 );
 
   localparam int CNT = CREDIT_COUNT_WIDTH;
-  localparam int ITEMS = 2 * NUM_UNICAST;
-  localparam int ITEM_WIDTH = UNICAST_WIDTH + 1;
+  localparam int SWEEP_DEST_WIDTH = (NUM_FI > 1) ? $clog2(NUM_FI) : 1;
+  localparam int ITEM_WIDTH = SWEEP_DEST_WIDTH + CLASS_WIDTH + 1;
   localparam int REPORT_WIDTH = 3 * CNT;
   localparam int OUT_DEPTH = 4;
   localparam int PAIR_WAIT = 16;
-  localparam int ELAPSED_WIDTH = TIMER_WIDTH + 1;
 
   typedef enum logic [1:0] {
     PICK_NONE    = 2'd0,
@@ -186,24 +185,47 @@ module ats_fi_voq_sched_entry
       .flags     (status_flags)
   );
 
-  // A refresh pass starts every REFRESH / 2 cycles, or as soon as the last one
-  // ends if that is later, and takes at least every other entry slot. Two
-  // sends of an item are then at most REFRESH apart while every pass ends
-  // within REFRESH / 2, whatever the rate at which the hub takes entries.
-  logic [   ITEM_WIDTH-1:0] sweep_q;
-  logic [ELAPSED_WIDTH-1:0] elapsed_q;
-  logic [ELAPSED_WIDTH-1:0] period_q;
-  logic                     active_q;
-  logic                     sweep_turn_q;
-  logic [UNICAST_WIDTH-1:0] sweep_voq;
-  logic                     sweep_status;
-  logic                     sweep_used;
-  logic                     sweep_advance;
-  logic                     sweep_wrap;
+  // The sweep visits every REQUEST and STATUS item at the paced rate, with
+  // the destination in the low bits and counted from the next node, so the
+  // sweeps of all FIs address different destinations at any one time
+  logic [ITEM_WIDTH-1:0] sweep_q;
+  logic [ITEM_WIDTH-1:0] sweep_next;
+  logic [UNICAST_WIDTH-1:0] sweep_item_voq;
+  logic sweep_item_status;
+  logic sweep_item_in_range;
+  logic [UNICAST_WIDTH-1:0] sweep_voq_q;
+  logic sweep_status_q;
+  logic sweep_in_range_q;
+  logic sweep_turn_q;
+  logic sweep_used;
+  logic sweep_advance;
+  logic sweep_due;
+  logic sweep_behind;
 
-  assign sweep_voq = sweep_q[ITEM_WIDTH-1:1];
-  assign sweep_status = sweep_q[0];
-  assign sweep_used = report_valid[sweep_voq] || seq_valid[sweep_voq];
+  always_comb begin
+    logic [SWEEP_DEST_WIDTH-1:0] dest;
+    logic [CLASS_WIDTH-1:0] item_class;
+    sweep_next = sweep_advance ? sweep_q + 1'b1 : sweep_q;
+    dest = sweep_next[SWEEP_DEST_WIDTH-1:0] + node_id[SWEEP_DEST_WIDTH-1:0] + 1'b1;
+    item_class = sweep_next[ITEM_WIDTH-1-:CLASS_WIDTH];
+    sweep_item_voq = UNICAST_WIDTH'({dest, item_class});
+    sweep_item_status = sweep_next[SWEEP_DEST_WIDTH];
+    sweep_item_in_range = (32'(dest) < NUM_FI);
+  end
+
+  assign sweep_used = sweep_in_range_q && (report_valid[sweep_voq_q] || seq_valid[sweep_voq_q]);
+
+  ats_fi_refresh_pace #(
+      .STEP_WIDTH(ITEM_WIDTH)
+  ) u_pace (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (1'b1),
+      .refresh_interval(refresh_interval),
+      .step            (sweep_advance),
+      .due             (sweep_due),
+      .behind          (sweep_behind)
+  );
 
   // ---------------------------------------------------------------------------
   // Choice (B0) and build (B1)
@@ -232,9 +254,11 @@ module ats_fi_voq_sched_entry
 
   assign room = (int'(out_count) + int'(build_valid_q)) < OUT_DEPTH;
 
+  // Discards first, then changed entries, with the sweep taking every other
+  // slot while a step is due and every slot while it lags its pace
   always_comb begin
     pick          = PICK_NONE;
-    pick_voq      = sweep_voq;
+    pick_voq      = sweep_voq_q;
     discard_pop   = 1'b0;
     request_take  = 1'b0;
     status_take   = 1'b0;
@@ -243,9 +267,10 @@ module ats_fi_voq_sched_entry
       if (discard_out_valid) begin
         pick        = PICK_DISCARD;
         discard_pop = 1'b1;
-      end else if (active_q && (sweep_turn_q || !(request_pick_valid || status_pick_valid))) begin
+      end else if (sweep_due &&
+                   (sweep_turn_q || sweep_behind || !(request_pick_valid || status_pick_valid))) begin
         sweep_advance = 1'b1;
-        if (sweep_used) pick = sweep_status ? PICK_STATUS : PICK_REQUEST;
+        if (sweep_used) pick = sweep_status_q ? PICK_STATUS : PICK_REQUEST;
       end else if (request_pick_valid) begin
         pick         = PICK_REQUEST;
         pick_voq     = request_pick_voq;
@@ -258,25 +283,18 @@ module ats_fi_voq_sched_entry
     end
   end
 
-  assign sweep_wrap = sweep_advance && (sweep_q == ITEM_WIDTH'(ITEMS - 1));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_q      <= '0;
-      elapsed_q    <= '0;
-      period_q     <= '0;
-      active_q     <= 1'b0;
-      sweep_turn_q <= 1'b0;
+      sweep_q          <= '0;
+      sweep_voq_q      <= '0;
+      sweep_status_q   <= 1'b0;
+      sweep_in_range_q <= 1'b0;
+      sweep_turn_q     <= 1'b0;
     end else begin
-      period_q <= ELAPSED_WIDTH'(refresh_interval >> 1);
-      if (sweep_advance) sweep_q <= sweep_wrap ? '0 : sweep_q + 1'b1;
-      if (!active_q && elapsed_q >= period_q) begin
-        active_q  <= 1'b1;
-        elapsed_q <= '0;
-      end else begin
-        if (sweep_wrap) active_q <= 1'b0;
-        if (elapsed_q != '1) elapsed_q <= elapsed_q + 1'b1;
-      end
+      sweep_q          <= sweep_next;
+      sweep_voq_q      <= sweep_item_voq;
+      sweep_status_q   <= sweep_item_status;
+      sweep_in_range_q <= sweep_item_in_range;
       if (room) sweep_turn_q <= !sweep_advance;
     end
   end

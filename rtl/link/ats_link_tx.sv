@@ -153,9 +153,18 @@ module ats_link_tx
   assign tx_entry_ready = (queue_count_q != QUEUE_COUNT_WIDTH'(QUEUE_DEPTH));
   assign queue_push = tx_entry_valid && tx_entry_ready && up;
 
-  // Takes the plan can choose: a control slot's share, or all
-  assign slot_take = (queue_count_q > QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT)) ?
-      QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT) : queue_count_q;
+  ctrl_entry_t local_entry[ENTRIES_PER_BEAT];
+  logic [ENTRIES_PER_BEAT-1:0] local_valid;
+  logic [1:0] local_index[ENTRIES_PER_BEAT];
+  logic [ENTRIES_PER_BEAT-1:0] local_sent;
+
+  // Takes the plan can choose: a control slot's share, or all. A control slot
+  // keeps one position for link-local entries only while one of them is due.
+  logic [QUEUE_COUNT_WIDTH-1:0] slot_limit;
+
+  assign slot_limit = local_valid[0] ? QUEUE_COUNT_WIDTH'(SLOT_ENTRY_LIMIT) :
+      QUEUE_COUNT_WIDTH'(ENTRIES_PER_BEAT);
+  assign slot_take = (queue_count_q > slot_limit) ? slot_limit : queue_count_q;
   assign control_take = up ? slot_take : '0;
   assign queue_take = take_slot ? control_take : (take_all ? queue_count_q : '0);
 
@@ -190,11 +199,6 @@ module ats_link_tx
   // ---------------------------------------------------------------------------
   // Link-local entries
   // ---------------------------------------------------------------------------
-  ctrl_entry_t local_entry[ENTRIES_PER_BEAT];
-  logic [ENTRIES_PER_BEAT-1:0] local_valid;
-  logic [1:0] local_index[ENTRIES_PER_BEAT];
-  logic [ENTRIES_PER_BEAT-1:0] local_sent;
-
   ats_link_tx_local u_local (
       .clk          (clk),
       .rst_n        (rst_n),

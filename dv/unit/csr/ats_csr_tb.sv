@@ -704,7 +704,7 @@ module ats_csr_tb;
     read_expect("LINK_ENABLE_LO", 16'h024, 32'hFFFF_FFFF);
     read_expect("LINK_ENABLE_HI", 16'h028, IS_PE ? 32'hFFFF_FFFF : 32'h0);
     read_expect("LINK_CFG", 16'h02C, 32'h0400_0800);
-    read_expect("REFRESH", 16'h030, 256);
+    read_expect("REFRESH", 16'h030, 4096);
     read_expect("TBL_STATUS", 16'h210, 0);
     if (IS_PE) begin
       for (int weight = 0; weight < 6; weight++)

@@ -114,12 +114,21 @@ module ats_fi_credit_sched_tb;
   int returns_sent = 0;
   int grants_seen = 0;
   int entry_ready_percent = 100;
+  // Hub turns per three frames, when set in place of the percentage
+  int hub_entries = 0;
   int send_percent = 100;
   int drain_percent = 30;
   int segment_max = 16;
+  int segment_min = 1;
   int min_flight = 4;
   bit traffic_on;
   bit bursty;
+  // Every source sends a cell a cycle against its credit, as source FIs do
+  bit parallel_send;
+  // Loop bounds held in variables, which keeps Verilator from unrolling the
+  // loops of the tests added for fairness and strict classes
+  int flow_count = NUM_FLOWS;
+  int source_count = NUM_FI;
 
   function automatic int flow_of(int source, int traffic_class);
     return source * NUM_CLASSES + traffic_class;
@@ -317,7 +326,7 @@ module ats_fi_credit_sched_tb;
       for (int i = 0; i < NUM_FLOWS; i++) begin
         if (!frozen[i] && backlog[i] > 0 && req_total[i] - grant_seen[i] < window[i]) begin
           int size;
-          size = 1 + $urandom_range(segment_max - 1);
+          size = segment_min + $urandom_range(segment_max - segment_min);
           if (size > backlog[i]) size = backlog[i];
           backlog[i] -= size;
           req_total[i] += size;
@@ -390,6 +399,14 @@ module ats_fi_credit_sched_tb;
       backlog[f] += unused;
       sent_status[f] = 0;
       returns_sent++;
+    end else if (traffic_on && parallel_send) begin
+      for (int g = 0; g < flow_count; g++) begin
+        if (!frozen[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
+          in_flight.push_back('{flow : g, due: cycle + min_flight});
+          sent[g]++;
+          sent_status[g] = 0;
+        end
+      end
     end else if (traffic_on && $urandom_range(99) < send_percent) begin
       for (int k = 0; k < NUM_FLOWS; k++) begin
         int g;
@@ -427,7 +444,10 @@ module ats_fi_credit_sched_tb;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       egress_credit_occupancy[c] <= CELL_COUNT_WIDTH'(occupancy[c]);
     end
-    credit_hub_entry_ready <= ($urandom_range(99) < entry_ready_percent);
+    if (hub_entries > 0)
+      credit_hub_entry_ready <= ((cycle + 1) * hub_entries / (3 * FRAME_CYCLES)) !=
+          (cycle * hub_entries / (3 * FRAME_CYCLES));
+    else credit_hub_entry_ready <= ($urandom_range(99) < entry_ready_percent);
   endtask
 
   // Monitor the outputs every cycle
@@ -671,6 +691,37 @@ module ats_fi_credit_sched_tb;
     full_pool_check(flow_of(2, 2));
   endtask
 
+  // Fairness at the fabric's sizes: four sources always backlogged in one
+  // class with weights 1:1:2:4, segments of one 9,216-byte packet (39 cells),
+  // the reset pool, limits and cap and a request window of 128. Each source
+  // sends as soon as it holds credit, the cells take 40 cycles to reach the
+  // egress and then queue for its one write a cycle, as at a PE output.
+  task automatic test_dwrr_backlog();
+    int weights[4];
+    int cap;
+    weights = '{1, 1, 2, 4};
+    if ($value$plusargs("source_cap=%d", cap)) cfg.source_cap = 14'(cap);
+    $display("pool %0d, source cap %0d", cfg.credit_pool, cfg.source_cap);
+    segment_min = 39;
+    segment_max = 39;
+    min_flight = 40;
+    parallel_send = 1;
+    drain_percent = 100;
+    for (int s = 0; s < 4; s++) table_write(flow_of(s, 0), weights[s]);
+    traffic_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      backlog[flow_of(s, 0)] = 1 << 30;
+      window[flow_of(s, 0)]  = 128;
+    end
+    run(4000);
+    for (int window_cells = 20000; window_cells <= 80000; window_cells += 60000) begin
+      measure_shares(0, weights, window_cells);
+    end
+    segment_min = 1;
+    parallel_send = 0;
+    closing_flow = flow_of(3, 0);
+  endtask
+
   task automatic test_strict();
     int start[NUM_CLASSES];
     cfg.credit_pool = 14'd32;
@@ -715,6 +766,122 @@ module ats_fi_credit_sched_tb;
       error("class 0 never served");
     drain(20000);
     full_pool_check(flow_of(0, 5));
+  endtask
+
+  // Flow that the drain and full pool check at the end of a test use, for the
+  // tests that leave them to the end of the run
+  int closing_flow = -1;
+
+  // Every request granted and every credit ended or returned
+  function automatic bit settled();
+    if (in_flight.size() > 0) return 0;
+    for (int f = 0; f < flow_count; f++) begin
+      if (grant_seen[f] != ended[f] + returned[f] || req_total[f] != grant_seen[f]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Cells granted per class since the counts were taken
+  int class_mark[NUM_CLASSES];
+
+  function automatic void mark_classes();
+    for (int c = 0; c < NUM_CLASSES; c++) class_mark[c] = 0;
+    for (int f = 0; f < flow_count; f++) class_mark[f%NUM_CLASSES] -= granted_cells[f];
+  endfunction
+
+  function automatic int class_granted(int traffic_class);
+    int sum;
+    sum = class_mark[traffic_class];
+    for (int s = 0; s < source_count; s++) sum += granted_cells[flow_of(s, traffic_class)];
+    return sum;
+  endfunction
+
+  // A strict flow that cannot be granted, first for a request above the pool
+  // and then for its own source cap, must not stop the classes below it
+  task automatic test_strict_block();
+    int alone;
+    int blocked;
+    int strict_cells;
+    cfg.credit_pool = 14'd96;
+    cfg.source_cap = 14'd96;
+    drain_percent = 100;
+    min_flight = 200;
+    segment_min = 8;
+    segment_max = 8;
+    traffic_on = 1;
+    for (int f = 0; f < flow_count; f++) window[f] = 32;
+    backlog[flow_of(2, 0)] = 1 << 30;
+    backlog[flow_of(3, 0)] = 1 << 30;
+    backlog[flow_of(0, 6)] = 1 << 30;
+    run(1000);
+    mark_classes();
+    run(4000);
+    alone = class_granted(0) + class_granted(6);
+    $display("classes 6 and 0 alone: %0d cells in 4000 cycles", alone);
+
+    // One class 7 segment of 120 cells, above the pool
+    req_total[flow_of(1, 7)] += 120;
+    seg_ends[flow_of(1, 7)].push_back(req_total[flow_of(1, 7)]);
+    sent_request[flow_of(1, 7)] = 0;
+    run(500);
+    mark_classes();
+    run(4000);
+    blocked = class_granted(0) + class_granted(6);
+    $display("with class 7 above the pool: %0d cells in 4000 cycles", blocked);
+    if (class_granted(7) != 0) error("a request above the pool was granted");
+    if (blocked * 10 < alone * 9) error("a class 7 request above the pool held back lower classes");
+
+    // Raising the pool lets the parked request through
+    cfg.credit_pool = 14'd352;
+    cfg.source_cap = 14'd176;
+    run(3000);
+    if (grant_seen[flow_of(1, 7)] != req_total[flow_of(1, 7)])
+      error("the class 7 request was not granted after the pool was raised");
+    else $display("class 7 request granted after the pool was raised");
+
+    // Let every request be granted and every credit end before the limits
+    // are lowered
+    backlog[flow_of(2, 0)] = 0;
+    backlog[flow_of(3, 0)] = 0;
+    backlog[flow_of(0, 6)] = 0;
+    begin
+      int waited;
+      waited = 0;
+      while (!settled() && waited < 20000) begin
+        run(1);
+        waited++;
+      end
+      if (!settled()) error("credits still outstanding before the limits were lowered");
+    end
+    backlog[flow_of(2, 0)] = 1 << 30;
+    backlog[flow_of(3, 0)] = 1 << 30;
+    backlog[flow_of(0, 6)] = 1 << 30;
+
+    // A class 7 flow held by its own source cap leaves the rest of the pool.
+    // With a credit life of 200 to 220 cycles after a cell is sent, class 7
+    // gets at least one 16-cell segment per 300 cycles and the lower classes
+    // at least half of the 72 cells of pool it leaves per 220 cycles.
+    cfg.credit_pool = 14'd96;
+    cfg.source_cap = 14'd24;
+    segment_min = 16;
+    segment_max = 16;
+    backlog[flow_of(1, 7)] = 1 << 30;
+    run(1000);
+    mark_classes();
+    run(4000);
+    blocked = class_granted(0) + class_granted(6);
+    strict_cells = class_granted(7);
+    $display("with class 7 at its cap: class 7 %0d cells, classes 6 and 0 %0d cells", strict_cells,
+             blocked);
+    if (strict_cells < 4000 / 300 * 16) error("class 7 starved while at its cap");
+    if (blocked < 4000 / 220 * 36) error("class 7 at its own cap held back lower classes");
+    min_flight = 4;
+    backlog[flow_of(1, 7)] = 0;
+    backlog[flow_of(2, 0)] = 0;
+    backlog[flow_of(3, 0)] = 0;
+    backlog[flow_of(0, 6)] = 0;
+    segment_min = 1;
+    closing_flow = flow_of(1, 7);
   endtask
 
   task automatic test_refresh();
@@ -775,20 +942,29 @@ module ats_fi_credit_sched_tb;
     end
   end
 
+  // With +beat_entries the hub takes what the control slots leave when every
+  // data slot carries a cell: eight links with that many addressed entries in
+  // each control beat, of which the credit scheduler gets every third turn.
+  // Without it the hub takes an entry every cycle.
   task automatic test_refresh_full();
     int interval;
     int segment;
-    int change_bound;
-    if (!$value$plusargs("interval=%d", interval)) interval = 256;
+    int beat_entries;
+    longint change_bound;
+    if (!$value$plusargs("interval=%d", interval)) interval = 4096;
     if (!$value$plusargs("segment=%d", segment)) segment = 16;
+    if (!$value$plusargs("beat_entries=%d", beat_entries)) beat_entries = 0;
+    hub_entries = 8 * beat_entries;
     // A changed total waits at most two slots for each changed flow ahead of
     // it, and one flow of every source keeps changing
     change_bound = 2 * NUM_FI + 8;
+    if (hub_entries > 0) change_bound = (change_bound * 3 * FRAME_CYCLES + hub_entries - 1) / hub_entries;
     cfg.refresh_interval = 16'(interval);
     traffic_on = 1;
     send_percent = 100;
-    $display("%0d flows, refresh interval %0d, segments up to %0d cells", NUM_FLOWS, interval,
-             segment);
+    $display("%0d flows, refresh interval %0d, segments up to %0d cells, hub %0s", NUM_FLOWS,
+             interval, segment, (hub_entries > 0) ? $sformatf(
+             "taking %0d entries in %0d cycles", hub_entries, 3 * FRAME_CYCLES) : "taking every cycle");
 
     // Grant every flow once
     segment_max = 4;
@@ -820,8 +996,10 @@ module ats_fi_credit_sched_tb;
                       interval));
     end
     if (worst_change > change_bound) begin
-      error($sformatf("a changed grant total waited %0d cycles", worst_change));
+      error($sformatf("a changed grant total waited %0d cycles, over %0d", worst_change,
+                      change_bound));
     end
+    hub_entries = 0;
     drain(40000);
   endtask
 
@@ -969,13 +1147,19 @@ module ats_fi_credit_sched_tb;
       "reset": test_random(1);
       "dwrr": test_dwrr(0);
       "weight": test_dwrr(1);
+      "dwrr_backlog": test_dwrr_backlog();
       "strict": test_strict();
+      "strict_block": test_strict_block();
       "refresh": test_refresh();
       "flush": test_flush();
       "flush_after_pick": test_flush_after_pick();
       "refresh_full": test_refresh_full();
       default: error({"unknown test ", test_name});
     endcase
+    if (closing_flow >= 0) begin
+      drain(20000);
+      full_pool_check(closing_flow);
+    end
     idle_inputs();
     repeat (10) @(posedge clk);
     if (check_reports && (expect_status.size() > 0 || expect_discard.size() > 0)) begin

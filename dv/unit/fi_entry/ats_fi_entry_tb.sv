@@ -421,10 +421,11 @@ module ats_fi_entry_tb #(
       end
     end
     if (tx_plane_order.size() < 390) fail("transmit side below one entry per cycle");
-    if ((tx_sent[0] - sent_base[0]) - (tx_sent[1] - sent_base[1]) > 1 ||
-        (tx_sent[1] - sent_base[1]) - (tx_sent[0] - sent_base[0]) > 1) begin
+    // While both wait, the credit scheduler takes every third turn
+    if ((tx_sent[0] - sent_base[0]) - 2 * (tx_sent[1] - sent_base[1]) > 2 ||
+        2 * (tx_sent[1] - sent_base[1]) - (tx_sent[0] - sent_base[0]) > 2) begin
       fail($sformatf(
-           "sources not served alike: %0d and %0d",
+           "sources not served two to one: %0d and %0d",
            tx_sent[0] - sent_base[0],
            tx_sent[1] - sent_base[1]
            ));

@@ -9,6 +9,7 @@ rtl/fi/ats_fi_voq_sched_engine.sv
 rtl/fi/ats_fi_voq_sched_select.sv
 rtl/fi/ats_fi_voq_sched_issue.sv
 rtl/fi/ats_fi_voq_sched_sweep.sv
+rtl/fi/ats_fi_refresh_pace.sv
 rtl/fi/ats_fi_voq_sched_entry.sv
 rtl/fi/ats_fi_voq_sched.sv
 dv/unit/common/ats_common_tb_pkg.sv

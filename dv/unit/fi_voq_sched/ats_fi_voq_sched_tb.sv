@@ -17,12 +17,16 @@ module ats_fi_voq_sched_tb
   localparam int NODE_ID = 1;
   localparam int CNT_MOD = 1 << CREDIT_COUNT_WIDTH;
   localparam int SEQ_MOD = 1 << SEQ_WIDTH;
-  // Scheduler entries taken per frame when every data slot carries a cell:
-  // eight links with three addressed entries in each control beat, shared
-  // half and half with the credit scheduler
-  localparam int FULL_LOAD_ENTRIES = 12;
   localparam int SWEEP_PERIOD = 1 << $clog2(NUM_UNICAST);
-  localparam int FULL_SIZE_REFRESH = 12288;
+  // Reset value of REFRESH
+  localparam int RESET_REFRESH = 4096;
+  // Scheduler entries taken per three frames when every data slot carries a
+  // cell: eight links with four addressed entries in each control beat, of
+  // which the hub gives the VOQ scheduler two turns in three (+beat_entries
+  // sets the entries per beat)
+  localparam int HUB_WINDOW = 3 * FRAME_CYCLES;
+  int full_load_entries = 64;
+  int full_size_refresh = RESET_REFRESH;
 
   logic clk;
   // Checkers sample the reset synchronously in disable iff
@@ -390,7 +394,8 @@ module ats_fi_voq_sched_tb
   // The full-load hub takes entries in three bursts of four per frame
   always @(posedge clk) begin
     if (ready_full_load)
-      hub_sched_entry_ready <= ((((cycle + 1) % FRAME_CYCLES) % 11) < FULL_LOAD_ENTRIES / 3);
+      hub_sched_entry_ready <= ((cycle + 1) * full_load_entries / HUB_WINDOW) !=
+          (cycle * full_load_entries / HUB_WINDOW);
     else hub_sched_entry_ready <= rng.chance(ready_percent);
   end
 
@@ -1026,24 +1031,29 @@ module ats_fi_voq_sched_tb
     int slots;
     int worst;
     int change_worst;
+    int beat_entries;
     change_worst = 0;
-    cfg.refresh_interval = 16'(FULL_SIZE_REFRESH);
+    if (!$value$plusargs("beat_entries=%d", beat_entries)) beat_entries = 4;
+    full_load_entries = 8 * beat_entries * 2;
+    cfg.refresh_interval = 16'(full_size_refresh);
     cfg.request_window = 14'd2000;
     grant_delay_min = 1;
     grant_delay_max = 4;
-    grant_refresh_percent = 0;
+    // The scheduler drops a grant entry that finds its queue full, and the
+    // destinations refresh their grants as a fabric does
+    grant_refresh_percent = 20;
     grant_foreign_percent = 0;
     spray_sched_planes_up = 4'd8;
     ready_full_load = 1'b1;
     // Use every VOQ once, so every one is refreshed
     for (int v = 0; v < NUM_UNICAST; v++) add_segments(v, 1, 1, 2);
     drain(40000, "full-size warm-up");
-    $display("  load: segments of 8 to 16 cells on random VOQs, hub taking %0d entries a frame",
-             FULL_LOAD_ENTRIES);
+    $display("  load: segments of 8 to 16 cells on random VOQs, hub taking %0d entries in %0d cycles",
+             full_load_entries, HUB_WINDOW);
     req_gap_max = 0;
     stat_gap_max = 0;
     issued_before = int'(total_issued());
-    window = 3 * FULL_SIZE_REFRESH;
+    window = 3 * full_size_refresh;
     slots = 0;
     measure_gaps = 1'b1;
     for (int t = 0; t < window; t++) begin
@@ -1066,7 +1076,7 @@ module ats_fi_voq_sched_tb
         req_latency_seen  = -1;
         add_segments(v, 1, 3, 3);
       end
-      if (t % FULL_SIZE_REFRESH == 0) $display("  cycle %0d: %0d cells issued", cycle,
+      if (t % full_size_refresh == 0) $display("  cycle %0d: %0d cells issued", cycle,
                                                  int'(total_issued()) - issued_before);
       @(posedge clk);
     end
@@ -1075,12 +1085,12 @@ module ats_fi_voq_sched_tb
     $display("  %0d cells in %0d data slots (%0d%%)", int'(total_issued()) - issued_before, slots,
              100 * (int'(total_issued()) - issued_before) / slots);
     $display("  longest gap between refreshes: request %0d, status %0d cycles (interval %0d)",
-             req_gap_max, stat_gap_max, FULL_SIZE_REFRESH);
+             req_gap_max, stat_gap_max, full_size_refresh);
     if ((int'(total_issued()) - issued_before) * 100 < slots * 90)
       fail("data slots not kept full by the load");
     $display("  longest wait of a changed request: %0d cycles", change_worst);
-    if (worst > FULL_SIZE_REFRESH) fail("entry not refreshed within the interval");
-    if (change_worst > FULL_SIZE_REFRESH / 2) fail("changed request not sent ahead of refreshes");
+    if (worst > full_size_refresh) fail("entry not refreshed within the interval");
+    if (change_worst > full_size_refresh / 2) fail("changed request not sent ahead of refreshes");
     if (req_gap_max == 0 || stat_gap_max == 0) fail("no refresh seen");
     drain(80000, "full-size refresh");
   endtask
