@@ -72,13 +72,25 @@ A flow whose target does not fit the shared room (pool, total or class) takes
 the hold. While the hold is set, no other flow of the same or a lower priority
 is granted, so a large segment is never starved by small ones. The hold is
 released when its flow is granted or no longer waits on shared room. A flow
-whose smallest target exceeds a static limit, or its own cap, never takes the
-hold. Such a flow waits until its credits end; a target above
-``SOURCE_CAP``, ``CREDIT_POOL`` or a limit is never granted, so the request
-window of the sources must stay below them. A strict-priority flow whose smallest target is
-above ``CREDIT_POOL`` or a limit is picked again every cycle and keeps every
-lower flow from being granted, so such a request (a request window set above
-the limits, or an entry of an old session) stops the lower classes.
+whose smallest target exceeds a static limit (``CREDIT_POOL``,
+``TOTAL_LIMIT``, its ``CLASS_LIMIT`` or ``SOURCE_CAP``), or its own cap,
+never takes the hold. A target above a static limit is never granted, so the
+request window of the sources must stay below them.
+
+A weighted flow that cannot be granted leaves the round. A strict flow in the
+same state is parked: it is not picked again until something that could let
+it through happens. These wake it:
+
+* a REQUEST entry that moves its request total or segment end,
+* a credit end or a return of its own, which lowers its credits outstanding,
+* every 1,024 cycles, all parked flows at once, so that a limit raised by
+  software is seen.
+
+A parked flow therefore takes no pick from the classes below it. One
+exception keeps the strict order: a strict flow whose segment end is not yet
+known (E not ahead of G) and whose request total alone is above a static limit
+waits for its next REQUEST entry with the hold, as if it waited on shared
+room, because its next segment will usually fit.
 
 Pipeline
 --------
@@ -102,7 +114,8 @@ Pipeline
      - Compare with the rooms, decide, write the grant state, update the
        counts, the rooms, the flow bits and the hold.
 
-The flow bits (request pending, in the round, quantum due) are flops and are
+The flow bits (request pending, in the round or, for a strict flow, not
+parked, quantum due) are flops and are
 read at P1 and P3. The read-after-write hazards are handled as follows:
 
 .. list-table::
@@ -125,10 +138,15 @@ read at P1 and P3. The read-after-write hazards are handled as follows:
    * - Flow bits changed by an older decision
      - Read at P3 from the flops, after the older decision has written them.
 
-The decision stage is the long path: a 15-bit compare, the amount select and
-one subtract into each room register. The part of each room that does not
-depend on the decision is summed in parallel. This has been checked by reading
-the logic only; synthesis timing has not been run on this unit.
+The decision stage is the long path: the compares with the rooms, the
+decision, and the change of each room that the decision selects. Three
+things keep it within the clock. The class of the flow is decoded one stage
+early, so the class room and the class counts are selected by a registered
+one-hot class. The change is summed once for the decided class and written
+into that class alone. The static limits are reduced to the lowest one per
+class in two registered steps, and the smallest target is compared with it
+in stage 3 from registered amounts. The deficit after either target is formed
+before the decision selects one.
 
 Credit ends and limits
 ----------------------
@@ -144,63 +162,60 @@ GRANT entries
 
 Every grant writes its flow into a changed set: a FIFO of flow numbers with one
 bit per flow, so a flow is queued once however often it changes. A refresh
-sweep starts every ``REFRESH`` / 2 cycles, or as soon as the previous one ends
-if it takes longer, and visits one flow per cycle, sending an entry for every
-flow that has been granted since its last flush. Changed flows go first, but a
-running sweep takes every other slot, so one sweep takes at most
-``2 * NUM_FI * 8`` cycles under load, and a changed total waits at most two
-slots for each changed flow queued ahead of it.
+sweep visits every flow at a paced rate, one pass in seven eighths of
+``REFRESH``, and sends an entry for every flow that has been granted since its
+last flush. It steps through the sources fastest, starting after this FI's own
+node number, so the sweeps of all FIs address different sources at any one
+time and no PE output queue takes a burst of them. Changed flows go first, but
+a step that is due takes every other slot, and every slot while the sweep is
+more than three steps behind its pace.
 
-A flow is sent once in each sweep, so two of its entries are at most
-``REFRESH`` / 2 plus one sweep apart. The refresh interval therefore holds
-whenever a sweep fits in ``REFRESH`` / 2, which at 64 FIs is
-``REFRESH`` = 1,024 with no changed flows and 2,048 in the worst case, where
-the changed set fills every other slot. The reset value of 256 holds up to 16
-FIs with no changed flows, and up to 8 FIs in the worst case.
+The pace is kept by a phase accumulator (``ats_fi_refresh_pace``, shared with
+the VOQ scheduler): each cycle adds the number of sweep steps, and a step falls
+due each time the sum passes the pass length, with up to 31 due steps counted.
+A pass of 512 steps therefore takes 3,584 cycles at the reset ``REFRESH`` of
+4,096, whatever the load, and two entries of a flow are at most that apart plus
+the time the sweep lags its pace. The hub gives the credit scheduler every
+third slot while the VOQ scheduler also waits, so at 64 FIs with every data
+slot full it takes 32 GRANT entries in 99 cycles, of which the sweep needs 15.
 
-.. list-table:: Worst resend time at 64 FIs (``fi_credit_refresh_full_*``)
+.. list-table:: Worst resend time at 64 FIs (``make test``)
    :header-rows: 1
 
-   * - ``REFRESH``
+   * - Test
+     - ``REFRESH``
+     - Hub
      - Segments
      - Worst gap between two entries of a flow
      - Worst wait of a changed total
-     - Interval met
-   * - 256
+   * - ``fi_credit_refresh_full_4096``
+     - 4,096
+     - 32 entries in 99 cycles
      - 1 cell
-     - 704 cycles
-     - 27 cycles
-     - no
-   * - 512
-     - 1 cell
-     - 709 cycles
-     - 29 cycles
-     - no
-   * - 512
+     - 3,595 cycles
+     - 123 cycles
+   * - ``fi_credit_refresh_full_4096_three``
+     - 4,096
+     - 24 entries in 99 cycles
      - up to 16 cells
-     - 598 cycles
-     - 18 cycles
-     - no
-   * - 1,024
+     - 3,622 cycles
+     - 121 cycles
+   * - ``fi_credit_refresh_full_1024``
+     - 1,024
+     - every cycle
      - 1 cell
-     - 709 cycles
-     - 29 cycles
-     - yes
-   * - 1,024
+     - 902 cycles
+     - 41 cycles
+   * - ``fi_credit_refresh_full_seg16``
+     - 1,024
+     - every cycle
      - up to 16 cells
-     - 598 cycles
-     - 18 cycles
-     - yes
-   * - 2,048
-     - 1 cell
-     - 1,172 cycles
-     - 44 cycles
-     - yes
+     - 900 cycles
+     - 14 cycles
 
-In these runs every one of the 512 flows has been granted once, one weighted
-flow of every source keeps changing, and the hub takes an entry every cycle.
-The figures were measured with the runner and the simulator, with
-``+test=refresh_full`` and the interval and segment size as plusargs.
+In these runs every one of the 512 flows has been granted once and one
+weighted flow of every source keeps changing. The figures are from the
+simulator.
 
 Ports
 -----
@@ -326,11 +341,38 @@ which shows that no credit was lost.
    * - ``fi_credit_flush``
      - One source flushed in mid-traffic
    * - ``fi_credit_refresh_full_1024``, ``fi_credit_refresh_full_seg16``
-     - 64 FIs: every flow granted once, one flow per source kept changing;
-       no flow waits longer than ``REFRESH`` (1,024) between two entries, and
-       no changed total waits more than two slots per changing flow plus 8
-   * - ``fi_credit_refresh_full_256``
-     - As above at the reset ``REFRESH`` of 256. It fails and is a known issue.
+     - 64 FIs: every flow granted once, one flow per source kept changing, the
+       hub taking an entry every cycle; no flow waits longer than ``REFRESH``
+       (1,024) between two entries, and no changed total waits more than two
+       slots per changing flow plus 8
+   * - ``fi_credit_refresh_full_4096``, ``fi_credit_refresh_full_4096_three``
+     - As above at the reset ``REFRESH`` of 4,096, with the hub taking the
+       credit scheduler's share of four (three) addressed entries per control
+       beat on eight links
+   * - ``fi_credit_dwrr_backlog``
+     - Four sources always backlogged in class 0 with weights 1:1:2:4,
+       39-cell segments, a request window of 128, the reset pool and limits
+       and a source cap equal to the pool, each source sending as soon as it
+       holds credit: shares within 2% over 20,000 and 80,000 cells
+   * - ``fi_credit_dwrr_backlog_cap``
+     - As above with the reset ``SOURCE_CAP`` of 176. It fails and is a known
+       issue (see below).
+   * - ``fi_credit_strict_block``
+     - A class 7 segment above the pool, then a class 7 flow held by its own
+       source cap: classes 6 and 0 keep at least 90% of what they get alone,
+       and half of the room left by the cap; the parked segment is granted
+       once the pool is raised
+
+The weighted choice gives the shares of the weights when every flow stays
+backlogged: 0.1248, 0.1248, 0.2500 and 0.5005 for weights 1:1:2:4 over 80,000
+cells (``fi_credit_dwrr_backlog``). With the reset ``SOURCE_CAP`` of 176, half
+the pool, the same run gives 0.1667, 0.1667, 0.3333 and 0.3333. While the pool
+binds, a source's share is its share of the credits outstanding, and the
+weight-4 source needs half the pool. Its cap allows exactly that, but each
+grant raises its outstanding credit by a whole request of up to 167 cells, so
+it averages about a third of the pool. The fairness target therefore needs a
+source cap above half the pool, or grants no larger than one segment while a
+flow is near its cap.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the

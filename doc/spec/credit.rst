@@ -137,6 +137,16 @@ A unit that fits the scheduler's weights but not the pool or limits is not
 skipped in favour of smaller ones within its class. The class waits for the
 pool, so a long segment is not starved by short ones.
 
+Classes 7 and 6 are served first, 7 before 6, and hold back the classes below
+them only while they wait for shared room (the pool, the total limit or their
+class limit). A strict flow whose smallest target is above a static limit, or
+above what its own ``SOURCE_CAP`` leaves, holds back nothing: the classes below
+it are granted until its request changes, one of its credits ends or is
+returned, or at most 1,024 cycles have passed, and it is then checked again.
+A strict flow whose next segment end is not known yet and whose request total
+alone is above a static limit waits for its next REQUEST entry and holds the
+lower classes back meanwhile.
+
 Sending and the grant lifetime
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -330,6 +330,10 @@ module ats_fi_credit_sched
       .update_clear_active (update_clear_active),
       .update_clear_fresh  (update_clear_fresh),
       .update_set_active   (update_set_active),
+      .end_wake_valid      (release_valid),
+      .end_wake_flow       (release_flow),
+      .return_wake_valid   (return_valid),
+      .return_wake_flow    (return_flow),
       .flush_valid         (flush_select),
       .flush_sources       (flush_sources),
       .pick_valid          (pick_valid),
@@ -416,10 +420,10 @@ module ats_fi_credit_sched
       .credit_hub_entry_ready(credit_hub_entry_ready)
   );
 
-  // Debug-only taps, read by the bound checker
+  // Debug-only tap, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_taps;
-  assign unused_taps = ^{return_flow, release_flow, round_start};
+  assign unused_taps = ^{round_start};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -105,7 +105,9 @@ module ats_fi_credit_sched_grant
   logic [CNT-1:0] p3_end_amount_q;
   logic signed [USED_WIDTH-1:0] p3_cap_room_q;
   logic [CNT-1:0] p3_outstanding_q;
-  logic p3_static_ok_q;
+  logic p3_static_ok;
+  logic [CNT-1:0] p3_static_limit_q;
+  logic [NUM_CLASSES-1:0] p3_class_hot_q;
 
   // Bypass of the last writes
   credit_grant_state_t grant_last_data_q;
@@ -211,6 +213,28 @@ module ats_fi_credit_sched_grant
     if (ended_wr_valid) ended_last_data_q <= ended_wr_data;
   end
 
+  // Lowest of the pool, the total limit, the source cap and the class limit,
+  // per class, taken from the configuration in two steps
+  logic [CNT-1:0] shared_limit_q;
+  logic [NUM_CLASSES-1:0][CNT-1:0] own_limit_q;
+  logic [NUM_CLASSES-1:0][CNT-1:0] static_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_limit_q <= '0;
+      own_limit_q    <= '0;
+      static_limit_q <= '0;
+    end else begin
+      shared_limit_q <= (cfg.total_limit < cfg.credit_pool) ? cfg.total_limit : cfg.credit_pool;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        own_limit_q[traffic_class] <= (cfg.class_limit[traffic_class] < cfg.source_cap) ?
+            cfg.class_limit[traffic_class] : cfg.source_cap;
+        static_limit_q[traffic_class] <= (own_limit_q[traffic_class] < shared_limit_q) ?
+            own_limit_q[traffic_class] : shared_limit_q;
+      end
+    end
+  end
+
   // Stage 2: amounts, outstanding credit and the deficit with a new quantum
   credit_grant_state_t                     p2_grant;
   // The copy carries the next sequence number too, which is not used here
@@ -223,8 +247,6 @@ module ats_fi_credit_sched_grant
   logic                [          CNT-1:0] p2_end_amount;
   logic                                    p2_req_ahead;
   logic                                    p2_end_ahead;
-  logic                [          CNT-1:0] p2_min_amount;
-  logic                [  CLASS_WIDTH-1:0] p2_class;
   logic signed         [DEFICIT_WIDTH-1:0] p2_quantum;
   logic                                    p2_hit_now;
   logic                                    p2_ended_now;
@@ -233,14 +255,12 @@ module ats_fi_credit_sched_grant
   assign p2_grant = p2_grant_bypass_q ? grant_last_data_q : grant_rd_data;
   assign p2_taken = p2_taken_bypass_q ? taken_last_data_q : taken_rd_data;
   assign p2_ended = p2_ended_bypass_q ? ended_last_data_q : ended_rd_data;
-  assign p2_class = p2_flow_q[CLASS_WIDTH-1:0];
 
   assign p2_outstanding = p2_grant.grant_total - p2_taken.ret_total - (p2_ended - p2_grant.ended_base);
   assign p2_req_amount = p2_taken.req_total - p2_grant.grant_total;
   assign p2_end_amount = p2_taken.seg_end - p2_grant.grant_total;
   assign p2_req_ahead = count_ahead(p2_taken.req_total, p2_grant.grant_total);
   assign p2_end_ahead = count_ahead(p2_taken.seg_end, p2_grant.grant_total);
-  assign p2_min_amount = p2_end_ahead ? p2_end_amount : p2_req_amount;
   assign p2_quantum = DEFICIT_WIDTH'({weight_rd_data, QUANTUM_SHIFT'(0)});
 
   // Counts that moved after the read
@@ -277,8 +297,10 @@ module ats_fi_credit_sched_grant
       p3_end_amount_q <= p2_end_amount;
       p3_outstanding_q <= p2_outstanding;
       p3_cap_room_q <= USED_WIDTH'(cfg.source_cap) - USED_WIDTH'(p2_outstanding);
-      p3_static_ok_q     <= p2_min_amount <= cfg.credit_pool && p2_min_amount <= cfg.total_limit &&
-          p2_min_amount <= cfg.class_limit[p2_class] && p2_min_amount <= cfg.source_cap;
+      p3_static_limit_q <= static_limit_q[p2_flow_q[CLASS_WIDTH-1:0]];
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        p3_class_hot_q[traffic_class] <= (p2_flow_q[CLASS_WIDTH-1:0] == CLASS_WIDTH'(traffic_class));
+      end
     end
   end
 
@@ -295,14 +317,19 @@ module ats_fi_credit_sched_grant
   logic                            p3_min_own_fits;
   logic                            p3_grant;
   logic                            p3_shared_wait;
+  logic                            p3_end_unknown;
   logic                            p3_own_block;
   logic                            p3_dirty;
   logic        [              1:0] p3_ended_hits;
-  logic        [          CNT-1:0] p3_amount;
   logic        [          CNT-1:0] p3_grant_new;
   logic        [          CNT-1:0] p3_release;
   logic                            p3_still_pending;
   logic signed [DEFICIT_WIDTH-1:0] p3_deficit_new;
+  logic        [          CNT-1:0] p3_amount;
+  logic signed [DEFICIT_WIDTH-1:0] p3_deficit_req;
+  logic signed [DEFICIT_WIDTH-1:0] p3_deficit_end;
+  logic                            p3_spent_out;
+  logic                            p3_end_leaves_pending;
   logic                            p3_deficit_used;
 
   function automatic logic fits_room(input logic [CNT-1:0] amount,
@@ -322,6 +349,19 @@ module ats_fi_credit_sched_grant
       p3_class
   ) <= hold_level_q;
 
+  // The class room is selected by a class decoded a stage early, which keeps
+  // the decode of the flow number off the decision
+  logic signed [ROOM_WIDTH-1:0] p3_class_room;
+
+  always_comb begin
+    p3_class_room = '0;
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      if (p3_class_hot_q[traffic_class]) begin
+        p3_class_room = p3_class_room | class_room_q[traffic_class];
+      end
+    end
+  end
+
   assign p3_req_fits = p3_req_ahead_q && $signed(
       {2'b00, p3_req_amount_q}
   ) <= p3_cap_room_q && fits_room(
@@ -329,7 +369,7 @@ module ats_fi_credit_sched_grant
   ) && fits_room(
       p3_req_amount_q, total_room_q
   ) && fits_room(
-      p3_req_amount_q, class_room_q[p3_class]
+      p3_req_amount_q, p3_class_room
   );
   assign p3_end_fits = p3_end_ahead_q && $signed(
       {2'b00, p3_end_amount_q}
@@ -338,23 +378,35 @@ module ats_fi_credit_sched_grant
   ) && fits_room(
       p3_end_amount_q, total_room_q
   ) && fits_room(
-      p3_end_amount_q, class_room_q[p3_class]
+      p3_end_amount_q, p3_class_room
   );
+  // The smallest target against the lowest static limit of its class
+  logic [CNT-1:0] p3_min_amount;
+
+  assign p3_min_amount = p3_end_ahead_q ? p3_end_amount_q : p3_req_amount_q;
+  assign p3_static_ok = p3_min_amount <= p3_static_limit_q;
+
   assign p3_min_own_fits = $signed(
       {2'b00, p3_end_ahead_q ? p3_end_amount_q : p3_req_amount_q}
   ) <= p3_cap_room_q;
 
+  // A strict flow whose next segment end is not known yet, and whose request
+  // total alone is above a static limit, waits for its next REQUEST entry with
+  // the hold instead of being parked
+  assign p3_end_unknown = !p3_weighted && !p3_end_ahead_q && !p3_static_ok;
+
   assign p3_grant = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
       (p3_req_fits || p3_end_fits);
   assign p3_shared_wait = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
-      !p3_req_fits && !p3_end_fits && p3_static_ok_q && p3_min_own_fits;
+      !p3_req_fits && !p3_end_fits && ((p3_static_ok && p3_min_own_fits) || p3_end_unknown);
   assign p3_own_block = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
-      !p3_req_fits && !p3_end_fits && !(p3_static_ok_q && p3_min_own_fits);
+      !p3_req_fits && !p3_end_fits && !(p3_static_ok && p3_min_own_fits) && !p3_end_unknown;
 
   // The larger target that fits
   assign p3_amount = p3_req_fits ? p3_req_amount_q : p3_end_amount_q;
   assign p3_grant_new = !p3_grant ? p3_grant_total_q : (p3_req_fits ? p3_req_total_q : p3_seg_end_q);
-  assign p3_still_pending = count_ahead(p3_req_total_q, p3_grant_new);
+  assign p3_end_leaves_pending = count_ahead(p3_req_total_q, p3_seg_end_q);
+  assign p3_still_pending = p3_grant ? (!p3_req_fits && p3_end_leaves_pending) : p3_req_ahead_q;
 
   // Counts moved after the read
   assign p3_dirty = p3_dirty_q || (taken_wr_valid && taken_wr_flow == p3_flow_q);
@@ -362,13 +414,18 @@ module ats_fi_credit_sched_grant
   assign p3_release = p3_outstanding_q - CNT'(p3_ended_hits);
 
   // Deficit in cells. A flow that empties keeps a debt and drops a surplus.
+  // The deficit after either target is formed ahead of the decision.
+  assign p3_deficit_req = p3_deficit_now - $signed(DEFICIT_WIDTH'(p3_req_amount_q));
+  assign p3_deficit_end = p3_deficit_now - $signed(DEFICIT_WIDTH'(p3_end_amount_q));
+  assign p3_spent_out = p3_req_fits ? (p3_deficit_req <= 0) : (p3_deficit_end <= 0);
+
   always_comb begin
+    logic signed [DEFICIT_WIDTH-1:0] spent;
     p3_deficit_used = p3_weighted && p3_check && !p3_held_off && p3_req_ahead_q &&
         !p3_shared_wait && !p3_own_block;
-    p3_deficit_new = p3_deficit_q;
-    if (p3_deficit_used) begin
-      p3_deficit_new = p3_deficit_now - (p3_grant ? $signed(DEFICIT_WIDTH'(p3_amount)) : '0);
-    end
+    spent = p3_deficit_now;
+    if (p3_grant) spent = p3_req_fits ? p3_deficit_req : p3_deficit_end;
+    p3_deficit_new = p3_deficit_used ? spent : p3_deficit_q;
     if (p3_check && !p3_still_pending && !p3_dirty && p3_deficit_new > 0) p3_deficit_new = '0;
   end
 
@@ -397,8 +454,9 @@ module ats_fi_credit_sched_grant
   assign update_valid = p3_check;
   assign update_flow = p3_flow_q;
   assign update_clear_pending = !p3_still_pending && !p3_dirty;
-  assign update_clear_active = p3_weighted && (!p3_allowed || p3_own_block ||
-      (p3_grant && p3_deficit_new <= 0));
+  // A strict flow that waits on a static limit or its own cap is parked
+  assign update_clear_active = p3_weighted ? (!p3_allowed || p3_own_block ||
+      (p3_grant && (p3_spent_out || (!p3_still_pending && !p3_dirty)))) : p3_own_block;
   assign update_clear_fresh = p3_deficit_used && decide_fresh;
   // A flow that waits on shared room stays in the round, even when a check of
   // it that was decided after its pick cleared it, so that it can claim the hold
@@ -519,6 +577,26 @@ module ats_fi_credit_sched_grant
     end
   end
 
+  // Only the class of the decided flow takes the change, so it is summed once
+  // for that class, which keeps the decision's fan-out small
+  logic        [USED_WIDTH-1:0] decided_out;
+  logic signed [ROOM_WIDTH-1:0] decided_room;
+
+  always_comb begin
+    logic        [USED_WIDTH-1:0] out_base;
+    logic signed [ROOM_WIDTH-1:0] room_base;
+    out_base  = '0;
+    room_base = '0;
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      if (p3_class_hot_q[traffic_class]) begin
+        out_base  = out_base | class_out_base[traffic_class];
+        room_base = room_base | class_room_base[traffic_class];
+      end
+    end
+    decided_out  = out_base + delta;
+    decided_room = sum_tree(room_base, room_change);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_used_q  <= '0;
@@ -533,9 +611,9 @@ module ats_fi_credit_sched_grant
       pool_room_q  <= sum_tree(pool_room_base, room_change);
       total_room_q <= sum_tree(total_room_base, room_change);
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        if (p3_class == CLASS_WIDTH'(traffic_class)) begin
-          class_out_q[traffic_class]  <= class_out_base[traffic_class] + delta;
-          class_room_q[traffic_class] <= sum_tree(class_room_base[traffic_class], room_change);
+        if (p3_class_hot_q[traffic_class]) begin
+          class_out_q[traffic_class]  <= decided_out;
+          class_room_q[traffic_class] <= decided_room;
         end else begin
           class_out_q[traffic_class]  <= class_out_base[traffic_class];
           class_room_q[traffic_class] <= class_room_base[traffic_class];

@@ -21,6 +21,11 @@ module ats_fi_credit_sched_select
     input  logic                  update_clear_active,
     input  logic                  update_clear_fresh,
     input  logic                  update_set_active,
+    // credit ended or returned, which wakes a parked strict flow
+    input  logic                  end_wake_valid,
+    input  logic [FLOW_WIDTH-1:0] end_wake_flow,
+    input  logic                  return_wake_valid,
+    input  logic [FLOW_WIDTH-1:0] return_wake_flow,
     // drop every flow of one source
     input  logic                  flush_valid,
     input  logic [    NUM_FI-1:0] flush_sources,
@@ -40,6 +45,7 @@ module ats_fi_credit_sched_select
 
   localparam int SOURCE_WIDTH = (NUM_FI > 1) ? $clog2(NUM_FI) : 1;
   localparam int ARB_GROUP = (NUM_FI > 8) ? 8 : NUM_FI;
+  localparam int REARM_WIDTH = 10;
 
   logic [                   NUM_FLOWS-1:0]                   pending_q;
   logic [                   NUM_FLOWS-1:0]                   active_q;
@@ -57,15 +63,28 @@ module ats_fi_credit_sched_select
   logic                                                      weighted_valid;
   logic [                 CLASS_WIDTH-1:0]                   pick_class;
 
-  // Weighted flows and those that may be picked
+  // Weighted flows and those that may be picked. A weighted flow leaves the
+  // pick for the rest of its round, and a strict flow while it is parked.
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       weighted_mask[flow] = !strict_class(CLASS_WIDTH'(flow % NUM_CLASSES));
       frozen_flows[flow] = frozen[flow/NUM_CLASSES];
-      eligible[flow] = pending_q[flow] && !frozen_flows[flow] &&
-          (!weighted_mask[flow] || active_q[flow]);
+      eligible[flow] = pending_q[flow] && !frozen_flows[flow] && active_q[flow];
     end
   end
+
+  // Wake every parked strict flow now and then, so that one parked on a limit
+  // that software has since raised is checked again. A flow parked on its own
+  // source cap also wakes at each of its credits that ends.
+  logic [REARM_WIDTH-1:0] rearm_count_q;
+  logic strict_rearm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rearm_count_q <= '0;
+    else rearm_count_q <= rearm_count_q + 1'b1;
+  end
+
+  assign strict_rearm = (rearm_count_q == '1);
 
   // Start a round when no weighted flow is left in the current one. The
   // decision is registered, so the round starts one cycle late.
@@ -103,7 +122,13 @@ module ats_fi_credit_sched_select
         active = '1;
         fresh  = '1;
       end
-      if (request_update_valid) pending[request_update_flow] = 1'b1;
+      if (strict_rearm) active = active | ~weighted_mask;
+      if (request_update_valid) begin
+        pending[request_update_flow] = 1'b1;
+        if (!weighted_mask[request_update_flow]) active[request_update_flow] = 1'b1;
+      end
+      if (end_wake_valid && !weighted_mask[end_wake_flow]) active[end_wake_flow] = 1'b1;
+      if (return_wake_valid && !weighted_mask[return_wake_flow]) active[return_wake_flow] = 1'b1;
       if (flush_valid) begin
         for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
           if (flush_sources[flow/NUM_CLASSES]) begin
