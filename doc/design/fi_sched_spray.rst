@@ -341,6 +341,13 @@ the ports and add no cycle to the issue of a cell.
        pipeline stay lightly loaded.
    * - Spray multicast head to its plane
      - The plane of each hash value is tabled when a map is taken.
+   * - Engine choice register, loaded by the state and tail RAM address pins
+       and the state flag lookup, to the busy compare and the want set
+     - The reads take a copy of the chosen queue number of their own.
+   * - Service pick through the busy compare to the return take and the
+       return FIFO count
+     - The return take is written without the service pick, which cannot
+       change it.
 
 Assertions
 ----------

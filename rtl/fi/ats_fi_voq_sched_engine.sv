@@ -188,27 +188,31 @@ module ats_fi_voq_sched_engine
   assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq), in_pipe);
   assign want_ready   = want_pick_valid && !busy(want_pick_voq, in_pipe);
 
+  // A grant goes first unless it is the service turn and something else
+  // waits. The return take is written without the service pick, which comes
+  // late from the want set and does not change it.
+  logic grant_first;
+
+  assign grant_first = grant_ready && !service_turn_q;
+  assign grant_pop = grant_ready && (!service_turn_q || (!return_ready && !want_ready));
+  assign return_take = return_ready && !grant_first;
+  assign want_pick_take = want_ready && !return_ready && !grant_first;
+
   always_comb begin
-    op0            = '0;
-    grant_pop      = 1'b0;
-    return_take    = 1'b0;
-    want_pick_take = 1'b0;
-    if (grant_ready && !(service_turn_q && (return_ready || want_ready))) begin
+    op0 = '0;
+    if (grant_pop) begin
       op0.valid = 1'b1;
       op0.kind  = OP_GRANT;
       op0.voq   = QUEUE_WIDTH'(grant_head_voq);
       op0.grant = grant_head_total;
-      grant_pop = 1'b1;
     end else if (return_ready) begin
-      op0.valid   = 1'b1;
-      op0.kind    = OP_RETURN;
-      op0.voq     = QUEUE_WIDTH'(return_voq);
-      return_take = 1'b1;
+      op0.valid = 1'b1;
+      op0.kind  = OP_RETURN;
+      op0.voq   = QUEUE_WIDTH'(return_voq);
     end else if (want_ready) begin
-      op0.valid      = 1'b1;
-      op0.kind       = OP_SERVICE;
-      op0.voq        = want_pick_voq;
-      want_pick_take = 1'b1;
+      op0.valid = 1'b1;
+      op0.kind  = OP_SERVICE;
+      op0.voq   = want_pick_voq;
     end
   end
 
@@ -218,21 +222,37 @@ module ats_fi_voq_sched_engine
   end
 
   // State and tail reads
-  logic [NUM_QUEUES-1:0] state_valid_q;
-  logic commit_valid_q;
-  logic [QUEUE_WIDTH-1:0] commit_voq_q;
-  logic [(1<<QUEUE_WIDTH)-1:0] state_valid_padded;
-  logic [STATE_WIDTH-1:0] state_rdata;
-  logic state_write;
-  state_t state_next;
+  logic   [      NUM_QUEUES-1:0] state_valid_q;
+  logic                          commit_valid_q;
+  logic   [     QUEUE_WIDTH-1:0] commit_voq_q;
+  logic   [(1<<QUEUE_WIDTH)-1:0] state_valid_padded;
+  logic   [     STATE_WIDTH-1:0] state_rdata;
+  logic                          state_write;
+  state_t                        state_next;
+
+  // The reads take a copy of the queue number of their own, because the
+  // macro address pins and the flag lookup loaded the copy that the pipeline
+  // compares against the next choice, and that compare missed the clock
+  logic                          read_valid_q;
+  logic   [     QUEUE_WIDTH-1:0] read_voq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_voq_q   <= '0;
+    end else begin
+      read_valid_q <= op0.valid;
+      read_voq_q   <= op0.voq;
+    end
+  end
 
   ats_ram_1r1w #(
       .DATA_WIDTH(STATE_WIDTH),
       .DEPTH     (NUM_QUEUES)
   ) u_state (
       .clk    (clk),
-      .rd_en  (op0_q.valid),
-      .rd_addr(op0_q.voq),
+      .rd_en  (read_valid_q),
+      .rd_addr(read_voq_q),
       .rd_data(state_rdata),
       .wr_en  (state_write),
       .wr_addr(op4_q.voq),
@@ -240,9 +260,9 @@ module ats_fi_voq_sched_engine
   );
 
   // Register the choice ahead of the reads, which fan out to wide tables
-  assign tail_read_valid = op0_q.valid;
+  assign tail_read_valid = read_valid_q;
   assign balance_read_voq = op1_q.voq[UNICAST_WIDTH-1:0];
-  assign tail_read_voq = op0_q.voq;
+  assign tail_read_voq = read_voq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +292,7 @@ module ats_fi_voq_sched_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_known_q <= 1'b0;
-    else state_known_q <= state_valid_padded[op0_q.voq];
+    else state_known_q <= state_valid_padded[read_voq_q];
   end
 
   // A queue never written starts empty on its own sentinel node
