@@ -321,6 +321,36 @@ lags its pace takes every entry of its share, so it keeps its pace as long as
 ``REFRESH`` is at least ``8 / 7 * 33 / 32 * 24 * NUM_FI`` cycles, about 1,810
 at 64 FIs.
 
+The unit tests measure the resend time at 64 FIs and the reset ``REFRESH``,
+with every VOQ and every flow in use, changes arriving throughout (a new
+segment on a random VOQ at 94 % of the data slots, or one changing flow per
+source), and the hub taking each scheduler's share of four (or three)
+addressed entries per control beat on eight links.
+
+.. list-table:: Resend time at 64 FIs (``make test``)
+   :header-rows: 1
+
+   * - Test
+     - Entries per control beat
+     - Longest time between two sends of one entry
+     - Longest wait of a changed entry
+   * - ``fi_voq_sched_refresh_full``
+     - 4
+     - 3,588 cycles
+     - 104 cycles
+   * - ``fi_voq_sched_refresh_full_three``
+     - 3
+     - 3,602 cycles
+     - 2,758 cycles
+   * - ``fi_credit_refresh_full_4096``
+     - 4
+     - 3,595 cycles
+     - 123 cycles
+   * - ``fi_credit_refresh_full_4096_three``
+     - 3
+     - 3,622 cycles
+     - 121 cycles
+
 Link-local entries use the same interval. Each is due once per interval unless
 it changes, so at the reset value they take a position in about one control
 beat in 60 at an FI and one in 30 at a PE.

@@ -111,26 +111,7 @@ seven eighths of ``REFRESH``. A ``REFRESH`` of 0 counts as 65,536.
 
 The sweeps of all FIs address different destinations at any one time, so the
 refresh load on a PE output is the same as on an FI link. The budget at full
-size is given under `FI entry spreading`_.
-
-.. list-table:: VOQ scheduler refresh at 64 FIs (``make test``)
-   :header-rows: 1
-
-   * - Test
-     - Hub
-     - Longest time between two sends of one item
-     - Longest wait of a changed REQUEST
-   * - ``fi_voq_sched_refresh_full``
-     - 64 entries in 99 cycles (four per control beat)
-     - 3,588 cycles
-     - 104 cycles
-   * - ``fi_voq_sched_refresh_full_three``
-     - 48 entries in 99 cycles (three per control beat)
-     - 3,602 cycles
-     - 2,758 cycles
-
-In both runs ``REFRESH`` is 4,096, 94 % of the data slots issue a cell, and
-segments of 8 to 16 cells arrive on random VOQs.
+size and the resend times measured there are given under `Refresh budget`_.
 
 A DISCARD entry carries two numbers of one destination and class when two
 discard notes of that flow come one after the other, and otherwise one number
