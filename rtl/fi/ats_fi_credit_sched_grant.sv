@@ -95,6 +95,10 @@ module ats_fi_credit_sched_grant
   logic [CNT-1:0] p3_grant_total_q;
   logic signed [DEFICIT_WIDTH-1:0] p3_deficit_q;
   logic signed [DEFICIT_WIDTH-1:0] p3_deficit_fresh_q;
+  logic signed [DEFICIT_WIDTH-1:0] p3_req_left_q;
+  logic signed [DEFICIT_WIDTH-1:0] p3_req_left_fresh_q;
+  logic signed [DEFICIT_WIDTH-1:0] p3_end_left_q;
+  logic signed [DEFICIT_WIDTH-1:0] p3_end_left_fresh_q;
   logic [CNT-1:0] p3_ended_q;
   logic [CNT-1:0] p3_ended_base_q;
   logic [CNT-1:0] p3_req_total_q;
@@ -287,6 +291,12 @@ module ats_fi_credit_sched_grant
       p3_grant_total_q <= p2_grant.grant_total;
       p3_deficit_q <= p2_grant.deficit;
       p3_deficit_fresh_q <= p2_grant.deficit + p2_quantum;
+      p3_req_left_q <= p2_grant.deficit - $signed(DEFICIT_WIDTH'(p2_req_amount));
+      p3_req_left_fresh_q <= p2_grant.deficit + p2_quantum -
+          $signed(DEFICIT_WIDTH'(p2_req_amount));
+      p3_end_left_q <= p2_grant.deficit - $signed(DEFICIT_WIDTH'(p2_end_amount));
+      p3_end_left_fresh_q <= p2_grant.deficit + p2_quantum -
+          $signed(DEFICIT_WIDTH'(p2_end_amount));
       p3_ended_q <= p2_ended;
       p3_ended_base_q <= p2_grant.ended_base;
       p3_req_total_q <= p2_taken.req_total;
@@ -414,9 +424,10 @@ module ats_fi_credit_sched_grant
   assign p3_release = p3_outstanding_q - CNT'(p3_ended_hits);
 
   // Deficit in cells. A flow that empties keeps a debt and drops a surplus.
-  // The deficit after either target is formed ahead of the decision.
-  assign p3_deficit_req = p3_deficit_now - $signed(DEFICIT_WIDTH'(p3_req_amount_q));
-  assign p3_deficit_end = p3_deficit_now - $signed(DEFICIT_WIDTH'(p3_end_amount_q));
+  // The deficit after either target is formed in stage 2, with and without a
+  // new quantum, because synthesis folded a subtract here behind the decision.
+  assign p3_deficit_req = decide_fresh ? p3_req_left_fresh_q : p3_req_left_q;
+  assign p3_deficit_end = decide_fresh ? p3_end_left_fresh_q : p3_end_left_q;
   assign p3_spent_out = p3_req_fits ? (p3_deficit_req <= 0) : (p3_deficit_end <= 0);
 
   always_comb begin
@@ -454,9 +465,12 @@ module ats_fi_credit_sched_grant
   assign update_valid = p3_check;
   assign update_flow = p3_flow_q;
   assign update_clear_pending = !p3_still_pending && !p3_dirty;
-  // A strict flow that waits on a static limit or its own cap is parked
+  // A strict flow that waits on a static limit or its own cap is parked. Not
+  // when an entry moved its counts after the read, because the wake of that
+  // entry may already have passed.
   assign update_clear_active = p3_weighted ? (!p3_allowed || p3_own_block ||
-      (p3_grant && (p3_spent_out || (!p3_still_pending && !p3_dirty)))) : p3_own_block;
+      (p3_grant && (p3_spent_out || (!p3_still_pending && !p3_dirty)))) :
+      (p3_own_block && !p3_dirty);
   assign update_clear_fresh = p3_deficit_used && decide_fresh;
   // A flow that waits on shared room stays in the round, even when a check of
   // it that was decided after its pick cleared it, so that it can claim the hold
