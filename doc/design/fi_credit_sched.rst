@@ -86,7 +86,9 @@ it through happens. These wake it:
 * every 1,024 cycles, all parked flows at once, so that a limit raised by
   software is seen.
 
-A parked flow therefore takes no pick from the classes below it. One
+A parked flow therefore takes no pick from the classes below it. A check
+whose flow had an entry taken after its read does not park the flow, because
+the wake of that entry may have come before the park. One
 exception keeps the strict order: a strict flow whose segment end is not yet
 known (E not ahead of G) and whose request total alone is above a static limit
 waits for its next REQUEST entry with the hold, as if it waited on shared
@@ -109,7 +111,8 @@ Pipeline
        the taken counts, the end count and the weight.
    * - P2
      - Bypass, then compute the amounts to E and R, the credits outstanding,
-       the cap room and the deficit with a new quantum.
+       the cap room, and the deficit with and without a new quantum, before
+       and after either amount.
    * - P3
      - Compare with the rooms, decide, write the grant state, update the
        counts, the rooms, the flow bits and the hold.
@@ -145,8 +148,9 @@ early, so the class room and the class counts are selected by a registered
 one-hot class. The change is summed once for the decided class and written
 into that class alone. The static limits are reduced to the lowest one per
 class in two registered steps, and the smallest target is compared with it
-in stage 3 from registered amounts. The deficit after either target is formed
-before the decision selects one.
+in stage 3 from registered amounts. The deficit after either target, with
+and without a new quantum, is formed in stage 2, and the decision only selects
+one.
 
 Credit ends and limits
 ----------------------
