@@ -465,11 +465,12 @@ checkers bound.
      - 64 FIs at the reset ``REFRESH`` of 4,096, 94 % of data slots used, the
        hub taking 64 entries in 99 cycles (four per control beat): longest
        gap between refreshes 3,588 cycles, longest wait of a changed request
-       104 cycles
+       212 cycles (the larger of the two simulators)
    * - ``fi_voq_sched_refresh_full_three``
      - As above with 48 entries in 99 cycles (three per control beat): longest
-       gap 3,602 cycles, but a changed request waited 2,758 cycles against the
-       test's bound of ``REFRESH`` / 2. It fails and is a known issue.
+       gap 3,602 cycles, but a changed request waited 2,758 cycles in the
+       simulator (789 in Verilator) against the test's bound of ``REFRESH`` /
+       2. It fails and is a known issue.
    * - ``fi_voq_sched_discard``
      - 40 notes named in 29 entries, 11 of them pairs
    * - ``fi_voq_sched_mcast``
@@ -515,7 +516,7 @@ Not built or limited
   used. A VOQ refused for this alone is woken by each cell it issues.
 * At three addressed entries per control beat, the refresh at the reset
   ``REFRESH`` takes most of the scheduler's entry slots, and changed entries
-  wait up to 2,758 cycles. The link carries four unless a link-local entry is
+  waited up to 2,758 cycles. The link carries four unless a link-local entry is
   due.
 * The session restart is not built on the source side: no session state per
   peer, no session entries, no quiet time and no flush of the source's totals,

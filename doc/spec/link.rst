@@ -325,7 +325,8 @@ The unit tests measure the resend time at 64 FIs and the reset ``REFRESH``,
 with every VOQ and every flow in use, changes arriving throughout (a new
 segment on a random VOQ at 94 % of the data slots, or one changing flow per
 source), and the hub taking each scheduler's share of four (or three)
-addressed entries per control beat on eight links.
+addressed entries per control beat on eight links. Each figure is the larger
+of the two simulators.
 
 .. list-table:: Resend time at 64 FIs (``make test``)
    :header-rows: 1
@@ -337,7 +338,7 @@ addressed entries per control beat on eight links.
    * - ``fi_voq_sched_refresh_full``
      - 4
      - 3,588 cycles
-     - 104 cycles
+     - 212 cycles
    * - ``fi_voq_sched_refresh_full_three``
      - 3
      - 3,602 cycles
