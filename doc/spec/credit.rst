@@ -138,6 +138,16 @@ A unit that fits the scheduler's weights but not the pool or limits is not
 skipped in favour of smaller ones within its class. The class waits for the
 pool, so a long segment is not starved by short ones.
 
+Classes 7 and 6 are served first, 7 before 6, and hold back the classes below
+them only while they wait for shared room (the pool, the total limit or their
+class limit). A strict flow whose smallest target is above a static limit, or
+above what its own ``SOURCE_CAP`` leaves, holds back nothing: the classes below
+it are granted until its request changes, one of its credits ends or is
+returned, or at most 1,024 cycles have passed, and it is then checked again.
+A strict flow whose next segment end is not known yet and whose request total
+alone is above a static limit waits for its next REQUEST entry and holds the
+lower classes back meanwhile.
+
 Sending and the grant lifetime
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -228,7 +238,19 @@ must keep the following relations.
        while the reset FI grants its full pool to others.
 
 The last row assumes that REACH entries show a change of a PE link at every
-FI within ``QUIET_TIME``.
+FI within ``QUIET_TIME``, which holds while ``QUIET_TIME`` is greater than
+``REFRESH`` plus ``T``.
+
+The loss timeout and the grant lifetime are set from the refresh interval:
+``LOSS_TIMEOUT`` resets to ``REFRESH`` and ``GRANT_LIFETIME`` to half of it.
+Each ends a credit that nothing else will end, and the entry that tells the
+destination about it (the STATUS entry with ``next_seq`` or ``ret_total``) may
+be lost once and come only with the next refresh. So the credit of a lost cell
+is back in the pool within ``REFRESH`` plus ``LOSS_TIMEOUT`` plus two loss
+sweeps, and that of an unused grant within ``GRANT_LIFETIME`` plus two grant
+sweeps plus ``REFRESH``, both within two refresh intervals and two sweeps at
+the reset values. If you change ``REFRESH``, change the two timeouts with it,
+and keep ``LOSS_TIMEOUT`` above ``T``.
 
 Sessions
 --------

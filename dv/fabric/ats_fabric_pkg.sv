@@ -94,10 +94,10 @@ package ats_fabric_pkg;
 
   // Reset values the tests rely on
   localparam int QUIET_TIME_RESET = 8192;
+  localparam int REFRESH_RESET = 4096;
   // Links UP to every session UP: REACH entries, then a session entry each
-  // way at the reset REFRESH
-  localparam int SESSION_UP_CYCLES = 1000;
-  localparam int REFRESH_RESET = 256;
+  // way, resent at the reset REFRESH if the first one finds no plane
+  localparam int SESSION_UP_CYCLES = REFRESH_RESET + 1000;
   localparam int LINK_SILENCE_CYCLES = 48;
 
   localparam int PORTS = 4;

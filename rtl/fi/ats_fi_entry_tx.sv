@@ -95,7 +95,7 @@ module ats_fi_entry_tx
   logic [FI_ID_WIDTH-1:0] route_dst_fi;
   logic route_leave;
   logic route_load;
-  logic credit_last_q;
+  logic [1:0] sched_run_q;
   logic [NUM_PLANES-1:0] eligible;
   logic [NUM_PLANES-1:0] open;
   logic [NUM_PLANES-1:0] plane_gnt;
@@ -145,7 +145,9 @@ module ats_fi_entry_tx
   assign route_leave = route_valid_q && (plane_gnt_valid || eligible == '0);
   assign route_load = !route_valid_q || route_leave;
 
-  // Session entries first, then alternate between the two schedulers
+  // Session entries first. The VOQ scheduler owns two entries per flow and
+  // the credit scheduler one, so while both wait the credit scheduler takes
+  // every third turn.
   always_comb begin
     sched_take   = 1'b0;
     credit_take  = 1'b0;
@@ -154,8 +156,8 @@ module ats_fi_entry_tx
       if (session_valid) begin
         session_take = 1'b1;
       end else if (sched_valid && credit_valid) begin
-        sched_take  = credit_last_q;
-        credit_take = !credit_last_q;
+        credit_take = (sched_run_q == 2'd2);
+        sched_take  = !credit_take;
       end else begin
         sched_take  = sched_valid;
         credit_take = credit_valid;
@@ -166,10 +168,11 @@ module ats_fi_entry_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       route_valid_q <= 1'b0;
-      credit_last_q <= 1'b0;
+      sched_run_q   <= 2'd0;
     end else begin
       if (route_load) route_valid_q <= sched_take || credit_take || session_take;
-      if (sched_take || credit_take) credit_last_q <= credit_take;
+      if (credit_take) sched_run_q <= 2'd0;
+      else if (sched_take && sched_run_q != 2'd2) sched_run_q <= sched_run_q + 1'b1;
     end
   end
 
