@@ -22,12 +22,15 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
      - Files
      - What it does
    * - Fabric top
-     - ``dv/fabric/tb_fabric.sv``, ``tb_fabric8.sv``
-     - Four ``ats_fi_top`` (``NUM_FI`` 4, ``NUM_PLANES`` 4, ``VOQ_CELLS`` and
-       ``EGRESS_CELLS`` 1,024) and four ``ats_pe_top`` (``NUM_LINKS`` 4,
-       ``PE_CELLS`` 256). Plane link ``p`` of FI ``n`` reaches link ``n`` of
-       PE ``p`` through a link model. ``tb_fabric8`` is the same at eight
-       planes. The FI's ``fi_host_stop`` output reaches the host models when
+     - ``dv/fabric/tb_fabric.sv``, ``ats_fabric_fi_chip.sv``,
+       ``ats_fabric_pe_chip.sv``
+     - Four ``ats_fi_top`` (``NUM_FI`` 4, ``NUM_PLANES`` 4, ``VOQ_CELLS``
+       1,024, ``EGRESS_CELLS`` 2,048) and four ``ats_pe_top``
+       (``NUM_LINKS`` 4, ``PE_CELLS`` 256), each inside a shell without
+       parameters. Plane link ``p`` of FI ``n`` reaches link ``n`` of PE
+       ``p`` through a link model. ``dv/fabric/fabric8.f`` builds the same
+       top at eight planes (``ATS_FABRIC_PLANES``). The FI's
+       ``fi_host_stop`` output reaches the host models when
        ``ATS_FI_HOST_STOP`` is defined, as ``dv/fabric/fabric.f`` does.
        Without the define the hosts see every stop bit low.
    * - Host models
@@ -38,8 +41,12 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        450 MHz). A source either ignores the stop vector or honours it
        after a set reaction time, holding back only the packets whose
        destination and class bit it sees set while later packets to other
-       queues go ahead. An AXI4-Stream sink per egress port drives
-       ``tready`` always, never, at random or in an on-off pattern.
+       queues go ahead. For the target runs a source offers on a fixed
+       schedule whether or not the port takes its packets, keeps them until
+       it does and then sends at up to one transfer a cycle. An AXI4-Stream
+       sink per egress port drives ``tready`` always, never, at random or in
+       an on-off pattern, and counts the bytes of every transfer by the
+       source port in its ``tuser``.
    * - APB masters
      - ``ats_fabric_bfm_pkg.sv``
      - One per chip, with read, write, compare, poll and table tasks on the
@@ -49,9 +56,11 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
      - One per direction of every plane link. A beat takes 16 cycles by
        default. Knobs drop or corrupt the next cells or control beats, corrupt
        the next cell holding one packet's tail and the next one's head, drop
-       the cell with a given sequence number, and hold lock low (with no
-       beats) over a window of cycles, which takes a link down and up. Every
-       cell a knob touches is recorded.
+       the cell with a given sequence number, corrupt one control beat in
+       every ``n``, and hold lock low (with no beats) over a window of
+       cycles, which takes a link down and up. Every cell a knob touches is
+       recorded. The models also count cells by class and the entries of
+       every control beat, by cycle within the 33-cycle frame.
    * - Reference model and scoreboard
      - ``ats_fabric_sb_pkg.sv``
      - Decides for each packet a host sent whether it is dropped at the host
@@ -126,18 +135,40 @@ Run every fabric test in both simulators with::
 
     python3 scripts/run_tests.py --filter '^fabric_' --sim both
 
-Add ``--sim verilator`` or ``--sim sim`` to use one simulator. Expect a long
-first run. Verilator writes 194 MB of C++ for ``tb_fabric`` and 270 MB for
-``tb_fabric8``, because it schedules and emits the logic of every chip
-instance on its own (four FIs and four or eight PEs). With two build jobs
-and no ``--output-groups`` it joins the C++ into two files of about 100 MB
-each. On eight cores with a load average near 30, that build of
-``tb_fabric`` was stopped at the runner's 30-minute limit, and the same
-build with 32 output groups, which compiles the files one by one, took 41
-minutes. Hierarchical Verilation, which would compile each chip once, is
-refused for now, because Verilator cannot make a chip library
-(``--lib-create``) while the testbench packages with timing controls are in
-the file list.
+Add ``--sim verilator`` or ``--sim sim`` to use one simulator.
+
+Verilator builds the fabric hierarchically. ``dv/fabric/fabric.vlt``, which
+``fabric.f`` lists and the runner passes to Verilator alone, names the two
+chip shells as hierarchical blocks, and the runner then adds
+``--hierarchical``. Each shell is compiled once into a library that every
+instance of it calls, so the C++ no longer grows with the number of chips.
+The shells have no parameters, because Verilator 5.052 compiles a
+parameterized hierarchical block into its parent a second time, and the
+plane count of a build comes from ``ATS_FABRIC_PLANES``. For the same
+reason no package in the file list may hold a ``join_none``, which Verilator
+refuses in a library, so the environment forks end on an empty branch and
+``join_any``.
+
+.. list-table:: Verilator build of ``tb_fabric``, two compile jobs, compiler
+   cache off, machine load average 22 to 32
+   :header-rows: 1
+
+   * - Build
+     - C++ written
+     - Build time
+     - ``fabric_one_packet`` run
+   * - Flat, every chip instance emitted
+     - 231 MB in 251 files
+     - 1,580 s
+     - 20.9 s
+   * - Hierarchical, one library per chip
+     - 68 MB in 359 files (FI 42 MB, PE 21 MB, top 5 MB)
+     - 938 s
+     - 7.6 s
+
+Each library still holds a copy of the testbench packages (85 small files
+per library), because Verilator gives a hierarchical block the whole file
+list. They account for much of the compile time that remains.
 
 The long runs that measure the targets are listed in ``dv/fabric/long_tests.list`` in the
 same format as ``tests.txt``. The runner reads only ``tests.txt`` files, so

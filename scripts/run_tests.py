@@ -26,6 +26,7 @@ SIM_COMPILE_ALLOWANCE = 120
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
+HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
 
 # Verilator build options. Lint is a target of its own, so warnings are not
 # fatal here. Random initial state stands in for X, which Verilator lacks.
@@ -200,10 +201,12 @@ def source_bytes(test, root):
     return sum(os.path.getsize(line) for line in set(lines) if os.path.isfile(line))
 
 
-def write_filelist(test, root, directory):
+def write_filelist(test, root, directory, sim="verilator"):
     # Keep one copy of each line, because both shipped builds pull the
-    # common library
+    # common library. Verilator configuration files go to Verilator only.
     lines = list(dict.fromkeys(flatten_filelist(root / test.filelist, root)))
+    if sim != "verilator":
+        lines = [line for line in lines if not line.endswith(".vlt")]
     directory.mkdir(parents=True, exist_ok=True)
     target = directory / "files.f"
     text = "\n".join(lines) + "\n"
@@ -334,6 +337,12 @@ class Runner:
             command = ["verilator", *VERILATOR_OPTIONS]
             if self.coverage:
                 command += COVERAGE_OPTIONS
+            # A configuration file that names hierarchical blocks (the fabric's
+            # chip shells) turns on hierarchical Verilation, which compiles
+            # each block once and links it into every instance
+            if any(HIER_BLOCK.search(Path(line).read_text())
+                   for line in filelist.read_text().splitlines() if line.endswith(".vlt")):
+                command.append("--hierarchical")
             command += [
                 "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
                 "-o", "simv",
@@ -389,7 +398,7 @@ class Runner:
 
     def run_simulator(self, test, directory):
         try:
-            filelist = write_filelist(test, self.root, directory)
+            filelist = write_filelist(test, self.root, directory, "sim")
         except ListError as error:
             return str(error), None
         log_path = directory / "run.log"

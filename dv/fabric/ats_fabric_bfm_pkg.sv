@@ -33,7 +33,11 @@ package ats_fabric_bfm_pkg;
     int reset_hold;
     int out_of_reset;
 
-    // Scheduled offers, kept for throughput
+    // Scheduled offers, kept for throughput. With offer_ahead set, the
+    // traffic is offered on a fixed schedule at rate_permille whether or not
+    // the port takes it, waits in the host until the port does, and is sent
+    // at up to one transfer per cycle.
+    bit offer_ahead;
     bit log_offers;
     longint offer_log_cycle[$];
     int offer_log_bytes[$];
@@ -107,6 +111,28 @@ package ats_fabric_bfm_pkg;
       queue.push_back(pkt);
     endfunction
 
+    function void start_offers();
+      offer_ahead = 1'b1;
+      offer_time  = real'(ctrl.cycle);
+    endfunction
+
+    // Queue every packet whose scheduled offer time has come
+    local function void offer_due();
+      while (offer_time <= real'(ctrl.cycle)) begin
+        ats_fab_packet pkt;
+        pkt = traffic.next(fi, port, ctrl.cycle);
+        if (pkt == null) return;
+        pkt.offer_cycle = longint'(offer_time);
+        offer_time += real'(pkt.beats()) * 1000.0 / real'(rate_permille);
+        bytes_offered += pkt.length;
+        if (log_offers) begin
+          offer_log_cycle.push_back(pkt.offer_cycle);
+          offer_log_bytes.push_back(pkt.length);
+        end
+        queue.push_back(pkt);
+      end
+    endfunction
+
     function bit idle();
       return queue.size() == 0 && pending.size() == 0 && !busy;
     endfunction
@@ -118,7 +144,7 @@ package ats_fabric_bfm_pkg;
     endfunction
 
     local function void tick();
-      tokens += rate_permille;
+      tokens += offer_ahead ? 1000 : rate_permille;
       if (tokens > 2000) tokens = 2000;
     endfunction
 
@@ -126,6 +152,7 @@ package ats_fabric_bfm_pkg;
       logic [STOP_BITS-1:0] stop_now;
       @(posedge vif.clk);
       tick();
+      if (offer_ahead && traffic != null) offer_due();
       out_of_reset = vif.rst_n ? out_of_reset + 1 : 0;
 
       // Record the stop vector and the backpressure met
@@ -145,7 +172,7 @@ package ats_fabric_bfm_pkg;
 
     local function ats_fab_packet pull();
       if (queue.size() > 0) return queue.pop_front();
-      if (traffic != null) return traffic.next(fi, port, ctrl.cycle);
+      if (traffic != null && !offer_ahead) return traffic.next(fi, port, ctrl.cycle);
       return null;
     endfunction
 
@@ -188,17 +215,19 @@ package ats_fabric_bfm_pkg;
 
         // The schedule restarts only after the source ran out of packets, so
         // a source held back by tready falls behind it
-        if (starved && offer_time < real'(ctrl.cycle)) offer_time = real'(ctrl.cycle);
-        starved = 1'b0;
+        if (!offer_ahead) begin
+          if (starved && offer_time < real'(ctrl.cycle)) offer_time = real'(ctrl.cycle);
 
-        // A timed pattern stamps its own offer time
-        if (pkt.offer_cycle < 0) pkt.offer_cycle = longint'(offer_time);
-        offer_time += real'(pkt.beats()) * 1000.0 / real'(rate_permille);
-        bytes_offered += pkt.length;
-        if (log_offers) begin
-          offer_log_cycle.push_back(pkt.offer_cycle);
-          offer_log_bytes.push_back(pkt.length);
+          // A timed pattern stamps its own offer time
+          if (pkt.offer_cycle < 0) pkt.offer_cycle = longint'(offer_time);
+          offer_time += real'(pkt.beats()) * 1000.0 / real'(rate_permille);
+          bytes_offered += pkt.length;
+          if (log_offers) begin
+            offer_log_cycle.push_back(pkt.offer_cycle);
+            offer_log_bytes.push_back(pkt.length);
+          end
         end
+        starved = 1'b0;
         if (gap_max > 0) begin
           int gap;
           gap = rng.range(gap_min, gap_max);
@@ -283,6 +312,10 @@ package ats_fabric_bfm_pkg;
     longint beats_received;
     longint bytes_received;
 
+    // Bytes of every transfer, by the source host port in its tuser
+    // (4 times the source FI plus the port)
+    longint bytes_by_source[256];
+
     function new(string name, int fi, int port, virtual ats_axis_if vif,
                  virtual ats_fabric_ctrl_if ctrl, longint unsigned seed);
       this.name = name;
@@ -317,6 +350,10 @@ package ats_fabric_bfm_pkg;
       endcase
     endfunction
 
+    local function void count_source_bytes(host_tx_user_t user, logic [63:0] keep);
+      bytes_by_source[PORTS*user.src_fi+user.src_port] += $countones(keep);
+    endfunction
+
     task run();
       vif.tready <= 1'b0;
       forever begin
@@ -332,6 +369,7 @@ package ats_fabric_bfm_pkg;
           end
           current.add(vif.tdata, vif.tkeep, vif.tlast);
           beats_received++;
+          count_source_bytes(vif.tuser, vif.tkeep);
           if (vif.tlast) begin
             current.last_cycle = ctrl.cycle;
             packets_received++;
@@ -494,6 +532,10 @@ package ats_fabric_bfm_pkg;
     int corrupt_beat;
     int corrupt_controls;
     int corrupt_straddle;
+
+    // Corrupt one control beat in every corrupt_control_every, while non-zero
+    int corrupt_control_every;
+    local int control_countdown;
     int drop_seq;
     int drop_seq_dest;
 
@@ -512,6 +554,22 @@ package ats_fabric_bfm_pkg;
     int beats_blanked;
     int beats_out;
     ats_fab_cell_record faulted[$];
+
+    // Cells by class, and the entries of every control beat sent. Control
+    // beats and their addressed entries are also kept by cycle modulo the
+    // 33-cycle frame, where the control slots stand out as the one residue
+    // that has a beat in every frame.
+    int cells_by_class[8];
+    longint entries_addressed;
+    longint entries_local;
+    longint entries_empty;
+    longint controls_at[33];
+    longint addressed_at[33];
+    longint full_at[33];
+
+    // Return total of the last STATUS entry seen, by destination, source
+    // and class
+    int status_ret_total[int];
 
     // Multicast cells seen, whether the last one left its segment open, and
     // the lengths of the segments started
@@ -594,6 +652,44 @@ package ats_fabric_bfm_pkg;
       return CELL_PASS;
     endfunction
 
+    // Sort the entries of a control beat as the sender built it
+    local function void count_entries(logic [255:0] data, longint cycle);
+      int residue;
+      int addressed_count;
+      residue = int'(cycle % 33);
+      addressed_count = 0;
+      for (int k = 0; k < 4; k++) begin
+        ctrl_entry_t entry;
+        addr_entry_t addressed;
+        int key;
+        entry = data[56*k+:56];
+        if (int'(entry.entry_type) == 0) begin
+          entries_empty++;
+          continue;
+        end
+        if (int'(entry.entry_type) < 8) begin
+          entries_local++;
+          continue;
+        end
+        entries_addressed++;
+        addressed_count++;
+        addressed = entry.body;
+        if (int'(entry.entry_type) != 9) continue;
+        key = 512 * int'(addressed.dst_fi) + 8 * int'(addressed.src_fi) +
+            int'(addressed.traffic_class);
+        status_ret_total[key] = status_payload(addressed.payload);
+      end
+      controls_at[residue]++;
+      addressed_at[residue] += addressed_count;
+      if (addressed_count >= 3) full_at[residue]++;
+    endfunction
+
+    local function int status_payload(logic [33:0] payload);
+      status_payload_t status;
+      status = payload;
+      return int'(status.ret_total);
+    endfunction
+
     // Take the beat the sender drives now, and drive the one due at the far end
     function void step();
       pcs_beat_t beat;
@@ -617,6 +713,7 @@ package ats_fabric_bfm_pkg;
           current.cycle = cycle;
           inflight[current.tag] = current;
           cells_in++;
+          cells_by_class[h.traffic_class]++;
           if (h.cell_type == 2) begin
             mcast_cells_in++;
             mcast_open = !h.seg_end;
@@ -645,6 +742,14 @@ package ats_fabric_bfm_pkg;
         end
       end else if (beat.valid && beat.control) begin
         controls_in++;
+        count_entries(beat.data, cycle);
+        if (corrupt_control_every > 0) begin
+          control_countdown++;
+          if (control_countdown >= corrupt_control_every) begin
+            control_countdown = 0;
+            corrupt_controls++;
+          end
+        end
         if (drop_controls > 0) begin
           drop_controls--;
           controls_dropped++;

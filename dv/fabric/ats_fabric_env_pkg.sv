@@ -139,7 +139,11 @@ package ats_fabric_env_pkg;
       repeat (count) @(posedge ctrl.clk);
     endtask
 
-    // Start every model; each runs for the rest of the test
+    // Start every model; each runs for the rest of the test.
+    // Every fork in this package ends on an empty branch and join_any rather
+    // than join_none, because Verilator builds no chip library while any
+    // package holds a join_none, and the fabric build compiles each chip as
+    // a library of its own.
     task start();
       if (started) return;
       started = 1'b1;
@@ -150,14 +154,18 @@ package ats_fabric_env_pkg;
           automatic int k = i;
           sources[k].run();
           sinks[k].run();
-        join_none
+          begin
+          end
+        join_any
       end
       for (int i = 0; i < num_fi * num_planes; i++) begin
         fork
           automatic int k = i;
           up[k].run();
           down[k].run();
-        join_none
+          begin
+          end
+        join_any
       end
     endtask
 
@@ -264,13 +272,17 @@ package ats_fabric_env_pkg;
             fork
               automatic int k = i;
               configure_chip(1'b0, k);
-            join_none
+              begin
+              end
+            join_any
           end
           for (int i = 0; i < num_planes; i++) begin
             fork
               automatic int k = i;
               configure_chip(1'b1, k);
-            join_none
+              begin
+              end
+            join_any
           end
           wait fork;
         end
@@ -298,7 +310,9 @@ package ats_fabric_env_pkg;
                   down_count++;
                 end
               end
-            join_none
+              begin
+              end
+            join_any
           end
           wait fork;
         end
@@ -378,6 +392,16 @@ package ats_fabric_env_pkg;
     task read_counter(bit is_pe, int index, logic [15:0] addr, output logic [31:0] value);
       if (is_pe) pe_apb[index].read(addr, value);
       else fi_apb[index].read(addr, value);
+    endtask
+
+    // A 64-bit statistics counter: its low word, which captures it, then
+    // its high word
+    task read_counter64(bit is_pe, int index, logic [15:0] addr, output longint value);
+      logic [31:0] low;
+      logic [31:0] high;
+      read_counter(is_pe, index, addr, low);
+      read_counter(is_pe, index, addr + 16'd4, high);
+      value = longint'({high, low});
     endtask
 
     task check_clean_links();

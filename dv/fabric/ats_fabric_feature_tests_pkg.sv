@@ -799,7 +799,7 @@ package ats_fabric_feature_tests_pkg;
       traffic = new(env.seed, plusarg_int("packets", 10));
       traffic.groups = '{50, 51};
       traffic.unicast_dests = '{0, 1, 2, 3};
-      traffic.mcast_permille = 300;
+      traffic.mcast_permille = plusarg_int("mcast_permille", 300);
       traffic.bad_permille = 100;
       random_hosts(600, 1000, 10, 900);
       env.faults_active = 1'b1;
@@ -824,9 +824,48 @@ package ats_fabric_feature_tests_pkg;
       for (int plane = 0; plane < env.num_planes; plane++) begin
         env.read_counter(1'b1, plane, REG_HDR_DROP, value);
         env.check(value == 0, $sformatf("pe%0d: HDR_DROP %0d, model 0", plane, value));
+        check_pe_counters(plane);
       end
       env.note("link and drop counters compared on every chip");
     endtask
+
+    // The statistics counters of one PE against its link models: per input
+    // link the good cells and the CRC and framing drops, per output link
+    // the cells sent, and per output and class the cells sent
+    task check_pe_counters(int plane);
+      for (int link = 0; link < env.num_fi; link++) begin
+        ats_fab_lane up;
+        ats_fab_lane down;
+        longint value;
+        longint expected;
+        up = env.up[env.link_index(link, plane)];
+        down = env.down[env.link_index(link, plane)];
+
+        env.read_counter64(1'b1, plane, pe_link_counter(link, 1), value);
+        expected = up.cells_in - up.cells_dropped - up.cells_corrupted - up.cells_cut;
+        env.check(value == expected, $sformatf(
+                  "pe%0d link %0d: cells received %0d, model %0d", plane, link, value, expected));
+        env.read_counter64(1'b1, plane, pe_link_counter(link, 4), value);
+        expected = up.cells_corrupted + up.cells_cut + up.controls_corrupted;
+        env.check(value == expected, $sformatf(
+                  "pe%0d link %0d: CRC and framing drops %0d, model %0d", plane, link, value,
+                  expected));
+        env.read_counter64(1'b1, plane, pe_link_counter(link, 0), value);
+        env.check(value == down.cells_in, $sformatf(
+                  "pe%0d link %0d: cells sent %0d, model %0d", plane, link, value, down.cells_in));
+        for (int c = 0; c < 8; c++) begin
+          env.read_counter64(1'b1, plane, 16'(REG_PE_OUT_CELLS + 64 * link + 8 * c), value);
+          env.check(value == down.cells_by_class[c], $sformatf(
+                    "pe%0d output %0d class %0d: OUT_CELLS %0d, model %0d", plane, link, c,
+                    value, down.cells_by_class[c]));
+        end
+      end
+      env.note($sformatf("pe%0d link and output counters compared", plane));
+    endtask
+
+    function logic [15:0] pe_link_counter(int link, int field);
+      return 16'(REG_LINK_COUNTERS + 128 * link + 8 * field);
+    endfunction
 
     // Both ends of one plane link against what its two link models saw
     task check_link_counters(int fi, int plane);

@@ -1,7 +1,14 @@
 // Fabric testbench types
 
+// Planes of the fabric; fabric8.f builds the eight-plane one
+`ifndef ATS_FABRIC_PLANES
+`define ATS_FABRIC_PLANES 4
+`endif
+
 package ats_fabric_pkg;
   import ats_pkg::*;
+
+  localparam int FABRIC_PLANES = `ATS_FABRIC_PLANES;
 
   // Common registers
   localparam logic [15:0] REG_ID = 16'h000;
@@ -62,6 +69,8 @@ package ats_fabric_pkg;
   localparam logic [15:0] REG_LINK_CELLS_RX = 16'h404;
   localparam logic [15:0] REG_LINK_CRC_ERR = 16'h408;
   localparam logic [15:0] REG_LINK_DOWN = 16'h40C;
+  localparam logic [15:0] REG_LINK_COUNTERS = 16'h1000;
+  localparam logic [15:0] REG_PE_OUT_CELLS = 16'h4000;
 
   // Tables and reset values
   localparam int TBL_ROUTE = 0;
@@ -79,6 +88,7 @@ package ats_fabric_pkg;
   localparam int ERR_FI_CELL_LOST = 4;
   localparam int ERR_FI_QUIET_DROP = 5;
   localparam int ERR_TABLE = 6;
+  localparam int ERR_FI_CREDIT_UNDERFLOW = 12;
 
   // Link states
   localparam int STATE_DOWN = 0;

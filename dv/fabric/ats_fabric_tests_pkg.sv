@@ -61,9 +61,92 @@ package ats_fabric_tests_pkg;
     endfunction
   endclass
 
+  // Control beats and addressed entries over a window, on one direction of
+  // every plane link. Each link's control slot is the frame residue with the
+  // most control beats.
+  class ats_fab_control_use;
+    string direction;
+    ats_fab_lane lanes[$];
+    longint controls[$];
+    longint addressed[$];
+    longint full[$];
+    longint start_cycle;
+
+    function new(string direction, ats_fab_lane lanes[$]);
+      this.direction = direction;
+      this.lanes = lanes;
+    endfunction
+
+    function void start(longint cycle);
+      start_cycle = cycle;
+      controls.delete();
+      addressed.delete();
+      full.delete();
+      foreach (lanes[i])
+      for (int r = 0; r < 33; r++) begin
+        controls.push_back(lanes[i].controls_at[r]);
+        addressed.push_back(lanes[i].addressed_at[r]);
+        full.push_back(lanes[i].full_at[r]);
+      end
+    endfunction
+
+    function string report(longint cycle);
+      longint slot_beats;
+      longint slot_addressed;
+      longint slot_full;
+      longint extra_beats;
+      longint extra_addressed;
+      real frames;
+      slot_beats = 0;
+      slot_addressed = 0;
+      slot_full = 0;
+      extra_beats = 0;
+      extra_addressed = 0;
+      foreach (lanes[i]) begin
+        int slot;
+        longint most;
+        slot = 0;
+        most = -1;
+        for (int r = 0; r < 33; r++)
+        if (lanes[i].controls_at[r] - controls[33*i+r] > most) begin
+          most = lanes[i].controls_at[r] - controls[33*i+r];
+          slot = r;
+        end
+        for (int r = 0; r < 33; r++) begin
+          longint beats;
+          longint entries;
+          beats   = lanes[i].controls_at[r] - controls[33*i+r];
+          entries = lanes[i].addressed_at[r] - addressed[33*i+r];
+          if (r == slot) begin
+            slot_beats += beats;
+            slot_addressed += entries;
+            slot_full += lanes[i].full_at[r] - full[33*i+r];
+          end else begin
+            extra_beats += beats;
+            extra_addressed += entries;
+          end
+        end
+      end
+      frames = real'(cycle - start_cycle) / 33.0;
+      return $sformatf(
+          "control use %s: %0d control-slot beats on %0d links over %.0f frames, %.3f of 3 addressed entries per slot beat, %.4f of slot beats full; %.4f extra control beats per link and frame, %.3f addressed entries each",
+          direction,
+          slot_beats,
+          lanes.size(),
+          frames,
+          slot_beats > 0 ? real'(slot_addressed) / real'(slot_beats) : 0.0,
+          slot_beats > 0 ? real'(slot_full) / real'(slot_beats) : 0.0,
+          real'(extra_beats) / (frames * real'(lanes.size())),
+          extra_beats > 0 ? real'(extra_addressed) / real'(extra_beats) : 0.0
+      );
+    endfunction
+  endclass
+
   class ats_fabric_tests;
     ats_fabric_env env;
     ats_fab_random rng;
+    ats_fab_control_use control_up;
+    ats_fab_control_use control_down;
 
     function new(ats_fabric_env env);
       this.env = env;
@@ -267,7 +350,7 @@ package ats_fabric_tests_pkg;
       // The logic leaves reset two edges later. Queue a packet after the
       // first so that host 0 presents it in the first cycle out of reset.
       @(posedge env.ctrl.clk);
-      #1;
+      @(negedge env.ctrl.clk);
       first = new(0, 0, 2, 1'b0, 3, 777);
       env.sources[0].rate_permille = 1000;
       env.sources[0].send(first);
@@ -569,7 +652,7 @@ package ats_fabric_tests_pkg;
           env.sources[i].send(pkt);
         end
       @(posedge env.ctrl.clk);
-      #1;
+      @(negedge env.ctrl.clk);
       for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].stopped = 1'b0;
       env.note($sformatf("%0d rounds of one 16-cell packet from every port to one FI", rounds));
       env.drain(20000);
@@ -687,13 +770,49 @@ package ats_fabric_tests_pkg;
     // Targets
     // -------------------------------------------------------------------
 
-    // Four sources at full rate into one output, weights 1:1:2:4
+    // Control use on both directions of every link from now on
+    function void start_control_use();
+      ats_fab_lane up_lanes[$];
+      ats_fab_lane down_lanes[$];
+      for (int i = 0; i < env.num_fi * env.num_planes; i++) begin
+        up_lanes.push_back(env.up[i]);
+        down_lanes.push_back(env.down[i]);
+      end
+      control_up = new("FI to PE", up_lanes);
+      control_down = new("PE to FI", down_lanes);
+      control_up.start(env.ctrl.cycle);
+      control_down.start(env.ctrl.cycle);
+    endfunction
+
+    task report_control_use();
+      longint dropped;
+      logic [31:0] value;
+      env.note(control_up.report(env.ctrl.cycle));
+      env.note(control_down.report(env.ctrl.cycle));
+      dropped = 0;
+      for (int plane = 0; plane < env.num_planes; plane++) begin
+        env.read_counter(1'b1, plane, REG_ENTRY_DROP, value);
+        dropped += value;
+      end
+      env.note($sformatf("control entries dropped in the PEs (ENTRY_DROP): %0d", dropped));
+    endtask
+
+    // Bytes the egress ports have passed so far, by source host port
+    function void egress_bytes(ref longint bytes[256]);
+      foreach (bytes[k]) bytes[k] = 0;
+      for (int i = 0; i < env.num_fi * PORTS; i++)
+      foreach (bytes[k]) bytes[k] += env.sinks[i].bytes_by_source[k];
+    endfunction
+
+    // Four sources at full rate into one output, weights 1:1:2:4. Shares
+    // are counted in bytes per transfer at the egress port.
     task fairness();
       ats_fab_stream_traffic traffic;
       int weights[4];
       longint bytes[4];
+      longint base[256];
+      longint now[256];
       longint total;
-      longint start;
       longint cells_target;
       int weight_sum;
 
@@ -708,19 +827,22 @@ package ats_fabric_tests_pkg;
         env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights[s]);
       env.set_traffic(traffic);
       env.cycles(plusarg_int("warmup", 5000));
-      start = env.ctrl.cycle;
-      env.note($sformatf("measuring shares over %0d cells", cells_target));
+      egress_bytes(base);
+      start_control_use();
+      env.note($sformatf("measuring shares over %0d cells of payload", cells_target));
       while (1) begin
-        env.cycles(1000);
+        env.cycles(100);
+        egress_bytes(now);
         total = 0;
-        foreach (bytes[s]) bytes[s] = 0;
-        foreach (env.sb.delivered_log[i]) begin
-          if (env.sb.delivered_log[i].deliver_cycle < start) continue;
-          bytes[env.sb.delivered_log[i].pkt.src_fi] += env.sb.delivered_log[i].pkt.length;
-          total += env.sb.delivered_log[i].pkt.length;
+        foreach (bytes[s]) begin
+          bytes[s] = now[PORTS*s] - base[PORTS*s];
+          total += bytes[s];
         end
-        if (total >= cells_target * 240) break;
+        if (total >= cells_target * CELL_PAYLOAD_CHUNKS * 16) break;
       end
+      env.note($sformatf("fairness: %0d bytes at fi0 port 0 over %0d cycles", total,
+                         env.ctrl.cycle - control_up.start_cycle));
+      report_control_use();
       for (int s = 0; s < env.num_fi; s++) begin
         real share;
         real target;
@@ -740,17 +862,24 @@ package ats_fabric_tests_pkg;
       env.drain(30000);
     endtask
 
-    // One output oversubscribed fourfold; the run is repeated without it
+    // One output oversubscribed fourfold; the run is repeated without it.
+    // Every source offers on a fixed schedule, so a flow that the fabric
+    // holds back falls behind its offers, and its throughput is the bytes
+    // its egress ports passed in the window over the bytes it offered in it.
     task isolation();
       longint p99[2];
       real ratio_worst[2];
       for (int phase = 0; phase < 2; phase++) begin
         ats_fab_stream_traffic traffic;
         longint latencies[$];
+        longint fabric_latencies[$];
         longint ideal[$];
+        longint base[256];
+        longint now[256];
         longint start;
         longint stop;
         int window;
+        int worst;
         traffic = new(env.seed, env.num_fi);
         for (int fi = 0; fi < env.num_fi; fi++)
         for (int port = 0; port < PORTS; port++)
@@ -772,52 +901,58 @@ package ats_fabric_tests_pkg;
         env.note($sformatf("isolation run %0d %s the hotspot", phase, phase ? "with" : "without"));
         env.bring_up();
         env.set_traffic(traffic);
+        for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].start_offers();
         window = plusarg_int("window", 30000);
         env.cycles(plusarg_int("warmup", 5000));
         start = env.ctrl.cycle;
+        egress_bytes(base);
         env.cycles(window);
         stop = env.ctrl.cycle;
+        egress_bytes(now);
         env.cycles(3000);
         env.stop_traffic();
         env.drain(20000);
 
-        // Throughput and latency of every flow but the hotspot's
+        // Throughput of every flow but the hotspot's
         ratio_worst[phase] = 1.0;
+        worst = -1;
         for (int i = 0; i < env.num_fi * PORTS; i++) begin
           longint offered;
           longint delivered;
           if (i % PORTS == 1) continue;
           offered   = env.sources[i].offered_between(start, stop);
-          delivered = 0;
-          foreach (env.sb.delivered_log[k])
-          if (env.sb.delivered_log[k].pkt.src_fi == i / PORTS &&
-                env.sb.delivered_log[k].pkt.src_port == i % PORTS &&
-                env.sb.delivered_log[k].pkt.offer_cycle >= start &&
-                env.sb.delivered_log[k].pkt.offer_cycle < stop)
-            delivered += env.sb.delivered_log[k].pkt.length;
-          if (offered > 0 && real'(delivered) / real'(offered) < ratio_worst[phase])
+          delivered = now[i] - base[i];
+          if (offered > 0 && real'(delivered) / real'(offered) < ratio_worst[phase]) begin
             ratio_worst[phase] = real'(delivered) / real'(offered);
+            worst = i;
+          end
         end
+
+        // Latency from the scheduled offer to the last transfer at the egress
         foreach (env.sb.delivered_log[k]) begin
           if (env.sb.delivered_log[k].pkt.src_port == 1) continue;
-          if (env.sb.delivered_log[k].pkt.done_cycle < start ||
-              env.sb.delivered_log[k].pkt.done_cycle >= stop)
+          if (env.sb.delivered_log[k].pkt.offer_cycle < start ||
+              env.sb.delivered_log[k].pkt.offer_cycle >= stop)
             continue;
-          latencies.push_back(env.sb.delivered_log[k].latency);
+          latencies.push_back(env.sb.delivered_log[k].deliver_cycle -
+                              env.sb.delivered_log[k].pkt.offer_cycle);
+          fabric_latencies.push_back(env.sb.delivered_log[k].latency);
           ideal.push_back(env.sb.delivered_log[k].ideal_latency);
         end
         p99[phase] = percentile(latencies, 99);
         env.note($sformatf(
-                 "isolation run %0d: worst flow delivered %.4f of offered, p99 latency %0d cycles (ideal output-queued switch %0d) over %0d packets",
+                 "isolation run %0d: worst flow (fi%0d port %0d) passed %.4f of its offered bytes; p99 latency %0d cycles from offer, %0d from the host's last transfer (ideal output-queued switch %0d), over %0d packets",
                  phase,
+                 worst / PORTS,
+                 worst % PORTS,
                  ratio_worst[phase],
                  p99[phase],
-                 percentile(
-                     ideal, 99
-                 ),
+                 percentile(fabric_latencies, 99),
+                 percentile(ideal, 99),
                  latencies.size()
                  ));
         if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
+        for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].offer_ahead = 1'b0;
       end
       env.check(
           ratio_worst[1] >= 0.99, $sformatf(
@@ -830,9 +965,13 @@ package ats_fabric_tests_pkg;
                 ));
     endtask
 
-    // Uniform random destinations at 100% offered load
+    // Uniform random destinations at 100% offered load. The hosts offer on a
+    // fixed schedule whether or not the ports take the packets, and the
+    // delivered bytes are counted per transfer at the egress ports.
     task throughput();
       ats_fab_stream_traffic traffic;
+      longint base[256];
+      longint now[256];
       longint start;
       longint stop;
       longint offered;
@@ -840,7 +979,8 @@ package ats_fabric_tests_pkg;
       real ratio;
       traffic = new(env.seed, env.num_fi);
       for (int i = 0; i < env.num_fi * PORTS; i++)
-        traffic.set(i / PORTS, i % PORTS, -1, 0, 64, 9216);
+        traffic.set(i / PORTS, i % PORTS, -1, 0, plusarg_int("min_length", 64),
+                    plusarg_int("max_length", 9216));
       for (int i = 0; i < env.num_fi * PORTS; i++) begin
         env.sources[i].rate_permille = 868;
         env.sources[i].log_offers = 1'b1;
@@ -848,22 +988,21 @@ package ats_fabric_tests_pkg;
       end
       env.bring_up();
       env.set_traffic(traffic);
+      for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].start_offers();
       env.cycles(plusarg_int("warmup", 20000));
       start = env.ctrl.cycle;
+      egress_bytes(base);
+      start_control_use();
       env.note("measuring throughput");
       env.cycles(plusarg_int("window", 100000));
       stop = env.ctrl.cycle;
-      env.cycles(3000);
-      env.stop_traffic();
-      env.drain(30000);
+      egress_bytes(now);
+      report_control_use();
       offered = 0;
       for (int i = 0; i < env.num_fi * PORTS; i++)
         offered += env.sources[i].offered_between(start, stop);
       delivered = 0;
-      foreach (env.sb.delivered_log[k])
-        if (env.sb.delivered_log[k].deliver_cycle >= start &&
-            env.sb.delivered_log[k].deliver_cycle < stop)
-          delivered += env.sb.delivered_log[k].pkt.length;
+      foreach (now[k]) delivered += now[k] - base[k];
       ratio = real'(delivered) / real'(offered);
       env.note($sformatf(
                "throughput: %0d of %0d offered bytes delivered over %0d cycles, %.4f",
@@ -873,6 +1012,9 @@ package ats_fabric_tests_pkg;
                ratio
                ));
       env.check(ratio >= 0.97, $sformatf("throughput %.4f, target 0.97", ratio));
+      env.cycles(3000);
+      env.stop_traffic();
+      env.drain(30000);
     endtask
   endclass
 

@@ -1,3 +1,4 @@
+dv/fabric/fabric.vlt
 +define+ATS_FI_HOST_STOP
 -f rtl/fi.f
 -f rtl/pe.f
@@ -15,5 +16,7 @@ dv/fabric/ats_fabric_sb_pkg.sv
 dv/fabric/ats_fabric_env_pkg.sv
 dv/fabric/ats_fabric_tests_pkg.sv
 dv/fabric/ats_fabric_feature_tests_pkg.sv
+dv/fabric/ats_fabric_fault_tests_pkg.sv
+dv/fabric/ats_fabric_fi_chip.sv
+dv/fabric/ats_fabric_pe_chip.sv
 dv/fabric/tb_fabric.sv
-dv/fabric/tb_fabric8.sv

@@ -1,14 +1,13 @@
-// Fabric testbench top: four FIs and NUM_PLANES PEs
+// Fabric testbench top: four FIs and FABRIC_PLANES PEs
 
-module tb_fabric #(
-    parameter int NUM_PLANES = 4
-);
+module tb_fabric;
   import ats_pkg::*;
   import ats_fabric_pkg::*;
   import ats_fabric_env_pkg::*;
-  import ats_fabric_feature_tests_pkg::*;
+  import ats_fabric_fault_tests_pkg::*;
 
   localparam int NUM_FI = TB_NUM_FI;
+  localparam int NUM_PLANES = FABRIC_PLANES;
   localparam int STREAMS = NUM_FI * PORTS;
   localparam int LINKS = NUM_FI * NUM_PLANES;
 
@@ -63,6 +62,7 @@ module tb_fabric #(
     pcs_beat_t [    NUM_PLANES-1:0]                      pcs_fi_rx;
     logic      [    NUM_PLANES-1:0]                      pcs_fi_lock;
     logic      [     STOP_BITS-1:0]                      fi_host_stop;
+    logic      [     STOP_BITS-1:0]                      fi_stop;
 
     for (genvar port = 0; port < NUM_HOST_PORTS; port++) begin : g_port
       localparam int S = fi * PORTS + port;
@@ -99,7 +99,9 @@ module tb_fabric #(
       end
     end
 
-`ifndef ATS_FI_HOST_STOP
+`ifdef ATS_FI_HOST_STOP
+    assign fi_host_stop = fi_stop;
+`else
     // Tie the stop vector low on a build whose FI has no stop output, so a
     // test that needs it fails on its own checks
     assign fi_host_stop = '0;
@@ -108,12 +110,9 @@ module tb_fabric #(
     assign fi_apb[fi].rst_n = ctrl.fi_rst_n[fi];
     initial fi_apb_vif[fi] = fi_apb[fi];
 
-    ats_fi_top #(
-        .NUM_FI      (NUM_FI),
-        .NUM_PLANES  (NUM_PLANES),
-        .VOQ_CELLS   (TB_VOQ_CELLS),
-        .EGRESS_CELLS(TB_EGRESS_CELLS)
-    ) u_fi (
+    // Each chip is built through its shell, so that Verilator compiles it
+    // once for every instance
+    ats_fabric_fi_chip u_fi (
         .clk           (clk),
         .rst_n         (ctrl.fi_rst_n[fi]),
         .host_fi_tvalid(host_fi_tvalid),
@@ -128,9 +127,7 @@ module tb_fabric #(
         .fi_host_tkeep (fi_host_tkeep),
         .fi_host_tlast (fi_host_tlast),
         .fi_host_tuser (fi_host_tuser),
-`ifdef ATS_FI_HOST_STOP
-        .fi_host_stop  (fi_host_stop),
-`endif
+        .fi_host_stop  (fi_stop),
         .fi_pcs_tx     (fi_pcs_tx),
         .pcs_fi_rx     (pcs_fi_rx),
         .pcs_fi_lock   (pcs_fi_lock),
@@ -166,10 +163,7 @@ module tb_fabric #(
     assign pe_apb[plane].rst_n = ctrl.pe_rst_n[plane];
     initial pe_apb_vif[plane] = pe_apb[plane];
 
-    ats_pe_top #(
-        .NUM_LINKS(TB_PE_LINKS),
-        .PE_CELLS (TB_PE_CELLS)
-    ) u_pe (
+    ats_fabric_pe_chip u_pe (
         .clk        (clk),
         .rst_n      (ctrl.pe_rst_n[plane]),
         .pe_pcs_tx  (pe_pcs_tx),
@@ -199,7 +193,7 @@ module tb_fabric #(
 
   initial begin
     ats_fabric_env env;
-    ats_fabric_feature_tests tests;
+    ats_fabric_fault_tests tests;
     int seed;
     int errors;
 

@@ -1,0 +1,2 @@
++define+ATS_FABRIC_PLANES=8
+-f dv/fabric/fabric.f
