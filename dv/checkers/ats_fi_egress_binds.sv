@@ -28,3 +28,14 @@ bind ats_fi_egress ats_fi_egress_chk #(
     .enqueue_count (u_reasm.enqueue_count_q),
     .unicast_held  (egress_credit_held)
 );
+
+// A flush asked of the egress is held, with its source, until taken
+bind ats_fi_egress ats_common_handshake_chk #(
+    .WIDTH($bits(session_egress_flush_source))
+) u_flush_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(session_egress_flush_valid),
+    .ready(egress_session_flush_ready),
+    .data (session_egress_flush_source)
+);

@@ -31,6 +31,9 @@ module ats_fi_reseq_chk
     input reseq_release_t                                               pop_cell,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [       SEQ_WIDTH-1:0]                        pop_seq,
+    input logic                                                         pop_flush,
+    input logic                                                         flush_close,
+    input logic           [FLOW_INDEX_WIDTH-1:0]                        flush_flow,
     input logic                                                         skip_applied,
     input logic           [FLOW_INDEX_WIDTH-1:0]                        skip_flow,
     input logic                                                         act_valid,
@@ -92,6 +95,7 @@ module ats_fi_reseq_chk
     end else begin
       if (pop && !pop_cell.drop) model_q[pop_flow] <= pop_seq + 1'b1;
       if (skip_applied) model_q[skip_flow] <= model_q[skip_flow] + 1'b1;
+      if (flush_close) model_q[flush_flow] <= '0;
     end
   end
 
@@ -101,7 +105,7 @@ module ats_fi_reseq_chk
   else $error("reseq: flow %0d released %0d, expected %0d", pop_flow, pop_seq, model_q[pop_flow]);
 
   a_drop_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && pop_cell.drop |-> seq_after(
+  assert property (@(posedge clk) disable iff (!rst_n) pop && pop_cell.drop && !pop_flush |-> seq_after(
       model_q[pop_flow], pop_seq
   ))
   else
@@ -112,6 +116,15 @@ module ats_fi_reseq_chk
   a_one_action :
   assert property (@(posedge clk) disable iff (!rst_n) !(pop && skip_applied))
   else $error("reseq: release and loss in one cycle");
+
+  // A flush close leaves no cell of the flow behind and is alone in its cycle
+  a_flush_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_close |-> !pop && !skip_applied)
+  else $error("reseq: flush close of flow %0d with a release or loss", flush_flow);
+
+  a_flush_close_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_close |=> busy[$past(flush_flow)] == '0)
+  else $error("reseq: flow %0d closed by its flush with cells listed", flush_flow);
 
   // Heads held by the active flow are of lists marked busy
   a_head_busy :

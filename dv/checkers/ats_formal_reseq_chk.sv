@@ -33,6 +33,9 @@ module ats_formal_reseq_chk #(
     input logic [FLOW_WIDTH-1:0]    pop_flow,
     input logic [SEQ_WIDTH-1:0]     pop_seq,
     input logic                     pop_stale,
+    input logic                     pop_flush,
+    input logic                     flush_close,
+    input logic [FLOW_WIDTH-1:0]    flush_flow,
     input logic                     skip_valid,
     input logic [FLOW_WIDTH-1:0]    skip_flow,
     input logic [SEQ_WIDTH-1:0]     skip_seq,
@@ -71,6 +74,7 @@ module ats_formal_reseq_chk #(
   int release_flow;
   int pop_index;
   int skip_index;
+  int flush_index;
 
   assign release_now = release_valid && release_ready && release_has_cell;
   assign deliver_now = release_now && !release_mcast && !release_drop;
@@ -79,6 +83,7 @@ module ats_formal_reseq_chk #(
   assign release_step = release_seq - last_seq_q[release_flow];
   assign pop_index = int'(pop_flow);
   assign skip_index = int'(skip_flow);
+  assign flush_index = int'(flush_flow);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,6 +110,12 @@ module ats_formal_reseq_chk #(
       if (status_valid && init_done) begin
         report_valid_q[status_flow] <= 1'b1;
         report_q[status_flow]       <= status_next;
+      end
+      // A flushed flow starts again from 0 with no report and no release
+      if (flush_close) begin
+        expect_q[flush_index]       <= '0;
+        released_any_q[flush_index] <= 1'b0;
+        report_valid_q[flush_index] <= 1'b0;
       end
     end
   end
@@ -160,7 +171,7 @@ module ats_formal_reseq_chk #(
   // A dropped cell is behind its flow
   a_stale_behind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid && pop_stale |-> seq_after(expect_q[pop_index], pop_seq))
+      pop_valid && pop_stale && !pop_flush |-> seq_after(expect_q[pop_index], pop_seq))
   else $error("reseq: flow %0d dropped %0d, not behind %0d", pop_index, pop_seq,
               expect_q[pop_index]);
 

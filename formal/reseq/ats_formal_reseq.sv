@@ -57,6 +57,7 @@ module ats_formal_reseq
     cfg.plane_enable = MAX_PLANES'(2'b11);
     cfg.loss_timeout = TIMER_WIDTH'(LOSS_TIMEOUT);
     cfg.mcast_timeout = TIMER_WIDTH'(64);
+    cfg.total_limit = CREDIT_COUNT_WIDTH'(512);
   end
 
   // Model flows are class 0 of source FIs 0 and 1
@@ -114,7 +115,13 @@ module ats_formal_reseq
       .credit_reseq_status       (status),
       .credit_reseq_discard_valid(discard_valid),
       .credit_reseq_discard      (discard),
+      .flush_valid               (1'b0),
+      .flush_source              ('0),
+      .flush_ready               (),
+      .flush_active              (),
+      .flush_active_source       (),
       .init_done                 (init_done),
+      .discard_outside           (),
       .loss_declared             (loss_declared),
       .stale_drop                (stale_drop),
       .epoch_drop                (epoch_drop),

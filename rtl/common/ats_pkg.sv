@@ -640,6 +640,9 @@ package ats_pkg;
     logic                      loss_declared;
     logic                      mcast_timeout;
     logic                      gap_error;
+    logic                      quiet_drop;
+    logic                      mcast_room_drop;
+    logic                      discard_outside;
   } fi_egress_events_t;
   // ---- end fi_egress ----
 
@@ -683,9 +686,10 @@ package ats_pkg;
     packet_drop_reason_e        drop_reason;
   } fi_host_stat_t;
 
-  // Egress events by class; paused is a level and each rise counts
+  // Egress events by class; paused is a level and each rise counts. Up to
+  // two cells of one class are delivered in a cycle.
   typedef struct packed {
-    logic [NUM_CLASSES-1:0] cell_delivered;
+    logic [NUM_CLASSES-1:0][1:0] cell_delivered;
     logic [NUM_CLASSES-1:0] paused;
     logic [NUM_CLASSES-1:0] packet_discarded;
     logic [NUM_CLASSES-1:0] loss_declared;

@@ -42,8 +42,16 @@ module ats_fi_egress
     // Multicast pause toward every plane link
     output logic [NUM_CLASSES-1:0] egress_link_paused,
 
+    // New session of a peer: flush of its flows, and the sources whose cells
+    // are taken
+    input  logic                   session_egress_flush_valid,
+    input  logic [FI_ID_WIDTH-1:0] session_egress_flush_source,
+    output logic                   egress_session_flush_ready,
+    input  logic [     NUM_FI-1:0] session_egress_source_open,
+
     output logic              init_done,
-    output fi_egress_events_t events
+    output fi_egress_events_t events,
+    output fi_class_stat_t    class_events
 );
 
   // -------------------------------------------------------------------------
@@ -69,6 +77,14 @@ module ats_fi_egress
   logic                                                                     write_end_valid;
   credit_end_t                                                              write_end;
   logic                                                                     cell_dropped;
+  logic                                                                     quiet_drop;
+  logic                                                                     mcast_room_drop;
+  logic            [   CLASS_WIDTH-1:0]                                     mcast_room_class;
+  logic                                                                     flush_active;
+  logic            [   FI_ID_WIDTH-1:0]                                     flush_source;
+  logic                                                                     discard_outside;
+  logic                                                                     account_end_valid;
+  credit_end_t                                                              account_end;
 
   logic                                                                     release_valid;
   logic                                                                     release_ready;
@@ -149,6 +165,9 @@ module ats_fi_egress
       .rst_n                 (rst_n),
       .node_id               (cfg.node_id),
       .ready                 (ready),
+      .source_open           (session_egress_source_open),
+      .flush_active          (flush_active),
+      .flush_source          (flush_source),
       .link_egress_beat_valid(link_egress_beat_valid),
       .link_egress_beat      (link_egress_beat),
       .link_egress_cell_good (link_egress_cell_good),
@@ -167,7 +186,10 @@ module ats_fi_egress
       .written_meta          (written_meta),
       .credit_end_valid      (write_end_valid),
       .credit_end            (write_end),
-      .cell_dropped          (cell_dropped)
+      .cell_dropped          (cell_dropped),
+      .quiet_drop            (quiet_drop),
+      .mcast_room_drop       (mcast_room_drop),
+      .mcast_room_class      (mcast_room_class)
   );
 
   ats_fi_reseq #(
@@ -191,7 +213,13 @@ module ats_fi_egress
       .credit_reseq_status       (credit_reseq_status),
       .credit_reseq_discard_valid(credit_reseq_discard_valid),
       .credit_reseq_discard      (credit_reseq_discard),
+      .flush_valid               (session_egress_flush_valid),
+      .flush_source              (session_egress_flush_source),
+      .flush_ready               (egress_session_flush_ready),
+      .flush_active              (flush_active),
+      .flush_active_source       (flush_source),
       .init_done                 (reseq_init_done),
+      .discard_outside           (discard_outside),
       .loss_declared             (loss_declared),
       .stale_drop                (stale_drop),
       .epoch_drop                (epoch_drop),
@@ -330,8 +358,18 @@ module ats_fi_egress
     end
   end
 
-  assign dequeue_valid = port_dequeue_valid[phase_q];
-  assign dequeue_queue = {phase_q, port_dequeue_class[phase_q]};
+  // Register each port's dequeue before the queues, which keeps the class
+  // choice and the head update in separate cycles. A port asks again only
+  // after its answer, so the queue it chose cannot empty in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dequeue_valid <= 1'b0;
+      dequeue_queue <= '0;
+    end else begin
+      if (port_dequeue_valid[phase_q] || dequeue_valid) dequeue_valid <= port_dequeue_valid[phase_q];
+      if (port_dequeue_valid[phase_q]) dequeue_queue <= {phase_q, port_dequeue_class[phase_q]};
+    end
+  end
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
@@ -414,12 +452,69 @@ module ats_fi_egress
       .loss_valid      (loss_valid),
       .loss_ready      (loss_ready),
       .loss            (loss),
-      .credit_end_valid(egress_credit_end_valid),
-      .credit_end      (egress_credit_end),
+      .credit_end_valid(account_end_valid),
+      .credit_end      (account_end),
       .unicast_held    (egress_credit_held),
       .mcast_full      (mcast_full),
       .paused          (egress_link_paused)
   );
+
+  // No credit end leaves for a source that is closed or being flushed, so
+  // none leaves for a cell of an old session
+  always_comb begin
+    logic blocked;
+    blocked = flush_active && account_end.src_fi == flush_source;
+    for (int source = 0; source < NUM_FI; source++) begin
+      if (account_end.src_fi == FI_ID_WIDTH'(source) && !session_egress_source_open[source]) begin
+        blocked = 1'b1;
+      end
+    end
+    egress_credit_end_valid = account_end_valid && !blocked;
+    egress_credit_end = account_end;
+  end
+
+  // -------------------------------------------------------------------------
+  // Statistics events
+  // -------------------------------------------------------------------------
+  logic                   [NUM_CLASSES-1:0][1:0] delivered_q;
+  logic                   [NUM_CLASSES-1:0]      discarded_q;
+  logic                   [NUM_CLASSES-1:0]      lost_q;
+  logic                   [NUM_CLASSES-1:0]      room_drop_q;
+  logic                   [NUM_CLASSES-1:0][1:0] delivered;
+
+  // Count a cell as delivered when a host port's read frees it
+  always_comb begin
+    delivered = '0;
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      if (free_valid[stream] && tent_visit_q[stream].data) begin
+        delivered[tent_visit_q[stream].user.traffic_class] =
+            delivered[tent_visit_q[stream].user.traffic_class] + 1'b1;
+      end
+    end
+  end
+
+  // Register the class events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered_q <= '0;
+      discarded_q <= '0;
+      lost_q      <= '0;
+      room_drop_q <= '0;
+    end else begin
+      delivered_q <= delivered;
+      discarded_q <= packet_discarded ? NUM_CLASSES'(1) << mcast_open_sub_class : '0;
+      lost_q      <= (loss_valid && loss_ready) ? NUM_CLASSES'(1) << loss.traffic_class : '0;
+      room_drop_q <= mcast_room_drop ? NUM_CLASSES'(1) << mcast_room_class : '0;
+    end
+  end
+
+  assign class_events = '{
+          cell_delivered: delivered_q,
+          paused: egress_link_paused,
+          packet_discarded: discarded_q,
+          loss_declared: lost_q,
+          mcast_dropped: room_drop_q
+      };
 
   assign events = '{
           cell_written: written_valid,
@@ -429,7 +524,10 @@ module ats_fi_egress
           packet_discarded: packet_discarded,
           loss_declared: loss_declared,
           mcast_timeout: mcast_timeout,
-          gap_error: port_gap_error != '0
+          gap_error: port_gap_error != '0,
+          quiet_drop: quiet_drop,
+          mcast_room_drop: mcast_room_drop,
+          discard_outside: discard_outside
       };
 
 endmodule

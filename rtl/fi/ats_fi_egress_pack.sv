@@ -60,16 +60,24 @@ module ats_fi_egress_pack
     host_tx_user_t               user;
   } chunk_t;
 
+  // Packet boundaries of each chunk position of a slot's cell, from its header
+  typedef struct packed {
+    logic                        last;
+    logic [3:0]                  last_bytes;
+    logic                        after_end;
+    logic [WORD_COUNT_WIDTH-1:0] words;
+  } bound_t;
+
   chunk_t                                                 queue_q        [QUEUE_CHUNKS];
+  bound_t        [   PAYLOAD_CHUNKS-1:0]                  bounds_q       [RETURN_SLOTS];
+  bound_t        [   PAYLOAD_CHUNKS-1:0]                  bounds;
   logic          [QUEUE_COUNT_WIDTH-1:0]                  queue_count_q;
   logic          [CHUNK_INDEX_WIDTH-1:0]                  pos_q;
   logic                                                   fresh_q;
 
-  // The cell number and free flag were for the read; only the ends of the
-  // header are needed here
+  // The cell number and free flag were for the read
   /* verilator lint_off UNUSEDSIGNAL */
   egress_visit_t                                          visit;
-  cell_header_t                                           header;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [        POSITIONS-1:0][CHUNK_WIDTH-1:0] positions;
   logic                                                   header_ready;
@@ -86,6 +94,8 @@ module ats_fi_egress_pack
   logic                                                   word_in_ready;
   logic          [QUEUE_COUNT_WIDTH-1:0]                  kept;
   logic          [QUEUE_COUNT_WIDTH-1:0]                  room;
+  chunk_t        [QUEUE_CHUNKS+TAKE_CHUNKS-1:0]          placed;
+  logic          [                  2:0]                  sent_chunks;
 
   // Output
   logic                                                   word_valid;
@@ -156,13 +166,52 @@ module ats_fi_egress_pack
     assign slot_beats[beat] = slot_q[rd_slot_q];
   end
 
+  // Boundaries of every chunk position, found as the header arrives so that
+  // the repacker only looks them up. A port gets at most one header a cycle.
+  // Only the ends of the header are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bound_t [PAYLOAD_CHUNKS-1:0] bounds_of(input cell_header_t header);
+    bound_t [PAYLOAD_CHUNKS-1:0] result;
+    for (int chunk = 0; chunk < PAYLOAD_CHUNKS; chunk++) begin
+      logic [CHUNK_INDEX_WIDTH-1:0] next_end;
+      next_end = '0;
+      result[chunk] = '0;
+      for (int index = MAX_PACKET_ENDS - 1; index >= 0; index--) begin
+        if (3'(index) < header.num_ends && 32'(header.ends[index].last_chunk) >= chunk) begin
+          next_end = header.ends[index].last_chunk;
+        end
+      end
+      for (int index = 0; index < MAX_PACKET_ENDS; index++) begin
+        if (3'(index) < header.num_ends && 32'(header.ends[index].last_chunk) == chunk) begin
+          result[chunk].last       = 1'b1;
+          result[chunk].last_bytes = header.ends[index].last_bytes;
+        end
+        if (3'(index) < header.num_ends && 32'(header.ends[index].last_chunk) + 1 == chunk) begin
+          result[chunk].after_end = 1'b1;
+        end
+      end
+      result[chunk].words = packet_words(
+          CHUNK_COUNT_WIDTH'({1'b0, next_end} - (CHUNK_INDEX_WIDTH + 1)'(chunk)) + 1'b1);
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      if (ret_valid[stream][0] && ret_port[stream][0] == PORT_WIDTH'(PORT)) begin
+        bounds_q[ret_slot[stream][0]] <= bounds_of(cell_header_t'(ret_data[stream][0][CHUNK_WIDTH-1:0]));
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Repacker: up to eight chunks a cycle from the oldest slot into the queue,
   // and one word a cycle out of it, a packet end closing its word
   // -------------------------------------------------------------------------
   assign visit = visit_q[rd_slot_q];
   assign positions = slot_beats;
-  assign header = cell_header_t'(positions[0]);
+  assign bounds = bounds_q[rd_slot_q];
   assign header_ready = used_q[rd_slot_q] && !drained_q[rd_slot_q] && arrived_q[rd_slot_q][0];
   assign pos = fresh_q ? visit.lo : pos_q;
 
@@ -208,9 +257,11 @@ module ats_fi_egress_pack
     word.user         = queue_q[0].user;
   end
 
-  // Chunks taken this cycle
+  // Chunks taken this cycle. The room counts the queue as it was, not less
+  // the word sent in this cycle, so the take does not wait for the word
+  // choice. Eight chunks in, four out, the queue still passes a word a cycle.
   assign kept = queue_count_q - (emit ? QUEUE_COUNT_WIDTH'(emit_chunks) : '0);
-  assign room = QUEUE_COUNT_WIDTH'(QUEUE_CHUNKS) - kept;
+  assign room = QUEUE_COUNT_WIDTH'(QUEUE_CHUNKS) - queue_count_q;
 
   always_comb begin
     logic [CHUNK_INDEX_WIDTH:0] limit;
@@ -234,39 +285,21 @@ module ats_fi_egress_pack
     for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
       logic [CHUNK_INDEX_WIDTH:0] chunk;
       logic [CHUNK_INDEX_WIDTH-1:0] position;
-      logic [CHUNK_INDEX_WIDTH-1:0] next_end;
-      logic is_first;
-      chunk    = {1'b0, pos} + (CHUNK_INDEX_WIDTH + 1)'(slot);
-      next_end = '0;
+      bound_t bound;
+      chunk = {1'b0, pos} + (CHUNK_INDEX_WIDTH + 1)'(slot);
+      bound = '0;
+      for (int index = 0; index < PAYLOAD_CHUNKS; index++) begin
+        if (chunk == (CHUNK_INDEX_WIDTH + 1)'(index)) bound = bounds[index];
+      end
       window[slot] = '0;
       window[slot].user = visit.user;
       position = (chunk > (CHUNK_INDEX_WIDTH + 1)'(LAST_CHUNK)) ? '0 : CHUNK_INDEX_WIDTH'(chunk + 1'b1);
       window[slot].data = positions[position];
-      for (int index = MAX_PACKET_ENDS - 1; index >= 0; index--) begin
-        if (3'(index) < header.num_ends && {1'b0, header.ends[index].last_chunk} >= chunk) begin
-          next_end = header.ends[index].last_chunk;
-        end
-      end
-      for (int index = 0; index < MAX_PACKET_ENDS; index++) begin
-        if (3'(index) < header.num_ends && {1'b0, header.ends[index].last_chunk} == chunk) begin
-          window[slot].last       = 1'b1;
-          window[slot].last_bytes = header.ends[index].last_bytes;
-        end
-      end
-      is_first = 1'b0;
-      if (chunk == {1'b0, visit.lo}) begin
-        is_first = visit.run_start;
-      end else begin
-        for (int index = 0; index < MAX_PACKET_ENDS; index++) begin
-          if (3'(index) < header.num_ends &&
-              {1'b0, header.ends[index].last_chunk} + 1'b1 == chunk) begin
-            is_first = 1'b1;
-          end
-        end
-      end
-      window[slot].first = is_first;
-      window[slot].packet_words = (visit.run_start && chunk == {1'b0, visit.lo}) ? packet_words(
-          visit.first_len) : packet_words(CHUNK_COUNT_WIDTH'({1'b0, next_end} - chunk) + 1'b1);
+      window[slot].last = bound.last;
+      window[slot].last_bytes = bound.last_bytes;
+      window[slot].first = (chunk == {1'b0, visit.lo}) ? visit.run_start : bound.after_end;
+      window[slot].packet_words = (visit.run_start && chunk == {1'b0, visit.lo}) ?
+          packet_words(visit.first_len) : bound.words;
     end
   end
 
@@ -285,19 +318,34 @@ module ats_fi_egress_pack
     end
   end
 
-  // Entries move down by the chunks sent and the window fills in behind
-  // them. The sources are chosen by compare, so no index passes an array.
+  // The window is placed behind the queue as it stands, and the whole moves
+  // down by the chunks sent. Placing by the registered count and shifting by
+  // the word sent keeps the word choice off the placement, and the update is
+  // enabled whenever the oldest slot has data, because the entries it would
+  // write past the count are never read. The sources are chosen by compare,
+  // so no index passes an array.
+  always_comb begin
+    for (int index = 0; index < QUEUE_CHUNKS + TAKE_CHUNKS; index++) begin
+      placed[index] = '0;
+      if (index < int'(queue_count_q)) begin
+        for (int source = 0; source < QUEUE_CHUNKS; source++) begin
+          if (source == index) placed[index] = queue_q[source];
+        end
+      end else begin
+        for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
+          if (slot == index - int'(queue_count_q)) placed[index] = window[slot];
+        end
+      end
+    end
+  end
+
+  assign sent_chunks = emit ? emit_chunks : '0;
+
   always_ff @(posedge clk) begin
-    if (emit || take != '0) begin
+    if (emit || header_ready) begin
       for (int index = 0; index < QUEUE_CHUNKS; index++) begin
-        if (index < int'(kept)) begin
-          for (int source = 0; source < QUEUE_CHUNKS; source++) begin
-            if (source == index + (emit ? int'(emit_chunks) : 0)) queue_q[index] <= queue_q[source];
-          end
-        end else if (index - int'(kept) < int'(take)) begin
-          for (int slot = 0; slot < TAKE_CHUNKS; slot++) begin
-            if (slot == index - int'(kept)) queue_q[index] <= window[slot];
-          end
+        for (int shift = 0; shift <= HOST_CHUNKS; shift++) begin
+          if (3'(shift) == sent_chunks) queue_q[index] <= placed[index+shift];
         end
       end
     end

@@ -41,6 +41,7 @@ module ats_fi_egress_walk
   logic        [  CLASS_WIDTH-1:0] choose_class;
   logic                            advance;
   logic        [  CLASS_WIDTH-1:0] advance_class;
+  logic [NUM_WEIGHTED_CLASSES-1:0] weighted_after;
 
   // Descriptors: one being walked and one fetched ahead
   localparam int LOOK_DEPTH = 3;
@@ -95,6 +96,25 @@ module ats_fi_egress_walk
     end
   end
 
+  // Lowest weighted class of a set
+  function automatic logic [CLASS_WIDTH-1:0] first_class(
+      input logic [NUM_WEIGHTED_CLASSES-1:0] classes);
+    logic [CLASS_WIDTH-1:0] index;
+    index = '0;
+    for (int class_index = NUM_WEIGHTED_CLASSES - 1; class_index >= 0; class_index--) begin
+      if (classes[class_index]) index = CLASS_WIDTH'(class_index);
+    end
+    return index;
+  endfunction
+
+  // Weighted classes after the current one, so the turn passes in rotation
+  always_comb begin
+    weighted_after = '0;
+    for (int class_index = 0; class_index < NUM_WEIGHTED_CLASSES; class_index++) begin
+      weighted_after[class_index] = nonempty[class_index] && CLASS_WIDTH'(class_index) > current_q;
+    end
+  end
+
   always_comb begin
     choose_valid  = 1'b0;
     choose_class  = '0;
@@ -112,11 +132,8 @@ module ats_fi_egress_walk
         choose_class = current_q;
       end else begin
         advance = 1'b1;
-        for (int step_count = NUM_WEIGHTED_CLASSES; step_count >= 1; step_count--) begin
-          if (nonempty[(int'(current_q)+step_count)%NUM_WEIGHTED_CLASSES]) begin
-            advance_class = CLASS_WIDTH'((int'(current_q) + step_count) % NUM_WEIGHTED_CLASSES);
-          end
-        end
+        advance_class = (weighted_after != '0) ? first_class(weighted_after) :
+            first_class(nonempty[NUM_WEIGHTED_CLASSES-1:0]);
       end
     end
   end

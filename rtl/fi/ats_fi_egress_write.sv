@@ -12,6 +12,11 @@ module ats_fi_egress_write
     input logic [FI_ID_WIDTH-1:0] node_id,
     input logic                   ready,
 
+    // Sources whose cells are taken, and the source being flushed
+    input logic [     NUM_FI-1:0] source_open,
+    input logic                   flush_active,
+    input logic [FI_ID_WIDTH-1:0] flush_source,
+
     // Cell beats of every plane link, and the cell check with each last beat
     input logic       [NUM_PLANES-1:0] link_egress_beat_valid,
     input cell_beat_t [NUM_PLANES-1:0] link_egress_beat,
@@ -41,7 +46,10 @@ module ats_fi_egress_write
     output logic        credit_end_valid,
     output credit_end_t credit_end,
 
-    output logic cell_dropped
+    output logic                   cell_dropped,
+    output logic                   quiet_drop,
+    output logic                   mcast_room_drop,
+    output logic [CLASS_WIDTH-1:0] mcast_room_class
 );
 
   localparam int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
@@ -56,6 +64,8 @@ module ats_fi_egress_write
     logic                         valid;
     logic                         write;
     logic                         unicast_end;
+    logic                         kept;
+    logic                         mcast_full_drop;
     logic [PLANE_INDEX_WIDTH-1:0] plane;
     logic [CELL_ID_WIDTH-1:0]     cell_id;
     reseq_cell_t                  info;
@@ -91,6 +101,8 @@ module ats_fi_egress_write
   logic                                                        track_busy;
   track_t                                                      last;
   logic                                                        last_good;
+  logic                                                        last_blocked;
+  logic                                                        last_taken;
   logic         [       NUM_PLANES-1:0]                        spare_valid_q;
   logic         [       NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] spare_cell_q;
 
@@ -167,8 +179,10 @@ module ats_fi_egress_write
         (!is_end && header.seg_end);
   end
 
-  // Allocate, unless the cell is dropped
-  assign alloc_start = start && ready;
+  // Allocate, unless the cell is dropped. The reads give way whenever the
+  // slot's plane has a beat staged, which keeps the staging's read of the
+  // header off the read grants.
+  assign alloc_start = slot_active && stage_out_valid[slot_plane] && ready;
   assign identity_keep = start && ready && identity_ok;
   assign alloc_valid = identity_keep && !(header.cell_type == CELL_MCAST && mcast_full);
   assign alloc_spare_valid = spare_valid_q[slot_plane];
@@ -180,6 +194,8 @@ module ats_fi_egress_write
         valid: start,
         write: write,
         unicast_end: identity_keep && header.cell_type == CELL_UNICAST,
+        kept: identity_keep,
+        mcast_full_drop: identity_keep && header.cell_type == CELL_MCAST && mcast_full,
         plane: slot_plane,
         cell_id: alloc_cell,
         info: '{
@@ -255,6 +271,17 @@ module ats_fi_egress_write
   assign last = track[BEATS_PER_CELL-1];
   assign last_good = stage_head[last.plane].good;
 
+  // A cell of a source that is closed or being flushed is dropped at its last
+  // beat, with no credit end, and its room becomes the plane's spare
+  always_comb begin
+    last_blocked = flush_active && last.info.src_fi == flush_source;
+    for (int source = 0; source < NUM_FI; source++) begin
+      if (last.info.src_fi == FI_ID_WIDTH'(source) && !source_open[source]) last_blocked = 1'b1;
+    end
+  end
+
+  assign last_taken = last_good && !last_blocked;
+
   // Keep a failed cell's room as the plane's spare, which its next cell
   // reuses. The room never goes back to the free lists, so a failed cell
   // needs no free port, and the spare's bank is the one its next write takes.
@@ -267,7 +294,7 @@ module ats_fi_egress_write
         if (write && slot_plane == PLANE_INDEX_WIDTH'(plane)) begin
           spare_valid_q[plane] <= 1'b0;
         end
-        if (last.valid && last.write && !last_good && last.plane == PLANE_INDEX_WIDTH'(plane)) begin
+        if (last.valid && last.write && !last_taken && last.plane == PLANE_INDEX_WIDTH'(plane)) begin
           spare_valid_q[plane] <= 1'b1;
           spare_cell_q[plane]  <= last.cell_id;
         end
@@ -284,17 +311,27 @@ module ats_fi_egress_write
       credit_end_valid <= 1'b0;
       credit_end       <= '0;
       cell_dropped     <= 1'b0;
+      quiet_drop       <= 1'b0;
+      mcast_room_drop  <= 1'b0;
+      mcast_room_class <= '0;
     end else begin
-      if (last.valid || written_valid) written_valid <= last.valid && last.write && last_good;
-      if (last.valid && last.write && last_good) begin
+      if (last.valid || written_valid) written_valid <= last.valid && last.write && last_taken;
+      if (last.valid && last.write && last_taken) begin
         written_cell <= last.info;
         written_meta <= last.meta;
       end
-      if (last.valid || credit_end_valid) credit_end_valid <= last.valid && last.unicast_end && last_good;
+      if (last.valid || credit_end_valid) begin
+        credit_end_valid <= last.valid && last.unicast_end && last_taken;
+      end
       if (last.valid) begin
         credit_end <= '{src_fi: last.info.src_fi, traffic_class: last.info.traffic_class};
       end
-      if (last.valid || cell_dropped) cell_dropped <= last.valid && last_good && !last.write;
+      if (last.valid || cell_dropped) cell_dropped <= last.valid && last_taken && !last.write;
+      if (last.valid || quiet_drop) quiet_drop <= last.valid && last.kept && last_good && last_blocked;
+      if (last.valid || mcast_room_drop) begin
+        mcast_room_drop <= last.valid && last.mcast_full_drop && last_taken;
+      end
+      if (last.valid) mcast_room_class <= last.info.traffic_class;
     end
   end
 

@@ -38,7 +38,15 @@ module ats_fi_reseq
     input logic            credit_reseq_discard_valid,
     input source_discard_t credit_reseq_discard,
 
+    // Flush of one source's flows, taken while no flush runs
+    input  logic                   flush_valid,
+    input  logic [FI_ID_WIDTH-1:0] flush_source,
+    output logic                   flush_ready,
+    output logic                   flush_active,
+    output logic [FI_ID_WIDTH-1:0] flush_active_source,
+
     output logic init_done,
+    output logic discard_outside,
     output logic loss_declared,
     output logic stale_drop,
     output logic epoch_drop,
@@ -74,6 +82,69 @@ module ats_fi_reseq
   end
 
   assign init_done = !init_active_q;
+
+  // -------------------------------------------------------------------------
+  // Flush of a source. The cells of the source stop at the write once the
+  // flush is taken, and the settle time lets those already past it reach
+  // their lists. Then each of the source's flows is flushed by the release
+  // engine, and the flush ends once all eight are closed, the sweep has
+  // cleared their state and no multicast segment of the source is open.
+  // -------------------------------------------------------------------------
+  localparam int FLUSH_SETTLE = 8;
+  localparam int SETTLE_WIDTH = $clog2(FLUSH_SETTLE + 1);
+
+  logic                     flush_take;
+  logic                     flush_active_q;
+  logic [  FI_ID_WIDTH-1:0] flush_source_q;
+  logic [ SETTLE_WIDTH-1:0] flush_settle_q;
+  logic [CLASS_WIDTH:0]     flush_issued_q;
+  logic [CLASS_WIDTH:0]     flush_closed_q;
+  logic                     flush_swept_q;
+  logic                     flush_req_valid;
+  logic                     flush_req_ready;
+  logic                     flush_close_valid;
+  logic [FLOW_INDEX_WIDTH-1:0] flush_close_flow;
+  logic                     flush_swept;
+  logic                     flush_mcast_open;
+  logic                     flush_done;
+  logic [FLOW_INDEX_WIDTH-1:0] flushed_rd_flow;
+  logic                     flushed_rd;
+
+  assign flush_ready = init_done && !flush_active_q;
+  assign flush_take = flush_valid && flush_ready;
+  assign flush_req_valid = flush_active_q && flush_settle_q == '0 &&
+      flush_issued_q != (CLASS_WIDTH + 1)'(NUM_CLASSES);
+  assign flush_done = flush_active_q && flush_closed_q == (CLASS_WIDTH + 1)'(NUM_CLASSES) &&
+      flush_swept_q && !flush_mcast_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_active_q <= 1'b0;
+      flush_source_q <= '0;
+      flush_settle_q <= '0;
+      flush_issued_q <= '0;
+      flush_closed_q <= '0;
+      flush_swept_q  <= 1'b0;
+    end else begin
+      if (flush_take) begin
+        flush_active_q <= 1'b1;
+        flush_source_q <= flush_source;
+        flush_settle_q <= SETTLE_WIDTH'(FLUSH_SETTLE);
+        flush_issued_q <= '0;
+        flush_closed_q <= '0;
+        flush_swept_q  <= 1'b0;
+      end else if (flush_active_q) begin
+        if (flush_settle_q != '0) flush_settle_q <= flush_settle_q - 1'b1;
+        if (flush_req_valid && flush_req_ready) flush_issued_q <= flush_issued_q + 1'b1;
+        if (flush_close_valid) flush_closed_q <= flush_closed_q + 1'b1;
+        if (flush_swept) flush_swept_q <= 1'b1;
+        if (flush_done) flush_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign flush_active = flush_active_q;
+  assign flush_active_source = flush_source_q;
 
   // Cells split by type
   logic unicast_valid;
@@ -152,6 +223,8 @@ module ats_fi_reseq
   logic                                                         release_allow;
   logic                                                         release_valid;
   reseq_release_t                                               release_cell;
+  logic                                                         flush_drop;
+  logic                                                         release_stale_drop;
   // The released number is watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [       SEQ_WIDTH-1:0]                        release_seq;
@@ -290,6 +363,14 @@ module ats_fi_reseq
       .skip_ready           (skip_ready),
       .skip_flow            (skip_flow),
       .skip_seq             (skip_seq),
+      .flush_req_valid      (flush_req_valid),
+      .flush_req_flow       (FLOW_INDEX_WIDTH'({flush_source_q, flush_issued_q[CLASS_WIDTH-1:0]})),
+      .flush_req_ready      (flush_req_ready),
+      .flushed_rd_flow      (flushed_rd_flow),
+      .flushed_rd           (flushed_rd),
+      .flush_close_valid    (flush_close_valid),
+      .flush_close_flow     (flush_close_flow),
+      .flush_drop           (flush_drop),
       .release_allow        (release_allow),
       .release_valid        (release_valid),
       .release_cell         (release_cell),
@@ -297,9 +378,12 @@ module ats_fi_reseq
       .loss_valid           (reseq_egress_loss_valid),
       .loss_ready           (reseq_egress_loss_ready),
       .loss                 (reseq_egress_loss),
-      .stale_drop           (stale_drop),
+      .stale_drop           (release_stale_drop),
       .loss_declared        (loss_declared)
   );
+
+  // Cells dropped by a flush are not stale
+  assign stale_drop = release_stale_drop && !flush_drop;
 
   ats_fi_reseq_sweep #(
       .NUM_FLOWS (NUM_FLOWS),
@@ -308,6 +392,7 @@ module ats_fi_reseq
       .clk           (clk),
       .rst_n         (rst_n),
       .loss_timeout  (cfg.loss_timeout),
+      .total_limit   (cfg.total_limit),
       .plane_enable  (cfg.plane_enable[NUM_PLANES-1:0]),
       .plane_up      (plane_up),
       .init_active   (init_active_q),
@@ -324,7 +409,14 @@ module ats_fi_reseq
       .skip_valid    (skip_valid),
       .skip_ready    (skip_ready),
       .skip_flow     (skip_flow),
-      .skip_seq      (skip_seq)
+      .skip_seq      (skip_seq),
+      .flush_start   (flush_take),
+      .flush_active  (flush_active_q),
+      .flush_source  (flush_take ? flush_source : flush_source_q),
+      .flush_swept   (flush_swept),
+      .flushed_rd_flow(flushed_rd_flow),
+      .flushed_rd    (flushed_rd),
+      .discard_outside(discard_outside)
   );
 
   ats_fi_reseq_mcast #(
@@ -340,6 +432,10 @@ module ats_fi_reseq
       .event_valid    (event_valid),
       .event_ready    (event_ready),
       .event_cell     (event_cell),
+      .flush_active   (flush_active_q),
+      .flush_done     (flush_done),
+      .flush_source   (flush_source_q),
+      .flush_open     (flush_mcast_open),
       .epoch_drop     (epoch_drop),
       .segment_timeout(mcast_timeout)
   );
@@ -375,8 +471,20 @@ module ats_fi_reseq
       release_q      <= 1'b0;
       release_cell_q <= '0;
     end else begin
-      if (release_valid || release_q) release_q <= release_valid;
+      if (release_valid || flush_close_valid || release_q) begin
+        release_q <= release_valid || flush_close_valid;
+      end
       if (release_valid) release_cell_q <= release_cell;
+      if (flush_close_valid) begin
+        release_cell_q <= '{
+            has_cell: 1'b0,
+            cell_id: '0,
+            mcast: 1'b0,
+            index: FLOW_WIDTH'(flush_close_flow),
+            gap: 1'b1,
+            drop: 1'b0
+        };
+      end
     end
   end
 

@@ -24,6 +24,13 @@ module ats_fi_reseq_mcast
     input  logic           event_ready,
     output reseq_release_t event_cell,
 
+    // Flush of a source: its open segments are broken, and its epoch is
+    // forgotten when the flush ends
+    input  logic                   flush_active,
+    input  logic                   flush_done,
+    input  logic [FI_ID_WIDTH-1:0] flush_source,
+    output logic                   flush_open,
+
     output logic epoch_drop,
     output logic segment_timeout
 );
@@ -51,6 +58,8 @@ module ats_fi_reseq_mcast
   logic                                          drop;
   logic                                          gap;
   logic [       NUM_PLANES-1:0]                  expired;
+  logic [       NUM_PLANES-1:0]                  flushed;
+  logic                                          timeout_flush;
   logic                                          timeout_valid;
   logic [PLANE_INDEX_WIDTH-1:0]                  timeout_plane;
   logic                                          push;
@@ -73,20 +82,27 @@ module ats_fi_reseq_mcast
   assign gap = open_q[plane] && (in_cell.seg_start || drop);
 
   // Segments whose tail is overdue
+  // Segments whose source is being flushed are closed the same way
   always_comb begin
     expired = '0;
+    flushed = '0;
     for (int index = 0; index < NUM_PLANES; index++) begin
       expired[index] = open_q[index] && idle_q[index] >= mcast_timeout;
+      flushed[index] = open_q[index] && flush_active && src_q[index] == flush_source;
     end
   end
+
+  assign flush_open = flushed != '0;
 
   always_comb begin
     timeout_valid = 1'b0;
     timeout_plane = '0;
+    timeout_flush = 1'b0;
     for (int index = NUM_PLANES - 1; index >= 0; index--) begin
-      if (expired[index]) begin
+      if (expired[index] || flushed[index]) begin
         timeout_valid = 1'b1;
         timeout_plane = PLANE_INDEX_WIDTH'(index);
+        timeout_flush = flushed[index];
       end
     end
   end
@@ -135,6 +151,7 @@ module ats_fi_reseq_mcast
         epoch_valid_q[src] <= 1'b1;
         epoch_q[src]       <= in_cell.epoch;
       end
+      if (flush_done) epoch_valid_q[FI_INDEX_WIDTH'(flush_source)] <= 1'b0;
     end
   end
 
@@ -190,6 +207,6 @@ module ats_fi_reseq_mcast
   );
 
   assign epoch_drop = cell_valid && older;
-  assign segment_timeout = push_timeout;
+  assign segment_timeout = push_timeout && !timeout_flush;
 
 endmodule

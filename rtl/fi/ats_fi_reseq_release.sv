@@ -65,6 +65,18 @@ module ats_fi_reseq_release
     input  logic [FLOW_INDEX_WIDTH-1:0] skip_flow,
     input  logic [       SEQ_WIDTH-1:0] skip_seq,
 
+    // Flush of one flow at a time: every cell of its lists is dropped, then
+    // the flow leaves with a close for reassembly and its expected number at
+    // zero. Skips of flushed flows are dropped.
+    input  logic                        flush_req_valid,
+    input  logic [FLOW_INDEX_WIDTH-1:0] flush_req_flow,
+    output logic                        flush_req_ready,
+    output logic [FLOW_INDEX_WIDTH-1:0] flushed_rd_flow,
+    input  logic                        flushed_rd,
+    output logic                        flush_close_valid,
+    output logic [FLOW_INDEX_WIDTH-1:0] flush_close_flow,
+    output logic                        flush_drop,
+
     // Released cells
     input  logic                           release_allow,
     output logic                           release_valid,
@@ -85,6 +97,7 @@ module ats_fi_reseq_release
 
   typedef struct packed {
     logic [FLOW_INDEX_WIDTH-1:0] flow;
+    logic                                     flush;
     logic [SEQ_WIDTH-1:0]                     expect_seq;
     logic                                     gap;
     logic                                     skip;
@@ -177,8 +190,10 @@ module ats_fi_reseq_release
     logic [NUM_PLANES-1:0] due;
     logic [NUM_PLANES-1:0] behind;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      due[plane] = state.head_valid[plane] && state.head_seq[plane] == state.expect_seq;
-      behind[plane] = state.head_valid[plane] && seq_after(state.expect_seq, state.head_seq[plane]);
+      due[plane] = !state.flush && state.head_valid[plane] &&
+          state.head_seq[plane] == state.expect_seq;
+      behind[plane] = state.head_valid[plane] &&
+          (state.flush || seq_after(state.expect_seq, state.head_seq[plane]));
     end
     return pick_of(due, behind);
   endfunction
@@ -233,6 +248,9 @@ module ats_fi_reseq_release
   logic                                offer_skip;
   logic                                cand_valid;
   logic                                cand_skip;
+  logic                                cand_flush;
+  logic                                cand_dead;
+  logic                                offer_flush;
   logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
   logic        [        SEQ_WIDTH-1:0] cand_skip_seq;
   logic                                cand_busy;
@@ -240,6 +258,8 @@ module ats_fi_reseq_release
   logic                                request_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] request_flow_q;
   logic                                request_skip_q;
+  logic                                request_flush_q;
+  logic                                load_flush_q;
   logic        [        SEQ_WIDTH-1:0] request_skip_seq_q;
   logic                                loading_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] load_flow_q;
@@ -511,7 +531,7 @@ module ats_fi_reseq_release
       if (act_leave || wb_valid_q) wb_valid_q <= act_leave;
       if (act_leave) begin
         wb_flow_q   <= act_q.flow;
-        wb_expect_q <= {eff.gap, eff.expect_seq};
+        wb_expect_q <= act_q.flush ? '0 : {eff.gap, eff.expect_seq};
         wb_cell_q   <= eff.head_cell;
         wb_seq_q    <= eff.head_seq;
       end
@@ -574,20 +594,28 @@ module ats_fi_reseq_release
   // A skip stays in its FIFO until decided, so the head is not offered again
   // while it is the candidate. A wake cleared after the arbiter saw it may
   // still be offered once, and its load finds nothing to do.
-  assign offer_skip  = skip_fifo_valid && !(cand_valid && cand_skip);
-  assign offer_valid = !init_active && (offer_skip || wake_gnt_valid);
+  // Flush requests go first and, like skips, stay until decided. A skip of a
+  // flushed flow belongs to the old session and is dropped.
+  assign offer_flush = flush_req_valid && !(cand_valid && cand_flush);
+  assign offer_skip  = !offer_flush && skip_fifo_valid && !(cand_valid && cand_skip);
+  assign offer_valid = !init_active && (offer_flush || offer_skip || wake_gnt_valid);
+  assign flushed_rd_flow = skip_fifo_flow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid    <= 1'b0;
       cand_skip     <= 1'b0;
+      cand_flush    <= 1'b0;
+      cand_dead     <= 1'b0;
       cand_flow     <= '0;
       cand_skip_seq <= '0;
     end else begin
       if (offer_valid || cand_valid) cand_valid <= offer_valid;
       if (offer_valid) begin
         cand_skip     <= offer_skip;
-        cand_flow     <= offer_skip ? skip_fifo_flow : wake_gnt_index;
+        cand_flush    <= offer_flush;
+        cand_dead     <= offer_skip && flushed_rd;
+        cand_flow     <= offer_flush ? flush_req_flow : offer_skip ? skip_fifo_flow : wake_gnt_index;
         cand_skip_seq <= skip_fifo_seq;
       end
     end
@@ -605,22 +633,27 @@ module ats_fi_reseq_release
       cand_busy = cand_busy || (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
     end
   end
-  assign issue = cand_valid && !cand_busy &&
+  // A wake takes no queue room while a skip or a flush waits, so a declared
+  // loss is applied at the first room and its flow's wait stays bounded
+  assign issue = cand_valid && !cand_busy && !cand_dead &&
+      !(!cand_skip && !cand_flush && (skip_fifo_valid || flush_req_valid)) &&
       ({1'b0, queue_count_q} + {2'b0, loading_q} + {2'b0, request_q} < 3'(QUEUE_DEPTH));
 
   // The heads of an issued flow are read in the next cycle, from registers
   assign head_rd_en = request_q;
   assign head_rd_flow = request_flow_q;
 
-  // A held flow already has every head, so its wake is dropped, as is a skip
-  // for it, which the sweep sends again if still due. A wake or skip of a
-  // flow being written back, or one that finds the queue full, stays and is
+  // A held flow already has every head, so its wake is dropped. A skip or a
+  // flush of a held flow waits until the flow has left, because the sweep
+  // does not send a skip again before its next visit. A wake of a flow being
+  // written back, or any request that finds the queue full, stays and is
   // offered again.
-  assign skip_fifo_pop = cand_valid && cand_skip && (issue || (cand_busy && !cand_wb));
-  assign wake_take = cand_valid && !cand_skip && (issue || (cand_busy && !cand_wb));
+  assign skip_fifo_pop = cand_valid && cand_skip && (issue || cand_dead);
+  assign flush_req_ready = cand_valid && cand_flush && issue;
+  assign wake_take = cand_valid && !cand_skip && !cand_flush && (issue || (cand_busy && !cand_wb));
 
   // The arbiter moves on from every wake it offers
-  assign wake_advance = offer_valid && !offer_skip;
+  assign wake_advance = offer_valid && !offer_skip && !offer_flush;
 
   // A taken wake is cleared a cycle later. The arbiter has moved on by then,
   // and a wake set in that cycle wins.
@@ -644,22 +677,26 @@ module ats_fi_reseq_release
       request_q          <= 1'b0;
       request_flow_q     <= '0;
       request_skip_q     <= 1'b0;
+      request_flush_q    <= 1'b0;
       request_skip_seq_q <= '0;
       loading_q          <= 1'b0;
       load_flow_q        <= '0;
       load_skip_q        <= 1'b0;
+      load_flush_q       <= 1'b0;
       load_skip_seq_q    <= '0;
     end else begin
       if (issue || request_q) request_q <= issue;
       if (issue) begin
         request_flow_q     <= cand_flow;
         request_skip_q     <= cand_skip;
+        request_flush_q    <= cand_flush;
         request_skip_seq_q <= cand_skip_seq;
       end
       if (request_q || loading_q) loading_q <= request_q;
       if (request_q) begin
         load_flow_q     <= request_flow_q;
         load_skip_q     <= request_skip_q;
+        load_flush_q    <= request_flush_q;
         load_skip_seq_q <= request_skip_seq_q;
       end
     end
@@ -669,6 +706,7 @@ module ats_fi_reseq_release
   always_comb begin
     flow_state_t raw;
     raw.flow       = load_flow_q;
+    raw.flush      = load_flush_q;
     raw.expect_seq = load_expect_rd[SEQ_WIDTH-1:0];
     raw.gap        = load_expect_rd[SEQ_WIDTH];
     raw.skip       = load_skip_q;
@@ -681,11 +719,13 @@ module ats_fi_reseq_release
     loaded         = merge_heads(raw, sets);
   end
 
-  // The eligibility is judged on the heads read, and a flow that gets a new
-  // head in this cycle is kept as well, which keeps the merge off the queue
-  // control. A kept flow with nothing to do leaves at once.
-  assign loaded_eligible = pick_head(loaded_raw).valid || skip_ready_now(loaded_raw) ||
-      set_planes(sets, load_flow_q) != '0;
+  // A flow is kept when it has a head, a skip it can apply, a new head in
+  // this cycle or a flush. Whether a head can be released is left to the
+  // pick, because the sequence compares on the head read would stretch the
+  // queue control past the clock. A kept flow with nothing to do leaves at
+  // once.
+  assign loaded_eligible = loaded_raw.head_valid != '0 || skip_ready_now(loaded_raw) ||
+      set_planes(sets, load_flow_q) != '0 || load_flush_q;
   assign queue_push = loading_q && loaded_eligible;
 
   // -------------------------------------------------------------------------
@@ -723,15 +763,15 @@ module ats_fi_reseq_release
     logic [NUM_PLANES-1:0] due;
     logic [NUM_PLANES-1:0] behind;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      due[plane] = !refill[plane] && act_q.head_valid[plane] &&
+      due[plane] = !act_q.flush && !refill[plane] && act_q.head_valid[plane] &&
           act_q.head_seq[plane] == act_q.expect_seq;
       behind[plane] = !refill[plane] && act_q.head_valid[plane] &&
-          seq_after(act_q.expect_seq, act_q.head_seq[plane]);
+          (act_q.flush || seq_after(act_q.expect_seq, act_q.head_seq[plane]));
     end
     stored_pick = pick_of(due, behind);
   end
 
-  assign refill_due = refill != '0 && node_rd_seq == act_q.expect_seq;
+  assign refill_due = refill != '0 && node_rd_seq == act_q.expect_seq && !act_q.flush;
 
   always_comb begin
     act_pick = stored_pick;
@@ -764,13 +804,20 @@ module ats_fi_reseq_release
   assign act_pop = act_valid_q && act_pick.valid && release_allow;
   // A refilled head is only checked for the expected number in its first
   // cycle, so the flow neither skips nor leaves until it has been checked whole
-  assign act_skip = act_valid_q && !act_pick.valid && skip_ready_now(eff) && refill == '0;
-  assign act_leave = act_valid_q && !act_pick.valid && !skip_ready_now(eff) && refill == '0;
+  // A flushed flow leaves only when its close can go out.
+  assign act_skip = act_valid_q && !act_q.flush && !act_pick.valid && skip_ready_now(eff) &&
+      refill == '0;
+  assign act_leave = act_valid_q && !act_pick.valid && !(skip_ready_now(eff) && !act_q.flush) &&
+      refill == '0 && (!act_q.flush || release_allow);
+  assign flush_close_valid = act_leave && act_q.flush;
+  assign flush_close_flow = act_q.flow;
 
   assign queue_head = merge_heads(queue_q[0], sets);
   assign queue_pick = pick_head(queue_q[0]);
   assign take = (!act_valid_q || act_leave) && queue_count_q != '0;
-  assign take_pop = take && queue_pick.valid && release_allow;
+  // A flushed flow's close takes the release slot of its last cycle, so the
+  // flow taken then pops from the next cycle
+  assign take_pop = take && queue_pick.valid && release_allow && !(act_valid_q && act_q.flush);
 
   // Pop from the active flow, or from the flow taken in this cycle
   assign pop = act_pop || take_pop;
@@ -832,7 +879,10 @@ module ats_fi_reseq_release
   // Read the popped cell's link only if it has one. A link written in this
   // cycle is left to the repair, so the read never meets that write.
   assign node_rd_en = pop && pop_linked;
-  assign node_rd_cell = pop_cell;
+  // The address has a multiplexer of its own, chosen by the refill compare
+  // alone, because the RAM's address pins are a heavy load. A refilled head
+  // that is due is popped whenever anything is, so the choice is the same.
+  assign node_rd_cell = refill_due ? node_rd_next : early_pop ? stored_cell : queue_cell;
 
   // A pop without a next cell empties its list
   assign busy_clear_en = pend_q && !pend_linked_q;
@@ -899,6 +949,7 @@ module ats_fi_reseq_release
       };
   assign release_seq = pop_seq;
   assign stale_drop = pop && pop_pick.stale;
+  assign flush_drop = pop && pop_state.flush;
 
   assign loss_push = act_skip && loss_room;
   assign loss_declared = loss_push;

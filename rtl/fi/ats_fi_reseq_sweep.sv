@@ -8,9 +8,10 @@ module ats_fi_reseq_sweep
     parameter int NUM_PLANES = 8,
     parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [TIMER_WIDTH-1:0] loss_timeout,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [       TIMER_WIDTH-1:0] loss_timeout,
+    input logic [CREDIT_COUNT_WIDTH-1:0] total_limit,
 
     // Plane links in use and those that are up
     input logic [NUM_PLANES-1:0] plane_enable,
@@ -36,7 +37,20 @@ module ats_fi_reseq_sweep
     output logic                        skip_valid,
     input  logic                        skip_ready,
     output logic [FLOW_INDEX_WIDTH-1:0] skip_flow,
-    output logic [       SEQ_WIDTH-1:0] skip_seq
+    output logic [       SEQ_WIDTH-1:0] skip_seq,
+
+    // Flush of one source: its flows are marked at the start, their reports
+    // and discard entries are ignored while it runs, and the sweep clears
+    // their block and discard state at its next pass
+    input  logic                        flush_start,
+    input  logic                        flush_active,
+    input  logic [     FI_ID_WIDTH-1:0] flush_source,
+    output logic                        flush_swept,
+    input  logic [FLOW_INDEX_WIDTH-1:0] flushed_rd_flow,
+    output logic                        flushed_rd,
+
+    // A discard number outside the window ahead of the expected number
+    output logic discard_outside
 );
 
   typedef struct packed {
@@ -82,9 +96,24 @@ module ats_fi_reseq_sweep
   logic                           same_block;
   logic                           due;
   logic                           declare;
-  logic                           skip_valid_q;
-  logic    [FLOW_INDEX_WIDTH-1:0] skip_flow_q;
-  logic    [       SEQ_WIDTH-1:0] skip_seq_q;
+  logic                           skip_push;
+  logic                           skip_room;
+  logic                           stall;
+  // The fill level is only watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [                 1:0] skip_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [       NUM_FLOWS-1:0] flushed_q;
+  logic    [       NUM_FLOWS-1:0] flushed_set;
+  logic    [       NUM_FLOWS-1:0] flushed_clear;
+  logic                           flushed_visit_q;
+  logic                           flush_seen_q;
+  logic                           status_taken;
+  logic                           discard_taken;
+  logic                           a_outside;
+  logic    [FLOW_INDEX_WIDTH-1:0] first_flow;
+  logic    [FLOW_INDEX_WIDTH-1:0] last_flow;
+  logic                           b_outside;
   logic                           any_busy;
   logic    [      NUM_PLANES-1:0] healthy_q;
   logic    [      NUM_PLANES-1:0][TIMER_WIDTH-1:0] up_time_q;
@@ -114,16 +143,62 @@ module ats_fi_reseq_sweep
       check_flow_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
-      if (!init_active) begin
+      if (stall) begin
+        visit_q <= check_flow_q;
+      end else if (!init_active) begin
         visit_q <= (visit_q == FLOW_INDEX_WIDTH'(NUM_FLOWS - 1)) ? '0 : visit_q + 1'b1;
       end
-      if (check_q || !init_active) check_q <= !init_active;
+      if (check_q || !init_active) check_q <= !init_active && !stall;
       if (!init_active) check_flow_q <= visit_q;
     end
   end
 
-  // Reports, kept per flow
-  assign report_wr_en = init_active || status_valid;
+  assign first_flow = FLOW_INDEX_WIDTH'({flush_source, CLASS_WIDTH'(0)});
+  assign last_flow  = FLOW_INDEX_WIDTH'({flush_source, CLASS_WIDTH'(NUM_CLASSES - 1)});
+
+  // Flushed flows: set for the source's eight flows when its flush starts,
+  // and cleared by the flow's next report. A visit of a flushed flow sees no
+  // report, so it declares nothing, and clears the flow's block and discard
+  // state.
+  always_comb begin
+    flushed_set   = '0;
+    flushed_clear = '0;
+    if (flush_start) flushed_set[first_flow+:NUM_CLASSES] = '1;
+    if (status_taken) flushed_clear[FLOW_INDEX_WIDTH'({status.src_fi, status.traffic_class})] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q       <= '0;
+      flushed_visit_q <= 1'b0;
+    end else begin
+      if ((flushed_set | flushed_clear) != '0) flushed_q <= (flushed_q & ~flushed_clear) | flushed_set;
+      if (!init_active) flushed_visit_q <= flushed_q[visit_q];
+    end
+  end
+
+  assign flushed_rd = flushed_q[flushed_rd_flow];
+
+  // The sweep has passed the flushed source once its first flow was seen
+  // flushed and its last flow checked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_seen_q <= 1'b0;
+    end else begin
+      if (flush_start) begin
+        flush_seen_q <= 1'b0;
+      end else if (check_q && flushed_visit_q && check_flow_q == first_flow) begin
+        flush_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign flush_swept = flush_active && check_q && flush_seen_q &&
+      check_flow_q == last_flow;
+
+  // Reports, kept per flow. A report of a source being flushed is ignored.
+  assign status_taken = status_valid && !((flush_start || flush_active) && status.src_fi == flush_source);
+  assign report_wr_en = init_active || status_taken;
   assign report_wr_flow = init_active ? init_flow :
       FLOW_INDEX_WIDTH'({status.src_fi, status.traffic_class});
   assign report_wr_data = init_active ? '0 : '{valid: 1'b1, next_seq: status.next_seq};
@@ -160,14 +235,17 @@ module ats_fi_reseq_sweep
   // The visit removes numbers that the flow has passed, and its write goes
   // first, so an entry that meets it is dropped and its loss waits for the
   // timeout.
+  assign discard_taken = discard_valid &&
+      !((flush_start || flush_active) && discard.src_fi == flush_source);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       discard_q <= 1'b0;
       discard_flow_q <= '0;
       discard_entry <= '0;
     end else begin
-      if (discard_valid || discard_q) discard_q <= discard_valid;
-      if (discard_valid) begin
+      if (discard_taken || discard_q) discard_q <= discard_taken;
+      if (discard_taken) begin
         discard_flow_q <= FLOW_INDEX_WIDTH'({discard.src_fi, discard.traffic_class});
         discard_entry <= '{
             b: '{valid: discard.b_valid, seq: discard.seq_b},
@@ -214,15 +292,34 @@ module ats_fi_reseq_sweep
     if (discard_q && discard_flow_q == check_flow_q) discards = discard_entry;
   end
 
+  // A number the flow has passed is forgotten. One that lies TOTAL_LIMIT or
+  // more ahead of the expected number is outside the window, and is dropped
+  // and counted.
+  function automatic logic outside_window(input logic [SEQ_WIDTH-1:0] seq,
+                                          input logic [SEQ_WIDTH-1:0] expected);
+    logic [SEQ_WIDTH-1:0] ahead;
+    ahead = seq - expected;
+    return !seq_after(expected, seq) && 32'(ahead) >= 32'(total_limit);
+  endfunction
+
+  assign a_outside = discards.a.valid && outside_window(discards.a.seq, expect_rd_seq);
+  assign b_outside = discards.b.valid && outside_window(discards.b.seq, expect_rd_seq);
+
   always_comb begin
     discards_next = discards;
-    if (discards.a.valid && seq_after(expect_rd_seq, discards.a.seq)) discards_next.a.valid = 1'b0;
-    if (discards.b.valid && seq_after(expect_rd_seq, discards.b.seq)) discards_next.b.valid = 1'b0;
+    if (discards.a.valid && (seq_after(expect_rd_seq, discards.a.seq) || a_outside)) begin
+      discards_next.a.valid = 1'b0;
+    end
+    if (discards.b.valid && (seq_after(expect_rd_seq, discards.b.seq) || b_outside)) begin
+      discards_next.b.valid = 1'b0;
+    end
+    if (flushed_visit_q) discards_next = '0;
   end
 
   assign discard_clean = check_q && discards_next != discards;
-  assign discard_named = (discards.a.valid && discards.a.seq == expect_rd_seq) ||
-      (discards.b.valid && discards.b.seq == expect_rd_seq);
+  assign discard_outside = check_q && !flushed_visit_q && (a_outside || b_outside);
+  assign discard_named = (discards.a.valid && discards.a.seq == expect_rd_seq && !a_outside) ||
+      (discards.b.valid && discards.b.seq == expect_rd_seq && !b_outside);
 
   // Plane links that have been up for the loss timeout. The list rule holds
   // only while every enabled plane is such a link.
@@ -263,12 +360,44 @@ module ats_fi_reseq_sweep
   assign expect_rd_flow = visit_q;
   assign busy_flow = check_flow_q;
 
+  // Timer difference and compare, as prefix networks, because the block time
+  // comes late from its RAM and a ripple carry would not meet the clock
+  function automatic logic [TIMER_WIDTH:0] prefix_carries(input logic [TIMER_WIDTH-1:0] a,
+                                                          input logic [TIMER_WIDTH-1:0] b);
+    logic [TIMER_WIDTH:0] generate_bits;
+    logic [TIMER_WIDTH:0] propagate_bits;
+    generate_bits  = {a & ~b, 1'b1};
+    propagate_bits = {a ^ ~b, 1'b0};
+    for (int distance = 1; distance <= TIMER_WIDTH; distance = distance * 2) begin
+      for (int index = TIMER_WIDTH; index >= distance; index--) begin
+        generate_bits[index] = generate_bits[index] |
+            (propagate_bits[index] & generate_bits[index-distance]);
+        propagate_bits[index] = propagate_bits[index] & propagate_bits[index-distance];
+      end
+    end
+    return generate_bits;
+  endfunction
+
+  function automatic logic [TIMER_WIDTH-1:0] difference(input logic [TIMER_WIDTH-1:0] a,
+                                                        input logic [TIMER_WIDTH-1:0] b);
+    logic [TIMER_WIDTH-1:0] carries;
+    carries = TIMER_WIDTH'(prefix_carries(a, b));
+    return (a ^ ~b) ^ carries;
+  endfunction
+
+  function automatic logic borrow(input logic [TIMER_WIDTH-1:0] a,
+                                  input logic [TIMER_WIDTH-1:0] b);
+    logic [TIMER_WIDTH:0] carries;
+    carries = prefix_carries(a, b);
+    return !carries[TIMER_WIDTH];
+  endfunction
+
   // A flow with waiting cells is blocked on its expected number. The block
   // time is the first visit that saw it, so a declaration never comes early.
   assign any_busy = busy != '0;
-  assign age = now_q - block_rd.since;
+  assign age = difference(now_q, block_rd.since);
   assign same_block = any_busy && block_rd.blocked && block_rd.seq == expect_rd_seq;
-  assign due = same_block && loss_timeout != '0 && (block_rd.aged || age >= loss_timeout);
+  assign due = same_block && loss_timeout != '0 && (block_rd.aged || !borrow(age, loss_timeout));
 
   always_comb begin
     block_next = '0;
@@ -278,6 +407,7 @@ module ats_fi_reseq_sweep
     end else if (any_busy) begin
       block_next = '{blocked: 1'b1, aged: 1'b0, seq: expect_rd_seq, since: now_q};
     end
+    if (flushed_visit_q) block_next = '0;
   end
 
   assign block_wr_en = init_active || check_q;
@@ -286,29 +416,30 @@ module ats_fi_reseq_sweep
 
   // Declare a number that a discard note names, that every plane's list has
   // passed, or that has been waited on for the timeout, and only below the
-  // source's reported next number. A declaration that finds the previous one
-  // still waiting is made again at the next visit.
-  assign declare = check_q && loss_timeout != '0 &&
+  // source's reported next number. A flushed flow has no report.
+  assign declare = check_q && loss_timeout != '0 && !flushed_visit_q &&
       (due || discard_named || (any_busy && lists_past)) &&
       report.valid && seq_after(report.next_seq, expect_rd_seq);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_valid_q <= 1'b0;
-      skip_flow_q  <= '0;
-      skip_seq_q   <= '0;
-    end else begin
-      if (skip_valid_q && skip_ready) skip_valid_q <= 1'b0;
-      if (declare && !skip_valid_q) begin
-        skip_valid_q <= 1'b1;
-        skip_flow_q  <= check_flow_q;
-        skip_seq_q   <= expect_rd_seq;
-      end
-    end
-  end
+  // A declaration that finds the skip FIFO full stalls the sweep, which
+  // visits the flow again, so no declaration is dropped. The visit's own
+  // writes stand, because the second visit decides the same way on them.
+  assign skip_push = declare && skip_room;
+  assign stall = declare && !skip_room;
 
-  assign skip_valid = skip_valid_q;
-  assign skip_flow  = skip_flow_q;
-  assign skip_seq   = skip_seq_q;
+  ats_fifo_flop #(
+      .WIDTH(FLOW_INDEX_WIDTH + SEQ_WIDTH),
+      .DEPTH(2)
+  ) u_skip_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skip_push),
+      .in_ready (skip_room),
+      .in_data  ({check_flow_q, expect_rd_seq}),
+      .out_valid(skip_valid),
+      .out_ready(skip_ready),
+      .out_data ({skip_flow, skip_seq}),
+      .count    (skip_count)
+  );
 
 endmodule

@@ -466,6 +466,10 @@ module ats_fi_top
   source_discard_t                              credit_reseq_discard;
   logic                                         egress_init_done;
   fi_egress_events_t                            egress_events;
+  fi_class_stat_t                               egress_class_events;
+  // The session unit is not built, so no flush is asked for and every source
+  // is open
+  logic                                         egress_flush_ready;
   logic                                         credit_init_done;
   logic                                         credit_entry_dropped;
   logic                                         credit_conservation_error;
@@ -498,8 +502,13 @@ module ats_fi_top
       .credit_reseq_discard_valid(credit_reseq_discard_valid),
       .credit_reseq_discard      (credit_reseq_discard),
       .egress_link_paused        (egress_link_paused),
+      .session_egress_flush_valid (1'b0),
+      .session_egress_flush_source('0),
+      .egress_session_flush_ready (egress_flush_ready),
+      .session_egress_source_open ('1),
       .init_done                 (egress_init_done),
-      .events                    (egress_events)
+      .events                    (egress_events),
+      .class_events              (egress_class_events)
   );
 
   ats_fi_credit_sched #(
@@ -565,12 +574,8 @@ module ats_fi_top
     end
   end
 
-  // Class events; the egress gives no class with its cell, discard, loss and
-  // multicast drop pulses yet, so only pause is connected
-  always_comb begin
-    class_stat        = '0;
-    class_stat.paused = egress_link_paused;
-  end
+  // Class events of the egress
+  assign class_stat = egress_class_events;
 
   always_comb begin
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
@@ -578,20 +583,41 @@ module ats_fi_top
     end
   end
 
+  // A discard number outside the window drops its entry, counted with the
+  // credit scheduler's entry drops. It waits in a count of up to three for a
+  // cycle without one of those.
+  logic [1:0] discard_drops_q;
+  logic       discard_drop_out;
+
+  assign discard_drop_out = discard_drops_q != '0 && !credit_entry_dropped;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      discard_drops_q <= '0;
+    end else begin
+      if (egress_events.discard_outside != discard_drop_out) begin
+        discard_drops_q <= egress_events.discard_outside ?
+            ((discard_drops_q == '1) ? discard_drops_q : discard_drops_q + 1'b1) :
+            discard_drops_q - 1'b1;
+      end
+    end
+  end
+
   assign chip_stat = '{
           entry_no_plane: entry_tx_no_plane,
-          credit_entry_dropped: credit_entry_dropped,
+          credit_entry_dropped: credit_entry_dropped || discard_drop_out,
           grant_dropped: sched_grant_dropped
       };
 
-  // Error events; quiet drop, CRC limit and the plane queue bound have no
-  // unit output yet and are not connected
+  // Error events; the CRC limit and the plane queue bound have no unit output
+  // yet and are not connected
   always_comb begin
     error_events                    = '0;
     error_events.credit_violation   = credit_conservation_error;
     error_events.loss_declared      = egress_events.loss_declared;
+    error_events.quiet_drop         = egress_events.quiet_drop;
     error_events.reassembly_timeout = egress_events.mcast_timeout;
-    error_events.mcast_room_drop    = egress_events.mcast_dropped;
+    error_events.mcast_room_drop    = egress_events.mcast_room_drop;
   end
 
   // Statistics not yet mapped to registers
@@ -599,6 +625,6 @@ module ats_fi_top
   assign unused_stats = ^{csr_pe_cfg_unused, csr_table_wdata_hi, packer_spare_count, bm_class_count,
                           bm_free_count, bm_queued_count, bm_in_read_count, bm_held_count,
                           bm_queue_count, link_peer, entry_rx_foreign, credit_flush_ready,
-                          egress_events};
+                          egress_events, egress_flush_ready};
 
 endmodule

@@ -45,6 +45,11 @@ module ats_fi_egress_tb;
   logic              [   NUM_CLASSES-1:0]                       paused;
   logic                                                         init_done;
   fi_egress_events_t                                            events;
+  fi_class_stat_t                                               class_events;
+  logic                                                         flush_valid;
+  logic              [   FI_ID_WIDTH-1:0]                       flush_source;
+  logic                                                         flush_ready;
+  logic              [        NUM_FI-1:0]                       source_open;
 
   ats_fi_egress #(
       .NUM_FI      (NUM_FI),
@@ -73,8 +78,13 @@ module ats_fi_egress_tb;
       .credit_reseq_discard_valid(1'b0),
       .credit_reseq_discard      ('0),
       .egress_link_paused        (paused),
+      .session_egress_flush_valid (flush_valid),
+      .session_egress_flush_source(flush_source),
+      .egress_session_flush_ready (flush_ready),
+      .session_egress_source_open (source_open),
       .init_done                 (init_done),
-      .events                    (events)
+      .events                    (events),
+      .class_events              (class_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -91,6 +101,7 @@ module ats_fi_egress_tb;
     int id;
     int len;
     bit discarded;
+    bit complete;
   } expect_t;
 
   string               test_name;
@@ -136,6 +147,17 @@ module ats_fi_egress_tb;
   int                  gap_cycles = 0;
   int                  credit_ends = 0;
   int                  unicast_cells_sent = 0;
+
+  // Flush bookkeeping: cells of a closed source at their last beat, quiet
+  // drops seen, and credit ends of the flushed source while it is closed
+  int                  closed_cells = 0;
+  int                  quiet_drops = 0;
+  int                  closed_credit_ends = 0;
+  int                  closed_losses = 0;
+  int                  source_unicast_cells   [        MAX_FI];
+  int                  source_credit_ends     [        MAX_FI];
+  longint              class_delivered_cells = 0;
+  int                  class_discards = 0;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -304,6 +326,12 @@ module ats_fi_egress_tb;
       entry.len = lengths[index];
       entry.discarded = lose >= 0 && ((first_cell[index] <= lose && last_cell[index] >= lose) ||
                                       (mcast && last_cell[index] >= lose));
+      entry.complete = lose < 0 || last_cell[index] < lose;
+      // Packets of a closed source are dropped whole
+      if (!source_open[src_fi] && !entry.discarded) begin
+        entry.discarded = 1'b1;
+        discarded_expected++;
+      end
       if (entry.discarded) discarded_expected++;
       expect_q[key].push_back(entry);
     end
@@ -369,10 +397,15 @@ module ats_fi_egress_tb;
           beat_valid[plane] <= 1'b1;
           beat[plane] <= '{sop: index == 0, eop: index == BEATS_PER_CELL - 1, data: data};
           if (index == BEATS_PER_CELL - 1) begin
+            int src;
+            src = int'(wire_cell[plane].header.src_fi);
             cell_good[plane] <= !wire_cell[plane].bad;
             if (wire_cell[plane].bad) bad_cells_sent++;
-            else if (wire_cell[plane].header.cell_type == CELL_UNICAST) good_unicast_cells++;
-            else mcast_cells_sent++;
+            else if (!source_open[src]) closed_cells++;
+            else if (wire_cell[plane].header.cell_type == CELL_UNICAST) begin
+              good_unicast_cells++;
+              source_unicast_cells[src]++;
+            end else mcast_cells_sent++;
           end
           wire_beat[plane] = index + 1;
           if (wire_beat[plane] == BEATS_PER_CELL) wire_busy[plane] = 1'b0;
@@ -433,8 +466,17 @@ module ats_fi_egress_tb;
         prev_ready[port] <= tready[port];
         prev_data[port]  <= tdata[port];
       end
-      if (credit_end_valid) credit_ends++;
+      if (credit_end_valid) begin
+        credit_ends++;
+        source_credit_ends[credit_end.src_fi]++;
+        if (!source_open[credit_end.src_fi]) closed_credit_ends++;
+      end
       if (events.loss_declared) losses_declared++;
+      if (events.quiet_drop) quiet_drops++;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        class_delivered_cells += longint'(class_events.cell_delivered[traffic_class]);
+        class_discards += int'(class_events.packet_discarded[traffic_class]);
+      end
       if (paused != '0 && sent_at_pause < 0) sent_at_pause = mcast_cells_sent;
     end
   end
@@ -554,7 +596,20 @@ module ats_fi_egress_tb;
       repeat (50) @(posedge clk);
       waited += 50;
     end
-    if (outstanding() != 0) fail($sformatf("%s: %0d packets not delivered", what, outstanding()));
+    if (outstanding() != 0) begin
+      for (int key = 0; key < NUM_KEYS; key++) begin
+        foreach (expect_q[key][index]) begin
+          if (!expect_q[key][index].discarded) begin
+            $display("  key %0d (multicast %0d, source %0d, port %0d, class %0d): packet %0d",
+                     key, key / (MAX_FI * NUM_HOST_PORTS * NUM_CLASSES),
+                     (key / (NUM_HOST_PORTS * NUM_CLASSES)) % MAX_FI,
+                     (key / NUM_CLASSES) % NUM_HOST_PORTS, key % NUM_CLASSES,
+                     expect_q[key][index].id);
+          end
+        end
+      end
+      fail($sformatf("%s: %0d packets not delivered", what, outstanding()));
+    end
     // Discarded packets left at the tail of a flow are never skipped by a later one
     for (int key = 0; key < NUM_KEYS; key++) begin
       while (expect_q[key].size() != 0 && expect_q[key][0].discarded) begin
@@ -877,6 +932,162 @@ module ats_fi_egress_tb;
     wait_drained(100000, "reset");
   endtask
 
+  // Ask for a flush of one source and wait until it is taken, changing the
+  // request away from the clock edge. Returns the cycle it was taken in.
+  task automatic request_flush(int src, output longint taken_at);
+    @(negedge clk);
+    flush_valid  = 1'b1;
+    flush_source = FI_ID_WIDTH'(src);
+    while (!flush_ready) @(negedge clk);
+    taken_at = cycle;
+    @(negedge clk);
+    flush_valid = 1'b0;
+  endtask
+
+  // Every packet of a source not complete by now will not be delivered
+  task automatic expect_flushed(int src);
+    for (int mcast = 0; mcast < 2; mcast++) begin
+      for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+        for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+          int key;
+          key = key_of(mcast[0], src, port, traffic_class);
+          foreach (expect_q[key][index]) begin
+            if (!expect_q[key][index].complete && !expect_q[key][index].discarded) begin
+              expect_q[key][index].discarded = 1'b1;
+              discarded_expected++;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Flush of one source with its cells waiting for order, an open packet in
+  // reassembly, an open multicast segment and complete packets held at a
+  // stalled host port, while the other sources carry on. Cells of the source
+  // that arrive during the flush and until it opens again are dropped, and no
+  // credit end leaves for it. Then the source starts a new session at
+  // sequence number 0.
+  task automatic run_flush();
+    localparam int VICTIM = 1;
+    localparam int VICTIM_PORT = 0;
+    localparam int FLUSH_TIMEOUT = 4000;
+    longint taken_at;
+    longint second_at;
+    int credit_before;
+    int unicast_before;
+    int bound;
+    $display("[%0d] flush: source %0d with cells waiting, open packets and a held port", cycle,
+             VICTIM);
+    // Timeouts well past the flush, so the flush alone ends the waits
+    cfg.loss_timeout  = TIMER_WIDTH'(FLUSH_TIMEOUT);
+    cfg.mcast_timeout = TIMER_WIDTH'(FLUSH_TIMEOUT);
+    set_ready(90);
+    hold_port[port_map[VICTIM_PORT]] = 1'b1;
+
+    // Complete packets of the source, queued behind the held port
+    send_segment(1'b0, VICTIM, VICTIM_PORT, 2, 4, 1, -1, 0, 10);
+    send_segment(1'b0, VICTIM, VICTIM_PORT, 5, 3, 2, -1, 0, 10);
+    // A long packet whose eleventh cell never comes: ten cells go to
+    // reassembly as an open packet, and the rest wait for order
+    send_segment(1'b0, VICTIM, VICTIM_PORT, 3, 1, 4, 10, 0, 10);
+    // Short packets behind a missing cell of another class
+    send_segment(1'b0, VICTIM, VICTIM_PORT, 6, 12, 0, 0, 0, 10);
+    // A multicast segment whose tail never comes
+    send_segment(1'b1, VICTIM, VICTIM_PORT, 4, 2, 3, 8, 0, 10);
+    // Other sources carry on
+    for (int index = 0; index < 12; index++) begin
+      send_segment(index % 5 == 0, (index % 2 == 0) ? 0 : 2, index % 4, index % NUM_CLASSES, 3, 5,
+                   -1, 0, 20);
+    end
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(100);
+    if (events.mcast_timeout) fail("flush: multicast timeout before the flush");
+
+    // Close the source and flush it
+    credit_before = source_credit_ends[VICTIM];
+    unicast_before = source_unicast_cells[VICTIM];
+    @(negedge clk);
+    source_open[VICTIM] = 1'b0;
+    request_flush(VICTIM, taken_at);
+    $display("[%0d] flush: taken in cycle %0d, %0d credit ends and %0d cells of the source so far",
+             cycle, taken_at, credit_before, unicast_before);
+    expect_flushed(VICTIM);
+
+    // Cells of the old session arriving during the flush, and a flush of
+    // another source asked for at once, which waits for the first
+    for (int index = 0; index < 4; index++) begin
+      send_segment(index == 3, VICTIM, VICTIM_PORT, index, 3, 1, -1, 0, 5);
+    end
+    for (int index = 0; index < 6; index++) begin
+      send_segment(1'b0, (index % 2 == 0) ? 0 : 3, index % 4, index % NUM_CLASSES, 2, 1, -1, 0, 20);
+    end
+    request_flush(VICTIM, second_at);
+    // Bound of the specification: a sweep period and 64 cycles, and two
+    // cycles for each cell of the source that waited for order, of which
+    // there were fewer than its cells so far
+    bound = NUM_FI * 8 + 64 + 2 * unicast_before;
+    $display("[%0d] flush: the first flush ended by cycle %0d, %0d cycles after it was taken",
+             cycle, second_at, second_at - taken_at);
+    if (second_at - taken_at > bound) begin
+      fail($sformatf("flush: took %0d cycles, bound %0d", second_at - taken_at, bound));
+    end
+
+    // The old session's cells are dropped and counted, and their losses and
+    // credit ends never leave
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(FLUSH_TIMEOUT * 2);
+    $display("[%0d] flush: %0d cells of the closed source dropped, %0d quiet drops counted",
+             cycle, closed_cells, quiet_drops);
+    if (closed_cells == 0) fail("flush: no cell arrived while the source was closed");
+    if (quiet_drops != closed_cells) begin
+      fail($sformatf("flush: %0d quiet drops, %0d cells of the closed source", quiet_drops,
+                     closed_cells));
+    end
+    if (closed_credit_ends != 0) begin
+      fail($sformatf("flush: %0d credit ends of the closed source", closed_credit_ends));
+    end
+    if (source_credit_ends[VICTIM] != credit_before) begin
+      fail($sformatf("flush: credit ends of the source went from %0d to %0d", credit_before,
+                     source_credit_ends[VICTIM]));
+    end
+    if (losses_declared != 0) fail($sformatf("flush: %0d losses declared", losses_declared));
+    if (events.mcast_timeout) fail("flush: multicast timeout");
+
+    // The complete packets still leave once the port runs
+    hold_port[port_map[VICTIM_PORT]] = 1'b0;
+    wait_drained(100000, "flush");
+    $display("[%0d] flush: complete packets of the source delivered, %0d discarded", cycle,
+             discarded_skipped);
+
+    // New session: sequence numbers from 0, multicast epoch new
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      unicast_seq[VICTIM][traffic_class] = 0;
+      mcast_seq[VICTIM][traffic_class]   = 0;
+    end
+    wait_cycles(NUM_FI * NUM_CLASSES + 8);
+    @(negedge clk);
+    source_open[VICTIM] = 1'b1;
+    credit_before  = source_credit_ends[VICTIM];
+    unicast_before = source_unicast_cells[VICTIM];
+    for (int index = 0; index < 30; index++) begin
+      wait_planes(24);
+      send_segment(index % 4 == 3, VICTIM, index % 4, index % NUM_CLASSES, 3, 5, -1, 0, 20);
+      send_segment(1'b0, 0, index % 4, index % NUM_CLASSES, 2, 1, -1, 0, 20);
+    end
+    wait_drained(100000, "flush new session");
+    if (source_credit_ends[VICTIM] - credit_before !=
+        source_unicast_cells[VICTIM] - unicast_before) begin
+      fail($sformatf("flush: new session gave %0d credit ends for %0d unicast cells",
+                     source_credit_ends[VICTIM] - credit_before,
+                     source_unicast_cells[VICTIM] - unicast_before));
+    end
+    $display("[%0d] flush: new session delivered, %0d cells counted delivered by class",
+             cycle, class_delivered_cells);
+    if (class_delivered_cells == 0) fail("flush: no delivered cell counted by class");
+    if (class_discards == 0) fail("flush: no discarded packet counted by class");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -903,6 +1114,9 @@ module ats_fi_egress_tb;
     for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) cfg.egress_weight[index] = 8'd1;
     beat_valid = '0;
     beat = '0;
+    flush_valid = 1'b0;
+    flush_source = '0;
+    source_open = '1;
     cell_good = '0;
     tready = '0;
     $display("egress test %s, seed %0d, %0d FIs, %0d planes", test_name, seed, NUM_FI, NUM_PLANES);
@@ -931,6 +1145,7 @@ module ats_fi_egress_tb;
       "pause": run_pause();
       "reset": run_reset();
       "stress": run_stress();
+      "flush": run_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

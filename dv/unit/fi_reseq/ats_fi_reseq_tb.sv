@@ -12,6 +12,7 @@ module ats_fi_reseq_tb;
   localparam int SEQ_SPACE = 4096;
   localparam int LOSS_TIMEOUT = 600;
   localparam int MCAST_TIMEOUT = 200;
+  localparam int TOTAL_LIMIT = 512;
   localparam longint WATCHDOG_CYCLES = 400000;
 
   // ---------------------------------------------------------------------------
@@ -40,6 +41,8 @@ module ats_fi_reseq_tb;
   logic [NUM_PLANES-1:0] plane_up;
   logic           init_done;
   logic           loss_declared;
+  logic           discard_outside;
+  int             outside_seen = 0;
   logic           stale_drop;
   logic           epoch_drop;
   logic           mcast_timeout;
@@ -65,7 +68,13 @@ module ats_fi_reseq_tb;
       .credit_reseq_status       (status),
       .credit_reseq_discard_valid(discard_valid),
       .credit_reseq_discard      (discard),
+      .flush_valid               (1'b0),
+      .flush_source              ('0),
+      .flush_ready               (),
+      .flush_active              (),
+      .flush_active_source       (),
       .init_done                 (init_done),
+      .discard_outside           (discard_outside),
       .loss_declared             (loss_declared),
       .stale_drop                (stale_drop),
       .epoch_drop                (epoch_drop),
@@ -245,6 +254,10 @@ module ats_fi_reseq_tb;
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: %0d cycles without finishing", cycle);
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && discard_outside) outside_seen++;
   end
 
   // Drive inputs
@@ -665,6 +678,30 @@ module ats_fi_reseq_tb;
     if (losses_seen - losses_before != 18) begin
       fail($sformatf("discard: %0d losses declared, 18 expected", losses_seen - losses_before));
     end
+
+    // Numbers TOTAL_LIMIT or more ahead of the expected one are outside the
+    // window: each note is counted once within two sweeps and declares
+    // nothing. A number just inside the window is kept and not counted.
+    begin
+      int outside_before;
+      outside_before = outside_seen;
+      losses_before = losses_seen;
+      send_discard(2, 6, (next_send[flow] + TOTAL_LIMIT) % SEQ_SPACE,
+                   (next_send[flow] + 2000) % SEQ_SPACE);
+      repeat (2 * NUM_FLOWS + 40) @(posedge clk);
+      send_discard(2, 6, (next_send[flow] + TOTAL_LIMIT - 1) % SEQ_SPACE, -1);
+      repeat (2 * NUM_FLOWS + 40) @(posedge clk);
+      $display("[%0d] discard: %0d notes outside the window counted", cycle,
+               outside_seen - outside_before);
+      if (outside_seen - outside_before != 1) begin
+        fail($sformatf("discard: %0d notes counted outside the window, 1 expected",
+                       outside_seen - outside_before));
+      end
+      if (losses_seen != losses_before) fail("discard: a note outside the window declared a loss");
+      // The note inside the window is replaced by one the flow has passed
+      send_discard(2, 6, (next_send[flow] + SEQ_SPACE - 1) % SEQ_SPACE, -1);
+      repeat (2 * NUM_FLOWS + 40) @(posedge clk);
+    end
   endtask
 
   // With every plane up for the timeout, a number that every plane's list has
@@ -721,6 +758,7 @@ module ats_fi_reseq_tb;
     cfg = '0;
     cfg.loss_timeout = TIMER_WIDTH'(LOSS_TIMEOUT);
     cfg.mcast_timeout = TIMER_WIDTH'(MCAST_TIMEOUT);
+    cfg.total_limit = CREDIT_COUNT_WIDTH'(TOTAL_LIMIT);
     cfg.plane_enable = MAX_PLANES'((1 << NUM_PLANES) - 1);
     cell_valid = 1'b0;
     cell_in = '0;

@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+rtl/fi/ats_fi_egress_pkg.sv
+rtl/fi/ats_fi_reseq_store.sv
+rtl/fi/ats_fi_reseq_append.sv
+rtl/fi/ats_fi_reseq_release.sv
+rtl/fi/ats_fi_reseq_sweep.sv
+rtl/fi/ats_fi_reseq_mcast.sv
+rtl/fi/ats_fi_reseq.sv
