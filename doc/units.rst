@@ -220,7 +220,12 @@ Resequencer, egress and credit scheduler
 
 ``ats_fi_egress``, which holds ``ats_fi_reseq``, takes the ``rx_beat``
 streams of every plane link with the ``rx_cell_good`` flag of each last beat,
-the link states, and the status and discard entries of the credit scheduler. ``ats_fi_credit_sched`` takes the request, status and discard
+the link states, and the status and discard entries of the credit scheduler.
+It also takes the session unit's flush of one source
+(``session_egress_flush_valid``, ``session_egress_flush_source``, answered by
+``egress_session_flush_ready`` in the cycle it is taken) and a vector of the
+open sources (``session_egress_source_open``). Until the session unit is
+built, the top ties the flush off and every source open. ``ats_fi_credit_sched`` takes the request, status and discard
 entries from ``ats_fi_entry_rx``, gives grant entries to ``ats_fi_entry_tx``,
 and takes one ``credit_end_t`` per cycle from the egress for every unicast cell
 written into the egress buffer, dropped, or declared lost, together with the
@@ -279,10 +284,10 @@ read by the APB, so that neither waits for the other.
        is not connected.
    * - ``fi_class_stat_t``
      - FI
-     - Per class: cell delivered, paused (a level, each rise counts), packet
-       discarded, cell declared lost, multicast cell dropped
-     - The egress pause vector. The others are not connected, because the
-       egress reports them without their class.
+     - Per class: cells delivered (two bits, up to two a cycle), paused (a
+       level, each rise counts), packet discarded, cell declared lost,
+       multicast cell dropped for room
+     - The egress (``class_events``)
    * - ``fi_plane_stat_t``, one per plane
      - FI
      - Entry dropped by the hub's receive queue
@@ -291,13 +296,14 @@ read by the APB, so that neither waits for the other.
      - FI
      - Entries dropped for want of a plane, by the credit scheduler, and by
        the VOQ scheduler
-     - The entry hub and both schedulers
+     - The entry hub and both schedulers. The egress's discard numbers
+       outside the window count with the credit scheduler's drops.
    * - ``fi_error_events_t``
      - FI
      - Loss declared, quiet drop, CRC limit, reassembly timeout, multicast
        room drop, plane queue over bound, credit conservation violated
-     - The egress (loss, reassembly timeout, multicast drop) and the credit
-       scheduler (conservation). The others are not connected.
+     - The egress (loss, quiet drop, reassembly timeout, multicast room drop)
+       and the credit scheduler (conservation). The others are not connected.
    * - ``pe_input_events_t``, ``pe_output_events_t``, one per link
      - PE
      - Header, elastic, down and full drops, entry drops

@@ -114,6 +114,15 @@ Ports
      - out
      - 8 bits
      - Multicast pause per class for ``tx_local.paused`` of every link
+   * - ``session_egress_flush_valid``, ``session_egress_flush_source``,
+       ``egress_session_flush_ready``
+     - in, in, out
+     - logic, ``FI_ID_WIDTH`` bits, logic
+     - Flush of one source, held until taken
+   * - ``session_egress_source_open``
+     - in
+     - ``NUM_FI`` bits
+     - Sources whose cells are taken
    * - ``init_done``
      - out
      - logic
@@ -121,7 +130,11 @@ Ports
    * - ``events``
      - out
      - ``fi_egress_events_t``
-     - One-cycle pulses for the statistics
+     - One-cycle pulses for the statistics and the error bits
+   * - ``class_events``
+     - out
+     - ``fi_class_stat_t``
+     - Per-class events for the class counters
 
 The private port carries a ``reseq_cell_t`` for every cell written (cell
 number, plane, type, source, class, sequence number, epoch and segment flags)
@@ -162,21 +175,26 @@ a row, and its beat ``b`` is in slice ``b``. A write or a read that starts in
 cycle ``s`` uses slice ``b`` in cycle ``s + 1 + b``, so accesses that start in
 different cycles never meet, and accesses that start together meet on every
 slice. Per cycle one write and up to two reads may start, in three different
-banks. The free cells of a bank are a bitmap, set at reset, and a bank gives
-its lowest free row, found in two steps of sixteen. A free sets its bit, so
-any number of frees fit in a cycle. A written row leaves the bitmap a cycle
-after the write, and is hidden from the search until then. Each bank holds
-that row decoded in a register of its own, so no register reaches every
-bitmap. A read gives way
-to every cell that may start in its cycle, even one that the header check
-then drops, and is tried again.
+banks. The free cells of a bank are a bitmap, set at reset. Each bank offers
+one free row from a register, with a has-free flag beside it, so the choice
+of the write's bank starts from flops. The row is found a cycle ahead, in two
+steps of sixteen, among the free rows other than the one offered and the one
+taken in the last cycle. A write takes the offered row and loads the one
+found, and a bank with nothing to offer searches every cycle. A free sets its
+bit, so any number of frees fit in a cycle, and the freed row can be offered
+from the cycle after. A written row leaves the bitmap a cycle after the
+write. Each bank holds that row decoded in a register of its own, so no
+register reaches every bitmap. A read gives way whenever the plane of the
+write slot has a beat staged, even if no cell starts or the header check then
+drops it, and is tried again.
 
 Two read streams are needed because the four host ports can together drain
 256 bytes a cycle while a cell holds 240, and because a packet that starts
 after other data in its first cell makes that cell be read again. With one
 read a cycle the ports fall behind at full load. The reads are chosen a cycle
-ahead, in different banks. The write then takes the next bank from a rotating
-pointer that has a free cell and no read. Only when every free cell is in a
+ahead, in different banks. The write then takes the first bank at or after a
+rotating pointer that has a free cell and no read, or the first such bank
+below it. The pointer is kept as a mask of the banks at or after it. Only when every free cell is in a
 read's bank does that read give way (the later one first), and the port
 retries it in the next cycle. That needs the other banks completely full.
 
@@ -214,12 +232,17 @@ linked behind it. Heads that are loaded look up the link flags, and heads that
 are held note every link made behind them. A new head that may be released
 wakes its flow a cycle later, unless a stage loading the flow holds it already.
 A registered round-robin tree over the wake flags and a small FIFO of loss
-declarations offer one candidate a cycle into a register. The next cycle
-decides it, and the cycle after reads the expected number and the eight heads.
-A loaded flow with nothing to do is dropped, and the others wait in a
-three-entry queue. The active flow's state is in registers. Each cycle it
+declarations offer one candidate a cycle into a register. Flush requests come
+first, then skips, and a wake takes no room while a skip or flush waits. The
+next cycle decides the candidate, and the cycle after reads the expected
+number and the eight heads. A loaded flow with no head, no skip it can apply
+and no flush is dropped, and the others wait in a three-entry queue. A queued
+flow whose heads are all ahead of its expected number leaves as soon as it is
+active. The active flow's state is in registers. Each cycle it
 releases the head whose number is the expected one (or drops a head behind it),
-and the popped cell's link is read if it has one. In the next cycle the link's
+and the popped cell's link is read if it has one. The link RAM's read address
+has a multiplexer of its own, chosen by the refill compare alone, because the
+address pins of its sixteen macros are a heavy load. In the next cycle the link's
 data gives that list's new head. Only one head can hold the expected number,
 so the new head wins when it holds it, and the other heads are picked from
 registers alone. One list can therefore release in consecutive cycles, and the
@@ -233,17 +256,45 @@ the FIFO has room for it.
 
 Loss sweep. One flow is visited per cycle. A flow with cells waiting is blocked
 on its expected number, and the block RAM keeps that number and the cycle of
-the first visit that saw it. A visit declares the number lost, by sending a
-skip to the engine, when the report RAM holds a next number ahead of it and
-one of these holds: the discard RAM names it, every enabled plane link is
+the first visit that saw it. A visit declares the number lost, by pushing a
+skip into a two-entry FIFO toward the engine, when the report RAM holds a next
+number ahead of it and one of these holds: the discard RAM names it, every enabled plane link is
 healthy and every enabled plane's list of the flow holds a cell, or a later
 visit finds the same number after ``loss_timeout``. A plane link is healthy
 once it has been UP for ``loss_timeout`` cycles without a break. The engine
 applies a skip only if the flow still waits on that number and no head holds
 or passes it, so a declaration never comes from an old deadline or a stale
-list. The discard RAM keeps the latest entry of each flow, and a visit removes
-numbers that the flow has passed, its write winning over an entry that arrives
-in the same cycle.
+list. A declaration is never dropped. One that finds the skip FIFO full
+stalls the sweep, which reads the same flow again two cycles later. The
+writes of the stalled visit stand, because the second visit decides the same
+way on them. The engine keeps a skip of a flow that it holds until the flow
+has left, rather than dropping it, because the sweep would send it again only
+a sweep period later. The discard RAM keeps the latest entry of each flow, and
+a visit removes numbers that the flow has passed and numbers ``total_limit``
+or more ahead of the expected number, which it reports as ``discard_outside``.
+Its write wins over an entry that arrives in the same cycle.
+
+Flush. A flush of source ``s`` is taken while none runs. It sets the flushed
+flags of the source's eight flows, one flop per flow, which a report of the
+flow clears. The write drops the source's cells from the next cycle, and the
+credit ends of the source are held back at the output of the account while
+the flush runs or the source is closed, which covers the credit ends already
+in the write registers and the losses in the loss FIFO. After a settle time
+of eight cycles, which brings the cells already past the write into their
+lists, the controller offers a flush request for each of the eight flows to
+the engine, ahead of skips and wakes. A request waits while the engine holds
+the flow. A flushed flow in the engine picks every head as stale, so its
+cells are released with the drop flag and freed by reassembly. When it has
+no head left it leaves with a close, a release without a cell and with the
+gap flag, which discards the open packet of its reassembly context, and it is
+written back with expected number 0. A skip of a flow whose flushed flag is
+set belongs to the old session and is dropped at the candidate. A sweep visit
+of a flushed flow sees no report, so it declares nothing, and clears the
+flow's block and discard entries. The multicast contexts close every open
+segment of the source as they would on a timeout, without counting one, and
+forget its epoch when the flush ends. The flush ends once all eight flows are
+closed, the sweep has passed the source's flows after the start, and no
+segment of the source is open.
 
 Multicast. Cells are checked a cycle after they are written. Each plane has a context in flops (open segment, next number,
 source and class, idle counter) and each source its latest epoch. A multicast
@@ -301,8 +352,9 @@ A data visit fills one of four return slots of eight beats. A slot is free
 again once its chunks are taken and its last beat has arrived. The repacker
 takes up to eight chunks a cycle from the oldest slot into a queue of twelve
 chunks, each marked with its packet start, end, valid bytes and length, and
-takes one word a cycle out of it, a packet end closing the word. Words wait in
-a 32-word FIFO.
+takes one word a cycle out of it, a packet end closing the word. The room
+for the chunks taken is the queue as it stood at the start of the cycle, so
+the take does not wait for the word choice. Words wait in a 32-word FIFO.
 
 A packet starts only when the FIFO holds ``min(W, W/16 + 12)`` of its words,
 ``W`` being its length in words, counting only words pushed five or more cycles
@@ -324,6 +376,12 @@ of whole packets of a class are its cells held less its open ones. Each class
 has its own pause flag on that count, and one flag on the total pauses every
 class. The full flag that drops multicast is registered. Credit ends of the
 write go first, and a declared loss waits for a cycle without one.
+
+The class events are registered in the top of the egress: cells freed by a
+data visit (two a cycle at most, so two bits per class), packets discarded at
+reassembly, losses as they leave the loss FIFO and multicast cells dropped for
+room, each with its class. The write reports quiet drops and multicast drops
+for room, and the sweep reports discard numbers outside the window.
 
 RAMs
 ----
@@ -393,8 +451,12 @@ Timing
 ------
 
 Both units are written for 450 MHz. Every figure below was measured by
-``make synth`` at ``NUM_FI=64`` and the full 2,048 egress cells, with the
-filelist ``rtl/fi.f``. Area is in um2 and slack in ps.
+``make synth`` at ``NUM_FI=64`` and the full 2,048 egress cells, the egress
+through ``rtl/fi.f`` and the resequencer through ``syn/synth_fi_reseq.f``.
+Area is in um2 and slack in ps. The rows marked before were measured on the
+design as it stood before the changes below. The layout estimate that
+synthesis prints meets the clock by 11 ps for the egress and 3 ps for the
+resequencer.
 
 .. list-table:: Synthesis
    :header-rows: 1
@@ -405,62 +467,64 @@ filelist ``rtl/fi.f``. Area is in um2 and slack in ps.
      - Area
      - Worst slack
      - Worst path
+   * - ``ats_fi_reseq``, before
+     - 97,043
+     - 15,482
+     - 55,958.1
+     - -87.1
+     - Block RAM of the loss sweep, through the age compare, to its skip
+       register
    * - ``ats_fi_reseq``
-     - 89,699
-     - 15,434
-     - 55,673.9
-     - 39.3
-     - Queued flow's head, through the pop choice, to the release register
-   * - ``ats_fi_egress``
+     - 93,994
+     - 16,068
+     - 56,290.3
+     - 86.9
+     - Block RAM of the loss sweep, through the age compare, to the skip FIFO
+   * - ``ats_fi_egress``, before
      - 557,217
      - 116,506
      - 337,468.8
      - -316.1
      - Taken row of a bank, through the free search and the read grants, to
        a walker's look-ahead register
+   * - ``ats_fi_egress``
+     - 591,007
+     - 121,199
+     - 342,980.8
+     - 13.8
+     - Block RAM of the loss sweep, through a declaration that finds the skip
+       FIFO full, to the sweep's visit register
 
-Before the changes below the resequencer missed the clock by 1,567.6 ps
-(73,961 cells at 1,024 egress cells, from the append stage's plane through
-the release engine to the output register), and the egress could not be
-synthesized, because the return slots of a port were one array of 8,192 bits
-of flops. The return slots are now one array per beat. The resequencer met
-the clock after these changes, each of which keeps its ports' behaviour:
+Each of these changes keeps the behaviour at the units' ports, except where
+the specification now says otherwise:
 
-* New heads, the write-back and the wake requests are registered, and the
-  RAM write addresses come from registers that drive nothing else, because
-  the unbuffered load of the RAM pins cost over a nanosecond on any path
-  that went on through logic.
-* Each head carries its link flag, so a pop knows at once whether its list has
-  a next cell, and the link lookup is off the pick.
-* The pick of the active flow is made from registers, and the head read from
-  the link RAM is compared once and chosen last.
-* Loads are issued from a candidate register and read their heads a cycle
-  later, and releases pass a register into the output FIFO.
-* The append stage reads a flow's busy flags whole, writes the tail in A2, and
-  decodes the link flag clears a cycle ahead.
+* Each bank of the allocator offers a free row from a register with a
+  has-free flag, found a cycle ahead, so the choice of the write's bank and
+  the read grants start from flops. The rotating bank pointer is a mask of
+  the banks at or after it.
+* The reads give way whenever the plane of the write slot has a beat staged,
+  so the staging's read of the header is off the grants.
+* The walker's class rotation takes the first weighted class after the
+  current one from a mask, and each port's dequeue is registered before the
+  queues.
+* The repacker finds the packet boundaries of every chunk position when a
+  header arrives and keeps them per return slot. It places the chunks taken
+  behind the queue by the registered count and shifts the whole by the word
+  sent, and its room is the queue as it stood at the start of the cycle.
+* The loss sweep computes the age of a block and compares it with the
+  timeout in prefix networks, and its declarations go through a two-entry
+  FIFO.
+* The release engine keeps a loaded flow that has any head and leaves the
+  sequence compares to the pick, and the link RAM's read address has a
+  multiplexer of its own.
+* The frees are registered before they reach the free bitmaps.
 
-The egress misses the clock. Its descriptors are registered before the queues
-link them, the free bitmaps are updated a cycle after a write, and the
-counters take their events from registers, which removed the worst paths of
-earlier runs (1,754.4 ps before them). It then missed by 1,259.8 ps (545,900
-cells, 113,829 registers, 335,723.9 um2), from the written-cell register,
-which drove the tail RAM pins and the busy lookup in one net. These changes
-took it to the figure in the table:
-
-* The append stage registers the cell once more, with the tail RAM address in
-  a copy of its own. A unicast cell reaches A0 a cycle later.
-* Reassembly registers the context and the header fields in R1 and decides in
-  R2, with the context forwarded from R2 to R1.
-* The queues look up the tail a cycle ahead, register both RAM write
-  addresses, decode the queue one-hot and keep a flag for a queue whose head
-  is its tail.
-* Each bank of the allocator keeps the row taken by the last write decoded.
-
-The paths that still fail start at the taken rows and run through the free
-search of a bank and the read grants to the walkers, the packers and the free
-bitmaps (up to 316.1 ps). Shorter ones run from a walker's class choice to the
-queue heads and flags, from the block RAM of the loss sweep to its skip
-registers, and from the set bank of the heads to the release queue.
+Earlier, the resequencer had missed the clock by 1,567.6 ps (73,961 cells at
+1,024 egress cells) and the egress by 1,754.4 ps and then 1,259.8 ps. The
+fixes then registered the new heads, the write-back, the wake requests, the
+RAM write addresses, the releases before the output FIFO, the append input,
+the reassembly context and the queue tails, and split the return slots of a
+port into one array per beat.
 
 Assertions
 ----------
@@ -468,10 +532,13 @@ Assertions
 ``ats_fi_reseq_chk`` checks the release and loss handshakes, that nothing
 leaves during initialization, that every release of a flow carries its next
 expected number against a model of its own (so nothing is released out of
-order or twice) and every dropped cell lies behind it, that the active flow
-holds heads only of busy lists, that two new heads in a cycle are on different
-planes, that the multicast event FIFO never fills, and that a loss is declared
-only below the source's last report.
+order or twice) and every dropped cell lies behind it (a flushed flow starts
+again from 0, and its drops are not checked against it), that a flush close
+comes alone in its cycle and leaves no list of the flow busy, that the active
+flow holds heads only of busy lists, that two new heads in a cycle are on
+different planes, that the multicast event FIFO never fills, and that a loss
+is declared only below the source's last report. The bound checker of the
+formal properties, bound in simulation too, models the flush the same way.
 
 ``ats_fi_egress_chk`` checks on each host port the AXI4-Stream hold rules,
 ``tkeep`` contiguity and fullness, ``tuser`` steady inside a packet and no gap
@@ -514,7 +581,9 @@ cell touches expected to be discarded.
    * - ``fi_reseq_discard``
      - Lost cells, one or two to a discard entry, declared within two sweep
        periods with loss rule 2 off; an entry for a passed number declares
-       nothing
+       nothing; an entry with numbers ``TOTAL_LIMIT`` and 2,000 ahead is
+       counted once as outside the window and declares nothing, and one just
+       inside it is not counted
    * - ``fi_reseq_lists``
      - Lost cells passed by every plane, declared within two sweep periods;
        a plane with no later cell, and a plane link that went down and came
@@ -548,9 +617,20 @@ cell touches expected to be discarded.
        class, and once against the threshold of whole packets with short
        packets of class 3, which pauses class 3 alone: the pause comes only
        past the threshold, and ends once the ports drain
+   * - ``fi_egress_flush``
+     - A flush of one source whose port is held, with complete packets
+       queued, a long packet open in reassembly with its later cells waiting
+       for order, short packets behind a missing cell and an open multicast
+       segment, while other sources carry on. Cells of the source sent during
+       the flush are dropped and counted as quiet drops, the source gets no
+       credit end while closed, a second flush waits for the first, which
+       ends within its bound, the complete packets are delivered once the
+       port runs and nothing else of the source is, and a new session from
+       sequence number 0 is delivered with one credit end per cell. The class
+       events count delivered cells and discarded packets.
    * - ``fi_egress_traffic_wide``, ``fi_egress_loss_wide``,
-       ``fi_egress_stress_wide``
-     - Traffic, loss and stress at eight FIs and eight planes
+       ``fi_egress_stress_wide``, ``fi_egress_flush_wide``
+     - Traffic, loss, stress and flush at eight FIs and eight planes
 
 Every egress test drives the plane links with one idle cycle inside about a
 third of the cells, at random, as at the control slot.
@@ -558,12 +638,7 @@ third of the cells, at random, as at the control slot.
 Not built yet
 -------------
 
-* A new session of a peer (the credit protocol chapter) does not flush that
-  source's flows and cells in the egress, and the rule that no credit end
-  leaves for a cell of the old session is not enforced.
-* A multicast cell dropped for lack of room is counted, but not raised as an
-  error in the error status.
-* A discard number is not checked against the window ahead of the expected
-  number, so a number out of the window is kept until the flow passes it
-  rather than counted as an error.
-* The egress misses 450 MHz, as given under Timing.
+* A declared loss waits for room in the release engine's queue, behind
+  flows that release their cells. Under full load in ``fi_reseq_all_wide``
+  a flow waited 745 cycles against the bound of 744 that the bound checker
+  allows (the loss timeout, two sweep periods and 16 cycles).

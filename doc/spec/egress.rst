@@ -24,7 +24,8 @@ also dropped when the multicast cells held one cycle before its decision reach
 buffer has no free cell. Nothing is taken while the FI is initializing.
 
 Once the FI is initialized, every checked unicast cell of a valid source
-addressed to this FI ends its credit, whether it is taken or dropped for room.
+addressed to this FI ends its credit, whether it is taken or dropped for room,
+unless its source is closed or being flushed (see New sessions).
 Its credit end is given to the credit scheduler in the cycle after its last
 beat is checked, which is at most 18 cycles after its first beat arrived.
 
@@ -58,7 +59,9 @@ number, so a cell that the source has not sent yet is never declared lost. A
 declaration ends one credit of the flow.
 
 The loss sweep visits every flow once per ``NUM_FI`` times 8 cycles (the sweep
-period). A number named by a discard entry, or passed by every plane, is
+period). When a declaration finds the two-entry queue toward the release
+engine full, the sweep visits that flow again, which adds two cycles to the
+period. A number named by a discard entry, or passed by every plane, is
 declared at the first visit that finds the flow waiting for it. A wait for the
 timeout is measured from a visit, so under rule 3 a number is declared lost no
 earlier than ``LOSS_TIMEOUT`` cycles and no later than ``LOSS_TIMEOUT`` plus
@@ -68,8 +71,12 @@ off.
 
 The egress keeps the numbers of the latest discard entry of each flow, one or
 two. A later entry for the flow replaces them, and a number that the flow has
-passed is forgotten at the next visit. A number that is forgotten or replaced
-before the flow waits for it is declared under rule 2 or 3 instead.
+passed is forgotten at the next visit. A number is taken only when it lies 0
+to ``TOTAL_LIMIT`` - 1 ahead of the flow's expected number. A number that lies
+``TOTAL_LIMIT`` or more ahead is dropped at the next visit and counted as a
+dropped control entry (``ENTRY_DROP`` and error bit 3), once per entry. A
+number that is forgotten, dropped or replaced before the flow waits for it is
+declared under rule 2 or 3 instead.
 
 Multicast order
 ---------------
@@ -193,12 +200,100 @@ New sessions
 ------------
 
 When the session with a peer FI is flushed (see the credit protocol chapter),
-the egress forgets that source's flows: their expected numbers, reports and
-discard numbers, and the cells and open packets it holds for them. Complete
-packets already queued for a host port are still sent. Until the quiet time
-has passed, the cells of that source are dropped. After a flush the egress
-sends no credit end for a cell of the old session, whether it is freed,
-dropped or declared lost.
+the session unit of the FI flushes that source in the egress and clears the
+source's open bit until the new session starts.
+
+.. list-table:: Session ports of the egress
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``session_egress_flush_valid``
+     - in
+     - A flush of one source is asked for, held until it is taken
+   * - ``session_egress_flush_source``
+     - in
+     - The source FI to flush
+   * - ``egress_session_flush_ready``
+     - out
+     - High in the cycle the flush is taken
+   * - ``session_egress_source_open``
+     - in
+     - One bit per source FI. The cells of a source whose bit is clear are
+       dropped.
+
+A cell whose source is closed when its last beat is checked is dropped. It
+ends no credit, its room is used again by the next cell of the same plane,
+and it counts as a quiet drop (error bit 5).
+
+A flush is taken when the egress is initialized and no other flush runs. From
+the cycle after it is taken until it ends, the source is treated as closed
+whatever its open bit, so a cell of the source that arrives during the flush
+is dropped and counted the same way. The flush does the following:
+
+* It drops every cell of the source that waits for order, and breaks the
+  open packet of each of the source's eight flows and any multicast segment
+  of the source that is open on a plane. The packets broken are discarded
+  and counted as discarded.
+* It sets the expected number of each of the source's flows to 0 and forgets
+  their reports, discard numbers and block times. A report or discard entry
+  of the source that arrives while the flush runs is ignored, and no number
+  of a flow is declared lost before its first report after the flush.
+* It forgets the source's multicast epoch, so the source's next multicast cell
+  sets it.
+
+Complete packets already queued for a host port are still sent. A cell that
+could be released when the flush was taken may be released to reassembly
+before the flush reaches its flow, or dropped by the flush. Either outcome
+is allowed, and a packet that such cells complete is delivered.
+
+No credit end of the source leaves from the cycle after the flush is taken
+until the flush has ended and the source is open again, whether for a cell
+written, a cell dropped for room or a number declared lost. A credit end of
+the source in the cycle the flush is taken still counts for the old session.
+
+A flush ends within ``NUM_FI`` times 8 plus 64 cycles after it is taken, plus
+two cycles for each cell of the source that waited for order, as long as the
+host ports drain and the sweep does not stall. A flush asked for while
+another runs is taken once the first ends.
+
+Statistics
+----------
+
+The egress gives the statistics block the events below. The packets and
+bytes sent on each host port are counted from the port's transfers.
+
+.. list-table:: Egress events
+   :header-rows: 1
+
+   * - Counter or error bit
+     - Event
+   * - Class field 0, cells delivered
+     - A cell is freed by the read of a host port, which is the read of the
+       last packet piece it carries. A cell whose last piece is discarded is
+       not counted. Up to two cells of a class are counted in a cycle.
+   * - Class field 2, pause events
+     - The class's pause toward the planes rises
+   * - Class field 3, packets discarded
+     - A packet is discarded whole at reassembly, including one that a flush
+       breaks
+   * - Class field 4, losses declared
+     - A unicast number is declared lost
+   * - Class field 5, multicast drops for room
+     - A multicast cell is dropped because the held multicast cells reached
+       ``EGRESS_CELLS`` minus ``TOTAL_LIMIT``
+   * - Error bit 4
+     - A unicast number is declared lost
+   * - Error bit 5
+     - A cell is dropped because its source is closed or being flushed
+   * - Error bit 9
+     - A multicast segment times out. A segment broken by a flush does not
+       count.
+   * - Error bit 10
+     - A multicast cell is dropped for lack of room
+   * - Error bit 3 and ``ENTRY_DROP``
+     - A discard number lies outside the window
 
 Reset
 -----
