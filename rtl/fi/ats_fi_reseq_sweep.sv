@@ -296,14 +296,17 @@ module ats_fi_reseq_sweep
   // more ahead of the expected number is outside the window, and is dropped
   // and counted.
   function automatic logic outside_window(input logic [SEQ_WIDTH-1:0] seq,
-                                          input logic [SEQ_WIDTH-1:0] expected);
+                                          input logic [SEQ_WIDTH-1:0] expected,
+                                          input logic [CREDIT_COUNT_WIDTH-1:0] limit);
     logic [SEQ_WIDTH-1:0] ahead;
     ahead = seq - expected;
-    return !seq_after(expected, seq) && 32'(ahead) >= 32'(total_limit);
+    return !seq_after(expected, seq) && 32'(ahead) >= 32'(limit);
   endfunction
 
-  assign a_outside = discards.a.valid && outside_window(discards.a.seq, expect_rd_seq);
-  assign b_outside = discards.b.valid && outside_window(discards.b.seq, expect_rd_seq);
+  assign a_outside = discards.a.valid &&
+      outside_window(discards.a.seq, expect_rd_seq, total_limit);
+  assign b_outside = discards.b.valid &&
+      outside_window(discards.b.seq, expect_rd_seq, total_limit);
 
   always_comb begin
     discards_next = discards;
