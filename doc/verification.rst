@@ -411,18 +411,22 @@ repeated with assertion failures counted but not stopping the run.
        quiet time after its links are UP again may be lost, and traffic to
        and from FI 2 must resume.
      - reset during the link hold-down
-     - Known issue. FI 2's links were UP again 370 cycles after the reset,
-       and FI 1's credit scheduler checker then saw a credit end for source
-       2 class 1 with none outstanding.
+     - Known issue. In a four-state run at seed 1 with the session built,
+       FI 2's links were UP again 16,763 cycles after its first reset, and
+       FI 1's credit scheduler checker then saw a credit end for source 2
+       class 7 that the flush had already released, because the egress does
+       not yet forget a flushed source.
    * - ``fabric_pe_reset_in_restart``
      - FI 1 is reset in mid-traffic, and PE 2 is reset 4,000 cycles later,
        while FI 1 is still restarting. Losses are allowed for FI 1 as above
        and for every FI while PE 2 is down. Traffic to and from FI 1 must
        resume.
      - PE reset during a new session
-     - Known issue. Right after FI 1's reset, before PE 2 is reset, the link
-       checker in PE 3 saw the entry handshake into link 1's transmitter
-       drop valid before ready.
+     - Known issue. In a four-state run at seed 1 with the session built,
+       13 packets of FI 1 were joined across its restart at the other FIs by
+       cycle 36,533 (the run was stopped there), because the egress does not
+       yet forget a flushed source. The link handshake fault seen in PE 3 in
+       an earlier run did not occur.
    * - ``fabric_plane_flap``
      - Under random unicast, FI 1's link on plane 2 is taken down for 1,500
        cycles three times, then the whole plane three times, with 2,500
