@@ -230,8 +230,10 @@ Not built or limited
 * Fabric runs in the four-state simulator at seed 1: ``fabric_one_packet``,
   ``fabric_random_unicast``, ``fabric_reset_mid_traffic``,
   ``fabric_reset_pe_alone`` and ``fabric_fi_power_off`` pass with the
-  hold-down and the sessions, and ``fabric_reset_fi_alone`` fails until the
-  egress flushes a source. None was run in Verilator, whose fabric build did
+  hold-down and the sessions. ``fabric_reset_fi_alone``,
+  ``fabric_fi_double_reset`` and ``fabric_pe_reset_in_restart`` fail until
+  the egress flushes a source (packets joined across a restart, and a credit
+  end of an old session). None was run in Verilator, whose fabric build did
   not finish in the time at hand.
 * A flush writes the state of all eight VOQs of the peer, so a VOQ that never
   carried traffic joins the refresh after it.
