@@ -220,6 +220,10 @@ while its flush is pending, that each flush names a peer that waits for it,
 that the credit flush is never raised while the egress flush waits, the form
 of every session entry, and that the hold-down ends once.
 
+Two faults planted by hand in a copy of the unit, a settle time of four ticks
+and a reclaim timer that never restarts, were caught by
+``fi_session_settle`` and ``fi_session_reclaim`` in Verilator.
+
 Not built or limited
 --------------------
 
