@@ -197,13 +197,13 @@ slot full it takes 32 GRANT entries in 99 cycles, of which the sweep needs 15.
      - 32 entries in 99 cycles
      - 1 cell
      - 3,595 cycles
-     - 123 cycles
+     - 151 cycles
    * - ``fi_credit_refresh_full_4096_three``
      - 4,096
      - 24 entries in 99 cycles
      - up to 16 cells
      - 3,622 cycles
-     - 121 cycles
+     - 123 cycles
    * - ``fi_credit_refresh_full_1024``
      - 1,024
      - every cycle
@@ -215,11 +215,11 @@ slot full it takes 32 GRANT entries in 99 cycles, of which the sweep needs 15.
      - every cycle
      - up to 16 cells
      - 900 cycles
-     - 14 cycles
+     - 15 cycles
 
 In these runs every one of the 512 flows has been granted once and one
-weighted flow of every source keeps changing. The figures are from the
-simulator.
+weighted flow of every source keeps changing. Each figure is the larger of
+the two simulators.
 
 Ports
 -----

@@ -346,11 +346,11 @@ of the two simulators.
    * - ``fi_credit_refresh_full_4096``
      - 4
      - 3,595 cycles
-     - 123 cycles
+     - 151 cycles
    * - ``fi_credit_refresh_full_4096_three``
      - 3
      - 3,622 cycles
-     - 121 cycles
+     - 123 cycles
 
 Link-local entries use the same interval. Each is due once per interval unless
 it changes, so at the reset value they take a position in about one control
