@@ -76,6 +76,11 @@ module ats_fi_credit_sched_tb;
 
   always #1 clk = !clk;
 
+  // Loop bounds held in variables, which keeps Verilator from unrolling the
+  // loops over every flow and makes the model build in minutes
+  int flow_count = NUM_FLOWS;
+  int source_count = NUM_FI;
+
   // Source model per flow, in unbounded counts
   int req_total[NUM_FLOWS];
   int seg_ends[NUM_FLOWS][$];
@@ -125,10 +130,6 @@ module ats_fi_credit_sched_tb;
   bit bursty;
   // Every source sends a cell a cycle against its credit, as source FIs do
   bit parallel_send;
-  // Loop bounds held in variables, which keeps Verilator from unrolling the
-  // loops of the tests added for fairness and strict classes
-  int flow_count = NUM_FLOWS;
-  int source_count = NUM_FI;
 
   function automatic int flow_of(int source, int traffic_class);
     return source * NUM_CLASSES + traffic_class;
@@ -150,7 +151,7 @@ module ats_fi_credit_sched_tb;
   endfunction
 
   function automatic void reset_models();
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int f = 0; f < flow_count; f++) begin
       req_total[f] = 0;
       seg_ends[f].delete();
       grant_seen[f] = 0;
@@ -283,7 +284,7 @@ module ats_fi_credit_sched_tb;
     int by_class[NUM_CLASSES];
     pool = 0;
     for (int c = 0; c < NUM_CLASSES; c++) by_class[c] = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int f = 0; f < flow_count; f++) begin
       int outstanding;
       if (frozen[f]) continue;
       outstanding = grant_seen[f] - ended[f] - returned[f];
@@ -323,7 +324,7 @@ module ats_fi_credit_sched_tb;
 
     // Grow requests within the window
     if (traffic_on) begin
-      for (int i = 0; i < NUM_FLOWS; i++) begin
+      for (int i = 0; i < flow_count; i++) begin
         if (!frozen[i] && backlog[i] > 0 && req_total[i] - grant_seen[i] < window[i]) begin
           int size;
           size = segment_min + $urandom_range(segment_max - segment_min);
@@ -343,7 +344,7 @@ module ats_fi_credit_sched_tb;
       have_entry = 1;
       stale_sent++;
     end else begin
-      for (int k = 0; k < NUM_FLOWS && !have_entry; k++) begin
+      for (int k = 0; k < flow_count && !have_entry; k++) begin
         int g;
         g = (f + k) % NUM_FLOWS;
         if (frozen[g]) continue;
@@ -408,7 +409,7 @@ module ats_fi_credit_sched_tb;
         end
       end
     end else if (traffic_on && $urandom_range(99) < send_percent) begin
-      for (int k = 0; k < NUM_FLOWS; k++) begin
+      for (int k = 0; k < flow_count; k++) begin
         int g;
         g = (f + k) % NUM_FLOWS;
         if (!frozen[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
@@ -541,18 +542,18 @@ module ats_fi_credit_sched_tb;
   task automatic drain(int limit);
     int waited;
     traffic_on = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 0;
+    for (int f = 0; f < flow_count; f++) backlog[f] = 0;
     waited = 0;
     // Cells granted and not yet sent are sent by the sources
     traffic_on = 1;
     send_percent = 100;
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int f = 0; f < flow_count; f++) begin
       window[f] = 0;
     end
     while (waited < limit) begin
       bit busy;
       busy = in_flight.size() > 0;
-      for (int f = 0; f < NUM_FLOWS; f++) begin
+      for (int f = 0; f < flow_count; f++) begin
         if (!frozen[f] && (grant_seen[f] != ended[f] + returned[f] || req_total[f] != grant_seen[f]))
           busy = 1;
       end
@@ -561,7 +562,7 @@ module ats_fi_credit_sched_tb;
       waited++;
     end
     run(400);
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int f = 0; f < flow_count; f++) begin
       if (grant_seen[f] != ended[f] + returned[f] || req_total[f] != grant_seen[f]) begin
         $display("flow %0d: R %0d G %0d sent %0d ended %0d returned %0d", f, req_total[f],
                  grant_seen[f], sent[f], ended[f], returned[f]);
@@ -608,7 +609,7 @@ module ats_fi_credit_sched_tb;
     for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd48;
     entry_ready_percent = 70;
     traffic_on = 1;
-    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 1 << 30;
+    for (int f = 0; f < flow_count; f++) backlog[f] = 1 << 30;
     bursty = 1;
     send_percent = 60;
     for (int phase = 0; phase < 4; phase++) begin
@@ -619,13 +620,13 @@ module ats_fi_credit_sched_tb;
         $display("reset in mid-traffic");
         do_reset();
         traffic_on = 1;
-        for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = $urandom_range(100);
+        for (int f = 0; f < flow_count; f++) backlog[f] = $urandom_range(100);
       end
     end
     begin
       int cells;
       cells = 0;
-      for (int f = 0; f < NUM_FLOWS; f++) cells += granted_cells[f];
+      for (int f = 0; f < flow_count; f++) cells += granted_cells[f];
       $display("%0d cells granted in all", cells);
       if (cells < 3000) error($sformatf("only %0d cells granted", cells));
     end
@@ -731,15 +732,15 @@ module ats_fi_credit_sched_tb;
     backlog[flow_of(2, 6)] = 1 << 30;
     backlog[flow_of(3, 0)] = 1 << 30;
     backlog[flow_of(0, 0)] = 1 << 30;
-    for (int f = 0; f < NUM_FLOWS; f++) window[f] = 128;
+    for (int f = 0; f < flow_count; f++) window[f] = 128;
     run(300);
     for (int c = 0; c < NUM_CLASSES; c++) start[c] = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) start[f%NUM_CLASSES] += granted_cells[f];
+    for (int f = 0; f < flow_count; f++) start[f%NUM_CLASSES] += granted_cells[f];
     run(4000);
     begin
       int now[NUM_CLASSES];
       for (int c = 0; c < NUM_CLASSES; c++) now[c] = 0;
-      for (int f = 0; f < NUM_FLOWS; f++) now[f%NUM_CLASSES] += granted_cells[f];
+      for (int f = 0; f < flow_count; f++) now[f%NUM_CLASSES] += granted_cells[f];
       $display("class 7 %0d, class 6 %0d, class 0 %0d cells", now[7] - start[7], now[6] - start[6],
                now[0] - start[0]);
       if (now[7] - start[7] < 1000) error("class 7 starved");
@@ -750,12 +751,12 @@ module ats_fi_credit_sched_tb;
     backlog[flow_of(1, 7)] = 0;
     run(500);
     for (int c = 0; c < NUM_CLASSES; c++) start[c] = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) start[f%NUM_CLASSES] += granted_cells[f];
+    for (int f = 0; f < flow_count; f++) start[f%NUM_CLASSES] += granted_cells[f];
     run(3000);
     begin
       int now[NUM_CLASSES];
       for (int c = 0; c < NUM_CLASSES; c++) now[c] = 0;
-      for (int f = 0; f < NUM_FLOWS; f++) now[f%NUM_CLASSES] += granted_cells[f];
+      for (int f = 0; f < flow_count; f++) now[f%NUM_CLASSES] += granted_cells[f];
       $display("class 6 %0d, class 0 %0d cells", now[6] - start[6], now[0] - start[0]);
       if (now[6] - start[6] < 1000) error("class 6 starved");
       if (now[0] != start[0]) error("class 0 was granted while class 6 waited");
@@ -893,7 +894,7 @@ module ats_fi_credit_sched_tb;
     end
     send_percent = 0;
     run(300);
-    for (int f = 0; f < NUM_FLOWS; f++) earlier[f] = refreshes[f];
+    for (int f = 0; f < flow_count; f++) earlier[f] = refreshes[f];
     run(2000);
     for (int f = 0; f < 6; f++) begin
       int n;
@@ -968,9 +969,9 @@ module ats_fi_credit_sched_tb;
 
     // Grant every flow once
     segment_max = 4;
-    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 4;
+    for (int f = 0; f < flow_count; f++) backlog[f] = 4;
     run(6000);
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int f = 0; f < flow_count; f++) begin
       if (grant_seen[f] == 0) error($sformatf("flow %0d never granted", f));
       last_entry[f] = -1;
       change_at[f]  = -1;
@@ -978,7 +979,7 @@ module ats_fi_credit_sched_tb;
 
     // Keep one weighted flow of every source changing, and measure
     segment_max = segment;
-    for (int source = 0; source < NUM_FI; source++) begin
+    for (int source = 0; source < source_count; source++) begin
       backlog[flow_of(source, source % 6)] = 1 << 30;
     end
     worst_gap = 0;
@@ -986,7 +987,7 @@ module ats_fi_credit_sched_tb;
     measuring = 1;
     run(8 * interval + 4000);
     measuring = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) begin
+    for (int f = 0; f < flow_count; f++) begin
       if (last_entry[f] < 0) error($sformatf("flow %0d never resent", f));
     end
     $display("%0d grants seen; worst resend time %0d cycles (flow %0d), worst wait of a changed total %0d cycles",
@@ -1031,7 +1032,7 @@ module ats_fi_credit_sched_tb;
     cfg.credit_pool = 14'd64;
     traffic_on = 1;
     check_reports = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 1 << 30;
+    for (int f = 0; f < flow_count; f++) backlog[f] = 1 << 30;
     run(2000);
 
     // Wait for stage 1 to pick a flow of the victim
@@ -1092,7 +1093,7 @@ module ats_fi_credit_sched_tb;
     cfg.credit_pool = 14'd64;
     traffic_on = 1;
     check_reports = 0;
-    for (int f = 0; f < NUM_FLOWS; f++) backlog[f] = 1 << 30;
+    for (int f = 0; f < flow_count; f++) backlog[f] = 1 << 30;
     run(3000);
     // The source restarts: its cells in flight are dropped without a credit end
     for (int c = 0; c < NUM_CLASSES; c++) frozen[flow_of(victim, c)] = 1;
