@@ -357,7 +357,8 @@ which shows that no credit was lost.
      - Four sources always backlogged in class 0 with weights 1:1:2:4,
        39-cell segments, a request window of 128, the reset pool and limits
        and a source cap equal to the pool, each source sending as soon as it
-       holds credit: shares within 2% over 20,000 and 80,000 cells
+       holds credit: shares within 2% over 20,000 and 80,000 cells. It fails
+       over 20,000 cells in Verilator and is a known issue (see below).
    * - ``fi_credit_dwrr_backlog_cap``
      - As above with the reset ``SOURCE_CAP`` of 176. It fails and is a known
        issue (see below).
@@ -367,16 +368,24 @@ which shows that no credit was lost.
        and half of the room left by the cap; the parked segment is granted
        once the pool is raised
 
-The weighted choice gives the shares of the weights when every flow stays
-backlogged: 0.1248, 0.1248, 0.2500 and 0.5005 for weights 1:1:2:4 over 80,000
-cells (``fi_credit_dwrr_backlog``). With the reset ``SOURCE_CAP`` of 176, half
-the pool, the same run gives 0.1667, 0.1667, 0.3333 and 0.3333. While the pool
-binds, a source's share is its share of the credits outstanding, and the
-weight-4 source needs half the pool. Its cap allows exactly that, but each
-grant raises its outstanding credit by a whole request of up to 167 cells, so
-it averages about a third of the pool. The fairness target therefore needs a
-source cap above half the pool, or grants no larger than one segment while a
-flow is near its cap.
+The weighted choice gives the shares of the weights in the long run when every
+flow stays backlogged: 0.1248, 0.1248, 0.2500 and 0.5005 for weights 1:1:2:4
+over 80,000 cells (``fi_credit_dwrr_backlog``). Over the 20,000 cells of the
+fairness target it misses: the weight-2 source got 0.2437 in Verilator, 2.5%
+low. A grant takes a flow's whole request when it fits, up to
+``REQUEST_WINDOW`` plus a segment (167 cells here), against a quantum of 16
+cells per unit of weight, so a flow can run a whole request ahead of its
+weight and the shares settle only over many rounds. Granting the whole request
+only within the flow's deficit, and one segment otherwise, brought the
+20,000-cell share to 0.2495 in the simulator, but it cost the clock 44 ps on
+the path to the changed set of the GRANT entries and is not built.
+
+With the reset ``SOURCE_CAP`` of 176, half the pool, the same run gives
+0.1667, 0.1667, 0.3333 and 0.3333 (``fi_credit_dwrr_backlog_cap``). While the
+pool binds, a source's share is its share of the credits outstanding, and the
+weight-4 source needs exactly its cap. It averages about two thirds of it,
+because it waits on its own cap after each grant, so the fairness target also
+needs a source cap above half the pool.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the
