@@ -550,3 +550,186 @@ built.
      - Stall the host ports with unicast at its limit, then send 54-cell
        multicast segments on every plane. No cell is lost.
      - ``fabric_mcast_egress_stall``. Known issue, multicast is not built.
+
+PE top testbench
+----------------
+
+The PE top testbench (``dv/pe_top``) checks one ``ats_pe_top`` at its ports,
+at ``NUM_LINKS`` 4 (``PE_CELLS`` 256) and 16 (``PE_CELLS`` 1,024). An FI
+model sits on every link and speaks the plane link at the PCS: it trains with
+HELLO entries, sends a control beat in its own control slot and cells in the
+data slots of its phase, and builds every cell and control beat bit by bit as
+the interface specification defines them, with the end-to-end cell CRC and
+the control beat CRC. The link models of the fabric testbench
+(``ats_fab_lane``) carry every beat in both directions and take a link down
+by holding its lock low, and the fabric APB master programs the PE. The
+reference model and the tests were written from the specification alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Files
+     - What it does
+   * - Top
+     - ``tb_pe_top.sv``, ``pe_top.f``, ``pe_top16.f``
+     - The PE, one link model per direction of every link, and the PE's
+       frame counted from its reset. The build at 16 links defines
+       ``ATS_PE_TOP_LINKS``.
+   * - FI model
+     - ``ats_pe_top_pkg.sv`` (``ats_pe_fi_model``)
+     - Link state (DOWN, TRAINING, UP on the second good HELLO, DOWN on
+       lock loss or 48 silent cycles), HELLO and PAUSE in every
+       control-slot beat after up to three addressed entries, extra control
+       beats in idle data slots, and cells started only in its phase slots
+       while UP. Unicast and multicast cells take turns, and a multicast
+       segment starts only when the last ALLOW total covers it. Received
+       HELLO, REACH and ALLOW entries are checked and kept.
+   * - Reference model
+     - ``ats_pe_top_pkg.sv`` (``ats_pe_scoreboard``)
+     - Watches both PCS ports of every link. It decides for each cell that
+       reaches the PE whether the header check drops it, whether its output
+       is not UP, or on which output it must leave, and for each multicast
+       segment the outputs of its group's members. It checks every cell that
+       leaves, bit for bit, in order per input, output and class, multicast
+       segments whole and one at a time per output, and every addressed
+       entry in order per input and destination FI. It counts what every
+       counter must read.
+   * - Environment and tests
+     - ``ats_pe_top_env_pkg.sv``, ``ats_pe_top_tests_pkg.sv``
+     - Reset, initialization, configuration, traffic patterns, link faults,
+       the drain and the final counter check.
+
+Every test resets the PE and makes an APB read in the first cycle after
+reset, checks ``ID``, ``PARAMS`` and the reset values it relies on, waits
+for ``INIT_DONE``, reads every route entry, writes ``NODE_ID`` (plane 5),
+``LINK_CFG`` with ``CHECK_PEER`` set, ``ERR_ENABLE`` and ``CTRL.ENABLE``, and
+waits until every link reads UP at both ends. After the traffic it drains,
+takes every link down so that no beat is in flight, and reads every link
+counter, ``HDR_DROP``, ``ENTRY_DROP`` and ``ERR_STATUS`` against the model,
+then clears ``ERR_STATUS`` and checks ``irq``. The ``counters`` and
+``thresholds`` tests also read ``OUT_CELLS``, ``OUT_REFUSED`` and
+``OUT_FULL_DROP``. Cell ids sit in the first word of payload chunk 0, so a
+cell names itself on any link. The seed is fixed by ``+seed``, ``+aligned``
+starts every FI frame in the same cycle, and a cycle watchdog
+(``+max_cycles``, 60,000 by default) fails a test that hangs. Every bound
+checker of ``dv/checkers/checkers.f`` and the top port checkers are bound.
+
+At every data slot of an output that is UP, the model checks that the output
+sends a cell beat whenever it holds a unicast cell whose beat 0 reached the
+PE 50 or more cycles before. The tests that load every output to the link
+rate also require each output to send at least 97% of four cells per frame
+over their window. The results below were seen in Verilator and in the
+simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Result on this release
+   * - ``pe_top_unicast_all_4``, ``_16``
+     - Every input sends unicast at the link rate to every output in turn,
+       in random classes. No cell is lost, order holds, no output idles
+       while it holds an old cell, and every output keeps 97% of its rate.
+     - Passes.
+   * - ``pe_top_permutation_4``, ``_16``
+     - Every input sends at the link rate to one output each, with all FI
+       frames aligned, through the identity, reverse, shifts by one, by half
+       and by eight, and a random permutation, without a drain between them.
+       The idle rule and the 97% rate hold in every permutation.
+     - Passes.
+   * - ``pe_top_entries_4``, ``_16``
+     - Cells at the link rate and one addressed entry per frame from every
+       FI, to every destination in turn, with 5% of entries to a destination
+       without a route. The route of the last FI is removed and restored
+       while no traffic is in flight. Every entry arrives in order at its
+       destination's output, every pair of input and destination is seen,
+       the unrouted entries count in ``ENTRY_DROP`` and field 6, and the
+       REACH entries follow the route.
+     - Passes.
+   * - ``pe_top_header_drops_4``, ``_16``
+     - Random unicast at 70% load with 8% of cells of type 0 or 3, a
+       destination with bits 11:6 set, a destination without a route entry,
+       a route entry made invalid, and a valid route entry naming link 63.
+       A few cells and control beats carry a bad CRC, and a table command
+       names table 7. ``HDR_DROP``, fields 4 and 7, ``TBL_STATUS.ERROR`` and
+       ``ERR_STATUS`` bits 0, 2 and 6 are checked.
+     - Passes.
+   * - ``pe_top_link_down_4``, ``_16``
+     - Full-rate traffic to every output, then link 2 (or 14) held down for
+       900 cycles at both ends and brought back. Only cells to or from that
+       link around the fault may be lost, cells to it while it is DOWN count
+       in field 9, REACH drops and restores the FI, and the rate of every
+       output recovers.
+     - Passes at 16 links. At 4 links, known issue: the link transmitter
+       checker's elastic bound fires in the PE link that loses its lock
+       while it sends a cell. With that check off the test passes.
+   * - ``pe_top_counters_4``, ``_16``
+     - Random traffic with header failures, bad CRCs, bad control beats,
+       unrouted entries and one link taken down, then every link counter,
+       chip counter and per-output, per-class counter.
+     - Known issue, ``OUT_CELLS`` reads zero.
+   * - ``pe_top_mcast_4``, ``_16``
+     - Unicast at 40% load with multicast segments of 1 to 8 cells from
+       every FI to groups of one FI, two FIs, two other FIs and every FI.
+       Every copy leaves every member's output whole and in order, or is
+       refused whole and counted in ``OUT_REFUSED``, and refused cells must
+       stay under a tenth of the multicast cells delivered.
+     - Known issue, multicast is not built.
+   * - ``pe_top_mcast_no_allow_4``, ``_16``
+     - ``MCAST_CAP`` set to 8 and a 12-cell segment sent to every FI, which
+       no allowance can cover. No copy may leave, field 11 of the input and
+       ``ERR_STATUS`` bit 8 count it, and segments of up to 4 cells from
+       another FI within its allowance still arrive.
+     - Known issue, multicast is not built.
+   * - ``pe_top_mcast_pause_4``, ``_16``
+     - Two FIs send segments of up to 16 cells in class 2 to a group of FIs
+       1 and 2, with class 2 unicast to every output. FI 1 pauses class 2
+       while a segment is open on its output. That segment must finish
+       within 600 cycles, no new class 2 segment may start on output 1 from
+       66 cycles after the pause reaches the PE, unicast of class 2 must go
+       on, and every copy the paused output did not refuse arrives after the
+       resume. Field 12 counts the two pause changes.
+     - Known issue, multicast is not built.
+   * - ``pe_top_thresholds_4``, ``_16``
+     - ``ALPHA`` shifts 1 for class 3 and 3 for class 4. Every input but
+       input 0 floods output 0 in classes 3 and 4, and input 0 sends to
+       output 1 at the link rate. Output 0 must refuse cells of both classes,
+       each counted in ``OUT_REFUSED``, output 1 must refuse none, and no
+       cell may be lost for a full buffer. Every 16 cycles no class queue of
+       output 0 may hold more than the free rows shifted by its ``ALPHA``
+       field, and no cell may be refused while its queue is clearly below
+       that, both with a slack of ``6 + NUM_LINKS / 2`` cells for the cycles
+       between a cell's beat 0 and its row write or read.
+     - Known issue, the thresholds are not built. The flooded output fills
+       the buffer and its cells are dropped as full.
+
+The PE top testbench takes these readings where the specification leaves
+room:
+
+* A unicast cell whose CRC is bad is never also sent with a header that fails
+  the check, because the PE chapter checks the header of a good cell while
+  the check happens at beat 0. The model counts such a cell only as a CRC
+  error.
+* A route entry is changed only while no cell or entry is in flight, since
+  the order of a table write against traffic is free.
+* Cells that reach the PE for an output from the cycle its lock drops until
+  that output reads UP again, and cells queued for it, may be lost. Cells
+  that reach the PE from eight cycles after the lock drops until the lock
+  returns must count in field 9 of their input.
+* A pause takes effect for segments that start 66 cycles (two frames) or
+  more after the PAUSE entry reaches the PE.
+* Field 9 counts at the input link. The PE chapter lets a route drop of an
+  entry leave ``ERR_STATUS`` bit 3 clear, while the register table sets it
+  for every dropped entry, so that bit is not judged when entries were
+  dropped.
+* A multicast copy refused at a threshold is refused whole.
+* A segment that an FI started less than 128 cycles before it received a
+  lowered ALLOW total may have been dropped for lack of allowance. Such a
+  segment may be sent by no output and count in field 11, or be sent to
+  every member.
+
+Run them with::
+
+    python3 scripts/run_tests.py --filter '^pe_top_' --sim both

@@ -1,0 +1,488 @@
+// PE top tests
+
+package ats_pe_top_tests_pkg;
+  import ats_fabric_pkg::*;
+  import ats_pe_top_pkg::*;
+  import ats_pe_top_env_pkg::*;
+
+  class ats_pe_top_tests;
+    ats_pe_top_env env;
+    int window;
+
+    function new(ats_pe_top_env env);
+      this.env = env;
+      window   = env.num_links > 8 ? 2000 : 4000;
+    endfunction
+
+    // Cells each output sent in a window must be near the link rate
+    task measure_rate(string when, int cycles, int permille, bit only_loaded = 1'b0);
+      longint count_before[TB_LINKS];
+      longint sent;
+      real expected;
+      for (int link = 0; link < env.num_links; link++) count_before[link] = cell_total(link);
+      env.run(cycles);
+      expected = real'(cycles) * 4.0 / real'(FRAME) * real'(permille) / 1000.0;
+      for (int link = 0; link < env.num_links; link++) begin
+        sent = cell_total(link) - count_before[link];
+        if (real'(sent) < expected)
+          env.fail($sformatf(
+                   "%s: output %0d sent %0d cells in %0d cycles, expected at least %0.1f",
+                   when,
+                   link,
+                   sent,
+                   cycles,
+                   expected
+                   ));
+      end
+      $display("[%0d] %s: every output sent at least %0.1f cells in %0d cycles", env.now(), when,
+               expected, cycles);
+    endtask
+
+    function longint cell_total(int link);
+      longint total;
+      total = 0;
+      for (int c = 0; c < CLASSES; c++) total += env.sb.out_cells[link][c];
+      return total;
+    endfunction
+
+    // Unicast from every input to every output in turn, at the link rate
+    task unicast_all();
+      env.start();
+      env.pattern = PATTERN_ROTATE;
+      env.sb.idle_check = 1'b1;
+      env.traffic(1'b1);
+      env.run(1000);
+      measure_rate("all to all", window, 970);
+      env.drain("all to all");
+      env.finish();
+    endtask
+
+    // Every input to one output each, for several permutations in turn
+    task permutation();
+      int perms;
+      env.start();
+      env.pattern = PATTERN_PERMUTATION;
+      env.sb.idle_check = 1'b1;
+      env.traffic(1'b1);
+      perms = 6;
+      for (int p = 0; p < perms; p++) begin
+        string name;
+        case (p)
+          0: name = "identity";
+          1: name = "reverse";
+          2: name = "shift by one";
+          3: name = "shift by half";
+          4: name = "shift by eight";
+          default: name = "random";
+        endcase
+        for (int link = 0; link < env.num_links; link++) begin
+          case (p)
+            0: env.permutation[link] = link;
+            1: env.permutation[link] = env.num_links - 1 - link;
+            2: env.permutation[link] = (link + 1) % env.num_links;
+            3: env.permutation[link] = (link + env.num_links / 2) % env.num_links;
+            4: env.permutation[link] = (link + 8) % env.num_links;
+            default: env.permutation[link] = link;
+          endcase
+        end
+        if (p == perms - 1) begin
+          for (int link = env.num_links - 1; link > 0; link--) begin
+            int other;
+            int keep;
+            other = env.rng.range(0, link);
+            keep = env.permutation[link];
+            env.permutation[link] = env.permutation[other];
+            env.permutation[other] = keep;
+          end
+        end
+        $display("[%0d] permutation %s", env.now(), name);
+        env.run(600);
+        measure_rate(name, window / 2, 970);
+      end
+      env.drain("permutations");
+      env.finish();
+    endtask
+
+    // Addressed entries from every input to every destination, with cells
+    task entries();
+      env.start();
+      env.pattern = PATTERN_ROTATE;
+      env.sb.idle_check = 1'b1;
+      env.traffic(1'b1);
+      env.entries_on = 1'b1;
+      env.entry_permille = 1000;
+      env.entry_unrouted_permille = 50;
+      env.run(window);
+
+      // The last FI loses its route for a while
+      $display("[%0d] route of FI %0d removed", env.now(), env.num_links - 1);
+      env.quiet_route_write(env.num_links - 1, 1'b0, env.num_links - 1);
+      env.run(REACH_SETTLE);
+      env.check_reach("route removed");
+      env.run(window / 2);
+      env.quiet_route_write(env.num_links - 1, 1'b1, env.num_links - 1);
+      env.run(REACH_SETTLE);
+      env.check_reach("route back");
+      env.run(window / 2);
+      env.drain("entries");
+      for (int source = 0; source < env.num_links; source++)
+        for (int output_link = 0; output_link < env.num_links; output_link++)
+          if (env.sb.entry_pairs[source][output_link] == 0)
+            env.fail($sformatf("no entry from %0d reached FI %0d", source, output_link));
+      if (env.sb.entry_drops == 0) env.fail("no unrouted entry was dropped");
+      env.finish();
+    endtask
+
+    // Cells that fail the header check, bad CRCs, and a bad table command
+    task header_drops();
+      bit error;
+      env.start();
+      env.route_write(1, 1'b0, 1);
+      env.route_write(2, 1'b1, 63);
+      env.unroutable_dest = '{1, 2};
+      env.run(REACH_SETTLE);
+      env.check_reach("routes changed");
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 700;
+      env.bad_permille = 80;
+      env.crc_permille = 3;
+      env.traffic(1'b1);
+      env.entries_on = 1'b1;
+      env.entry_permille = 500;
+      env.entry_unrouted_permille = 200;
+      for (int k = 0; k < 4; k++) begin
+        int link;
+        env.run(window / 4);
+        link = env.rng.range(0, env.num_links - 1);
+        env.fi[link].bad_controls += 2;
+        env.bad_controls_sent += 2;
+      end
+      env.apb.table_command(7, 0, 1'b1, 32'h1, 32'h0, error);
+      if (!error) env.fail("a command to table 7 did not set TBL_STATUS.ERROR");
+      env.table_error_expected = 1'b1;
+      env.drain("header drops");
+      env.route_write(1, 1'b1, 1);
+      env.route_write(2, 1'b1, 2);
+      env.run(REACH_SETTLE);
+      env.check_reach("routes restored");
+      $display("[%0d] %0d bad cells and %0d bad control beats sent", env.now(), env.bad_cells_sent,
+               env.bad_controls_sent);
+      if (env.sb.header_drops == 0) env.fail("no cell failed the header check");
+      env.finish();
+    endtask
+
+    // One link down and up again while every other link is loaded
+    task link_down();
+      int victim;
+      longint wait_start;
+      env.start();
+      env.pattern = PATTERN_ROTATE;
+      env.sb.idle_check = 1'b1;
+      env.traffic(1'b1);
+      env.run(1000);
+      victim = env.num_links - 2;
+
+      // The victim stops sending cells first, so that no cell is cut
+      env.traffic_on[victim] = 1'b0;
+      wait_start = env.now();
+      while (!env.fi[victim].idle() && env.now() - wait_start < 200) env.run(1);
+      env.run(20);
+      $display("[%0d] link %0d down", env.now(), victim);
+      env.link_down(victim, 900);
+      env.run(8);
+      env.sb.down_certain[victim] = 1'b1;
+      env.run(REACH_SETTLE);
+      env.check_reach("link down");
+      wait_start = env.now();
+      while (env.up_lane[victim].lock_low_until > env.ctrl.cycle) env.run(1);
+      env.sb.down_certain[victim] = 1'b0;
+      $display("[%0d] link %0d lock back", env.now(), victim);
+      env.wait_all_up("recovery", 3000);
+      env.run(40);
+      env.sb.out_up[victim] = 1'b1;
+      env.sb.lossy_until[victim] = env.now() + 40;
+      env.traffic_on[victim] = 1'b1;
+      env.run(REACH_SETTLE);
+      env.check_reach("link back");
+      measure_rate("after recovery", window / 2, 900);
+      env.drain("link down");
+      if (env.sb.not_up_drops == 0) env.fail("no cell was dropped for the link that was down");
+      env.finish();
+    endtask
+
+    // Multicast to groups of one, two and every FI, mixed with unicast
+    task mcast();
+      logic [63:0] all;
+      int refused;
+      env.start();
+      all = (64'd1 << env.num_links) - 1;
+      env.group_write(10, 64'd1 << 1);
+      env.group_write(20, (64'd1 << 0) | (64'd1 << (env.num_links - 1)));
+      env.group_write(77, (64'd1 << 2) | (64'd1 << 3));
+      env.group_write(4095, all);
+      env.mcast_groups = '{10, 20, 77, 4095};
+      env.run(REACH_SETTLE);
+      env.pattern = PATTERN_ROTATE;
+      env.load_permille = 400;
+      env.traffic(1'b1);
+      env.mcast_permille = env.num_links > 8 ? 2 : 5;
+      env.check_class_counters = 1'b1;
+      for (int link = 0; link < env.num_links; link++) begin
+        env.mcast_on[link] = 1'b1;
+        env.sb.refusal_allowed[link] = 1'b1;
+      end
+      env.run(2 * window);
+      for (int link = 0; link < env.num_links; link++) begin
+        if (env.fi[link].mcast_cells_started == 0)
+          env.fail($sformatf(
+                   "FI %0d started no multicast cell, its ALLOW total is %0d",
+                   link,
+                   env.fi[link].allow_total
+                   ));
+      end
+      env.drain("multicast");
+      env.sb.settle();
+      refused = 0;
+      for (int link = 0; link < env.num_links; link++)
+        for (int c = 0; c < CLASSES; c++) refused += env.sb.copies_refused[link][c];
+      $display("[%0d] %0d segments sent, %0d copies made, %0d cells of copies refused", env.now(),
+               env.mcast_segments_sent, env.sb.copies_made, refused);
+      if (env.sb.mcast_delivered == 0 || refused * 10 > env.sb.mcast_delivered)
+        env.fail($sformatf(
+                 "%0d multicast cells delivered and %0d refused", env.sb.mcast_delivered, refused));
+      env.finish();
+    endtask
+
+    // A segment longer than the multicast cap can never be covered
+    task mcast_no_allow();
+      logic [63:0] all;
+      longint wait_start;
+      env.start();
+      all = (64'd1 << env.num_links) - 1;
+      env.apb.write(REG_MCAST_CAP, 8);
+      env.group_write(30, all);
+      env.group_write(31, (64'd1 << 0) | (64'd1 << 2));
+      env.run(REACH_SETTLE);
+      env.pattern = PATTERN_ROTATE;
+      env.load_permille = 500;
+      env.traffic(1'b1);
+      $display("[%0d] FI 0 sends a 12-cell segment against a cap of 8", env.now());
+      env.forced_segment(0, 30, 2, 12);
+      wait_start = env.now();
+      while (env.fi[0].mcast_q.size() > 0 && env.now() - wait_start < 2000) env.run(1);
+      env.mcast_groups = '{31};
+      env.mcast_max_len = 4;
+      env.mcast_permille = 100;
+      env.mcast_on[1] = 1'b1;
+      env.run(window);
+      if (env.fi[1].mcast_cells_started == 0)
+        env.fail($sformatf(
+                 "FI 1 started no multicast cell, its ALLOW total is %0d", env.fi[1].allow_total));
+      env.drain("no allowance");
+      env.sb.settle();
+      env.finish();
+    endtask
+
+    // Pause from a destination FI at a segment boundary, unicast unpaused
+    task mcast_pause();
+      int paused;
+      int pause_class;
+      longint wait_start;
+      env.start();
+      paused = 1;
+      pause_class = 2;
+      env.group_write(40, (64'd1 << 1) | (64'd1 << 2));
+      env.run(REACH_SETTLE);
+      env.pattern = PATTERN_ROTATE;
+      env.load_permille = 500;
+      env.class_lo = pause_class;
+      env.class_hi = pause_class;
+      env.sb.idle_check = 1'b1;
+      env.traffic(1'b1);
+      env.mcast_groups = '{40};
+      env.mcast_class_lo = pause_class;
+      env.mcast_class_hi = pause_class;
+      env.mcast_max_len = 16;
+      env.mcast_permille = 200;
+      env.mcast_on[0] = 1'b1;
+      env.mcast_on[3] = 1'b1;
+      env.sb.refusal_allowed[paused] = 1'b1;
+      env.check_class_counters = 1'b1;
+      env.run(window / 2);
+
+      // Pause while a segment is open on the paused output
+      wait_start = env.now();
+      while (env.sb.out_open_segment[paused] < 0 && env.now() - wait_start < window) env.run(1);
+      if (env.sb.out_open_segment[paused] < 0)
+        env.fail("no multicast segment was seen open on the output to pause");
+      $display("[%0d] FI %0d pauses class %0d inside segment %0d", env.now(), paused, pause_class,
+               env.sb.out_open_segment[paused]);
+      env.fi[paused].pause = 8'(1 << pause_class);
+      env.run(600);
+      if (env.sb.out_open_segment[paused] >= 0)
+        env.fail($sformatf(
+                 "segment %0d still open on output %0d 600 cycles after the pause",
+                 env.sb.out_open_segment[paused],
+                 paused
+                 ));
+      measure_unicast(paused, pause_class, window);
+      if (env.sb.mcast_q[paused][0][pause_class].size() + env.sb.mcast_q[paused][3][pause_class].size() == 0)
+        env.fail("nothing was held by the pause");
+      env.fi[paused].pause = '0;
+      $display("[%0d] FI %0d resumes", env.now(), paused);
+      env.run(window / 2);
+      env.drain("pause");
+      env.sb.settle();
+      env.finish();
+    endtask
+
+    // Unicast of a paused class keeps its output busy
+    task measure_unicast(int link, int traffic_class, int cycles);
+      longint count_before;
+      count_before = env.sb.out_cells[link][traffic_class];
+      env.run(cycles);
+      if (env.sb.out_cells[link][traffic_class] - count_before == 0)
+        env.fail($sformatf("output %0d sent no class %0d cell while paused", link, traffic_class));
+    endtask
+
+    // Cells held for an output and class, and in the whole buffer, at a
+    // cycle, counted from beat 0 in to beat 0 out of every delivered cell
+    function void held_at(longint at, int output_link, int traffic_class, output int queue,
+                          output int buffer);
+      queue  = 0;
+      buffer = 0;
+      foreach (env.sb.delivered_log[k]) begin
+        ats_pe_cell item;
+        item = env.sb.delivered_log[k];
+        if (item.arrival > at || item.departure <= at) continue;
+        buffer++;
+        if (item.traffic_class == traffic_class && item.dest == output_link) queue++;
+      end
+    endfunction
+
+    // Dynamic thresholds: every input but one floods output 0 in classes 3
+    // and 4, whose ALPHA shifts are 1 and 3, and the other input sends to
+    // output 1, which must refuse nothing
+    task thresholds();
+      int cells;
+      int shift[CLASSES];
+      int slack;
+      longint from;
+      longint to_cycle;
+      env.check_class_counters = 1'b1;
+      env.start();
+      cells = env.pe_cells;
+      for (int c = 0; c < CLASSES; c++) shift[c] = 1;
+      shift[4] = 3;
+      env.apb.write(REG_ALPHA, 32'h0024_9249 & ~(32'h7 << 12) | (32'h3 << 12));
+      env.sb.refusal_allowed[0] = 1'b1;
+      env.sb.log_deliveries = 1'b1;
+      env.pattern = PATTERN_RANDOM;
+      env.class_lo = 3;
+      env.class_hi = 4;
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = link == 0 ? 1 : 0;
+      env.traffic(1'b1);
+      env.run(1000);
+      from = env.now();
+      env.run(window);
+      to_cycle = env.now();
+      env.drain("thresholds");
+      env.sb.settle();
+      $display("[%0d] output 0 refused %0d class 3 and %0d class 4 cells, delivered %0d in all",
+               env.now(), env.sb.copies_refused[0][3], env.sb.copies_refused[0][4],
+               env.sb.delivered_log.size());
+      if (env.sb.copies_refused[0][3] == 0 || env.sb.copies_refused[0][4] == 0)
+        env.fail("output 0 refused no cell in class 3 or class 4");
+
+      // No queue above its threshold, and none refused well below it. The
+      // slack covers the cycles between beat 0 and the row write or read.
+      slack = 6 + env.num_links / 2;
+      for (longint at = from; at < to_cycle; at += 16) begin
+        for (int c = 3; c <= 4; c++) begin
+          int queue;
+          int buffer;
+          held_at(at, 0, c, queue, buffer);
+          if (queue > ((cells - buffer) >> shift[c]) + slack)
+            env.fail($sformatf(
+                     "cycle %0d: output 0 class %0d holds %0d with %0d rows free",
+                     at,
+                     c,
+                     queue,
+                     cells - buffer
+                     ));
+        end
+      end
+      foreach (env.sb.refused_log[k]) begin
+        ats_pe_cell item;
+        int queue;
+        int buffer;
+        item = env.sb.refused_log[k];
+        if (item.arrival < from || item.arrival >= to_cycle) continue;
+        held_at(item.arrival, 0, item.traffic_class, queue, buffer);
+        if (queue + slack < ((cells - buffer) >> shift[item.traffic_class]))
+          env.fail(
+              $sformatf(
+              "%s refused with %0d held and %0d rows free", item.describe(), queue, cells - buffer
+              ));
+      end
+      env.finish();
+    endtask
+
+    // Every counter after a run with every kind of event the PE counts
+    task counters();
+      int victim;
+      env.check_class_counters = 1'b1;
+      env.start();
+      env.route_write(1, 1'b0, 1);
+      env.unroutable_dest = '{1};
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 800;
+      env.bad_permille = 30;
+      env.crc_permille = 2;
+      env.traffic(1'b1);
+      env.entries_on = 1'b1;
+      env.entry_permille = 400;
+      env.entry_unrouted_permille = 100;
+      env.run(window);
+      env.fi[0].bad_controls += 3;
+      env.bad_controls_sent += 3;
+      env.entries_on = 1'b0;
+      victim = env.num_links - 1;
+      env.traffic_on[victim] = 1'b0;
+      env.run(200);
+      env.link_down(victim, 400);
+      env.run(8);
+      env.sb.down_certain[victim] = 1'b1;
+      while (env.up_lane[victim].lock_low_until > env.ctrl.cycle) env.run(1);
+      env.sb.down_certain[victim] = 1'b0;
+      env.wait_all_up("recovery", 3000);
+      env.run(40);
+      env.sb.out_up[victim] = 1'b1;
+      env.sb.lossy_until[victim] = env.now() + 40;
+      env.traffic_on[victim] = 1'b1;
+      env.run(window);
+      env.drain("counters");
+      env.finish();
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "unicast_all": unicast_all();
+        "permutation": permutation();
+        "entries": entries();
+        "header_drops": header_drops();
+        "link_down": link_down();
+        "mcast": mcast();
+        "mcast_no_allow": mcast_no_allow();
+        "mcast_pause": mcast_pause();
+        "thresholds": thresholds();
+        "counters": counters();
+        default: begin
+          $error("unknown test %s", name);
+          $fatal(1, "TEST FAILED");
+        end
+      endcase
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,16 @@
+-f rtl/pe.f
+-f dv/checkers/checkers.f
+dv/checkers/ats_top_axis_chk.sv
+dv/checkers/ats_top_apb_chk.sv
+dv/checkers/ats_top_pcs_chk.sv
+dv/checkers/ats_top_fi_chk.sv
+dv/checkers/ats_top_pe_chk.sv
+dv/checkers/ats_top_binds.sv
+dv/fabric/ats_fabric_if.sv
+dv/pe_top/ats_pe_top_if.sv
+dv/fabric/ats_fabric_pkg.sv
+dv/fabric/ats_fabric_bfm_pkg.sv
+dv/pe_top/ats_pe_top_pkg.sv
+dv/pe_top/ats_pe_top_env_pkg.sv
+dv/pe_top/ats_pe_top_tests_pkg.sv
+dv/pe_top/tb_pe_top.sv
