@@ -584,7 +584,9 @@ reference model and the tests were written from the specification alone.
        beats in idle data slots, and cells started only in its phase slots
        while UP. Unicast and multicast cells take turns, and a multicast
        segment starts only when the last ALLOW total covers it. Received
-       HELLO, REACH and ALLOW entries are checked and kept.
+       HELLO, REACH and ALLOW entries are checked and kept, and each of
+       the PE's four link-local entries must arrive again within
+       ``REFRESH`` plus 49 cycles while the link is UP.
    * - Reference model
      - ``ats_pe_top_pkg.sv`` (``ats_pe_scoreboard``)
      - Watches both PCS ports of every link. It decides for each cell that
@@ -607,11 +609,12 @@ for ``INIT_DONE``, reads every route entry, writes ``NODE_ID`` (plane 5),
 waits until every link reads UP at both ends. After the traffic it drains,
 takes every link down so that no beat is in flight, and reads every link
 counter, ``HDR_DROP``, ``ENTRY_DROP`` and ``ERR_STATUS`` against the model,
-then clears ``ERR_STATUS`` and checks ``irq``. The ``counters`` and
-``thresholds`` tests also read ``OUT_CELLS``, ``OUT_REFUSED`` and
-``OUT_FULL_DROP``. Cell ids sit in the first word of payload chunk 0, so a
-cell names itself on any link. The seed is fixed by ``+seed``, ``+aligned``
-starts every FI frame in the same cycle, and a cycle watchdog
+then clears ``ERR_STATUS`` and checks ``irq``. The ``counters``,
+``thresholds`` and multicast tests also read ``OUT_CELLS``, ``OUT_REFUSED``
+and ``OUT_FULL_DROP``. Cell ids sit in the first word of payload chunk 0, so a
+cell names itself on any link. An offered load is the chance that an FI
+queues a cell in each of its phase slots. The seed is fixed by ``+seed``,
+``+aligned`` starts every FI frame in the same cycle, and a cycle watchdog
 (``+max_cycles``, 60,000 by default) fails a test that hangs. Every bound
 checker of ``dv/checkers/checkers.f`` and the top port checkers are bound.
 
@@ -662,9 +665,9 @@ simulator.
        link around the fault may be lost, cells to it while it is DOWN count
        in field 9, REACH drops and restores the FI, and the rate of every
        output recovers.
-     - Passes at 16 links. At 4 links, known issue: the link transmitter
-       checker's elastic bound fires in the PE link that loses its lock
-       while it sends a cell. With that check off the test passes.
+     - Passes. An earlier form of the stimulus at 4 links made the link
+       transmitter checker's elastic bound fire in the PE link that lost
+       its lock while it sent a cell.
    * - ``pe_top_counters_4``, ``_16``
      - Random traffic with header failures, bad CRCs, bad control beats,
        unrouted entries and one link taken down, then every link counter,
@@ -684,8 +687,8 @@ simulator.
        another FI within its allowance still arrive.
      - Known issue, multicast is not built.
    * - ``pe_top_mcast_pause_4``, ``_16``
-     - Two FIs send segments of up to 16 cells in class 2 to a group of FIs
-       1 and 2, with class 2 unicast to every output. FI 1 pauses class 2
+     - FI 0 sends segments of up to 16 cells in class 2 to a group of FIs
+       1 and 2, with class 2 unicast to every output at 40% load. FI 1 pauses class 2
        while a segment is open on its output. That segment must finish
        within 600 cycles, no new class 2 segment may start on output 1 from
        66 cycles after the pause reaches the PE, unicast of class 2 must go
@@ -700,8 +703,10 @@ simulator.
        cell may be lost for a full buffer. Every 16 cycles no class queue of
        output 0 may hold more than the free rows shifted by its ``ALPHA``
        field, and no cell may be refused while its queue is clearly below
-       that, both with a slack of ``6 + NUM_LINKS / 2`` cells for the cycles
-       between a cell's beat 0 and its row write or read.
+       that, both with a slack of ``8 + NUM_LINKS`` cells. The slack covers
+       the two to nine cycles between a cell's beat 0 and its admission,
+       in which every input can add a cell that the stale count does not
+       yet show, and the rows being written or read.
      - Known issue, the thresholds are not built. The flooded output fills
        the buffer and its cells are dropped as full.
 

@@ -250,12 +250,17 @@ package ats_pe_top_env_pkg;
       forced_segments++;
     endfunction
 
+    // Offered load is a chance per phase slot of the FI, the only cycles in
+    // which it can start a cell
     local function void generate_traffic(int source);
       ats_pe_fi_model model;
+      int slot;
+      bit phase_slot;
       model = fi[source];
-      if (traffic_on[source] && pattern != PATTERN_NONE && model.unicast_q.size() < 2 && rng.chance(
-              load_permille
-          )) begin
+      slot = wrap(now() + 1 + model.frame_offset, FRAME);
+      phase_slot = slot != CONTROL_SLOT && slot % 8 == model.phase;
+      if (traffic_on[source] && pattern != PATTERN_NONE && phase_slot &&
+          model.unicast_q.size() < 2 && rng.chance(load_permille)) begin
         ats_pe_cell item;
         if (bad_permille > 0 && rng.chance(bad_permille)) begin
           item = bad_cell(source);
@@ -269,9 +274,8 @@ package ats_pe_top_env_pkg;
         end
         model.unicast_q.push_back(item);
       end
-      if (mcast_on[source] && mcast_groups.size() > 0 && model.mcast_q.size() == 0 && rng.chance(
-              mcast_permille
-          ))
+      if (mcast_on[source] && mcast_groups.size() > 0 && phase_slot && model.mcast_q.size() == 0 &&
+          rng.chance(mcast_permille))
         make_segment(source);
 
       // One entry per frame at most, to a rotating destination

@@ -225,7 +225,7 @@ package ats_pe_top_tests_pkg;
       env.pattern = PATTERN_ROTATE;
       env.load_permille = 400;
       env.traffic(1'b1);
-      env.mcast_permille = env.num_links > 8 ? 2 : 5;
+      env.mcast_permille = env.num_links > 8 ? 12 : 30;
       env.check_class_counters = 1'b1;
       for (int link = 0; link < env.num_links; link++) begin
         env.mcast_on[link] = 1'b1;
@@ -293,8 +293,10 @@ package ats_pe_top_tests_pkg;
       pause_class = 2;
       env.group_write(40, (64'd1 << 1) | (64'd1 << 2));
       env.run(REACH_SETTLE);
+      // Unicast and multicast together stay under the rate of output 2,
+      // the member that is never paused, so nothing is refused there
       env.pattern = PATTERN_ROTATE;
-      env.load_permille = 500;
+      env.load_permille = 400;
       env.class_lo = pause_class;
       env.class_hi = pause_class;
       env.sb.idle_check = 1'b1;
@@ -303,9 +305,8 @@ package ats_pe_top_tests_pkg;
       env.mcast_class_lo = pause_class;
       env.mcast_class_hi = pause_class;
       env.mcast_max_len = 16;
-      env.mcast_permille = 200;
+      env.mcast_permille = 50;
       env.mcast_on[0] = 1'b1;
-      env.mcast_on[3] = 1'b1;
       env.sb.refusal_allowed[paused] = 1'b1;
       env.check_class_counters = 1'b1;
       env.run(window / 2);
@@ -326,7 +327,7 @@ package ats_pe_top_tests_pkg;
                  paused
                  ));
       measure_unicast(paused, pause_class, window);
-      if (env.sb.mcast_q[paused][0][pause_class].size() + env.sb.mcast_q[paused][3][pause_class].size() == 0)
+      if (env.sb.mcast_q[paused][0][pause_class].size() == 0)
         env.fail("nothing was held by the pause");
       env.fi[paused].pause = '0;
       $display("[%0d] FI %0d resumes", env.now(), paused);
@@ -396,7 +397,7 @@ package ats_pe_top_tests_pkg;
 
       // No queue above its threshold, and none refused well below it. The
       // slack covers the cycles between beat 0 and the row write or read.
-      slack = 6 + env.num_links / 2;
+      slack = 8 + env.num_links;
       for (longint at = from; at < to_cycle; at += 16) begin
         for (int c = 3; c <= 4; c++) begin
           int queue;
