@@ -730,6 +730,10 @@ room:
   for every dropped entry, so that bit is not judged when entries were
   dropped.
 * A multicast copy refused at a threshold is refused whole.
+* An FI may wait for its first allowance window while other links hold
+  theirs, up to 2,048 cycles for each window held ahead of it. The multicast
+  tests wait up to 8,144 cycles for a source's first window and require only
+  that every FI has sent its segments by the end of the drain.
 * A segment that an FI started less than 128 cycles before it received a
   lowered ALLOW total may have been dropped for lack of allowance. Such a
   segment may be sent by no output and count in field 11, or be sent to

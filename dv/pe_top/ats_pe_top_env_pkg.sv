@@ -20,6 +20,11 @@ package ats_pe_top_env_pkg;
   localparam int CRC_LIMIT = 8;
   localparam int CRC_WINDOW = 1024;
 
+  // A link that holds an allowance window and sends no multicast for 2,048
+  // cycles loses it to a waiting link, so a first window can take that long
+  // for each window held ahead of it
+  localparam int ALLOW_WAIT = 3 * 2048 + 2000;
+
   class ats_pe_top_env;
     int num_links;
     int pe_cells;
@@ -260,7 +265,9 @@ package ats_pe_top_env_pkg;
       slot = wrap(now() + 1 + model.frame_offset, FRAME);
       phase_slot = slot != CONTROL_SLOT && slot % 8 == model.phase;
       if (traffic_on[source] && pattern != PATTERN_NONE && phase_slot &&
-          model.unicast_q.size() < 2 && rng.chance(load_permille)) begin
+          model.unicast_q.size() < 2 && rng.chance(
+              load_permille
+          )) begin
         ats_pe_cell item;
         if (bad_permille > 0 && rng.chance(bad_permille)) begin
           item = bad_cell(source);
@@ -275,7 +282,9 @@ package ats_pe_top_env_pkg;
         model.unicast_q.push_back(item);
       end
       if (mcast_on[source] && mcast_groups.size() > 0 && phase_slot && model.mcast_q.size() == 0 &&
-          rng.chance(mcast_permille))
+          rng.chance(
+              mcast_permille
+          ))
         make_segment(source);
 
       // One entry per frame at most, to a rotating destination
@@ -457,6 +466,31 @@ package ats_pe_top_env_pkg;
       for (int link = 0; link < num_links; link++) if (!fi[link].idle()) return 1'b0;
       return 1'b1;
     endfunction
+
+    // Wait until an FI holds multicast allowance
+    task wait_allowance(int link, int limit);
+      longint start;
+      start = now();
+      while (now() - start < limit &&
+             !(fi[link].allow_seen && fi[link].allowance_left() > 0 &&
+               fi[link].allowance_left() < COUNT_MOD / 2))
+        run(8);
+      if (!(fi[link].allow_seen && fi[link].allowance_left() > 0))
+        fail($sformatf(
+             "FI %0d has no multicast allowance after %0d cycles (ALLOW total %0d)",
+             link,
+             limit,
+             fi[link].allow_total
+             ));
+      else
+        $display(
+            "[%0d] FI %0d holds %0d cells of allowance after %0d cycles",
+            now(),
+            link,
+            fi[link].allowance_left(),
+            now() - start
+        );
+    endtask
 
     // Stop the stimulus and wait for everything expected to leave
     task drain(string when, int limit = 20000);

@@ -232,6 +232,7 @@ package ats_pe_top_tests_pkg;
         env.sb.refusal_allowed[link] = 1'b1;
       end
       env.run(2 * window);
+      env.drain("multicast");
       for (int link = 0; link < env.num_links; link++) begin
         if (env.fi[link].mcast_cells_started == 0)
           env.fail($sformatf(
@@ -240,7 +241,6 @@ package ats_pe_top_tests_pkg;
                    env.fi[link].allow_total
                    ));
       end
-      env.drain("multicast");
       env.sb.settle();
       refused = 0;
       for (int link = 0; link < env.num_links; link++)
@@ -274,6 +274,7 @@ package ats_pe_top_tests_pkg;
       env.mcast_max_len = 4;
       env.mcast_permille = 100;
       env.mcast_on[1] = 1'b1;
+      env.wait_allowance(1, ALLOW_WAIT);
       env.run(window);
       if (env.fi[1].mcast_cells_started == 0)
         env.fail($sformatf(
@@ -309,6 +310,7 @@ package ats_pe_top_tests_pkg;
       env.mcast_on[0] = 1'b1;
       env.sb.refusal_allowed[paused] = 1'b1;
       env.check_class_counters = 1'b1;
+      env.wait_allowance(0, ALLOW_WAIT);
       env.run(window / 2);
 
       // Pause while a segment is open on the paused output
