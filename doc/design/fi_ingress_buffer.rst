@@ -439,10 +439,14 @@ against a Verilator optimization that had dropped the monitor's stores.
        64-byte, 9,216-byte and mixed packets, drops, segment limits 1 and
        above the range, idle close, sparse packets whose idle closes must come
        within one sweep of the limit (``fi_packer_idle_sparse``), queue and
-       class limits, an empty pool, reset in mid-traffic
+       class limits, an empty pool, reset in mid-traffic. Every phase checks
+       per queue that the cells taken less those given back equal the cells
+       spliced, that the dropped cells reported equal those given back, and
+       each drop reason against the packet's fault.
    * - ``fi_voq_bm_*``
      - Manager driven at its packer port with cells in random column order:
-       contents and order per queue, queue and class counts and limit bits,
+       contents and order per queue, queue and class occupancy counted from
+       the cells taken, limit bits and every stop bit against a model,
        back-to-back dequeues of one queue, a dequeue chasing every splice onto
        its queue, full-rate writes and reads, a read of a cell whose sixteen
        chunks all wait behind reads of their bank (``fi_voq_bm_forward``),
@@ -451,13 +455,24 @@ against a Verilator optimization that had dropped the monitor's stores.
      - Packer and manager with a scheduler model and a plane model: directed,
        mixed, 64-byte packets packed up to four to a cell, 9,216-byte packets,
        every port at full rate, a queue held at its limit, an empty free list,
-       drops, idle close, reset in mid-traffic, and a random run at
-       ``NUM_FI`` = 64
+       one port alone filling more than a quarter of the buffer
+       (``fi_ingress_shared``), drops, idle close, reset in mid-traffic, and a
+       random run at ``NUM_FI`` = 64. Every drain ends with every queue and
+       class count at zero.
 
 The full-rate test (``fi_ingress_fullrate``, ``NUM_FI`` = 4,
-``VOQ_CELLS`` = 8,192, eight planes) measured 3,000 beats in 3,000 cycles on
-each of the four ports, 512 bits per cycle per port. In ``fi_ingress_small``,
+``VOQ_CELLS`` = 8,192, eight planes) measured 2,991 to 3,000 beats in 3,000
+cycles on the four ports with the buffer shared. In ``fi_ingress_small``,
 64-byte packets to random queues filled cells with up to four packets each.
+In ``fi_ingress_shared``, port 0 alone held 851 of 1,024 cells, stopping at
+the 176-cell reserve.
+
+At fabric level, ``fabric_stop_honoured`` kept 0.9975 of the idle flow's rate
+with the host never meeting ``tready`` low, ``fabric_voq_port_share`` held at
+least 528 cells for one port, and ``fabric_host_drops`` compares the drop
+counters of every port and reason, and the VOQ cell counters, with the
+traffic sent. The stop and port share tests also run in the four-state
+simulator (``fabric_stop_honoured_sim``, ``fabric_voq_port_share_sim``).
 
 Hand-planted faults, each applied to a copy of one file and never to the
 product, were run against the listed test. These are deliberate test bugs.

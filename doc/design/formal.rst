@@ -64,11 +64,15 @@ VOQ buffer manager
 ------------------
 
 The harness ``ats_formal_bm`` instantiates ``ats_fi_voq_bm_pool`` and
-``ats_fi_voq_bm_queues`` with 16 cells (four per pool) and two queues (class 0
-and 1 of destination 0). The cell buffer and the splice arbiter are not
-included. The harness acts as the packer: a pop extends the open segment of
-its port, the new cell is linked behind the open tail in the same cycle, and a
-splice hands over the whole open segment to either queue. The scheduler
+``ats_fi_voq_bm_queues`` with 16 cells (four per free lane) and two queues
+(class 0 and 1 of destination 0). The cell buffer and the splice arbiter are
+not included. The harness acts as the packer: a pop extends the open segment
+of its port when the link slot of the open tail's lane has room, the new cell
+is linked behind the open tail in the same cycle, and a splice hands over the
+whole open segment to either queue, at the earliest two cycles after the
+port's last link as in the packer. At depth 13 the proof does not reach a
+dequeue that reads a link in the last cycle it may land, which the queues
+checker asserts in simulation. The scheduler
 dequeues only cells that a segment notice has announced. The spray frees only
 cells that a dequeue has returned.
 
@@ -80,9 +84,9 @@ flight.
 
    * - Property
      - Assertion
-   * - A pop takes a cell of its own pool that is free
-     - ``a_pop_lane``, ``a_pop_owned`` (unlabelled in the loop)
-   * - Each pool count equals its free cells once initialized
+   * - A pop takes a free cell
+     - ``a_pop_owned`` (unlabelled in the loop)
+   * - Each free lane's count equals its free cells once initialized
      - ``a_pool_count`` (unlabelled in the loop)
    * - A dequeue returns a queued cell of the named queue
      - ``a_rsp_owned``, ``a_rsp_queue``

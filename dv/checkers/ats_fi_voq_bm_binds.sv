@@ -77,8 +77,8 @@ bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(
     .d1_head      (d1_state.head),
     .lane_write   (lane_write),
     .lane_index   (lane_write_index),
-    .slot_valid   (slot_valid_q),
-    .slot_index   (slot_index_q),
+    .slot_valid   (slot_valid),
+    .slot_index   (slot_index),
     .d1_left      (d1_state.left)
 );
 

@@ -359,9 +359,9 @@ module ats_fi_voq_bm_queues #(
   // its segment is spliced only after the beat that made the link has left
   // stage W, and the splice takes four cycles to reach d1.
   logic [LANE_BITS-1:0] link_turn_q;
-  logic [LANES-1:0][LANES-1:0] slot_valid_q;
-  logic [INDEX_WIDTH-1:0] slot_index_q[LANES][LANES];
-  logic [PTR_WIDTH-1:0] slot_next_q[LANES][LANES];
+  logic [LANES-1:0][LANES-1:0] slot_valid;
+  logic [INDEX_WIDTH-1:0] slot_index[LANES][LANES];
+  logic [PTR_WIDTH-1:0] slot_next[LANES][LANES];
   logic [LANES-1:0] lane_write;
   logic [INDEX_WIDTH-1:0] lane_write_index[LANES];
   logic [PTR_WIDTH-1:0] lane_write_next[LANES];
@@ -383,26 +383,33 @@ module ats_fi_voq_bm_queues #(
 
     for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
       logic fill;
+      logic valid_q;
+      logic [INDEX_WIDTH-1:0] index_q;
+      logic [PTR_WIDTH-1:0] next_q;
 
       assign fill = link_valid[port] && link_lane == LANE_BITS'(lane);
-      assign link_ready[port][lane] = !slot_valid_q[port][lane] || own_lane == LANE_BITS'(lane);
+      assign link_ready[port][lane] = !valid_q || own_lane == LANE_BITS'(lane);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          slot_valid_q[port][lane] <= 1'b0;
+          valid_q <= 1'b0;
         end else if (fill) begin
-          slot_valid_q[port][lane] <= 1'b1;
+          valid_q <= 1'b1;
         end else if (own_lane == LANE_BITS'(lane)) begin
-          slot_valid_q[port][lane] <= 1'b0;
+          valid_q <= 1'b0;
         end
       end
 
       always_ff @(posedge clk) begin
         if (fill) begin
-          slot_index_q[port][lane] <= link[port].cell_ptr[PTR_WIDTH-1:LANE_BITS];
-          slot_next_q[port][lane]  <= link[port].next_ptr[PTR_WIDTH-1:0];
+          index_q <= link[port].cell_ptr[PTR_WIDTH-1:LANE_BITS];
+          next_q  <= link[port].next_ptr[PTR_WIDTH-1:0];
         end
       end
+
+      assign slot_valid[port][lane] = valid_q;
+      assign slot_index[port][lane] = index_q;
+      assign slot_next[port][lane]  = next_q;
     end
   end
 
@@ -410,9 +417,9 @@ module ats_fi_voq_bm_queues #(
     for (int lane = 0; lane < LANES; lane++) begin
       logic [LANE_BITS-1:0] writer;
       writer = LANE_BITS'(lane) - link_turn_q;
-      lane_write[lane] = slot_valid_q[writer][lane];
-      lane_write_index[lane] = slot_index_q[writer][lane];
-      lane_write_next[lane] = slot_next_q[writer][lane];
+      lane_write[lane] = slot_valid[writer][lane];
+      lane_write_index[lane] = slot_index[writer][lane];
+      lane_write_next[lane] = slot_next[writer][lane];
     end
   end
 
