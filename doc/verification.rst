@@ -140,35 +140,49 @@ Add ``--sim verilator`` or ``--sim sim`` to use one simulator.
 Verilator builds the fabric hierarchically. ``dv/fabric/fabric.vlt``, which
 ``fabric.f`` lists and the runner passes to Verilator alone, names the two
 chip shells as hierarchical blocks, and the runner then adds
-``--hierarchical``. Each shell is compiled once into a library that every
-instance of it calls, so the C++ no longer grows with the number of chips.
-The shells have no parameters, because Verilator 5.052 compiles a
-parameterized hierarchical block into its parent a second time, and the
-plane count of a build comes from ``ATS_FABRIC_PLANES``. For the same
-reason no package in the file list may hold a ``join_none``, which Verilator
-refuses in a library, so the environment forks end on an empty branch and
-``join_any``.
+``--hierarchical`` and ``--output-groups 8``. Each shell is compiled once
+into a library that every instance of it calls, so the C++ no longer grows
+with the number of chips. The shells have no parameters, because Verilator
+5.052 compiles a parameterized hierarchical block into its parent a second
+time, and the plane count of a build comes from ``ATS_FABRIC_PLANES``. For
+the same reason no package in the file list may hold a ``join_none``, which
+Verilator refuses in a library, so the environment forks end on an empty
+branch and ``join_any``.
 
-.. list-table:: Verilator build of ``tb_fabric``, two compile jobs, compiler
-   cache off, machine load average 22 to 32
+Each library also holds a copy of the testbench packages, because Verilator
+gives a hierarchical block the whole file list. That adds about a hundred
+small files per library, which the output groups join into a few compile
+units.
+
+.. list-table:: Verilator builds with two compile jobs and the compiler cache
+   off, on a shared machine whose load average is given
    :header-rows: 1
 
    * - Build
      - C++ written
      - Build time
      - ``fabric_one_packet`` run
-   * - Flat, every chip instance emitted
+   * - Four planes, flat (every chip instance emitted)
      - 231 MB in 251 files
-     - 1,580 s
+     - 1,580 s at a load of 22 to 24
      - 20.9 s
-   * - Hierarchical, one library per chip
+   * - Four planes, hierarchical
      - 68 MB in 359 files (FI 42 MB, PE 21 MB, top 5 MB)
-     - 938 s
+     - 938 s at a load of 18 to 32
      - 7.6 s
+   * - Four planes, hierarchical with output groups
+     - 68 MB in 68 compile units
+     - 1,317 s at a load of 38 to 45
+     - not timed
+   * - Eight planes, hierarchical
+     - 82 MB (FI 54 MB, PE 21 MB, top 6 MB)
+     - 1,548 s at a load of 17 to 38
+     - not timed
 
-Each library still holds a copy of the testbench packages (85 small files
-per library), because Verilator gives a hierarchical block the whole file
-list. They account for much of the compile time that remains.
+The flat eight-plane build wrote 270 MB of C++ and took about 1,600 s in
+an earlier CI run. The wall times above depend mostly on the machine's load,
+so they bound the gain rather than measure it. The eight-plane build with
+output groups has not been timed.
 
 The long runs that measure the targets are listed in ``dv/fabric/long_tests.list`` in the
 same format as ``tests.txt``. The runner reads only ``tests.txt`` files, so
@@ -225,8 +239,9 @@ are in ``dv/fabric/tests.txt`` and use the top ``tb_fabric_selftest``.
 Fabric tests
 ------------
 
-The fabric tests are in ``dv/fabric/tests.txt`` and use the tops ``tb_fabric``
-(four planes) and ``tb_fabric8`` (eight planes). A test that fails on the
+The fabric tests are in ``dv/fabric/tests.txt`` and use the top ``tb_fabric``,
+built from ``dv/fabric/fabric.f`` (four planes) or ``dv/fabric/fabric8.f``
+(eight planes). A test that fails on the
 design stays listed with the reason as a known issue. The status column gives
 the result of the last run, in Verilator and, where the test is listed for it,
 in the four-state simulator, on the design with the end-to-end cell CRC, the
@@ -468,13 +483,58 @@ repeated with assertion failures counted but not stopping the run.
      - counter read after faults
      - Known issue. Every link and drop counter on every chip matched the
        model. The 114 multicast copies never arrived, because multicast is
-       not built.
+       not built, and ``OUT_CELLS`` read 0 on every PE.
+   * - ``fabric_statistics_unicast``
+     - The same with unicast only (``+mcast_permille=0``). Every PE's 64-bit
+       counters are also compared: per input link the good cells received
+       (link field 1) and the cells and control beats dropped for CRC or
+       framing (field 4), per link the cells sent (field 0), and
+       ``OUT_CELLS`` per output and class against the cells of that class
+       that the link model saw leave the output.
+     - counter read after faults
+     - Known issue. The link fields match. ``OUT_CELLS`` reads 0 for every
+       output and class, 123 of the 128 compared counters.
+   * - ``fabric_strict_hold``
+     - Review case DR-4. Ports 1 to 3 of FI 1 send 9,216-byte packets in
+       classes 6 and 7 to FIs 2 and 3 at full rate, and 1,500 cycles later
+       port 0 sends four class-0 packets to the idle FI 0, which grants them
+       at once. FI 1 serves the strict classes first, so it holds the
+       granted class-0 cells past ``LOSS_TIMEOUT`` and ``GRANT_LIFETIME``.
+       Every packet must arrive, the class-0 packets must have waited more
+       than 4,096 cycles after the host sent them, the STATUS entries of FI 1
+       to FI 0 in class 0 must show credit returned, and no FI may flag a
+       cell declared lost at FI 0 or a credit count below zero.
+     - grant returned unused, strict class starving a granted class
+     - Passes in Verilator. The class-0 packets waited up to 13,516 cycles
+       and FI 1 reported 585 credits returned.
+   * - ``fabric_dest_down``
+     - Review case DR-4. Under random unicast every plane link of FI 2 is
+       held down for twice ``LOSS_TIMEOUT`` (4,096 cycles), with
+       ``QUIET_TIME`` raised to 24,576 so that no session ends. Packets to
+       and from FI 2 near the outage may be lost under the link rule, no
+       packet may arrive twice, packets sent afterwards must flow between
+       FI 2 and every other FI, and no credit count may go below zero.
+     - every link of one FI down
+     - Passes in Verilator. 40 copies were lost under the rule and 616 sent
+       after the outage arrived.
+   * - ``fabric_control_loss``
+     - Review case DR-1. One control beat in eight is corrupted on every
+       link in both directions for 20,000 cycles under full random unicast,
+       with ``CRC_ERR_LIMIT`` raised to 255 so that no link goes down. Every
+       packet must arrive, and every link's CRC error count must equal the
+       beats the models corrupted.
+     - control beat loss under load
+     - Passes in Verilator. All 3,447 copies arrived.
 
 Targets
 -------
 
 The targets are measured by the long runs in ``dv/fabric/long_tests.list``
-(``make long``). Each test fails when its target is missed.
+(``make long``). Each test fails when its target is missed. In every one the
+sources offer on a fixed schedule (see the host models), so traffic that the
+fabric holds back in a host counts as offered and not delivered, and the
+delivered bytes are counted per transfer at the egress ports by the source
+port in ``tuser``.
 
 .. list-table::
    :header-rows: 1
@@ -484,18 +544,20 @@ The targets are measured by the long runs in ``dv/fabric/long_tests.list``
      - Measurement
    * - Throughput: at least 97% of offered traffic delivered
      - ``fabric_throughput``
-     - Every host port offers 868 transfers per thousand cycles of packets of
-       64 to 9,216 bytes to uniform random destinations, with ``tready``
-       always high. After 20,000 cycles of warm-up, the bytes delivered in a
-       window of 100,000 cycles are divided by the bytes that the sources'
-       schedules offered in it. A source held back by ``tready`` falls behind
-       its schedule, so backpressure counts against the fabric.
+     - Eight planes. Every host port offers 868 transfers per thousand
+       cycles (200 Gb/s) of packets of 64 to 9,216 bytes to uniform random
+       destinations in class 0, with ``tready`` always high. After 20,000
+       cycles of warm-up, the bytes that the egress ports pass in a window
+       of 100,000 cycles are divided by the bytes that the schedules offered
+       in the same window. ``+min_length`` and ``+max_length`` set other
+       packet sizes.
    * - Fairness: each source within 2% of its weight
      - ``fabric_fairness``
      - FIs 0 to 3 send 9,216-byte packets from port 0 to FI 0 port 0 at 868
        per thousand, with source weights 1, 1, 2 and 4 in FI 0. After 5,000
-       cycles, each source's share of the delivered bytes over 20,000 cells'
-       worth (240 payload bytes a cell) must be within 2% of its weight's
+       cycles, the egress port's bytes are summed by source, at transfer
+       granularity, until 20,000 cells' worth (240 payload bytes a cell)
+       have passed. Each source's share must be within 2% of its weight's
        share, taken relative to that share.
    * - Isolation: other flows keep 99% of their throughput and their 99th
        percentile latency within 1.2 times
@@ -503,10 +565,22 @@ The targets are measured by the long runs in ``dv/fabric/long_tests.list``
      - The run is made twice from reset with the same seed. Ports 0, 2 and 3
        of every FI send random unicast in classes 0 to 5 at 500 per thousand.
        In the second run, port 1 of every FI also sends class 1 to FI 0 port
-       1 at full rate, four times what that port can drain. Every flow but
-       the hotspot's must deliver 99% of what it offered in the window, and
-       the 99th percentile latency of those flows may grow at most 1.2 times.
-       The ideal output-queued switch latency is printed beside it.
+       1 at full rate, four times what that port can drain. For every source
+       port but the hotspot's, the bytes its packets passed at the egress
+       ports in the window (30,000 cycles after 5,000 of warm-up) must be at
+       least 99% of the bytes it offered in the window. The 99th percentile
+       latency, from a packet's scheduled offer to its last transfer at the
+       egress, of the packets offered in the window may grow at most 1.2
+       times. The latency from the host's last transfer and the ideal
+       output-queued switch latency are printed beside it.
+
+The throughput and fairness runs also report the control-slot use of every
+link in each direction over their window. A link's control slot is the cycle
+of the 33-cycle frame that carries a control beat in every frame. The report
+gives the addressed entries per control-slot beat (at most three), the share
+of slot beats with all three addressed positions used, the extra control
+beats per link and frame with their addressed entries, and the entries the
+PEs dropped (``ENTRY_DROP``).
 
 Assumptions
 -----------

@@ -27,6 +27,7 @@ PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
+HIER_OUTPUT_GROUPS = 8
 
 # Verilator build options. Lint is a target of its own, so warnings are not
 # fatal here. Random initial state stands in for X, which Verilator lacks.
@@ -340,9 +341,13 @@ class Runner:
             # A configuration file that names hierarchical blocks (the fabric's
             # chip shells) turns on hierarchical Verilation, which compiles
             # each block once and links it into every instance
+            # Each block's files are also joined into a few compile units,
+            # because the testbench packages that every block carries add
+            # about a hundred small files per block, and each costs a
+            # compiler start and a load of the block's precompiled header
             if any(HIER_BLOCK.search(Path(line).read_text())
                    for line in filelist.read_text().splitlines() if line.endswith(".vlt")):
-                command.append("--hierarchical")
+                command += ["--hierarchical", "--output-groups", str(HIER_OUTPUT_GROUPS)]
             command += [
                 "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
                 "-o", "simv",

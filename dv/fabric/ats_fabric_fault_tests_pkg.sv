@@ -55,11 +55,11 @@ package ats_fabric_fault_tests_pkg;
       held_packets = plusarg_int("held_packets", 4);
       traffic = new();
       for (int port = 1; port < PORTS; port++)
-      for (int n = 0; n < strict_packets; n++) begin
-        ats_fab_packet pkt;
-        pkt = new(1, port, (n % 2) ? 7 : 6, 1'b0, (n % 2) ? 2 : 3, 9216);
-        traffic.add(pkt);
-      end
+        for (int n = 0; n < strict_packets; n++) begin
+          ats_fab_packet pkt;
+          pkt = new(1, port, (n % 2) ? 7 : 6, 1'b0, (n % 2) ? 2 : 3, 9216);
+          traffic.add(pkt);
+        end
       for (int i = 0; i < env.num_fi * PORTS; i++) begin
         env.sources[i].rate_permille = 1000;
         env.sinks[i].set_ready(READY_ALWAYS);
@@ -79,8 +79,11 @@ package ats_fabric_fault_tests_pkg;
         pkt = new(1, 0, 0, 1'b0, 0, 9216);
         env.sources[PORTS*1+0].send(pkt);
       end
-      env.note($sformatf("%0d class-0 packets to fi0 queued behind %0d strict packets per port",
-                         held_packets, strict_packets));
+      env.note($sformatf(
+               "%0d class-0 packets to fi0 queued behind %0d strict packets per port",
+               held_packets,
+               strict_packets
+               ));
       env.drain(30000);
       expect_all_delivered();
 
@@ -88,23 +91,27 @@ package ats_fabric_fault_tests_pkg;
       // timeout, and FI 1 returned credit unused
       longest = 0;
       foreach (env.sb.delivered_log[k])
-      if (env.sb.delivered_log[k].pkt.src_fi == 1 && env.sb.delivered_log[k].pkt.traffic_class == 0)
-        if (env.sb.delivered_log[k].latency > longest) longest = env.sb.delivered_log[k].latency;
-      env.note($sformatf("longest class-0 latency from the host's last transfer: %0d cycles",
-                         longest));
+        if (env.sb.delivered_log[k].pkt.src_fi == 1 && env.sb.delivered_log[k].pkt.traffic_class == 0)
+          if (env.sb.delivered_log[k].latency > longest) longest = env.sb.delivered_log[k].latency;
+      env.note($sformatf(
+               "longest class-0 latency from the host's last transfer: %0d cycles", longest));
       env.check(longest > 4096, $sformatf(
                 "the class-0 packets waited at most %0d cycles, not past the loss timeout of 4096",
-                longest));
+                longest
+                ));
       returned = 0;
       for (int plane = 0; plane < env.num_planes; plane++)
-      if (env.up[env.link_index(1, plane)].status_ret_total.exists(8))
-        returned = env.up[env.link_index(1, plane)].status_ret_total[8] > returned ?
-            env.up[env.link_index(1, plane)].status_ret_total[8] : returned;
+        if (env.up[env.link_index(1, plane)].status_ret_total.exists(8))
+          returned = env.up[env.link_index(
+              1, plane
+          )].status_ret_total[8] > returned ? env.up[env.link_index(
+              1, plane
+          )].status_ret_total[8] : returned;
       env.note($sformatf("fi1 reported %0d class-0 credits to fi0 returned unused", returned));
       env.check(returned > 0, "fi1 returned no credit of the class-0 grants it held");
       env.read_counter(1'b0, 0, REG_ERR_STATUS, value);
-      env.check(!value[ERR_FI_CELL_LOST], $sformatf("fi0: ERR_STATUS %h, a cell declared lost",
-                                                    value));
+      env.check(!value[ERR_FI_CELL_LOST], $sformatf(
+                "fi0: ERR_STATUS %h, a cell declared lost", value));
       check_credit_counts();
       env.check_clean_links();
     endtask
@@ -156,16 +163,16 @@ package ats_fabric_fault_tests_pkg;
       env.note($sformatf("%0d copies to or from fi2 sent after the outage delivered", after));
       env.check(after > 0, "no traffic to or from fi2 after the outage");
       for (int fi = 0; fi < env.num_fi; fi++)
-      if (fi != 2) begin
-        int count;
-        count = 0;
-        foreach (env.sb.delivered_log[k])
-        if (env.sb.delivered_log[k].pkt.done_cycle > to_cycle + 2000 &&
+        if (fi != 2) begin
+          int count;
+          count = 0;
+          foreach (env.sb.delivered_log[k])
+          if (env.sb.delivered_log[k].pkt.done_cycle > to_cycle + 2000 &&
             ((env.sb.delivered_log[k].fi == 2 && env.sb.delivered_log[k].pkt.src_fi == fi) ||
              (env.sb.delivered_log[k].fi == fi && env.sb.delivered_log[k].pkt.src_fi == 2)))
-          count++;
-        env.check(count > 0, $sformatf("no packet between fi2 and fi%0d after the outage", fi));
-      end
+            count++;
+          env.check(count > 0, $sformatf("no packet between fi2 and fi%0d after the outage", fi));
+        end
       check_credit_counts();
     endtask
 
@@ -179,7 +186,7 @@ package ats_fabric_fault_tests_pkg;
       int every;
       logic [31:0] value;
 
-      every = plusarg_int("every", 8);
+      every   = plusarg_int("every", 8);
       traffic = new(env.seed, env.num_fi, -1);
       random_hosts(868, 1000, 0, 1000);
       env.faults_active = 1'b1;
@@ -190,13 +197,13 @@ package ats_fabric_fault_tests_pkg;
       env.set_traffic(traffic);
       env.cycles(2000);
       for (int i = 0; i < env.num_fi * env.num_planes; i++) begin
-        env.up[i].corrupt_control_every = every;
+        env.up[i].corrupt_control_every   = every;
         env.down[i].corrupt_control_every = every;
       end
       env.note($sformatf("one control beat in %0d corrupted on every link", every));
       env.cycles(plusarg_int("window", 20000));
       for (int i = 0; i < env.num_fi * env.num_planes; i++) begin
-        env.up[i].corrupt_control_every = 0;
+        env.up[i].corrupt_control_every   = 0;
         env.down[i].corrupt_control_every = 0;
       end
       env.note("corruption stopped");
@@ -204,7 +211,7 @@ package ats_fabric_fault_tests_pkg;
         int corrupted;
         corrupted = 0;
         for (int i = 0; i < env.num_fi * env.num_planes; i++)
-          corrupted += env.up[i].controls_corrupted + env.down[i].controls_corrupted;
+        corrupted += env.up[i].controls_corrupted + env.down[i].controls_corrupted;
         env.note($sformatf("%0d control beats corrupted", corrupted));
       end
       env.cycles(2000);
@@ -212,7 +219,7 @@ package ats_fabric_fault_tests_pkg;
       env.drain(30000);
       expect_all_delivered();
       for (int fi = 0; fi < env.num_fi; fi++)
-      for (int plane = 0; plane < env.num_planes; plane++) check_link_counters(fi, plane);
+        for (int plane = 0; plane < env.num_planes; plane++) check_link_counters(fi, plane);
       check_credit_counts();
     endtask
   endclass

@@ -772,13 +772,13 @@ package ats_fabric_tests_pkg;
 
     // Control use on both directions of every link from now on
     function void start_control_use();
-      ats_fab_lane up_lanes[$];
+      ats_fab_lane up_lanes  [$];
       ats_fab_lane down_lanes[$];
       for (int i = 0; i < env.num_fi * env.num_planes; i++) begin
         up_lanes.push_back(env.up[i]);
         down_lanes.push_back(env.down[i]);
       end
-      control_up = new("FI to PE", up_lanes);
+      control_up   = new("FI to PE", up_lanes);
       control_down = new("PE to FI", down_lanes);
       control_up.start(env.ctrl.cycle);
       control_down.start(env.ctrl.cycle);
@@ -840,8 +840,11 @@ package ats_fabric_tests_pkg;
         end
         if (total >= cells_target * CELL_PAYLOAD_CHUNKS * 16) break;
       end
-      env.note($sformatf("fairness: %0d bytes at fi0 port 0 over %0d cycles", total,
-                         env.ctrl.cycle - control_up.start_cycle));
+      env.note($sformatf(
+               "fairness: %0d bytes at fi0 port 0 over %0d cycles",
+               total,
+               env.ctrl.cycle - control_up.start_cycle
+               ));
       report_control_use();
       for (int s = 0; s < env.num_fi; s++) begin
         real share;
@@ -934,8 +937,8 @@ package ats_fabric_tests_pkg;
           if (env.sb.delivered_log[k].pkt.offer_cycle < start ||
               env.sb.delivered_log[k].pkt.offer_cycle >= stop)
             continue;
-          latencies.push_back(env.sb.delivered_log[k].deliver_cycle -
-                              env.sb.delivered_log[k].pkt.offer_cycle);
+          latencies.push_back(
+              env.sb.delivered_log[k].deliver_cycle - env.sb.delivered_log[k].pkt.offer_cycle);
           fabric_latencies.push_back(env.sb.delivered_log[k].latency);
           ideal.push_back(env.sb.delivered_log[k].ideal_latency);
         end
@@ -947,8 +950,12 @@ package ats_fabric_tests_pkg;
                  worst % PORTS,
                  ratio_worst[phase],
                  p99[phase],
-                 percentile(fabric_latencies, 99),
-                 percentile(ideal, 99),
+                 percentile(
+                     fabric_latencies, 99
+                 ),
+                 percentile(
+                     ideal, 99
+                 ),
                  latencies.size()
                  ));
         if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
@@ -979,8 +986,8 @@ package ats_fabric_tests_pkg;
       real ratio;
       traffic = new(env.seed, env.num_fi);
       for (int i = 0; i < env.num_fi * PORTS; i++)
-        traffic.set(i / PORTS, i % PORTS, -1, 0, plusarg_int("min_length", 64),
-                    plusarg_int("max_length", 9216));
+        traffic.set(i / PORTS, i % PORTS, -1, 0, plusarg_int("min_length", 64), plusarg_int(
+                    "max_length", 9216));
       for (int i = 0; i < env.num_fi * PORTS; i++) begin
         env.sources[i].rate_permille = 868;
         env.sources[i].log_offers = 1'b1;
