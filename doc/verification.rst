@@ -272,8 +272,9 @@ repeated with assertion failures counted but not stopping the run.
        flow order, and every error counter stays zero.
      - packet length by class, held transfer, back-to-back APB
      - Passes at four and eight planes in both simulators. The eight-plane
-       Verilator run is kept as a known issue because its build comes close
-       to the runner's limit.
+       Verilator run is kept as a known issue because its build, though
+       hierarchical, took 1,548 s on a loaded machine, close to the runner's
+       limit of 1,800 s.
    * - ``fabric_host_drops``
      - A mix of good packets and packets that break each drop rule (short,
        long, ``tkeep`` zero, a hole in ``tkeep``, a partial middle transfer,
@@ -505,26 +506,27 @@ repeated with assertion failures counted but not stopping the run.
        to FI 0 in class 0 must show credit returned, and no FI may flag a
        cell declared lost at FI 0 or a credit count below zero.
      - grant returned unused, strict class starving a granted class
-     - Passes in Verilator. The class-0 packets waited up to 13,516 cycles
-       and FI 1 reported 585 credits returned.
+     - Passes in both simulators. In Verilator the class-0 packets waited
+       up to 13,516 cycles and FI 1 reported 585 credits returned.
    * - ``fabric_dest_down``
      - Review case DR-4. Under random unicast every plane link of FI 2 is
-       held down for twice ``LOSS_TIMEOUT`` (4,096 cycles), with
+       held down for 8,192 cycles, twice ``LOSS_TIMEOUT``, with
        ``QUIET_TIME`` raised to 24,576 so that no session ends. Packets to
        and from FI 2 near the outage may be lost under the link rule, no
        packet may arrive twice, packets sent afterwards must flow between
        FI 2 and every other FI, and no credit count may go below zero.
      - every link of one FI down
-     - Passes in Verilator. 40 copies were lost under the rule and 616 sent
-       after the outage arrived.
+     - Passes in both simulators. In Verilator, 40 copies were lost under
+       the rule and 616 sent after the outage arrived.
    * - ``fabric_control_loss``
      - Review case DR-1. One control beat in eight is corrupted on every
        link in both directions for 20,000 cycles under full random unicast,
        with ``CRC_ERR_LIMIT`` raised to 255 so that no link goes down. Every
-       packet must arrive, and every link's CRC error count must equal the
-       beats the models corrupted.
+       packet must arrive, no link may leave UP, and every link's CRC error
+       count must equal the beats the models corrupted. The four-state run
+       takes about 15 minutes.
      - control beat loss under load
-     - Passes in Verilator. All 3,447 copies arrived.
+     - Passes in both simulators. In Verilator all 3,447 copies arrived.
 
 Targets
 -------
