@@ -178,11 +178,15 @@ units.
      - 82 MB (FI 54 MB, PE 21 MB, top 6 MB)
      - 1,548 s at a load of 17 to 38
      - not timed
+   * - Eight planes, hierarchical with output groups
+     - 82 MB
+     - 990 s at a load of 20 to 28, 729 s of processor time
+     - not timed
 
 The flat eight-plane build wrote 270 MB of C++ and took about 1,600 s in
-an earlier CI run. The wall times above depend mostly on the machine's load,
-so they bound the gain rather than measure it. The eight-plane build with
-output groups has not been timed.
+an earlier CI run. The flat four-plane build used 1,630 s of processor time.
+The wall times above depend mostly on the machine's load, so they bound the
+gain rather than measure it.
 
 The long runs that measure the targets are listed in ``dv/fabric/long_tests.list`` in the
 same format as ``tests.txt``. The runner reads only ``tests.txt`` files, so
@@ -272,9 +276,8 @@ repeated with assertion failures counted but not stopping the run.
        flow order, and every error counter stays zero.
      - packet length by class, held transfer, back-to-back APB
      - Passes at four and eight planes in both simulators. The eight-plane
-       Verilator run is kept as a known issue because its build, though
-       hierarchical, took 1,548 s on a loaded machine, close to the runner's
-       limit of 1,800 s.
+       Verilator build takes about 990 s, inside the runner's limit of
+       1,800 s, so the run is required.
    * - ``fabric_host_drops``
      - A mix of good packets and packets that break each drop rule (short,
        long, ``tkeep`` zero, a hole in ``tkeep``, a partial middle transfer,
