@@ -144,10 +144,12 @@ chip shells as hierarchical blocks, and the runner then adds
 into a library that every instance of it calls, so the C++ no longer grows
 with the number of chips. The shells have no parameters, because Verilator
 5.052 compiles a parameterized hierarchical block into its parent a second
-time, and the plane count of a build comes from ``ATS_FABRIC_PLANES``. For
-the same reason no package in the file list may hold a ``join_none``, which
-Verilator refuses in a library, so the environment forks end on an empty
-branch and ``join_any``.
+time, and the plane count of a build comes from ``ATS_FABRIC_PLANES``. No
+package in the file list may hold a delay or a ``join_none``, which Verilator
+refuses in a library, so the environment forks end on an empty branch and
+``join_any``, and the tests wait for a clock edge instead of a delay. When
+you change the ports of ``ats_fi_top`` or ``ats_pe_top``, change the shells
+with them.
 
 Each library also holds a copy of the testbench packages, because Verilator
 gives a hierarchical block the whole file list. That adds about a hundred
