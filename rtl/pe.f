@@ -3,6 +3,7 @@
 rtl/pe/ats_pe_route_table.sv
 rtl/pe/ats_pe_group_table.sv
 rtl/pe/ats_pe_input.sv
+rtl/pe/ats_pe_mcast_allow.sv
 rtl/pe/ats_pe_entry_switch.sv
 rtl/pe/ats_pe_ingress.sv
 rtl/pe/ats_pe_buffer_alloc.sv
@@ -10,8 +11,11 @@ rtl/pe/ats_pe_buffer_group.sv
 rtl/pe/ats_pe_buffer_read_arb.sv
 rtl/pe/ats_pe_buffer_queues.sv
 rtl/pe/ats_pe_buffer_output.sv
+rtl/pe/ats_pe_buffer_mcast_queues.sv
+rtl/pe/ats_pe_buffer_replicate.sv
 rtl/pe/ats_pe_buffer.sv
 rtl/pe/ats_pe_out_sched.sv
+rtl/pe/ats_pe_class_stat.sv
 rtl/pe/ats_pe_core.sv
 rtl/csr/ats_csr_counters.sv
 rtl/csr/ats_csr_count_bank.sv

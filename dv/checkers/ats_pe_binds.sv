@@ -24,8 +24,8 @@ bind ats_pe_buffer ats_pe_buffer_chk #(
     .free_count      (free_count),
     .group_free_valid(group_free_valid),
     .group_free_row  (group_free_row),
-    .release_valid   (release_valid),
-    .release_row     (release_row),
+    .release_valid   (group_release_valid),
+    .release_row     (group_release_row),
     .write_valid     (write_valid_q),
     .lane_drop       (lane_drop),
     .read_valid      (read_valid),
@@ -68,7 +68,8 @@ bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
     .rst_n       (rst_n),
     .read_start  (read_start),
     .write_start (write_start),
-    .refcount_now(refcount_now)
+    .refcount_now(refcount_now),
+    .copies      (stage_copies_q)
 );
 
 bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
@@ -124,4 +125,37 @@ bind ats_pe_entry_switch ats_pe_entry_switch_chk #(
     .out_entry     (switch_link_entry),
     .out_ready     (link_switch_entry_ready),
     .link_up       (link_switch_up)
+);
+
+bind ats_pe_mcast_allow ats_pe_mcast_allow_chk #(
+    .NUM_LINKS(NUM_LINKS),
+    .PE_CELLS (PE_CELLS),
+    .SUM_WIDTH(SUM_WIDTH)
+) u_mcast_allow_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .grant      (grant),
+    .need       (need),
+    .cap        (cfg_mcast_cap),
+    .free_cells (buffer_allow_free_cells),
+    .committed  (committed_q),
+    .window     (window_q),
+    .outstanding(allow_outstanding)
+);
+
+bind ats_pe_buffer_replicate ats_pe_buffer_replicate_chk #(
+    .NUM_LINKS         (NUM_LINKS),
+    .QUEUE_DEPTH       (QUEUE_DEPTH),
+    .ENTRY_COUNT_WIDTH (ENTRY_COUNT_WIDTH),
+    .OUTPUT_INDEX_WIDTH(OUTPUT_INDEX_WIDTH)
+) u_replicate_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enqueue       (repl_queue_valid),
+    .enqueue_output(repl_queue_output),
+    .enqueue_class (repl_queue_class),
+    .copies        (copies_q),
+    .entries       (queue_repl_mc_entries),
+    .lookup_rsp    (table_repl_lookup_rsp_valid),
+    .rsp_wait      (rsp_wait_q)
 );

@@ -56,6 +56,7 @@ module ats_pe_buffer_chk
   int free_total;
   int queued_total;
   int writing_total;
+  logic [LANES-1:0][BEATS_PER_CELL-1:0] grant_hist_q;
   logic [CELL_GROUPS-1:0][3:0] starts_per_group;
   logic [CELL_GROUPS-1:0][1:0] pushed_q;
   logic [CELL_GROUPS-1:0] spare;
@@ -65,13 +66,27 @@ module ats_pe_buffer_chk
     queued_total = 0;
     writing_total = 0;
     for (int group = 0; group < CELL_GROUPS; group++) free_total += int'(free_count[group]);
-    for (int lane = 0; lane < LANES; lane++) writing_total += $countones(write_valid[lane]);
+    for (int lane = 0; lane < LANES; lane++) writing_total += $countones(grant_hist_q[lane]);
     for (int out = 0; out < NUM_LINKS; out++) begin
       for (int queue = 0; queue < QUEUES_PER_OUTPUT; queue++) begin
         queued_total += int'(queue_count[out][queue]);
       end
     end
   end
+
+  // Writes that hold a row; close markers go down the write pipeline too
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_hist_q <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        grant_hist_q[lane] <= {grant_hist_q[lane][BEATS_PER_CELL-2:0], lane_grant[lane]};
+      end
+    end
+  end
+
+  logic unused_write_valid;
+  assign unused_write_valid = ^write_valid;
 
   // Access starts in each group: writes and the read start
   always_comb begin
@@ -115,24 +130,25 @@ module ats_pe_buffer_chk
     end
   end
 
-  // No leak: every row is free, being written or queued
+  // No leak: every row is free or held, and a held row is being written, on
+  // a unicast queue, or held by multicast (a segment, a replication or a
+  // segment entry)
   a_no_leak :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_total + writing_total + queued_total == PE_CELLS)
+  assert property (@(posedge clk) disable iff (!rst_n) free_total + $countones(held_q) == PE_CELLS)
+  else $error("pe_buffer: %0d free + %0d held != %0d", free_total, $countones(held_q), PE_CELLS);
+
+  a_held_covers_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      held_q
+  ) >= queued_total + writing_total)
   else
     $error(
-        "pe_buffer: %0d free + %0d writing + %0d queued != %0d",
-        free_total,
-        writing_total,
-        queued_total,
-        PE_CELLS
+        "pe_buffer: %0d rows held, %0d queued or writing",
+        $countones(
+            held_q
+        ),
+        queued_total + writing_total
     );
-
-  a_held_matches_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(held_q) == queued_total + writing_total)
-  else $error("pe_buffer: %0d rows held, %0d queued or writing", $countones(held_q),
-              queued_total + writing_total);
 
   // A unicast cell is dropped only when every group with a row free since
   // the cycle before is taken by a read or a write in its start cycle
@@ -175,7 +191,8 @@ module ats_pe_buffer_chk
     a_release_of_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         release_valid[group] |-> held_q[group*ROWS+int'(release_row[group])])
-    else $error("pe_buffer: group %0d released row %0d that was not held", group, release_row[group]);
+    else
+      $error("pe_buffer: group %0d released row %0d that was not held", group, release_row[group]);
 
     a_read_only_free_group :
     assert property (@(posedge clk) disable iff (!rst_n) read_valid[group] |-> !write_mask[group])
@@ -200,7 +217,9 @@ module ats_pe_buffer_chk
 
     a_deq_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n)
-        deq_valid[link] |-> queue_count[link][deq_index[link]] != '0)
+        deq_valid[link] |-> (deq_index[link][QUEUE_INDEX_WIDTH-1] ?
+                             mc_ready[link][deq_index[link][CLASS_WIDTH-1:0]] :
+                             queue_count[link][deq_index[link]] != '0))
     else $error("pe_buffer: output %0d dequeued an empty queue", link);
 
     a_pick_ready_queue :

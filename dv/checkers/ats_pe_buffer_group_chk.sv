@@ -7,12 +7,14 @@ module ats_pe_buffer_group_chk #(
     input logic                      rst_n,
     input logic                      read_start,
     input logic                      write_start,
-    input logic [REFCOUNT_WIDTH-1:0] refcount_now
+    input logic [REFCOUNT_WIDTH-1:0] refcount_now,
+    input logic [REFCOUNT_WIDTH-1:0] copies
 );
 
   a_read_referenced :
-  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> refcount_now != '0)
-  else $error("pe_buffer_group: read of a row with no reference");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_start |-> copies != '0 && refcount_now < copies)
+  else $error("pe_buffer_group: read of a row with no reference left");
 
   a_write_unreferenced :
   assert property (@(posedge clk) disable iff (!rst_n) write_start |-> refcount_now == '0)

@@ -13,6 +13,8 @@ dv/checkers/ats_pe_buffer_output_chk.sv
 dv/checkers/ats_pe_buffer_group_chk.sv
 dv/checkers/ats_pe_buffer_read_arb_chk.sv
 dv/checkers/ats_pe_out_sched_chk.sv
+dv/checkers/ats_pe_mcast_allow_chk.sv
+dv/checkers/ats_pe_buffer_replicate_chk.sv
 dv/checkers/ats_pe_input_chk.sv
 dv/checkers/ats_pe_entry_switch_chk.sv
 dv/checkers/ats_pe_binds.sv

@@ -6,13 +6,13 @@ module ats_formal_pe_buffer
     parameter int NUM_LINKS = 2,
     parameter int PE_CELLS  = 128
 ) (
-    input logic                                  clk,
-    input logic          [NUM_LINKS-1:0]         start_valid,
-    input pe_cell_desc_t [NUM_LINKS-1:0]         start,
-    input logic          [NUM_LINKS-1:0]         pick_valid,
-    input pe_pick_t      [NUM_LINKS-1:0]         pick,
-    input logic          [NUM_LINKS-1:0]         link_up,
-    input logic          [NUM_LINKS-1:0]         link_cell_ready
+    input logic                          clk,
+    input logic          [NUM_LINKS-1:0] start_valid,
+    input pe_cell_desc_t [NUM_LINKS-1:0] start,
+    input logic          [NUM_LINKS-1:0] pick_valid,
+    input pe_pick_t      [NUM_LINKS-1:0] pick,
+    input logic          [NUM_LINKS-1:0] link_up,
+    input logic          [NUM_LINKS-1:0] link_cell_ready
 );
 
   localparam int ROWS = 64;
@@ -63,35 +63,68 @@ module ats_formal_pe_buffer
   logic [NUM_LINKS-1:0] cell_sent;
   logic [NUM_LINKS-1:0] cell_discarded;
   logic [NUM_LINKS-1:0] pick_offered;
+  // The proof covers unicast only, so the multicast and statistics outputs are left open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over;
+  logic [NUM_LINKS-1:0] mcast_room;
+  logic lookup_valid;
+  logic [GROUP_WIDTH-1:0] lookup_group;
+  logic [$clog2(PE_CELLS+1)-1:0] allow_freed;
+  logic [$clog2(PE_CELLS+1)-1:0] free_cells;
+  logic [NUM_LINKS-1:0] refused_valid;
+  logic [CLASS_WIDTH-1:0] refused_class;
+  logic [SEG_LEN_WIDTH-1:0] refused_cells;
+  logic [(NUM_LINKS+7)/8-1:0] lane_full_drop;
+  pe_cell_desc_t [(NUM_LINKS+7)/8-1:0] lane_full_desc;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_seg_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ats_pe_buffer #(
       .NUM_LINKS(NUM_LINKS),
       .PE_CELLS (PE_CELLS)
   ) u_buffer (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .frame                     (frame),
-      .ingress_buffer_start_valid(start_valid),
-      .ingress_buffer_start      (start),
-      .ingress_buffer_beat       ('0),
-      .buffer_ingress_full_drop  (full_drop),
-      .buffer_sched_uc_ready     (uc_ready),
-      .buffer_sched_mc_ready     (mc_ready),
-      .sched_buffer_pick_valid   (pick_offered),
-      .sched_buffer_pick         (pick),
-      .buffer_sched_pick_ready   (pick_ready),
-      .link_buffer_up            (link_up),
-      .link_buffer_cell_ready    (link_cell_ready),
-      .buffer_link_beat_valid    (beat_valid),
-      .buffer_link_beat          (beat),
-      .buffer_cell_sent          (cell_sent),
-      .buffer_cell_discarded     (cell_discarded)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .frame                        (frame),
+      .ingress_buffer_start_valid   (start_valid),
+      .ingress_buffer_start         (start),
+      .ingress_buffer_beat          ('0),
+      .buffer_ingress_full_drop     (full_drop),
+      .cfg_alpha_shift              ('0),
+      .buffer_ingress_uc_over       (uc_over),
+      .buffer_ingress_mcast_room    (mcast_room),
+      .buffer_table_lookup_valid    (lookup_valid),
+      .buffer_table_lookup_group    (lookup_group),
+      .table_buffer_lookup_ready    (1'b0),
+      .table_buffer_lookup_rsp_valid(1'b0),
+      .table_buffer_lookup_mask     ('0),
+      .route_buffer_table           ('0),
+      .buffer_allow_freed           (allow_freed),
+      .buffer_allow_free_cells      (free_cells),
+      .buffer_refused_valid         (refused_valid),
+      .buffer_refused_class         (refused_class),
+      .buffer_refused_cells         (refused_cells),
+      .buffer_full_drop_valid       (lane_full_drop),
+      .buffer_full_drop_desc        (lane_full_desc),
+      .buffer_sched_uc_ready        (uc_ready),
+      .buffer_sched_mc_ready        (mc_ready),
+      .buffer_sched_mc_seg_end      (mc_seg_end),
+      .sched_buffer_pick_valid      (pick_offered),
+      .sched_buffer_pick            (pick),
+      .buffer_sched_pick_ready      (pick_ready),
+      .link_buffer_up               (link_up),
+      .link_buffer_cell_ready       (link_cell_ready),
+      .buffer_link_beat_valid       (beat_valid),
+      .buffer_link_beat             (beat),
+      .buffer_cell_sent             (cell_sent),
+      .buffer_cell_discarded        (cell_discarded)
   );
 
   // Inputs route to existing links, the scheduler picks only queues with cells
   always @(posedge clk) begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       assume (int'(start[link].out_link) < NUM_LINKS);
+      assume (!start[link].mcast && !start[link].close_only);
     end
   end
 
@@ -113,18 +146,23 @@ module ats_formal_pe_buffer
 
   assign write_valid = u_buffer.lane_grant[0];
   assign write_cell = {u_buffer.lane_group[0], u_buffer.lane_row[0]};
-  assign write_queue = {u_buffer.lane_desc[0].out_link[OUTPUT_INDEX_WIDTH-1:0],
-                        u_buffer.lane_desc[0].mcast, u_buffer.lane_desc[0].traffic_class};
+  assign write_queue = {
+    u_buffer.lane_desc[0].out_link[OUTPUT_INDEX_WIDTH-1:0],
+    u_buffer.lane_desc[0].mcast,
+    u_buffer.lane_desc[0].traffic_class
+  };
 
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_read
     assign read_valid[out] = u_buffer.arb_grant[out];
     assign read_cell[out] = {u_buffer.arb_group[out], u_buffer.arb_row[out]};
-    assign read_queue[out] = {OUTPUT_INDEX_WIDTH'(out), u_buffer.gen_output[out].u_output.req_index_q};
+    assign read_queue[out] = {
+      OUTPUT_INDEX_WIDTH'(out), u_buffer.gen_output[out].u_output.req_index_q
+    };
   end
 
   for (genvar group = 0; group < CELL_GROUPS; group++) begin : gen_release
     assign release_valid[group] = u_buffer.group_free_valid[group];
-    assign release_cell[group] = {GROUP_INDEX_WIDTH'(group), u_buffer.group_free_row[group]};
+    assign release_cell[group]  = {GROUP_INDEX_WIDTH'(group), u_buffer.group_free_row[group]};
   end
 
   // Ghost state: owner and queue of every row, order of two watched rows
@@ -202,7 +240,8 @@ module ats_formal_pe_buffer
 `ifdef REACH_RELEASE
   always @(posedge clk) begin
     if (rst_n) begin
-      reach_target : assert (!(release_valid[watch_first[PTR_WIDTH-1:ROW_WIDTH]] &&
+      reach_target :
+      assert (!(release_valid[watch_first[PTR_WIDTH-1:ROW_WIDTH]] &&
                 release_cell[watch_first[PTR_WIDTH-1:ROW_WIDTH]] == watch_first));
     end
   end

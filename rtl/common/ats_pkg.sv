@@ -464,12 +464,37 @@ package ats_pkg;
   // ---- unit sections (one per owner) ----
 
   // ---- pe ----
-  // Cell written into the PE shared buffer
+  // Cell written into the PE shared buffer. A multicast cell carries its
+  // segment's group on every cell, and a close marker carries no cell.
   typedef struct packed {
     logic                     mcast;
     logic [CLASS_WIDTH-1:0]   traffic_class;
     logic [LINK_ID_WIDTH-1:0] out_link;
+    logic                     seg_first;
+    logic                     seg_last;
+    logic                     close_only;
+    logic [GROUP_WIDTH-1:0]   group;
   } pe_cell_desc_t;
+
+  // Multicast window of an input link and the longest segment it covers
+  localparam int unsigned PE_MCAST_WINDOW = 64;
+  localparam int unsigned PE_MCAST_WINDOW_WIDTH = 7;
+  localparam int unsigned PE_COPIES_WIDTH = LINK_ID_WIDTH + 1;
+
+  // Held multicast segment, handed from the write side to replication
+  typedef struct packed {
+    logic [11:0]              head;
+    logic [SEG_LEN_WIDTH-1:0] cells;
+    logic [GROUP_WIDTH-1:0]   group;
+    logic [CLASS_WIDTH-1:0]   traffic_class;
+  } pe_mcast_seg_t;
+
+  // Segment entry on a multicast queue of one output
+  typedef struct packed {
+    logic [11:0]                head;
+    logic [SEG_LEN_WIDTH-1:0]   cells;
+    logic [PE_COPIES_WIDTH-1:0] copies;
+  } pe_mcast_entry_t;
 
   // Queue chosen by the PE output scheduler
   typedef struct packed {

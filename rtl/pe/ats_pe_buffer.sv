@@ -6,31 +6,52 @@ module ats_pe_buffer
     parameter int NUM_LINKS = 4,
     parameter int PE_CELLS  = 256
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
     // Only the slot flag and phase are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                                         frame,
+    input  frame_t                                                  frame,
     /* verilator lint_on UNUSEDSIGNAL */
     // cell writes, per input link
-    input  logic          [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
-    input  pe_cell_desc_t [NUM_LINKS-1:0]                  ingress_buffer_start,
-    input  logic          [NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
-    input  logic          [NUM_LINKS-1:0]                  ingress_buffer_good,
-    output logic          [NUM_LINKS-1:0]                  buffer_ingress_full_drop,
+    input  logic          [         NUM_LINKS-1:0]                  ingress_buffer_start_valid,
+    input  pe_cell_desc_t [         NUM_LINKS-1:0]                  ingress_buffer_start,
+    input  logic          [         NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
+    input  logic          [         NUM_LINKS-1:0]                  ingress_buffer_good,
+    output logic          [         NUM_LINKS-1:0]                  buffer_ingress_full_drop,
+    // dynamic thresholds and room for multicast segments, toward the inputs
+    input  logic          [       NUM_CLASSES-1:0][            2:0] cfg_alpha_shift,
+    output logic          [         NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_ingress_uc_over,
+    output logic          [         NUM_LINKS-1:0]                  buffer_ingress_mcast_room,
+    // group table lookups and unicast routes
+    output logic                                                    buffer_table_lookup_valid,
+    output logic          [       GROUP_WIDTH-1:0]                  buffer_table_lookup_group,
+    input  logic                                                    table_buffer_lookup_ready,
+    input  logic                                                    table_buffer_lookup_rsp_valid,
+    input  logic          [            MAX_FI-1:0]                  table_buffer_lookup_mask,
+    input  pe_route_t     [            MAX_FI-1:0]                  route_buffer_table,
+    // multicast rows given back and free rows, for the allowance
+    output logic          [$clog2(PE_CELLS+1)-1:0]                  buffer_allow_freed,
+    output logic          [$clog2(PE_CELLS+1)-1:0]                  buffer_allow_free_cells,
+    // drops and refusals by output and class
+    output logic          [         NUM_LINKS-1:0]                  buffer_refused_valid,
+    output logic          [       CLASS_WIDTH-1:0]                  buffer_refused_class,
+    output logic          [     SEG_LEN_WIDTH-1:0]                  buffer_refused_cells,
+    output logic          [   (NUM_LINKS+7)/8-1:0]                  buffer_full_drop_valid,
+    output pe_cell_desc_t [   (NUM_LINKS+7)/8-1:0]                  buffer_full_drop_desc,
     // queue state and picks, per output link
-    output logic          [NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_sched_uc_ready,
-    output logic          [NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_sched_mc_ready,
-    input  logic          [NUM_LINKS-1:0]                  sched_buffer_pick_valid,
-    input  pe_pick_t      [NUM_LINKS-1:0]                  sched_buffer_pick,
-    output logic          [NUM_LINKS-1:0]                  buffer_sched_pick_ready,
+    output logic          [         NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_sched_uc_ready,
+    output logic          [         NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_sched_mc_ready,
+    output logic          [         NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_sched_mc_seg_end,
+    input  logic          [         NUM_LINKS-1:0]                  sched_buffer_pick_valid,
+    input  pe_pick_t      [         NUM_LINKS-1:0]                  sched_buffer_pick,
+    output logic          [         NUM_LINKS-1:0]                  buffer_sched_pick_ready,
     // cells toward each output link
-    input  logic          [NUM_LINKS-1:0]                  link_buffer_up,
-    input  logic          [NUM_LINKS-1:0]                  link_buffer_cell_ready,
-    output logic          [NUM_LINKS-1:0]                  buffer_link_beat_valid,
-    output cell_beat_t    [NUM_LINKS-1:0]                  buffer_link_beat,
-    output logic          [NUM_LINKS-1:0]                  buffer_cell_sent,
-    output logic          [NUM_LINKS-1:0]                  buffer_cell_discarded
+    input  logic          [         NUM_LINKS-1:0]                  link_buffer_up,
+    input  logic          [         NUM_LINKS-1:0]                  link_buffer_cell_ready,
+    output logic          [         NUM_LINKS-1:0]                  buffer_link_beat_valid,
+    output cell_beat_t    [         NUM_LINKS-1:0]                  buffer_link_beat,
+    output logic          [         NUM_LINKS-1:0]                  buffer_cell_sent,
+    output logic          [         NUM_LINKS-1:0]                  buffer_cell_discarded
 );
 
   localparam int ROWS = 64;
@@ -50,6 +71,10 @@ module ats_pe_buffer
   localparam int QUEUES_PER_OUTPUT = 2 * NUM_CLASSES;
   localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT);
   localparam int PER_LANE = (NUM_LINKS < PHASES) ? NUM_LINKS : PHASES;
+  localparam int MC_QUEUE_DEPTH = 8;
+  localparam int MC_ENTRY_COUNT_WIDTH = $clog2(MC_QUEUE_DEPTH + 1);
+  localparam int CELL_WIDTH = $clog2(PE_CELLS + 1);
+  localparam int FREED_WIDTH = $clog2(CELL_GROUPS + 2 * LANES + 2);
 
   if (PE_CELLS % ROWS != 0 || CELL_GROUPS < LANES || (1 << GROUP_INDEX_WIDTH) != CELL_GROUPS ||
       NUM_LINKS > MAX_LINKS || (1 << OUTPUT_INDEX_WIDTH) != NUM_LINKS) begin : gen_size_check
@@ -59,7 +84,11 @@ module ats_pe_buffer
   // Lanes: in a data slot of phase p, lane j carries input p + 8j
   logic [PHASE_WIDTH-1:0] phase_now;
   logic [LANES-1:0] lane_req;
+  logic [LANES-1:0] lane_close;
+  logic [LANES-1:0] lane_write;
+  logic [LANES-1:0] lane_mcast;
   pe_cell_desc_t [LANES-1:0] lane_desc;
+  pe_cell_desc_t [LANES-1:0] lane_entry_desc;
   logic [LANES-1:0] lane_grant;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group;
   logic [LANES-1:0][ROW_WIDTH-1:0] lane_row;
@@ -105,7 +134,59 @@ module ats_pe_buffer
   logic [CELL_GROUPS-1:0] group_free_valid;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_free_row;
 
+  // Multicast segments of each input, replication and segment queues
+  logic [LANES-1:0] lane_enter;
+  logic [LANES-1:0][OUTPUT_INDEX_WIDTH-1:0] lane_input;
+  logic [LANES-1:0] mc_release;
+  logic [PTR_WIDTH-1:0] chain_head_q[NUM_LINKS];
+  logic [PTR_WIDTH-1:0] chain_tail_q[NUM_LINKS];
+  logic [SEG_LEN_WIDTH-1:0] chain_count_q[NUM_LINKS];
+  logic [LANES-1:0][SEG_LEN_WIDTH-1:0] chain_before;
+  logic [LANES-1:0] chain_append;
+  logic [LANES-1:0][PTR_WIDTH-1:0] chain_head_after;
+  logic [LANES-1:0][SEG_LEN_WIDTH-1:0] chain_count_after;
+  logic [LANES-1:0] chain_link;
+  logic [LANES-1:0][PTR_WIDTH-1:0] chain_link_ptr;
+  logic [LANES-1:0] commit_close;
+  pe_mcast_seg_t [LANES-1:0] commit_seg;
+  logic [LANES-1:0] repl_lane_room;
+  logic repl_valid;
+  logic [OUTPUT_INDEX_WIDTH-1:0] repl_output;
+  logic [CLASS_WIDTH-1:0] repl_class;
+  pe_mcast_entry_t repl_entry;
+  logic walk_valid;
+  logic [PTR_WIDTH-1:0] walk_ptr;
+  logic [PTR_WIDTH-1:0] walk_next;
+  logic [GROUP_INDEX_WIDTH-1:0] walk_group;
+  logic walk_ready;
+  logic walk_free;
+  logic [CELL_GROUPS-1:0][PTR_WIDTH-1:0] group_walk_next;
+  logic [CELL_GROUPS-1:0] group_release_valid;
+  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_release_row;
+  logic [CELL_GROUPS-1:0] group_free_mcast;
+  logic [CELL_GROUPS-1:0][PE_COPIES_WIDTH-1:0] group_start_copies;
+  logic [CELL_GROUPS-1:0] group_start_mcast;
+  logic [LANES-1:0][PE_COPIES_WIDTH-1:0] lane_read_copies;
+  logic [LANES-1:0] lane_read_mcast;
+  logic [NUM_LINKS-1:0][PE_COPIES_WIDTH-1:0] arb_copies;
+  logic [NUM_LINKS-1:0] arb_mcast;
+  logic [NUM_LINKS-1:0] deq_valid_uc;
+  logic [NUM_LINKS-1:0] mc_cell;
+  logic [NUM_LINKS-1:0] mc_pop;
+  logic [NUM_LINKS-1:0][CLASS_WIDTH-1:0] mc_class;
+  pe_mcast_entry_t [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_head;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_nonempty;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][MC_ENTRY_COUNT_WIDTH-1:0] mc_entries;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][COUNT_WIDTH-1:0] mc_cells;
+  logic [CELL_WIDTH-1:0] free_total_q;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over_q;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_over_q;
+  logic [FREED_WIDTH-1:0] freed_q;
+
   // Queues
+  logic [LANES-1:0] queue_link_valid;
+  logic [LANES-1:0][PTR_WIDTH-1:0] queue_link_ptr;
+  logic [LANES-1:0][PTR_WIDTH-1:0] queue_link_next;
   logic [LANES-1:0] link_valid;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_ptr;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_next;
@@ -143,6 +224,21 @@ module ats_pe_buffer
     end
   end
 
+  // A close marker takes no row. A multicast cell that finds no row goes
+  // down the write pipeline as a close marker, so that its segment still
+  // closes.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_close[lane] = lane_req[lane] && lane_desc[lane].close_only;
+      lane_write[lane] = lane_req[lane] && !lane_desc[lane].close_only;
+      lane_mcast[lane] = lane_desc[lane].mcast;
+      lane_entry_desc[lane] = lane_desc[lane];
+      if (lane_drop[lane]) lane_entry_desc[lane].close_only = 1'b1;
+    end
+  end
+
+  assign lane_enter = lane_grant | lane_close | (lane_drop & lane_mcast);
+
   // Hand drops back to their inputs
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -150,9 +246,12 @@ module ats_pe_buffer
         if (phase + PHASES * lane < NUM_LINKS) begin
           buffer_ingress_full_drop[phase+PHASES*lane] = ingress_buffer_start_valid[phase+PHASES*lane]
               && lane_drop[lane];
+          buffer_ingress_mcast_room[phase+PHASES*lane] = repl_lane_room[lane];
         end
       end
       lane_ptr[lane] = {lane_group[lane], lane_row[lane]};
+      buffer_full_drop_valid[lane] = lane_drop[lane];
+      buffer_full_drop_desc[lane] = lane_desc[lane];
     end
   end
 
@@ -164,19 +263,19 @@ module ats_pe_buffer
       .ROW_WIDTH        (ROW_WIDTH),
       .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH)
   ) u_alloc (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .lane_alloc_req        (lane_req),
-      .alloc_lane_grant      (lane_grant),
-      .alloc_lane_group      (lane_group),
-      .alloc_lane_row        (lane_row),
-      .alloc_lane_drop       (lane_drop),
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lane_alloc_req            (lane_write),
+      .alloc_lane_grant          (lane_grant),
+      .alloc_lane_group          (lane_group),
+      .alloc_lane_row            (lane_row),
+      .alloc_lane_drop           (lane_drop),
       .alloc_write_mask          (write_mask),
       .arb_alloc_read_mask       (read_valid),
       .group_alloc_free_valid    (group_free_valid),
       .group_alloc_free_row      (group_free_row),
-      .commit_alloc_release_valid(release_valid),
-      .commit_alloc_release_row  (release_row),
+      .commit_alloc_release_valid(group_release_valid),
+      .commit_alloc_release_row  (group_release_row),
       .alloc_free_count          (free_count)
   );
 
@@ -217,11 +316,11 @@ module ats_pe_buffer
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_grant[lane] || write_valid_q[lane] != '0) begin
-          write_valid_q[lane] <= {write_valid_q[lane][BEATS_PER_CELL-2:0], lane_grant[lane]};
+        if (lane_enter[lane] || write_valid_q[lane] != '0) begin
+          write_valid_q[lane] <= {write_valid_q[lane][BEATS_PER_CELL-2:0], lane_enter[lane]};
         end
-        if (lane_grant[lane]) begin
-          write_desc_q[lane][0] <= lane_desc[lane];
+        if (lane_enter[lane]) begin
+          write_desc_q[lane][0] <= lane_entry_desc[lane];
           write_ptr_q[lane][0]  <= lane_ptr[lane];
         end
         for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
@@ -234,25 +333,96 @@ module ats_pe_buffer
     end
   end
 
-  // Link a good cell into its queue, release the row of a bad one
+  // Link a good unicast cell into its queue, append a good multicast cell
+  // to its input's segment, and release the row of a bad cell. A close
+  // marker or the last cell of a segment hands the segment to replication.
   always_comb begin
     release_valid = '0;
+    mc_release = '0;
     for (int group = 0; group < CELL_GROUPS; group++) release_row[group] = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [PTR_WIDTH-1:0] ptr;
+      logic valid;
+      logic row;
+      pe_cell_desc_t desc;
+      valid = write_valid_q[lane][BEATS_PER_CELL-1];
+      desc = write_desc_q[lane][BEATS_PER_CELL-1];
+      row = valid && !desc.close_only;
       lane_good[lane] = 1'b0;
+      lane_input[lane] = '0;
       for (int phase = 0; phase < PHASES; phase++) begin
         if (phase + PHASES * lane < NUM_LINKS && int'(beat_phase_q[BEATS_PER_CELL-1]) == phase) begin
-          lane_good[lane] = ingress_buffer_good[phase+PHASES*lane];
+          lane_good[lane]  = ingress_buffer_good[phase+PHASES*lane];
+          lane_input[lane] = OUTPUT_INDEX_WIDTH'(phase + PHASES * lane);
         end
       end
       ptr = write_ptr_q[lane][BEATS_PER_CELL-1];
-      commit_link[lane] = write_valid_q[lane][BEATS_PER_CELL-1] && lane_good[lane];
-      commit_desc[lane] = write_desc_q[lane][BEATS_PER_CELL-1];
-      commit_ptr[lane]  = ptr;
-      if (write_valid_q[lane][BEATS_PER_CELL-1] && !lane_good[lane]) begin
+      commit_link[lane] = row && lane_good[lane] && !desc.mcast;
+      commit_desc[lane] = desc;
+      commit_ptr[lane] = ptr;
+      if (row && !lane_good[lane]) begin
         release_valid[ptr[PTR_WIDTH-1:ROW_WIDTH]] = 1'b1;
-        release_row[ptr[PTR_WIDTH-1:ROW_WIDTH]]   = ptr[ROW_WIDTH-1:0];
+        release_row[ptr[PTR_WIDTH-1:ROW_WIDTH]] = ptr[ROW_WIDTH-1:0];
+        mc_release[lane] = desc.mcast;
+      end
+
+      // Segment of the committing input
+      chain_before[lane] = desc.seg_first ? '0 : chain_count_q[lane_input[lane]];
+      chain_append[lane] = row && lane_good[lane] && desc.mcast;
+      chain_head_after[lane] = (chain_before[lane] == '0) ? ptr : chain_head_q[lane_input[lane]];
+      chain_count_after[lane] = chain_before[lane] + SEG_LEN_WIDTH'(chain_append[lane]);
+      chain_link[lane] = chain_append[lane] && (chain_before[lane] != '0);
+      chain_link_ptr[lane] = chain_tail_q[lane_input[lane]];
+      commit_close[lane] = valid && desc.mcast && desc.seg_last && (chain_count_after[lane] != '0);
+      commit_seg[lane] = '{
+          head: 12'(chain_head_after[lane]),
+          cells: chain_count_after[lane],
+          group: desc.group,
+          traffic_class: desc.traffic_class
+      };
+    end
+  end
+
+  // Open segment of every input, as a chain of its good cells
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int input_index = 0; input_index < NUM_LINKS; input_index++) begin
+        chain_head_q[input_index]  <= '0;
+        chain_tail_q[input_index]  <= '0;
+        chain_count_q[input_index] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (write_valid_q[lane][BEATS_PER_CELL-1] && write_desc_q[lane][BEATS_PER_CELL-1].mcast) begin
+          chain_count_q[lane_input[lane]] <= write_desc_q[lane][BEATS_PER_CELL-1].seg_last ? '0 :
+              chain_count_after[lane];
+          chain_head_q[lane_input[lane]] <= chain_head_after[lane];
+          if (chain_append[lane]) chain_tail_q[lane_input[lane]] <= commit_ptr[lane];
+        end
+      end
+    end
+  end
+
+  // Next pointer writes: a lane links either its unicast cell into a queue
+  // or its multicast cell behind its segment's tail
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      link_valid[lane] = queue_link_valid[lane] || chain_link[lane];
+      link_ptr[lane]   = chain_link[lane] ? chain_link_ptr[lane] : queue_link_ptr[lane];
+      link_next[lane]  = chain_link[lane] ? commit_ptr[lane] : queue_link_next[lane];
+    end
+  end
+
+  // Copies and kind of the read each lane starts, from its granted output
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_read_copies[lane] = '0;
+      lane_read_mcast[lane]  = 1'b0;
+      for (int step = 0; step < PER_LANE; step++) begin
+        if (arb_grant[lane*PER_LANE+step]) begin
+          lane_read_copies[lane] = lane_read_copies[lane] | arb_copies[lane*PER_LANE+step];
+          lane_read_mcast[lane]  = lane_read_mcast[lane] | arb_mcast[lane*PER_LANE+step];
+        end
       end
     end
   end
@@ -263,8 +433,16 @@ module ats_pe_buffer
     for (int group = 0; group < CELL_GROUPS; group++) begin
       group_start_valid[group] = read_valid[group];
       group_start_write[group] = 1'b0;
-      group_start_row[group]   = read_row[group];
-      group_start_port[group]  = '0;
+      group_start_row[group] = read_row[group];
+      group_start_port[group] = '0;
+      group_start_copies[group] = '0;
+      group_start_mcast[group] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_read_valid[lane] && int'(lane_read_group[lane]) == group) begin
+          group_start_copies[group] = lane_read_copies[lane];
+          group_start_mcast[group]  = lane_read_mcast[lane];
+        end
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_grant[lane] && int'(lane_group[lane]) == group) begin
           group_start_valid[group] = 1'b1;
@@ -292,9 +470,11 @@ module ats_pe_buffer
         .start_write      (group_start_write[group]),
         .start_row        (group_start_row[group]),
         .start_port       (group_start_port[group]),
+        .start_copies     (group_start_copies[group]),
+        .start_mcast      (group_start_mcast[group]),
         .lane_group_beat  (lane_beat),
-        .release_valid    (release_valid[group]),
-        .release_row      (release_row[group]),
+        .release_valid    (group_release_valid[group]),
+        .release_row      (group_release_row[group]),
         .queue_link_valid (link_valid),
         .queue_link_ptr   (link_ptr),
         .queue_link_next  (link_next),
@@ -302,8 +482,27 @@ module ats_pe_buffer
         .group_read_valid (group_read_valid[group]),
         .group_read_next  (group_read_next[group]),
         .group_free_valid (group_free_valid[group]),
-        .group_free_row   (group_free_row[group])
+        .group_free_mcast (group_free_mcast[group]),
+        .group_free_row   (group_free_row[group]),
+        .walk_row         (walk_ptr[ROW_WIDTH-1:0]),
+        .walk_next        (group_walk_next[group])
     );
+  end
+
+  // Rows of a segment that no output takes go back through the release
+  // port of their group, in a cycle with no bad cell released there
+  assign walk_group = walk_ptr[PTR_WIDTH-1:ROW_WIDTH];
+  assign walk_next  = group_walk_next[walk_group];
+  assign walk_ready = !release_valid[walk_group];
+  assign walk_free  = walk_valid && walk_ready;
+
+  always_comb begin
+    group_release_valid = release_valid;
+    group_release_row   = release_row;
+    if (walk_free) begin
+      group_release_valid[walk_group] = 1'b1;
+      group_release_row[walk_group]   = walk_ptr[ROW_WIDTH-1:0];
+    end
   end
 
   // Next pointer for each dequeue
@@ -324,23 +523,137 @@ module ats_pe_buffer
       .lane_queue_valid      (commit_link),
       .lane_queue_desc       (commit_desc),
       .lane_queue_ptr        (commit_ptr),
-      .output_queue_deq_valid(deq_valid),
+      .output_queue_deq_valid(deq_valid_uc),
       .output_queue_deq_index(deq_index),
       .group_queue_deq_next  (deq_next),
-      .queue_link_valid      (link_valid),
-      .queue_link_ptr        (link_ptr),
-      .queue_link_next       (link_next),
+      .queue_link_valid      (queue_link_valid),
+      .queue_link_ptr        (queue_link_ptr),
+      .queue_link_next       (queue_link_next),
       .queue_nonempty        (queue_nonempty),
       .queue_head            (queue_head),
       .queue_count           (queue_count)
   );
 
+  // Multicast dequeues move the output's segment cursor, not a linked queue
+  always_comb begin
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      deq_valid_uc[out] = deq_valid[out] && !deq_index[out][QUEUE_INDEX_WIDTH-1];
+    end
+  end
+
+  ats_pe_buffer_mcast_queues #(
+      .NUM_OUTPUTS(NUM_LINKS),
+      .DEPTH      (MC_QUEUE_DEPTH),
+      .COUNT_WIDTH(COUNT_WIDTH)
+  ) u_mcast_queues (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .repl_queue_valid  (repl_valid),
+      .repl_queue_output (repl_output),
+      .repl_queue_class  (repl_class),
+      .repl_queue_entry  (repl_entry),
+      .output_queue_cell (mc_cell),
+      .output_queue_pop  (mc_pop),
+      .output_queue_class(mc_class),
+      .queue_mc_head     (mc_head),
+      .queue_mc_nonempty (mc_nonempty),
+      .queue_mc_entries  (mc_entries),
+      .queue_mc_cells    (mc_cells)
+  );
+
+  ats_pe_buffer_replicate #(
+      .NUM_LINKS  (NUM_LINKS),
+      .LANES      (LANES),
+      .PTR_WIDTH  (PTR_WIDTH),
+      .QUEUE_DEPTH(MC_QUEUE_DEPTH)
+  ) u_replicate (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .commit_repl_valid          (commit_close),
+      .commit_repl_seg            (commit_seg),
+      .repl_lane_room             (repl_lane_room),
+      .repl_table_lookup_valid    (buffer_table_lookup_valid),
+      .repl_table_lookup_group    (buffer_table_lookup_group),
+      .table_repl_lookup_ready    (table_buffer_lookup_ready),
+      .table_repl_lookup_rsp_valid(table_buffer_lookup_rsp_valid),
+      .table_repl_lookup_mask     (table_buffer_lookup_mask),
+      .route_repl_table           (route_buffer_table),
+      .link_repl_up               (link_buffer_up),
+      .queue_repl_mc_over         (mc_over_q),
+      .queue_repl_mc_entries      (mc_entries),
+      .repl_queue_valid           (repl_valid),
+      .repl_queue_output          (repl_output),
+      .repl_queue_class           (repl_class),
+      .repl_queue_entry           (repl_entry),
+      .repl_refused_valid         (buffer_refused_valid),
+      .repl_refused_class         (buffer_refused_class),
+      .repl_refused_cells         (buffer_refused_cells),
+      .repl_walk_valid            (walk_valid),
+      .repl_walk_ptr              (walk_ptr),
+      .walk_repl_next             (walk_next),
+      .walk_repl_ready            (walk_ready)
+  );
+
   always_comb begin
     for (int out = 0; out < NUM_LINKS; out++) begin
       buffer_sched_uc_ready[out] = queue_nonempty[out][NUM_CLASSES-1:0];
-      buffer_sched_mc_ready[out] = queue_nonempty[out][QUEUES_PER_OUTPUT-1:NUM_CLASSES];
+      buffer_sched_mc_ready[out] = mc_nonempty[out];
     end
   end
+
+  // Free rows in all, two cycles old
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_total_q <= '0;
+    end else begin
+      logic [CELL_WIDTH-1:0] sum;
+      sum = '0;
+      for (int group = 0; group < CELL_GROUPS; group++) sum = sum + CELL_WIDTH'(free_count[group]);
+      free_total_q <= sum;
+    end
+  end
+
+  // Dynamic thresholds: a queue is at its threshold once it holds the free
+  // rows shifted right by its class's alpha
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_over_q <= '0;
+      mc_over_q <= '0;
+    end else begin
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          logic [CELL_WIDTH-1:0] limit;
+          limit = free_total_q >> cfg_alpha_shift[class_index];
+          uc_over_q[out][class_index] <= CELL_WIDTH'(queue_count[out][class_index]) >= limit;
+          mc_over_q[out][class_index] <= CELL_WIDTH'(mc_cells[out][class_index]) >= limit;
+        end
+      end
+    end
+  end
+
+  assign buffer_ingress_uc_over  = uc_over_q;
+  assign buffer_allow_free_cells = free_total_q;
+
+  // Multicast rows given back: freed by their last read, by the walk, or
+  // released after a bad CRC, and multicast cells that found no row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= '0;
+    end else begin
+      logic [FREED_WIDTH-1:0] count;
+      count = FREED_WIDTH'(walk_free);
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        count = count + FREED_WIDTH'(group_free_valid[group] && group_free_mcast[group]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        count = count + FREED_WIDTH'(mc_release[lane]) +
+            FREED_WIDTH'(lane_drop[lane] && lane_desc[lane].mcast);
+      end
+      freed_q <= count;
+    end
+  end
+
+  assign buffer_allow_freed = CELL_WIDTH'(freed_q);
 
   ats_pe_buffer_read_arb #(
       .NUM_OUTPUTS      (NUM_LINKS),
@@ -408,14 +721,22 @@ module ats_pe_buffer
         .sched_output_pick      (sched_buffer_pick[out]),
         .output_sched_pick_ready(buffer_sched_pick_ready[out]),
         .queue_output_head      (queue_head[out]),
+        .queue_output_mc_head   (mc_head[out]),
+        .output_sched_mc_seg_end(buffer_sched_mc_seg_end[out]),
         .output_arb_req         (arb_req[out]),
         .output_arb_urgent      (arb_urgent[out]),
         .output_arb_group       (arb_group[out]),
         .output_arb_row         (arb_row[out]),
+        .output_arb_copies      (arb_copies[out]),
+        .output_arb_mcast       (arb_mcast[out]),
         .arb_output_grant       (arb_grant[out]),
         .output_queue_deq_valid (deq_valid[out]),
         .output_queue_deq_index (deq_index[out]),
         .output_queue_deq_group (deq_group[out]),
+        .group_output_deq_next  (deq_next[out]),
+        .output_mc_cell         (mc_cell[out]),
+        .output_mc_pop          (mc_pop[out]),
+        .output_mc_class        (mc_class[out]),
         .lane_output_rdata      (lane_rdata[out/PER_LANE]),
         .link_output_up         (link_buffer_up[out]),
         .link_output_cell_ready (link_buffer_cell_ready[out]),

@@ -10,7 +10,7 @@ module ats_pe_buffer_group
     parameter int ROWS = 64,
     parameter int ROW_WIDTH = $clog2(ROWS),
     parameter int PTR_WIDTH = GROUP_INDEX_WIDTH + ROW_WIDTH,
-    parameter int REFCOUNT_WIDTH = LINK_ID_WIDTH + 1
+    parameter int REFCOUNT_WIDTH = PE_COPIES_WIDTH
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
@@ -19,6 +19,9 @@ module ats_pe_buffer_group
     input  logic                                                      start_write,
     input  logic [     ROW_WIDTH-1:0]                                 start_row,
     input  logic [    PORT_WIDTH-1:0]                                 start_port,
+    // copies a read belongs to, and whether its row holds a multicast cell
+    input  logic [REFCOUNT_WIDTH-1:0]                                 start_copies,
+    input  logic                                                      start_mcast,
     // write beats per slice and lane
     input  logic [BEATS_PER_CELL-1:0][     LANES-1:0][BEAT_WIDTH-1:0] lane_group_beat,
     // row of a cell that failed its CRC, released after its write
@@ -34,7 +37,11 @@ module ats_pe_buffer_group
     output logic                                                      group_read_valid,
     output logic [     PTR_WIDTH-1:0]                                 group_read_next,
     output logic                                                      group_free_valid,
-    output logic [     ROW_WIDTH-1:0]                                 group_free_row
+    output logic                                                      group_free_mcast,
+    output logic [     ROW_WIDTH-1:0]                                 group_free_row,
+    // next pointer of any row, for freeing a segment that no output takes
+    input  logic [     ROW_WIDTH-1:0]                                 walk_row,
+    output logic [     PTR_WIDTH-1:0]                                 walk_next
 );
 
   // Access pipeline, stage b drives slice b
@@ -42,6 +49,8 @@ module ats_pe_buffer_group
   logic [BEATS_PER_CELL-1:0] stage_write_q;
   logic [ROW_WIDTH-1:0] stage_row_q[BEATS_PER_CELL];
   logic [PORT_WIDTH-1:0] stage_port_q[BEATS_PER_CELL];
+  logic [REFCOUNT_WIDTH-1:0] stage_copies_q;
+  logic stage_mcast_q;
 
   // Per-row reference counts and next pointers
   logic [REFCOUNT_WIDTH-1:0] refcount_q[ROWS];
@@ -60,6 +69,8 @@ module ats_pe_buffer_group
         stage_row_q[beat]  <= '0;
         stage_port_q[beat] <= '0;
       end
+      stage_copies_q <= '0;
+      stage_mcast_q  <= 1'b0;
     end else begin
       if (start_valid || stage_valid_q != '0) begin
         stage_valid_q <= {stage_valid_q[BEATS_PER_CELL-2:0], start_valid};
@@ -68,6 +79,8 @@ module ats_pe_buffer_group
       if (start_valid) begin
         stage_row_q[0]  <= start_row;
         stage_port_q[0] <= start_port;
+        stage_copies_q  <= start_copies;
+        stage_mcast_q   <= start_mcast;
       end
       for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
         if (stage_valid_q[beat-1]) begin
@@ -103,24 +116,29 @@ module ats_pe_buffer_group
     );
   end
 
-  // Slice 0 of a read takes the next pointer and drops one reference
+  // Slice 0 of a read takes the next pointer and one reference. A row
+  // counts the copies that have read it, because a multicast row is
+  // written before its number of copies is known. The read of the last
+  // copy frees the row, so the references left are the copies less the
+  // count.
   assign read_start = stage_valid_q[0] && !stage_write_q[0];
   assign write_start = stage_valid_q[0] && stage_write_q[0];
   assign refcount_now = refcount_q[stage_row_q[0]];
 
   assign group_read_valid = read_start;
   assign group_read_next = link_q[stage_row_q[0]];
-  assign group_free_valid = read_start && (refcount_now == REFCOUNT_WIDTH'(1));
+  assign group_free_valid = read_start && (refcount_now + 1'b1 >= stage_copies_q);
+  assign group_free_mcast = stage_mcast_q;
   assign group_free_row = stage_row_q[0];
+  assign walk_next = link_q[walk_row];
 
-  // Reference counts. A unicast cell is written with one reference. A
-  // released row is never linked, so it never meets a read.
+  // Reads done per row, cleared by the write that takes the row
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int row = 0; row < ROWS; row++) refcount_q[row] <= '0;
     end else begin
-      if (write_start) refcount_q[stage_row_q[0]] <= REFCOUNT_WIDTH'(1);
-      if (read_start) refcount_q[stage_row_q[0]] <= refcount_now - 1'b1;
+      if (write_start) refcount_q[stage_row_q[0]] <= '0;
+      if (read_start) refcount_q[stage_row_q[0]] <= group_free_valid ? '0 : refcount_now + 1'b1;
       if (release_valid) refcount_q[release_row] <= '0;
     end
   end

@@ -17,16 +17,26 @@ module ats_pe_buffer_output
     input pe_pick_t sched_output_pick,
     output logic output_sched_pick_ready,
     input logic [QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_output_head,
+    // multicast segment entries at the head of each class
+    input pe_mcast_entry_t [NUM_CLASSES-1:0] queue_output_mc_head,
+    output logic [NUM_CLASSES-1:0] output_sched_mc_seg_end,
     // read request
     output logic output_arb_req,
     output logic output_arb_urgent,
     output logic [GROUP_INDEX_WIDTH-1:0] output_arb_group,
     output logic [ROW_WIDTH-1:0] output_arb_row,
+    output logic [PE_COPIES_WIDTH-1:0] output_arb_copies,
+    output logic output_arb_mcast,
     input logic arb_output_grant,
     // dequeue, one cycle after the grant
     output logic output_queue_deq_valid,
     output logic [QUEUE_INDEX_WIDTH-1:0] output_queue_deq_index,
     output logic [GROUP_INDEX_WIDTH-1:0] output_queue_deq_group,
+    input logic [PTR_WIDTH-1:0] group_output_deq_next,
+    // multicast cells taken and segment entries finished
+    output logic output_mc_cell,
+    output logic output_mc_pop,
+    output logic [CLASS_WIDTH-1:0] output_mc_class,
     // slice read data of this output's read lane
     input logic [BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0] lane_output_rdata,
     // output link
@@ -46,6 +56,23 @@ module ats_pe_buffer_output
   logic req_valid_q;
   logic [QUEUE_INDEX_WIDTH-1:0] req_index_q;
   logic [PTR_WIDTH-1:0] req_ptr_q;
+  logic [PE_COPIES_WIDTH-1:0] req_copies_q;
+  logic req_mcast_q;
+
+  // Multicast segment being sent: its next cell, the cells left after it
+  // and the copies it was enqueued with
+  logic cur_open_q;
+  logic [CLASS_WIDTH-1:0] cur_class_q;
+  logic [PTR_WIDTH-1:0] cur_ptr_q;
+  logic [SEG_LEN_WIDTH-1:0] cur_left_q;
+  logic [PE_COPIES_WIDTH-1:0] cur_copies_q;
+  // A pick needs the head cell and copies of an entry, a dequeue its length and copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  pe_mcast_entry_t pick_entry;
+  pe_mcast_entry_t deq_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic deq_mcast;
+  logic [SEG_LEN_WIDTH-1:0] deq_left;
 
   // Dequeue stage
   logic deq_valid_q;
@@ -94,17 +121,76 @@ module ats_pe_buffer_output
   assign output_arb_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
   assign output_arb_row = req_ptr_q[ROW_WIDTH-1:0];
 
-  // Request
+  assign output_arb_copies = req_copies_q;
+  assign output_arb_mcast = req_mcast_q;
+
+  // Request; a multicast pick takes the open segment's next cell or the
+  // first cell of its class's head entry
+  assign pick_entry = queue_output_mc_head[sched_output_pick.traffic_class];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      req_index_q <= '0;
-      req_ptr_q   <= '0;
+      req_valid_q  <= 1'b0;
+      req_index_q  <= '0;
+      req_ptr_q    <= '0;
+      req_copies_q <= '0;
+      req_mcast_q  <= 1'b0;
     end else begin
       if (pick_take || arb_output_grant) req_valid_q <= pick_take;
       if (pick_take) begin
         req_index_q <= pick_index;
-        req_ptr_q   <= queue_output_head[pick_index];
+        req_mcast_q <= sched_output_pick.mcast;
+        if (!sched_output_pick.mcast) begin
+          req_ptr_q    <= queue_output_head[pick_index];
+          req_copies_q <= PE_COPIES_WIDTH'(1);
+        end else if (cur_open_q) begin
+          req_ptr_q    <= cur_ptr_q;
+          req_copies_q <= cur_copies_q;
+        end else begin
+          req_ptr_q    <= pick_entry.head[PTR_WIDTH-1:0];
+          req_copies_q <= pick_entry.copies;
+        end
+      end
+    end
+  end
+
+  // Segment cursor, moved by every multicast dequeue
+  assign deq_mcast = deq_valid_q && deq_index_q[QUEUE_INDEX_WIDTH-1];
+  assign deq_entry = queue_output_mc_head[deq_index_q[CLASS_WIDTH-1:0]];
+  assign deq_left  = cur_open_q ? cur_left_q - 1'b1 : deq_entry.cells - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_open_q   <= 1'b0;
+      cur_class_q  <= '0;
+      cur_ptr_q    <= '0;
+      cur_left_q   <= '0;
+      cur_copies_q <= '0;
+    end else begin
+      if (deq_mcast) begin
+        cur_open_q <= (deq_left != '0);
+        cur_ptr_q  <= group_output_deq_next;
+        cur_left_q <= deq_left;
+        if (!cur_open_q) begin
+          cur_class_q  <= deq_index_q[CLASS_WIDTH-1:0];
+          cur_copies_q <= deq_entry.copies;
+        end
+      end
+    end
+  end
+
+  assign output_mc_cell  = deq_mcast;
+  assign output_mc_pop   = deq_mcast && (deq_left == '0);
+  assign output_mc_class = deq_index_q[CLASS_WIDTH-1:0];
+
+  // A pick closes its segment when it takes the segment's last cell
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (cur_open_q && int'(cur_class_q) == class_index) begin
+        output_sched_mc_seg_end[class_index] = (cur_left_q == SEG_LEN_WIDTH'(1));
+      end else begin
+        output_sched_mc_seg_end[class_index] =
+            (queue_output_mc_head[class_index].cells == SEG_LEN_WIDTH'(1));
       end
     end
   end

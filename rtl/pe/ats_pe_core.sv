@@ -27,7 +27,10 @@ module ats_pe_core
     output link_state_e       [NUM_LINKS-1:0] link_state,
     output link_events_t      [NUM_LINKS-1:0] link_events,
     output pe_input_events_t  [NUM_LINKS-1:0] input_events,
-    output pe_output_events_t [NUM_LINKS-1:0] output_events
+    output pe_output_events_t [NUM_LINKS-1:0] output_events,
+    output pe_link_stat_t     [NUM_LINKS-1:0] link_stat,
+    output pe_class_stat_t    [NUM_LINKS-1:0] class_stat,
+    output logic                              mcast_room_drop
 );
 
   logic core_rst_n;
@@ -53,6 +56,24 @@ module ats_pe_core
   logic [NUM_LINKS-1:0] cell_sent;
   logic [NUM_LINKS-1:0] cell_discarded;
   logic [NUM_LINKS-1:0] entry_drop;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over;
+  logic [NUM_LINKS-1:0] mcast_room;
+  logic lookup_valid;
+  logic [GROUP_WIDTH-1:0] lookup_group;
+  logic lookup_ready;
+  logic lookup_rsp_valid;
+  logic [MAX_FI-1:0] lookup_mask;
+  pe_route_t [MAX_FI-1:0] route_table;
+  logic [$clog2(PE_CELLS+1)-1:0] allow_freed;
+  logic [$clog2(PE_CELLS+1)-1:0] free_cells;
+  logic [NUM_LINKS-1:0] refused;
+  pe_cell_desc_t [NUM_LINKS-1:0] refused_desc;
+  logic [NUM_LINKS-1:0] input_room_drop;
+  logic [NUM_LINKS-1:0] mc_refused;
+  logic [CLASS_WIDTH-1:0] mc_refused_class;
+  logic [SEG_LEN_WIDTH-1:0] mc_refused_cells;
+  logic [(NUM_LINKS+7)/8-1:0] lane_full_drop;
+  pe_cell_desc_t [(NUM_LINKS+7)/8-1:0] lane_full_desc;
 
   ats_reset_sync u_reset_sync (
       .clk        (clk),
@@ -75,68 +96,125 @@ module ats_pe_core
   assign init_done = table_init_done;
 
   ats_pe_ingress #(
-      .NUM_LINKS(NUM_LINKS)
+      .NUM_LINKS(NUM_LINKS),
+      .PE_CELLS (PE_CELLS)
   ) u_ingress (
-      .clk                       (clk),
-      .rst_n                     (core_rst_n),
-      .frame                     (frame),
-      .cfg                       (cfg),
-      .init_done                 (table_init_done),
-      .pe_pcs_tx                 (pe_pcs_tx),
-      .pcs_pe_rx                 (pcs_pe_rx),
-      .pcs_pe_lock               (pcs_pe_lock),
-      .table_req_valid           (table_req_valid),
-      .table_req                 (table_req),
-      .table_wdata_hi            (table_wdata_hi),
-      .table_req_ready           (table_req_ready),
-      .table_rsp_valid           (table_rsp_valid),
-      .table_rsp                 (table_rsp),
-      .table_rdata_hi            (table_rdata_hi),
-      .table_init_done           (table_init_done),
-      .ingress_buffer_start_valid(start_valid),
-      .ingress_buffer_start      (start),
-      .ingress_buffer_beat       (beat),
-      .ingress_buffer_good       (good),
-      .buffer_ingress_full_drop  (full_drop),
-      .buffer_link_beat_valid    (out_beat_valid),
-      .buffer_link_beat          (out_beat),
-      .link_buffer_cell_ready    (cell_ready),
-      .link_buffer_up            (up),
-      .link_sched_paused         (paused),
-      .link_state                (link_state),
-      .link_events               (link_events),
-      .input_events              (input_events),
-      .output_entry_drop         (entry_drop)
+      .clk                          (clk),
+      .rst_n                        (core_rst_n),
+      .frame                        (frame),
+      .cfg                          (cfg),
+      .init_done                    (table_init_done),
+      .pe_pcs_tx                    (pe_pcs_tx),
+      .pcs_pe_rx                    (pcs_pe_rx),
+      .pcs_pe_lock                  (pcs_pe_lock),
+      .table_req_valid              (table_req_valid),
+      .table_req                    (table_req),
+      .table_wdata_hi               (table_wdata_hi),
+      .table_req_ready              (table_req_ready),
+      .table_rsp_valid              (table_rsp_valid),
+      .table_rsp                    (table_rsp),
+      .table_rdata_hi               (table_rdata_hi),
+      .table_init_done              (table_init_done),
+      .ingress_buffer_start_valid   (start_valid),
+      .ingress_buffer_start         (start),
+      .ingress_buffer_beat          (beat),
+      .ingress_buffer_good          (good),
+      .buffer_ingress_full_drop     (full_drop),
+      .buffer_ingress_uc_over       (uc_over),
+      .buffer_ingress_mcast_room    (mcast_room),
+      .buffer_table_lookup_valid    (lookup_valid),
+      .buffer_table_lookup_group    (lookup_group),
+      .table_buffer_lookup_ready    (lookup_ready),
+      .table_buffer_lookup_rsp_valid(lookup_rsp_valid),
+      .table_buffer_lookup_mask     (lookup_mask),
+      .route_buffer_table           (route_table),
+      .buffer_allow_freed           (allow_freed),
+      .buffer_allow_free_cells      (free_cells),
+      .buffer_link_beat_valid       (out_beat_valid),
+      .buffer_link_beat             (out_beat),
+      .link_buffer_cell_ready       (cell_ready),
+      .link_buffer_up               (up),
+      .link_sched_paused            (paused),
+      .link_state                   (link_state),
+      .link_events                  (link_events),
+      .input_events                 (input_events),
+      .output_entry_drop            (entry_drop),
+      .input_refused                (refused),
+      .input_refused_desc           (refused_desc),
+      .link_stat                    (link_stat),
+      .input_mcast_room_drop        (input_room_drop)
   );
 
   ats_pe_buffer #(
       .NUM_LINKS(NUM_LINKS),
       .PE_CELLS (PE_CELLS)
   ) u_buffer (
-      .clk                       (clk),
-      .rst_n                     (core_rst_n),
-      .frame                     (frame),
-      .ingress_buffer_start_valid(start_valid),
-      .ingress_buffer_start      (start),
-      .ingress_buffer_beat       (beat),
-      .ingress_buffer_good       (good),
-      .buffer_ingress_full_drop  (full_drop),
-      .buffer_sched_uc_ready     (uc_ready),
-      .buffer_sched_mc_ready     (mc_ready),
-      .sched_buffer_pick_valid   (pick_valid),
-      .sched_buffer_pick         (pick),
-      .buffer_sched_pick_ready   (pick_ready),
-      .link_buffer_up            (up),
-      .link_buffer_cell_ready    (cell_ready),
-      .buffer_link_beat_valid    (out_beat_valid),
-      .buffer_link_beat          (out_beat),
-      .buffer_cell_sent          (cell_sent),
-      .buffer_cell_discarded     (cell_discarded)
+      .clk                          (clk),
+      .rst_n                        (core_rst_n),
+      .frame                        (frame),
+      .ingress_buffer_start_valid   (start_valid),
+      .ingress_buffer_start         (start),
+      .ingress_buffer_beat          (beat),
+      .ingress_buffer_good          (good),
+      .buffer_ingress_full_drop     (full_drop),
+      .cfg_alpha_shift              (cfg.alpha_shift),
+      .buffer_ingress_uc_over       (uc_over),
+      .buffer_ingress_mcast_room    (mcast_room),
+      .buffer_table_lookup_valid    (lookup_valid),
+      .buffer_table_lookup_group    (lookup_group),
+      .table_buffer_lookup_ready    (lookup_ready),
+      .table_buffer_lookup_rsp_valid(lookup_rsp_valid),
+      .table_buffer_lookup_mask     (lookup_mask),
+      .route_buffer_table           (route_table),
+      .buffer_allow_freed           (allow_freed),
+      .buffer_allow_free_cells      (free_cells),
+      .buffer_refused_valid         (mc_refused),
+      .buffer_refused_class         (mc_refused_class),
+      .buffer_refused_cells         (mc_refused_cells),
+      .buffer_full_drop_valid       (lane_full_drop),
+      .buffer_full_drop_desc        (lane_full_desc),
+      .buffer_sched_uc_ready        (uc_ready),
+      .buffer_sched_mc_ready        (mc_ready),
+      .buffer_sched_mc_seg_end      (mc_seg_end),
+      .sched_buffer_pick_valid      (pick_valid),
+      .sched_buffer_pick            (pick),
+      .buffer_sched_pick_ready      (pick_ready),
+      .link_buffer_up               (up),
+      .link_buffer_cell_ready       (cell_ready),
+      .buffer_link_beat_valid       (out_beat_valid),
+      .buffer_link_beat             (out_beat),
+      .buffer_cell_sent             (cell_sent),
+      .buffer_cell_discarded        (cell_discarded)
   );
 
-  // Multicast cells are not written yet, so the multicast queues stay empty
-  // and every multicast cell would close its own segment
-  assign mc_seg_end = '1;
+  ats_pe_class_stat #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_class_stat (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .input_stat_refused       (refused),
+      .input_stat_refused_desc  (refused_desc),
+      .buffer_stat_full_drop    (lane_full_drop),
+      .buffer_stat_full_desc    (lane_full_desc),
+      .buffer_stat_refused      (mc_refused),
+      .buffer_stat_refused_class(mc_refused_class),
+      .buffer_stat_refused_cells(mc_refused_cells),
+      .class_stat               (class_stat)
+  );
+
+  // A multicast segment or cell dropped for lack of room is an error
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      mcast_room_drop <= 1'b0;
+    end else begin
+      logic drop;
+      drop = (input_room_drop != '0);
+      for (int lane = 0; lane < (NUM_LINKS + 7) / 8; lane++) begin
+        drop = drop || (lane_full_drop[lane] && lane_full_desc[lane].mcast);
+      end
+      mcast_room_drop <= drop;
+    end
+  end
 
   ats_pe_out_sched #(
       .NUM_LINKS(NUM_LINKS)

@@ -3,53 +3,77 @@
 module ats_pe_ingress
   import ats_pkg::*;
 #(
-    parameter int NUM_LINKS = 4
+    parameter int NUM_LINKS = 4,
+    parameter int PE_CELLS  = 256
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  frame_t                                            frame,
+    input logic clk,
+    input logic rst_n,
+    input frame_t frame,
     // Weights and buffer settings belong to other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pe_cfg_t                                           cfg,
+    input pe_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                              init_done,
+    input logic init_done,
     // plane links
-    output pcs_beat_t        [NUM_LINKS-1:0]                  pe_pcs_tx,
-    input  pcs_beat_t        [NUM_LINKS-1:0]                  pcs_pe_rx,
-    input  logic             [NUM_LINKS-1:0]                  pcs_pe_lock,
+    output pcs_beat_t [NUM_LINKS-1:0] pe_pcs_tx,
+    input pcs_beat_t [NUM_LINKS-1:0] pcs_pe_rx,
+    input logic [NUM_LINKS-1:0] pcs_pe_lock,
     // route table access
-    input  logic                                              table_req_valid,
-    input  table_req_t                                        table_req,
-    input  logic             [             31:0]              table_wdata_hi,
-    output logic                                              table_req_ready,
-    output logic                                              table_rsp_valid,
-    output table_rsp_t                                        table_rsp,
-    output logic             [             31:0]              table_rdata_hi,
-    output logic                                              table_init_done,
+    input logic table_req_valid,
+    input table_req_t table_req,
+    input logic [31:0] table_wdata_hi,
+    output logic table_req_ready,
+    output logic table_rsp_valid,
+    output table_rsp_t table_rsp,
+    output logic [31:0] table_rdata_hi,
+    output logic table_init_done,
     // cell writes into the shared buffer
-    output logic             [NUM_LINKS-1:0]                  ingress_buffer_start_valid,
-    output pe_cell_desc_t    [NUM_LINKS-1:0]                  ingress_buffer_start,
-    output logic             [NUM_LINKS-1:0][ BEAT_WIDTH-1:0] ingress_buffer_beat,
-    output logic             [NUM_LINKS-1:0]                  ingress_buffer_good,
-    input  logic             [NUM_LINKS-1:0]                  buffer_ingress_full_drop,
+    output logic [NUM_LINKS-1:0] ingress_buffer_start_valid,
+    output pe_cell_desc_t [NUM_LINKS-1:0] ingress_buffer_start,
+    output logic [NUM_LINKS-1:0][BEAT_WIDTH-1:0] ingress_buffer_beat,
+    output logic [NUM_LINKS-1:0] ingress_buffer_good,
+    input logic [NUM_LINKS-1:0] buffer_ingress_full_drop,
+    input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_ingress_uc_over,
+    input logic [NUM_LINKS-1:0] buffer_ingress_mcast_room,
+    // group lookups from replication, and the routes it maps members by
+    input logic buffer_table_lookup_valid,
+    input logic [GROUP_WIDTH-1:0] buffer_table_lookup_group,
+    output logic table_buffer_lookup_ready,
+    output logic table_buffer_lookup_rsp_valid,
+    output logic [MAX_FI-1:0] table_buffer_lookup_mask,
+    output pe_route_t [MAX_FI-1:0] route_buffer_table,
+    // multicast allowance pool
+    input logic [$clog2(PE_CELLS+1)-1:0] buffer_allow_freed,
+    input logic [$clog2(PE_CELLS+1)-1:0] buffer_allow_free_cells,
     // cells from the shared buffer to each output link
-    input  logic             [NUM_LINKS-1:0]                  buffer_link_beat_valid,
-    input  cell_beat_t       [NUM_LINKS-1:0]                  buffer_link_beat,
-    output logic             [NUM_LINKS-1:0]                  link_buffer_cell_ready,
-    output logic             [NUM_LINKS-1:0]                  link_buffer_up,
-    output logic             [NUM_LINKS-1:0][NUM_CLASSES-1:0] link_sched_paused,
+    input logic [NUM_LINKS-1:0] buffer_link_beat_valid,
+    input cell_beat_t [NUM_LINKS-1:0] buffer_link_beat,
+    output logic [NUM_LINKS-1:0] link_buffer_cell_ready,
+    output logic [NUM_LINKS-1:0] link_buffer_up,
+    output logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] link_sched_paused,
     // state and events
-    output link_state_e      [NUM_LINKS-1:0]                  link_state,
-    output link_events_t     [NUM_LINKS-1:0]                  link_events,
-    output pe_input_events_t [NUM_LINKS-1:0]                  input_events,
-    output logic             [NUM_LINKS-1:0]                  output_entry_drop
+    output link_state_e [NUM_LINKS-1:0] link_state,
+    output link_events_t [NUM_LINKS-1:0] link_events,
+    output pe_input_events_t [NUM_LINKS-1:0] input_events,
+    output logic [NUM_LINKS-1:0] output_entry_drop,
+    output logic [NUM_LINKS-1:0] input_refused,
+    output pe_cell_desc_t [NUM_LINKS-1:0] input_refused_desc,
+    output pe_link_stat_t [NUM_LINKS-1:0] link_stat,
+    output logic [NUM_LINKS-1:0] input_mcast_room_drop
 );
 
   pe_route_t [MAX_FI-1:0] route_table;
   logic [NUM_LINKS-1:0] up;
   logic [MAX_LINKS-1:0] up_all;
   logic [MAX_FI-1:0] reachable_q;
-  link_local_t tx_local;
+  logic [NUM_LINKS-1:0] mcast_arrival;
+  logic [NUM_LINKS-1:0] mcast_kept;
+  logic [NUM_LINKS-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total;
+  logic [NUM_LINKS-1:0][PE_MCAST_WINDOW_WIDTH-1:0] allow_outstanding;
+  // The pool total is only watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_COUNT_WIDTH-1:0] allow_committed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_LINKS-1:0] rx_beat_valid;
   cell_beat_t [NUM_LINKS-1:0] rx_beat;
@@ -71,9 +95,6 @@ module ats_pe_ingress
   logic group_rsp_valid;
   table_rsp_t group_rsp;
   logic [31:0] group_rdata_hi;
-  logic group_lookup_ready;
-  logic group_lookup_rsp_valid;
-  logic [MAX_FI-1:0] group_lookup_mask;
 
   // Steer table requests; every other table id goes to the route table, which reads it as zero
   assign group_req_valid = table_req_valid && (table_req.table_id == TABLE_GROUP);
@@ -97,8 +118,8 @@ module ats_pe_ingress
       .route_table    (route_table)
   );
 
-  // Multicast cells are still dropped by the header check, so nothing looks
-  // up the group table yet
+  assign route_buffer_table = route_table;
+
   ats_pe_group_table u_group_table (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -109,16 +130,13 @@ module ats_pe_ingress
       .table_rsp_valid (group_rsp_valid),
       .table_rsp       (group_rsp),
       .table_rdata_hi  (group_rdata_hi),
-      .lookup_valid    (1'b0),
-      .lookup_group    ('0),
-      .lookup_ready    (group_lookup_ready),
-      .lookup_rsp_valid(group_lookup_rsp_valid),
-      .lookup_mask     (group_lookup_mask),
+      .lookup_valid    (buffer_table_lookup_valid),
+      .lookup_group    (buffer_table_lookup_group),
+      .lookup_ready    (table_buffer_lookup_ready),
+      .lookup_rsp_valid(table_buffer_lookup_rsp_valid),
+      .lookup_mask     (table_buffer_lookup_mask),
       .init_done       (table_init_done)
   );
-
-  logic unused_lookup;
-  assign unused_lookup = ^{group_lookup_ready, group_lookup_rsp_valid, group_lookup_mask};
 
   // Reachability: a destination is reached while its routed output is up
   assign up_all = MAX_LINKS'(up);
@@ -136,8 +154,22 @@ module ats_pe_ingress
     end
   end
 
-  // Multicast allowance stays zero until the PE takes multicast
-  assign tx_local = '{paused: '0, reachable: reachable_q, allow_total: '0};
+  ats_pe_mcast_allow #(
+      .NUM_LINKS(NUM_LINKS),
+      .PE_CELLS (PE_CELLS)
+  ) u_mcast_allow (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_mcast_cap          (cfg.mcast_cap),
+      .link_allow_up          (up),
+      .input_allow_arrival    (mcast_arrival),
+      .input_allow_kept       (mcast_kept),
+      .buffer_allow_freed     (buffer_allow_freed),
+      .buffer_allow_free_cells(buffer_allow_free_cells),
+      .allow_total            (allow_total),
+      .allow_outstanding      (allow_outstanding),
+      .allow_committed        (allow_committed)
+  );
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : gen_link
     link_cfg_t link_cfg;
@@ -146,6 +178,11 @@ module ats_pe_ingress
     peer_identity_t peer;
     link_local_t rx_local;
     /* verilator lint_on UNUSEDSIGNAL */
+    link_local_t tx_local;
+    logic [NUM_CLASSES-1:0] paused_q;
+
+    // Every link advertises the reachability and its own allowance
+    assign tx_local = '{paused: '0, reachable: reachable_q, allow_total: allow_total[link]};
 
     // A PE link checks that its peer is FI number link on this plane
     assign link_cfg = '{
@@ -191,6 +228,17 @@ module ats_pe_ingress
     assign up[link] = (link_state[link] == LINK_UP);
     assign link_sched_paused[link] = rx_local.paused;
 
+    // Count every change of the pause received
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        paused_q <= '0;
+      end else begin
+        paused_q <= rx_local.paused;
+      end
+    end
+
+    assign link_stat[link].pause_received = (paused_q != rx_local.paused);
+
     ats_pe_input #(
         .NUM_LINKS (NUM_LINKS),
         .LINK_INDEX(link)
@@ -203,6 +251,9 @@ module ats_pe_ingress
         .link_input_cell_good    (link_rx_cell_good[link]),
         .route_input_table       (route_table),
         .link_input_up           (up),
+        .buffer_input_uc_over    (buffer_ingress_uc_over),
+        .allow_input_outstanding (allow_outstanding[link]),
+        .buffer_input_mcast_room (buffer_ingress_mcast_room[link]),
         .input_buffer_start_valid(ingress_buffer_start_valid[link]),
         .input_buffer_start      (ingress_buffer_start[link]),
         .input_buffer_beat       (ingress_buffer_beat[link]),
@@ -210,10 +261,17 @@ module ats_pe_ingress
         .input_cell_accepted     (input_events[link].cell_accepted),
         .input_header_drop       (input_events[link].header_drop),
         .input_down_drop         (input_events[link].down_drop),
-        .input_elastic_drop      (input_events[link].elastic_drop)
+        .input_elastic_drop      (input_events[link].elastic_drop),
+        .input_uc_refused        (input_refused[link]),
+        .input_refused_desc      (input_refused_desc[link]),
+        .input_mcast_arrival     (mcast_arrival[link]),
+        .input_mcast_kept        (mcast_kept[link]),
+        .input_mcast_no_allowance(link_stat[link].mcast_no_allowance_drop),
+        .input_mcast_room_drop   (input_mcast_room_drop[link])
     );
 
-    assign input_events[link].full_drop = buffer_ingress_full_drop[link];
+    assign input_events[link].full_drop = buffer_ingress_full_drop[link] &&
+        !ingress_buffer_start[link].mcast;
     assign input_events[link].entry_route_drop = entry_route_drop[link];
     assign input_events[link].entry_overflow_drop = entry_overflow_drop[link];
   end

@@ -6,31 +6,41 @@ module ats_pe_input
     parameter int NUM_LINKS  = 4,
     parameter int LINK_INDEX = 0
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
     // Only the slot flags and phase are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                         frame,
+    input  frame_t                                                     frame,
     /* verilator lint_on UNUSEDSIGNAL */
     // cell beats from the link receiver, with the CRC verdict on the last one
-    input  logic                           link_input_beat_valid,
+    input  logic                                                       link_input_beat_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cell_beat_t                     link_input_beat,
+    input  cell_beat_t                                                 link_input_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           link_input_cell_good,
+    input  logic                                                       link_input_cell_good,
     // route table and output link state
-    input  pe_route_t     [    MAX_FI-1:0] route_input_table,
-    input  logic          [ NUM_LINKS-1:0] link_input_up,
+    input  pe_route_t     [               MAX_FI-1:0]                  route_input_table,
+    input  logic          [            NUM_LINKS-1:0]                  link_input_up,
+    // unicast queues at their dynamic threshold, and this link's multicast allowance
+    input  logic          [            NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_input_uc_over,
+    input  logic          [PE_MCAST_WINDOW_WIDTH-1:0]                  allow_input_outstanding,
+    input  logic                                                       buffer_input_mcast_room,
     // cell writes into the shared buffer
-    output logic                           input_buffer_start_valid,
-    output pe_cell_desc_t                  input_buffer_start,
-    output logic          [BEAT_WIDTH-1:0] input_buffer_beat,
-    output logic                           input_buffer_good,
+    output logic                                                       input_buffer_start_valid,
+    output pe_cell_desc_t                                              input_buffer_start,
+    output logic          [           BEAT_WIDTH-1:0]                  input_buffer_beat,
+    output logic                                                       input_buffer_good,
     // events
-    output logic                           input_cell_accepted,
-    output logic                           input_header_drop,
-    output logic                           input_down_drop,
-    output logic                           input_elastic_drop
+    output logic                                                       input_cell_accepted,
+    output logic                                                       input_header_drop,
+    output logic                                                       input_down_drop,
+    output logic                                                       input_elastic_drop,
+    output logic                                                       input_uc_refused,
+    output pe_cell_desc_t                                              input_refused_desc,
+    output logic                                                       input_mcast_arrival,
+    output logic                                                       input_mcast_kept,
+    output logic                                                       input_mcast_no_allowance,
+    output logic                                                       input_mcast_room_drop
 );
 
   localparam int SLOTS = 2;
@@ -41,18 +51,43 @@ module ats_pe_input
   localparam logic [4:0] LAST_DATA_SLOT = 5'(DATA_SLOTS_PER_FRAME - 1);
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
   localparam int ADDR_WIDTH = SLOT_WIDTH + BEAT_INDEX_WIDTH;
+  localparam int OUTPUT_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
 
-  // The check reads the type, class and destination only
+  // The check reads the type, class, destination and segment fields only
   /* verilator lint_off UNUSEDSIGNAL */
   cell_header_t header;
   /* verilator lint_on UNUSEDSIGNAL */
   pe_route_t route;
   logic [MAX_LINKS-1:0] up_all;
+  logic own_up;
+  logic sop;
   logic dest_in_range;
   logic link_in_range;
-  logic header_good;
+  logic uc_good;
   logic out_up;
   logic slot_free;
+
+  // Multicast segment state
+  logic mc_cell;
+  logic mc_open_q;
+  logic mc_drop_q;
+  logic [SEG_LEN_WIDTH-1:0] mc_count_q;
+  logic [SEG_LEN_WIDTH-1:0] mc_len_q;
+  logic [GROUP_WIDTH-1:0] mc_group_q;
+  logic [CLASS_WIDTH-1:0] mc_class_q;
+  logic close_pending_q;
+  logic mc_start;
+  logic mc_cut;
+  logic mc_covered;
+  logic mc_allowed;
+  logic mc_admit;
+  logic mc_continue;
+  logic mc_stray;
+  logic mc_seg_last;
+  logic mc_keep;
+  logic [SEG_LEN_WIDTH-1:0] mc_count_next;
+  logic close_fill;
+  pe_cell_desc_t cell_desc;
 
   // Arrival side
   logic arrive_keep_q;
@@ -72,31 +107,115 @@ module ats_pe_input
   logic [BEAT_INDEX_WIDTH-1:0] read_beat_q;
   logic phase_next;
   logic start_now;
+  logic refuse_now;
+  logic take_q;
   logic start_valid_q;
+  logic refused_q;
   pe_cell_desc_t start_desc_q;
   logic read_beat;
   logic [BEAT_INDEX_WIDTH-1:0] read_index;
 
   // Header check on beat 0
   assign header = cell_header_t'(link_input_beat.data[CHUNK_WIDTH-1:0]);
+  assign sop = link_input_beat_valid && link_input_beat.sop;
   assign route = route_input_table[header.dest[FI_ID_WIDTH-1:0]];
   assign dest_in_range = (header.dest[DEST_WIDTH-1:FI_ID_WIDTH] == '0);
   assign link_in_range = (int'(route.out_link) < NUM_LINKS);
-  assign header_good = (header.cell_type == CELL_UNICAST) && dest_in_range && route.valid &&
+  assign uc_good = (header.cell_type == CELL_UNICAST) && dest_in_range && route.valid &&
       link_in_range;
   assign up_all = MAX_LINKS'(link_input_up);
+  assign own_up = up_all[LINK_INDEX];
   assign out_up = link_in_range && up_all[route.out_link];
-  assign slot_free = !slot_used_q[wr_slot_q];
+  assign slot_free = !slot_used_q[wr_slot_q] && !close_fill;
 
-  assign keep_sop = link_input_beat_valid && link_input_beat.sop && header_good && out_up &&
-      slot_free;
+  // Multicast: a segment opens at its first cell only when the allowance
+  // covers it whole, and every later cell follows the open segment. A first
+  // cell that meets an open segment closes that one and is dropped with its
+  // own segment, because cells in between were lost.
+  assign mc_cell = sop && (header.cell_type == CELL_MCAST);
+  assign mc_start = mc_cell && header.seg_start;
+  assign mc_cut = mc_start && (mc_open_q || close_pending_q);
+  assign mc_covered = mc_start && !mc_cut && own_up && (header.seg_len != '0) &&
+      (header.seg_len <= SEG_LEN_WIDTH'(PE_MCAST_WINDOW)) &&
+      (PE_MCAST_WINDOW_WIDTH'(header.seg_len) <= allow_input_outstanding);
+  assign mc_allowed = mc_covered && buffer_input_mcast_room;
+  assign mc_admit = mc_allowed && slot_free;
+  assign mc_continue = mc_cell && !header.seg_start && mc_open_q;
+  assign mc_stray = mc_cell && !header.seg_start && !mc_open_q && !mc_drop_q;
+  assign mc_keep = (mc_admit || mc_continue) && slot_free;
+  assign mc_count_next = mc_start ? SEG_LEN_WIDTH'(1) : mc_count_q + 1'b1;
+  assign mc_seg_last = header.seg_end || (mc_count_next == (mc_start ? header.seg_len : mc_len_q));
+
+  assign keep_sop = (sop && uc_good && out_up && slot_free) || mc_keep;
   assign write_beat = keep_sop || (link_input_beat_valid && !link_input_beat.sop && arrive_keep_q);
 
+  // Close an open segment when its link leaves UP, or when a new segment cuts it
+  assign close_fill = close_pending_q && !slot_used_q[wr_slot_q];
+
+  always_comb begin
+    cell_desc = '0;
+    if (header.cell_type == CELL_MCAST) begin
+      cell_desc.mcast = 1'b1;
+      cell_desc.traffic_class = mc_start ? header.traffic_class : mc_class_q;
+      cell_desc.out_link = LINK_ID_WIDTH'(LINK_INDEX);
+      cell_desc.seg_first = mc_start;
+      cell_desc.seg_last = mc_seg_last;
+      cell_desc.group = mc_start ? header.dest[GROUP_WIDTH-1:0] : mc_group_q;
+    end else begin
+      cell_desc.traffic_class = header.traffic_class;
+      cell_desc.out_link = route.out_link;
+    end
+  end
+
   assign input_cell_accepted = keep_sop;
-  assign input_header_drop = link_input_beat_valid && link_input_beat.sop && !header_good;
-  assign input_down_drop = link_input_beat_valid && link_input_beat.sop && header_good && !out_up;
-  assign input_elastic_drop = link_input_beat_valid && link_input_beat.sop && header_good &&
-      out_up && !slot_free;
+  assign input_header_drop = (sop && header.cell_type != CELL_MCAST && !uc_good) || mc_stray ||
+      mc_cut;
+  assign input_down_drop = sop && uc_good && !out_up;
+  assign input_elastic_drop = (sop && uc_good && out_up && !slot_free) ||
+      ((mc_allowed || mc_continue) && !slot_free);
+  assign input_mcast_arrival = mc_cell;
+  assign input_mcast_kept = mc_keep;
+  assign input_mcast_no_allowance = mc_start && !mc_cut && !mc_covered;
+  assign input_mcast_room_drop = mc_covered && !buffer_input_mcast_room;
+
+  // Segment state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_open_q <= 1'b0;
+      mc_drop_q <= 1'b0;
+      mc_count_q <= '0;
+      mc_len_q <= '0;
+      mc_group_q <= '0;
+      mc_class_q <= '0;
+      close_pending_q <= 1'b0;
+    end else begin
+      if (mc_cell) begin
+        mc_count_q <= mc_count_next;
+        if (mc_start) begin
+          mc_len_q   <= header.seg_len;
+          mc_group_q <= header.dest[GROUP_WIDTH-1:0];
+          mc_class_q <= header.traffic_class;
+        end
+        if (mc_admit) begin
+          mc_open_q <= !mc_seg_last;
+          mc_drop_q <= 1'b0;
+        end else if (mc_start) begin
+          mc_open_q <= 1'b0;
+          mc_drop_q <= !mc_seg_last;
+        end else if (mc_seg_last) begin
+          mc_open_q <= 1'b0;
+          mc_drop_q <= 1'b0;
+        end
+      end else if (!own_up && (mc_open_q || mc_drop_q)) begin
+        mc_open_q <= 1'b0;
+        mc_drop_q <= 1'b0;
+      end
+      if ((mc_open_q && ((!mc_cell && !own_up) || mc_cut ||
+                         (mc_continue && !slot_free && mc_seg_last))) || close_fill) begin
+        close_pending_q <= !close_fill;
+      end
+    end
+  end
 
   // Arrival: the eight beats of a cell, with at most a one-cycle gap at the control slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,7 +228,7 @@ module ats_pe_input
         arrive_keep_q <= link_input_beat.sop ? keep_sop : arrive_keep_q;
         arrive_beat_q <= link_input_beat.sop ? BEAT_INDEX_WIDTH'(1) : arrive_beat_q + 1'b1;
       end
-      if (write_beat && (keep_sop ? '0 : arrive_beat_q) == LAST_BEAT) begin
+      if ((write_beat && (keep_sop ? '0 : arrive_beat_q) == LAST_BEAT) || close_fill) begin
         wr_slot_q <= wr_slot_q + 1'b1;
       end
     end
@@ -122,6 +241,11 @@ module ats_pe_input
       (frame.data_slot_index != LAST_DATA_SLOT &&
        (frame.data_slot_index[PHASE_WIDTH-1:0] + 1'b1) == PHASE);
   assign start_now = phase_next && slot_used_q[rd_slot_q];
+
+  // A unicast cell whose queue is at its dynamic threshold is refused at its start
+  assign refuse_now = !slot_desc_q[rd_slot_q].mcast &&
+      buffer_input_uc_over[slot_desc_q[rd_slot_q].out_link[OUTPUT_INDEX_WIDTH-1:0]]
+          [slot_desc_q[rd_slot_q].traffic_class];
 
   // Slot state: used from its sop until its read starts. The verdict
   // lands with the last beat, at least one cycle before the read of that
@@ -136,16 +260,23 @@ module ats_pe_input
         logic fill;
         logic drain;
         logic verdict;
+        logic marker;
         fill = keep_sop && (int'(wr_slot_q) == slot);
-        drain = start_valid_q && (int'(read_slot_q) == slot);
+        marker = close_fill && (int'(wr_slot_q) == slot);
+        drain = take_q && (int'(read_slot_q) == slot);
         verdict = write_beat && link_input_beat.eop && (int'(wr_slot_q) == slot);
-        if (fill || drain) slot_used_q[slot] <= fill;
+        if (fill || marker || drain) slot_used_q[slot] <= fill || marker;
         if (verdict) slot_good_q[slot] <= link_input_cell_good;
-        if (fill) begin
+        if (fill) slot_desc_q[slot] <= cell_desc;
+        if (marker) begin
           slot_desc_q[slot] <= '{
-              mcast: 1'b0,
-              traffic_class: header.traffic_class,
-              out_link: route.out_link
+              mcast: 1'b1,
+              traffic_class: mc_class_q,
+              out_link: LINK_ID_WIDTH'(LINK_INDEX),
+              seg_first: 1'b0,
+              seg_last: 1'b1,
+              close_only: 1'b1,
+              group: mc_group_q
           };
         end
       end
@@ -153,19 +284,25 @@ module ats_pe_input
   end
 
   // Read sequence; beat b of a start in cycle t leaves in cycle t + 1 + b
-  assign read_beat  = start_valid_q || read_active_q;
-  assign read_index = start_valid_q ? '0 : read_beat_q;
+  assign read_beat  = take_q || read_active_q;
+  assign read_index = take_q ? '0 : read_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_q <= 1'b0;
       start_valid_q <= 1'b0;
+      refused_q <= 1'b0;
       start_desc_q <= '0;
       rd_slot_q <= '0;
       read_slot_q <= '0;
       read_active_q <= 1'b0;
       read_beat_q <= '0;
     end else begin
-      if (start_now || start_valid_q) start_valid_q <= start_now;
+      if (start_now || take_q) begin
+        take_q <= start_now;
+        start_valid_q <= start_now && !refuse_now;
+        refused_q <= start_now && refuse_now;
+      end
       if (start_now) begin
         start_desc_q <= slot_desc_q[rd_slot_q];
         read_slot_q  <= rd_slot_q;
@@ -205,5 +342,7 @@ module ats_pe_input
 
   assign input_buffer_start_valid = start_valid_q;
   assign input_buffer_start = start_desc_q;
+  assign input_uc_refused = refused_q;
+  assign input_refused_desc = start_desc_q;
 
 endmodule

@@ -40,6 +40,9 @@ module ats_pe_top
   link_events_t [NUM_LINKS-1:0] link_events;
   pe_input_events_t [NUM_LINKS-1:0] input_events;
   pe_output_events_t [NUM_LINKS-1:0] output_events;
+  pe_link_stat_t [NUM_LINKS-1:0] link_stat;
+  pe_class_stat_t [NUM_LINKS-1:0] class_stat;
+  logic mcast_room_drop;
 
   // The core holds the reset synchronizer, and the CSR block uses its output
   ats_pe_core #(
@@ -64,7 +67,10 @@ module ats_pe_top
       .link_state     (link_state),
       .link_events    (link_events),
       .input_events   (input_events),
-      .output_events  (output_events)
+      .output_events  (output_events),
+      .link_stat      (link_stat),
+      .class_stat     (class_stat),
+      .mcast_room_drop(mcast_room_drop)
   );
 
   // Links train only once the chip is initialized and enabled
@@ -120,11 +126,9 @@ module ats_pe_top
       .fi_errors          ('0),
       .pe_input_events    (input_events),
       .pe_output_events   (output_events),
-      // Not connected yet: the PE units have no multicast allowance drop,
-      // pause, per-class output or CRC limit outputs
-      .pe_link_stat       ('0),
-      .pe_class_stat      ('0),
-      .pe_errors          ('0)
+      .pe_link_stat       (link_stat),
+      .pe_class_stat      (class_stat),
+      .pe_errors          ('{crc_limit: 1'b0, mcast_room_drop: mcast_room_drop})
   );
 
   // Outputs the CSR block drives for the other variant

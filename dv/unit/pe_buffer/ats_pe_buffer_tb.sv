@@ -45,6 +45,23 @@ module ats_pe_buffer_tb;
   cell_beat_t [NUM_LINKS-1:0] out_beat;
   logic [NUM_LINKS-1:0] cell_sent;
   logic [NUM_LINKS-1:0] cell_discarded;
+  logic [NUM_CLASSES-1:0][2:0] alpha_shift;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over;
+  logic [NUM_LINKS-1:0] mcast_room;
+  logic lookup_valid;
+  logic [GROUP_WIDTH-1:0] lookup_group;
+  logic lookup_ready;
+  logic lookup_rsp_valid;
+  logic [MAX_FI-1:0] lookup_mask;
+  pe_route_t [MAX_FI-1:0] route_table;
+  logic [$clog2(PE_CELLS+1)-1:0] allow_freed;
+  logic [$clog2(PE_CELLS+1)-1:0] free_cells;
+  logic [NUM_LINKS-1:0] refused_valid;
+  logic [CLASS_WIDTH-1:0] refused_class;
+  logic [SEG_LEN_WIDTH-1:0] refused_cells;
+  logic [(NUM_LINKS+7)/8-1:0] lane_full_drop;
+  pe_cell_desc_t [(NUM_LINKS+7)/8-1:0] lane_full_desc;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_seg_end;
 
   // Scenario knobs
   bit traffic_on;
@@ -79,6 +96,37 @@ module ats_pe_buffer_tb;
   int first_drop_accepted;
   int conflicts;
 
+  // Multicast model: the group table, segments by id, and the copy each
+  // output is sending
+  logic [MAX_FI-1:0] group_members[int];
+  int mc_groups[$];
+  int mc_percent;
+  int mc_max_len;
+  int abort_percent;
+  int lookup_ready_percent;
+  int out_ready_percent[NUM_LINKS];
+  int next_seg;
+  int seg_left[NUM_LINKS];
+  int seg_of_input[NUM_LINKS];
+  int seg_group[NUM_LINKS];
+  int seg_class[NUM_LINKS];
+  int seg_cells[int][$];
+  int seg_class_of[int];
+  int seg_group_of[int];
+  logic [NUM_LINKS-1:0] seg_outputs[int];
+  int seg_copies_left[int];
+  int seg_of_cell[int];
+  int copy_seg[NUM_LINKS];
+  int copy_index[NUM_LINKS];
+  bit sched_open[NUM_LINKS];
+  logic [2:0] sched_class[NUM_LINKS];
+  logic [NUM_LINKS-1:0] prefer_mc_q;
+  int mc_segments;
+  int mc_expected_cells;
+  int mc_delivered_cells;
+  int mc_refused_cells;
+  int mc_zero_copy;
+
   // Drivers and link models
   logic [CELL_BITS-1:0] drive_data[NUM_LINKS];
   int pending_id[NUM_LINKS];
@@ -108,39 +156,154 @@ module ats_pe_buffer_tb;
       .NUM_LINKS(NUM_LINKS),
       .PE_CELLS (PE_CELLS)
   ) dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .frame                     (frame),
-      .ingress_buffer_start_valid(start_valid),
-      .ingress_buffer_start      (start),
-      .ingress_buffer_beat       (beat),
-      .ingress_buffer_good       (good),
-      .buffer_ingress_full_drop  (full_drop),
-      .buffer_sched_uc_ready     (uc_ready),
-      .buffer_sched_mc_ready     (mc_ready),
-      .sched_buffer_pick_valid   (pick_valid),
-      .sched_buffer_pick         (pick),
-      .buffer_sched_pick_ready   (pick_ready),
-      .link_buffer_up            (link_up),
-      .link_buffer_cell_ready    (cell_ready),
-      .buffer_link_beat_valid    (out_valid),
-      .buffer_link_beat          (out_beat),
-      .buffer_cell_sent          (cell_sent),
-      .buffer_cell_discarded     (cell_discarded)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .frame                        (frame),
+      .ingress_buffer_start_valid   (start_valid),
+      .ingress_buffer_start         (start),
+      .ingress_buffer_beat          (beat),
+      .ingress_buffer_good          (good),
+      .buffer_ingress_full_drop     (full_drop),
+      .cfg_alpha_shift              (alpha_shift),
+      .buffer_ingress_uc_over       (uc_over),
+      .buffer_ingress_mcast_room    (mcast_room),
+      .buffer_table_lookup_valid    (lookup_valid),
+      .buffer_table_lookup_group    (lookup_group),
+      .table_buffer_lookup_ready    (lookup_ready),
+      .table_buffer_lookup_rsp_valid(lookup_rsp_valid),
+      .table_buffer_lookup_mask     (lookup_mask),
+      .route_buffer_table           (route_table),
+      .buffer_allow_freed           (allow_freed),
+      .buffer_allow_free_cells      (free_cells),
+      .buffer_refused_valid         (refused_valid),
+      .buffer_refused_class         (refused_class),
+      .buffer_refused_cells         (refused_cells),
+      .buffer_full_drop_valid       (lane_full_drop),
+      .buffer_full_drop_desc        (lane_full_desc),
+      .buffer_sched_uc_ready        (uc_ready),
+      .buffer_sched_mc_ready        (mc_ready),
+      .buffer_sched_mc_seg_end      (mc_seg_end),
+      .sched_buffer_pick_valid      (pick_valid),
+      .sched_buffer_pick            (pick),
+      .buffer_sched_pick_ready      (pick_ready),
+      .link_buffer_up               (link_up),
+      .link_buffer_cell_ready       (cell_ready),
+      .buffer_link_beat_valid       (out_valid),
+      .buffer_link_beat             (out_beat),
+      .buffer_cell_sent             (cell_sent),
+      .buffer_cell_discarded        (cell_discarded)
   );
 
-  // Scheduler model: any ready class, starting from a random one
+  // Scheduler model: any ready queue, starting from a random class. While
+  // a multicast segment is open only its class may pick multicast.
   always_comb begin
     for (int out = 0; out < NUM_LINKS; out++) begin
-      pick_valid[out] = picks_on && rst_n && (uc_ready[out] != '0);
+      pick_valid[out] = 1'b0;
       pick[out] = '{mcast: 1'b0, traffic_class: '0};
       for (int step = NUM_CLASSES - 1; step >= 0; step--) begin
         logic [2:0] class_index;
+        logic mc_ok;
         class_index = pick_rotate_q[out] + 3'(step);
-        if (uc_ready[out][class_index]) pick[out].traffic_class = class_index;
+        mc_ok = mc_ready[out][class_index] && (!sched_open[out] || sched_class[out] == class_index);
+        if (picks_on && rst_n && (uc_ready[out][class_index] || mc_ok)) begin
+          pick_valid[out] = 1'b1;
+          pick[out].traffic_class = class_index;
+          pick[out].mcast = mc_ok && (!uc_ready[out][class_index] || prefer_mc_q[out]);
+        end
       end
     end
   end
+
+  // Group table model: answers one cycle after it takes a lookup
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_ready <= 1'b0;
+      lookup_rsp_valid <= 1'b0;
+      lookup_mask <= '0;
+    end else begin
+      lookup_rsp_valid <= lookup_valid && lookup_ready;
+      if (lookup_valid && lookup_ready) begin
+        lookup_mask <= group_members.exists(int'(lookup_group)) ?
+            group_members[int'(lookup_group)] : '0;
+      end
+      lookup_ready <= rng.chance(lookup_ready_percent);
+    end
+  end
+
+  // A segment is closed with the good cells it has; its copies go to the
+  // member outputs that are up
+  function automatic void close_segment(int seg);
+    logic [NUM_LINKS-1:0] outputs;
+    logic [MAX_FI-1:0] members;
+    members = group_members.exists(seg_group_of[seg]) ? group_members[seg_group_of[seg]] : '0;
+    outputs = members[NUM_LINKS-1:0] & link_up;
+    if (seg_cells[seg].size() == 0) outputs = '0;
+    seg_outputs[seg] = outputs;
+    seg_copies_left[seg] = $countones(outputs);
+    mc_segments++;
+    mc_expected_cells += seg_cells[seg].size() * $countones(outputs);
+    if (outputs == '0) begin
+      mc_zero_copy++;
+      forget_segment(seg);
+    end
+  endfunction
+
+  function automatic void forget_segment(int seg);
+    foreach (seg_cells[seg][index]) begin
+      cell_data.delete(seg_cells[seg][index]);
+      cell_start.delete(seg_cells[seg][index]);
+      seg_of_cell.delete(seg_cells[seg][index]);
+    end
+    seg_cells.delete(seg);
+  endfunction
+
+  // Check a multicast cell against the copy its output is sending
+  function automatic void take_mc_cell(int out, int class_index, logic [CELL_BITS-1:0] data);
+    int id;
+    int seg;
+    id = int'(data[63:32]);
+    if (!seg_of_cell.exists(id)) begin
+      fail($sformatf("output %0d: multicast cell %0d of no open copy", out, id));
+      return;
+    end
+    seg = seg_of_cell[id];
+    if (copy_seg[out] < 0) begin
+      if (!seg_outputs[seg][out])
+        fail($sformatf("output %0d: copy of segment %0d, not a member", out, seg));
+      copy_seg[out]   = seg;
+      copy_index[out] = 0;
+    end else if (copy_seg[out] != seg) begin
+      fail($sformatf("output %0d: segment %0d inside segment %0d", out, seg, copy_seg[out]));
+      return;
+    end
+    if (seg_class_of[seg] != class_index)
+      fail($sformatf("output %0d: segment %0d on class %0d", out, seg, class_index));
+    if (seg_cells[seg][copy_index[out]] != id) begin
+      fail($sformatf(
+           "output %0d: segment %0d cell %0d is %0d, expected %0d",
+           out,
+           seg,
+           copy_index[out],
+           id,
+           seg_cells[seg][copy_index[out]]
+           ));
+    end else if (data !== cell_data[id]) begin
+      fail($sformatf("output %0d: multicast cell %0d data mismatch", out, id));
+    end
+    mc_delivered_cells++;
+    delivered_per_output[out]++;
+    copy_index[out]++;
+    if (copy_index[out] == seg_cells[seg].size()) begin
+      copy_seg[out] = -1;
+      seg_copies_left[seg]--;
+      if (seg_copies_left[seg] == 0) forget_segment(seg);
+    end
+  endfunction
+
+  // Cells of multicast copies still to leave; a refused copy counts its cells
+  function automatic int mc_outstanding();
+    return mc_expected_cells - mc_delivered_cells - mc_refused_cells;
+  endfunction
 
   function automatic bit phase_next(int link);
     if (frame.control_slot) return (link % PHASES) == 0;
@@ -160,10 +323,25 @@ module ats_pe_buffer_tb;
         unpicked[out][class_index] = 0;
       end
       picked_q[out].delete();
+      copy_seg[out] = -1;
+      sched_open[out] = 1'b0;
+      seg_left[out] = 0;
       drive_beat[out] = -1;
       collect_beat[out] = 0;
       link_beats[out] = 0;
     end
+  endfunction
+
+  function automatic void clear_mcast();
+    seg_cells.delete();
+    seg_outputs.delete();
+    seg_copies_left.delete();
+    seg_of_cell.delete();
+    mc_expected_cells = 0;
+    mc_delivered_cells = 0;
+    mc_refused_cells = 0;
+    mc_segments = 0;
+    mc_zero_copy = 0;
   endfunction
 
   function automatic int outstanding();
@@ -214,6 +392,11 @@ module ats_pe_buffer_tb;
       return;
     end
     class_index = picked_q[out].pop_front();
+    if (class_index >= NUM_CLASSES) begin
+      if (!sent) fail($sformatf("output %0d: multicast cell discarded", out));
+      else take_mc_cell(out, class_index - NUM_CLASSES, data);
+      return;
+    end
     if (expect_q[out][class_index].size() == 0) begin
       fail($sformatf("output %0d: cell of empty class %0d", out, class_index));
       return;
@@ -252,7 +435,28 @@ module ats_pe_buffer_tb;
       // Starts seen in this cycle, queued in ascending input order. A cell
       // whose CRC check fails is never queued.
       for (int in_link = 0; in_link < NUM_LINKS; in_link++) begin
-        if (start_valid[in_link]) begin
+        if (start_valid[in_link] && start[in_link].mcast) begin
+          int id;
+          int seg;
+          id  = pending_id[in_link];
+          seg = seg_of_input[in_link];
+          if (start[in_link].close_only) begin
+            if (full_drop[in_link]) fail($sformatf("input %0d: drop of a close marker", in_link));
+          end else if (full_drop[in_link]) begin
+            dropped++;
+            cell_data.delete(id);
+            cell_start.delete(id);
+          end else if (!drive_good[in_link]) begin
+            bad_cells++;
+            cell_data.delete(id);
+            cell_start.delete(id);
+          end else begin
+            seg_cells[seg].push_back(id);
+            seg_of_cell[id] = seg;
+            accepted++;
+          end
+          if (start[in_link].seg_last) close_segment(seg);
+        end else if (start_valid[in_link]) begin
           int id;
           id = pending_id[in_link];
           if (full_drop[in_link]) begin
@@ -277,7 +481,11 @@ module ats_pe_buffer_tb;
       // Picks taken in this cycle
       for (int out = 0; out < NUM_LINKS; out++) begin
         if (pick_valid[out] && pick_ready[out]) begin
-          if (unpicked[out][pick[out].traffic_class] == 0) begin
+          if (pick[out].mcast) begin
+            picked_q[out].push_back(NUM_CLASSES + int'(pick[out].traffic_class));
+            sched_open[out]  = !mc_seg_end[out][pick[out].traffic_class];
+            sched_class[out] = pick[out].traffic_class;
+          end else if (unpicked[out][pick[out].traffic_class] == 0) begin
             fail($sformatf(
                  "output %0d: class %0d shown ready with nothing queued",
                  out,
@@ -330,13 +538,19 @@ module ats_pe_buffer_tb;
             link_beats[out]--;
           end else if (idle_check && link_up[out] && oldest_age(out) >= IDLE_AGE) begin
             idle_slots++;
-            fail($sformatf("output %0d: idle slot with a cell waiting %0d cycles", out,
-                           oldest_age(out)));
+            fail($sformatf(
+                 "output %0d: idle slot with a cell waiting %0d cycles", out, oldest_age(out)));
           end
         end
         cell_ready[out] <= link_up[out] && link_beats[out] <= 1 && collect_beat[out] == 0 &&
-            rng.chance(ready_percent);
+            rng.chance(
+            ready_percent
+        ) && rng.chance(
+            out_ready_percent[out]
+        );
         pick_rotate_q[out] <= 3'(rng.next());
+        prefer_mc_q[out] <= rng.chance(50);
+        if (refused_valid[out]) mc_refused_cells += int'(refused_cells);
       end
 
       // Input drivers: beats of started cells, then new starts
@@ -352,7 +566,61 @@ module ats_pe_buffer_tb;
           good[in_link] <= rng.chance(50);
         end
         start_valid[in_link] <= 1'b0;
-        if (traffic_on && phase_next(in_link) && rng.chance(load_percent)) begin
+        if (traffic_on && phase_next(
+                in_link
+            ) && seg_left[in_link] > 0 && rng.chance(
+                abort_percent
+            )) begin
+          // The input closes a segment whose link went down with a marker
+          start_valid[in_link] <= 1'b1;
+          start[in_link] <= '{
+              mcast: 1'b1,
+              traffic_class: 3'(seg_class[in_link]),
+              out_link: LINK_ID_WIDTH'(in_link),
+              seg_first: 1'b0,
+              seg_last: 1'b1,
+              close_only: 1'b1,
+              group: GROUP_WIDTH'(seg_group[in_link])
+          };
+          seg_left[in_link]   = 0;
+          pending_id[in_link] = -1;
+        end else if (phase_next(
+                in_link
+            ) && rng.chance(
+                load_percent
+            ) && (seg_left[in_link] > 0 || (traffic_on && rng.chance(
+                mc_percent
+            ) && mcast_room[in_link]))) begin
+          int id;
+          bit first;
+          first = (seg_left[in_link] == 0);
+          if (first) begin
+            seg_left[in_link] = int'(rng.range(1, mc_max_len));
+            seg_of_input[in_link] = next_seg;
+            seg_group[in_link] = mc_groups[rng.range(0, mc_groups.size()-1)];
+            seg_class[in_link] = (fixed_class >= 0) ? fixed_class : int'(rng.range(0, 7));
+            seg_class_of[next_seg] = seg_class[in_link];
+            seg_group_of[next_seg] = seg_group[in_link];
+            seg_cells[next_seg] = {};
+            next_seg++;
+          end
+          id = new_cell(in_link);
+          start_valid[in_link] <= 1'b1;
+          start[in_link] <= '{
+              mcast: 1'b1,
+              traffic_class: 3'(seg_class[in_link]),
+              out_link: LINK_ID_WIDTH'(in_link),
+              seg_first: first,
+              seg_last: (seg_left[in_link] == 1),
+              close_only: 1'b0,
+              group: GROUP_WIDTH'(seg_group[in_link])
+          };
+          seg_left[in_link]--;
+          drive_data[in_link] = cell_data[id];
+          drive_good[in_link] = !rng.chance(bad_percent);
+          drive_beat[in_link] = 0;
+          pending_id[in_link] = id;
+        end else if (traffic_on && phase_next(in_link) && rng.chance(load_percent)) begin
           int out;
           int id;
           case (mode)
@@ -365,7 +633,8 @@ module ats_pe_buffer_tb;
           start[in_link] <= '{
               mcast: 1'b0,
               traffic_class: (fixed_class >= 0) ? 3'(fixed_class) : 3'(rng.next()),
-              out_link: LINK_ID_WIDTH'(out)
+              out_link: LINK_ID_WIDTH'(out),
+              default: '0
           };
           drive_data[in_link] = cell_data[id];
           drive_good[in_link] = !rng.chance(bad_percent);
@@ -391,6 +660,7 @@ module ats_pe_buffer_tb;
     // Cells inside the buffer are lost with the reset
     accepted -= outstanding();
     clear_model();
+    clear_mcast();
     rst_n = 1'b1;
     @(posedge clk);
   endtask
@@ -406,14 +676,18 @@ module ats_pe_buffer_tb;
     picks_on = 1'b1;
     link_up = '1;
     waited = 0;
-    while ((outstanding() != 0 || drive_beat_busy()) && waited < 20000) begin
+    while ((outstanding() != 0 || mc_outstanding() != 0 || drive_beat_busy() || segments_open() ||
+            free_rows() != PE_CELLS) && waited < 20000) begin
       @(posedge clk);
       waited++;
     end
     run(20);
     if (outstanding() != 0) fail($sformatf("%s: %0d cells never left", name, outstanding()));
+    if (mc_outstanding() != 0)
+      fail($sformatf("%s: %0d multicast copies never left", name, mc_outstanding()));
     if (free_rows() != PE_CELLS) begin
-      fail($sformatf("%s: %0d rows free after the drain, expected %0d", name, free_rows(), PE_CELLS));
+      fail($sformatf("%s: %0d rows free after the drain, expected %0d", name, free_rows(), PE_CELLS
+           ));
     end
     $display(
         "[%0d] %s: accepted %0d bad %0d dropped %0d delivered %0d discarded %0d max latency %0d conflicts %0d",
@@ -425,6 +699,12 @@ module ats_pe_buffer_tb;
     total = 0;
     for (int group = 0; group < PE_CELLS / 64; group++) total += int'(dut.free_count[group]);
     return total;
+  endfunction
+
+  // An FI never stops inside a segment, so the drivers finish open segments
+  function automatic bit segments_open();
+    for (int link = 0; link < NUM_LINKS; link++) if (seg_left[link] > 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit drive_beat_busy();
@@ -490,7 +770,8 @@ module ats_pe_buffer_tb;
       end
       for (int out = 0; out < NUM_LINKS; out++) begin
         if (delivered_per_output[out] < 700) begin
-          fail($sformatf("permute: output %0d sent only %0d cells", out, delivered_per_output[out]));
+          fail($sformatf("permute: output %0d sent only %0d cells", out, delivered_per_output[out]
+               ));
         end
       end
     end
@@ -559,6 +840,114 @@ module ats_pe_buffer_tb;
     if (delivered + discarded != accepted) fail("down: cells lost");
   endtask
 
+  // Multicast to one, two and every output, to no output and to an FI
+  // beyond the links, with bad cells and outputs draining at different
+  // rates, so the last copy of a row is read by every output in turn
+  task automatic scenario_mcast(string name, int aborts);
+    reset_counts();
+    clear_mcast();
+    group_members[10] = MAX_FI'(1);
+    group_members[11] = MAX_FI'(6);
+    group_members[12] = MAX_FI'((64'd1 << NUM_LINKS) - 1);
+    group_members[13] = '0;
+    group_members[14] = {1'b1, {(MAX_FI - 1) {1'b0}}};
+    group_members[4095] = MAX_FI'(1) | (MAX_FI'(1) << (NUM_LINKS - 1));
+    mc_groups = '{10, 11, 12, 13, 14, 4095};
+    mode = MODE_UNIFORM;
+    mc_percent = 60;
+    mc_max_len = 6;
+    abort_percent = aborts;
+    // Output 0 takes copies from every input, so the load shrinks with the
+    // link count to keep every output below its link rate
+    load_percent = 160 / NUM_LINKS;
+    ready_percent = 100;
+    lookup_ready_percent = 70;
+    fixed_class = -1;
+    bad_percent = 5;
+    for (int out = 0; out < NUM_LINKS; out++) out_ready_percent[out] = 60 + (out * 23) % 41;
+    traffic_on = 1'b1;
+    picks_on   = 1'b1;
+    run(4000);
+    drain(name);
+    bad_percent = 0;
+    mc_percent = 0;
+    abort_percent = 0;
+    for (int out = 0; out < NUM_LINKS; out++) out_ready_percent[out] = 100;
+    $display("[%0d] %s: %0d segments, %0d with no copy, %0d copy cells delivered, %0d refused",
+             cycle, name, mc_segments, mc_zero_copy, mc_delivered_cells, mc_refused_cells);
+    // Only a queue that holds eight entries refuses at this load, which the
+    // slowest output reaches now and then
+    if (mc_refused_cells * 50 > mc_expected_cells) begin
+      fail($sformatf("%s: %0d of %0d copy cells refused", name, mc_refused_cells, mc_expected_cells
+           ));
+    end
+    if (mc_delivered_cells < 300 || mc_zero_copy == 0)
+      fail($sformatf("%s: too little multicast", name));
+  endtask
+
+  // Thresholds: with no picks, a class with alpha 3 refuses multicast copies
+  // once its queue holds an eighth of the free rows, and the unicast
+  // threshold flags follow the queue counts and the free rows of the model
+  task automatic scenario_threshold();
+    int free_model;
+    reset_counts();
+    clear_mcast();
+    group_members[12] = MAX_FI'((64'd1 << NUM_LINKS) - 1);
+    mc_groups = '{12};
+    alpha_shift = '0;
+    alpha_shift[3] = 3'd3;
+    alpha_shift[1] = 3'd2;
+    mode = MODE_UNIFORM;
+    fixed_class = 3;
+    mc_percent = 100;
+    mc_max_len = 4;
+    load_percent = 50;
+    lookup_ready_percent = 100;
+    traffic_on = 1'b1;
+    picks_on = 1'b0;
+    run(1500);
+    traffic_on = 1'b0;
+    run(50);
+    $display("[%0d] threshold: %0d multicast cells refused with no picks", cycle, mc_refused_cells);
+    if (mc_refused_cells == 0) fail("threshold: no multicast copy refused");
+    drain("threshold multicast");
+
+    // Unicast only to one queue with alpha 2, no picks
+    mc_percent = 0;
+    mode = MODE_HOT;
+    hot_output = 0;
+    fixed_class = 1;
+    load_percent = 40;
+    traffic_on = 1'b1;
+    picks_on = 1'b0;
+    run(400);
+    traffic_on = 1'b0;
+    run(30);
+    free_model = PE_CELLS - outstanding();
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        bit expected;
+        expected = expect_q[out][class_index].size() >= (free_model >> alpha_shift[class_index]);
+        if (uc_over[out][class_index] != expected) begin
+          fail($sformatf(
+               "threshold: output %0d class %0d over %0b, expected %0b (%0d held, %0d free)",
+               out,
+               class_index,
+               uc_over[out][class_index],
+               expected,
+               expect_q[out][class_index].size(),
+               free_model
+               ));
+        end
+      end
+    end
+    if (uc_over == '0) fail("threshold: no unicast queue reached its threshold");
+    drain("threshold unicast");
+    mode = MODE_UNIFORM;
+    fixed_class = -1;
+    alpha_shift = '0;
+  endtask
+
   initial begin
     string test;
     rng = new(plusarg_seed(7));
@@ -575,8 +964,25 @@ module ats_pe_buffer_tb;
     bad_percent = 0;
     idle_check = 1'b0;
     start = '0;
-    beat = '0;
-    good = '0;
+    alpha_shift = '0;
+    mc_percent = 0;
+    mc_max_len = 4;
+    abort_percent = 0;
+    lookup_ready_percent = 100;
+    next_seg = 0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      out_ready_percent[link] = 100;
+      seg_left[link] = 0;
+      seg_of_input[link] = 0;
+      copy_seg[link] = -1;
+      sched_open[link] = 1'b0;
+      sched_class[link] = '0;
+    end
+    for (int fi = 0; fi < MAX_FI; fi++) begin
+      route_table[fi] = '{valid: (fi < NUM_LINKS), out_link: LINK_ID_WIDTH'(fi)};
+    end
+    beat  = '0;
+    good  = '0;
     rst_n = 1'b0;
     clear_model();
     reset_counts();
@@ -590,6 +996,9 @@ module ats_pe_buffer_tb;
     if (test == "all" || test == "hot") scenario_hot();
     if (test == "all" || test == "full") scenario_full();
     if (test == "all" || test == "down") scenario_down();
+    if (test == "all" || test == "mcast") scenario_mcast("mcast", 0);
+    if (test == "all" || test == "mcast_abort") scenario_mcast("mcast abort", 4);
+    if (test == "all" || test == "threshold") scenario_threshold();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

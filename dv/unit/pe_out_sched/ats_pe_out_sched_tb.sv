@@ -108,9 +108,9 @@ module ats_pe_out_sched_tb;
         last_both_valid[out][class_index] = 1'b0;
       end
       total_picks[out] = 0;
-      open_class[out] = -1;
+      open_class[out]  = -1;
       pick_credit[out] = 0;
-      ready_hold[out] = 0;
+      ready_hold[out]  = 0;
     end
     frames = 0;
   endfunction
@@ -364,6 +364,9 @@ module ats_pe_out_sched_tb;
 
   task automatic scenario_mcast();
     int sent_before;
+    int at_pause;
+    int rest;
+    int waited;
     $display("[%0d] multicast", cycle);
     weight = {8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
     ready_percent = 80;
@@ -388,13 +391,32 @@ module ats_pe_out_sched_tb;
       end
     end
 
-    // Pause class 2: the open segment finishes, then only unicast moves
+    // Pause class 2 while output 0 is inside a class 2 segment: exactly the
+    // rest of that segment is sent, then only unicast moves
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(open_class[0] == 2 && mc_segments[0][2].size() != 0 && mc_segments[0][2][0] > 1) &&
+               waited < 20000);
+    if (waited >= 20000) fail("mcast: no class 2 segment with cells left to pause in");
+    at_pause = mc_picks[0][2];
+    rest = mc_segments[0][2][0];
     paused = '0;
     for (int out = 0; out < NUM_LINKS; out++) paused[out][2] = 1'b1;
     run(33 * 10);
     sent_before = mc_picks[0][2];
     run(33 * 100);
     if (mc_picks[0][2] != sent_before) fail("mcast: paused class kept sending multicast");
+    if (mc_picks[0][2] - at_pause != rest) begin
+      fail($sformatf(
+           "mcast: %0d cells sent after the pause, the open segment had %0d left",
+           mc_picks[0][2] - at_pause,
+           rest
+           ));
+    end
+    $display("  mcast: pause inside a segment with %0d cells left, %0d sent after it", rest,
+             mc_picks[0][2] - at_pause);
     if (mc_picks[0][3] == 0) fail("mcast: unpaused class starved");
     paused = '0;
     sent_before = mc_picks[0][2];

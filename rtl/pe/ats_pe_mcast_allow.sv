@@ -1,0 +1,189 @@
+// PE multicast allowance
+
+module ats_pe_mcast_allow
+  import ats_pkg::*;
+#(
+    parameter int NUM_LINKS = 4,
+    parameter int PE_CELLS = 256,
+    parameter int RECLAIM_IDLE = 2048
+) (
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic [  CELL_COUNT_WIDTH-1:0]                            cfg_mcast_cap,
+    // link state and multicast cells seen by each input
+    input  logic [         NUM_LINKS-1:0]                            link_allow_up,
+    input  logic [         NUM_LINKS-1:0]                            input_allow_arrival,
+    input  logic [         NUM_LINKS-1:0]                            input_allow_kept,
+    // multicast rows given back and free rows, from the buffer
+    input  logic [$clog2(PE_CELLS+1)-1:0]                            buffer_allow_freed,
+    input  logic [$clog2(PE_CELLS+1)-1:0]                            buffer_allow_free_cells,
+    // allowance per link
+    output logic [         NUM_LINKS-1:0][   CREDIT_COUNT_WIDTH-1:0] allow_total,
+    output logic [         NUM_LINKS-1:0][PE_MCAST_WINDOW_WIDTH-1:0] allow_outstanding,
+    output logic [  CELL_COUNT_WIDTH-1:0]                            allow_committed
+);
+
+  localparam int LINK_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
+  localparam int IDLE_WIDTH = $clog2(RECLAIM_IDLE + 1);
+  localparam int DROP_WIDTH = $clog2(NUM_LINKS + 1);
+  localparam int SUM_WIDTH = CELL_COUNT_WIDTH + 1;
+  localparam logic [PE_MCAST_WINDOW_WIDTH-1:0] WINDOW_MAX = PE_MCAST_WINDOW_WIDTH'(PE_MCAST_WINDOW);
+
+  logic [CREDIT_COUNT_WIDTH-1:0] total_q[NUM_LINKS];
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] outstanding_q[NUM_LINKS];
+  logic [IDLE_WIDTH-1:0] idle_q[NUM_LINKS];
+  logic [CELL_COUNT_WIDTH-1:0] committed_q;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] window_q;
+  logic [LINK_INDEX_WIDTH-1:0] visit_q;
+  logic waiting_valid_q;
+  logic [LINK_INDEX_WIDTH-1:0] waiting_q;
+  logic blocked;
+  logic [DROP_WIDTH-1:0] dropped_q;
+  logic [DROP_WIDTH-1:0] extra_q;
+
+  logic [NUM_LINKS-1:0] dec;
+  logic [NUM_LINKS-1:0] dropped;
+  logic [NUM_LINKS-1:0] extra;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] visit_outstanding;
+  logic visit_dec;
+  logic visit_up;
+  logic visit_idle;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] want;
+  logic [SUM_WIDTH-1:0] need;
+  logic room;
+  logic grant;
+  logic reclaim;
+  logic reclaim_idle;
+  logic denied;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] reclaim_amount;
+
+  // Window of one input: at most half the cap, so two inputs can hold one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else begin
+      window_q <= (cfg_mcast_cap[CELL_COUNT_WIDTH-1:1] >= (CELL_COUNT_WIDTH - 1)'(PE_MCAST_WINDOW)) ?
+          WINDOW_MAX : PE_MCAST_WINDOW_WIDTH'(cfg_mcast_cap[CELL_COUNT_WIDTH-1:1]);
+    end
+  end
+
+  // Every multicast cell of a link uses one cell of its allowance, and one
+  // that is not kept gives its cell back to the pool. A kept cell beyond the
+  // allowance (the rest of a segment whose allowance was taken back) is
+  // added, so the pool always covers every held cell.
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      dec[link] = input_allow_arrival[link] && (outstanding_q[link] != '0);
+      dropped[link] = dec[link] && !input_allow_kept[link];
+      extra[link] = input_allow_kept[link] && (outstanding_q[link] == '0);
+    end
+  end
+
+  // Visit one link per cycle
+  assign visit_outstanding = outstanding_q[visit_q];
+  assign visit_dec = dec[visit_q];
+  assign visit_up = link_allow_up[visit_q];
+  assign visit_idle = (idle_q[visit_q] == IDLE_WIDTH'(RECLAIM_IDLE));
+  assign want = (visit_outstanding < window_q) ? window_q - visit_outstanding : '0;
+  assign need = SUM_WIDTH'(committed_q) + SUM_WIDTH'(want);
+  assign room = (need <= SUM_WIDTH'(cfg_mcast_cap)) &&
+      (need <= SUM_WIDTH'(buffer_allow_free_cells));
+
+  // A link that finds no room waits, and no other link is given allowance
+  // until it has its window, because small top-ups of busy links would
+  // otherwise always come first.
+  assign blocked = waiting_valid_q && (waiting_q != visit_q);
+
+  // Take back the allowance of a link that left UP, and of a link idle for
+  // long while another one waits. The second lowers the total the link
+  // advertises, so a segment its FI starts before it learns this is dropped
+  // for lack of allowance.
+  assign reclaim = !visit_up && (visit_outstanding != '0);
+  assign reclaim_idle = visit_up && visit_idle && blocked && (visit_outstanding != '0) &&
+      !visit_dec;
+  assign reclaim_amount = visit_outstanding - PE_MCAST_WINDOW_WIDTH'(visit_dec);
+  assign grant = visit_up && !blocked && !reclaim_idle && (want != '0) && room;
+  assign denied = visit_up && !blocked && (want != '0) && !room;
+
+  // Link state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        total_q[link] <= '0;
+        outstanding_q[link] <= '0;
+        idle_q[link] <= '0;
+      end
+    end else begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        logic visited;
+        visited = (int'(visit_q) == link);
+        if (visited && grant) begin
+          total_q[link] <= total_q[link] + CREDIT_COUNT_WIDTH'(want);
+          outstanding_q[link] <= window_q - PE_MCAST_WINDOW_WIDTH'(dec[link]);
+        end else if (visited && (reclaim || reclaim_idle)) begin
+          outstanding_q[link] <= '0;
+          if (reclaim_idle) total_q[link] <= total_q[link] - CREDIT_COUNT_WIDTH'(reclaim_amount);
+        end else if (dec[link]) begin
+          outstanding_q[link] <= outstanding_q[link] - 1'b1;
+        end
+        if (input_allow_arrival[link] || (visited && grant)) begin
+          idle_q[link] <= '0;
+        end else if (idle_q[link] != IDLE_WIDTH'(RECLAIM_IDLE)) begin
+          idle_q[link] <= idle_q[link] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pool of cells held plus allowance outstanding. Gains come at once and
+  // losses a cycle late, so the pool never reads below what it holds.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_q <= '0;
+      dropped_q <= '0;
+      extra_q <= '0;
+    end else begin
+      logic [DROP_WIDTH-1:0] count;
+      logic [DROP_WIDTH-1:0] count_extra;
+      count = '0;
+      count_extra = '0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        count = count + DROP_WIDTH'(dropped[link]);
+        count_extra = count_extra + DROP_WIDTH'(extra[link]);
+      end
+      dropped_q <= count;
+      extra_q <= count_extra;
+      committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want) : '0) +
+          CELL_COUNT_WIDTH'(extra_q) -
+          ((reclaim || reclaim_idle) ? CELL_COUNT_WIDTH'(reclaim_amount) : '0) -
+          CELL_COUNT_WIDTH'(dropped_q) - CELL_COUNT_WIDTH'(buffer_allow_freed);
+    end
+  end
+
+  // Visit pointer and the waiting link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_q <= '0;
+      waiting_valid_q <= 1'b0;
+      waiting_q <= '0;
+    end else begin
+      visit_q <= (int'(visit_q) == NUM_LINKS - 1) ? '0 : visit_q + 1'b1;
+      if (!waiting_valid_q && denied) begin
+        waiting_valid_q <= 1'b1;
+        waiting_q <= visit_q;
+      end else if (waiting_valid_q && !blocked && (grant || !visit_up || want == '0)) begin
+        waiting_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      allow_total[link] = total_q[link];
+      allow_outstanding[link] = outstanding_q[link];
+    end
+  end
+
+  assign allow_committed = committed_q;
+
+endmodule
