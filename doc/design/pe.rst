@@ -3,10 +3,13 @@ Plane element design
 
 The plane element (PE) is an output-queued switch with one shared cell buffer.
 Every link delivers good cells into a small elastic buffer, a header check
-routes each unicast cell to an output link, and the cell is written into the
-shared buffer at the input's own phase. Each output link has one queue per
-class for unicast and one for multicast, a scheduler that chooses the next
-queue, and a two-cell prefetch buffer that feeds the link's transmitter.
+routes each unicast cell to an output link or opens and follows a multicast
+segment, and the cell is written into the shared buffer at the input's own
+phase. A multicast segment is held until it closes, and a replication engine
+then puts one entry for it on the multicast queue of every member. Each output
+link has one queue per class for unicast and one for multicast, a scheduler
+that chooses the next queue, and a two-cell prefetch buffer that feeds the
+link's transmitter.
 The PE never changes a cell and never recomputes its CRC.
 Addressed control entries take a separate path through the control entry
 switch.
@@ -26,7 +29,11 @@ switch.
      - One ``ats_link`` and one ``ats_pe_input`` per link, the route table,
        the control entry switch and the reachability vector
    * - ``ats_pe_input``
-     - Header check, drop events and the two-cell elastic buffer of one link
+     - Header check, multicast segment admission, close markers, the unicast
+       threshold refusal, drop events and the two-cell elastic buffer of one
+       link
+   * - ``ats_pe_mcast_allow``
+     - Multicast allowance of every link and the pool under ``MCAST_CAP``
    * - ``ats_pe_route_table``
      - Route entries in flops and the table port
    * - ``ats_pe_group_table``
@@ -47,7 +54,16 @@ switch.
    * - ``ats_pe_buffer_read_arb``
      - Choice of one read per read lane, with group conflicts between lanes
    * - ``ats_pe_buffer_output``
-     - Pick intake, read request, two-cell prefetch and unload of one output
+     - Pick intake, multicast segment cursor, read request, two-cell prefetch
+       and unload of one output
+   * - ``ats_pe_buffer_replicate``
+     - Lane segment queues, group lookup, member mapping, threshold
+       refusals, one enqueue per cycle, and the walk that frees a segment with
+       no member
+   * - ``ats_pe_buffer_mcast_queues``
+     - Segment entries per output and class (eight each) and their cell counts
+   * - ``ats_pe_class_stat``
+     - Refusal and full-drop events per output and class for the CSR block
    * - ``ats_pe_out_sched``
      - Class choice and pacing of every output
 
@@ -57,13 +73,28 @@ Ingress
 A link hands over every cell as eight beats as they arrive, with at most one
 gap cycle where the sender's control slot fell, and gives the CRC verdict
 (``rx_cell_good``) with the last beat. The header check looks at beat 0 in the
-cycle it arrives. A cell is kept when its type is
-unicast, bits 11:6 of its destination are zero, the route entry of its
-destination FI is valid and names a link below ``NUM_LINKS``, and that link is
-UP. A cell that fails the check raises ``header_drop``, and a good cell whose
-output is not UP raises ``down_drop``. Multicast cells fail the header check
-until the multicast path is built. The class field has no invalid value, so
-no cell is dropped for its class.
+cycle it arrives. A unicast cell is kept when
+bits 11:6 of its destination are zero, the route entry of its destination FI
+is valid and names a link below ``NUM_LINKS``, and that link is UP. A cell that
+fails the check raises ``header_drop``, and a good cell whose output is not UP
+raises ``down_drop``. The class field has no invalid value, so no cell is
+dropped for its class.
+
+A multicast first cell opens a segment when the link's allowance covers its
+``seg_len`` and its lane's segment queue has room (``buffer_input_mcast_room``).
+The input then keeps the segment's group and class, counts its cells, and
+marks the cell that closes it (``seg_end`` or the ``seg_len``-th cell) with
+``seg_last``. Every multicast cell carries ``mcast``, its input link in
+``out_link``, its group and class to the buffer. When a segment must close
+without a cell (the link left UP, a new first cell cut it, or its last cell
+found the elastic buffer full) the input puts a close marker into the next
+free elastic slot: a start with ``close_only`` set and no row. Every arrival
+and whether it was kept go to the allowance unit.
+
+A unicast cell is refused at its start when its output and class is at its
+dynamic threshold (``buffer_input_uc_over``, registered in the buffer). The
+slot is freed as if it had started, and ``input_uc_refused`` carries the
+cell's output and class to ``ats_pe_class_stat``.
 
 A kept cell goes into the elastic buffer of its input, a ``ats_ram_1r1w`` of
 sixteen beats holding two cells. The input starts the cell's write into the
@@ -95,7 +126,7 @@ core follows the end of the sweep. Member lookups take the RAM first. A table
 request that has waited seven cycles takes the next cycle, because lookups
 could otherwise hold it past the time limit of indirect access. Reads and
 writes are answered one cycle after they are taken, a write with the data
-written. Nothing drives the lookup port yet.
+written. The replication engine drives the lookup port.
 
 Control entry switch
 --------------------
@@ -117,7 +148,31 @@ without a count while the link is not UP.
 
 Every link advertises the same reachability vector in ``tx_local``: bit ``d``
 is set while the route of FI ``d`` is valid and its link is UP. The vector is
-registered. ``tx_local.paused`` and ``tx_local.allow_total`` are zero.
+registered. ``tx_local.allow_total`` is the link's own allowance total and
+``tx_local.paused`` is zero, because a PE never pauses an FI.
+
+Multicast allowance
+-------------------
+
+``ats_pe_mcast_allow`` keeps, per link, the advertised total (14 bits,
+cumulative) and the allowance outstanding (7 bits), and one pool count of
+multicast cells held plus allowance outstanding. The window is ``min(64,
+MCAST_CAP / 2)``, registered. One link is visited per cycle. A visited link
+that is UP and holds less than a window is topped up when the pool plus the
+top-up stays within ``MCAST_CAP`` and within the free rows. Otherwise it
+becomes the waiting link, and no other link is topped up until it has been.
+A visited link that is not UP gives its allowance back, and so does an idle
+one (no multicast cell for 2,048 cycles) while another link waits, in which
+case its total goes down by the same amount.
+
+Every multicast cell that arrives takes one cell of its link's allowance. The
+pool is unchanged when the cell is kept (it moves from allowance to held) and
+goes down by one when it is not. Rows given back by the buffer
+(``buffer_allow_freed``: last reads, walks, bad cells and cells with no row)
+lower the pool one cycle late, and grants raise it at once, so the pool never
+reads below what is committed. A kept cell with no allowance left, which only
+the rest of a segment whose allowance was taken back can be, raises the pool
+by one.
 
 Shared buffer
 -------------
@@ -177,6 +232,42 @@ outputs wants a group that another lane took, and the checker asserts this.
 At full load a lane needs 32 reads of its 33 cycles per frame. Under
 permutation traffic each output wants one group at a time, and a lane that
 loses one output's group to another lane serves another of its outputs.
+
+Multicast segments
+~~~~~~~~~~~~~~~~~~
+
+A multicast write runs down the same pipeline as a unicast one. At its commit
+the buffer appends a good cell to its input's open segment, a chain of head,
+tail and count registers per input, by writing the old tail's next pointer
+through the lane's next pointer port, which that lane's unicast link would
+otherwise use. A close marker and a multicast cell that found no row travel
+down the pipeline too, with no group start. The commit that carries
+``seg_last`` hands head, cell count, group and class to the lane's segment
+queue (16 entries). An input opens a segment only while that queue holds at
+most ``16 - 8`` entries, so the close of every open segment fits.
+
+``ats_pe_buffer_replicate`` takes one segment per cycle from the lane queues in
+round robin and looks up its group when the engine will be free in the next
+cycle. The answer comes one cycle later. In that cycle the member FIs are
+mapped to links through the route table, masked with the links that are UP,
+and each member whose queue of the class is at its threshold or holds eight
+entries is refused. The members left and their count are registered, and the
+engine then puts one entry ``{head, cells, copies}`` per cycle on the lowest
+member left. A segment with no member is walked instead: the engine reads each
+row's next pointer through a read port of its own on the next pointer flops,
+and frees the row through its group's release port in a cycle with no bad
+cell released there, one row per cycle.
+
+Each output has one segment cursor. A multicast pick takes the cursor's next
+cell, or the first cell of its class's head entry when no segment is open. The
+read's dequeue moves the cursor to the next pointer read with it, and the last
+cell pops the entry. ``buffer_sched_mc_seg_end`` tells the scheduler whether
+the next multicast cell of a class closes its segment.
+
+A read carries the copies of its entry (1 for unicast) to its group's slice 0.
+A row counts the reads it has had, because a multicast row is written before
+its copies are known, and the read of the last copy frees it. The write that
+takes the row clears the count.
 
 Queues
 ~~~~~~
@@ -274,11 +365,24 @@ cycle.
      - 1 per group
      - One write per lane into any group (8 at 64 links, never the same row),
        one read (the read start of that group)
-   * - Reference counts
+   * - Read counts
      - Flops, 64 x 7
      - 1 per group
      - One read-modify-write, by the access that starts in the group, and one
        clear by a release
+   * - Multicast segments of the inputs
+     - Flops, head, tail and count
+     - 1 per input
+     - One commit, by the input's lane
+   * - Lane segment queues
+     - ``ats_fifo_flop``, 16 x 34
+     - 1 per lane
+     - One push (a close), one pop (replication)
+   * - Multicast queues
+     - Flops, 8 entries of head, cells and copies, and a cell count
+     - 8 per output
+     - One entry from replication, one cell taken and one entry popped by the
+       output
    * - Queue registers
      - Flops, head, tail and count
      - 16 per output
@@ -304,6 +408,7 @@ order. Classes 0 to 5 share by weighted round robin counted in cells
 one), and a weight change takes effect at the next turn of a class.
 
 Within a class, unicast and multicast take turns when both are eligible.
+``buffer_sched_mc_seg_end`` comes from the buffer's segment cursor.
 Unicast is never paused. A multicast queue is eligible while it holds cells
 and its class is not paused by the output link's ``rx_local.paused``, and
 while a multicast segment is open only that segment's class may send
@@ -330,6 +435,14 @@ These are the longer paths and how they are kept short:
   lane's slice chooses among the groups.
 * The entry switch arbiters are one cycle up to 16 links and registered
   two-level trees beyond.
+* The group lookup answer: the member mask from the RAM, its mapping to links
+  through the route table, the link state, the threshold flags and queue
+  room, and the count of copies, registered. The threshold flags, the free
+  row total and the queue counts they compare are registered beside it.
+* The walk of a segment with no member: the next pointer of any row, read
+  from the group's flops, and the release port of its group.
+* The start of a write carries ``close_only`` and a dropped multicast cell into
+  the write pipeline, which adds one gate after the group choice.
 
 The synthesis results are in the timing chapter of the design notes.
 
@@ -390,6 +503,21 @@ Besides the chip's link ports, ``ats_pe_core`` has these ports, which
      - out
      - ``pe_output_events_t`` per link
      - One-cycle pulses of the output side, below
+   * - ``link_stat``
+     - out
+     - ``pe_link_stat_t`` per link
+     - ``mcast_no_allowance_drop`` (a segment dropped without allowance) and
+       ``pause_received`` (the pause bits from the FI changed)
+   * - ``class_stat``
+     - out
+     - ``pe_class_stat_t`` per link
+     - One refusal and one unicast full drop per output and cycle, with
+       their class, from ``ats_pe_class_stat``; ``sent_valid`` is zero
+   * - ``mcast_room_drop``
+     - out
+     - logic
+     - A multicast segment found no room in its lane queue, or a multicast
+       cell found no row
 
 .. list-table:: Event pulses
    :header-rows: 1
@@ -405,7 +533,8 @@ Besides the chip's link ports, ``ats_pe_core`` has these ports, which
    * - ``elastic_drop``
      - A cell found both elastic slots in use
    * - ``full_drop``
-     - A unicast cell found no free row (error)
+     - A unicast cell found no free row (error); a multicast cell that finds
+       none raises ``mcast_room_drop`` instead
    * - ``entry_route_drop``
      - An entry had no valid route or its output was not UP
    * - ``entry_overflow_drop``
@@ -448,6 +577,12 @@ The bound checkers hold these properties as concurrent assertions:
 * Each input entry is granted by at most one output, an entry toward a link
   that stays UP is held until the link takes it, and only addressed entries
   reach a link.
+* A multicast allowance grant keeps the pool within ``MCAST_CAP`` and the free
+  rows, the pool never wraps, and no link holds more than 64 cells.
+* A replication entry goes only onto a queue with room and counts between 1
+  and ``NUM_LINKS`` copies, and every lookup answer has a segment waiting.
+* A read finds fewer reads counted than its copies, and a write finds a row
+  with none.
 
 Tests
 -----
@@ -467,11 +602,31 @@ Tests
        ``PE_CELLS`` cells taken, and at 4 links no drop before that); one
        output down. Every cell's data is compared with a model, bad cells must
        never leave, and every row must be free after each drain.
+   * - ``pe_buffer_4``, ``pe_buffer_16`` (multicast)
+     - Multicast segments from every input to groups of one, two and every
+       output, to no output and to an FI beyond the links, mixed with
+       unicast, with bad cells and outputs that drain at different rates, so
+       every output is in turn the last to read a row; the same with segments
+       closed early by close markers; with no picks, copies refused at an
+       alpha of 3 and unicast threshold flags checked against the model's
+       counts. Every copy's cells are checked in order and in full against the
+       model, refused cells are counted, and every row is free after each
+       drain.
+   * - ``pe_mcast``
+     - Four inputs and the allowance unit with FI models that start a segment
+       only against the allowance they have seen 40 cycles late: every link
+       gets its share of a cap of two windows, every covered segment is kept
+       whole and the pool never exceeds the cap; an FI that ignores its
+       allowance has its segments dropped whole and counted once; a link
+       going down inside a segment gets a close marker and its window back
+       when it returns; an idle window is taken back for a waiting link; a
+       lane with no room drops segments as room errors.
    * - ``pe_out_sched``
      - Weighted shares against the weights (within 1%), weight zero, an idle
        class, pacing of four picks per frame with one saved pick at most, strict classes over
-       weighted ones, multicast alternation, pause at a segment boundary,
-       reset in mid-traffic.
+       weighted ones, multicast alternation, pause inside a segment sending
+       exactly the rest of the segment and nothing after it, reset in
+       mid-traffic.
    * - ``pe_entry_switch_64``, ``pe_entry_switch_16``
      - The entry switch alone with the two-level arbiters (64 links) and the
        one-cycle arbiters (16 links): entries from every input to random FIs
@@ -496,20 +651,11 @@ Tests
 Not built yet
 -------------
 
-* Multicast: the group lookup of a segment's first cell, the allowance toward
-  the FIs, holding a segment until its last cell, the replication engine, the
-  reference counts above one and the segment entries on the multicast queues.
-  Multicast cells are dropped by the header check, the multicast queues stay
-  empty, and ``buffer_sched_mc_seg_end`` is tied high in the core. The
-  scheduler's multicast rules are tested in its own testbench only. The group
-  table is built and reached through the CSR block, and its lookup port is
-  tested alone.
-* Dynamic thresholds per output and class, and the multicast cap.
 * A test of ``ats_pe_top`` at 4 and 16 links with link models on every port.
 * ``rx_cell_good`` from the link: until the link gives it, the ingress ties it
   high.
 * Timing of the read choice. It is a chain over the read lanes. At 32 links
-  ``make synth`` misses the clock by 1,428.6 ps on this chain, and at 16
-  links it missed by 12.6 ps through the link's ready, which no longer
-  reaches it. The 16-link build has not been synthesized again since, and
-  the chain must be made parallel or pipelined for 32 and 64 links.
+  ``make synth`` misses the clock by 1,428.6 ps on this chain, and the chain
+  must be made parallel or pipelined for 32 and 64 links.
+* ``sent_valid`` and ``sent_class`` of the output class events are driven as
+  zero by ``ats_pe_class_stat``.

@@ -2,25 +2,30 @@ Plane element
 =============
 
 A PE forwards every good unicast cell from the link it arrives on to the link
-that the route table gives for the cell's destination FI, and forwards every
-addressed control entry in the same way by its destination FI. It never
-changes a cell: every byte it sends, the CRC field included, is the byte it
-received, so a cell corrupted inside the PE is caught by the CRC check of the
-egress FI.
+that the route table gives for the cell's destination FI, copies every
+multicast segment to the links of its group's members, and forwards every
+addressed control entry by its destination FI. It never changes a cell: every
+byte it sends, the CRC field included, is the byte it received, so a cell
+corrupted inside the PE is caught by the CRC check of the egress FI.
 
 Cells
 -----
 
-When beat 0 of a good cell arrives, the PE checks its header. The cell is
-dropped, and sets error bit 0 (header check), when any of these holds:
+When beat 0 of a good cell arrives, the PE checks its header. Multicast cells
+follow the rules of the next section. A unicast cell is dropped, and sets
+error bit 0 (header check), when any of these holds:
 
-* the type is not unicast (multicast cells are dropped in this release),
+* the type is neither unicast nor multicast,
 * destination bits 11:6 are not zero,
 * the route entry of the destination FI is not valid, or names a link at or
   above ``NUM_LINKS``.
 
 A cell that passes the check is dropped, and sets error bit 5, when its output
-link is not UP at that time. Both kinds count in ``HDR_DROP``.
+link is not UP at that time. Both kinds count in ``HDR_DROP``. A unicast cell
+is also dropped when its output and class queue is at its dynamic threshold
+(see below) in the cycle its write would start, about two to nine cycles after
+beat 0. It counts in ``OUT_REFUSED`` of its output and class and sets no error
+bit.
 
 A cell that is kept is written into the shared buffer while it arrives, and
 it is queued for its output only when the link's CRC check at its last beat
@@ -60,6 +65,91 @@ groups the cells are written to. This is the worst group-conflict pattern the
 PE is built for. Traffic from several inputs to one output is limited by the
 output link and meets the same rule.
 
+Multicast
+---------
+
+**Allowance.** An FI sends a multicast segment on a link only when the
+allowance that the link's ALLOW entry advertises covers the whole segment
+(VOQ scheduling and spraying, Multicast). The PE gives each input link a window of allowance,
+``min(64, MCAST_CAP / 2)`` cells, so that a segment of up to that length always
+fits and two links can hold a window at once. The ALLOW total of a link is
+cumulative and wraps at 14 bits. Allowance is given in whole windows, topped up
+to the window, and only while the multicast cells held in the buffer plus the
+allowance outstanding on every link stay within ``MCAST_CAP`` and within the
+free rows of the buffer. The links are visited in turn, one per cycle. A
+top-up and a multicast cell arriving on the same link in one cycle both count:
+the link then holds a window less one cell. A link
+that finds no room waits, and no other link gets allowance until it has its
+window, so every link that asks is served within a bounded time.
+
+A link's allowance is taken back when the link leaves UP (the FI then takes
+the advertised total as used), and when the link has sent no multicast cell
+for 2,048 cycles while another link waits. The second lowers the link's ALLOW
+total, so a segment its FI starts before the new total arrives is dropped as a
+segment without allowance.
+
+**Admission.** The first cell of a segment (``seg_start``) is taken when the
+link is UP, its ``seg_len`` is 1 to 64, the allowance outstanding on the link
+covers ``seg_len``, and the segment queue of the link's write lane has room.
+Every later cell of the segment is taken while the segment is open. A segment
+is closed by a cell with ``seg_end`` or by its ``seg_len``-th cell, whichever
+comes first. Every multicast cell that arrives uses one cell of its link's
+allowance, whether it is taken or not.
+
+A segment whose first cell finds too little allowance is dropped whole: none
+of its cells is stored, and it counts once in link field 11 (multicast
+segments dropped without allowance) and sets error bit 8. A segment that finds
+no room in its lane's segment queue is dropped whole the same way, sets error
+bit 8 and counts in no link field. A first cell that arrives while a segment is
+open closes the open segment and is dropped with its own segment, counting in
+``HDR_DROP``, because a cell between the two was lost. A later cell with no
+open segment is dropped and counts in ``HDR_DROP``.
+
+**Hold and replication.** The cells of a segment are written into the buffer as
+they arrive and are held until the segment closes. A cell that fails its CRC
+check is never stored, and the segment goes on without it. The segment is then
+looked up in the group table. Its members are the FIs whose bit is set, mapped
+to their links by the unicast route table, on links that are UP in that
+cycle. A member is refused, counting the segment's stored cells in
+``OUT_REFUSED`` of its link and class, when that link's multicast queue of the class is at its dynamic
+threshold or already holds eight segments. Every other member gets one entry for
+the whole segment on its multicast queue of the class. Replication makes one
+entry per cycle. A segment whose link leaves UP before it closes is closed with
+the cells it has and replicated the same way, and its members discard it by its
+missing sequence numbers (FI egress behaviour). A segment with no member left is
+freed.
+
+A multicast cell can be dropped for lack of a row like a unicast cell. It then
+sets error bit 8, and its segment goes on without it.
+
+**Sending.** An output sends a multicast entry whole, cell after cell, before it
+starts the next multicast entry. Within a class, unicast and multicast cells
+take turns while both wait, so unicast cells can fall between the cells of an
+entry. A class whose bit is set in the PAUSE entry last received on the output
+link starts no new multicast entry, and an entry already started is sent to its
+end. Unicast is never paused. Entries of one output and class leave in the
+order they were made, so segments of one class from one input link to one
+output leave in the order they arrived. Segments from different input links
+have no order between them.
+
+**Release.** A row is freed when the last entry that holds it has read it, in
+whatever order the outputs read it, and can take another cell from the next
+cycle on. A segment with no member has its rows freed one per cycle. When a
+read that frees a row of a segment and a replication entry for the same
+segment meet in one cycle, the entry was counted before the segment's first
+read could start, because an output reads a segment only after its entry is
+on its queue.
+
+Dynamic thresholds
+------------------
+
+Every output has one threshold per class for unicast and one for multicast:
+a queue is at its threshold while it holds at least the buffer's free rows
+shifted right by ``3c+2:3c`` of ``ALPHA`` (``c`` the class). A unicast queue
+counts its cells and a multicast queue the cells of its entries still to send.
+Both the queue count and the free rows are sampled two to three cycles before
+the decision. An ``ALPHA`` field of 0 lets a queue grow to the free rows.
+
 Group table
 -----------
 
@@ -68,7 +158,9 @@ one bit per destination FI. After a reset of the PE every entry is zero. The
 PE clears the table in 4,096 cycles after the reset ends, and while it does so
 it takes no table command and keeps every link down. A table command waits at
 most eight cycles for the table, so it completes well within the time limit
-of indirect access. In this release no multicast cell reads the table.
+of indirect access. Each replication looks up one entry, and a table command
+and a lookup in the same cycle are ordered as the design notes say, with the
+command never waiting more than eight cycles.
 
 Control entries in the PE
 -------------------------
@@ -81,8 +173,9 @@ the output link. The last two also set error bit 3. Entries from one input
 link to one destination FI leave in the order they arrived.
 
 Every link sends the same reachability in its REACH entries: the bit of FI
-``d`` is set while the route entry of ``d`` is valid and its link is UP. ALLOW
-entries carry a total of zero in this release, so FIs send no multicast.
+``d`` is set while the route entry of ``d`` is valid and its link is UP. The
+ALLOW entry of each link carries that link's own allowance total (Multicast
+section).
 
 A PE link's HELLO entries carry node number 0, the plane number from
 ``NODE_ID`` and the link number. With ``CHECK_PEER`` set, link ``n`` takes
