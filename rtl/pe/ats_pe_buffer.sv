@@ -182,6 +182,8 @@ module ats_pe_buffer
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over_q;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_over_q;
   logic [FREED_WIDTH-1:0] freed_q;
+  logic [LANES-1:0] full_drop_q;
+  pe_cell_desc_t [LANES-1:0] full_desc_q;
 
   // Queues
   logic [LANES-1:0] queue_link_valid;
@@ -250,8 +252,6 @@ module ats_pe_buffer
         end
       end
       lane_ptr[lane] = {lane_group[lane], lane_row[lane]};
-      buffer_full_drop_valid[lane] = lane_drop[lane];
-      buffer_full_drop_desc[lane] = lane_desc[lane];
     end
   end
 
@@ -647,13 +647,29 @@ module ats_pe_buffer
       end
       for (int lane = 0; lane < LANES; lane++) begin
         count = count + FREED_WIDTH'(mc_release[lane]) +
-            FREED_WIDTH'(lane_drop[lane] && lane_desc[lane].mcast);
+            FREED_WIDTH'(full_drop_q[lane] && full_desc_q[lane].mcast);
       end
       freed_q <= count;
     end
   end
 
   assign buffer_allow_freed = CELL_WIDTH'(freed_q);
+
+  // Register the drops for the statistics, because the group choice ends late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_drop_q <= '0;
+      for (int lane = 0; lane < LANES; lane++) full_desc_q[lane] <= '0;
+    end else begin
+      if (lane_drop != '0 || full_drop_q != '0) full_drop_q <= lane_drop;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_drop[lane]) full_desc_q[lane] <= lane_desc[lane];
+      end
+    end
+  end
+
+  assign buffer_full_drop_valid = full_drop_q;
+  assign buffer_full_drop_desc  = full_desc_q;
 
   ats_pe_buffer_read_arb #(
       .NUM_OUTPUTS      (NUM_LINKS),

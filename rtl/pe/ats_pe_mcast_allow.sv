@@ -35,6 +35,8 @@ module ats_pe_mcast_allow
   logic [CELL_COUNT_WIDTH-1:0] committed_q;
   logic [PE_MCAST_WINDOW_WIDTH-1:0] window_q;
   logic [LINK_INDEX_WIDTH-1:0] visit_q;
+  logic [LINK_INDEX_WIDTH-1:0] decide_q;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] want_q;
   logic waiting_valid_q;
   logic [LINK_INDEX_WIDTH-1:0] waiting_q;
   logic blocked;
@@ -79,20 +81,33 @@ module ats_pe_mcast_allow
     end
   end
 
-  // Visit one link per cycle
-  assign visit_outstanding = outstanding_q[visit_q];
-  assign visit_dec = dec[visit_q];
-  assign visit_up = link_allow_up[visit_q];
-  assign visit_idle = (idle_q[visit_q] == IDLE_WIDTH'(RECLAIM_IDLE));
-  assign want = (visit_outstanding < window_q) ? window_q - visit_outstanding : '0;
-  assign need = SUM_WIDTH'(committed_q) + SUM_WIDTH'(want);
+  // Visit one link per cycle. The top-up it wants is registered, and the
+  // decision follows in the next cycle. Arrivals in between only lower the
+  // link's allowance, so the top-up never takes it above a window.
+  assign want = (outstanding_q[visit_q] < window_q) ? window_q - outstanding_q[visit_q] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_q <= '0;
+      want_q   <= '0;
+    end else begin
+      decide_q <= visit_q;
+      want_q   <= want;
+    end
+  end
+
+  assign visit_outstanding = outstanding_q[decide_q];
+  assign visit_dec = dec[decide_q];
+  assign visit_up = link_allow_up[decide_q];
+  assign visit_idle = (idle_q[decide_q] == IDLE_WIDTH'(RECLAIM_IDLE));
+  assign need = SUM_WIDTH'(committed_q) + SUM_WIDTH'(want_q);
   assign room = (need <= SUM_WIDTH'(cfg_mcast_cap)) &&
       (need <= SUM_WIDTH'(buffer_allow_free_cells));
 
   // A link that finds no room waits, and no other link is given allowance
   // until it has its window, because small top-ups of busy links would
   // otherwise always come first.
-  assign blocked = waiting_valid_q && (waiting_q != visit_q);
+  assign blocked = waiting_valid_q && (waiting_q != decide_q);
 
   // Take back the allowance of a link that left UP, and of a link idle for
   // long while another one waits. The second lowers the total the link
@@ -102,8 +117,8 @@ module ats_pe_mcast_allow
   assign reclaim_idle = visit_up && visit_idle && blocked && (visit_outstanding != '0) &&
       !visit_dec;
   assign reclaim_amount = visit_outstanding - PE_MCAST_WINDOW_WIDTH'(visit_dec);
-  assign grant = visit_up && !blocked && !reclaim_idle && (want != '0) && room;
-  assign denied = visit_up && !blocked && (want != '0) && !room;
+  assign grant = visit_up && !blocked && !reclaim_idle && (want_q != '0) && room;
+  assign denied = visit_up && !blocked && (want_q != '0) && !room;
 
   // Link state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,10 +131,10 @@ module ats_pe_mcast_allow
     end else begin
       for (int link = 0; link < NUM_LINKS; link++) begin
         logic visited;
-        visited = (int'(visit_q) == link);
+        visited = (int'(decide_q) == link);
         if (visited && grant) begin
-          total_q[link] <= total_q[link] + CREDIT_COUNT_WIDTH'(want);
-          outstanding_q[link] <= window_q - PE_MCAST_WINDOW_WIDTH'(dec[link]);
+          total_q[link] <= total_q[link] + CREDIT_COUNT_WIDTH'(want_q);
+          outstanding_q[link] <= outstanding_q[link] + want_q - PE_MCAST_WINDOW_WIDTH'(dec[link]);
         end else if (visited && (reclaim || reclaim_idle)) begin
           outstanding_q[link] <= '0;
           if (reclaim_idle) total_q[link] <= total_q[link] - CREDIT_COUNT_WIDTH'(reclaim_amount);
@@ -153,7 +168,7 @@ module ats_pe_mcast_allow
       end
       dropped_q <= count;
       extra_q <= count_extra;
-      committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want) : '0) +
+      committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want_q) : '0) +
           CELL_COUNT_WIDTH'(extra_q) -
           ((reclaim || reclaim_idle) ? CELL_COUNT_WIDTH'(reclaim_amount) : '0) -
           CELL_COUNT_WIDTH'(dropped_q) - CELL_COUNT_WIDTH'(buffer_allow_freed);
@@ -170,8 +185,8 @@ module ats_pe_mcast_allow
       visit_q <= (int'(visit_q) == NUM_LINKS - 1) ? '0 : visit_q + 1'b1;
       if (!waiting_valid_q && denied) begin
         waiting_valid_q <= 1'b1;
-        waiting_q <= visit_q;
-      end else if (waiting_valid_q && !blocked && (grant || !visit_up || want == '0)) begin
+        waiting_q <= decide_q;
+      end else if (waiting_valid_q && !blocked && (grant || !visit_up || want_q == '0)) begin
         waiting_valid_q <= 1'b0;
       end
     end
