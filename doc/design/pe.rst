@@ -266,8 +266,10 @@ the next multicast cell of a class closes its segment.
 
 A read carries the copies of its entry (1 for unicast) to its group's slice 0.
 A row counts the reads it has had, because a multicast row is written before
-its copies are known, and the read of the last copy frees it. The write that
-takes the row clears the count.
+its copies are known, and the read of the last copy frees it: its count equals
+the copies less one, registered at the start. The freed row reaches the free
+ring a cycle later, because the count read and the ring write do not fit in
+one cycle together.
 
 Queues
 ~~~~~~
@@ -279,10 +281,10 @@ lane order, so a lane whose queue also takes an earlier lane's cell in the same
 cycle links behind that cell. One flow always uses one lane and every write
 takes the same eight cycles, so every flow stays in order.
 
-Each row also has a reference count. A write sets it to one, a release clears
-it, and a read start takes one away. The row returns to its group's free ring
-when the count reaches zero, in the cycle after the read started, and a later
-write can only use it in a later slice cycle than the read.
+Each row also has a count of the reads it has had (see Multicast segments).
+A write and a release clear it. The row returns to its group's free ring two
+cycles after the read of its last copy started, and a later write can only use
+it in a later slice cycle than the read.
 
 Prefetch and unload
 ~~~~~~~~~~~~~~~~~~~

@@ -38,8 +38,8 @@ exception that comes from this limit: it is dropped when every group that
 holds a row free since the cycle before is taken in the cycle the cell starts
 to be stored, by a read or by a cell of a lower input number that starts in
 the same cycle. With ``NUM_LINKS`` up to 8 only one cell starts per cycle, so
-a cell is dropped only when every row is held or was freed less than two
-cycles before. A dropped unicast cell sets error bit 4. Credit keeps a working
+a cell is dropped only when every row is held or was freed by a read less
+than three cycles before. A dropped unicast cell sets error bit 4. Credit keeps a working
 fabric far from this case, so the drop is treated as an error.
 
 Cells of one flow (input link, output link and class) leave in the order they
@@ -133,8 +133,8 @@ output leave in the order they arrived. Segments from different input links
 have no order between them.
 
 **Release.** A row is freed when the last entry that holds it has read it, in
-whatever order the outputs read it, and can take another cell from the next
-cycle on. A segment with no member has its rows freed one per cycle. When a
+whatever order the outputs read it, and can take another cell from the third
+cycle after that read starts. A segment with no member has its rows freed one per cycle. When a
 read that frees a row of a segment and a replication entry for the same
 segment meet in one cycle, the entry was counted before the segment's first
 read could start, because an output reads a segment only after its entry is
@@ -158,9 +158,9 @@ one bit per destination FI. After a reset of the PE every entry is zero. The
 PE clears the table in 4,096 cycles after the reset ends, and while it does so
 it takes no table command and keeps every link down. A table command waits at
 most eight cycles for the table, so it completes well within the time limit
-of indirect access. Each replication looks up one entry, and a table command
-and a lookup in the same cycle are ordered as the design notes say, with the
-command never waiting more than eight cycles.
+of indirect access. Each replicated segment looks up one entry. When a lookup
+and a table command meet, the lookup goes first unless the command has waited
+seven cycles, and a lookup after a write to its entry reads the new mask.
 
 Control entries in the PE
 -------------------------

@@ -69,7 +69,7 @@ bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
     .read_start  (read_start),
     .write_start (write_start),
     .refcount_now(refcount_now),
-    .copies      (stage_copies_q)
+    .last_count  (stage_last_q)
 );
 
 bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(

@@ -136,12 +136,15 @@ module ats_pe_buffer
 
   // Multicast segments of each input, replication and segment queues
   logic [LANES-1:0] lane_enter;
-  logic [LANES-1:0][OUTPUT_INDEX_WIDTH-1:0] lane_input;
+  logic [LANES-1:0][OUTPUT_INDEX_WIDTH-1:0] lane_input_q;
   logic [LANES-1:0] mc_release;
   logic [PTR_WIDTH-1:0] chain_head_q[NUM_LINKS];
   logic [PTR_WIDTH-1:0] chain_tail_q[NUM_LINKS];
   logic [SEG_LEN_WIDTH-1:0] chain_count_q[NUM_LINKS];
   logic [LANES-1:0][SEG_LEN_WIDTH-1:0] chain_before;
+  logic [PTR_WIDTH-1:0] sel_head_q[LANES];
+  logic [PTR_WIDTH-1:0] sel_tail_q[LANES];
+  logic [SEG_LEN_WIDTH-1:0] sel_count_q[LANES];
   logic [LANES-1:0] chain_append;
   logic [LANES-1:0][PTR_WIDTH-1:0] chain_head_after;
   logic [LANES-1:0][SEG_LEN_WIDTH-1:0] chain_count_after;
@@ -349,11 +352,9 @@ module ats_pe_buffer
       desc = write_desc_q[lane][BEATS_PER_CELL-1];
       row = valid && !desc.close_only;
       lane_good[lane] = 1'b0;
-      lane_input[lane] = '0;
       for (int phase = 0; phase < PHASES; phase++) begin
         if (phase + PHASES * lane < NUM_LINKS && int'(beat_phase_q[BEATS_PER_CELL-1]) == phase) begin
-          lane_good[lane]  = ingress_buffer_good[phase+PHASES*lane];
-          lane_input[lane] = OUTPUT_INDEX_WIDTH'(phase + PHASES * lane);
+          lane_good[lane] = ingress_buffer_good[phase+PHASES*lane];
         end
       end
       ptr = write_ptr_q[lane][BEATS_PER_CELL-1];
@@ -367,12 +368,12 @@ module ats_pe_buffer
       end
 
       // Segment of the committing input
-      chain_before[lane] = desc.seg_first ? '0 : chain_count_q[lane_input[lane]];
+      chain_before[lane] = desc.seg_first ? '0 : sel_count_q[lane];
       chain_append[lane] = row && lane_good[lane] && desc.mcast;
-      chain_head_after[lane] = (chain_before[lane] == '0) ? ptr : chain_head_q[lane_input[lane]];
+      chain_head_after[lane] = (chain_before[lane] == '0) ? ptr : sel_head_q[lane];
       chain_count_after[lane] = chain_before[lane] + SEG_LEN_WIDTH'(chain_append[lane]);
       chain_link[lane] = chain_append[lane] && (chain_before[lane] != '0);
-      chain_link_ptr[lane] = chain_tail_q[lane_input[lane]];
+      chain_link_ptr[lane] = sel_tail_q[lane];
       commit_close[lane] = valid && desc.mcast && desc.seg_last && (chain_count_after[lane] != '0);
       commit_seg[lane] = '{
           head: 12'(chain_head_after[lane]),
@@ -380,6 +381,29 @@ module ats_pe_buffer
           group: desc.group,
           traffic_class: desc.traffic_class
       };
+    end
+  end
+
+  // Segment of the input that commits in the next cycle, read a cycle
+  // early. An input commits at most once in eight cycles, so its segment
+  // does not change in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_input_q <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        sel_head_q[lane]  <= '0;
+        sel_tail_q[lane]  <= '0;
+        sel_count_q[lane] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [OUTPUT_INDEX_WIDTH-1:0] next_input;
+        next_input = OUTPUT_INDEX_WIDTH'(int'(beat_phase_q[BEATS_PER_CELL-2]) + PHASES * lane);
+        lane_input_q[lane] <= next_input;
+        sel_head_q[lane]   <= chain_head_q[next_input];
+        sel_tail_q[lane]   <= chain_tail_q[next_input];
+        sel_count_q[lane]  <= chain_count_q[next_input];
+      end
     end
   end
 
@@ -394,10 +418,10 @@ module ats_pe_buffer
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (write_valid_q[lane][BEATS_PER_CELL-1] && write_desc_q[lane][BEATS_PER_CELL-1].mcast) begin
-          chain_count_q[lane_input[lane]] <= write_desc_q[lane][BEATS_PER_CELL-1].seg_last ? '0 :
+          chain_count_q[lane_input_q[lane]] <= write_desc_q[lane][BEATS_PER_CELL-1].seg_last ? '0 :
               chain_count_after[lane];
-          chain_head_q[lane_input[lane]] <= chain_head_after[lane];
-          if (chain_append[lane]) chain_tail_q[lane_input[lane]] <= commit_ptr[lane];
+          chain_head_q[lane_input_q[lane]] <= chain_head_after[lane];
+          if (chain_append[lane]) chain_tail_q[lane_input_q[lane]] <= commit_ptr[lane];
         end
       end
     end

@@ -49,7 +49,11 @@ module ats_pe_buffer_group
   logic [BEATS_PER_CELL-1:0] stage_write_q;
   logic [ROW_WIDTH-1:0] stage_row_q[BEATS_PER_CELL];
   logic [PORT_WIDTH-1:0] stage_port_q[BEATS_PER_CELL];
-  logic [REFCOUNT_WIDTH-1:0] stage_copies_q;
+  logic [REFCOUNT_WIDTH-1:0] stage_last_q;
+  logic last_read;
+  logic free_valid_q;
+  logic free_mcast_q;
+  logic [ROW_WIDTH-1:0] free_row_q;
   logic stage_mcast_q;
 
   // Per-row reference counts and next pointers
@@ -69,8 +73,8 @@ module ats_pe_buffer_group
         stage_row_q[beat]  <= '0;
         stage_port_q[beat] <= '0;
       end
-      stage_copies_q <= '0;
-      stage_mcast_q  <= 1'b0;
+      stage_last_q  <= '0;
+      stage_mcast_q <= 1'b0;
     end else begin
       if (start_valid || stage_valid_q != '0) begin
         stage_valid_q <= {stage_valid_q[BEATS_PER_CELL-2:0], start_valid};
@@ -79,7 +83,7 @@ module ats_pe_buffer_group
       if (start_valid) begin
         stage_row_q[0]  <= start_row;
         stage_port_q[0] <= start_port;
-        stage_copies_q  <= start_copies;
+        stage_last_q    <= start_copies - 1'b1;
         stage_mcast_q   <= start_mcast;
       end
       for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
@@ -127,9 +131,27 @@ module ats_pe_buffer_group
 
   assign group_read_valid = read_start;
   assign group_read_next = link_q[stage_row_q[0]];
-  assign group_free_valid = read_start && (refcount_now + 1'b1 >= stage_copies_q);
-  assign group_free_mcast = stage_mcast_q;
-  assign group_free_row = stage_row_q[0];
+  assign last_read = (refcount_now == stage_last_q);
+
+  // Hand the freed row to the free ring a cycle later, because the count
+  // read and the ring write would not fit in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_mcast_q <= 1'b0;
+      free_row_q   <= '0;
+    end else begin
+      if ((read_start && last_read) || free_valid_q) free_valid_q <= read_start && last_read;
+      if (read_start && last_read) begin
+        free_mcast_q <= stage_mcast_q;
+        free_row_q   <= stage_row_q[0];
+      end
+    end
+  end
+
+  assign group_free_valid = free_valid_q;
+  assign group_free_mcast = free_mcast_q;
+  assign group_free_row = free_row_q;
   assign walk_next = link_q[walk_row];
 
   // Reads done per row, cleared by the write that takes the row
@@ -138,7 +160,7 @@ module ats_pe_buffer_group
       for (int row = 0; row < ROWS; row++) refcount_q[row] <= '0;
     end else begin
       if (write_start) refcount_q[stage_row_q[0]] <= '0;
-      if (read_start) refcount_q[stage_row_q[0]] <= group_free_valid ? '0 : refcount_now + 1'b1;
+      if (read_start) refcount_q[stage_row_q[0]] <= last_read ? '0 : refcount_now + 1'b1;
       if (release_valid) refcount_q[release_row] <= '0;
     end
   end
