@@ -56,6 +56,9 @@ module ats_pe_mcast_allow
   logic grant;
   logic reclaim;
   logic reclaim_idle;
+  logic release_idle;
+  logic [NUM_LINKS-1:0] draining_q;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] drain_amount_q[NUM_LINKS];
   logic denied;
   logic [PE_MCAST_WINDOW_WIDTH-1:0] reclaim_amount;
 
@@ -109,16 +112,20 @@ module ats_pe_mcast_allow
   // otherwise always come first.
   assign blocked = waiting_valid_q && (waiting_q != decide_q);
 
-  // Take back the allowance of a link that left UP, and of a link idle for
-  // long while another one waits. The second lowers the total the link
-  // advertises, so a segment its FI starts before it learns this is dropped
-  // for lack of allowance.
+  // Take back the allowance of a link that left UP at once. A link idle for
+  // long while another one waits first has its advertised total lowered,
+  // and keeps its allowance for another idle time, because its FI may have
+  // started a segment before it learnt of the lower total. The allowance
+  // left then goes back to the pool, and the total is raised by the cells
+  // used in between, so the FI's count and the PE's agree again.
   assign reclaim = !visit_up && (visit_outstanding != '0);
-  assign reclaim_idle = visit_up && visit_idle && blocked && (visit_outstanding != '0) &&
-      !visit_dec;
+  assign reclaim_idle = visit_up && !draining_q[decide_q] && visit_idle && blocked &&
+      (visit_outstanding != '0) && !visit_dec;
+  assign release_idle = visit_up && draining_q[decide_q] && visit_idle && !visit_dec;
   assign reclaim_amount = visit_outstanding - PE_MCAST_WINDOW_WIDTH'(visit_dec);
-  assign grant = visit_up && !blocked && !reclaim_idle && (want_q != '0) && room;
-  assign denied = visit_up && !blocked && (want_q != '0) && !room;
+  assign grant = visit_up && !blocked && !draining_q[decide_q] && !reclaim_idle &&
+      (want_q != '0) && room;
+  assign denied = visit_up && !blocked && !draining_q[decide_q] && (want_q != '0) && !room;
 
   // Link state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,7 +134,9 @@ module ats_pe_mcast_allow
         total_q[link] <= '0;
         outstanding_q[link] <= '0;
         idle_q[link] <= '0;
+        drain_amount_q[link] <= '0;
       end
+      draining_q <= '0;
     end else begin
       for (int link = 0; link < NUM_LINKS; link++) begin
         logic visited;
@@ -135,13 +144,22 @@ module ats_pe_mcast_allow
         if (visited && grant) begin
           total_q[link] <= total_q[link] + CREDIT_COUNT_WIDTH'(want_q);
           outstanding_q[link] <= outstanding_q[link] + want_q - PE_MCAST_WINDOW_WIDTH'(dec[link]);
-        end else if (visited && (reclaim || reclaim_idle)) begin
+        end else if (visited && (reclaim || release_idle)) begin
           outstanding_q[link] <= '0;
-          if (reclaim_idle) total_q[link] <= total_q[link] - CREDIT_COUNT_WIDTH'(reclaim_amount);
-        end else if (dec[link]) begin
-          outstanding_q[link] <= outstanding_q[link] - 1'b1;
+          draining_q[link] <= 1'b0;
+          if (release_idle) begin
+            total_q[link] <= total_q[link] +
+                CREDIT_COUNT_WIDTH'(drain_amount_q[link] - outstanding_q[link]);
+          end
+        end else begin
+          if (visited && reclaim_idle) begin
+            total_q[link] <= total_q[link] - CREDIT_COUNT_WIDTH'(outstanding_q[link]);
+            drain_amount_q[link] <= outstanding_q[link];
+            draining_q[link] <= 1'b1;
+          end
+          if (dec[link]) outstanding_q[link] <= outstanding_q[link] - 1'b1;
         end
-        if (input_allow_arrival[link] || (visited && grant)) begin
+        if (input_allow_arrival[link] || (visited && (grant || reclaim_idle))) begin
           idle_q[link] <= '0;
         end else if (idle_q[link] != IDLE_WIDTH'(RECLAIM_IDLE)) begin
           idle_q[link] <= idle_q[link] + 1'b1;
@@ -170,7 +188,7 @@ module ats_pe_mcast_allow
       extra_q <= count_extra;
       committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want_q) : '0) +
           CELL_COUNT_WIDTH'(extra_q) -
-          ((reclaim || reclaim_idle) ? CELL_COUNT_WIDTH'(reclaim_amount) : '0) -
+          ((reclaim || release_idle) ? CELL_COUNT_WIDTH'(reclaim_amount) : '0) -
           CELL_COUNT_WIDTH'(dropped_q) - CELL_COUNT_WIDTH'(buffer_allow_freed);
     end
   end

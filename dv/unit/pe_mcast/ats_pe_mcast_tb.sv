@@ -338,6 +338,7 @@ module ats_pe_mcast_tb;
   // allowance goes back to the pool for the other links
   task automatic scenario_link_down();
     int closes_before;
+    int waited;
     $display("[%0d] link down inside a segment", cycle);
     max_len = 30;
     free_percent = 30;
@@ -359,9 +360,15 @@ module ats_pe_mcast_tb;
     run(3000);
     quiesce();
     // The pool holds two windows, so link 1 waits for an idle one to be taken
-    // back, and a holder may just have been topped up before it waits
+    // back after its grace time, and a holder may just have been topped up
+    // before it waits
     up[1] = 1'b1;
-    run(2 * 2048 + 300);
+    waited = 0;
+    while (outstanding_model(1) != window() && waited < 4 * 2048 + 500) begin
+      run(1);
+      waited++;
+    end
+    $display("  link 1 had its window %0d cycles after it came back", waited);
     if (outstanding_model(1) != window()) begin
       fail($sformatf(
            "link down: link 1 holds %0d after it came back, expected %0d",
@@ -394,7 +401,7 @@ module ats_pe_mcast_tb;
     kept_before = starts[waiting];
     max_len = 4;
     fi_on[waiting] = 1'b1;
-    run(6000);
+    run(9000);
     quiesce();
     if (starts[waiting] == kept_before)
       fail($sformatf("idle reclaim: link %0d never got allowance", waiting));
