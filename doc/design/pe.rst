@@ -161,9 +161,13 @@ MCAST_CAP / 2)``, registered. One link is visited per cycle. A visited link
 that is UP and holds less than a window is topped up when the pool plus the
 top-up stays within ``MCAST_CAP`` and within the free rows. Otherwise it
 becomes the waiting link, and no other link is topped up until it has been.
-A visited link that is not UP gives its allowance back, and so does an idle
-one (no multicast cell for 2,048 cycles) while another link waits, in which
-case its total goes down by the same amount.
+A visited link that is not UP gives its allowance back. An idle one (no
+multicast cell for 2,048 cycles) while another link waits starts to drain:
+its total goes down by its allowance, which stays counted and usable, and when
+it has been idle for another 2,048 cycles the rest returns to the pool and the
+total goes up by the cells used while draining. The visit is split in two
+stages: the top-up a link wants is registered, and the grant is decided in the
+next cycle.
 
 Every multicast cell that arrives takes one cell of its link's allowance. The
 pool is unchanged when the cell is kept (it moves from allowance to held) and

@@ -82,11 +82,15 @@ the link then holds a window less one cell. A link
 that finds no room waits, and no other link gets allowance until it has its
 window, so every link that asks is served within a bounded time.
 
-A link's allowance is taken back when the link leaves UP (the FI then takes
-the advertised total as used), and when the link has sent no multicast cell
-for 2,048 cycles while another link waits. The second lowers the link's ALLOW
-total, so a segment its FI starts before the new total arrives is dropped as a
-segment without allowance.
+A link's allowance is taken back at once when the link leaves UP (the FI then
+takes the advertised total as used). When a link has sent no multicast cell for
+2,048 cycles while another link waits, its ALLOW total is lowered by its
+allowance outstanding, but the allowance stays valid in the PE until the link
+has again been idle for 2,048 cycles, so a segment its FI started before the
+new total arrived is still taken. The allowance left then returns to the pool,
+and the total is raised by the cells the link used in between, so that the
+total less the link's multicast cells is zero again. A waiting link therefore
+gets its window within about three idle times.
 
 **Admission.** The first cell of a segment (``seg_start``) is taken when the
 link is UP, its ``seg_len`` is 1 to 64, the allowance outstanding on the link
