@@ -40,7 +40,9 @@ module ats_pe_top
   link_events_t [NUM_LINKS-1:0] link_events;
   pe_input_events_t [NUM_LINKS-1:0] input_events;
   pe_output_events_t [NUM_LINKS-1:0] output_events;
+  pe_link_stat_t [NUM_LINKS-1:0] link_stat;
   pe_class_stat_t [NUM_LINKS-1:0] class_stat;
+  logic mcast_room_drop;
   pe_error_events_t pe_errors;
 
   // The core holds the reset synchronizer, and the CSR block uses its output
@@ -67,13 +69,15 @@ module ats_pe_top
       .link_events    (link_events),
       .input_events   (input_events),
       .output_events  (output_events),
-      .class_stat     (class_stat)
+      .link_stat      (link_stat),
+      .class_stat     (class_stat),
+      .mcast_room_drop(mcast_room_drop)
   );
 
-  // A link that goes down on its CRC error limit raises the chip's error bit.
-  // The multicast room drop belongs to the buffer.
+  // A link that goes down on its CRC error limit raises the chip's error bit
   always_comb begin
     pe_errors = '0;
+    pe_errors.mcast_room_drop = mcast_room_drop;
     for (int link = 0; link < NUM_LINKS; link++) begin
       pe_errors.crc_limit = pe_errors.crc_limit || link_events[link].crc_limit;
     end
@@ -132,8 +136,7 @@ module ats_pe_top
       .fi_errors          ('0),
       .pe_input_events    (input_events),
       .pe_output_events   (output_events),
-      // The multicast allowance drops and pause changes are not driven yet
-      .pe_link_stat       ('0),
+      .pe_link_stat       (link_stat),
       .pe_class_stat      (class_stat),
       .pe_errors          (pe_errors)
   );
