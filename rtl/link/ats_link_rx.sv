@@ -100,7 +100,7 @@ module ats_link_rx
         framing_error = 1'b1;
         cut = 1'b1;
         in_cell_next = 1'b0;
-        discard_next  = 1'b1;
+        discard_next = 1'b1;
       end else if (in_cell_q) begin
         control_in_cell_next = 1'b1;
       end
@@ -268,8 +268,10 @@ module ats_link_rx
     end
   end
 
+  // Take the body of every control beat and let control_valid_r3 say whether
+  // it was good, so that the CRC compare does not drive the body's enables
   always_ff @(posedge clk) begin
-    if (control_good) control_body_r3 <= data_r2[CONTROL_CRC_LSB-1:0];
+    if (control_r2) control_body_r3 <= data_r2[CONTROL_CRC_LSB-1:0];
   end
 
   assign rx_error_count = 2'(framing_error_r2) + 2'(crc_error_r3);
@@ -290,16 +292,16 @@ module ats_link_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_beat_valid_q <= 1'b0;
-      rx_beat_sop_q <= 1'b0;
-      rx_beat_eop_q <= 1'b0;
-      rx_cell_good_q <= 1'b0;
+      rx_beat_sop_q   <= 1'b0;
+      rx_beat_eop_q   <= 1'b0;
+      rx_cell_good_q  <= 1'b0;
       cell_received_q <= 1'b0;
     end else begin
       rx_beat_valid_q <= fill_now || pass_now;
       cell_received_q <= pass_now && out_good;
       if (fill_now || pass_now) begin
-        rx_beat_sop_q <= !fill_now && cell_start;
-        rx_beat_eop_q <= out_eop;
+        rx_beat_sop_q  <= !fill_now && cell_start;
+        rx_beat_eop_q  <= out_eop;
         rx_cell_good_q <= out_good;
       end
     end
