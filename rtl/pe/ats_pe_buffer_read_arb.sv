@@ -72,7 +72,8 @@ module ats_pe_buffer_read_arb #(
   // skips the groups that the earlier stages took for the same read cycle.
   // Within a stage the lane order rotates every cycle.
   logic [POINTER_WIDTH-1:0] pointer_q;
-  logic [PER_LANE-1:0] above_pointer;
+  logic [PER_LANE-1:0] above_pointer_q;
+  logic [POINTER_WIDTH-1:0] pointer_next;
   logic [ORDER_WIDTH-1:0] order_first_q;
   logic [NUM_OUTPUTS-1:0] request;
   logic [NUM_OUTPUTS-1:0] pending;
@@ -109,12 +110,6 @@ module ats_pe_buffer_read_arb #(
 
   assign request = output_arb_req & ~pending;
 
-  // Outputs at or after the pointer
-  always_comb begin
-    for (int step = 0; step < PER_LANE; step++) begin
-      above_pointer[step] = (POINTER_WIDTH'(step) >= pointer_q);
-    end
-  end
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : gen_stage
     localparam int FIRST = stage * STAGE_OUTPUTS;
@@ -170,13 +165,13 @@ module ats_pe_buffer_read_arb #(
           available[step] = request[FIRST+lane*PER_LANE+step] && !blocked[lane*PER_LANE+step];
           urgent[step] = output_arb_urgent[FIRST+lane*PER_LANE+step];
         end
-        alone_pick[lane] = lane_pick(available, urgent, above_pointer);
+        alone_pick[lane] = lane_pick(available, urgent, above_pointer_q);
         for (int taken = 0; taken < PER_LANE; taken++) begin
           logic [PER_LANE-1:0] clear;
           for (int step = 0; step < PER_LANE; step++) begin
             clear[step] = available[step] && !same_group[lane*PER_LANE+step][other*PER_LANE+taken];
           end
-          after_pick[lane][taken] = lane_pick(clear, urgent, above_pointer);
+          after_pick[lane][taken] = lane_pick(clear, urgent, above_pointer_q);
         end
       end
     end
@@ -224,11 +219,9 @@ module ats_pe_buffer_read_arb #(
           claimed_q[stage] <= '0;
           row_q[stage] <= '0;
         end else begin
-          if (pick_out != '0 || pick_q[stage] != '0) begin
-            pick_q[stage] <= pick_out;
-            claimed_q[stage] <= claimed_out;
-            row_q[stage] <= row_out;
-          end
+          pick_q[stage] <= pick_out;
+          claimed_q[stage] <= claimed_out;
+          row_q[stage] <= row_out;
         end
       end
     end else begin : gen_last
@@ -245,7 +238,9 @@ module ats_pe_buffer_read_arb #(
   end
 
   // Register the complete choice. The read starts a cycle later, so the
-  // write allocator sees the read groups as a register.
+  // write allocator sees the read groups as a register. The choice registers
+  // load every cycle, because an enable that waits for the whole choice to be
+  // known lengthened the choice path.
   logic [LANES-1:0] lane_valid;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group;
 
@@ -270,9 +265,9 @@ module ats_pe_buffer_read_arb #(
       group_row_q <= '0;
       lane_group_q <= '0;
     end else begin
-      if (final_pick != '0 || grant_q != '0) grant_q <= final_pick;
-      if (final_claimed != '0 || group_valid_q != '0) group_valid_q <= final_claimed;
-      if (lane_valid != '0 || lane_valid_q != '0) lane_valid_q <= lane_valid;
+      grant_q <= final_pick;
+      group_valid_q <= final_claimed;
+      lane_valid_q <= lane_valid;
       for (int group = 0; group < CELL_GROUPS; group++) begin
         if (final_claimed[group]) group_row_q[group] <= final_row[group];
       end
@@ -288,13 +283,20 @@ module ats_pe_buffer_read_arb #(
   assign arb_lane_valid = lane_valid_q;
   assign arb_lane_group = lane_group_q;
 
-  // Pointer and lane order move every cycle, wrapping at their counts
+  // Pointer and lane order move every cycle, wrapping at their counts. The
+  // outputs at or after the pointer are kept as a mask beside it.
+  assign pointer_next = (pointer_q == LAST_POINTER) ? '0 : pointer_q + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '0;
+      above_pointer_q <= '1;
       order_first_q <= '0;
     end else begin
-      pointer_q <= (pointer_q == LAST_POINTER) ? '0 : pointer_q + 1'b1;
+      pointer_q <= pointer_next;
+      for (int step = 0; step < PER_LANE; step++) begin
+        above_pointer_q[step] <= (POINTER_WIDTH'(step) >= pointer_next);
+      end
       order_first_q <= (order_first_q == LAST_ORDER) ? '0 : order_first_q + 1'b1;
     end
   end
