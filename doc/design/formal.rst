@@ -248,13 +248,13 @@ Results
      - ``abc bmc3``
      - 16
      - pass
-     - 85 s
+     - 170 s
    * - ``pe_buffer``
      - ``reach_release``
      - ``abc bmc3``
      - 16
      - reached
-     - 62 s
+     - 173 s
    * - ``credit``
      - ``bmc``
      - ``abc bmc3``
