@@ -15,50 +15,28 @@ Features not built
 
    * - Item
      - Reason or state
-   * - PE multicast datapath
-     - The group table is built and reached through the indirect table
-       access, but nothing looks it up yet. The allowance, the segment hold,
-       replication by reference count above one and the release of a segment
-       whose input link goes down are not built, so the PE drops multicast
-       cells and advertises an allowance of zero.
-   * - PE dynamic thresholds
-     - The per-output, per-class thresholds, the multicast cap and their
-       refusal counts are not built. ``ALPHA`` is a register only.
-   * - FI multicast limits
-     - Only one multicast segment can be open in the FI at a time, and
-       multicast cells discarded at a dead plane are not named to their
-       destination. A multicast drop for lack of egress room is counted but
-       raises no error bit.
-   * - New session and restart
-     - Not built in any unit. The scheduler has no per-peer session state,
-       the flag bits of addressed entries are sent as zero, there is no quiet
-       time after reset, the credit scheduler's flush port is tied off, the
-       egress does not flush a restarted source, and no unreachable source is
-       reclaimed (review cases DR-2 and R2-3).
-   * - Shared VOQ buffer
-     - Cell ``c`` still belongs to host port ``c`` mod 4, so one port uses at
-       most a quarter of the buffer, and queue and class counts (and so the
-       host stop) leave out a port's open and pending cells. Unit test
-       ``fi_ingress_shared`` and fabric test ``fabric_voq_port_share`` fail.
+   * - Multicast discard naming
+     - Multicast cells discarded at a dead plane are not named to their
+       destinations. The multicast chapter discards them without a note, so
+       every member waits for ``MCAST_TIMEOUT`` before it frees the segment.
+       Naming them in DISCARD entries to every member FI needs the group
+       table in the FI.
+   * - PE group lookup
+     - The PE looks a segment's group up when the segment closes, not at its
+       first cell as the PE chapter says. A segment whose input link goes
+       down is replicated partial, and its members discard it by its missing
+       sequence numbers.
    * - Statistics events not connected
-     - The counters and error bits exist, but these event inputs are driven
-       by zero in the tops: VOQ admission drop, packer drop reason, egress
-       cells delivered, discards, losses and multicast drops per class, the
-       quiet drop, the CRC limit and the plane queue over its bound, and in
-       the PE every per-link, per-class and error event beyond the input and
-       output events.
-   * - Control refresh at full size
-     - The reset ``REFRESH`` of 256 is kept. At 64 FIs the VOQ scheduler
-       meets an interval of 12,288 cycles and the credit scheduler one of
-       1,024 (2,048 by construction), and ``fi_credit_refresh_full_256``
-       fails. The reset value and the timeouts derived from it are not yet
-       changed.
+     - In the FI, the CRC limit error bit (the link now reports
+       ``crc_limit``) and the plane queue over its bound. The host-side
+       input counters are taken at the host pins, not from the packer.
    * - ``make pnr``
      - Not wired. A layout trial of the PE at 16 links did not finish macro
        placement in 20 minutes (``doc/design/timing.rst``).
    * - ``make coverage``
      - Wired, but run on the CSR tests only (95.2% of lines, 89.7% of
-       branches in ``ats_csr``). The whole suite has not been measured.
+       branches in ``ats_csr``). The whole suite has not been measured, and
+       the hierarchical fabric build has not been run with coverage.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -71,50 +49,28 @@ Each is listed in its ``tests.txt`` with the same reason.
 
    * - Test
      - Reason
-   * - ``fabric_reset_fi_alone``, ``fabric_fi_double_reset``,
-       ``fabric_fi_power_off``
-     - The new session is not built, so flows stall after an FI is reset
-       and credit of a dead FI is never reclaimed.
-   * - ``fabric_pe_reset_in_restart``
-     - The new session is not built, so a PE reset during an FI's restart is
-       not recovered as the credit protocol chapter requires.
-   * - ``fabric_mcast``, ``fabric_mcast_failed_plane``,
-       ``fabric_mcast_groups``, ``fabric_mcast_fi_off``,
-       ``fabric_mcast_egress_stall``, ``fabric_mcast_slow_member``,
-       ``fabric_mcast_plane_fail``, ``fabric_statistics``
-     - The PE multicast datapath is not built, so no multicast copy arrives.
-       In ``fabric_statistics`` every link and drop counter matched the
-       model.
-   * - ``fabric_stop_honoured``
-     - The port's quarter of the split VOQ buffer fills before the hot
-       queue's count of spliced cells reaches its raise level, so the stop
-       bit is never raised, ``tready`` is low for up to 732 cycles and the
-       idle flow keeps 0.43 of its rate.
-   * - ``fabric_voq_port_share``, ``fi_ingress_shared``
-     - The VOQ buffer is still split among the host ports.
-   * - ``fabric_random_unicast_8planes``
-     - It passes, in both simulators, but its Verilator build took 1,600 s in
-       CI against the runner's limit of 1,800 s, so it is kept as a known
-       issue in Verilator until the build is shorter. Its four-state run is
-       required.
    * - ``fi_reseq_all_wide``
-     - The delivery bound check (``a_progress``) fails: a loss declared by
-       the sweep is held back while the sweep's skip register stays full, so
-       a flow waited 745 cycles against a bound of 744.
-   * - ``pe_core_4``, ``pe_core_16``
-     - These passed before the link took beat 0 only in its ready cycle. With
-       the testbench's FI-side producer following that rule, addressed
-       entries on loss-free links go missing at their destination FI (first
-       at cycle 4,908 at 4 links). The cause, in the PE entry switch or the
-       link, is not yet traced.
-   * - ``fi_credit_refresh_full_256``
-     - The credit scheduler needs 704 cycles to resend every grant at 64 FIs.
+     - The delivery bound check (``a_progress``) fails in both simulators.
+       A declared loss waits for a slot in the release engine's three-entry
+       queue behind flows that release cells at full load, so a flow waits
+       more than 745 cycles. A skip path outside that queue is not built.
+   * - ``fi_credit_dwrr_backlog``, ``fi_credit_dwrr_backlog_cap``
+     - Over 20,000 cells the weight-2 source gets 0.2437 in Verilator,
+       because one grant covers a whole request of up to 167 cells against a
+       quantum of 16 cells per weight. With the reset source cap of half the
+       pool, the weight-4 source is held to a third of the grants.
+   * - ``fi_voq_sched_refresh_full_three``
+     - At three addressed entries per control beat, the refresh takes most
+       of the scheduler's entry slots, and a changed request waited 2,758
+       cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
+@@FAILING@@
 
 Targets
 -------
 
 Each figure was measured by ``make long`` (``dv/fabric/long_tests.list``) at
-seed 1 in Verilator, on the RTL before the end-to-end cell CRC was merged.
+seed 1 in Verilator, with sources that offer on a fixed schedule and sinks
+that count every transfer.
 
 .. list-table::
    :header-rows: 1
@@ -125,19 +81,24 @@ seed 1 in Verilator, on the RTL before the end-to-end cell CRC was merged.
      - Result
    * - Throughput
      - at least 97% of offered traffic
-     - Not measured. The four-plane fabric carries about half of the
-       offered 800 Gb/s, and the run at eight planes does not build within
-       the limit. The four-plane test printed a ratio above one because it
-       counts only packets the host has taken.
+     - Missed: ``fabric_throughput`` at eight planes, every port at 86.8% of
+       its rate with packets of 64 to 9,216 bytes to random destinations,
+       delivered 78,885,377 of 88,288,310 offered bytes (0.8935). Every
+       packet arrived in the end. The 64-byte and 1,500-byte runs of the list
+       have not been run.
    * - Fairness
      - each share within 2% of its weight
-     - Missed: shares 0.1267, 0.1267, 0.2399 and 0.5067 against 0.125,
-       0.125, 0.25 and 0.5, so the weight-2 source is 4.0% low.
+     - Missed: ``fabric_fairness`` shares 0.1267, 0.1267, 0.2400 and 0.5066
+       against 0.125, 0.125, 0.25 and 0.5, so the weight-2 source is 4.0%
+       low. The credit scheduler's unit test gives the cause (see
+       ``fi_credit_dwrr_backlog`` above).
    * - Isolation
      - 99% of throughput and 1.2 times the latency
-     - Missed on latency: the other flows kept all of their offered bytes,
-       but their 99th-percentile latency rose from 1,888 to 8,193 cycles,
-       4.3 times.
+     - Missed: with a 4:1 hotspot into one host port, the worst other flow
+       kept 0.7452 of its offered bytes (0.9951 without the hotspot), and
+       the 99th-percentile latency from offer rose from 1,945 to 11,433
+       cycles, 5.9 times. A flow here is one source host port, all classes
+       together.
 
 Weaknesses
 ----------
@@ -148,35 +109,18 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Timing
-     - ``ats_fi_egress`` misses 450 MHz by 316.1 ps (from the allocator's
-       taken rows through the read grants to the walkers and free bitmaps,
-       with the layout estimate 5 ps inside the clock) and ``ats_pe_top`` at
-       16 links by 564.6 ps (unbuffered nets of high fan-out in the CSR's
-       PE counters), and at 32 links the PE read choice misses by
-       1,428.6 ps (``doc/design/timing.rst``). The credit scheduler meets
-       the clock by 3.1 ps only.
-   * - Elaboration findings
-     - ``make elab`` reports, without failing, reads that can pass the end
-       of an array in ``ats_pe_buffer_read_arb.sv`` and
-       ``ats_csr_counters.sv``.
-   * - Modulo on signals
-     - The egress class rotation (``ats_fi_egress_walk.sv``), the egress bank
-       rotation (``ats_fi_egress_alloc.sv``) and the PE read lane rotation
-       (``ats_pe_buffer_read_arb.sv``) take a signal modulo a constant, which
-       synthesis builds as a small divider. They are to be written as
-       wrapping counters or tables.
-   * - Strict class stops lower classes
-     - A strict-class flow whose request is above the pool or a limit is
-       picked every cycle by the credit scheduler and stops the classes
-       below it.
+@@TIMING@@
+   * - Small layout margins
+     - The layout estimate of ``make synth`` meets the clock by only 2 ps in
+       the VOQ buffer manager, 1 ps and 5 ps in the two VOQ scheduler builds,
+       3 ps in the resequencer and 11 ps in the egress. The buffer manager
+       at the full 32,768 cells has not been synthesized, and the PE read
+       choice at 64 links has been synthesized only alone, where it misses
+       by 107 ps.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by
        the loss timeout.
-   * - Discard window
-     - The resequencer does not check a discarded number against its
-       window, so a number outside it waits until the flow passes it.
    * - Link error window
      - The CRC error window is kept in nine buckets of ``ceil(W/8)`` cycles,
        so a link can also go down on errors spread over up to
@@ -188,26 +132,69 @@ Weaknesses
        because the RAM wrapper form missed the dequeue loop by 189 ps.
        Above 1,024 VOQ cells that loop runs through macros and has not been
        synthesized.
-   * - Fabric testbench measurements
-     - The throughput test counts offered bytes only for packets the host
-       has taken, the isolation test counts offered and delivered over the
-       same packets, and the fairness test sums whole 9,216-byte packets,
-       which gives about 1.6% granularity.
-   * - Top APB checker
-     - It allows three wait states on every read, while the specification
-       allows them on a counter's low word only.
+   * - Buffer manager link slots
+     - A next-cell link can be read one cycle after it lands. The queue
+       checker asserts that it has landed, and the bounded proof does not
+       reach that case.
+   * - Free cell reserve
+     - The packer admits a packet only while 176 free cells (four ports of
+       44) are left, or its port's own spares cover 44, which holds back 17%
+       of a 1,024-cell buffer.
+   * - Segment after a flush
+     - A flush keeps the rest of a segment whose first cells were sent. It
+       is sent in the next session and discarded at the destination,
+       because the VOQ buffer has one release port, used by the plane links.
+   * - Request window after a flush
+     - The first request after a flush can pass ``REQUEST_WINDOW`` by up to
+       the credit balance the flow held. Every step still fits the window.
+   * - Session handshake answers
+     - An UP session answers a session entry with ``ACK`` only during its
+       settle time, so a peer that misses every answer in that time waits
+       for its own refresh. A flush also marks a VOQ that never carried
+       traffic as used, so it joins the refresh.
+   * - Egress flush end
+     - A flush ends only when no multicast segment of the source is open,
+       which waits for a cycle without a multicast cell. A discard number
+       outside the window is counted as an entry drop, and one such count is
+       lost when four wait at once.
+   * - Strict class wake
+     - A strict flow parked on a static limit wakes on its next request, its
+       own credit end or return, or after 1,024 cycles, so a flow whose limit
+       software raises waits up to 1,024 cycles.
+   * - PE multicast allowance
+     - A segment longer than the allowance window, min(64, ``MCAST_CAP`` /
+       2) cells, is never admitted, so that FI's multicast stops. A
+       multicast cell that a link never delivers shrinks that link's window
+       by one cell until the link next goes down. At 16 links with
+       ``MCAST_CAP`` of 256, 10 of 16 FIs had no allowance for over 4,000
+       cycles and a lone source waited 6,824 cycles, which the PE chapter
+       allows.
+   * - PE chapter gaps
+     - The PE chapter does not say whether a cell with a bad CRC and a bad
+       header counts as a header drop, the PE chapter and the register table
+       disagree on whether an entry dropped by the route table sets bit 3 of
+       ``ERR_STATUS``, and no pause latency is specified. The PE top
+       testbench picks a reading for each (``doc/verification.rst``).
+   * - PE top testbench
+     - Route table writes are tested only with no traffic in flight, no test
+       resets a PE under traffic, and the allowance taken back at link down
+       is not tested.
    * - Proofs
      - Every proof is bounded, and none is a full proof by induction. The
-       resequencer proof reaches no release at its depth of 40, its progress
-       task is undecided, and the PE buffer proof no longer reaches a
-       release, so ``make formal`` fails (``doc/design/formal.rst``).
+       resequencer proof reaches no release at its depth of 40 and its
+       progress task is undecided, so ``make formal`` fails. The PE buffer
+       proof reached a release at depth 16 on the unicast buffer, and its
+       harness was joined with the multicast buffer's ports without a new
+       run. A planted early splice is not caught by the buffer manager
+       proof at its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
-     - Rows 14 to 19 and 26 to 29 have not been run, and rows 5, 9, 12 and
-       21 survive their tests (``dv/mutants/survivors.tsv``). Row 9 survives
-       since the VOQ scheduler was pipelined. Row 13 is waived as equivalent
-       by reasoning, without a proof.
+     - Rows 14, 16 to 19 and 26 have not been run on the present RTL, and
+       rows 5, 9, 12 and 21 survive their tests
+       (``dv/mutants/survivors.tsv``). Row 13 is waived as equivalent by
+       reasoning, without a proof. Rows 7 and 27 now land on other reset
+       lines of their files, whose text matches the row.
    * - Fabric build time
-     - The four-plane fabric takes 13 to 40 minutes to compile in Verilator
-       with the machine loaded, and the eight-plane one longer, because
-       Verilator emits the logic of every chip instance separately (194 MB
-       of C++ at four planes).
+     - The fabric is built hierarchically, one library per chip: 938 s at
+       four planes and 990 s at eight on a loaded machine. Each library
+       still compiles its own copy of the testbench packages, and the
+       ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.

@@ -15,6 +15,9 @@ package ats_pe_top_env_pkg;
 
   localparam int PLANE = 5;
   localparam int UNROUTED_FI = 50;
+  localparam int REFRESH_RESET = 4096;
+  // Tests program a short refresh interval, so that every check of a
+  // refreshed entry waits a few hundred cycles
   localparam int REFRESH_CYCLES = 256;
   localparam int REACH_SETTLE = 2 * REFRESH_CYCLES + 200;
   localparam int CRC_LIMIT = 8;
@@ -427,7 +430,7 @@ package ats_pe_top_env_pkg;
       @(posedge top_vif.clk);
       apb.expect_read(REG_ID, ID_PE);
       apb.expect_read(REG_PARAMS, 32'(num_links) | (32'(pe_cells / 64) << 16));
-      apb.expect_read(REG_REFRESH, REFRESH_CYCLES);
+      apb.expect_read(REG_REFRESH, REFRESH_RESET);
       apb.expect_read(REG_LINK_CFG, 32'h0400_0800);
       apb.expect_read(REG_ALPHA, 32'h0024_9249);
       apb.expect_read(REG_MCAST_CAP, 32'(pe_cells / 4));
@@ -444,6 +447,7 @@ package ats_pe_top_env_pkg;
       end
 
       apb.write(REG_NODE_ID, PLANE);
+      apb.write(REG_REFRESH, REFRESH_CYCLES);
       apb.write(REG_LINK_CFG, {16'(CRC_WINDOW), 8'(CRC_LIMIT), 8'h1});
       apb.write(REG_ERR_ENABLE, 32'hFFFF_FFFF);
       apb.write(REG_CTRL, 32'h1);
