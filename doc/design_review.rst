@@ -27,9 +27,10 @@ yet or does not pass.
      - Every entry carries an absolute or cumulative value and is refreshed,
        changed entries first. Receivers act on differences and ignore stale
        values. PE entry queues may drop.
-     - Credit model with entry loss (``make model``). Fabric test
-       ``fabric_corrupt_straddle``, in both simulators. A fabric run that
-       corrupts control beats at a set rate under full load is not written.
+     - Credit model with entry loss (``make model``). Fabric tests
+       ``fabric_corrupt_straddle`` and ``fabric_control_loss`` (2,957 control
+       beats corrupted under full load, every copy delivered), in both
+       simulators.
    * - DR-2
      - FI S resets while its flow to D is at sequence 1,500. S restarts at 0,
        D drops its cells as late and never returns their credit, and after 352
@@ -37,9 +38,13 @@ yet or does not pass.
      - critical
      - New-session handshake: peers flush the source, reclaim its credit,
        restart their numbering toward it and wait out a quiet time.
-     - Credit model with restart (``make model``). Fabric tests
-       ``fabric_reset_fi_alone`` and ``fabric_fi_double_reset``: fail, listed
-       as known issues, because the new session is not built in the RTL.
+     - Credit model with restart (``make model``). Unit tests
+       ``fi_session_*``, ``fi_entry_session``, ``fi_voq_sched_flush`` and
+       ``fi_egress_flush``, in both simulators. Fabric tests
+       ``fabric_reset_fi_alone``, ``fabric_fi_double_reset`` and
+       ``fabric_pe_reset_in_restart`` pass in Verilator. The four-state run
+       of ``fabric_reset_fi_alone`` is a known issue (a host model check at
+       the reset, ``doc/known_issues.rst``).
    * - DR-3
      - Five sources send 9,216-byte multicast packets to groups that include
        D. Cells interleave at the PE output, D pauses with no packet complete,
@@ -60,7 +65,11 @@ yet or does not pass.
      - Sources report their next sequence number and return grants unused
        for the grant lifetime. Loss is declared only below the reported
        number. Conservation counts returned credit.
-     - Credit model (``make model``). Fabric tests: not written yet.
+     - Credit model (``make model``). Fabric tests ``fabric_strict_hold``
+       (granted cells held 13,516 cycles behind strict traffic, 585 credits
+       returned unused, nothing declared lost) and ``fabric_dest_down``
+       (every link of one FI down for 8,192 cycles, only allowed losses), in
+       both simulators.
    * - DR-5
      - A FIFO of (flow, deadline) pairs fires for an earlier block three
        cycles after a new block on cell 900 and declares it lost, two cycles
@@ -112,7 +121,9 @@ yet or does not pass.
      - Control beats carry four addressed entries, cumulative counts let one
        entry request any amount, and the PE switches entries per output.
      - Unit tests ``pe_entry_switch_16`` and ``pe_entry_switch_64``.
-       Control-slot use in the fabric runs is not measured yet.
+       Control-slot use measured in ``fabric_throughput`` at eight planes
+       (``make long``): 0.570 addressed entries per control-slot beat from
+       FI to PE and 0.580 from PE to FI, out of 3, with no entry dropped.
    * - DR-10
      - A credit held until its cell leaves for a host port lives about 470
        cycles at 95% load, above the 382 cycles that 352 credits cover.
@@ -120,9 +131,10 @@ yet or does not pass.
      - A credit ends when its cell is written into the egress buffer, and a
        second limit on credits outstanding plus egress unicast occupancy
        follows the drain rate.
-     - Throughput run: not valid yet, because the four-plane fabric carries
-       half the offered load and the eight-plane build does not fit the
-       build limit (``doc/known_issues.rst``).
+     - Throughput run ``fabric_throughput`` at eight planes (``make
+       long``): 0.8935 of offered bytes, below the 97% target
+       (``doc/known_issues.rst``). The credit lifetime is not seen at the
+       ports and is not reported.
    * - DR-11
      - A per-source multicast number checked across segments made a cell
        look old after 2,048 multicast cells to other groups, and it was
@@ -168,8 +180,9 @@ yet or does not pass.
      - A source unreachable on every plane for longer than the quiet time is
        reclaimed, and both sides must start a new session before traffic
        resumes.
-     - Credit model (``make model``). Fabric test ``fabric_fi_power_off``:
-       written, known issue, because the reclaim is not built in the RTL.
+     - Credit model (``make model``). Unit test ``fi_session_reclaim``
+       (the timer restarts when the peer is reachable again). Fabric test
+       ``fabric_fi_power_off`` passes in Verilator.
    * - R2-4
      - With plane 7 unable to reach destinations 0 to 7, a source sending
        only to them still issues 32 cells a frame onto seven planes, and the
@@ -187,11 +200,13 @@ yet or does not pass.
        bit per queue, raised below the admission limit by a margin for the
        host's reaction time and lowered with hysteresis. ``tready`` low is
        the last resort.
-     - Unit test ``fi_voq_bm_stop`` (every stop bit against a model) and
-       fabric test ``fabric_stop_ignored`` (``tready`` as the last resort,
-       nothing lost). The shared buffer is not built yet, so
-       ``fi_ingress_shared``, ``fabric_voq_port_share`` and
-       ``fabric_stop_honoured`` are known issues.
+     - Unit tests ``fi_voq_bm_stop`` (every stop bit against a model) and
+       ``fi_ingress_shared`` (one port fills more than a quarter of the
+       buffer). Fabric tests ``fabric_stop_honoured`` (the idle flow kept
+       0.9975 of its rate with ``tready`` never low),
+       ``fabric_voq_port_share`` and ``fabric_stop_ignored`` (``tready`` as
+       the last resort, nothing lost). The isolation target itself is
+       missed (``doc/known_issues.rst``).
    * - R2-6
      - With unicast holding 512 cells, eight planes each deliver a 39-cell
        multicast segment that completes only at its end, then start another,
@@ -225,16 +240,20 @@ yet or does not pass.
        lane per cycle, with a two-cell prefetch per output, so the network
        has ``NUM_LINKS/8`` x 8 x groups inputs.
      - Unit tests ``pe_buffer_4`` and ``pe_buffer_16`` with the no-idle-slot
-       assertion under full-rate permutations. The 16-link PE went from
-       1,623,231 to 1,143,081 cells in ``make synth``.
+       assertion under full-rate permutations, and ``pe_buffer_32`` with the
+       read choice in stages of two lanes. The 16-link PE went from
+       1,623,231 to 1,143,081 cells in ``make synth`` (before multicast).
    * - L-3
      - The reset refresh interval of 256 cycles could not be met at 64 FIs:
        the VOQ scheduler needs 3,136 cycles for every entry and the credit
        scheduler 512.
      - major
-     - Changed entries go first, refresh passes start every half interval,
-       and the reset interval is one that the design meets at full size.
-     - Unit tests ``fi_voq_sched_refresh_full`` (every entry resent within
-       8,589 cycles at 64 FIs) and ``fi_credit_refresh_full_1024``. The reset
-       value is still 256 and ``fi_credit_refresh_full_256`` fails (known
-       issue).
+     - Changed entries go first, each sweep is paced over 7/8 of the
+       interval, the hub gives the VOQ scheduler two turns in three, a
+       control slot carries four addressed entries unless a link-local entry
+       is due, and ``REFRESH`` resets to 4,096, with the loss timeout and the
+       grant lifetime derived from it.
+     - Unit tests ``fi_voq_sched_refresh_full`` (longest gap between sends
+       3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
+       cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
+       is a known issue.

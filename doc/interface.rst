@@ -40,9 +40,9 @@ Parameters
      - 1,024
    * - ``EGRESS_CELLS``
      - FI
-     - 1,024
-     - 1,024
-     - 1,024
+     - 2,048
+     - 2,048
+     - 2,048
    * - ``NUM_LINKS``
      - PE
      - 64

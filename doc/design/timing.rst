@@ -25,9 +25,11 @@ Results
 Every figure below was measured by ``make synth`` with the filelist and the
 parameters given. Area is in um2 and slack in ps. Units other than the tops
 are read through ``rtl/fi.f`` or one of ``syn/synth_*.f`` with the top named.
-Most units were measured on their own branch of the work just before it was
-merged. The FI cell read now starts one data slot after the plane's phase
-slot, a change of one compare that came after the spray was measured.
+The PE top at 16 links was measured on the merged RTL. Every other unit was
+measured on its own branch of the work just before it was merged. The two
+VOQ scheduler rows come from the two changes that were merged into it (the
+new session at 1,024 cells, the control refresh at full size), and the
+merged scheduler has not been synthesized.
 
 .. list-table:: Units that meet 450 MHz
    :header-rows: 1
@@ -39,96 +41,124 @@ slot, a change of one compare that came after the spray was measured.
      - Area
      - Worst slack
      - Worst path
+   * - ``ats_pe_top``
+     - ``NUM_LINKS=16 PE_CELLS=1024``
+     - 1,320,270
+     - 315,790
+     - 415,924.8
+     - 63.9
+     - A replication segment register to a class refusal count
    * - ``ats_link``
      - none
-     - 17,836
-     - 3,818
-     - 2,736.4
-     - 143.1
-     - Link state to the received entry queue
+     - 17,806
+     - not recorded
+     - not recorded
+     - 198.5
+     - not recorded
    * - ``ats_fi_packer``
      - ``NUM_FI=64``
-     - 145,902
-     - 24,770
-     - 43,117.9
-     - 42.7
-     - Input skid register to ``b_read_queue_q``
+     - 147,792
+     - 24,976
+     - 43,340.1
+     - 64.4
+     - ``b_close_q`` to ``c_idle_expired_q``
    * - ``ats_fi_voq_bm``
      - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 395,520
-     - 87,441
-     - 413,490.7
-     - 8.9
-     - ``d2_in_segment_q`` to the segment-link table read (back-to-back dequeues)
+     - 504,793
+     - 100,430
+     - 429,631.1
+     - 24.3
+     - Back-to-back dequeues into the next-cell read
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 122,108
-     - 23,679
-     - 37,459.2
-     - 50.1
-     - ``op0_q`` to ``state_known_q``
+     - 123,661
+     - 23,813
+     - 37,665.1
+     - 150.1
+     - ``read_balance`` to ``kept3_q``
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64``
-     - 129,839
-     - 23,799
-     - 175,051.8
-     - 63.6
-     - ``state4_q`` to the state RAM write data
+     - 131,020
+     - 23,811
+     - 175,122.7
+     - 49.1
+     - Changed request set to the next-sequence macro read
    * - ``ats_fi_spray``
      - ``NUM_FI=64``
-     - 111,552
-     - 29,837
-     - 16,620.7
-     - 14.2
+     - 112,061
+     - 29,925
+     - 16,696.9
+     - 58.2
      - ``usable_q`` to ``staged_table_q``
    * - ``ats_fi_reseq``
+     - ``NUM_FI=64`` (``syn/synth_fi_reseq.f``)
+     - 93,994
+     - 16,068
+     - 56,290.3
+     - 86.9
+     - Block RAM to the skip FIFO
+   * - ``ats_fi_egress``
      - ``NUM_FI=64``
-     - 89,699
-     - 15,434
-     - 55,673.9
-     - 39.3
-     - ``queue_q[0]`` to ``release_cell_q``
+     - 591,007
+     - 121,199
+     - 342,980.8
+     - 13.8
+     - Sweep block RAM through the stall to the visit register
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
-     - 47,250
-     - 9,086
-     - 14,326.7
-     - 3.1
-     - Stage 3 flow to the class room
+     - 46,955
+     - 9,589
+     - 14,474.8
+     - 49.6
+     - Stage 3 flow to the GRANT changed-FIFO count
+   * - ``ats_fi_session``
+     - ``NUM_FI=64 NUM_PLANES=8``
+     - 7,315
+     - 1,194
+     - 1,003.9
+     - 864.2
+     - Received session entry to a peer timer
    * - ``ats_csr`` (FI)
      - ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=32768``
-     - 67,580
-     - 17,651
-     - 18,647.4
-     - 83.4
-     - VOQ counter bank forwarding select to its sum
+     - 68,856
+     - 18,665
+     - 19,138.4
+     - 157.5
+     - not recorded
    * - ``ats_csr`` (PE)
      - ``IS_PE=1 NUM_LINKS=64 PE_CELLS=4096``
-     - 156,375
-     - 31,392
-     - 32,055.7
-     - 34.4
-     - Output and class counter flush, 64-bit add
+     - 156,100
+     - 30,103
+     - 31,738.3
+     - 42.4
+     - not recorded
+   * - ``ats_csr`` (PE)
+     - ``IS_PE=1 NUM_LINKS=16``
+     - 54,883
+     - 11,923
+     - 13,111.0
+     - 101.6
+     - not recorded
    * - ``ats_fi_entry_rx``
-     - ``NUM_PLANES=8``
-     - 13,709
-     - 3,842
-     - 2,035.6
-     - 348.2
+     - ``NUM_FI=64 NUM_PLANES=8``
+     - 14,119
+     - 3,973
+     - 2,098.2
+     - 543.9
      - ``node_id`` to a plane FIFO
    * - ``ats_fi_entry_tx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 1,787
-     - 299
-     - 225.6
-     - 469.4
-     - Route register to ``tx_entry_valid``
+     - 2,243
+     - 416
+     - 292.1
+     - 145.5
+     - Route register through the open bit and the plane choice to the route
+       register
 
-The PE at 16 links meets the clock by the layout estimate (113 ps to spare)
-but not by the slack without repair, which the target counts. Before the
-read lanes, the PE at 16 links had 1,623,231 cells, and a run at 32 links did
-not finish. The 32-link figure was taken one commit before the last change to
-the PE read request.
+The PE top at 16 links meets the clock by 93 ps in the layout estimate. It
+went from -564.6 ps to this figure when each counter RAM bank of the CSR got
+its own read address register, loaded in the APB setup phase, and the read
+choice was split into stages of two read lanes.
 
 .. list-table:: Units that miss 450 MHz
    :header-rows: 1
@@ -141,34 +171,18 @@ the PE read request.
      - Worst slack
      - Worst path
    * - ``ats_pe_top``
-     - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 1,143,081
-     - 279,957
-     - 387,328.2
-     - -564.6
-     - Counter sweep flag of the CSR's PE class counters through unbuffered nets of fan-out 35 to the counter RAM read enables
-   * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
-     - 3,262,151
-     - 783,151
-     - 900,944.9
-     - -1,428.6
-     - Read choice chain over four read lanes (``fill_cell_q`` to ``group_row_q``)
-   * - ``ats_fi_egress``
-     - ``NUM_FI=64``
-     - 557,217
-     - 116,506
-     - 337,468.8
-     - -316.1
-     - A bank's taken-row register through the free search and the read grant
-       to a walker's ``look_q``
+     - 2,479,578
+     - 557,722
+     - 788,340.9
+     - -129.8
+     - A group's ``stage_row_q`` into the write allocator's free ring
 
-The CSR's counters at 16 links map to small register-file macros whose read
-enables are driven from one flag with no buffering until layout. The egress
-went from -1,259.8 ps to -316.1 ps when its append stage, reassembly context
-and queue tails were pipelined. The resequencer's figure above was taken
-before its append stage gained that register, and has not been measured
-since.
+The 32-link figure was taken before the multicast datapath was merged, on
+the unicast buffer, and went from -1,428.6 ps when the read choice was
+staged. Its layout estimate meets the clock by 99 ps. The read choice alone
+at 64 links misses by 107 ps with 444 ps port delays, and has not been
+measured in the chip at 64 links.
 
 Fixes
 -----
@@ -229,9 +243,8 @@ Other checks
 ------------
 
 Verilator's lint with ``-Wall`` and slang are clean on both shipped builds,
-with and without the macros. ``make elab`` passes on both, and reports without
-failing the reads that can pass the end of an array listed in the known
-issues.
+with and without the macros. ``make elab`` passes on both, with no read
+reported that can pass the end of an array.
 
 Layout
 ------

@@ -61,51 +61,61 @@ Built and tested at unit level:
   the spray folds in the fields stamped at dequeue, and no link holds a cell
   store; receivers write beats as they arrive and link a cell only after its
   check
-* plane link layer (framing, control beats, link state, link-local entries
-  refreshed by the refresh interval) and the FI entry hub
+* plane link layer (framing, control beats with four addressed entries,
+  link state, link-local entries refreshed by the refresh interval) and the
+  FI entry hub
 * PE ingress, shared buffer with bounded read lanes and a two-cell prefetch
-  per output, group table, output scheduler, control entry switch, PE top
-* FI packer and VOQ buffer manager with a per-queue stop vector toward the
-  hosts (`fi_host_stop`), VOQ scheduler and credit requester, spray
-  allocator and plane queues, resequencer with loss by timeout, discard and
-  plane passage, 2,048-cell egress with multicast pause thresholds, egress
-  credit scheduler
+  per output, multicast (group lookup, allowance per input link, segment
+  hold, replication, rows freed by their last copy's read), dynamic
+  thresholds per output and class, output scheduler, control entry switch,
+  PE top
+* FI packer and a VOQ buffer shared by the four host ports, with a
+  per-queue stop vector toward the hosts (`fi_host_stop`), VOQ scheduler
+  and credit requester, spray allocator and plane queues, resequencer with
+  loss by timeout, discard and plane passage, 2,048-cell egress with
+  multicast pause thresholds, egress credit scheduler
+* new session per peer FI (quiet time, handshake, flush of both schedulers
+  and the egress, reclaim of a peer unreachable for the quiet time, plane
+  links held DOWN for 16,384 cycles after an FI reset), and control refresh
+  at the reset interval of 4,096 cycles at 64 FIs
 * CSR block for both chips with 64-bit statistics counters, error status and
   interrupt, and the C register header
+
+The PE top is also tested alone at 4 and 16 links (`dv/pe_top`) against a
+model of the PE written from the specification.
 
 Fabric tests (`make test`, four FIs and four PEs at four planes) that pass in
 Verilator and in the four-state simulator: one packet end to end, random
 unicast of 64 to 9,216 bytes with random `tready`, host drops, reset of the
 fabric in mid-traffic, reset of a PE alone, allocators synchronized onto one
 plane, cell drop and corruption, plane down, plane drop mid-packet and a
-plane lost while a flow's first packets are sprayed,
-sequence wrap and a weight change with credit outstanding. Random unicast
-also passes at eight planes in both simulators, and the host stop test with a
-host that ignores the stop and repeated plane loss under load pass in
-Verilator.
+plane lost while a flow's first packets are sprayed, sequence wrap, a weight
+change with credit outstanding, the host stop honoured by the host, one host
+port using more than a quarter of the VOQ buffer, granted cells held behind
+strict traffic, a destination with every link down past the loss timeout,
+and control beats corrupted under full load. Random unicast also passes at
+eight planes. `doc/known_issues.rst` lists the fabric tests that run in
+Verilator only and those that fail.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
 counts and what they leave out.
 
 Synthesis at the slow corner (`make synth`, results in
-`doc/design/timing.rst`): the link, packer, VOQ buffer manager, VOQ
-scheduler, spray, resequencer, credit scheduler, entry hub and CSR meet
-450 MHz. The egress and the PE top do not yet.
+`doc/design/timing.rst`): every FI unit, the CSR and the PE top at 16 links
+meet 450 MHz. The PE top at 32 links does not yet.
 
 Proofs (`make formal`): the spray's round robin and the plane queue bound
 N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The buffer
 managers, the credit pool and the resequencer's order have bounded proofs,
 whose depths and gaps are in `doc/design/formal.rst`.
 
-Targets (`make long`, four planes): fairness and isolation are measured and
-missed, and throughput is not yet validly measured; the figures are in
-`doc/known_issues.rst`.
+Targets (`make long`): throughput, fairness and isolation are measured and
+missed; the figures are in `doc/known_issues.rst`.
 
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
-PE multicast datapath and dynamic thresholds, the new session and restart,
-the shared VOQ buffer, part of the statistics events, the refresh reset value
-at full size, timing closure of the egress and the PE, and the layout run are
-not finished, and the three targets are not met.
+PE top at 32 links misses the clock, the layout run is not wired, the three
+targets are not met, and some statistics events and the naming of multicast
+cells discarded at a dead plane are not built.
