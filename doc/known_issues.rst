@@ -109,7 +109,13 @@ Weaknesses
 
    * - Item
      - Reason
-@@TIMING@@
+   * - Timing
+     - ``ats_pe_top`` at 32 links misses 450 MHz by 129.8 ps in the write
+       allocator's free ring, measured on the unicast buffer before the
+       multicast merge, and the PE at 64 links has not been synthesized
+       (``doc/design/timing.rst``). The merged VOQ scheduler, which holds
+       both the session flush and the paced refresh, has not been
+       synthesized as merged.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 2 ps in
        the VOQ buffer manager, 1 ps and 5 ps in the two VOQ scheduler builds,

@@ -62,7 +62,7 @@ by 1 to 8,191, and takes each field of an entry on its own. A 12-bit
 ahead are stale and are ignored.
 
 Session flags
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The three flag bits of every addressed entry carry the session state of the
 sender toward the receiver.
@@ -93,7 +93,7 @@ Normal operation
 ----------------
 
 Requests
-~~~~~~~~
+^^^^^^^^
 
 The VOQ of a flow holds whole segments, and a segment always ends at a packet
 end. The requester advances ``req_total`` one whole segment at a time, and
@@ -110,7 +110,7 @@ current ``req_total`` and ``seg_end``.
   fits once its egress has drained.
 
 Grants
-~~~~~~
+^^^^^^
 
 The destination grants to a flow by moving its ``grant_total`` up to the
 ``seg_end`` or the ``req_total`` it last took, never to any other value. The
@@ -149,7 +149,7 @@ alone is above a static limit waits for its next REQUEST entry and holds the
 lower classes back meanwhile.
 
 Sending and the grant lifetime
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The source sends exactly the granted cells, in queue order, and stamps each
 with the flow's next sequence number. It refreshes the STATUS entry of each
@@ -166,7 +166,7 @@ back in the queue. While it holds expired credit the source requests nothing
 more for that flow.
 
 Resequencing
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 For each flow the resequencer keeps the expected sequence number ``E``, the
 last ``next_seq`` taken (``N``), a list of waiting cells per plane and the
@@ -184,7 +184,7 @@ at its head. A blocked flow records the time it became blocked, and the
 record restarts every time ``E`` changes.
 
 Loss declaration
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 A blocked flow declares ``E`` lost when one of these holds:
 
@@ -205,7 +205,7 @@ an error otherwise. It stores at least two per flow and may drop others, in
 which case the loss waits for rule 2 or 3.
 
 Timing bounds
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The rules rely on a bound on transit. Let ``T`` be the longest time a unicast
 cell can take from being stamped to arriving or being dropped, or an
@@ -299,7 +299,7 @@ means that the peer has started a new session, and the session flushes. A
 session entry with ``ACK`` is a late entry of the handshake and is ignored.
 
 Flush
-~~~~~
+^^^^^
 
 A flush drops everything the FI holds for the session with that peer and
 enters QUIET. A flush happens when:
@@ -377,7 +377,7 @@ before any of its old cells could arrive while the reset FI grants credit to
 others.
 
 Example
-~~~~~~~
+^^^^^^^
 
 FI 5 resets while FI 2 holds 40 granted credits toward it and has 12 cells on
 their way.
@@ -476,7 +476,7 @@ model does not finish within 300 s, if a model finds an error, or if a copy
 with a deliberate bug is not caught.
 
 Message model
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 ``model/credit_proto.m`` models up to two sources, one destination and up to
 two planes, at the smallest sizes at which requests collide. A source and the
@@ -581,7 +581,7 @@ with the deliberate bugs below, takes about 30 minutes.
      - 42 s
 
 Pipeline model
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 ``model/credit_pipe.m`` is the scheduler pipeline above, cycle by cycle, with
 all four tables, the ``want`` bits, the session gates, the counters, the three
@@ -601,7 +601,7 @@ request has ``want`` clear. As liveness, every request can be granted. The
 run (``make model``) explores 197,493 states in 121 s.
 
 Deliberate bugs
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 ``model/run.sh`` also applies each of these deliberate test bugs to a copy of
 a model and expects the named check to fail. They show that each check can
@@ -663,7 +663,7 @@ fail. None of them is in the models themselves.
      - ``pool counter below zero``
 
 What the models leave out
-~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 * One class. Classes share only the pool and limits, which a second source or
   the competing flow exercises. Strict priority and DWRR fairness, and the
