@@ -336,6 +336,6 @@ read by the APB, so that neither waits for the other.
      - Multicast drops without allowance, pause received
      - Not connected
 
-``pe_class_stat_t`` carries at most one event of each kind per output and
-cycle, so a unit that decides two in one cycle must present them in two
-cycles.
+``pe_class_stat_t`` carries one class of each kind per output and cycle. A
+refusal or full drop comes with its cell count (up to 15), and the CSR block
+adds that count. The cell sent is always one.

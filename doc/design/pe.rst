@@ -475,6 +475,21 @@ These are the longer paths and how they are kept short:
 
 The synthesis results are in the timing chapter of the design notes.
 
+Output and class statistics
+---------------------------
+
+Refusals and unicast full drops can reach one output faster than one per
+cycle. Up to one unicast refusal per lane and a refused multicast segment of
+up to 127 cells can arrive in a cycle. ``ats_pe_class_stat`` therefore keeps
+a pending count per output, class and kind, and each cycle one class of each
+kind hands over up to 15 of its count to the CSR block. The classes take
+turns in round-robin order, and a class holding more than 15 goes ahead of
+those that hold less. An input delivers at most one cell in eight cycles, so
+the arrivals toward an output stay below ``NUM_LINKS / 8`` per cycle (8 at 64
+links), and a large count falls by at least 7 in each cycle. The pending
+counts are 10 bits wide and saturate, but no traffic that the links can carry
+fills them.
+
 Core ports toward the CSR block
 -------------------------------
 
@@ -542,8 +557,9 @@ driven by zero in the top.
    * - ``class_stat``
      - out
      - ``pe_class_stat_t`` per link
-     - One refusal and one unicast full drop per output and cycle, with
-       their class, from ``ats_pe_class_stat``, and ``sent_valid`` with
+     - One class of refusals and one of unicast full drops per output and
+       cycle, each with its cell count, from ``ats_pe_class_stat``, and
+       ``sent_valid`` with
        ``cell_sent`` and the class from the header of the cell's beat 0
    * - ``mcast_room_drop``
      - out

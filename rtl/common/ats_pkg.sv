@@ -791,14 +791,18 @@ package ats_pkg;
     logic pause_received;
   } pe_link_stat_t;
 
-  // PE output events by class, one of each kind per output and cycle
+  // PE output events by class, one class of each kind per output and cycle
+  localparam int unsigned PE_STAT_AMOUNT_WIDTH = 4;
+
   typedef struct packed {
-    logic                   sent_valid;
-    logic [CLASS_WIDTH-1:0] sent_class;
-    logic                   refused_valid;
-    logic [CLASS_WIDTH-1:0] refused_class;
-    logic                   full_drop_valid;
-    logic [CLASS_WIDTH-1:0] full_drop_class;
+    logic                            sent_valid;
+    logic [CLASS_WIDTH-1:0]          sent_class;
+    logic                            refused_valid;
+    logic [CLASS_WIDTH-1:0]          refused_class;
+    logic [PE_STAT_AMOUNT_WIDTH-1:0] refused_cells;
+    logic                            full_drop_valid;
+    logic [CLASS_WIDTH-1:0]          full_drop_class;
+    logic [PE_STAT_AMOUNT_WIDTH-1:0] full_drop_cells;
   } pe_class_stat_t;
 
   typedef struct packed {

@@ -432,25 +432,27 @@ module ats_csr_stats
     assign pe_class_init_done = 1'b1;
   end else begin : gen_pe
     // Output and class counters: cells sent, threshold refusals, unicast full drops
-    logic [PORTS-1:0][PE_CLASS_FIELDS-1:0][0:0] pe_class_amount;
+    logic [PORTS-1:0][PE_CLASS_FIELDS-1:0][PE_STAT_AMOUNT_WIDTH-1:0] pe_class_amount;
 
     always_comb begin
       pe_class_amount = '0;
       for (int port = 0; port < PORTS; port++) begin
-        pe_class_amount[port][{2'd0, pe_class_q[port].sent_class}] = pe_class_q[port].sent_valid;
+        pe_class_amount[port][{
+          2'd0, pe_class_q[port].sent_class
+        }] = PE_STAT_AMOUNT_WIDTH'(pe_class_q[port].sent_valid);
         pe_class_amount[port][{
           2'd1, pe_class_q[port].refused_class
-        }] = pe_class_q[port].refused_valid;
+        }] = pe_class_q[port].refused_valid ? pe_class_q[port].refused_cells : '0;
         pe_class_amount[port][{
           2'd2, pe_class_q[port].full_drop_class
-        }] = pe_class_q[port].full_drop_valid;
+        }] = pe_class_q[port].full_drop_valid ? pe_class_q[port].full_drop_cells : '0;
       end
     end
 
     ats_csr_counters #(
         .ENTRIES      (PORTS),
         .FIELDS       (PE_CLASS_FIELDS),
-        .AMOUNT_WIDTH (1),
+        .AMOUNT_WIDTH (PE_STAT_AMOUNT_WIDTH),
         .COUNTER_WIDTH(COUNTER_WIDTH)
     ) u_pe_class_counters (
         .clk               (clk),

@@ -19,12 +19,14 @@ module ats_pe_class_stat
     input  logic           [    NUM_LINKS-1:0] buffer_stat_refused,
     input  logic           [  CLASS_WIDTH-1:0] buffer_stat_refused_class,
     input  logic           [SEG_LEN_WIDTH-1:0] buffer_stat_refused_cells,
-    // one event of each kind per output and cycle
+    // one class of each kind per output and cycle, with its cell count
     output pe_class_stat_t [    NUM_LINKS-1:0] class_stat
 );
 
   localparam int PHASES = 8;
   localparam logic [PENDING_WIDTH-1:0] PENDING_MAX = '1;
+  localparam logic [PE_STAT_AMOUNT_WIDTH-1:0] DRAIN_MAX = '1;
+  localparam int SUM_WIDTH = PENDING_WIDTH + 2;
 
   logic [LANES-1:0] lane_refused;
   pe_cell_desc_t [LANES-1:0] lane_refused_desc;
@@ -45,75 +47,139 @@ module ats_pe_class_stat
     end
   end
 
-  // Counts waiting per output and class, drained one per kind and cycle.
-  // They saturate, so a count is lost only while refusals toward one output
-  // run above one per cycle for hundreds of cycles.
+  // Counts wait per output and class, and one class of each kind hands over
+  // up to DRAIN_MAX of its count per cycle. Classes holding more than that
+  // take turns ahead of the rest, so the drain runs at DRAIN_MAX per cycle
+  // whenever a count grows. Arrivals toward one output stay below
+  // NUM_LINKS / 8 per cycle because an input delivers one cell in eight
+  // cycles, so no count saturates and none is lost.
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_output
-    logic [PENDING_WIDTH-1:0] refused_q[NUM_CLASSES];
-    logic [PENDING_WIDTH-1:0] full_q[NUM_CLASSES];
-    logic [NUM_CLASSES-1:0] refused_waiting;
-    logic [NUM_CLASSES-1:0] full_waiting;
-    logic [CLASS_WIDTH-1:0] refused_pick;
-    logic [CLASS_WIDTH-1:0] full_pick;
-    pe_class_stat_t stat_q;
+    logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] refused_q;
+    logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] full_q;
+    logic           [         NUM_CLASSES-1:0]                           refused_waiting;
+    logic           [         NUM_CLASSES-1:0]                           full_waiting;
+    logic           [         NUM_CLASSES-1:0]                           refused_large;
+    logic           [         NUM_CLASSES-1:0]                           full_large;
+    logic           [         NUM_CLASSES-1:0]                           refused_request;
+    logic           [         NUM_CLASSES-1:0]                           full_request;
+    logic           [         NUM_CLASSES-1:0][PE_STAT_AMOUNT_WIDTH-1:0] refused_drain;
+    logic           [         NUM_CLASSES-1:0][PE_STAT_AMOUNT_WIDTH-1:0] full_drain;
+    logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] refused_next;
+    logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] full_next;
+    logic           [         NUM_CLASSES-1:0]                           refused_grant;
+    logic           [         NUM_CLASSES-1:0]                           full_grant;
+    logic           [         CLASS_WIDTH-1:0]                           refused_pick;
+    logic           [         CLASS_WIDTH-1:0]                           full_pick;
+    logic                                                                refused_any;
+    logic                                                                full_any;
+    logic           [PE_STAT_AMOUNT_WIDTH-1:0]                           refused_amount;
+    logic           [PE_STAT_AMOUNT_WIDTH-1:0]                           full_amount;
+    pe_class_stat_t                                                      stat_q;
 
+    // Find the amount each class could hand over
     always_comb begin
-      refused_pick = '0;
-      full_pick = '0;
-      for (int class_index = NUM_CLASSES - 1; class_index >= 0; class_index--) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         refused_waiting[class_index] = (refused_q[class_index] != '0);
         full_waiting[class_index] = (full_q[class_index] != '0);
-        if (refused_waiting[class_index]) refused_pick = CLASS_WIDTH'(class_index);
-        if (full_waiting[class_index]) full_pick = CLASS_WIDTH'(class_index);
+        refused_large[class_index] = (refused_q[class_index] > PENDING_WIDTH'(DRAIN_MAX));
+        full_large[class_index] = (full_q[class_index] > PENDING_WIDTH'(DRAIN_MAX));
+        refused_drain[class_index] = refused_large[class_index] ?
+            DRAIN_MAX : refused_q[class_index][PE_STAT_AMOUNT_WIDTH-1:0];
+        full_drain[class_index] = full_large[class_index] ?
+            DRAIN_MAX : full_q[class_index][PE_STAT_AMOUNT_WIDTH-1:0];
+      end
+      refused_request = (refused_large != '0) ? refused_large : refused_waiting;
+      full_request = (full_large != '0) ? full_large : full_waiting;
+    end
+
+    // Take turns, large counts first
+    ats_arb_rr #(
+        .N(NUM_CLASSES)
+    ) u_refused_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req      (refused_request),
+        .advance  (refused_any),
+        .gnt      (refused_grant),
+        .gnt_index(refused_pick),
+        .gnt_valid(refused_any)
+    );
+
+    ats_arb_rr #(
+        .N(NUM_CLASSES)
+    ) u_full_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req      (full_request),
+        .advance  (full_any),
+        .gnt      (full_grant),
+        .gnt_index(full_pick),
+        .gnt_valid(full_any)
+    );
+
+    // Select the granted amounts
+    always_comb begin
+      refused_amount = '0;
+      full_amount = '0;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (refused_grant[class_index])
+          refused_amount = refused_amount | refused_drain[class_index];
+        if (full_grant[class_index]) full_amount = full_amount | full_drain[class_index];
+      end
+    end
+
+    // Add this cycle's events and take off the drained amount
+    always_comb begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        logic [SUM_WIDTH-1:0] refused_sum;
+        logic [SUM_WIDTH-1:0] full_sum;
+        refused_sum = SUM_WIDTH'(refused_q[class_index]);
+        full_sum = SUM_WIDTH'(full_q[class_index]);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_refused[lane] && !lane_refused_desc[lane].mcast &&
+              int'(lane_refused_desc[lane].out_link) == out &&
+              int'(lane_refused_desc[lane].traffic_class) == class_index) begin
+            refused_sum = refused_sum + 1'b1;
+          end
+          if (buffer_stat_full_drop[lane] && !buffer_stat_full_desc[lane].mcast &&
+              int'(buffer_stat_full_desc[lane].out_link) == out &&
+              int'(buffer_stat_full_desc[lane].traffic_class) == class_index) begin
+            full_sum = full_sum + 1'b1;
+          end
+        end
+        if (buffer_stat_refused[out] && int'(buffer_stat_refused_class) == class_index) begin
+          refused_sum = refused_sum + SUM_WIDTH'(buffer_stat_refused_cells);
+        end
+        if (refused_grant[class_index]) begin
+          refused_sum = refused_sum - SUM_WIDTH'(refused_drain[class_index]);
+        end
+        if (full_grant[class_index]) begin
+          full_sum = full_sum - SUM_WIDTH'(full_drain[class_index]);
+        end
+        refused_next[class_index] = (refused_sum > SUM_WIDTH'(PENDING_MAX)) ?
+            PENDING_MAX : refused_sum[PENDING_WIDTH-1:0];
+        full_next[class_index] = (full_sum > SUM_WIDTH'(PENDING_MAX)) ?
+            PENDING_MAX : full_sum[PENDING_WIDTH-1:0];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          refused_q[class_index] <= '0;
-          full_q[class_index] <= '0;
-        end
+        refused_q <= '0;
+        full_q <= '0;
         stat_q <= '0;
       end else begin
-        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          logic [PENDING_WIDTH+1:0] refused_sum;
-          logic [PENDING_WIDTH+1:0] full_sum;
-          refused_sum = (PENDING_WIDTH + 2)'(refused_q[class_index]);
-          full_sum = (PENDING_WIDTH + 2)'(full_q[class_index]);
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (lane_refused[lane] && !lane_refused_desc[lane].mcast &&
-                int'(lane_refused_desc[lane].out_link) == out &&
-                int'(lane_refused_desc[lane].traffic_class) == class_index) begin
-              refused_sum = refused_sum + 1'b1;
-            end
-            if (buffer_stat_full_drop[lane] && !buffer_stat_full_desc[lane].mcast &&
-                int'(buffer_stat_full_desc[lane].out_link) == out &&
-                int'(buffer_stat_full_desc[lane].traffic_class) == class_index) begin
-              full_sum = full_sum + 1'b1;
-            end
-          end
-          if (buffer_stat_refused[out] && int'(buffer_stat_refused_class) == class_index) begin
-            refused_sum = refused_sum + (PENDING_WIDTH + 2)'(buffer_stat_refused_cells);
-          end
-          if (refused_waiting[class_index] && refused_pick == CLASS_WIDTH'(class_index)) begin
-            refused_sum = refused_sum - 1'b1;
-          end
-          if (full_waiting[class_index] && full_pick == CLASS_WIDTH'(class_index)) begin
-            full_sum = full_sum - 1'b1;
-          end
-          refused_q[class_index] <= (refused_sum > (PENDING_WIDTH + 2)'(PENDING_MAX)) ?
-              PENDING_MAX : refused_sum[PENDING_WIDTH-1:0];
-          full_q[class_index] <= (full_sum > (PENDING_WIDTH + 2)'(PENDING_MAX)) ?
-              PENDING_MAX : full_sum[PENDING_WIDTH-1:0];
-        end
+        refused_q <= refused_next;
+        full_q <= full_next;
         stat_q <= '{
             sent_valid: 1'b0,
             sent_class: '0,
-            refused_valid: (refused_waiting != '0),
+            refused_valid: refused_any,
             refused_class: refused_pick,
-            full_drop_valid: (full_waiting != '0),
-            full_drop_class: full_pick
+            refused_cells: refused_amount,
+            full_drop_valid: full_any,
+            full_drop_class: full_pick,
+            full_drop_cells: full_amount
         };
       end
     end

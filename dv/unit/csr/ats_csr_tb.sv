@@ -305,11 +305,11 @@ module ats_csr_tb;
         end
         if (pe_class_stat[port].refused_valid) begin
           count(PE_CLASS_BASE + 16'h1000 + 16'(64 * port + 8 * pe_class_stat[port].refused_class),
-                1, at_cycle);
+                pe_class_stat[port].refused_cells, at_cycle);
         end
         if (pe_class_stat[port].full_drop_valid) begin
           count(PE_CLASS_BASE + 16'h2000 + 16'(64 * port + 8 * pe_class_stat[port].full_drop_class),
-                1, at_cycle);
+                pe_class_stat[port].full_drop_cells, at_cycle);
         end
       end else begin
         longint drops = link_events[port].entry_dropped + plane_stat[port].entry_overflow;
@@ -424,8 +424,10 @@ module ats_csr_tb;
         pe_class_stat[port].sent_class      = busy ? 3'd5 : 3'($urandom_range(0, 7));
         pe_class_stat[port].refused_valid   = busy || chance(3);
         pe_class_stat[port].refused_class   = busy ? 3'd5 : 3'($urandom_range(0, 7));
+        pe_class_stat[port].refused_cells   = busy ? '1 : 4'($urandom_range(0, 15));
         pe_class_stat[port].full_drop_valid = busy || chance(3);
         pe_class_stat[port].full_drop_class = busy ? 3'd2 : 3'($urandom_range(0, 7));
+        pe_class_stat[port].full_drop_cells = busy ? '1 : 4'($urandom_range(0, 15));
       end
     end
     if (!IS_PE) begin
