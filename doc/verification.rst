@@ -726,6 +726,7 @@ reference model and the tests were written from the specification alone.
 Every test resets the PE and makes an APB read in the first cycle after
 reset, checks ``ID``, ``PARAMS`` and the reset values it relies on, waits
 for ``INIT_DONE``, reads every route entry, writes ``NODE_ID`` (plane 5),
+``REFRESH`` (256 cycles, so that the reach checks settle quickly),
 ``LINK_CFG`` with ``CHECK_PEER`` set, ``ERR_ENABLE`` and ``CTRL.ENABLE``, and
 waits until every link reads UP at both ends. After the traffic it drains,
 takes every link down so that no beat is in flight, and reads every link
@@ -851,10 +852,15 @@ room:
   for every dropped entry, so that bit is not judged when entries were
   dropped.
 * A multicast copy refused at a threshold is refused whole.
-* An FI may wait for its first allowance window while other links hold
-  theirs, up to 2,048 cycles for each window held ahead of it. The multicast
-  tests wait up to 8,144 cycles for a source's first window and require only
-  that every FI has sent its segments by the end of the drain.
+* An FI may wait for its first allowance window while the links ahead of
+  it in the visit order are served, as many at a time as ``MCAST_CAP`` holds
+  windows, and each such turn takes up to three idle times of 2,048 cycles.
+  The multicast tests wait that long plus 2,000 cycles for a source's first
+  window (26,576 cycles at 16 links) and require only that every FI has sent
+  its segments by the end of the drain.
+* A segment's copies are expected only once its last cell has reached the
+  PE, and the PE holds a segment back until then, so the drain also waits
+  until no segment is arriving on a link that is not lossy.
 * A segment that an FI started less than 128 cycles before it received a
   lowered ALLOW total may have been dropped for lack of allowance. Such a
   segment may be sent by no output and count in field 11, or be sent to

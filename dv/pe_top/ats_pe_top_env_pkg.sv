@@ -15,15 +15,16 @@ package ats_pe_top_env_pkg;
 
   localparam int PLANE = 5;
   localparam int UNROUTED_FI = 50;
+  localparam int REFRESH_RESET = 4096;
   localparam int REFRESH_CYCLES = 256;
   localparam int REACH_SETTLE = 2 * REFRESH_CYCLES + 200;
   localparam int CRC_LIMIT = 8;
   localparam int CRC_WINDOW = 1024;
 
   // A link that holds an allowance window and sends no multicast for 2,048
-  // cycles loses it to a waiting link, so a first window can take that long
-  // for each window held ahead of it
-  localparam int ALLOW_WAIT = 3 * 2048 + 2000;
+  // cycles loses it to a waiting link, which then has its window within
+  // three such idle times
+  localparam int IDLE_TIME = 2048;
 
   class ats_pe_top_env;
     int num_links;
@@ -427,7 +428,7 @@ package ats_pe_top_env_pkg;
       @(posedge top_vif.clk);
       apb.expect_read(REG_ID, ID_PE);
       apb.expect_read(REG_PARAMS, 32'(num_links) | (32'(pe_cells / 64) << 16));
-      apb.expect_read(REG_REFRESH, REFRESH_CYCLES);
+      apb.expect_read(REG_REFRESH, REFRESH_RESET);
       apb.expect_read(REG_LINK_CFG, 32'h0400_0800);
       apb.expect_read(REG_ALPHA, 32'h0024_9249);
       apb.expect_read(REG_MCAST_CAP, 32'(pe_cells / 4));
@@ -443,7 +444,10 @@ package ats_pe_top_env_pkg;
           fail($sformatf("route %0d reads %h after reset", d, data));
       end
 
+      // Shorten the refresh interval so that the reach checks settle quickly
       apb.write(REG_NODE_ID, PLANE);
+      apb.write(REG_REFRESH, REFRESH_CYCLES);
+      apb.expect_read(REG_REFRESH, REFRESH_CYCLES);
       apb.write(REG_LINK_CFG, {16'(CRC_WINDOW), 8'(CRC_LIMIT), 8'h1});
       apb.write(REG_ERR_ENABLE, 32'hFFFF_FFFF);
       apb.write(REG_CTRL, 32'h1);
@@ -465,6 +469,17 @@ package ats_pe_top_env_pkg;
     function bit all_idle();
       for (int link = 0; link < num_links; link++) if (!fi[link].idle()) return 1'b0;
       return 1'b1;
+    endfunction
+
+    // Find the longest wait for a first window. The links ahead in the visit
+    // order are served first, as many at a time as the pool has windows, and
+    // each such turn takes up to three idle times.
+    function int allow_wait(int cap);
+      int window;
+      int windows;
+      window = (cap / 2 < 64) ? cap / 2 : 64;
+      windows = cap / window;
+      return ((num_links - 1 + windows - 1) / windows) * 3 * IDLE_TIME + 2000;
     endfunction
 
     // Wait until an FI holds multicast allowance
@@ -500,12 +515,14 @@ package ats_pe_top_env_pkg;
       for (int link = 0; link < num_links; link++) mcast_on[link] = 1'b0;
       start = now();
       // Cells that may be refused are not counted, so wait for the outputs
-      // to fall silent as well
+      // to fall silent as well. A segment still arriving holds its copies
+      // back from the outputs, so wait for its last cell too.
       while (now() - start < limit &&
-             !(all_idle() && sb.outstanding() == 0 && now() - sb.last_cell_out > 200))
+             !(all_idle() && !sb.segment_arriving() && sb.outstanding() == 0 &&
+               now() - sb.last_cell_out > 200))
         run(16);
       run(100);
-      if (!all_idle() || sb.outstanding() != 0)
+      if (!all_idle() || sb.segment_arriving() || sb.outstanding() != 0)
         fail($sformatf(
              "%s: %0d cells or entries still expected after %0d cycles",
              when,

@@ -999,6 +999,15 @@ package ats_pe_top_pkg;
       end
     endfunction
 
+    // Check for a segment that reached the PE only in part. Its copies are
+    // expected only once its last cell arrives.
+    function bit segment_arriving();
+      for (int link = 0; link < num_links; link++) begin
+        if (open_in[link] != null && !lossy(link)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Cells and entries still expected, counting only those that may not be lost
     function int outstanding();
       int total;

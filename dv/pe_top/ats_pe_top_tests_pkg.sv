@@ -274,7 +274,7 @@ package ats_pe_top_tests_pkg;
       env.mcast_max_len = 4;
       env.mcast_permille = 100;
       env.mcast_on[1] = 1'b1;
-      env.wait_allowance(1, ALLOW_WAIT);
+      env.wait_allowance(1, env.allow_wait(8));
       env.run(window);
       if (env.fi[1].mcast_cells_started == 0)
         env.fail($sformatf(
@@ -310,7 +310,7 @@ package ats_pe_top_tests_pkg;
       env.mcast_on[0] = 1'b1;
       env.sb.refusal_allowed[paused] = 1'b1;
       env.check_class_counters = 1'b1;
-      env.wait_allowance(0, ALLOW_WAIT);
+      env.wait_allowance(0, env.allow_wait(env.pe_cells / 4));
       env.run(window / 2);
 
       // Pause while a segment is open on the paused output
