@@ -482,7 +482,9 @@ Refusals and unicast full drops can reach one output faster than one per
 cycle. Up to one unicast refusal per lane and a refused multicast segment of
 up to 127 cells can arrive in a cycle. ``ats_pe_class_stat`` therefore keeps
 a pending count per output, class and kind, and each cycle one class of each
-kind hands over up to 15 of its count to the CSR block. The classes take
+kind hands over up to 15 of its count to the CSR block. The events are
+registered on entry, which keeps the lane choice off the count adders at 64
+links. The classes take
 turns in round-robin order, and a class holding more than 15 goes ahead of
 those that hold less. An input delivers at most one cell in eight cycles, so
 the arrivals toward an output stay below ``NUM_LINKS / 8`` per cycle (8 at 64

@@ -30,6 +30,13 @@ module ats_pe_class_stat
 
   logic [LANES-1:0] lane_refused;
   pe_cell_desc_t [LANES-1:0] lane_refused_desc;
+  logic [LANES-1:0] lane_refused_q;
+  pe_cell_desc_t [LANES-1:0] lane_refused_desc_q;
+  logic [LANES-1:0] full_drop_q;
+  pe_cell_desc_t [LANES-1:0] full_desc_q;
+  logic [NUM_LINKS-1:0] mcast_refused_q;
+  logic [CLASS_WIDTH-1:0] mcast_refused_class_q;
+  logic [SEG_LEN_WIDTH-1:0] mcast_refused_cells_q;
 
   // Refusals of one lane come from one input at a time, because the
   // inputs of a lane start in different phase slots
@@ -43,6 +50,31 @@ module ats_pe_class_stat
           lane_refused_desc[lane] = lane_refused_desc[lane] |
               input_stat_refused_desc[phase+PHASES*lane];
         end
+      end
+    end
+  end
+
+  // Register the events, which keeps the lane choice off the count adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_refused_q        <= '0;
+      lane_refused_desc_q   <= '0;
+      full_drop_q           <= '0;
+      full_desc_q           <= '0;
+      mcast_refused_q       <= '0;
+      mcast_refused_class_q <= '0;
+      mcast_refused_cells_q <= '0;
+    end else begin
+      lane_refused_q  <= lane_refused;
+      full_drop_q     <= buffer_stat_full_drop;
+      mcast_refused_q <= buffer_stat_refused;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_refused[lane]) lane_refused_desc_q[lane] <= lane_refused_desc[lane];
+        if (buffer_stat_full_drop[lane]) full_desc_q[lane] <= buffer_stat_full_desc[lane];
+      end
+      if (buffer_stat_refused != '0) begin
+        mcast_refused_class_q <= buffer_stat_refused_class;
+        mcast_refused_cells_q <= buffer_stat_refused_cells;
       end
     end
   end
@@ -136,19 +168,19 @@ module ats_pe_class_stat
         refused_sum = SUM_WIDTH'(refused_q[class_index]);
         full_sum = SUM_WIDTH'(full_q[class_index]);
         for (int lane = 0; lane < LANES; lane++) begin
-          if (lane_refused[lane] && !lane_refused_desc[lane].mcast &&
-              int'(lane_refused_desc[lane].out_link) == out &&
-              int'(lane_refused_desc[lane].traffic_class) == class_index) begin
+          if (lane_refused_q[lane] && !lane_refused_desc_q[lane].mcast &&
+              int'(lane_refused_desc_q[lane].out_link) == out &&
+              int'(lane_refused_desc_q[lane].traffic_class) == class_index) begin
             refused_sum = refused_sum + 1'b1;
           end
-          if (buffer_stat_full_drop[lane] && !buffer_stat_full_desc[lane].mcast &&
-              int'(buffer_stat_full_desc[lane].out_link) == out &&
-              int'(buffer_stat_full_desc[lane].traffic_class) == class_index) begin
+          if (full_drop_q[lane] && !full_desc_q[lane].mcast &&
+              int'(full_desc_q[lane].out_link) == out &&
+              int'(full_desc_q[lane].traffic_class) == class_index) begin
             full_sum = full_sum + 1'b1;
           end
         end
-        if (buffer_stat_refused[out] && int'(buffer_stat_refused_class) == class_index) begin
-          refused_sum = refused_sum + SUM_WIDTH'(buffer_stat_refused_cells);
+        if (mcast_refused_q[out] && int'(mcast_refused_class_q) == class_index) begin
+          refused_sum = refused_sum + SUM_WIDTH'(mcast_refused_cells_q);
         end
         if (refused_grant[class_index]) begin
           refused_sum = refused_sum - SUM_WIDTH'(refused_drain[class_index]);
