@@ -313,9 +313,12 @@ package ats_pe_top_tests_pkg;
       env.wait_allowance(0, env.allow_wait(env.pe_cells / 4));
       env.run(window / 2);
 
-      // Pause while a segment is open on the paused output
+      // Pause while a segment is open on the paused output. The next window
+      // of FI 0 may come only after the other links have had theirs.
       wait_start = env.now();
-      while (env.sb.out_open_segment[paused] < 0 && env.now() - wait_start < window) env.run(1);
+      while (env.sb.out_open_segment[paused] < 0 &&
+             env.now() - wait_start < env.allow_wait(env.pe_cells / 4))
+        env.run(1);
       if (env.sb.out_open_segment[paused] < 0)
         env.fail("no multicast segment was seen open on the output to pause");
       $display("[%0d] FI %0d pauses class %0d inside segment %0d", env.now(), paused, pause_class,

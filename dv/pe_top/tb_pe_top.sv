@@ -14,12 +14,14 @@ module tb_pe_top;
 `endif
   localparam int PE_CELLS = 64 * NUM_LINKS;
 
-  logic   clk;
+  // Start the clock low from its declaration. An assignment in an initial
+  // block is an edge from X in a four-state simulator, which counted one
+  // cycle more there than in Verilator and shifted every FI model's frame.
+  logic   clk = 1'b0;
   longint max_cycles;
   string  test_name;
 
   initial begin
-    clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
