@@ -85,6 +85,10 @@ Each is listed in its ``tests.txt`` with the same reason.
      - The PE multicast datapath is not built, so no multicast copy arrives.
        In ``fabric_statistics`` every link and drop counter matched the
        model.
+   * - ``pe_top_counters_4``, ``pe_top_counters_16``
+     - ``OUT_CELLS`` of the output that is taken down reads one more than the
+       model in one class, and at 16 links field 9 of one input reads one
+       above the model's range. Neither is traced yet to the PE or the model.
    * - ``fabric_stop_honoured``
      - The port's quarter of the split VOQ buffer fills before the hot
        queue's count of spliced cells reaches its raise level, so the stop

@@ -794,20 +794,22 @@ simulator.
      - Random traffic with header failures, bad CRCs, bad control beats,
        unrouted entries and one link taken down, then every link counter,
        chip counter and per-output, per-class counter.
-     - Known issue, ``OUT_CELLS`` reads zero.
+     - Known issue. ``OUT_CELLS`` of the output that is taken down reads
+       one more than the model in one class, and at 16 links field 9 of one
+       input reads one above the model's range. Neither is traced yet.
    * - ``pe_top_mcast_4``, ``_16``
      - Unicast at 40% load with multicast segments of 1 to 8 cells from
        every FI to groups of one FI, two FIs, two other FIs and every FI.
        Every copy leaves every member's output whole and in order, or is
        refused whole and counted in ``OUT_REFUSED``, and refused cells must
        stay under a tenth of the multicast cells delivered.
-     - Known issue, multicast is not built.
+     - Passes.
    * - ``pe_top_mcast_no_allow_4``, ``_16``
      - ``MCAST_CAP`` set to 8 and a 12-cell segment sent to every FI, which
        no allowance can cover. No copy may leave, field 11 of the input and
        ``ERR_STATUS`` bit 8 count it, and segments of up to 4 cells from
        another FI within its allowance still arrive.
-     - Known issue, multicast is not built.
+     - Passes.
    * - ``pe_top_mcast_pause_4``, ``_16``
      - FI 0 sends segments of up to 16 cells in class 2 to a group of FIs
        1 and 2, with class 2 unicast to every output at 40% load. FI 1 pauses class 2
@@ -816,7 +818,7 @@ simulator.
        66 cycles after the pause reaches the PE, unicast of class 2 must go
        on, and every copy the paused output did not refuse arrives after the
        resume. Field 12 counts the two pause changes.
-     - Known issue, multicast is not built.
+     - Passes.
    * - ``pe_top_thresholds_4``, ``_16``
      - ``ALPHA`` shifts 1 for class 3 and 3 for class 4. Every input but
        input 0 floods output 0 in classes 3 and 4, and input 0 sends to
@@ -829,8 +831,7 @@ simulator.
        the two to nine cycles between a cell's beat 0 and its admission,
        in which every input can add a cell that the stale count does not
        yet show, and the rows being written or read.
-     - Known issue, the thresholds are not built. The flooded output fills
-       the buffer and its cells are dropped as full.
+     - Passes.
 
 The PE top testbench takes these readings where the specification leaves
 room:
@@ -856,8 +857,9 @@ room:
   it in the visit order are served, as many at a time as ``MCAST_CAP`` holds
   windows, and each such turn takes up to three idle times of 2,048 cycles.
   The multicast tests wait that long plus 2,000 cycles for a source's first
-  window (26,576 cycles at 16 links) and require only that every FI has sent
-  its segments by the end of the drain.
+  window (26,576 cycles at 16 links), the pause test waits as long for a
+  segment to be open on the output it pauses, and they require only that
+  every FI has sent its segments by the end of the drain.
 * A segment's copies are expected only once its last cell has reached the
   PE, and the PE holds a segment back until then, so the drain also waits
   until no segment is arriving on a link that is not lossy.
