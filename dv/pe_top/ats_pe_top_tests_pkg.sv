@@ -274,7 +274,7 @@ package ats_pe_top_tests_pkg;
       env.mcast_max_len = 4;
       env.mcast_permille = 100;
       env.mcast_on[1] = 1'b1;
-      env.wait_allowance(1, ALLOW_WAIT);
+      env.wait_allowance(1, env.allow_wait(8));
       env.run(window);
       if (env.fi[1].mcast_cells_started == 0)
         env.fail($sformatf(
@@ -310,12 +310,15 @@ package ats_pe_top_tests_pkg;
       env.mcast_on[0] = 1'b1;
       env.sb.refusal_allowed[paused] = 1'b1;
       env.check_class_counters = 1'b1;
-      env.wait_allowance(0, ALLOW_WAIT);
+      env.wait_allowance(0, env.allow_wait(env.pe_cells / 4));
       env.run(window / 2);
 
-      // Pause while a segment is open on the paused output
+      // Pause while a segment is open on the paused output. The next window
+      // of FI 0 may come only after the other links have had theirs.
       wait_start = env.now();
-      while (env.sb.out_open_segment[paused] < 0 && env.now() - wait_start < window) env.run(1);
+      while (env.sb.out_open_segment[paused] < 0 &&
+             env.now() - wait_start < env.allow_wait(env.pe_cells / 4))
+        env.run(1);
       if (env.sb.out_open_segment[paused] < 0)
         env.fail("no multicast segment was seen open on the output to pause");
       $display("[%0d] FI %0d pauses class %0d inside segment %0d", env.now(), paused, pause_class,
