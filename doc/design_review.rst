@@ -54,9 +54,13 @@ yet or does not pass.
        only between segments. The egress reserves room for one open segment
        per plane and counts complete packets only. The PE admits a segment
        only against a whole-segment allowance.
-     - Unit test ``pe_out_sched`` (assertions ``a_segment_whole`` and
-       ``a_pause_at_boundary``). Fabric test ``fabric_mcast_slow_member``:
-       written, known issue, because the PE multicast datapath is not built.
+     - Unit tests ``pe_out_sched`` (assertions ``a_segment_whole`` and
+       ``a_pause_at_boundary``, and a pause inside a segment), ``pe_mcast``
+       and the multicast scenarios of ``pe_buffer_4``, and PE top tests
+       ``pe_top_mcast_pause_4``, ``pe_top_mcast_pause_16`` and
+       ``pe_top_mcast_no_allow_4``, in both simulators. Fabric test
+       ``fabric_mcast_slow_member``: known issue, because its 9,216-byte
+       segments are longer than the PE allowance window.
    * - DR-4
      - Granted class-0 cells wait behind a strict-priority burst, or every
        link of D is down for longer than the loss timeout. D reclaims the
@@ -111,8 +115,8 @@ yet or does not pass.
        tail never comes.
      - Unit tests ``fi_egress_loss`` (unicast and lost middle cells of a
        multicast segment) and ``fi_reseq_mcast`` (broken segments and the
-       reassembly timeout). Fabric test: not passing, because the PE
-       multicast datapath is not built.
+       reassembly timeout). Fabric tests ``fabric_mcast`` and
+       ``fabric_mcast_failed_plane`` pass in both simulators.
    * - DR-9
      - One request beat per destination per interval cannot serve both the
        fairness test and a 64-FI mesh, and PE control queues grow without
@@ -143,8 +147,8 @@ yet or does not pass.
      - Order is checked only within a segment. A plane map change advances a
        2-bit epoch, and only older-epoch cells are dropped.
      - Unit test ``fi_reseq_mcast`` (epoch drop, gaps of up to 3,000 numbers
-       between segments, with wraps, never wait). Fabric test: not passing,
-       because the PE multicast datapath is not built.
+       between segments, with wraps, never wait). Fabric tests
+       ``fabric_mcast`` and ``fabric_mcast_groups`` pass.
    * - DR-12
      - A slow host port at D holds D's class limit, so another port of D
        carrying a different source's flow gets a quarter of its rate.
@@ -161,7 +165,7 @@ yet or does not pass.
      - Multicast plane choice ignores outputs toward FIs that no plane
        reaches.
      - Unit tests ``fi_spray_mcast`` and ``fi_spray8_mcast``. Fabric test
-       ``fabric_mcast_fi_off``: written, known issue.
+       ``fabric_mcast_fi_off`` passes in Verilator.
    * - R2-2
      - Requests carry only cumulative cells, so the destination cannot tell
        where segments end. A jump of 390 cells exceeds the pool if granted as
@@ -216,8 +220,9 @@ yet or does not pass.
        and pauses every multicast class, with room above it for two 54-cell
        segments per plane plus the pause delay (512 + 576 + 864 + 96 cells).
      - Unit test ``fi_egress_mcast_pause`` (pause and release at each
-       threshold). Fabric test ``fabric_mcast_egress_stall``: written, known
-       issue, because the PE multicast datapath is not built.
+       threshold). Fabric test ``fabric_mcast_egress_stall``: known issue,
+       because its 39-cell and 54-cell segments are longer than the PE
+       allowance window and never admitted.
    * - L-1
      - Every link transmitter and receiver held two whole cells, because the
        cell CRC sat in the header and was computed again at every hop: about

@@ -63,7 +63,32 @@ Each is listed in its ``tests.txt`` with the same reason.
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
-@@FAILING@@
+   * - ``fabric_reset_fi_alone``
+     - Passes in Verilator. In the four-state run the host port checker of
+       FI 2 port 2 fires at cycle 24,103, eight cycles after FI 2 is reset
+       alone (``tvalid`` dropped before ``tready`` on the host side while
+       the FI is in reset), although the scoreboard finds no mismatch and no
+       loss the rules do not allow.
+   * - ``fabric_mcast_egress_stall``, ``fabric_mcast_slow_member``
+     - Copies of 9,216-byte multicast packets never arrive. Their segments of
+       39 and 54 cells are longer than the PE allowance window of
+       min(64, ``MCAST_CAP`` / 2) cells, 32 at the testbench cap of 64, which
+       the PE never admits (not yet confirmed by a trace). 36 of 84 and 880
+       of 944 copies were delivered.
+   * - ``fabric_mcast_plane_fail``, ``fabric_statistics``
+     - Multicast copies toward FI 0 are never delivered, after the plane
+       fails in the first and for group 51 in the second. Not yet traced.
+       ``fabric_statistics_unicast``, which reads the same counters of both
+       chips without multicast, passes.
+   * - ``pe_top_counters_4``, ``pe_top_counters_16``
+     - ``OUT_CELLS`` of the output that is taken down reads one more than the
+       model in one class, and at 16 links field 9 of one input reads one
+       above the model's range. Neither is traced yet to the PE or the model.
+   * - ``pe_buffer_32``
+     - The multicast threshold scenario, added to this testbench with the
+       multicast datapath after the 32-link test was written on the unicast
+       buffer, ends with 128 multicast copies never sent at 32 links
+       (Verilator, seed 7). Not yet traced.
 
 Targets
 -------

@@ -93,8 +93,11 @@ plane lost while a flow's first packets are sprayed, sequence wrap, a weight
 change with credit outstanding, the host stop honoured by the host, one host
 port using more than a quarter of the VOQ buffer, granted cells held behind
 strict traffic, a destination with every link down past the loss timeout,
-and control beats corrupted under full load. Random unicast also passes at
-eight planes. `doc/known_issues.rst` lists the fabric tests that run in
+control beats corrupted under full load, and multicast with and without a
+failed plane. Random unicast also passes at eight planes. In Verilator, an
+FI reset alone, reset twice, powered off, and a PE reset during an FI's
+restart recover through the new session, and multicast to groups of every
+size and with one FI held in reset pass. `doc/known_issues.rst` lists the fabric tests that run in
 Verilator only and those that fail.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
