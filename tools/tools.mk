@@ -34,13 +34,6 @@ ELAB_COMMAND = gatesyn lint --top $(1) --rules chip --no-latches \
 # Lines of the check that count as findings even where it exits 0
 ELAB_FINDING_PATTERN := ^(Warning|ERROR):
 
-# Findings that the elaboration check reports but does not fail on: reads of
-# arrays whose index range passes their length (SV-276) and functions that
-# read signals other than their arguments (SV-222). Neither is a latch, loop,
-# undriven or multiply driven net, which are the classes this check gates on.
-# Both are listed as known issues to clean up in the FI units.
-ELAB_REPORTED_PATTERN := \[SV-(222|276)\]
-
 # Synthesis
 # $(call SYNTH_COMMAND,top,filelist,sdc,out folder,defines,libraries,parameters)
 SYNTH_COMMAND = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) $(NPROC) '$(5)' '$(6)' '$(7)'
