@@ -158,9 +158,7 @@ elab:
 	  local output status=0
 	  output=$$("$$@" 2>&1) || status=$$?
 	  printf '%s\n' "$$output"
-	  reported=$$(grep -E '$(ELAB_FINDING_PATTERN)' <<< "$$output" | grep -c -E '$(ELAB_REPORTED_PATTERN)' || true)
-	  [ $$reported -eq 0 ] || echo "REPORTED  $$reported finding(s) that do not fail the check, listed in the known issues"
-	  [ $$status -eq 0 ] && ! grep -E '$(ELAB_FINDING_PATTERN)' <<< "$$output" | grep -q -v -E '$(ELAB_REPORTED_PATTERN)'
+	  [ $$status -eq 0 ] && ! grep -q -E '$(ELAB_FINDING_PATTERN)' <<< "$$output"
 	}
 	for entry in "$${builds[@]}"; do
 	  filelist=$${entry%%:*}
