@@ -219,11 +219,14 @@ Weaknesses
        run. A planted early splice is not caught by the buffer manager
        proof at its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
-     - Rows 14, 16 to 19 and 26 have not been run on the present RTL, and
-       rows 5, 9, 12 and 21 survive their tests
-       (``dv/mutants/survivors.tsv``). Row 13 is waived as equivalent by
-       reasoning, without a proof. Rows 7 and 27 now land on other reset
-       lines of their files, whose text matches the row.
+     - The rows of the credit scheduler (14, 16), the resequencer (19 to
+       21) and the PE buffer (28, 29) are not run in CI, because those units
+       still have failing tests. Rows 5, 17, 18, 21 and 26 survive their
+       tests (``dv/mutants/survivors.tsv``). Rows 18 and 26 write one place
+       past the end of an array and are equivalent by reasoning, without a
+       proof. Row 13 is waived as equivalent by reasoning, without a proof.
+       Rows 7 and 27 now land on other reset lines of their files, whose
+       text matches the row.
    * - Fabric build time
      - The fabric is built hierarchically, one library per chip: 938 s at
        four planes and 990 s at eight on a loaded machine. Each library

@@ -43,8 +43,9 @@ slang on each shipped build, waivers with reasons in `rtl/lint/`),
 `make test` (every testbench listed in a `dv/**/tests.txt`, in Verilator and
 in the simulator, with assertions on), `make elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets) and
-the deliberate test bugs of the link, CSR, packer, VOQ buffer manager and VOQ
-scheduler (`make mutants`, table in `dv/mutants/mutants.tsv`).
+the deliberate test bugs of the link, CSR and its statistics, packer and its
+CRC, VOQ buffer manager, VOQ scheduler, spray, egress, PE ingress and PE group
+table (`make mutants`, table in `dv/mutants/mutants.tsv`).
 `make formal`, `make model`, `make long`, `make coverage` and `make synth`
 run outside CI. `tools/README.rst` says which tool runs each step.
 
