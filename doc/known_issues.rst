@@ -222,9 +222,10 @@ Weaknesses
      - The rows of the credit scheduler (14, 16), the resequencer (19 to
        21) and the PE buffer (28, 29) are not run in CI, because those units
        still have failing tests. Rows 5, 17, 18, 21 and 26 survive their
-       tests (``dv/mutants/survivors.tsv``). Rows 18 and 26 write one place
-       past the end of an array and are equivalent by reasoning, without a
-       proof. Row 13 is waived as equivalent by reasoning, without a proof.
+       tests (``dv/mutants/survivors.tsv``). Rows 17, 18 and 26 are
+       equivalent by reasoning, without a proof: 18 and 26 write one place
+       past the end of an array, and 17 counts a two-bit guard the other
+       way round through the same number of cycles. Row 13 is waived as equivalent by reasoning, without a proof.
        Rows 7 and 27 now land on other reset lines of their files, whose
        text matches the row.
    * - Fabric build time
