@@ -58,9 +58,10 @@ switch.
      - Pick intake, multicast segment cursor, read request, two-cell prefetch
        and unload of one output
    * - ``ats_pe_buffer_replicate``
-     - Lane segment queues, group lookup, member mapping, threshold
-       refusals, one enqueue per cycle, and the walk that frees a segment with
-       no member
+     - Segment slots, lookup and close queues per lane, group lookup at the
+       first cell, member mapping, threshold refusals, one enqueue per cycle,
+       and the walk that frees a segment with no member or one that never
+       completed
    * - ``ats_pe_buffer_mcast_queues``
      - Segment entries per output and class (eight each) and their cell counts
    * - ``ats_pe_class_stat``
@@ -163,8 +164,10 @@ Multicast allowance
 
 ``ats_pe_mcast_allow`` keeps, per link, the advertised total (14 bits,
 cumulative) and the allowance outstanding (7 bits), and one pool count of
-multicast cells held plus allowance outstanding. The window is ``min(64,
-MCAST_CAP / 2)``, registered. One link is visited per cycle. A visited link
+multicast cells held plus allowance outstanding. The window is the constant
+``PE_MCAST_WINDOW`` (127 cells), the full range of ``seg_len``. The cap is
+``MCAST_CAP`` raised to at least one window, registered. One link is visited
+per cycle. A visited link
 that is UP and holds less than a window is topped up when the pool plus the
 top-up stays within ``MCAST_CAP`` and within the free rows. Otherwise it
 becomes the waiting link, and no other link is topped up until it has been.
@@ -172,18 +175,23 @@ A visited link that is not UP gives its allowance back. An idle one (no
 multicast cell for 2,048 cycles) while another link waits starts to drain:
 its total goes down by its allowance, which stays counted and usable, and when
 it has been idle for another 2,048 cycles the rest returns to the pool and the
-total goes up by the cells used while draining. The visit is split in two
+total goes up by the cells charged while draining. The visit is split in two
 stages: the top-up a link wants is registered, and the grant is decided in the
 next cycle.
 
-Every multicast cell that arrives takes one cell of its link's allowance. The
-pool is unchanged when the cell is kept (it moves from allowance to held) and
-goes down by one when it is not. Rows given back by the buffer
-(``buffer_allow_freed``: last reads, walks, bad cells and cells with no row)
-lower the pool one cycle late, and grants raise it at once, so the pool never
-reads below what is committed. A kept cell with no allowance left, which only
-the rest of a segment whose allowance was taken back can be, raises the pool
-by one.
+The input charges its link's allowance with ``input_mcast_charge``: the
+``seg_len`` of a first cell, or one for a cell with no segment, and the unit
+takes the smaller of the charge and what the link holds. A charge marked with
+``input_mcast_reserve`` (an admitted segment) stays in the pool, and the
+segment's cells move from reserved to held as they are stored. Any other
+charge leaves the pool. When a segment closes, by its last cell or because
+its link left UP or a new first cell cut it, the input returns the cells it
+reserved and did not keep with ``input_mcast_release``, counted with
+``mc_kept_q``. The charges and returns of all links are summed into one
+register and lower the pool a cycle late, as do the rows given back by the
+buffer (``buffer_allow_freed``: last reads, walks, bad cells and cells with
+no row). Grants raise it at once, so the pool never reads below what is
+committed.
 
 Shared buffer
 -------------
@@ -265,21 +273,45 @@ tail and count registers per input, by writing the old tail's next pointer
 through the lane's next pointer port, which that lane's unicast link would
 otherwise use. A close marker and a multicast cell that found no row travel
 down the pipeline too, with no group start. The commit that carries
-``seg_last`` hands head, cell count, group and class to the lane's segment
-queue (16 entries). An input opens a segment only while that queue holds at
-most ``16 - 8`` entries, so the close of every open segment fits.
+``seg_first`` opens the segment, and the commit that carries ``seg_last``
+closes it and hands head, cell count and class to the lane's close queue (24
+entries), marked whole unless a close marker closed it. The write pipeline
+carries a bit beside each start that tells a close marker from a cell that
+found no row, because both travel as ``close_only``.
 
-``ats_pe_buffer_replicate`` takes one segment per cycle from the lane queues in
-round robin and looks up its group when the engine will be free in the next
-cycle. The answer comes one cycle later. In that cycle the member FIs are
-mapped to links through the route table, masked with the links that are UP,
+A segment is counted in its lane (``used_q``) from the cycle its input admits
+it, with ``ingress_buffer_mcast_open``, until the engine takes its close. An
+input of a lane can hold three segments that are admitted but not yet closed
+in the queue (two cells in its elastic buffer and one in the write pipeline),
+so a count of the queue alone let a lane of eight inputs overflow it. An
+input admits a segment only while the count is at most ``24 - 8`` (24 less
+the inputs of the lane), so the admissions of one cycle always fit, and the
+close queue, the lookup queue and the segment slots never overflow.
+
+``ats_pe_buffer_replicate`` keeps 24 segment slots per lane, one for every
+segment the count allows. An opening commit takes the lowest free slot,
+records it as its input's open slot, and pushes the slot and group onto the
+lane's lookup queue. The lookup queues are served in round robin, one lookup per
+cycle, and the answer, one cycle later, is mapped to links through the route
+table, masked with the links that are UP and written into the slot. A close
+names its slot: the input's open slot, or the slot taken in the same commit
+by a segment of one cell.
+
+The lane close queues are served in round robin among those whose head slot
+has its answer, so a close always waits for its own lookup, and the slot is
+given back only then. A late answer can therefore never land in a slot that a
+new segment has taken. The chosen segment and its members are registered.
+In the next stage the members are masked again with the links that are UP,
 and each member whose queue of the class is at its threshold or holds eight
-entries is refused. The members left and their count are registered, and the
-engine then puts one entry ``{head, cells, copies}`` per cycle on the lowest
-member left. A segment with no member is walked instead: the engine reads each
+entries is refused. The engine's own enqueue in that cycle is counted against
+the queue's room, because the entry count does not show it yet. The members
+left and their count are registered, and the engine then puts one entry
+``{head, cells, copies}`` per cycle on the lowest member left. A segment with
+no member, or one that is not whole, is walked instead: the engine reads each
 row's next pointer through a read port of its own on the next pointer flops,
 and frees the row through its group's release port in a cycle with no bad
-cell released there, one row per cycle.
+cell released there, one row per cycle. A segment with no cell stored only
+gives its slot back.
 
 Each output has one segment cursor. A multicast pick takes the cursor's next
 cell, or the first cell of its class's head entry when no segment is open. The
@@ -402,10 +434,18 @@ cycle.
      - Flops, head, tail and count
      - 1 per input
      - One commit, by the input's lane
-   * - Lane segment queues
-     - ``ats_fifo_flop``, 16 x 34
+   * - Lane close queues
+     - ``ats_fifo_flop``, 24 x 40
      - 1 per lane
      - One push (a close), one pop (replication)
+   * - Lane lookup queues
+     - ``ats_fifo_flop``, 24 x 17
+     - 1 per lane
+     - One push (an open), one pop (a lookup)
+   * - Segment slots
+     - Flops, 24 member masks of ``NUM_LINKS`` bits
+     - 1 per lane
+     - One slot taken, one answer written and one slot given back
    * - Multicast queues
      - Flops, 8 entries of head, cells and copies, and a cell count
      - 8 per output
@@ -465,9 +505,11 @@ These are the longer paths and how they are kept short:
 * The entry switch arbiters are one cycle up to 16 links and registered
   two-level trees beyond.
 * The group lookup answer: the member mask from the RAM, its mapping to links
-  through the route table, the link state, the threshold flags and queue
-  room, and the count of copies, registered. The threshold flags, the free
-  row total and the queue counts they compare are registered beside it.
+  through the route table and the link state, registered into a slot.
+* The replication stage: the registered members, the link state, the
+  threshold flags and queue room, and the count of copies, registered. The
+  threshold flags, the free row total and the queue counts they compare are
+  registered beside it.
 * The walk of a segment with no member: the next pointer of any row, read
   from the group's flops, and the release port of its group.
 * The start of a write carries ``close_only`` and a dropped multicast cell into
@@ -627,8 +669,8 @@ The bound checkers hold these properties as concurrent assertions:
 * Each input entry is granted by at most one output, an entry toward a link
   that stays UP is held until the link takes it, and only addressed entries
   reach a link.
-* A multicast allowance grant keeps the pool within ``MCAST_CAP`` and the free
-  rows, the pool never wraps, and no link holds more than 64 cells.
+* A multicast allowance grant keeps the pool within the cap in force and the
+  free rows, the pool never wraps, and no link holds more than a window.
 * A replication entry goes only onto a queue with room and counts between 1
   and ``NUM_LINKS`` copies, and every lookup answer has a segment waiting.
 * A read finds fewer reads counted than its copies, and a write finds a row
@@ -657,11 +699,13 @@ Tests
        output, to no output and to an FI beyond the links, mixed with
        unicast, with bad cells and outputs that drain at different rates, so
        every output is in turn the last to read a row; the same with segments
-       closed early by close markers; with no picks, copies refused at an
-       alpha of 3 and unicast threshold flags checked against the model's
-       counts. Every copy's cells are checked in order and in full against the
-       model, refused cells are counted, and every row is free after each
-       drain.
+       closed early by close markers, which must reach no output; segments of
+       six cells from one input whose group entry is rewritten 30 cycles after
+       each first cell, whose copies must follow the entry as it was at the
+       first cell; with no picks, copies refused at an alpha of 3 and unicast
+       threshold flags checked against the model's counts. Every copy's cells
+       are checked in order and in full against the model, refused cells are
+       counted, and every row is free after each drain.
    * - ``pe_mcast``
      - Four inputs and the allowance unit with FI models that start a segment
        only against the allowance they have seen 40 cycles late: every link
@@ -670,7 +714,10 @@ Tests
        allowance has its segments dropped whole and counted once; a link
        going down inside a segment gets a close marker and its window back
        when it returns; an idle window is taken back for a waiting link; a
-       lane with no room drops segments as room errors.
+       lane with no room drops segments as room errors; an FI that loses
+       cells inside its segments still sees the allowance the PE holds; a cap
+       of 40 acts as one window, held by one link at a time, and segments of
+       up to 127 cells are kept whole.
    * - ``pe_out_sched``
      - Weighted shares against the weights (within 1%), weight zero, an idle
        class, pacing of four picks per frame with one saved pick at most, strict classes over

@@ -70,17 +70,34 @@ Multicast
 
 **Allowance.** An FI sends a multicast segment on a link only when the
 allowance that the link's ALLOW entry advertises covers the whole segment
-(VOQ scheduling and spraying, Multicast). The PE gives each input link a window of allowance,
-``min(64, MCAST_CAP / 2)`` cells, so that a segment of up to that length always
-fits and two links can hold a window at once. The ALLOW total of a link is
-cumulative and wraps at 14 bits. Allowance is given in whole windows, topped up
-to the window, and only while the multicast cells held in the buffer plus the
-allowance outstanding on every link stay within ``MCAST_CAP`` and within the
-free rows of the buffer. The links are visited in turn, one per cycle. A
-top-up and a multicast cell arriving on the same link in one cycle both count:
-the link then holds a window less one cell. A link
+(VOQ scheduling and spraying, Multicast). The PE gives each input link a window
+of 127 cells of allowance. That is the longest segment an FI forms (a segment
+limit of at most 88 cells, passed by the cells of one packet), so every
+segment an FI can send fits in one window, and a segment that has started
+always completes. The ALLOW total of a link is cumulative and wraps at 14 bits.
+Allowance is given in whole windows, topped up to the window, and only while
+the multicast cells held in the buffer plus the allowance outstanding on every
+link, plus the allowance held by open segments, stay within the multicast cap
+and within the free rows of the buffer. The cap is ``MCAST_CAP``, and must be
+at least one window (127). A smaller value acts as 127. With a cap below two
+windows only one link holds a window at a time, and the others wait for it to
+be taken back as described below. The links are visited in turn, one per
+cycle. A top-up and a charge on the same link in one cycle both count. A link
 that finds no room waits, and no other link gets allowance until it has its
 window, so every link that asks is served within a bounded time.
+
+Allowance is charged as the FI counts it. The first cell of a segment takes
+``seg_len`` cells of its link's allowance when it arrives, whether the segment
+is taken or not, and a link that holds less gives what it holds. Later cells
+of the segment take nothing, so a cell that the link loses inside a segment
+costs no allowance. A cell that arrives with no segment open or dropped on its
+link (its first cell was lost) takes one cell. The charge of a segment that is
+taken stays counted against the cap until the segment closes, and the part
+that its stored cells did not use is then returned. Note that a first cell
+lost on the link still costs allowance: its FI charged the whole segment, and
+the PE charges only the cells of it that arrive, so the window that the FI
+sees is smaller by the lost cells of that segment until the link next leaves
+UP. The PE cannot learn the FI's count, because no entry carries it.
 
 A link's allowance is taken back at once when the link leaves UP (the FI then
 takes the advertised total as used). When a link has sent no multicast cell for
@@ -88,22 +105,24 @@ takes the advertised total as used). When a link has sent no multicast cell for
 allowance outstanding, but the allowance stays valid in the PE until the link
 has again been idle for 2,048 cycles, so a segment its FI started before the
 new total arrived is still taken. The allowance left then returns to the pool,
-and the total is raised by the cells the link used in between, so that the
-total less the link's multicast cells is zero again. A waiting link therefore
+and the total is raised by the cells charged in between, so that the total
+less the link's charges is zero again. A waiting link therefore
 gets its window within about three idle times.
 
 **Admission.** The first cell of a segment (``seg_start``) is taken when the
-link is UP, its ``seg_len`` is 1 to 64, the allowance outstanding on the link
-covers ``seg_len``, and the segment queue of the link's write lane has room.
+link is UP, its ``seg_len`` is not zero, the allowance outstanding on the link
+covers ``seg_len``, and the link's write lane has room. Links ``p``, ``p + 8``,
+``p + 16`` and so on share write lane ``p``. A lane counts its segments from
+the arrival of their first cell until they are replicated or freed, and has
+room while that count is at most 24 less the number of links in the lane.
 Every later cell of the segment is taken while the segment is open. A segment
 is closed by a cell with ``seg_end`` or by its ``seg_len``-th cell, whichever
-comes first. Every multicast cell that arrives uses one cell of its link's
-allowance, whether it is taken or not.
+comes first.
 
 A segment whose first cell finds too little allowance is dropped whole: none
 of its cells is stored, and it counts once in link field 11 (multicast
 segments dropped without allowance) and sets error bit 8. A segment that finds
-no room in its lane's segment queue is dropped whole the same way, sets error
+no room in its lane is dropped whole the same way, sets error
 bit 8 and counts in no link field. A first cell that arrives while a segment is
 open closes the open segment and is dropped with its own segment, counting in
 ``HDR_DROP``, because a cell between the two was lost. A later cell with no
@@ -111,17 +130,33 @@ open segment is dropped and counts in ``HDR_DROP``.
 
 **Hold and replication.** The cells of a segment are written into the buffer as
 they arrive and are held until the segment closes. A cell that fails its CRC
-check is never stored, and the segment goes on without it. The segment is then
-looked up in the group table. Its members are the FIs whose bit is set, mapped
-to their links by the unicast route table, on links that are UP in that
-cycle. A member is refused, counting the segment's stored cells in
-``OUT_REFUSED`` of its link and class, when that link's multicast queue of the class is at its dynamic
-threshold or already holds eight segments. Every other member gets one entry for
-the whole segment on its multicast queue of the class. Replication makes one
-entry per cycle. A segment whose link leaves UP before it closes is closed with
-the cells it has and replicated the same way, and its members discard it by its
-missing sequence numbers (FI egress behaviour). A segment with no member left is
-freed.
+check is never stored, and the segment goes on without it.
+
+The first cell of a segment looks up the segment's group in the group table
+once the cell is written. The members are the FIs whose bit is set in the
+entry read, mapped to their links by the unicast route table, on links that
+are UP when the lookup is answered. Lookups are answered one per cycle for the
+whole PE, in the order the first cells are written (lanes in turn at more than
+eight links), and a table command can take a cycle between them. With no other
+lookup and no table command waiting, the answer comes at most 24 cycles after
+beat 0 of the first cell arrives. A write to the group's entry that completes
+before beat 0 of the first cell arrives is seen by the segment, and one that
+completes after the segment closes is not. Between the two, the order is free.
+
+A segment that closes with its last cell (``seg_end`` or its ``seg_len``-th
+cell) is then replicated. A member whose link is no longer UP gets nothing. A
+member is refused, counting the segment's stored cells in ``OUT_REFUSED`` of
+its link and class, when that link's multicast queue of the class is at its
+dynamic threshold or already holds eight segments. Every other member gets one
+entry for the whole segment on its multicast queue of the class. Replication
+makes one entry per cycle, and a segment waits for its lookup answer before it
+is replicated.
+
+A segment that never completes is freed whole and goes to no output. That is
+a segment closed because its link left UP, because a first cell arrived
+before its last cell, or because its last cell found no room in the input's
+elastic buffer. A segment with no member left, or with no cell stored, is
+freed as well.
 
 A multicast cell can be dropped for lack of a row like a unicast cell. It then
 sets error bit 8, and its segment goes on without it.
@@ -162,9 +197,10 @@ one bit per destination FI. After a reset of the PE every entry is zero. The
 PE clears the table in 4,096 cycles after the reset ends, and while it does so
 it takes no table command and keeps every link down. A table command waits at
 most eight cycles for the table, so it completes well within the time limit
-of indirect access. Each replicated segment looks up one entry. When a lookup
-and a table command meet, the lookup goes first unless the command has waited
-seven cycles, and a lookup after a write to its entry reads the new mask.
+of indirect access. Each segment looks up one entry at its first cell. When a
+lookup and a table command meet, the lookup goes first unless the command has
+waited seven cycles, and a lookup after a write to its entry reads the new
+mask.
 
 Control entries in the PE
 -------------------------

@@ -259,7 +259,9 @@ PE registers
    * - 0x11C
      - ``MCAST_CAP``
      - ``PE_CELLS`` / 4
-     - [15:0] multicast cells held plus allowance outstanding
+     - [15:0] multicast cells held plus allowance outstanding. The
+       smallest value that takes effect is 127, one allowance window, and a
+       smaller value acts as 127.
 
 Every PE register in this table is RW.
 

@@ -129,26 +129,28 @@ bind ats_pe_entry_switch ats_pe_entry_switch_chk #(
 );
 
 bind ats_pe_mcast_allow ats_pe_mcast_allow_chk #(
-    .NUM_LINKS(NUM_LINKS),
     .PE_CELLS (PE_CELLS),
     .SUM_WIDTH(SUM_WIDTH)
 ) u_mcast_allow_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .grant      (grant),
-    .need       (need),
-    .cap        (cfg_mcast_cap),
-    .free_cells (buffer_allow_free_cells),
-    .committed  (committed_q),
-    .window     (window_q),
-    .outstanding(allow_outstanding)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .grant            (grant),
+    .need             (need),
+    .cap              (cap_q),
+    .free_cells       (buffer_allow_free_cells),
+    .committed        (committed_q),
+    .visit_outstanding(visit_outstanding),
+    .want             (want_q)
 );
 
 bind ats_pe_buffer_replicate ats_pe_buffer_replicate_chk #(
     .NUM_LINKS         (NUM_LINKS),
     .QUEUE_DEPTH       (QUEUE_DEPTH),
     .ENTRY_COUNT_WIDTH (ENTRY_COUNT_WIDTH),
-    .OUTPUT_INDEX_WIDTH(OUTPUT_INDEX_WIDTH)
+    .OUTPUT_INDEX_WIDTH(OUTPUT_INDEX_WIDTH),
+    .LANES             (LANES),
+    .SLOTS             (SLOTS),
+    .USED_WIDTH        (PENDING_COUNT_WIDTH)
 ) u_replicate_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -158,5 +160,12 @@ bind ats_pe_buffer_replicate ats_pe_buffer_replicate_chk #(
     .copies        (copies_q),
     .entries       (queue_repl_mc_entries),
     .lookup_rsp    (table_repl_lookup_rsp_valid),
-    .rsp_wait      (rsp_wait_q)
+    .rsp_wait      (rsp_wait_q),
+    .open          (commit_repl_open),
+    .slot_used     (slot_used_q),
+    .close_push    (commit_repl_valid),
+    .close_room    (close_room),
+    .lookup_push   (commit_repl_open),
+    .lookup_room   (lookup_room),
+    .used          (used_q)
 );

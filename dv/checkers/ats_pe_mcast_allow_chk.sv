@@ -3,19 +3,18 @@
 module ats_pe_mcast_allow_chk
   import ats_pkg::*;
 #(
-    parameter int NUM_LINKS = 4,
     parameter int PE_CELLS  = 256,
     parameter int SUM_WIDTH = CELL_COUNT_WIDTH + 1
 ) (
-    input logic                                                        clk,
-    input logic                                                        rst_n,
-    input logic                                                        grant,
-    input logic [            SUM_WIDTH-1:0]                            need,
-    input logic [     CELL_COUNT_WIDTH-1:0]                            cap,
-    input logic [   $clog2(PE_CELLS+1)-1:0]                            free_cells,
-    input logic [     CELL_COUNT_WIDTH-1:0]                            committed,
-    input logic [PE_MCAST_WINDOW_WIDTH-1:0]                            window,
-    input logic [            NUM_LINKS-1:0][PE_MCAST_WINDOW_WIDTH-1:0] outstanding
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             grant,
+    input logic [            SUM_WIDTH-1:0] need,
+    input logic [     CELL_COUNT_WIDTH-1:0] cap,
+    input logic [   $clog2(PE_CELLS+1)-1:0] free_cells,
+    input logic [     CELL_COUNT_WIDTH-1:0] committed,
+    input logic [PE_MCAST_WINDOW_WIDTH-1:0] visit_outstanding,
+    input logic [PE_MCAST_WINDOW_WIDTH-1:0] want
 );
 
   // Allowance is never over-committed: a grant keeps the cells held plus
@@ -36,14 +35,11 @@ module ats_pe_mcast_allow_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(committed) <= PE_CELLS + int'(cap))
   else $error("pe_mcast_allow: pool reads %0d", committed);
 
-  for (genvar link = 0; link < NUM_LINKS; link++) begin : gen_link
-    a_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        outstanding[link] <= PE_MCAST_WINDOW_WIDTH'(PE_MCAST_WINDOW))
-    else $error("pe_mcast_allow: link %0d holds %0d cells of allowance", link, outstanding[link]);
-  end
-
-  logic unused_window;
-  assign unused_window = ^window;
+  // A top-up never takes a link above one window, which the 7-bit count
+  // would wrap
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant |-> int'(visit_outstanding) + int'(want) <= PE_MCAST_WINDOW)
+  else $error("pe_mcast_allow: top-up of %0d onto %0d cells", want, visit_outstanding);
 
 endmodule

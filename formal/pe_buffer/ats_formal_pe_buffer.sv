@@ -95,6 +95,7 @@ module ats_formal_pe_buffer
       .cfg_alpha_shift              ('0),
       .buffer_ingress_uc_over       (uc_over),
       .buffer_ingress_mcast_room    (mcast_room),
+      .ingress_buffer_mcast_open    ('0),
       .buffer_table_lookup_valid    (lookup_valid),
       .buffer_table_lookup_group    (lookup_group),
       .table_buffer_lookup_ready    (1'b0),

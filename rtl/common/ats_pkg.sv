@@ -477,8 +477,10 @@ package ats_pkg;
     logic [GROUP_WIDTH-1:0]   group;
   } pe_cell_desc_t;
 
-  // Multicast window of an input link and the longest segment it covers
-  localparam int unsigned PE_MCAST_WINDOW = 64;
+  // Multicast window of an input link. It covers the longest segment an FI
+  // forms: 88 cells of segment limit and one 9,216-byte packet, which the
+  // 7-bit length field bounds at 127.
+  localparam int unsigned PE_MCAST_WINDOW = 127;
   localparam int unsigned PE_MCAST_WINDOW_WIDTH = 7;
   localparam int unsigned PE_COPIES_WIDTH = LINK_ID_WIDTH + 1;
 

@@ -22,6 +22,7 @@ module ats_pe_buffer
     input  logic          [       NUM_CLASSES-1:0][            2:0] cfg_alpha_shift,
     output logic          [         NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_ingress_uc_over,
     output logic          [         NUM_LINKS-1:0]                  buffer_ingress_mcast_room,
+    input  logic          [         NUM_LINKS-1:0]                  ingress_buffer_mcast_open,
     // group table lookups and unicast routes
     output logic                                                    buffer_table_lookup_valid,
     output logic          [       GROUP_WIDTH-1:0]                  buffer_table_lookup_group,
@@ -72,6 +73,7 @@ module ats_pe_buffer
   localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT);
   localparam int PER_LANE = (NUM_LINKS < PHASES) ? NUM_LINKS : PHASES;
   localparam int MC_QUEUE_DEPTH = 8;
+  localparam int OPENS_WIDTH = $clog2(PHASES + 1);
   localparam int MC_ENTRY_COUNT_WIDTH = $clog2(MC_QUEUE_DEPTH + 1);
   localparam int CELL_WIDTH = $clog2(PE_CELLS + 1);
   localparam int FREED_WIDTH = $clog2(CELL_GROUPS + 2 * LANES + 2);
@@ -109,6 +111,7 @@ module ats_pe_buffer
   // Writes in flight, linked or released once their last beat is in
   logic [LANES-1:0][BEATS_PER_CELL-1:0] write_valid_q;
   pe_cell_desc_t write_desc_q[LANES][BEATS_PER_CELL];
+  logic [LANES-1:0][BEATS_PER_CELL-1:0] write_cut_q;
   logic [PTR_WIDTH-1:0] write_ptr_q[LANES][BEATS_PER_CELL];
   logic [LANES-1:0] lane_good;
   logic [LANES-1:0] commit_link;
@@ -150,9 +153,13 @@ module ats_pe_buffer
   logic [LANES-1:0][SEG_LEN_WIDTH-1:0] chain_count_after;
   logic [LANES-1:0] chain_link;
   logic [LANES-1:0][PTR_WIDTH-1:0] chain_link_ptr;
+  logic [LANES-1:0] commit_open;
+  logic [LANES-1:0][GROUP_WIDTH-1:0] commit_group;
   logic [LANES-1:0] commit_close;
+  logic [LANES-1:0] commit_whole;
   pe_mcast_seg_t [LANES-1:0] commit_seg;
   logic [LANES-1:0] repl_lane_room;
+  logic [LANES-1:0][OPENS_WIDTH-1:0] lane_opens;
   logic repl_valid;
   logic [OUTPUT_INDEX_WIDTH-1:0] repl_output;
   logic [CLASS_WIDTH-1:0] repl_class;
@@ -244,14 +251,17 @@ module ats_pe_buffer
 
   assign lane_enter = lane_grant | lane_close | (lane_drop & lane_mcast);
 
-  // Hand drops back to their inputs
+  // Hand drops back to their inputs, and count the segments each lane admits
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      lane_opens[lane] = '0;
       for (int phase = 0; phase < PHASES; phase++) begin
         if (phase + PHASES * lane < NUM_LINKS) begin
           buffer_ingress_full_drop[phase+PHASES*lane] = ingress_buffer_start_valid[phase+PHASES*lane]
               && lane_drop[lane];
           buffer_ingress_mcast_room[phase+PHASES*lane] = repl_lane_room[lane];
+          lane_opens[lane] = lane_opens[lane] +
+              OPENS_WIDTH'(ingress_buffer_mcast_open[phase+PHASES*lane]);
         end
       end
       lane_ptr[lane] = {lane_group[lane], lane_row[lane]};
@@ -311,6 +321,7 @@ module ats_pe_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= '0;
+      write_cut_q   <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
           write_desc_q[lane][beat] <= '0;
@@ -324,11 +335,13 @@ module ats_pe_buffer
         end
         if (lane_enter[lane]) begin
           write_desc_q[lane][0] <= lane_entry_desc[lane];
+          write_cut_q[lane][0]  <= lane_close[lane];
           write_ptr_q[lane][0]  <= lane_ptr[lane];
         end
         for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
           if (write_valid_q[lane][beat-1]) begin
             write_desc_q[lane][beat] <= write_desc_q[lane][beat-1];
+            write_cut_q[lane][beat]  <= write_cut_q[lane][beat-1];
             write_ptr_q[lane][beat]  <= write_ptr_q[lane][beat-1];
           end
         end
@@ -374,7 +387,13 @@ module ats_pe_buffer
       chain_count_after[lane] = chain_before[lane] + SEG_LEN_WIDTH'(chain_append[lane]);
       chain_link[lane] = chain_append[lane] && (chain_before[lane] != '0);
       chain_link_ptr[lane] = sel_tail_q[lane];
-      commit_close[lane] = valid && desc.mcast && desc.seg_last && (chain_count_after[lane] != '0);
+      // A segment opens at its first cell, which looks its group up, and
+      // closes at its last cell or a close marker. A segment that a marker
+      // closes never completed, so it is freed whole.
+      commit_open[lane] = valid && desc.mcast && desc.seg_first;
+      commit_group[lane] = desc.group;
+      commit_close[lane] = valid && desc.mcast && desc.seg_last;
+      commit_whole[lane] = !write_cut_q[lane][BEATS_PER_CELL-1];
       commit_seg[lane] = '{
           head: 12'(chain_head_after[lane]),
           cells: chain_count_after[lane],
@@ -589,12 +608,18 @@ module ats_pe_buffer
       .NUM_LINKS  (NUM_LINKS),
       .LANES      (LANES),
       .PTR_WIDTH  (PTR_WIDTH),
-      .QUEUE_DEPTH(MC_QUEUE_DEPTH)
+      .QUEUE_DEPTH(MC_QUEUE_DEPTH),
+      .OPENS_WIDTH(OPENS_WIDTH)
   ) u_replicate (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .ingress_repl_opens         (lane_opens),
+      .commit_repl_open           (commit_open),
+      .commit_repl_input          (lane_input_q),
+      .commit_repl_group          (commit_group),
       .commit_repl_valid          (commit_close),
       .commit_repl_seg            (commit_seg),
+      .commit_repl_whole          (commit_whole),
       .repl_lane_room             (repl_lane_room),
       .repl_table_lookup_valid    (buffer_table_lookup_valid),
       .repl_table_lookup_group    (buffer_table_lookup_group),

@@ -58,6 +58,7 @@ module ats_pe_core
   logic [NUM_LINKS-1:0] entry_drop;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over;
   logic [NUM_LINKS-1:0] mcast_room;
+  logic [NUM_LINKS-1:0] mcast_open;
   logic lookup_valid;
   logic [GROUP_WIDTH-1:0] lookup_group;
   logic lookup_ready;
@@ -122,6 +123,7 @@ module ats_pe_core
       .buffer_ingress_full_drop     (full_drop),
       .buffer_ingress_uc_over       (uc_over),
       .buffer_ingress_mcast_room    (mcast_room),
+      .ingress_buffer_mcast_open    (mcast_open),
       .buffer_table_lookup_valid    (lookup_valid),
       .buffer_table_lookup_group    (lookup_group),
       .table_buffer_lookup_ready    (lookup_ready),
@@ -160,6 +162,7 @@ module ats_pe_core
       .cfg_alpha_shift              (cfg.alpha_shift),
       .buffer_ingress_uc_over       (uc_over),
       .buffer_ingress_mcast_room    (mcast_room),
+      .ingress_buffer_mcast_open    (mcast_open),
       .buffer_table_lookup_valid    (lookup_valid),
       .buffer_table_lookup_group    (lookup_group),
       .table_buffer_lookup_ready    (lookup_ready),

@@ -35,6 +35,7 @@ module ats_pe_ingress
     input logic [NUM_LINKS-1:0] buffer_ingress_full_drop,
     input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_ingress_uc_over,
     input logic [NUM_LINKS-1:0] buffer_ingress_mcast_room,
+    output logic [NUM_LINKS-1:0] ingress_buffer_mcast_open,
     // group lookups from replication, and the routes it maps members by
     input logic buffer_table_lookup_valid,
     input logic [GROUP_WIDTH-1:0] buffer_table_lookup_group,
@@ -67,7 +68,9 @@ module ats_pe_ingress
   logic [MAX_LINKS-1:0] up_all;
   logic [MAX_FI-1:0] reachable_q;
   logic [NUM_LINKS-1:0] mcast_arrival;
-  logic [NUM_LINKS-1:0] mcast_kept;
+  logic [NUM_LINKS-1:0][SEG_LEN_WIDTH-1:0] mcast_charge;
+  logic [NUM_LINKS-1:0] mcast_reserve;
+  logic [NUM_LINKS-1:0][SEG_LEN_WIDTH-1:0] mcast_release;
   logic [NUM_LINKS-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total;
   logic [NUM_LINKS-1:0][PE_MCAST_WINDOW_WIDTH-1:0] allow_outstanding;
   // The pool total is only watched by the bound checker
@@ -163,13 +166,18 @@ module ats_pe_ingress
       .cfg_mcast_cap          (cfg.mcast_cap),
       .link_allow_up          (up),
       .input_allow_arrival    (mcast_arrival),
-      .input_allow_kept       (mcast_kept),
+      .input_allow_charge     (mcast_charge),
+      .input_allow_reserve    (mcast_reserve),
+      .input_allow_release    (mcast_release),
       .buffer_allow_freed     (buffer_allow_freed),
       .buffer_allow_free_cells(buffer_allow_free_cells),
       .allow_total            (allow_total),
       .allow_outstanding      (allow_outstanding),
       .allow_committed        (allow_committed)
   );
+
+  // An admitted segment holds a place in its lane's close queue
+  assign ingress_buffer_mcast_open = mcast_reserve;
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : gen_link
     link_cfg_t link_cfg;
@@ -265,7 +273,9 @@ module ats_pe_ingress
         .input_uc_refused        (input_refused[link]),
         .input_refused_desc      (input_refused_desc[link]),
         .input_mcast_arrival     (mcast_arrival[link]),
-        .input_mcast_kept        (mcast_kept[link]),
+        .input_mcast_charge      (mcast_charge[link]),
+        .input_mcast_reserve     (mcast_reserve[link]),
+        .input_mcast_release     (mcast_release[link]),
         .input_mcast_no_allowance(link_stat[link].mcast_no_allowance_drop),
         .input_mcast_room_drop   (input_mcast_room_drop[link])
     );

@@ -38,7 +38,9 @@ module ats_pe_input
     output logic                                                       input_uc_refused,
     output pe_cell_desc_t                                              input_refused_desc,
     output logic                                                       input_mcast_arrival,
-    output logic                                                       input_mcast_kept,
+    output logic          [        SEG_LEN_WIDTH-1:0]                  input_mcast_charge,
+    output logic                                                       input_mcast_reserve,
+    output logic          [        SEG_LEN_WIDTH-1:0]                  input_mcast_release,
     output logic                                                       input_mcast_no_allowance,
     output logic                                                       input_mcast_room_drop
 );
@@ -73,6 +75,11 @@ module ats_pe_input
   logic mc_drop_q;
   logic [SEG_LEN_WIDTH-1:0] mc_count_q;
   logic [SEG_LEN_WIDTH-1:0] mc_len_q;
+  logic [SEG_LEN_WIDTH-1:0] mc_kept_q;
+  logic mc_close;
+  logic mc_abort;
+  logic [SEG_LEN_WIDTH-1:0] mc_len_now;
+  logic [SEG_LEN_WIDTH-1:0] mc_kept_now;
   logic [GROUP_WIDTH-1:0] mc_group_q;
   logic [CLASS_WIDTH-1:0] mc_class_q;
   logic close_pending_q;
@@ -136,7 +143,6 @@ module ats_pe_input
   assign mc_start = mc_cell && header.seg_start;
   assign mc_cut = mc_start && (mc_open_q || close_pending_q);
   assign mc_covered = mc_start && !mc_cut && own_up && (header.seg_len != '0) &&
-      (header.seg_len <= SEG_LEN_WIDTH'(PE_MCAST_WINDOW)) &&
       (PE_MCAST_WINDOW_WIDTH'(header.seg_len) <= allow_input_outstanding);
   assign mc_allowed = mc_covered && buffer_input_mcast_room;
   assign mc_admit = mc_allowed && slot_free;
@@ -174,7 +180,20 @@ module ats_pe_input
   assign input_elastic_drop = (sop && uc_good && out_up && !slot_free) ||
       ((mc_allowed || mc_continue) && !slot_free);
   assign input_mcast_arrival = mc_cell;
-  assign input_mcast_kept = mc_keep;
+
+  // Allowance is used as the FI counts it: a first cell takes its whole
+  // segment, so a later cell lost on the link costs nothing. A cell with no
+  // segment (its first cell was lost) takes one cell. The allowance of an
+  // admitted segment is held until it closes, and what its kept cells did
+  // not use then goes back.
+  assign mc_close = (mc_admit || mc_continue) && mc_seg_last;
+  assign mc_abort = mc_open_q && ((!mc_cell && !own_up) || mc_cut);
+  assign mc_len_now = mc_admit ? header.seg_len : mc_len_q;
+  assign mc_kept_now = (mc_admit ? '0 : mc_kept_q) + SEG_LEN_WIDTH'(mc_keep);
+  assign input_mcast_charge = mc_start ? header.seg_len : SEG_LEN_WIDTH'(mc_stray);
+  assign input_mcast_reserve = mc_admit;
+  assign input_mcast_release = mc_close ? mc_len_now - mc_kept_now :
+      (mc_abort ? mc_len_q - mc_kept_q : '0);
   assign input_mcast_no_allowance = mc_start && !mc_cut && !mc_covered;
   assign input_mcast_room_drop = mc_covered && !buffer_input_mcast_room;
 
@@ -185,10 +204,14 @@ module ats_pe_input
       mc_drop_q <= 1'b0;
       mc_count_q <= '0;
       mc_len_q <= '0;
+      mc_kept_q <= '0;
       mc_group_q <= '0;
       mc_class_q <= '0;
       close_pending_q <= 1'b0;
     end else begin
+      if (mc_admit || mc_continue || mc_abort) begin
+        mc_kept_q <= (mc_close || mc_abort) ? '0 : mc_kept_now;
+      end
       if (mc_cell) begin
         mc_count_q <= mc_count_next;
         if (mc_start) begin

@@ -13,7 +13,9 @@ module ats_pe_mcast_allow
     // link state and multicast cells seen by each input
     input  logic [         NUM_LINKS-1:0]                            link_allow_up,
     input  logic [         NUM_LINKS-1:0]                            input_allow_arrival,
-    input  logic [         NUM_LINKS-1:0]                            input_allow_kept,
+    input  logic [         NUM_LINKS-1:0][        SEG_LEN_WIDTH-1:0] input_allow_charge,
+    input  logic [         NUM_LINKS-1:0]                            input_allow_reserve,
+    input  logic [         NUM_LINKS-1:0][        SEG_LEN_WIDTH-1:0] input_allow_release,
     // multicast rows given back and free rows, from the buffer
     input  logic [$clog2(PE_CELLS+1)-1:0]                            buffer_allow_freed,
     input  logic [$clog2(PE_CELLS+1)-1:0]                            buffer_allow_free_cells,
@@ -25,7 +27,7 @@ module ats_pe_mcast_allow
 
   localparam int LINK_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
   localparam int IDLE_WIDTH = $clog2(RECLAIM_IDLE + 1);
-  localparam int DROP_WIDTH = $clog2(NUM_LINKS + 1);
+  localparam int DROP_WIDTH = $clog2(NUM_LINKS * 2 * PE_MCAST_WINDOW + 1);
   localparam int SUM_WIDTH = CELL_COUNT_WIDTH + 1;
   localparam logic [PE_MCAST_WINDOW_WIDTH-1:0] WINDOW_MAX = PE_MCAST_WINDOW_WIDTH'(PE_MCAST_WINDOW);
 
@@ -33,7 +35,7 @@ module ats_pe_mcast_allow
   logic [PE_MCAST_WINDOW_WIDTH-1:0] outstanding_q[NUM_LINKS];
   logic [IDLE_WIDTH-1:0] idle_q[NUM_LINKS];
   logic [CELL_COUNT_WIDTH-1:0] committed_q;
-  logic [PE_MCAST_WINDOW_WIDTH-1:0] window_q;
+  logic [CELL_COUNT_WIDTH-1:0] cap_q;
   logic [LINK_INDEX_WIDTH-1:0] visit_q;
   logic [LINK_INDEX_WIDTH-1:0] decide_q;
   logic [PE_MCAST_WINDOW_WIDTH-1:0] want_q;
@@ -41,13 +43,11 @@ module ats_pe_mcast_allow
   logic [LINK_INDEX_WIDTH-1:0] waiting_q;
   logic blocked;
   logic [DROP_WIDTH-1:0] dropped_q;
-  logic [DROP_WIDTH-1:0] extra_q;
 
-  logic [NUM_LINKS-1:0] dec;
-  logic [NUM_LINKS-1:0] dropped;
-  logic [NUM_LINKS-1:0] extra;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] dec[NUM_LINKS];
+  logic [PE_MCAST_WINDOW_WIDTH:0] dropped[NUM_LINKS];
   logic [PE_MCAST_WINDOW_WIDTH-1:0] visit_outstanding;
-  logic visit_dec;
+  logic [PE_MCAST_WINDOW_WIDTH-1:0] visit_dec;
   logic visit_up;
   logic visit_idle;
   logic [PE_MCAST_WINDOW_WIDTH-1:0] want;
@@ -62,32 +62,34 @@ module ats_pe_mcast_allow
   logic denied;
   logic [PE_MCAST_WINDOW_WIDTH-1:0] reclaim_amount;
 
-  // Window of one input: at most half the cap, so two inputs can hold one
+  // Raise a cap below one window to one window, so that the longest segment
+  // can still be admitted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_q <= '0;
+      cap_q <= CELL_COUNT_WIDTH'(PE_MCAST_WINDOW);
     end else begin
-      window_q <= (cfg_mcast_cap[CELL_COUNT_WIDTH-1:1] >= (CELL_COUNT_WIDTH - 1)'(PE_MCAST_WINDOW)) ?
-          WINDOW_MAX : PE_MCAST_WINDOW_WIDTH'(cfg_mcast_cap[CELL_COUNT_WIDTH-1:1]);
+      cap_q <= (cfg_mcast_cap < CELL_COUNT_WIDTH'(PE_MCAST_WINDOW)) ?
+          CELL_COUNT_WIDTH'(PE_MCAST_WINDOW) : cfg_mcast_cap;
     end
   end
 
-  // Every multicast cell of a link uses one cell of its allowance, and one
-  // that is not kept gives its cell back to the pool. A kept cell beyond the
-  // allowance (the rest of a segment whose allowance was taken back) is
-  // added, so the pool always covers every held cell.
+  // A charge takes what the link holds, up to the charge. A charge that an
+  // admitted segment reserves stays in the pool until the segment gives
+  // back what its kept cells did not use. Any other charge leaves the pool
+  // at once.
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      dec[link] = input_allow_arrival[link] && (outstanding_q[link] != '0);
-      dropped[link] = dec[link] && !input_allow_kept[link];
-      extra[link] = input_allow_kept[link] && (outstanding_q[link] == '0);
+      dec[link] = (input_allow_charge[link] < outstanding_q[link]) ?
+          input_allow_charge[link] : outstanding_q[link];
+      dropped[link] = (input_allow_reserve[link] ? '0 : {1'b0, dec[link]}) +
+          {1'b0, input_allow_release[link]};
     end
   end
 
   // Visit one link per cycle. The top-up it wants is registered, and the
   // decision follows in the next cycle. Arrivals in between only lower the
   // link's allowance, so the top-up never takes it above a window.
-  assign want = (outstanding_q[visit_q] < window_q) ? window_q - outstanding_q[visit_q] : '0;
+  assign want = (outstanding_q[visit_q] < WINDOW_MAX) ? WINDOW_MAX - outstanding_q[visit_q] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,8 +106,7 @@ module ats_pe_mcast_allow
   assign visit_up = link_allow_up[decide_q];
   assign visit_idle = (idle_q[decide_q] == IDLE_WIDTH'(RECLAIM_IDLE));
   assign need = SUM_WIDTH'(committed_q) + SUM_WIDTH'(want_q);
-  assign room = (need <= SUM_WIDTH'(cfg_mcast_cap)) &&
-      (need <= SUM_WIDTH'(buffer_allow_free_cells));
+  assign room = (need <= SUM_WIDTH'(cap_q)) && (need <= SUM_WIDTH'(buffer_allow_free_cells));
 
   // A link that finds no room waits, and no other link is given allowance
   // until it has its window, because small top-ups of busy links would
@@ -120,9 +121,9 @@ module ats_pe_mcast_allow
   // used in between, so the FI's count and the PE's agree again.
   assign reclaim = !visit_up && (visit_outstanding != '0);
   assign reclaim_idle = visit_up && !draining_q[decide_q] && visit_idle && blocked &&
-      (visit_outstanding != '0) && !visit_dec;
-  assign release_idle = visit_up && draining_q[decide_q] && visit_idle && !visit_dec;
-  assign reclaim_amount = visit_outstanding - PE_MCAST_WINDOW_WIDTH'(visit_dec);
+      (visit_outstanding != '0) && (visit_dec == '0);
+  assign release_idle = visit_up && draining_q[decide_q] && visit_idle && (visit_dec == '0);
+  assign reclaim_amount = visit_outstanding - visit_dec;
   assign grant = visit_up && !blocked && !draining_q[decide_q] && !reclaim_idle &&
       (want_q != '0) && room;
   assign denied = visit_up && !blocked && !draining_q[decide_q] && (want_q != '0) && !room;
@@ -143,7 +144,7 @@ module ats_pe_mcast_allow
         visited = (int'(decide_q) == link);
         if (visited && grant) begin
           total_q[link] <= total_q[link] + CREDIT_COUNT_WIDTH'(want_q);
-          outstanding_q[link] <= outstanding_q[link] + want_q - PE_MCAST_WINDOW_WIDTH'(dec[link]);
+          outstanding_q[link] <= outstanding_q[link] + want_q - dec[link];
         end else if (visited && (reclaim || release_idle)) begin
           outstanding_q[link] <= '0;
           draining_q[link] <= 1'b0;
@@ -157,7 +158,7 @@ module ats_pe_mcast_allow
             drain_amount_q[link] <= outstanding_q[link];
             draining_q[link] <= 1'b1;
           end
-          if (dec[link]) outstanding_q[link] <= outstanding_q[link] - 1'b1;
+          if (dec[link] != '0) outstanding_q[link] <= outstanding_q[link] - dec[link];
         end
         if (input_allow_arrival[link] || (visited && (grant || reclaim_idle))) begin
           idle_q[link] <= '0;
@@ -173,21 +174,13 @@ module ats_pe_mcast_allow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_q <= '0;
-      dropped_q <= '0;
-      extra_q <= '0;
+      dropped_q   <= '0;
     end else begin
       logic [DROP_WIDTH-1:0] count;
-      logic [DROP_WIDTH-1:0] count_extra;
       count = '0;
-      count_extra = '0;
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        count = count + DROP_WIDTH'(dropped[link]);
-        count_extra = count_extra + DROP_WIDTH'(extra[link]);
-      end
+      for (int link = 0; link < NUM_LINKS; link++) count = count + DROP_WIDTH'(dropped[link]);
       dropped_q <= count;
-      extra_q <= count_extra;
-      committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want_q) : '0) +
-          CELL_COUNT_WIDTH'(extra_q) -
+      committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want_q) : '0) -
           ((reclaim || release_idle) ? CELL_COUNT_WIDTH'(reclaim_amount) : '0) -
           CELL_COUNT_WIDTH'(dropped_q) - CELL_COUNT_WIDTH'(buffer_allow_freed);
     end

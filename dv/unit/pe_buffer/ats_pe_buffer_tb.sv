@@ -48,6 +48,7 @@ module ats_pe_buffer_tb;
   logic [NUM_CLASSES-1:0][2:0] alpha_shift;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] uc_over;
   logic [NUM_LINKS-1:0] mcast_room;
+  logic [NUM_LINKS-1:0] mcast_open;
   logic lookup_valid;
   logic [GROUP_WIDTH-1:0] lookup_group;
   logic lookup_ready;
@@ -102,6 +103,13 @@ module ats_pe_buffer_tb;
   int mc_groups[$];
   int mc_percent;
   int mc_max_len;
+  int mc_min_len;
+  int mc_only_input;
+  bit unicast_on;
+  int flip_group;
+  logic [MAX_FI-1:0] flip_mask;
+  longint flip_at;
+  int flips;
   int abort_percent;
   int lookup_ready_percent;
   int out_ready_percent[NUM_LINKS];
@@ -113,6 +121,7 @@ module ats_pe_buffer_tb;
   int seg_cells[int][$];
   int seg_class_of[int];
   int seg_group_of[int];
+  logic [NUM_LINKS-1:0] seg_members_of[int];
   logic [NUM_LINKS-1:0] seg_outputs[int];
   int seg_copies_left[int];
   int seg_of_cell[int];
@@ -167,6 +176,7 @@ module ats_pe_buffer_tb;
       .cfg_alpha_shift              (alpha_shift),
       .buffer_ingress_uc_over       (uc_over),
       .buffer_ingress_mcast_room    (mcast_room),
+      .ingress_buffer_mcast_open    (mcast_open),
       .buffer_table_lookup_valid    (lookup_valid),
       .buffer_table_lookup_group    (lookup_group),
       .table_buffer_lookup_ready    (lookup_ready),
@@ -230,14 +240,22 @@ module ats_pe_buffer_tb;
     end
   end
 
-  // A segment is closed with the good cells it has; its copies go to the
-  // member outputs that are up
-  function automatic void close_segment(int seg);
-    logic [NUM_LINKS-1:0] outputs;
+  // The members of a segment are the outputs of its group that are up at
+  // its first cell
+  function automatic void open_segment(int seg);
     logic [MAX_FI-1:0] members;
     members = group_members.exists(seg_group_of[seg]) ? group_members[seg_group_of[seg]] : '0;
-    outputs = members[NUM_LINKS-1:0] & link_up;
-    if (seg_cells[seg].size() == 0) outputs = '0;
+    seg_members_of[seg] = members[NUM_LINKS-1:0] & link_up;
+  endfunction
+
+  // A segment is closed with the good cells it has, and its copies go to
+  // its members that are still up. A segment cut by a close marker never
+  // completed and goes nowhere.
+  function automatic void close_segment(int seg, bit whole);
+    logic [NUM_LINKS-1:0] outputs;
+    outputs = seg_members_of[seg] & link_up;
+    seg_members_of.delete(seg);
+    if (seg_cells[seg].size() == 0 || !whole) outputs = '0;
     seg_outputs[seg] = outputs;
     seg_copies_left[seg] = $countones(outputs);
     mc_segments++;
@@ -342,6 +360,12 @@ module ats_pe_buffer_tb;
     mc_refused_cells = 0;
     mc_segments = 0;
     mc_zero_copy = 0;
+    mc_min_len = 1;
+    mc_only_input = -1;
+    unicast_on = 1'b1;
+    flip_group = -1;
+    flip_at = -1;
+    flips = 0;
   endfunction
 
   function automatic int outstanding();
@@ -427,6 +451,7 @@ module ats_pe_buffer_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       start_valid <= '0;
+      mcast_open  <= '0;
       cell_ready  <= '0;
       for (int link = 0; link < NUM_LINKS; link++) pick_rotate_q[link] <= '0;
     end else begin
@@ -455,7 +480,8 @@ module ats_pe_buffer_tb;
             seg_of_cell[id] = seg;
             accepted++;
           end
-          if (start[in_link].seg_last) close_segment(seg);
+          if (start[in_link].seg_first) open_segment(seg);
+          if (start[in_link].seg_last) close_segment(seg, !start[in_link].close_only);
         end else if (start_valid[in_link]) begin
           int id;
           id = pending_id[in_link];
@@ -553,6 +579,12 @@ module ats_pe_buffer_tb;
         if (refused_valid[out]) mc_refused_cells += int'(refused_cells);
       end
 
+      // Group table writes while a segment is open
+      if (longint'(cycle) == flip_at) begin
+        group_members[flip_group] = group_members[flip_group] ^ flip_mask;
+        flips++;
+      end
+
       // Input drivers: beats of started cells, then new starts
       for (int in_link = 0; in_link < NUM_LINKS; in_link++) begin
         if (drive_beat[in_link] >= 0) begin
@@ -566,6 +598,7 @@ module ats_pe_buffer_tb;
           good[in_link] <= rng.chance(50);
         end
         start_valid[in_link] <= 1'b0;
+        mcast_open[in_link]  <= 1'b0;
         if (traffic_on && phase_next(
                 in_link
             ) && seg_left[in_link] > 0 && rng.chance(
@@ -590,21 +623,24 @@ module ats_pe_buffer_tb;
                 load_percent
             ) && (seg_left[in_link] > 0 || (traffic_on && rng.chance(
                 mc_percent
-            ) && mcast_room[in_link]))) begin
+            ) && mcast_room[in_link] && (mc_only_input < 0 || in_link == mc_only_input)))) begin
           int id;
           bit first;
           first = (seg_left[in_link] == 0);
           if (first) begin
-            seg_left[in_link] = int'(rng.range(1, mc_max_len));
+            seg_left[in_link] = int'(rng.range(mc_min_len, mc_max_len));
             seg_of_input[in_link] = next_seg;
             seg_group[in_link] = mc_groups[rng.range(0, mc_groups.size()-1)];
             seg_class[in_link] = (fixed_class >= 0) ? fixed_class : int'(rng.range(0, 7));
             seg_class_of[next_seg] = seg_class[in_link];
             seg_group_of[next_seg] = seg_group[in_link];
+            if (seg_group[in_link] == flip_group) flip_at = longint'(cycle) + 30;
             seg_cells[next_seg] = {};
             next_seg++;
           end
           id = new_cell(in_link);
+          // The input admits a segment at its first cell while the lane has room
+          mcast_open[in_link] <= first;
           start_valid[in_link] <= 1'b1;
           start[in_link] <= '{
               mcast: 1'b1,
@@ -620,7 +656,11 @@ module ats_pe_buffer_tb;
           drive_good[in_link] = !rng.chance(bad_percent);
           drive_beat[in_link] = 0;
           pending_id[in_link] = id;
-        end else if (traffic_on && phase_next(in_link) && rng.chance(load_percent)) begin
+        end else if (traffic_on && unicast_on && phase_next(
+                in_link
+            ) && rng.chance(
+                load_percent
+            )) begin
           int out;
           int id;
           case (mode)
@@ -885,6 +925,43 @@ module ats_pe_buffer_tb;
       fail($sformatf("%s: too little multicast", name));
   endtask
 
+  // The members of a segment are looked up at its first cell: the group
+  // entry is rewritten 30 cycles after every first cell, while its segment
+  // of six cells is still arriving, and the copies must follow the old entry
+  task automatic scenario_mcast_lookup();
+    reset_counts();
+    clear_mcast();
+    group_members[20] = MAX_FI'(2);
+    mc_groups = '{20};
+    mc_only_input = 0;
+    mc_min_len = 6;
+    mc_max_len = 6;
+    flip_group = 20;
+    flip_mask = MAX_FI'(2) | (MAX_FI'(1) << (NUM_LINKS - 1));
+    mode = MODE_UNIFORM;
+    mc_percent = 100;
+    load_percent = 100;
+    ready_percent = 100;
+    lookup_ready_percent = 100;
+    fixed_class = 2;
+    bad_percent = 0;
+    for (int out = 0; out < NUM_LINKS; out++) out_ready_percent[out] = 100;
+    unicast_on = 1'b0;
+    picks_on   = 1'b1;
+    traffic_on = 1'b1;
+    run(2000);
+    traffic_on = 1'b0;
+    drain("mcast lookup");
+    $display("[%0d] mcast lookup: %0d segments, %0d group writes inside them, %0d cells sent",
+             cycle, mc_segments, flips, mc_delivered_cells);
+    if (mc_segments < 10 || flips < 10) fail("mcast lookup: too few segments or group writes");
+    mc_only_input = -1;
+    unicast_on = 1'b1;
+    mc_min_len = 1;
+    flip_group = -1;
+    fixed_class = -1;
+  endtask
+
   // Thresholds: with no picks, a class with alpha 3 refuses multicast copies
   // once its queue holds an eighth of the free rows, and the unicast
   // threshold flags follow the queue counts and the free rows of the model
@@ -998,6 +1075,7 @@ module ats_pe_buffer_tb;
     if (test == "all" || test == "down") scenario_down();
     if (test == "all" || test == "mcast") scenario_mcast("mcast", 0);
     if (test == "all" || test == "mcast_abort") scenario_mcast("mcast abort", 4);
+    if (test == "all" || test == "mcast_lookup") scenario_mcast_lookup();
     if (test == "all" || test == "threshold") scenario_threshold();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

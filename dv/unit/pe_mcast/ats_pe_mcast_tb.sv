@@ -7,7 +7,7 @@ module ats_pe_mcast_tb;
   import ats_common_tb_pkg::*;
 
   localparam int NUM_LINKS = 4;
-  localparam int PE_CELLS = 256;
+  localparam int PE_CELLS = 1024;
   localparam int MAX_CYCLES = 200000;
   localparam int FI_DELAY = 40;
   localparam int CELL_GAP = 10;
@@ -43,7 +43,9 @@ module ats_pe_mcast_tb;
   logic [NUM_LINKS-1:0] refused;
   pe_cell_desc_t [NUM_LINKS-1:0] refused_desc;
   logic [NUM_LINKS-1:0] arrival;
-  logic [NUM_LINKS-1:0] kept;
+  logic [NUM_LINKS-1:0][SEG_LEN_WIDTH-1:0] charge;
+  logic [NUM_LINKS-1:0] reserve;
+  logic [NUM_LINKS-1:0][SEG_LEN_WIDTH-1:0] allow_release;
   logic [NUM_LINKS-1:0] no_allowance;
   logic [NUM_LINKS-1:0] room_drop;
 
@@ -61,8 +63,12 @@ module ats_pe_mcast_tb;
   cell_header_t header_q[NUM_LINKS];
   bit fi_on[NUM_LINKS];
   bit fi_cheat[NUM_LINKS];
+  int charge_due[NUM_LINKS];
+  int lose_percent;
+  int lost[NUM_LINKS];
   int max_len;
   int free_percent;
+  bit rows_off;
 
   // Counts
   int held;
@@ -116,7 +122,9 @@ module ats_pe_mcast_tb;
         .input_uc_refused        (refused[link]),
         .input_refused_desc      (refused_desc[link]),
         .input_mcast_arrival     (arrival[link]),
-        .input_mcast_kept        (kept[link]),
+        .input_mcast_charge      (charge[link]),
+        .input_mcast_reserve     (reserve[link]),
+        .input_mcast_release     (allow_release[link]),
         .input_mcast_no_allowance(no_allowance[link]),
         .input_mcast_room_drop   (room_drop[link])
     );
@@ -131,7 +139,9 @@ module ats_pe_mcast_tb;
       .cfg_mcast_cap          (cap),
       .link_allow_up          (up),
       .input_allow_arrival    (arrival),
-      .input_allow_kept       (kept),
+      .input_allow_charge     (charge),
+      .input_allow_reserve    (reserve),
+      .input_allow_release    (allow_release),
       .buffer_allow_freed     (freed),
       .buffer_allow_free_cells(free_cells),
       .allow_total            (allow_total),
@@ -144,8 +154,13 @@ module ats_pe_mcast_tb;
     $error("[%0d] %s", cycle, text);
   endfunction
 
+  // Every window covers the longest segment, and a cap below one window acts as one
   function automatic int window();
-    return (int'(cap) / 2 >= PE_MCAST_WINDOW) ? PE_MCAST_WINDOW : int'(cap) / 2;
+    return PE_MCAST_WINDOW;
+  endfunction
+
+  function automatic int cap_in_force();
+    return (int'(cap) < PE_MCAST_WINDOW) ? PE_MCAST_WINDOW : int'(cap);
   endfunction
 
   // Allowance the PE has given and not yet seen used, by the FI's own count
@@ -171,12 +186,14 @@ module ats_pe_mcast_tb;
             closes[link]++;
           end else begin
             starts[link]++;
+            held++;
           end
         end
-        if (arrival[link]) received[link]++;
+        // A first cell uses its whole segment when it arrives, a cycle after it is driven
+        received[link] += charge_due[link];
+        charge_due[link] = 0;
         // The FI takes the advertised total as used while the link is down
         if (!up[link]) received[link] = int'(allow_total[link]);
-        if (kept[link]) held++;
         if (no_allowance[link]) no_allowance_events[link]++;
         if (room_drop[link]) room_events[link]++;
         if (header_drop[link] || down_drop[link] || elastic_drop[link] || refused[link]) begin
@@ -199,13 +216,13 @@ module ats_pe_mcast_tb;
         held -= count;
         freed <= $bits(freed)'(count);
       end
-      free_cells <= $bits(free_cells)'(PE_CELLS - held);
+      free_cells <= rows_off ? '0 : $bits(free_cells)'(PE_CELLS - held);
 
       // Allowance is never over-committed, counted from outside the unit
       pool = held;
       for (int link = 0; link < NUM_LINKS; link++) pool += up[link] ? outstanding_model(link) : 0;
-      if (pool > int'(cap) + NUM_LINKS * 4) begin
-        fail($sformatf("pool of %0d over cap %0d", pool, cap));
+      if (pool > cap_in_force() + NUM_LINKS * 4) begin
+        fail($sformatf("pool of %0d over cap %0d", pool, cap_in_force()));
       end
 
       // FI models: start a segment only against allowance that covers it
@@ -238,15 +255,30 @@ module ats_pe_mcast_tb;
           gap[link]--;
         end else if (up[link] && (seg_left[link] > 0 || fi_on[link])) begin
           cell_header_t header;
+          bit lose;
           if (seg_left[link] == 0) begin
-            // A cheating FI sends segments longer than any window
-            seg_len[link] = fi_cheat[link] ? PE_MCAST_WINDOW / 2 + 18 : int'(rng.range(1, max_len));
+            // A cheating FI sends window-long segments whatever it holds. No
+            // top-up comes while it cheats, so the allowance left decides.
+            seg_len[link] = fi_cheat[link] ? PE_MCAST_WINDOW : int'(rng.range(1, max_len));
             if (!fi_cheat[link] && int'(avail) < seg_len[link]) continue;
             seg_left[link] = seg_len[link];
-            seg_covered[link] = !fi_cheat[link];
+            seg_covered[link] = !fi_cheat[link] || (outstanding_model(link) >= seg_len[link]);
             segments_sent[link]++;
-            if (seg_covered[link]) expected_starts[link] += seg_len[link];
-            else segments_dropped[link]++;
+            // A lane with no room drops the segment whole
+            if (seg_covered[link] && room[link]) expected_starts[link] += seg_len[link];
+            if (!seg_covered[link]) segments_dropped[link]++;
+          end
+          // A lost cell is counted as sent but never reaches the PE. First
+          // and last cells are never lost, so the segment still closes.
+          lose = (seg_left[link] < seg_len[link]) && (seg_left[link] > 1) &&
+              rng.chance(lose_percent);
+          if (lose) begin
+            sent[link]++;
+            seg_left[link]--;
+            lost[link]++;
+            expected_starts[link]--;
+            gap[link] = CELL_GAP;
+            continue;
           end
           header = '0;
           header.cell_type = CELL_MCAST;
@@ -256,6 +288,7 @@ module ats_pe_mcast_tb;
           header.seg_end = (seg_left[link] == 1);
           header.seg_len = header.seg_start ? SEG_LEN_WIDTH'(seg_len[link]) : '0;
           header_q[link] = header;
+          if (header.seg_start) charge_due[link] = seg_len[link];
           sent[link]++;
           seg_left[link]--;
           beat_index[link] = 0;
@@ -320,17 +353,22 @@ module ats_pe_mcast_tb;
     end
   endtask
 
-  // A segment sent without allowance is dropped whole and counted once
+  // A segment sent without allowance is dropped whole and counted once. The
+  // buffer shows no free row, so no link is topped up meanwhile.
   task automatic scenario_no_allowance();
     $display("[%0d] no allowance: FI 2 ignores its allowance", cycle);
     free_percent = 50;
+    rows_off = 1'b1;
+    run(10);
     fi_cheat[2] = 1'b1;
     fi_on[2] = 1'b1;
-    run(3000);
+    run(8000);
     quiesce();
     fi_cheat[2] = 1'b0;
+    rows_off = 1'b0;
+    lose_percent = 0;
     check_starts("no allowance");
-    if (segments_dropped[2] < 5) fail("no allowance: too few segments went without allowance");
+    if (segments_dropped[2] < 4) fail("no allowance: too few segments went without allowance");
     $display("  %0d of %0d segments dropped", segments_dropped[2], segments_sent[2]);
   endtask
 
@@ -432,6 +470,56 @@ module ats_pe_mcast_tb;
     if (starts[3] != kept_before) fail("room: cells kept while the lane had no room");
   endtask
 
+  // Cells that the link loses inside a segment cost no allowance, because
+  // the first cell takes the whole segment as the FI counts it: once the
+  // link is quiet, the FI's count and the PE's allowance agree
+  task automatic scenario_lost_cells();
+    logic [CREDIT_COUNT_WIDTH-1:0] view;
+    $display("[%0d] cells lost inside segments", cycle);
+    max_len = 20;
+    free_percent = 100;
+    lose_percent = 20;
+    fi_on[0] = 1'b1;
+    run(6000);
+    fi_on[0] = 1'b0;
+    lose_percent = 0;
+    run(200);
+    view = allow_total[0] - sent[0];
+    $display("  link 0: %0d cells lost, FI holds %0d, PE holds %0d", lost[0], view,
+             allow_outstanding[0]);
+    if (lost[0] < 10) fail("lost cells: too few cells lost");
+    if (int'(view) != int'(allow_outstanding[0]))
+      fail($sformatf("lost cells: FI holds %0d, PE holds %0d", view, allow_outstanding[0]));
+    check_starts("lost cells");
+  endtask
+
+  // A cap below one window acts as one window: a single link holds the
+  // allowance, and the longest segment is still admitted whole
+  task automatic scenario_small_cap();
+    int holders;
+    int sent_before;
+    $display("[%0d] cap of 40 cells, below one window", cycle);
+    cap = CELL_COUNT_WIDTH'(40);
+    free_percent = 100;
+    run(4 * 2048 + 500);
+    holders = 0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      $display("  link %0d holds %0d", link, outstanding_model(link));
+      if (outstanding_model(link) != 0) holders++;
+    end
+    if (holders > 1) fail($sformatf("small cap: %0d links hold allowance", holders));
+    sent_before = segments_sent[0];
+    max_len = PE_MCAST_WINDOW;
+    fi_on[0] = 1'b1;
+    run(30000);
+    quiesce();
+    check_starts("small cap");
+    $display("  link 0 sent %0d segments of up to %0d cells", segments_sent[0] - sent_before,
+             max_len);
+    if (segments_sent[0] - sent_before < 10)
+      fail($sformatf("small cap: link 0 sent only %0d segments", segments_sent[0] - sent_before));
+  endtask
+
   initial begin
     rng = new(plusarg_seed(13));
     errors = 0;
@@ -440,7 +528,8 @@ module ats_pe_mcast_tb;
     up = '1;
     uc_over = '0;
     room = '1;
-    cap = CELL_COUNT_WIDTH'(PE_CELLS / 4);
+    cap = CELL_COUNT_WIDTH'(2 * PE_MCAST_WINDOW);
+    rows_off = 1'b0;
     free_cells = $bits(free_cells)'(PE_CELLS);
     max_len = 8;
     free_percent = 20;
@@ -455,6 +544,8 @@ module ats_pe_mcast_tb;
       beat_index[link] = -1;
       fi_on[link] = 1'b0;
       fi_cheat[link] = 1'b0;
+      charge_due[link] = 0;
+      lost[link] = 0;
       received[link] = 0;
       expected_starts[link] = 0;
       starts[link] = 0;
@@ -488,6 +579,8 @@ module ats_pe_mcast_tb;
     scenario_link_down();
     scenario_idle_reclaim();
     scenario_room();
+    scenario_lost_cells();
+    scenario_small_cap();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
