@@ -26,6 +26,10 @@ package ats_pe_top_env_pkg;
   // three such idle times
   localparam int IDLE_TIME = 2048;
 
+  // Allowance window of every link, the longest segment an FI forms. A
+  // smaller MCAST_CAP acts as one window.
+  localparam int MCAST_WINDOW = 127;
+
   class ats_pe_top_env;
     int num_links;
     int pe_cells;
@@ -475,10 +479,8 @@ package ats_pe_top_env_pkg;
     // order are served first, as many at a time as the pool has windows, and
     // each such turn takes up to three idle times.
     function int allow_wait(int cap);
-      int window;
       int windows;
-      window = (cap / 2 < 64) ? cap / 2 : 64;
-      windows = cap / window;
+      windows = (cap < MCAST_WINDOW) ? 1 : cap / MCAST_WINDOW;
       return ((num_links - 1 + windows - 1) / windows) * 3 * IDLE_TIME + 2000;
     endfunction
 
@@ -542,6 +544,10 @@ package ats_pe_top_env_pkg;
       sb.out_up[link] = 1'b0;
       sb.lossy_until[link] = 64'h7FFF_FFFF_FFFF_FFFF;
 
+      // A cell handed to the link in the cycles before it leaves UP counts in
+      // OUT_CELLS, but its beat 0 may never reach the PCS
+      sb.out_cells_maybe[link]++;
+
       // Cells already queued for the link are discarded with it
       for (int source = 0; source < num_links; source++)
       for (int c = 0; c < CLASSES; c++) begin
@@ -581,6 +587,7 @@ package ats_pe_top_env_pkg;
       logic [31:0] err_mask;
       longint total_entry_drops;
       int header_total;
+      int out_extra;
       int not_up_total;
       int crc_total;
       int no_allow_total;
@@ -632,16 +639,20 @@ package ats_pe_top_env_pkg;
         end
         header_total += int'(sb.link_count[link][FIELD_HEADER] + sb.link_count[link][FIELD_ELASTIC]);
         crc_total += int'(sb.link_count[link][FIELD_CRC]);
+        out_extra = 0;
         for (int c = 0; c < CLASSES && check_class_counters; c++) begin
           read_count(COUNT_OUT_CELLS + 16'(64 * link + 8 * c), value);
-          if (value != sb.out_cells[link][c])
+          if (value < sb.out_cells[link][c] ||
+              value > sb.out_cells[link][c] + sb.out_cells_maybe[link])
             fail($sformatf(
-                 "OUT_CELLS of output %0d class %0d reads %0d, expected %0d",
+                 "OUT_CELLS of output %0d class %0d reads %0d, expected %0d to %0d",
                  link,
                  c,
                  value,
-                 sb.out_cells[link][c]
+                 sb.out_cells[link][c],
+                 sb.out_cells[link][c] + sb.out_cells_maybe[link]
                  ));
+          else out_extra += int'(value - sb.out_cells[link][c]);
           read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), value);
           if (value != sb.copies_refused[link][c])
             fail($sformatf(
@@ -661,6 +672,13 @@ package ats_pe_top_env_pkg;
                  sb.out_full[link][c]
                  ));
         end
+        if (out_extra > sb.out_cells_maybe[link])
+          fail($sformatf(
+               "OUT_CELLS of output %0d reads %0d cells above the model, at most %0d allowed",
+               link,
+               out_extra,
+               sb.out_cells_maybe[link]
+               ));
       end
 
       // Chip counters

@@ -575,6 +575,8 @@ package ats_pe_top_pkg;
     // Counts at the ports and of the model
     longint link_count[TB_LINKS][LINK_FIELDS];
     longint out_cells[TB_LINKS][CLASSES];
+    int out_cells_maybe[TB_LINKS];
+    bit trace_down;
     longint out_refused[TB_LINKS][CLASSES];
     longint out_full[TB_LINKS][CLASSES];
     int header_drops;
@@ -666,6 +668,13 @@ package ats_pe_top_pkg;
         header_drops++;
         link_count[link][FIELD_HEADER]++;
         return;
+      end
+      if (trace_down && (!out_up[output_link] || lossy(output_link))) begin
+        string state;
+        state = !out_up[output_link] ? (down_certain[output_link] ? "down" : "maybe down") :
+            "lossy";
+        $display("[%0d] input %0d cell %0d to output %0d: beat 0 at %0d, output %s", now(), link,
+                 item.id, output_link, item.arrival, state);
       end
       if (!out_up[output_link]) begin
         if (down_certain[output_link]) begin
@@ -850,7 +859,6 @@ package ats_pe_top_pkg;
       for (int b = 0; b < BEATS; b++)
       if (out_beats[link][b] != item.beats[b])
         fail($sformatf("%s changed in beat %0d on output %0d", item.describe(), b, link));
-      out_cells[link][traffic_class]++;
       link_count[link][FIELD_CELLS_TX]++;
       last_cell_out = now();
       found = 1'b0;
@@ -962,7 +970,10 @@ package ats_pe_top_pkg;
         if (slot == CONTROL_SLOT || slot % 8 != link % 8)
           fail($sformatf("cell starts on output %0d in frame cycle %0d", link, slot));
         id = cell_id(beat.data);
-        if (cells.exists(id)) cells[id].departure = now();
+        if (cells.exists(id)) begin
+          cells[id].departure = now();
+          out_cells[link][cells[id].traffic_class]++;
+        end
       end
       if (cell_beat) begin
         if (out_count[link] == 0 && !beat.sop)
@@ -977,6 +988,13 @@ package ats_pe_top_pkg;
         end
       end else if (!beat.valid && out_count[link] > 0) begin
         if (out_up[link]) fail($sformatf("idle cycle inside a cell on output %0d", link));
+        else
+          $display(
+              "[%0d] output %0d: cell cut after %0d beats as its link left UP",
+              now(),
+              link,
+              out_count[link]
+          );
         out_count[link] = 0;
       end
 

@@ -253,7 +253,8 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
-    // A segment longer than the multicast cap can never be covered
+    // A segment sent without allowance is dropped whole. A cap of 8 acts as
+    // one window, so while FI 1 holds it FI 0 has none.
     task mcast_no_allow();
       logic [63:0] all;
       longint wait_start;
@@ -266,15 +267,20 @@ package ats_pe_top_tests_pkg;
       env.pattern = PATTERN_ROTATE;
       env.load_permille = 500;
       env.traffic(1'b1);
-      $display("[%0d] FI 0 sends a 12-cell segment against a cap of 8", env.now());
-      env.forced_segment(0, 30, 2, 12);
-      wait_start = env.now();
-      while (env.fi[0].mcast_q.size() > 0 && env.now() - wait_start < 2000) env.run(1);
       env.mcast_groups = '{31};
       env.mcast_max_len = 4;
       env.mcast_permille = 100;
       env.mcast_on[1] = 1'b1;
       env.wait_allowance(1, env.allow_wait(8));
+      if (env.fi[0].allowance_left() != 0)
+        env.fail($sformatf(
+                 "FI 0 holds %0d cells of allowance while FI 1 holds the only window",
+                 env.fi[0].allowance_left()
+                 ));
+      $display("[%0d] FI 0 sends a %0d-cell segment with no allowance", env.now(), MCAST_WINDOW);
+      env.forced_segment(0, 30, 2, MCAST_WINDOW);
+      wait_start = env.now();
+      while (env.fi[0].mcast_q.size() > 0 && env.now() - wait_start < 4000) env.run(1);
       env.run(window);
       if (env.fi[1].mcast_cells_started == 0)
         env.fail($sformatf(

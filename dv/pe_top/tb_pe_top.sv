@@ -139,6 +139,7 @@ module tb_pe_top;
     aligned = $test$plusargs("aligned");
     env = new(NUM_LINKS, PE_CELLS, top_if, ctrl, apb, to_pe_vif, from_pe_vif, seed, test_name,
               aligned);
+    env.sb.trace_down = $test$plusargs("trace_down");
     tests = new(env);
     tests.run_test(test_name);
     $finish;
