@@ -78,9 +78,10 @@ gap cycle where the sender's control slot fell, and gives the CRC verdict
 cycle it arrives. A unicast cell is kept when
 bits 11:6 of its destination are zero, the route entry of its destination FI
 is valid and names a link below ``NUM_LINKS``, and that link is UP. A cell that
-fails the check raises ``header_drop``, and a good cell whose output is not UP
-raises ``down_drop``. The class field has no invalid value, so no cell is
-dropped for its class.
+fails the check raises ``header_drop``. A cell whose output is not UP is
+dropped at beat 0, and raises ``down_drop`` with its last beat when
+``rx_cell_good`` is 1 (``arrive_down_q`` holds the decision). The class field
+has no invalid value, so no cell is dropped for its class.
 
 A multicast first cell opens a segment when the link's allowance covers its
 ``seg_len`` and its lane's segment queue has room (``buffer_input_mcast_room``).
@@ -621,7 +622,7 @@ driven by zero in the top.
    * - ``header_drop``
      - A cell failed the header check
    * - ``down_drop``
-     - A cell was dropped because its output link was not UP
+     - A cell with a good CRC was dropped because its output link was not UP
    * - ``elastic_drop``
      - A cell found both elastic slots in use
    * - ``full_drop``

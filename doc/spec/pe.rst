@@ -20,8 +20,9 @@ error bit 0 (header check), when any of these holds:
 * the route entry of the destination FI is not valid, or names a link at or
   above ``NUM_LINKS``.
 
-A cell that passes the check is dropped, and sets error bit 5, when its output
-link is not UP at that time. Both kinds count in ``HDR_DROP``. A unicast cell
+A cell that passes the check is dropped when its output link is not UP at that
+time. It then sets error bit 5 and counts, once its last beat has arrived, and
+only when its CRC check passed. Both kinds count in ``HDR_DROP``. A unicast cell
 is also dropped when its output and class queue is at its dynamic threshold
 (see below) in the cycle its write would start, about two to nine cycles after
 beat 0. It counts in ``OUT_REFUSED`` of its output and class and sets no error

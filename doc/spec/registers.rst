@@ -325,7 +325,8 @@ as zero.
      - A unicast cell found the buffer full and was dropped
    * - 5
      - A cell arrived for a flow in its quiet time and was dropped
-     - A unicast cell was routed to a link that is not UP and was dropped
+     - A unicast cell with a good CRC was routed to a link that is not UP and
+       was dropped
    * - 6
      - A table command failed
      - A table command failed
@@ -445,7 +446,7 @@ and 512 plus the class for a multicast queue (0 to 519).
      - Cells dropped at the input's elastic buffer
    * - 9
      - PE
-     - Unicast cells routed to a link that is not UP
+     - Unicast cells with a good CRC routed to a link that is not UP
    * - 10
      - PE
      - Unicast cells that found the buffer full

@@ -98,6 +98,7 @@ module ats_pe_input
 
   // Arrival side
   logic arrive_keep_q;
+  logic arrive_down_q;
   logic [BEAT_INDEX_WIDTH-1:0] arrive_beat_q;
   logic [SLOT_WIDTH-1:0] wr_slot_q;
   logic [SLOTS-1:0] slot_used_q;
@@ -176,7 +177,12 @@ module ats_pe_input
   assign input_cell_accepted = keep_sop;
   assign input_header_drop = (sop && header.cell_type != CELL_MCAST && !uc_good) || mc_stray ||
       mc_cut;
-  assign input_down_drop = sop && uc_good && !out_up;
+
+  // A cell for an output that is not UP is dropped at beat 0, but counts
+  // only once its last beat shows a good CRC, because the check applies to
+  // good cells
+  assign input_down_drop = link_input_beat_valid && link_input_beat.eop && arrive_down_q &&
+      link_input_cell_good;
   assign input_elastic_drop = (sop && uc_good && out_up && !slot_free) ||
       ((mc_allowed || mc_continue) && !slot_free);
   assign input_mcast_arrival = mc_cell;
@@ -244,11 +250,13 @@ module ats_pe_input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_keep_q <= 1'b0;
+      arrive_down_q <= 1'b0;
       arrive_beat_q <= '0;
       wr_slot_q <= '0;
     end else begin
       if (link_input_beat_valid) begin
         arrive_keep_q <= link_input_beat.sop ? keep_sop : arrive_keep_q;
+        arrive_down_q <= link_input_beat.sop ? (uc_good && !out_up) : arrive_down_q;
         arrive_beat_q <= link_input_beat.sop ? BEAT_INDEX_WIDTH'(1) : arrive_beat_q + 1'b1;
       end
       if ((write_beat && (keep_sop ? '0 : arrive_beat_q) == LAST_BEAT) || close_fill) begin
