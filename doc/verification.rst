@@ -840,12 +840,15 @@ room:
   the check, because the PE chapter checks the header of a good cell while
   the check happens at beat 0. The model counts such a cell only as a CRC
   error.
+* ``OUT_CELLS`` counts a cell when its beat 0 leaves the PE. On an output
+  whose link is taken down, one cell more may count, handed to the link in
+  the cycles before it left UP and never seen at the PCS.
 * A route entry is changed only while no cell or entry is in flight, since
   the order of a table write against traffic is free.
 * Cells that reach the PE for an output from the cycle its lock drops until
   that output reads UP again, and cells queued for it, may be lost. Cells
   that reach the PE from eight cycles after the lock drops until the lock
-  returns must count in field 9 of their input.
+  returns must count in field 9 of their input, unless their CRC is bad.
 * A pause takes effect for segments that start 66 cycles (two frames) or
   more after the PAUSE entry reaches the PE.
 * Field 9 counts at the input link. The PE chapter lets a route drop of an
@@ -856,10 +859,12 @@ room:
 * An FI may wait for its first allowance window while the links ahead of
   it in the visit order are served, as many at a time as ``MCAST_CAP`` holds
   windows, and each such turn takes up to three idle times of 2,048 cycles.
-  The multicast tests wait that long plus 2,000 cycles for a source's first
-  window (26,576 cycles at 16 links), the pause test waits as long for a
-  segment to be open on the output it pauses, and they require only that
-  every FI has sent its segments by the end of the drain.
+  A window is 127 cells, and a cap below one window counts as one. The
+  multicast tests wait that long plus 2,000 cycles for a source's first
+  window (20,432 cycles at 4 links with a cap of 64, 51,152 at 16 links with
+  a cap of 256), the pause test waits as long for a segment to be open on the
+  output it pauses, the drains of both wait as long, and they require only
+  that every FI has sent its segments by the end of the drain.
 * A segment's copies are expected only once its last cell has reached the
   PE, and the PE holds a segment back until then, so the drain also waits
   until no segment is arriving on a link that is not lossy.

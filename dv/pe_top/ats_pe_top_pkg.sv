@@ -767,6 +767,10 @@ package ats_pe_top_pkg;
       in_count[link] = 0;
       if (in_cell[link] == null) return;
       if (cell_crc(in_beats[link]) != in_beats[link][0][127:96]) begin
+        if (trace_down)
+          $display("[%0d] input %0d cell %0d: bad CRC, beat 0 at %0d, dest %0d type %0d", now(),
+                   link, in_cell[link].id, in_cell[link].arrival, in_cell[link].dest,
+                   in_cell[link].cell_type);
         link_count[link][FIELD_CRC]++;
         cells.delete(in_cell[link].id);
         return;

@@ -214,6 +214,9 @@ package ats_pe_top_tests_pkg;
     task mcast();
       logic [63:0] all;
       int refused;
+      int started;
+      int turns;
+      longint wait_start;
       env.start();
       all = (64'd1 << env.num_links) - 1;
       env.group_write(10, 64'd1 << 1);
@@ -232,7 +235,18 @@ package ats_pe_top_tests_pkg;
         env.sb.refusal_allowed[link] = 1'b1;
       end
       env.run(2 * window);
-      env.drain("multicast");
+
+      // Links hold windows in turn, as many at a time as the cap holds
+      turns = env.allow_wait(env.pe_cells / 4);
+      wait_start = env.now();
+      do begin
+        started = 0;
+        for (int link = 0; link < env.num_links; link++)
+          if (env.fi[link].mcast_cells_started > 0) started++;
+        if (started < env.num_links) env.run(100);
+      end while (started < env.num_links && env.now() - wait_start < turns);
+      $display("[%0d] %0d of %0d FIs started multicast", env.now(), started, env.num_links);
+      env.drain("multicast", turns);
       for (int link = 0; link < env.num_links; link++) begin
         if (env.fi[link].mcast_cells_started == 0)
           env.fail($sformatf(
@@ -343,7 +357,7 @@ package ats_pe_top_tests_pkg;
       env.fi[paused].pause = '0;
       $display("[%0d] FI %0d resumes", env.now(), paused);
       env.run(window / 2);
-      env.drain("pause");
+      env.drain("pause", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
       env.finish();
     endtask
