@@ -43,6 +43,9 @@ module ats_pe_mcast_allow
   logic [LINK_INDEX_WIDTH-1:0] waiting_q;
   logic blocked;
   logic [DROP_WIDTH-1:0] dropped_q;
+  logic [SEG_LEN_WIDTH-1:0] charge_q[NUM_LINKS];
+  logic [NUM_LINKS-1:0] reserve_q;
+  logic [SEG_LEN_WIDTH-1:0] release_q[NUM_LINKS];
 
   logic [PE_MCAST_WINDOW_WIDTH-1:0] dec[NUM_LINKS];
   logic [PE_MCAST_WINDOW_WIDTH:0] dropped[NUM_LINKS];
@@ -73,16 +76,33 @@ module ats_pe_mcast_allow
     end
   end
 
+  // Register the charges and returns of the inputs, which come late in the
+  // cycle from the header check. A link's next first cell comes at least
+  // eight cycles later, so it always sees its own charge applied.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q <= '0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        charge_q[link]  <= '0;
+        release_q[link] <= '0;
+      end
+    end else begin
+      reserve_q <= input_allow_reserve;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        charge_q[link]  <= input_allow_charge[link];
+        release_q[link] <= input_allow_release[link];
+      end
+    end
+  end
+
   // A charge takes what the link holds, up to the charge. A charge that an
   // admitted segment reserves stays in the pool until the segment gives
   // back what its kept cells did not use. Any other charge leaves the pool
   // at once.
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      dec[link] = (input_allow_charge[link] < outstanding_q[link]) ?
-          input_allow_charge[link] : outstanding_q[link];
-      dropped[link] = (input_allow_reserve[link] ? '0 : {1'b0, dec[link]}) +
-          {1'b0, input_allow_release[link]};
+      dec[link] = (charge_q[link] < outstanding_q[link]) ? charge_q[link] : outstanding_q[link];
+      dropped[link] = (reserve_q[link] ? '0 : {1'b0, dec[link]}) + {1'b0, release_q[link]};
     end
   end
 
