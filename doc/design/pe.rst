@@ -188,11 +188,14 @@ segment's cells move from reserved to held as they are stored. Any other
 charge leaves the pool. When a segment closes, by its last cell or because
 its link left UP or a new first cell cut it, the input returns the cells it
 reserved and did not keep with ``input_mcast_release``, counted with
-``mc_kept_q``. The charges and returns of all links are summed into one
-register and lower the pool a cycle late, as do the rows given back by the
-buffer (``buffer_allow_freed``: last reads, walks, bad cells and cells with
-no row). Grants raise it at once, so the pool never reads below what is
-committed.
+``mc_kept_q``. The unit registers each link's charge and return on entry,
+because they come late in the cycle from the header check, and a link's next
+first cell comes at least eight cycles later, so it always sees its own
+charge. The charges and returns of all links are then summed into one
+register and lower the pool, as do the rows given back by the buffer
+(``buffer_allow_freed``: last reads, walks, bad cells and cells with no row),
+a cycle after they reach the unit. Grants raise it at once, so the pool never
+reads below what is committed.
 
 Shared buffer
 -------------
