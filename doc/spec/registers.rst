@@ -259,7 +259,9 @@ PE registers
    * - 0x11C
      - ``MCAST_CAP``
      - ``PE_CELLS`` / 4
-     - [15:0] multicast cells held plus allowance outstanding
+     - [15:0] multicast cells held plus allowance outstanding. The
+       smallest value that takes effect is 127, one allowance window, and a
+       smaller value acts as 127.
 
 Every PE register in this table is RW.
 
@@ -323,7 +325,8 @@ as zero.
      - A unicast cell found the buffer full and was dropped
    * - 5
      - A cell arrived for a flow in its quiet time and was dropped
-     - A unicast cell was routed to a link that is not UP and was dropped
+     - A unicast cell with a good CRC was routed to a link that is not UP and
+       was dropped
    * - 6
      - A table command failed
      - A table command failed
@@ -443,7 +446,7 @@ and 512 plus the class for a multicast queue (0 to 519).
      - Cells dropped at the input's elastic buffer
    * - 9
      - PE
-     - Unicast cells routed to a link that is not UP
+     - Unicast cells with a good CRC routed to a link that is not UP
    * - 10
      - PE
      - Unicast cells that found the buffer full

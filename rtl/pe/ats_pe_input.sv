@@ -38,7 +38,9 @@ module ats_pe_input
     output logic                                                       input_uc_refused,
     output pe_cell_desc_t                                              input_refused_desc,
     output logic                                                       input_mcast_arrival,
-    output logic                                                       input_mcast_kept,
+    output logic          [        SEG_LEN_WIDTH-1:0]                  input_mcast_charge,
+    output logic                                                       input_mcast_reserve,
+    output logic          [        SEG_LEN_WIDTH-1:0]                  input_mcast_release,
     output logic                                                       input_mcast_no_allowance,
     output logic                                                       input_mcast_room_drop
 );
@@ -73,6 +75,11 @@ module ats_pe_input
   logic mc_drop_q;
   logic [SEG_LEN_WIDTH-1:0] mc_count_q;
   logic [SEG_LEN_WIDTH-1:0] mc_len_q;
+  logic [SEG_LEN_WIDTH-1:0] mc_kept_q;
+  logic mc_close;
+  logic mc_abort;
+  logic [SEG_LEN_WIDTH-1:0] mc_len_now;
+  logic [SEG_LEN_WIDTH-1:0] mc_kept_now;
   logic [GROUP_WIDTH-1:0] mc_group_q;
   logic [CLASS_WIDTH-1:0] mc_class_q;
   logic close_pending_q;
@@ -91,6 +98,7 @@ module ats_pe_input
 
   // Arrival side
   logic arrive_keep_q;
+  logic arrive_down_q;
   logic [BEAT_INDEX_WIDTH-1:0] arrive_beat_q;
   logic [SLOT_WIDTH-1:0] wr_slot_q;
   logic [SLOTS-1:0] slot_used_q;
@@ -136,7 +144,6 @@ module ats_pe_input
   assign mc_start = mc_cell && header.seg_start;
   assign mc_cut = mc_start && (mc_open_q || close_pending_q);
   assign mc_covered = mc_start && !mc_cut && own_up && (header.seg_len != '0) &&
-      (header.seg_len <= SEG_LEN_WIDTH'(PE_MCAST_WINDOW)) &&
       (PE_MCAST_WINDOW_WIDTH'(header.seg_len) <= allow_input_outstanding);
   assign mc_allowed = mc_covered && buffer_input_mcast_room;
   assign mc_admit = mc_allowed && slot_free;
@@ -170,11 +177,29 @@ module ats_pe_input
   assign input_cell_accepted = keep_sop;
   assign input_header_drop = (sop && header.cell_type != CELL_MCAST && !uc_good) || mc_stray ||
       mc_cut;
-  assign input_down_drop = sop && uc_good && !out_up;
+
+  // A cell for an output that is not UP is dropped at beat 0, but counts
+  // only once its last beat shows a good CRC, because the check applies to
+  // good cells
+  assign input_down_drop = link_input_beat_valid && link_input_beat.eop && arrive_down_q &&
+      link_input_cell_good;
   assign input_elastic_drop = (sop && uc_good && out_up && !slot_free) ||
       ((mc_allowed || mc_continue) && !slot_free);
   assign input_mcast_arrival = mc_cell;
-  assign input_mcast_kept = mc_keep;
+
+  // Allowance is used as the FI counts it: a first cell takes its whole
+  // segment, so a later cell lost on the link costs nothing. A cell with no
+  // segment (its first cell was lost) takes one cell. The allowance of an
+  // admitted segment is held until it closes, and what its kept cells did
+  // not use then goes back.
+  assign mc_close = (mc_admit || mc_continue) && mc_seg_last;
+  assign mc_abort = mc_open_q && ((!mc_cell && !own_up) || mc_cut);
+  assign mc_len_now = mc_admit ? header.seg_len : mc_len_q;
+  assign mc_kept_now = (mc_admit ? '0 : mc_kept_q) + SEG_LEN_WIDTH'(mc_keep);
+  assign input_mcast_charge = mc_start ? header.seg_len : SEG_LEN_WIDTH'(mc_stray);
+  assign input_mcast_reserve = mc_admit;
+  assign input_mcast_release = mc_close ? mc_len_now - mc_kept_now :
+      (mc_abort ? mc_len_q - mc_kept_q : '0);
   assign input_mcast_no_allowance = mc_start && !mc_cut && !mc_covered;
   assign input_mcast_room_drop = mc_covered && !buffer_input_mcast_room;
 
@@ -185,10 +210,14 @@ module ats_pe_input
       mc_drop_q <= 1'b0;
       mc_count_q <= '0;
       mc_len_q <= '0;
+      mc_kept_q <= '0;
       mc_group_q <= '0;
       mc_class_q <= '0;
       close_pending_q <= 1'b0;
     end else begin
+      if (mc_admit || mc_continue || mc_abort) begin
+        mc_kept_q <= (mc_close || mc_abort) ? '0 : mc_kept_now;
+      end
       if (mc_cell) begin
         mc_count_q <= mc_count_next;
         if (mc_start) begin
@@ -221,11 +250,13 @@ module ats_pe_input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_keep_q <= 1'b0;
+      arrive_down_q <= 1'b0;
       arrive_beat_q <= '0;
       wr_slot_q <= '0;
     end else begin
       if (link_input_beat_valid) begin
         arrive_keep_q <= link_input_beat.sop ? keep_sop : arrive_keep_q;
+        arrive_down_q <= link_input_beat.sop ? (uc_good && !out_up) : arrive_down_q;
         arrive_beat_q <= link_input_beat.sop ? BEAT_INDEX_WIDTH'(1) : arrive_beat_q + 1'b1;
       end
       if ((write_beat && (keep_sop ? '0 : arrive_beat_q) == LAST_BEAT) || close_fill) begin
