@@ -17,8 +17,9 @@ module ats_pe_buffer_alloc #(
     output logic [      LANES-1:0][        ROW_WIDTH-1:0] alloc_lane_row,
     output logic [      LANES-1:0]                        alloc_lane_drop,
     output logic [CELL_GROUPS-1:0]                        alloc_write_mask,
-    // groups in which a read starts this cycle
-    input  logic [CELL_GROUPS-1:0]                        arb_alloc_read_mask,
+    // group in which each read lane starts a read this cycle
+    input  logic [      LANES-1:0]                        arb_alloc_read_valid,
+    input  logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0] arb_alloc_read_group,
     // rows released by reads and by cells that failed their CRC
     input  logic [CELL_GROUPS-1:0]                        group_alloc_free_valid,
     input  logic [CELL_GROUPS-1:0][        ROW_WIDTH-1:0] group_alloc_free_row,
@@ -32,8 +33,10 @@ module ats_pe_buffer_alloc #(
   // candidates, such emptied ones LANES and earlier writes LANES - 1, so
   // three times LANES candidates always leave one for every write.
   localparam int CANDIDATES = (3 * LANES < CELL_GROUPS) ? 3 * LANES : CELL_GROUPS;
-  localparam int RANK_WIDTH = $clog2(CANDIDATES + 2);
+  localparam int RANK_WIDTH = $clog2(CANDIDATES + 1);
+  localparam int RANK_LEVELS = (CANDIDATES > 1) ? $clog2(CANDIDATES) : 1;
   localparam int LEVELS = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1;
+  localparam int SEARCH_WIDTH = $clog2(CELL_GROUPS + 1);
   localparam int LANE_RANK_WIDTH = $clog2(LANES + 1);
   localparam logic [FREE_COUNT_WIDTH-1:0] FULL_COUNT = FREE_COUNT_WIDTH'(ROWS);
 
@@ -47,6 +50,7 @@ module ats_pe_buffer_alloc #(
   logic [ROW_WIDTH-1:0] ring_head_q[CELL_GROUPS];
   logic [ROW_WIDTH-1:0] ring_tail_q[CELL_GROUPS];
   logic [FREE_COUNT_WIDTH-1:0] count_q[CELL_GROUPS];
+  logic [CELL_GROUPS-1:0] avail_q;
 
   // Candidates for the next cycle, in rotating group order
   logic [CANDIDATES-1:0] cand_valid_q;
@@ -54,35 +58,57 @@ module ats_pe_buffer_alloc #(
   logic [GROUP_INDEX_WIDTH-1:0] pointer_q;
 
   logic [CANDIDATES-1:0] usable;
-  logic [RANK_WIDTH-1:0] usable_rank[CANDIDATES];
+  logic [RANK_WIDTH-1:0] usable_rank[RANK_LEVELS+1][CANDIDATES];
+  logic [ROW_WIDTH-1:0] cand_row[CANDIDATES];
   logic [LANE_RANK_WIDTH-1:0] lane_rank[LANES];
   logic [CELL_GROUPS-1:0] group_pop;
   logic [ROW_WIDTH-1:0] head_row[CELL_GROUPS];
-  logic [CELL_GROUPS-1:0] avail;
-  logic [CELL_GROUPS-1:0] rotated;
-  logic [RANK_WIDTH-1:0] prefix[LEVELS+1][CELL_GROUPS];
+  logic [CELL_GROUPS-1:0] from_pointer_q;
+  logic [CELL_GROUPS-1:0] below_pointer_q;
+  logic [GROUP_INDEX_WIDTH-1:0] pointer_next;
+  logic [CELL_GROUPS-1:0] upper;
+  logic [CELL_GROUPS-1:0] lower;
+  logic [SEARCH_WIDTH-1:0] upper_prefix[LEVELS+1][CELL_GROUPS];
+  logic [SEARCH_WIDTH-1:0] lower_prefix[LEVELS+1][CELL_GROUPS];
+  logic [SEARCH_WIDTH-1:0] lower_rank[CELL_GROUPS];
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
 
-  // Candidates that still have a row and that no read takes, ranked in order
+  // Candidates that still have a row and that no read takes
   always_comb begin
-    logic [RANK_WIDTH-1:0] count;
-    count = '0;
     for (int cand = 0; cand < CANDIDATES; cand++) begin
-      usable[cand] = cand_valid_q[cand] && (count_q[cand_group_q[cand]] != '0) &&
-          !arb_alloc_read_mask[cand_group_q[cand]];
-      usable_rank[cand] = count;
-      count = count + RANK_WIDTH'(usable[cand]);
+      logic read_here;
+      read_here = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (arb_alloc_read_valid[lane] && arb_alloc_read_group[lane] == cand_group_q[cand]) begin
+          read_here = 1'b1;
+        end
+      end
+      usable[cand] = cand_valid_q[cand] && avail_q[cand_group_q[cand]] && !read_here;
     end
   end
 
-  // Rank of every requesting lane
+  // Rank the usable candidates in log depth, counting each one itself
+  always_comb begin
+    for (int cand = 0; cand < CANDIDATES; cand++) usable_rank[0][cand] = RANK_WIDTH'(usable[cand]);
+    for (int level = 0; level < RANK_LEVELS; level++) begin
+      for (int cand = 0; cand < CANDIDATES; cand++) begin
+        if (cand >= (1 << level)) begin
+          usable_rank[level+1][cand] = usable_rank[level][cand] + usable_rank[level][cand-(1<<level)];
+        end else begin
+          usable_rank[level+1][cand] = usable_rank[level][cand];
+        end
+      end
+    end
+  end
+
+  // Rank of every lane among the requesters, counting the lane itself
   always_comb begin
     logic [LANE_RANK_WIDTH-1:0] count;
     count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_rank[lane] = count;
       count = count + LANE_RANK_WIDTH'(lane_alloc_req[lane]);
+      lane_rank[lane] = count;
     end
   end
 
@@ -93,69 +119,87 @@ module ats_pe_buffer_alloc #(
     end
   end
 
+  // Head row of every candidate, ready before the candidates are ranked
+  always_comb begin
+    for (int cand = 0; cand < CANDIDATES; cand++) cand_row[cand] = head_row[cand_group_q[cand]];
+  end
+
   // Lane k among the requesters takes usable candidate k
   always_comb begin
     alloc_write_mask = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [GROUP_INDEX_WIDTH-1:0] group;
+      logic [ROW_WIDTH-1:0] row;
       logic valid;
       group = '0;
+      row = '0;
       valid = 1'b0;
       for (int cand = 0; cand < CANDIDATES; cand++) begin
-        if (usable[cand] && int'(usable_rank[cand]) == int'(lane_rank[lane])) begin
-          group = cand_group_q[cand];
+        if (usable[cand] && usable_rank[RANK_LEVELS][cand] == RANK_WIDTH'(lane_rank[lane])) begin
+          group = group | cand_group_q[cand];
+          row = row | cand_row[cand];
           valid = 1'b1;
         end
       end
       alloc_lane_grant[lane] = lane_alloc_req[lane] && valid;
       alloc_lane_drop[lane]  = lane_alloc_req[lane] && !valid;
       alloc_lane_group[lane] = group;
-      alloc_lane_row[lane]   = head_row[group];
+      alloc_lane_row[lane]   = row;
       if (alloc_lane_grant[lane]) alloc_write_mask[group] = 1'b1;
     end
   end
 
   assign group_pop = alloc_write_mask;
 
-  // Groups with a free row
+  // Split the free flags at the search pointer: the groups from the pointer
+  // up come first, then the groups below it. Splitting with masks that are
+  // kept beside the pointer costs far less than rotating the flags.
   always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) avail[group] = (count_q[group] != '0);
-  end
-
-  // Rotate to the search pointer
-  always_comb begin
-    for (int step = 0; step < CELL_GROUPS; step++) begin
-      rotated[step] = avail[GROUP_INDEX_WIDTH'(pointer_q+GROUP_INDEX_WIDTH'(step))];
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      upper[group] = avail_q[group] && from_pointer_q[group];
+      lower[group] = avail_q[group] && below_pointer_q[group];
     end
   end
 
-  // Inclusive prefix counts in log depth. They saturate one above the
-  // candidate count, so that only the k-th available group matches rank k.
+  // Inclusive prefix counts of both parts in log depth
   always_comb begin
-    for (int step = 0; step < CELL_GROUPS; step++) prefix[0][step] = RANK_WIDTH'(rotated[step]);
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      upper_prefix[0][group] = SEARCH_WIDTH'(upper[group]);
+      lower_prefix[0][group] = SEARCH_WIDTH'(lower[group]);
+    end
     for (int level = 0; level < LEVELS; level++) begin
-      for (int step = 0; step < CELL_GROUPS; step++) begin
-        if (step >= (1 << level)) begin
-          logic [RANK_WIDTH:0] sum;
-          sum = {1'b0, prefix[level][step]} + {1'b0, prefix[level][step-(1<<level)]};
-          prefix[level+1][step] = (sum > (RANK_WIDTH + 1)'(CANDIDATES + 1)) ?
-              RANK_WIDTH'(CANDIDATES + 1) : sum[RANK_WIDTH-1:0];
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        if (group >= (1 << level)) begin
+          upper_prefix[level+1][group] = upper_prefix[level][group] +
+              upper_prefix[level][group-(1<<level)];
+          lower_prefix[level+1][group] = lower_prefix[level][group] +
+              lower_prefix[level][group-(1<<level)];
         end else begin
-          prefix[level+1][step] = prefix[level][step];
+          upper_prefix[level+1][group] = upper_prefix[level][group];
+          lower_prefix[level+1][group] = lower_prefix[level][group];
         end
       end
     end
   end
 
-  // The first CANDIDATES available groups from the pointer
+  // Place of every lower group in the search order, counting from one. An
+  // upper group's place is its own prefix count.
+  always_comb begin
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      lower_rank[group] = upper_prefix[LEVELS][CELL_GROUPS-1] + lower_prefix[LEVELS][group];
+    end
+  end
+
+  // The first CANDIDATES free groups in that order
   always_comb begin
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       next_valid[cand] = 1'b0;
       next_group[cand] = '0;
-      for (int step = 0; step < CELL_GROUPS; step++) begin
-        if (rotated[step] && int'(prefix[LEVELS][step]) == cand + 1) begin
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        if ((upper[group] && upper_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1)) ||
+            (lower[group] && lower_rank[group] == SEARCH_WIDTH'(cand + 1))) begin
           next_valid[cand] = 1'b1;
-          next_group[cand] = next_group[cand] | GROUP_INDEX_WIDTH'(pointer_q + GROUP_INDEX_WIDTH'(step));
+          next_group[cand] = next_group[cand] | GROUP_INDEX_WIDTH'(group);
         end
       end
     end
@@ -163,21 +207,32 @@ module ats_pe_buffer_alloc #(
 
   // Candidates follow the free counts every cycle, and the pointer steps by
   // one so that writes spread over the groups
+  assign pointer_next = pointer_q + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= '0;
       pointer_q <= '0;
+      from_pointer_q <= '1;
+      below_pointer_q <= '0;
       for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= '0;
     end else begin
       cand_valid_q <= next_valid;
-      pointer_q <= pointer_q + 1'b1;
+      pointer_q <= pointer_next;
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        from_pointer_q[group]  <= (GROUP_INDEX_WIDTH'(group) >= pointer_next);
+        below_pointer_q[group] <= (GROUP_INDEX_WIDTH'(group) < pointer_next);
+      end
       for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= next_group[cand];
     end
   end
 
-  // Ring pointers and counts; a group can take a read free and a release in one cycle
+  // Ring pointers, counts and free flags; a group can take a read free and a
+  // release in one cycle. The flag is formed from the old count so that the
+  // pop, which comes late, passes one gate only.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      avail_q <= '1;
       for (int group = 0; group < CELL_GROUPS; group++) begin
         ring_head_q[group] <= '0;
         ring_tail_q[group] <= '0;
@@ -192,6 +247,8 @@ module ats_pe_buffer_alloc #(
         if (group_pop[group] || pushes != '0) begin
           count_q[group] <= count_q[group] + FREE_COUNT_WIDTH'(pushes) -
               FREE_COUNT_WIDTH'(group_pop[group]);
+          avail_q[group] <= (pushes != '0) || (count_q[group] > FREE_COUNT_WIDTH'(1)) ||
+              !group_pop[group];
         end
       end
     end

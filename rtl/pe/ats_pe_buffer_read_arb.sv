@@ -82,25 +82,27 @@ module ats_pe_buffer_read_arb #(
   logic [NUM_OUTPUTS-1:0] grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Choices between the stages, one set per later read cycle. A build with
-  // one stage reads none of them.
+  // Between two stages: the outputs chosen so far and the group that each
+  // lane of the earlier stages took. A later stage compares its outputs'
+  // groups with these few lanes rather than looking them up in a set of all
+  // groups, which a choice would have to fan out to. A build with one stage
+  // reads none of them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BOUNDARIES-1:0][NUM_OUTPUTS-1:0] pick_q;
-  logic [BOUNDARIES-1:0][CELL_GROUPS-1:0] claimed_q;
-  logic [BOUNDARIES-1:0][CELL_GROUPS-1:0][ROW_WIDTH-1:0] row_q;
+  logic [BOUNDARIES-1:0][LANES-1:0] taken_valid_q;
+  logic [BOUNDARIES-1:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] taken_group_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Choice of the last stage, complete for the next read cycle
   logic [NUM_OUTPUTS-1:0] final_pick;
-  logic [CELL_GROUPS-1:0] final_claimed;
-  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] final_row;
 
-  // Registered choice
+  // Registered choice, and the read starts decoded from it
   logic [NUM_OUTPUTS-1:0] grant_q;
-  logic [CELL_GROUPS-1:0] group_valid_q;
-  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_row_q;
   logic [LANES-1:0] lane_valid_q;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group_q;
+  logic [LANES-1:0][ROW_WIDTH-1:0] lane_row_q;
+  logic [CELL_GROUPS-1:0] group_valid;
+  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_row;
 
   // An output chosen for a later read cycle is not chosen again before its grant
   always_comb begin
@@ -113,36 +115,34 @@ module ats_pe_buffer_read_arb #(
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : gen_stage
     localparam int FIRST = stage * STAGE_OUTPUTS;
+    localparam int FIRST_LANE = stage * ORDER_LANES;
 
-    logic [CELL_GROUPS-1:0] claimed_in;
-    logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] row_in;
+    logic [LANES-1:0] earlier_valid;
+    logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] earlier_group;
     logic [NUM_OUTPUTS-1:0] pick_in;
     logic [STAGE_OUTPUTS-1:0] blocked;
     logic [STAGE_OUTPUTS-1:0][STAGE_OUTPUTS-1:0] same_group;
     logic [ORDER_LANES-1:0][PER_LANE-1:0] alone_pick;
     logic [ORDER_LANES-1:0][PER_LANE-1:0][PER_LANE-1:0] after_pick;
     logic [STAGE_OUTPUTS-1:0] stage_pick;
-    logic [NUM_OUTPUTS-1:0] pick_out;
-    logic [CELL_GROUPS-1:0] claimed_out;
-    logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] row_out;
 
     if (stage == 0) begin : gen_first
-      assign claimed_in = '0;
-      assign row_in = '0;
+      assign earlier_valid = '0;
+      assign earlier_group = '0;
       assign pick_in = '0;
     end else begin : gen_later
-      assign claimed_in = claimed_q[stage-1];
-      assign row_in = row_q[stage-1];
+      assign earlier_valid = taken_valid_q[stage-1];
+      assign earlier_group = taken_group_q[stage-1];
       assign pick_in = pick_q[stage-1];
     end
 
-    // Compare the groups of the stage's outputs with the earlier claims and
-    // with each other, all from registers
+    // Compare the groups of the stage's outputs with the lanes of the
+    // earlier stages and with each other
     always_comb begin
       for (int out = 0; out < STAGE_OUTPUTS; out++) begin
         blocked[out] = 1'b0;
-        for (int group = 0; group < CELL_GROUPS; group++) begin
-          if (claimed_in[group] && output_arb_group[FIRST+out] == GROUP_INDEX_WIDTH'(group)) begin
+        for (int lane = 0; lane < FIRST_LANE; lane++) begin
+          if (earlier_valid[lane] && earlier_group[lane] == output_arb_group[FIRST+out]) begin
             blocked[out] = 1'b1;
           end
         end
@@ -194,64 +194,79 @@ module ats_pe_buffer_read_arb #(
       end
     end
 
-    // Add the stage's groups and rows to the set
-    always_comb begin
-      pick_out = pick_in;
-      pick_out[FIRST+:STAGE_OUTPUTS] = stage_pick;
-      claimed_out = claimed_in;
-      row_out = row_in;
-      for (int out = 0; out < STAGE_OUTPUTS; out++) begin
-        for (int group = 0; group < CELL_GROUPS; group++) begin
-          if (stage_pick[out] && output_arb_group[FIRST+out] == GROUP_INDEX_WIDTH'(group)) begin
-            claimed_out[group] = 1'b1;
-            row_out[group] = row_out[group] | output_arb_row[FIRST+out];
-          end
-        end
-      end
-    end
-
     assign grant[FIRST+:STAGE_OUTPUTS] = stage_pick;
 
     if (stage < STAGES - 1) begin : gen_boundary
+      logic [NUM_OUTPUTS-1:0] pick_out;
+      logic [LANES-1:0] taken_valid;
+      logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] taken_group;
+
+      // Add the group that each lane of the stage took
+      always_comb begin
+        taken_valid = earlier_valid;
+        taken_group = earlier_group;
+        for (int lane = 0; lane < ORDER_LANES; lane++) begin
+          taken_valid[FIRST_LANE+lane] = 1'b0;
+          taken_group[FIRST_LANE+lane] = '0;
+          for (int step = 0; step < PER_LANE; step++) begin
+            if (stage_pick[lane*PER_LANE+step]) begin
+              taken_valid[FIRST_LANE+lane] = 1'b1;
+              taken_group[FIRST_LANE+lane] = taken_group[FIRST_LANE+lane] |
+                  output_arb_group[FIRST+lane*PER_LANE+step];
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        pick_out = pick_in;
+        pick_out[FIRST+:STAGE_OUTPUTS] = stage_pick;
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pick_q[stage] <= '0;
-          claimed_q[stage] <= '0;
-          row_q[stage] <= '0;
+          taken_valid_q[stage] <= '0;
+          taken_group_q[stage] <= '0;
         end else begin
           pick_q[stage] <= pick_out;
-          claimed_q[stage] <= claimed_out;
-          row_q[stage] <= row_out;
+          taken_valid_q[stage] <= taken_valid;
+          taken_group_q[stage] <= taken_group;
         end
       end
     end else begin : gen_last
-      assign final_pick = pick_out;
-      assign final_claimed = claimed_out;
-      assign final_row = row_out;
+      always_comb begin
+        final_pick = pick_in;
+        final_pick[FIRST+:STAGE_OUTPUTS] = stage_pick;
+      end
     end
   end
 
   if (STAGES == 1) begin : gen_no_boundary
     assign pick_q = '0;
-    assign claimed_q = '0;
-    assign row_q = '0;
+    assign taken_valid_q = '0;
+    assign taken_group_q = '0;
   end
 
-  // Register the complete choice. The read starts a cycle later, so the
-  // write allocator sees the read groups as a register. The choice registers
-  // load every cycle, because an enable that waits for the whole choice to be
-  // known lengthened the choice path.
+  // Register the complete choice as one record per lane; the read starts a
+  // cycle later. The groups and rows of the starts are decoded from these
+  // registers, so the last stage never fans out to every group. The choice
+  // registers load every cycle, because an enable that waits for the whole
+  // choice to be known lengthened the choice path.
   logic [LANES-1:0] lane_valid;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group;
+  logic [LANES-1:0][ROW_WIDTH-1:0] lane_row;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_valid[lane] = 1'b0;
       lane_group[lane] = '0;
+      lane_row[lane] = '0;
       for (int step = 0; step < PER_LANE; step++) begin
         if (final_pick[lane*PER_LANE+step]) begin
           lane_valid[lane] = 1'b1;
           lane_group[lane] = lane_group[lane] | output_arb_group[lane*PER_LANE+step];
+          lane_row[lane] = lane_row[lane] | output_arb_row[lane*PER_LANE+step];
         end
       end
     end
@@ -260,26 +275,38 @@ module ats_pe_buffer_read_arb #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_q <= '0;
-      group_valid_q <= '0;
       lane_valid_q <= '0;
-      group_row_q <= '0;
       lane_group_q <= '0;
+      lane_row_q <= '0;
     end else begin
       grant_q <= final_pick;
-      group_valid_q <= final_claimed;
       lane_valid_q <= lane_valid;
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        if (final_claimed[group]) group_row_q[group] <= final_row[group];
-      end
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid[lane]) lane_group_q[lane] <= lane_group[lane];
+        if (output_arb_req[lane*PER_LANE+:PER_LANE] != '0) begin
+          lane_group_q[lane] <= lane_group[lane];
+          lane_row_q[lane] <= lane_row[lane];
+        end
+      end
+    end
+  end
+
+  // Read starts per group
+  always_comb begin
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      group_valid[group] = 1'b0;
+      group_row[group] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_valid_q[lane] && lane_group_q[lane] == GROUP_INDEX_WIDTH'(group)) begin
+          group_valid[group] = 1'b1;
+          group_row[group] = group_row[group] | lane_row_q[lane];
+        end
       end
     end
   end
 
   assign arb_output_grant = grant_q;
-  assign arb_group_valid = group_valid_q;
-  assign arb_group_row = group_row_q;
+  assign arb_group_valid = group_valid;
+  assign arb_group_row = group_row;
   assign arb_lane_valid = lane_valid_q;
   assign arb_lane_group = lane_group_q;
 
