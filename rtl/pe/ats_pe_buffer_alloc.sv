@@ -70,7 +70,11 @@ module ats_pe_buffer_alloc #(
   logic [CELL_GROUPS-1:0] lower;
   logic [SEARCH_WIDTH-1:0] upper_prefix[LEVELS+1][CELL_GROUPS];
   logic [SEARCH_WIDTH-1:0] lower_prefix[LEVELS+1][CELL_GROUPS];
-  logic [SEARCH_WIDTH-1:0] lower_rank[CELL_GROUPS];
+  logic [CANDIDATES-1:0] upper_valid;
+  logic [GROUP_INDEX_WIDTH-1:0] upper_group[CANDIDATES];
+  logic [CANDIDATES-1:0] lower_valid;
+  logic [GROUP_INDEX_WIDTH-1:0] lower_group[CANDIDATES];
+  logic [SEARCH_WIDTH-1:0] upper_total;
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
 
@@ -182,24 +186,42 @@ module ats_pe_buffer_alloc #(
     end
   end
 
-  // Place of every lower group in the search order, counting from one. An
-  // upper group's place is its own prefix count.
+  // The first CANDIDATES free groups of each part, in group order
   always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) begin
-      lower_rank[group] = upper_prefix[LEVELS][CELL_GROUPS-1] + lower_prefix[LEVELS][group];
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      upper_valid[cand] = 1'b0;
+      upper_group[cand] = '0;
+      lower_valid[cand] = 1'b0;
+      lower_group[cand] = '0;
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        if (upper[group] && upper_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1)) begin
+          upper_valid[cand] = 1'b1;
+          upper_group[cand] = upper_group[cand] | GROUP_INDEX_WIDTH'(group);
+        end
+        if (lower[group] && lower_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1)) begin
+          lower_valid[cand] = 1'b1;
+          lower_group[cand] = lower_group[cand] | GROUP_INDEX_WIDTH'(group);
+        end
+      end
     end
   end
 
-  // The first CANDIDATES free groups in that order
+  // The upper part goes first and the lower part fills the places behind
+  // it. Each place takes its lower group by the decoded upper count rather
+  // than by adding the count to every rank.
   always_comb begin
+    upper_total = upper_prefix[LEVELS][CELL_GROUPS-1];
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       next_valid[cand] = 1'b0;
       next_group[cand] = '0;
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        if ((upper[group] && upper_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1)) ||
-            (lower[group] && lower_rank[group] == SEARCH_WIDTH'(cand + 1))) begin
-          next_valid[cand] = 1'b1;
-          next_group[cand] = next_group[cand] | GROUP_INDEX_WIDTH'(group);
+      if (upper_total > SEARCH_WIDTH'(cand)) begin
+        next_valid[cand] = upper_valid[cand];
+        next_group[cand] = upper_group[cand];
+      end
+      for (int ahead = 0; ahead <= cand; ahead++) begin
+        if (upper_total == SEARCH_WIDTH'(ahead)) begin
+          next_valid[cand] = lower_valid[cand-ahead];
+          next_group[cand] = lower_group[cand-ahead];
         end
       end
     end
