@@ -51,13 +51,18 @@ module ats_pe_buffer_alloc #(
   logic [ROW_WIDTH-1:0] ring_tail_q[CELL_GROUPS];
   logic [FREE_COUNT_WIDTH-1:0] count_q[CELL_GROUPS];
   logic [CELL_GROUPS-1:0] avail_q;
+  // A copy of the free flags for the search, so that neither copy drives
+  // both the search and the start
+  logic [CELL_GROUPS-1:0] search_avail_q;
 
   // Candidates for the next cycle, in rotating group order
   logic [CANDIDATES-1:0] cand_valid_q;
   logic [GROUP_INDEX_WIDTH-1:0] cand_group_q[CANDIDATES];
+  logic [CELL_GROUPS-1:0] cand_hot_q[CANDIDATES];
   logic [GROUP_INDEX_WIDTH-1:0] pointer_q;
 
   logic [CANDIDATES-1:0] usable;
+  logic [CANDIDATES-1:0] taken;
   logic [RANK_WIDTH-1:0] usable_rank[RANK_LEVELS+1][CANDIDATES];
   logic [ROW_WIDTH-1:0] cand_row[CANDIDATES];
   logic [LANE_RANK_WIDTH-1:0] lane_rank[LANES];
@@ -70,6 +75,8 @@ module ats_pe_buffer_alloc #(
   logic [CELL_GROUPS-1:0] lower;
   logic [SEARCH_WIDTH-1:0] upper_prefix[LEVELS+1][CELL_GROUPS];
   logic [SEARCH_WIDTH-1:0] lower_prefix[LEVELS+1][CELL_GROUPS];
+  logic [CELL_GROUPS-1:0] upper_hot[CANDIDATES];
+  logic [CELL_GROUPS-1:0] lower_hot[CANDIDATES];
   logic [CANDIDATES-1:0] upper_valid;
   logic [GROUP_INDEX_WIDTH-1:0] upper_group[CANDIDATES];
   logic [CANDIDATES-1:0] lower_valid;
@@ -77,6 +84,7 @@ module ats_pe_buffer_alloc #(
   logic [SEARCH_WIDTH-1:0] upper_total;
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
+  logic [CELL_GROUPS-1:0] next_hot[CANDIDATES];
 
   // Candidates that still have a row and that no read takes
   always_comb begin
@@ -88,7 +96,7 @@ module ats_pe_buffer_alloc #(
           read_here = 1'b1;
         end
       end
-      usable[cand] = cand_valid_q[cand] && avail_q[cand_group_q[cand]] && !read_here;
+      usable[cand] = cand_valid_q[cand] && ((cand_hot_q[cand] & avail_q) != '0) && !read_here;
     end
   end
 
@@ -130,7 +138,6 @@ module ats_pe_buffer_alloc #(
 
   // Lane k among the requesters takes usable candidate k
   always_comb begin
-    alloc_write_mask = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [GROUP_INDEX_WIDTH-1:0] group;
       logic [ROW_WIDTH-1:0] row;
@@ -149,19 +156,30 @@ module ats_pe_buffer_alloc #(
       alloc_lane_drop[lane]  = lane_alloc_req[lane] && !valid;
       alloc_lane_group[lane] = group;
       alloc_lane_row[lane]   = row;
-      if (alloc_lane_grant[lane]) alloc_write_mask[group] = 1'b1;
     end
   end
 
-  assign group_pop = alloc_write_mask;
+  // A usable candidate is taken when its rank is within the number of
+  // requesting lanes. The groups that start a write come from the registered
+  // one-hot candidates, so no lane's group is decoded on the way to the pop.
+  always_comb begin
+    group_pop = '0;
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      taken[cand] = usable[cand] &&
+          (usable_rank[RANK_LEVELS][cand] <= RANK_WIDTH'(lane_rank[LANES-1]));
+      if (taken[cand]) group_pop = group_pop | cand_hot_q[cand];
+    end
+  end
+
+  assign alloc_write_mask = group_pop;
 
   // Split the free flags at the search pointer: the groups from the pointer
   // up come first, then the groups below it. Splitting with masks that are
   // kept beside the pointer costs far less than rotating the flags.
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
-      upper[group] = avail_q[group] && from_pointer_q[group];
-      lower[group] = avail_q[group] && below_pointer_q[group];
+      upper[group] = search_avail_q[group] && from_pointer_q[group];
+      lower[group] = search_avail_q[group] && below_pointer_q[group];
     end
   end
 
@@ -194,11 +212,15 @@ module ats_pe_buffer_alloc #(
       lower_valid[cand] = 1'b0;
       lower_group[cand] = '0;
       for (int group = 0; group < CELL_GROUPS; group++) begin
-        if (upper[group] && upper_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1)) begin
+        upper_hot[cand][group] = upper[group] &&
+            upper_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1);
+        lower_hot[cand][group] = lower[group] &&
+            lower_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1);
+        if (upper_hot[cand][group]) begin
           upper_valid[cand] = 1'b1;
           upper_group[cand] = upper_group[cand] | GROUP_INDEX_WIDTH'(group);
         end
-        if (lower[group] && lower_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1)) begin
+        if (lower_hot[cand][group]) begin
           lower_valid[cand] = 1'b1;
           lower_group[cand] = lower_group[cand] | GROUP_INDEX_WIDTH'(group);
         end
@@ -214,14 +236,17 @@ module ats_pe_buffer_alloc #(
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       next_valid[cand] = 1'b0;
       next_group[cand] = '0;
+      next_hot[cand] = '0;
       if (upper_total > SEARCH_WIDTH'(cand)) begin
         next_valid[cand] = upper_valid[cand];
         next_group[cand] = upper_group[cand];
+        next_hot[cand] = upper_hot[cand];
       end
       for (int ahead = 0; ahead <= cand; ahead++) begin
         if (upper_total == SEARCH_WIDTH'(ahead)) begin
           next_valid[cand] = lower_valid[cand-ahead];
           next_group[cand] = lower_group[cand-ahead];
+          next_hot[cand] = lower_hot[cand-ahead];
         end
       end
     end
@@ -237,7 +262,10 @@ module ats_pe_buffer_alloc #(
       pointer_q <= '0;
       from_pointer_q <= '1;
       below_pointer_q <= '0;
-      for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= '0;
+      for (int cand = 0; cand < CANDIDATES; cand++) begin
+        cand_group_q[cand] <= '0;
+        cand_hot_q[cand] <= '0;
+      end
     end else begin
       cand_valid_q <= next_valid;
       pointer_q <= pointer_next;
@@ -245,16 +273,20 @@ module ats_pe_buffer_alloc #(
         from_pointer_q[group]  <= (GROUP_INDEX_WIDTH'(group) >= pointer_next);
         below_pointer_q[group] <= (GROUP_INDEX_WIDTH'(group) < pointer_next);
       end
-      for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= next_group[cand];
+      for (int cand = 0; cand < CANDIDATES; cand++) begin
+        cand_group_q[cand] <= next_group[cand];
+        cand_hot_q[cand] <= next_hot[cand];
+      end
     end
   end
 
   // Ring pointers, counts and free flags; a group can take a read free and a
-  // release in one cycle. The flag is formed from the old count so that the
-  // pop, which comes late, passes one gate only.
+  // release in one cycle. Both results of a pop are formed from the old count
+  // and the pop, which comes late, only selects one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_q <= '1;
+      search_avail_q <= '1;
       for (int group = 0; group < CELL_GROUPS; group++) begin
         ring_head_q[group] <= '0;
         ring_tail_q[group] <= '0;
@@ -267,10 +299,13 @@ module ats_pe_buffer_alloc #(
         if (group_pop[group]) ring_head_q[group] <= ring_head_q[group] + 1'b1;
         if (pushes != '0) ring_tail_q[group] <= ring_tail_q[group] + ROW_WIDTH'(pushes);
         if (group_pop[group] || pushes != '0) begin
-          count_q[group] <= count_q[group] + FREE_COUNT_WIDTH'(pushes) -
-              FREE_COUNT_WIDTH'(group_pop[group]);
-          avail_q[group] <= (pushes != '0) || (count_q[group] > FREE_COUNT_WIDTH'(1)) ||
-              !group_pop[group];
+          logic [FREE_COUNT_WIDTH-1:0] pushed;
+          logic still_free;
+          pushed = count_q[group] + FREE_COUNT_WIDTH'(pushes);
+          still_free = (pushes != '0) || (count_q[group] > FREE_COUNT_WIDTH'(1));
+          count_q[group] <= group_pop[group] ? pushed - 1'b1 : pushed;
+          avail_q[group] <= still_free || !group_pop[group];
+          search_avail_q[group] <= still_free || !group_pop[group];
         end
       end
     end
