@@ -37,6 +37,8 @@ module ats_pe_buffer_alloc #(
   localparam int RANK_LEVELS = (CANDIDATES > 1) ? $clog2(CANDIDATES) : 1;
   localparam int LEVELS = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1;
   localparam int SEARCH_WIDTH = $clog2(CELL_GROUPS + 1);
+  localparam int PLACE_WIDTH = (SEARCH_WIDTH > 4) ? SEARCH_WIDTH : 4;
+  localparam int PLACE_HIGHS = (CANDIDATES + 1) / 8 + 1;
   localparam int LANE_RANK_WIDTH = $clog2(LANES + 1);
   localparam logic [FREE_COUNT_WIDTH-1:0] FULL_COUNT = FREE_COUNT_WIDTH'(ROWS);
 
@@ -58,7 +60,7 @@ module ats_pe_buffer_alloc #(
   // Candidates for the next cycle, in rotating group order
   logic [CANDIDATES-1:0] cand_valid_q;
   logic [GROUP_INDEX_WIDTH-1:0] cand_group_q[CANDIDATES];
-  logic [CELL_GROUPS-1:0] cand_hot_q[CANDIDATES];
+  logic [CELL_GROUPS-1:0] cand_hot[CANDIDATES];
   logic [GROUP_INDEX_WIDTH-1:0] pointer_q;
 
   logic [CANDIDATES-1:0] usable;
@@ -75,6 +77,10 @@ module ats_pe_buffer_alloc #(
   logic [CELL_GROUPS-1:0] lower;
   logic [SEARCH_WIDTH-1:0] upper_prefix[LEVELS+1][CELL_GROUPS];
   logic [SEARCH_WIDTH-1:0] lower_prefix[LEVELS+1][CELL_GROUPS];
+  logic [7:0] upper_low[CELL_GROUPS];
+  logic [PLACE_HIGHS-1:0] upper_high[CELL_GROUPS];
+  logic [7:0] lower_low[CELL_GROUPS];
+  logic [PLACE_HIGHS-1:0] lower_high[CELL_GROUPS];
   logic [CELL_GROUPS-1:0] upper_hot[CANDIDATES];
   logic [CELL_GROUPS-1:0] lower_hot[CANDIDATES];
   logic [CANDIDATES-1:0] upper_valid;
@@ -84,7 +90,15 @@ module ats_pe_buffer_alloc #(
   logic [SEARCH_WIDTH-1:0] upper_total;
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
-  logic [CELL_GROUPS-1:0] next_hot[CANDIDATES];
+
+  // Candidate groups one-hot, decoded straight from their registers
+  always_comb begin
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        cand_hot[cand][group] = (cand_group_q[cand] == GROUP_INDEX_WIDTH'(group));
+      end
+    end
+  end
 
   // Candidates that still have a row and that no read takes
   always_comb begin
@@ -96,7 +110,7 @@ module ats_pe_buffer_alloc #(
           read_here = 1'b1;
         end
       end
-      usable[cand] = cand_valid_q[cand] && ((cand_hot_q[cand] & avail_q) != '0) && !read_here;
+      usable[cand] = cand_valid_q[cand] && ((cand_hot[cand] & avail_q) != '0) && !read_here;
     end
   end
 
@@ -160,14 +174,14 @@ module ats_pe_buffer_alloc #(
   end
 
   // A usable candidate is taken when its rank is within the number of
-  // requesting lanes. The groups that start a write come from the registered
-  // one-hot candidates, so no lane's group is decoded on the way to the pop.
+  // requesting lanes. The groups that start a write come from the one-hot
+  // candidates, so no lane's group is decoded on the way to the pop.
   always_comb begin
     group_pop = '0;
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       taken[cand] = usable[cand] &&
           (usable_rank[RANK_LEVELS][cand] <= RANK_WIDTH'(lane_rank[LANES-1]));
-      if (taken[cand]) group_pop = group_pop | cand_hot_q[cand];
+      if (taken[cand]) group_pop = group_pop | cand_hot[cand];
     end
   end
 
@@ -204,6 +218,25 @@ module ats_pe_buffer_alloc #(
     end
   end
 
+  // Decode every count in two small parts, so that a count bit drives a few
+  // gates rather than one compare per candidate
+  always_comb begin
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      logic [PLACE_WIDTH-1:0] upper_place;
+      logic [PLACE_WIDTH-1:0] lower_place;
+      upper_place = PLACE_WIDTH'(upper_prefix[LEVELS][group]);
+      lower_place = PLACE_WIDTH'(lower_prefix[LEVELS][group]);
+      for (int value = 0; value < 8; value++) begin
+        upper_low[group][value] = (upper_place[2:0] == 3'(value));
+        lower_low[group][value] = (lower_place[2:0] == 3'(value));
+      end
+      for (int value = 0; value < PLACE_HIGHS; value++) begin
+        upper_high[group][value] = (upper_place[PLACE_WIDTH-1:3] == (PLACE_WIDTH - 3)'(value));
+        lower_high[group][value] = (lower_place[PLACE_WIDTH-1:3] == (PLACE_WIDTH - 3)'(value));
+      end
+    end
+  end
+
   // The first CANDIDATES free groups of each part, in group order
   always_comb begin
     for (int cand = 0; cand < CANDIDATES; cand++) begin
@@ -212,10 +245,10 @@ module ats_pe_buffer_alloc #(
       lower_valid[cand] = 1'b0;
       lower_group[cand] = '0;
       for (int group = 0; group < CELL_GROUPS; group++) begin
-        upper_hot[cand][group] = upper[group] &&
-            upper_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1);
-        lower_hot[cand][group] = lower[group] &&
-            lower_prefix[LEVELS][group] == SEARCH_WIDTH'(cand + 1);
+        upper_hot[cand][group] = upper[group] && upper_low[group][(cand+1)%8] &&
+            upper_high[group][(cand+1)/8];
+        lower_hot[cand][group] = lower[group] && lower_low[group][(cand+1)%8] &&
+            lower_high[group][(cand+1)/8];
         if (upper_hot[cand][group]) begin
           upper_valid[cand] = 1'b1;
           upper_group[cand] = upper_group[cand] | GROUP_INDEX_WIDTH'(group);
@@ -236,17 +269,14 @@ module ats_pe_buffer_alloc #(
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       next_valid[cand] = 1'b0;
       next_group[cand] = '0;
-      next_hot[cand] = '0;
       if (upper_total > SEARCH_WIDTH'(cand)) begin
         next_valid[cand] = upper_valid[cand];
         next_group[cand] = upper_group[cand];
-        next_hot[cand] = upper_hot[cand];
       end
       for (int ahead = 0; ahead <= cand; ahead++) begin
         if (upper_total == SEARCH_WIDTH'(ahead)) begin
           next_valid[cand] = lower_valid[cand-ahead];
           next_group[cand] = lower_group[cand-ahead];
-          next_hot[cand] = lower_hot[cand-ahead];
         end
       end
     end
@@ -262,10 +292,7 @@ module ats_pe_buffer_alloc #(
       pointer_q <= '0;
       from_pointer_q <= '1;
       below_pointer_q <= '0;
-      for (int cand = 0; cand < CANDIDATES; cand++) begin
-        cand_group_q[cand] <= '0;
-        cand_hot_q[cand] <= '0;
-      end
+      for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= '0;
     end else begin
       cand_valid_q <= next_valid;
       pointer_q <= pointer_next;
@@ -273,10 +300,7 @@ module ats_pe_buffer_alloc #(
         from_pointer_q[group]  <= (GROUP_INDEX_WIDTH'(group) >= pointer_next);
         below_pointer_q[group] <= (GROUP_INDEX_WIDTH'(group) < pointer_next);
       end
-      for (int cand = 0; cand < CANDIDATES; cand++) begin
-        cand_group_q[cand] <= next_group[cand];
-        cand_hot_q[cand] <= next_hot[cand];
-      end
+      for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= next_group[cand];
     end
   end
 
