@@ -51,22 +51,47 @@ register, so the decision only compares.
 Grant decision
 --------------
 
-A grant raises G to R when R fits, else to E when E is ahead of G and fits,
-and never to any other value. A target fits when its amount is within the
-pool room, the total room (credits outstanding plus egress unicast occupancy
-under ``TOTAL_LIMIT``), the class room and the source cap (credits outstanding
-of the flow under ``SOURCE_CAP``).
+A grant raises G to R or to E, and never to any other value. A target fits
+when its amount is within the pool room, the total room (credits outstanding
+plus egress unicast occupancy under ``TOTAL_LIMIT``), the class room and the
+source cap (credits outstanding of the flow under ``SOURCE_CAP``). A strict
+flow takes R when it fits, else E when E is ahead of G and fits. A weighted
+flow takes R only when R fits and its deficit covers the amount, else E when E
+is ahead of G and fits.
 
 Classes 7 and 6 are strict priority, with round robin over the sources of each.
 Classes 0 to 5 are served by deficit round robin over all their flows, with the
 deficit counted in cells. Each flow receives a quantum of ``weight * 16`` cells
 once per round, and is served while its deficit is positive. A grant subtracts
-its whole amount, so the deficit may go negative and the debt is carried to
-later rounds. A round ends when no weighted flow with a request still has a
-positive deficit, and every flow is then marked for a new quantum. A weight
-written through the table is read when the flow next receives its quantum, so
-a change takes effect at the next round. The weight moves no credit count. A
-flow that has no request left keeps a debt and drops a surplus.
+its whole amount. Only a grant to E can exceed the deficit, by less than one
+segment, and the debt is carried to later rounds. A round ends when no
+weighted flow with a request still has a positive deficit, and every flow is
+then marked for a new quantum. A weight written through the table is read
+when the flow next receives its quantum, so a change takes effect at the next
+round. The weight moves no credit count. A flow that has no request left
+keeps a debt and drops a surplus.
+
+Granting R beyond the deficit let a flow run a whole request (up to
+``REQUEST_WINDOW`` plus a segment) ahead of its weight, and the shares then
+settled only over many rounds. E is not ahead of G in the round trip between
+a grant to E and the REQUEST entry that names the next segment end. A weighted
+flow whose R exceeds its deficit in that time takes its quantum, keeps its
+deficit and leaves the round. It is checked again in the next round, by which
+time its deficit has grown by a quantum or its REQUEST entry has arrived. The
+deficit stays below the largest request plus one quantum, because R is
+granted once the deficit covers it.
+
+A weighted flow held only by its own source cap stays in the round and is
+parked until one of its credits ends or is returned, or a REQUEST entry moves
+its counts. While a flow is parked this way the round stays open, and it is
+closed only when the parked flows are granted or 127 cycles have passed
+without a weighted grant. Without this wait the other flows fill the pool
+while the capped flow waits for its own credits, each round closes without
+it, and the flow loses its quantum. At the reset ``SOURCE_CAP`` of half the
+pool, a weight-4 source of four sources with weights 1:1:2:4 then got the
+same share as the weight-2 source. The 127-cycle limit bounds what a source
+that keeps its credit unsent at its cap can cost the others: each round waits
+for it at most that long after the last weighted grant.
 
 A flow whose target does not fit the shared room (pool, total or class) takes
 the hold. While the hold is set, no other flow of the same or a lower priority
@@ -77,9 +102,9 @@ whose smallest target exceeds a static limit (``CREDIT_POOL``,
 never takes the hold. A target above a static limit is never granted, so the
 request window of the sources must stay below them.
 
-A weighted flow that cannot be granted leaves the round. A strict flow in the
-same state is parked: it is not picked again until something that could let
-it through happens. These wake it:
+A weighted flow held by a static limit leaves the round. A strict flow held
+by a static limit or by its own cap is parked: it is not picked again until
+something that could let it through happens. These wake it:
 
 * a REQUEST entry that moves its request total or segment end,
 * a credit end or a return of its own, which lowers its credits outstanding,
@@ -118,8 +143,9 @@ Pipeline
        counts, the rooms, the flow bits and the hold.
 
 The flow bits (request pending, in the round or, for a strict flow, not
-parked, quantum due) are flops and are
-read at P1 and P3. The read-after-write hazards are handled as follows:
+parked, quantum due, and parked on its own cap for a weighted flow) are flops
+and are read at P1 and P3. The read-after-write hazards are handled as
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +176,8 @@ into that class alone. The static limits are reduced to the lowest one per
 class in two registered steps, and the smallest target is compared with it
 in stage 3 from registered amounts. The deficit after either target, with
 and without a new quantum, is formed in stage 2, and the decision only selects
-one.
+one. Whether the deficit covers R is the sign of that difference, so the
+choice between R and E adds one gate to the decision.
 
 Credit ends and limits
 ----------------------
@@ -356,41 +383,52 @@ which shows that no credit was lost.
      - Four sources always backlogged in class 0 with weights 1:1:2:4,
        39-cell segments, a request window of 128, the reset pool and limits
        and a source cap equal to the pool, each source sending as soon as it
-       holds credit: shares within 2% over 20,000 and 80,000 cells. It fails
-       over 20,000 cells in Verilator and is a known issue (see below).
+       holds credit: shares within 2% over 20,000 and 80,000 cells
    * - ``fi_credit_dwrr_backlog_cap``
-     - As above with the reset ``SOURCE_CAP`` of 176. It fails and is a known
-       issue (see below).
+     - As above with the reset ``SOURCE_CAP`` of 176
+   * - ``fi_credit_cap_hold``
+     - As above, but the weight-4 source never sends, so it stays at its cap:
+       the other three share the egress's one write a cycle by their weights
+       and are granted at least 0.95 cells a cycle
    * - ``fi_credit_strict_block``
      - A class 7 segment above the pool, then a class 7 flow held by its own
        source cap: classes 6 and 0 keep at least 90% of what they get alone,
        and half of the room left by the cap; the parked segment is granted
        once the pool is raised
 
-The weighted choice gives the shares of the weights in the long run when every
-flow stays backlogged: 0.1248, 0.1248, 0.2500 and 0.5005 for weights 1:1:2:4
-over 80,000 cells (``fi_credit_dwrr_backlog``). Over the 20,000 cells of the
-fairness target it misses: the weight-2 source got 0.2437 in Verilator, 2.5%
-low. A grant takes a flow's whole request when it fits, up to
-``REQUEST_WINDOW`` plus a segment (167 cells here), against a quantum of 16
-cells per unit of weight, so a flow can run a whole request ahead of its
-weight and the shares settle only over many rounds. Granting the whole request
-only within the flow's deficit, and one segment otherwise, brought the
-20,000-cell share to 0.2495 in the simulator, but it cost the clock 44 ps on
-the path to the changed set of the GRANT entries and is not built.
+The shares follow the weights over the 20,000 cells of the fairness target.
 
-With the reset ``SOURCE_CAP`` of 176, half the pool, the same run gives
-0.1667, 0.1667, 0.3333 and 0.3333 (``fi_credit_dwrr_backlog_cap``). While the
-pool binds, a source's share is its share of the credits outstanding, and the
-weight-4 source needs exactly its cap. It averages about two thirds of it,
-because it waits on its own cap after each grant, so the fairness target also
-needs a source cap above half the pool.
+.. list-table:: Shares for weights 1:1:2:4 (``make test``)
+   :header-rows: 1
+
+   * - Test
+     - ``SOURCE_CAP``
+     - 20,000 cells
+     - 80,000 cells
+   * - ``fi_credit_dwrr_backlog``
+     - 352
+     - 0.1248, 0.1248, 0.2495, 0.5010
+     - 0.1251, 0.1251, 0.2498, 0.5000
+   * - ``fi_credit_dwrr_backlog_cap``
+     - 176
+     - 0.1248, 0.1248, 0.2495, 0.5010
+     - 0.1251, 0.1251, 0.2498, 0.5000
+
+Both simulators give the same figures. Before grants were bounded by the
+deficit, the weight-2 source got 0.2437 over 20,000 cells, and at a cap of 176
+the shares were 0.1667, 0.1667, 0.3333 and 0.3333. In ``fi_credit_cap_hold``
+the three sources that send are granted one cell a cycle, with shares of
+0.2495, 0.2515 and 0.4990. With the slow mark left out, the capped source held
+them to 0.47 cells a cycle. The round wait needs more than 63 cycles in the
+capped test, where the weight-4 source frees a 39-cell segment at about half
+a cell a cycle.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the
 class counts add up to the pool count, that no count underflows, that every
-grant fits the pool, the limits and the cap, that a grant lands on E or R, and
-the GRANT entry handshake.
+grant fits the pool, the limits and the cap, that a grant lands on E or R,
+that a weighted grant beyond the deficit lands on E, and the GRANT entry
+handshake.
 
 The tests run at ``NUM_FI = 4``, except the ``refresh_full`` tests, which use
 ``ats_fi_credit_sched_tb_full.f`` and run at ``NUM_FI = 64``.

@@ -148,6 +148,22 @@ A strict flow whose next segment end is not known yet and whose request total
 alone is above a static limit waits for its next REQUEST entry and holds the
 lower classes back meanwhile.
 
+Classes 0 to 5 share what the strict classes leave by deficit round robin
+over their flows, with the source weights of table 2. In each round every
+flow with a request receives a quantum of 16 cells times its weight, and it
+is granted while its deficit is positive. A flow is granted its whole request
+only when its deficit covers it, and otherwise only up to ``seg_end``, so a
+grant exceeds the deficit by less than one segment and the excess is carried
+into later rounds as a debt. A flow whose request exceeds its deficit while
+its ``seg_end`` is not ahead of its grant total receives its quantum and
+waits for the next round. A flow held only by its own ``SOURCE_CAP`` keeps
+its place in the round, and the round is closed without it only once 127
+cycles have passed without a weighted grant. Such a flow then holds no round
+open until it has been granted again. The wait keeps the other flows from
+filling the pool while the capped flow's own credits end, so its share
+follows its weight as long as those credits end fast enough to let its next
+segment through within the 127 cycles.
+
 Sending and the grant lifetime
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

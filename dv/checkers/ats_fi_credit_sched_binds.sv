@@ -19,6 +19,7 @@ bind ats_fi_credit_sched ats_fi_credit_sched_chk #(
     .req_total             (u_grant.p3_req_total_q),
     .seg_end               (u_grant.p3_seg_end_q),
     .outstanding           (u_grant.p3_outstanding_q),
+    .deficit               (u_grant.p3_deficit_now),
     .return_valid          (return_valid),
     .return_flow           (return_flow),
     .return_amount         (return_amount),

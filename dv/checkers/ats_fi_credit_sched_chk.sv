@@ -28,6 +28,7 @@ module ats_fi_credit_sched_chk
     input logic        [CREDIT_COUNT_WIDTH-1:0]                       req_total,
     input logic        [CREDIT_COUNT_WIDTH-1:0]                       seg_end,
     input logic        [CREDIT_COUNT_WIDTH-1:0]                       outstanding,
+    input logic signed [                  16:0]                       deficit,
     // credit given back
     input logic                                                       return_valid,
     input logic        [        FLOW_WIDTH-1:0]                       return_flow,
@@ -174,6 +175,13 @@ module ats_fi_credit_sched_chk
         req_total,
         seg_end
     );
+
+  // A weighted grant beyond the deficit stops at the oldest segment end
+  a_grant_deficit :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && !strict_class(
+      flow[CLASS_WIDTH-1:0]
+  ) && int'(amount) > int'(deficit) |-> grant_new == seg_end)
+  else $error("credit_sched: grant of %0d beyond a deficit of %0d", amount, deficit);
 
   a_one_decision :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant && flush))

@@ -126,6 +126,8 @@ module ats_fi_credit_sched
   logic                             update_clear_active;
   logic                             update_clear_fresh;
   logic                             update_set_active;
+  logic                             update_set_capped;
+  logic                             update_granted;
   logic                             round_start;
   logic                             grant_wr_valid;
   logic          [  FLOW_WIDTH-1:0] grant_wr_flow;
@@ -330,6 +332,8 @@ module ats_fi_credit_sched
       .update_clear_active (update_clear_active),
       .update_clear_fresh  (update_clear_fresh),
       .update_set_active   (update_set_active),
+      .update_set_capped   (update_set_capped),
+      .update_granted      (update_granted),
       .end_wake_valid      (release_valid),
       .end_wake_flow       (release_flow),
       .return_wake_valid   (return_valid),
@@ -373,6 +377,8 @@ module ats_fi_credit_sched
       .update_clear_active    (update_clear_active),
       .update_clear_fresh     (update_clear_fresh),
       .update_set_active      (update_set_active),
+      .update_set_capped      (update_set_capped),
+      .update_granted         (update_granted),
       .taken_rd_en            (grant_taken_rd_en),
       .taken_rd_flow          (grant_taken_rd_flow),
       .taken_rd_data          (grant_taken_rd_data),

@@ -37,6 +37,8 @@ module ats_fi_credit_sched_grant
     output logic                                                   update_clear_active,
     output logic                                                   update_clear_fresh,
     output logic                                                   update_set_active,
+    output logic                                                   update_set_capped,
+    output logic                                                   update_granted,
     // counts taken from the source
     output logic                                                   taken_rd_en,
     output logic          [  FLOW_WIDTH-1:0]                       taken_rd_flow,
@@ -324,6 +326,10 @@ module ats_fi_credit_sched_grant
   logic                            p3_held_off;
   logic                            p3_req_fits;
   logic                            p3_end_fits;
+  logic                            p3_req_within;
+  logic                            p3_take_req;
+  logic                            p3_deficit_wait;
+  logic                            p3_capped;
   logic                            p3_min_own_fits;
   logic                            p3_grant;
   logic                            p3_shared_wait;
@@ -390,6 +396,12 @@ module ats_fi_credit_sched_grant
   ) && fits_room(
       p3_end_amount_q, p3_class_room
   );
+  // A weighted flow takes its whole request only within its deficit, else
+  // the oldest segment. The sign bits were formed in stage 2.
+  assign p3_req_within = !p3_weighted ||
+      !(decide_fresh ? p3_req_left_fresh_q[DEFICIT_WIDTH-1] : p3_req_left_q[DEFICIT_WIDTH-1]);
+  assign p3_take_req = p3_req_fits && p3_req_within;
+
   // The smallest target against the lowest static limit of its class
   logic [CNT-1:0] p3_min_amount;
 
@@ -406,17 +418,27 @@ module ats_fi_credit_sched_grant
   assign p3_end_unknown = !p3_weighted && !p3_end_ahead_q && !p3_static_ok;
 
   assign p3_grant = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
-      (p3_req_fits || p3_end_fits);
+      (p3_take_req || p3_end_fits);
+  // The request is beyond the deficit and its oldest segment end is not known
+  // yet, so the flow takes its quantum and waits for the next round
+  assign p3_deficit_wait = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
+      p3_req_fits && !p3_req_within && !p3_end_fits;
   assign p3_shared_wait = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
       !p3_req_fits && !p3_end_fits && ((p3_static_ok && p3_min_own_fits) || p3_end_unknown);
   assign p3_own_block = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
       !p3_req_fits && !p3_end_fits && !(p3_static_ok && p3_min_own_fits) && !p3_end_unknown;
 
-  // The larger target that fits
-  assign p3_amount = p3_req_fits ? p3_req_amount_q : p3_end_amount_q;
-  assign p3_grant_new = !p3_grant ? p3_grant_total_q : (p3_req_fits ? p3_req_total_q : p3_seg_end_q);
+  // A weighted flow held by its own cap alone stays in the round and waits for
+  // one of its credits to end. Not when a count moved after the read, because
+  // the wake of that move may already have passed.
+  assign p3_capped = p3_weighted && p3_own_block && p3_static_ok && !p3_dirty &&
+      p3_ended_hits_q == '0;
+
+  // The larger target that is taken
+  assign p3_amount = p3_take_req ? p3_req_amount_q : p3_end_amount_q;
+  assign p3_grant_new = !p3_grant ? p3_grant_total_q : (p3_take_req ? p3_req_total_q : p3_seg_end_q);
   assign p3_end_leaves_pending = count_ahead(p3_req_total_q, p3_seg_end_q);
-  assign p3_still_pending = p3_grant ? (!p3_req_fits && p3_end_leaves_pending) : p3_req_ahead_q;
+  assign p3_still_pending = p3_grant ? (!p3_take_req && p3_end_leaves_pending) : p3_req_ahead_q;
 
   // Counts moved after the read
   assign p3_dirty = p3_dirty_q || (taken_wr_valid && taken_wr_flow == p3_flow_q);
@@ -428,14 +450,14 @@ module ats_fi_credit_sched_grant
   // new quantum, because synthesis folded a subtract here behind the decision.
   assign p3_deficit_req = decide_fresh ? p3_req_left_fresh_q : p3_req_left_q;
   assign p3_deficit_end = decide_fresh ? p3_end_left_fresh_q : p3_end_left_q;
-  assign p3_spent_out = p3_req_fits ? (p3_deficit_req <= 0) : (p3_deficit_end <= 0);
+  assign p3_spent_out = p3_take_req ? (p3_deficit_req <= 0) : (p3_deficit_end <= 0);
 
   always_comb begin
     logic signed [DEFICIT_WIDTH-1:0] spent;
     p3_deficit_used = p3_weighted && p3_check && !p3_held_off && p3_req_ahead_q &&
         !p3_shared_wait && !p3_own_block;
     spent = p3_deficit_now;
-    if (p3_grant) spent = p3_req_fits ? p3_deficit_req : p3_deficit_end;
+    if (p3_grant) spent = p3_take_req ? p3_deficit_req : p3_deficit_end;
     p3_deficit_new = p3_deficit_used ? spent : p3_deficit_q;
     if (p3_check && !p3_still_pending && !p3_dirty && p3_deficit_new > 0) p3_deficit_new = '0;
   end
@@ -468,9 +490,12 @@ module ats_fi_credit_sched_grant
   // A strict flow that waits on a static limit or its own cap is parked. Not
   // when an entry moved its counts after the read, because the wake of that
   // entry may already have passed.
-  assign update_clear_active = p3_weighted ? (!p3_allowed || p3_own_block ||
+  assign update_clear_active = p3_weighted ? (!p3_allowed || p3_deficit_wait ||
+      (p3_own_block && !p3_static_ok) ||
       (p3_grant && (p3_spent_out || (!p3_still_pending && !p3_dirty)))) :
       (p3_own_block && !p3_dirty);
+  assign update_set_capped = p3_capped;
+  assign update_granted = p3_grant;
   assign update_clear_fresh = p3_deficit_used && decide_fresh;
   // A flow that waits on shared room stays in the round, even when a check of
   // it that was decided after its pick cleared it, so that it can claim the hold
@@ -569,7 +594,7 @@ module ats_fi_credit_sched_grant
     req_taken   = -ROOM_WIDTH'(p3_req_amount_q);
     end_taken   = -ROOM_WIDTH'(p3_end_amount_q);
     room_change = '0;
-    if (p3_grant) room_change = p3_req_fits ? req_taken : end_taken;
+    if (p3_grant) room_change = p3_take_req ? req_taken : end_taken;
     else if (p3_flush) room_change = ROOM_WIDTH'(p3_release);
   end
 

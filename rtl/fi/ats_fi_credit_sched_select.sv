@@ -21,6 +21,8 @@ module ats_fi_credit_sched_select
     input  logic                  update_clear_active,
     input  logic                  update_clear_fresh,
     input  logic                  update_set_active,
+    input  logic                  update_set_capped,
+    input  logic                  update_granted,
     // credit ended or returned, which wakes a parked strict flow
     input  logic                  end_wake_valid,
     input  logic [FLOW_WIDTH-1:0] end_wake_flow,
@@ -46,14 +48,18 @@ module ats_fi_credit_sched_select
   localparam int SOURCE_WIDTH = (NUM_FI > 1) ? $clog2(NUM_FI) : 1;
   localparam int ARB_GROUP = (NUM_FI > 8) ? 8 : NUM_FI;
   localparam int REARM_WIDTH = 10;
+  localparam int ROUND_WAIT_WIDTH = 7;
 
   logic [                   NUM_FLOWS-1:0]                   pending_q;
   logic [                   NUM_FLOWS-1:0]                   active_q;
   logic [                   NUM_FLOWS-1:0]                   fresh_q;
+  logic [                   NUM_FLOWS-1:0]                   capped_q;
+  logic [                   NUM_FLOWS-1:0]                   slow_q;
   logic [                   NUM_FLOWS-1:0]                   eligible;
   logic [                   NUM_FLOWS-1:0]                   weighted_mask;
   logic [                   NUM_FLOWS-1:0]                   frozen_flows;
   logic                                                      round_start_q;
+  logic                                                      round_expired_q;
 
   logic [                 NUM_CLASSES-1:0]                   class_valid;
   logic [                 NUM_CLASSES-1:0][SOURCE_WIDTH-1:0] class_source;
@@ -64,12 +70,13 @@ module ats_fi_credit_sched_select
   logic [                 CLASS_WIDTH-1:0]                   pick_class;
 
   // Weighted flows and those that may be picked. A weighted flow leaves the
-  // pick for the rest of its round, and a strict flow while it is parked.
+  // pick for the rest of its round, or until a credit of its own ends while
+  // its cap holds it, and a strict flow while it is parked.
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       weighted_mask[flow] = !strict_class(CLASS_WIDTH'(flow % NUM_CLASSES));
       frozen_flows[flow] = frozen[flow/NUM_CLASSES];
-      eligible[flow] = pending_q[flow] && !frozen_flows[flow] && active_q[flow];
+      eligible[flow] = pending_q[flow] && !frozen_flows[flow] && active_q[flow] && !capped_q[flow];
     end
   end
 
@@ -86,14 +93,45 @@ module ats_fi_credit_sched_select
 
   assign strict_rearm = (rearm_count_q == '1);
 
+  // Hold the round open for a flow that waits on its own cap, so that the
+  // other flows do not fill the pool ahead of it. The wait ends once no
+  // weighted grant has been made for 2^ROUND_WAIT_WIDTH - 1 cycles. A flow
+  // still capped then is marked slow and holds no round until it is granted,
+  // so a source that keeps its credit unsent costs the others one wait.
+  logic [ROUND_WAIT_WIDTH-1:0] round_wait_q;
+  logic round_others_left;
+  logic round_capped_left;
+  logic round_granted;
+
+  assign round_others_left = (eligible & weighted_mask) != '0;
+  assign round_capped_left =
+      (pending_q & active_q & capped_q & ~slow_q & weighted_mask & ~frozen_flows) != '0;
+  assign round_granted = update_valid && update_granted && !strict_class(
+      update_flow[CLASS_WIDTH-1:0]
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_wait_q <= '0;
+    end else begin
+      if (round_start_q || round_granted || !round_capped_left) begin
+        if (round_wait_q != '0) round_wait_q <= '0;
+      end else if (round_wait_q != '1) begin
+        round_wait_q <= round_wait_q + 1'b1;
+      end
+    end
+  end
+
   // Start a round when no weighted flow is left in the current one. The
   // decision is registered, so the round starts one cycle late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round_start_q <= 1'b0;
+      round_start_q   <= 1'b0;
+      round_expired_q <= 1'b0;
     end else begin
       round_start_q <= !round_start_q && ((pending_q & weighted_mask & ~frozen_flows) != '0) &&
-          ((eligible & weighted_mask) == '0);
+          !round_others_left && (!round_capped_left || round_wait_q == '1);
+      if (round_expired_q != round_capped_left) round_expired_q <= round_capped_left;
     end
   end
   assign round_start = round_start_q;
@@ -105,42 +143,63 @@ module ats_fi_credit_sched_select
       pending_q <= '0;
       active_q  <= '1;
       fresh_q   <= '1;
+      capped_q  <= '0;
+      slow_q    <= '0;
     end else begin
       logic [NUM_FLOWS-1:0] pending;
       logic [NUM_FLOWS-1:0] active;
       logic [NUM_FLOWS-1:0] fresh;
+      logic [NUM_FLOWS-1:0] capped;
+      logic [NUM_FLOWS-1:0] slow;
       pending = pending_q;
       active  = active_q;
       fresh   = fresh_q;
+      capped  = capped_q;
+      slow    = slow_q;
       if (update_valid) begin
         if (update_clear_pending) pending[update_flow] = 1'b0;
         if (update_clear_active) active[update_flow] = 1'b0;
         if (update_clear_fresh) fresh[update_flow] = 1'b0;
         if (update_set_active) active[update_flow] = 1'b1;
+        if (update_set_capped) capped[update_flow] = 1'b1;
+        if (update_granted) slow[update_flow] = 1'b0;
       end
       if (round_start_q) begin
+        if (round_expired_q) slow = slow | capped_q;
         active = '1;
         fresh  = '1;
+        capped = '0;
       end
       if (strict_rearm) active = active | ~weighted_mask;
       if (request_update_valid) begin
         pending[request_update_flow] = 1'b1;
+        capped[request_update_flow]  = 1'b0;
         if (!weighted_mask[request_update_flow]) active[request_update_flow] = 1'b1;
       end
-      if (end_wake_valid && !weighted_mask[end_wake_flow]) active[end_wake_flow] = 1'b1;
-      if (return_wake_valid && !weighted_mask[return_wake_flow]) active[return_wake_flow] = 1'b1;
+      if (end_wake_valid) begin
+        capped[end_wake_flow] = 1'b0;
+        if (!weighted_mask[end_wake_flow]) active[end_wake_flow] = 1'b1;
+      end
+      if (return_wake_valid) begin
+        capped[return_wake_flow] = 1'b0;
+        if (!weighted_mask[return_wake_flow]) active[return_wake_flow] = 1'b1;
+      end
       if (flush_valid) begin
         for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
           if (flush_sources[flow/NUM_CLASSES]) begin
             pending[flow] = 1'b0;
             active[flow]  = 1'b1;
             fresh[flow]   = 1'b1;
+            capped[flow]  = 1'b0;
+            slow[flow]    = 1'b0;
           end
         end
       end
       if (pending != pending_q) pending_q <= pending;
       if (active != active_q) active_q <= active;
       if (fresh != fresh_q) fresh_q <= fresh;
+      if (capped != capped_q) capped_q <= capped;
+      if (slow != slow_q) slow_q <= slow;
     end
   end
 

@@ -95,6 +95,7 @@ module ats_fi_credit_sched_tb;
   bit sent_request[NUM_FLOWS];
   bit sent_status[NUM_FLOWS];
   bit frozen[NUM_FLOWS];
+  bit unsent[NUM_FLOWS];
   int last_seq_reported[NUM_FLOWS];
   ctrl_entry_t history[NUM_FLOWS][$];
 
@@ -165,6 +166,7 @@ module ats_fi_credit_sched_tb;
       sent_request[f] = 1;
       sent_status[f] = 1;
       frozen[f] = 0;
+      unsent[f] = 0;
       last_seq_reported[f] = 0;
       history[f].delete();
     end
@@ -402,7 +404,7 @@ module ats_fi_credit_sched_tb;
       returns_sent++;
     end else if (traffic_on && parallel_send) begin
       for (int g = 0; g < flow_count; g++) begin
-        if (!frozen[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
+        if (!frozen[g] && !unsent[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
           in_flight.push_back('{flow : g, due: cycle + min_flight});
           sent[g]++;
           sent_status[g] = 0;
@@ -718,6 +720,43 @@ module ats_fi_credit_sched_tb;
     for (int window_cells = 20000; window_cells <= 80000; window_cells += 60000) begin
       measure_shares(0, weights, window_cells);
     end
+    segment_min = 1;
+    parallel_send = 0;
+    closing_flow = flow_of(3, 0);
+  endtask
+
+  // As above, but the weight-4 source keeps its credit unsent, so it sits at
+  // its own cap for good. After one wait of 127 cycles it holds no round, and
+  // the other three take the egress's one write a cycle between them.
+  task automatic test_cap_hold();
+    int weights[4];
+    longint start;
+    real rate;
+    weights = '{1, 1, 2, 0};
+    segment_min = 39;
+    segment_max = 39;
+    min_flight = 40;
+    parallel_send = 1;
+    drain_percent = 100;
+    for (int s = 0; s < 4; s++) table_write(flow_of(s, 0), (s == 3) ? 4 : weights[s]);
+    unsent[flow_of(3, 0)] = 1;
+    traffic_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      backlog[flow_of(s, 0)] = 1 << 30;
+      window[flow_of(s, 0)]  = 128;
+    end
+    run(4000);
+    $display("cycle %0d: source 3 holds %0d credits unsent against a cap of %0d", cycle,
+             grant_seen[flow_of(3, 0)], cfg.source_cap);
+    if (grant_seen[flow_of(3, 0)] + 39 <= int'(cfg.source_cap))
+      error("source 3 is not held by its cap");
+    start = cycle;
+    measure_shares(0, weights, 20000);
+    rate = 20000.0 / real'(cycle - start);
+    $display("sources 0 to 2 granted 20000 cells in %0d cycles, %0.4f a cycle", cycle - start,
+             rate);
+    if (rate < 0.95) error($sformatf("the capped source held the others to %0.4f a cycle", rate));
+    unsent[flow_of(3, 0)] = 0;
     segment_min = 1;
     parallel_send = 0;
     closing_flow = flow_of(3, 0);
@@ -1149,6 +1188,7 @@ module ats_fi_credit_sched_tb;
       "dwrr": test_dwrr(0);
       "weight": test_dwrr(1);
       "dwrr_backlog": test_dwrr_backlog();
+      "cap_hold": test_cap_hold();
       "strict": test_strict();
       "strict_block": test_strict_block();
       "refresh": test_refresh();
