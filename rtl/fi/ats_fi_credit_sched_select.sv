@@ -23,7 +23,7 @@ module ats_fi_credit_sched_select
     input  logic                  update_set_active,
     input  logic                  update_set_capped,
     input  logic                  update_granted,
-    // credit ended or returned, which wakes a parked strict flow
+    // credit ended or returned, which wakes a parked flow
     input  logic                  end_wake_valid,
     input  logic [FLOW_WIDTH-1:0] end_wake_flow,
     input  logic                  return_wake_valid,
@@ -97,7 +97,8 @@ module ats_fi_credit_sched_select
   // other flows do not fill the pool ahead of it. The wait ends once no
   // weighted grant has been made for 2^ROUND_WAIT_WIDTH - 1 cycles. A flow
   // still capped then is marked slow and holds no round until it is granted,
-  // so a source that keeps its credit unsent costs the others one wait.
+  // so a source that keeps its credit unsent costs the others one wait for
+  // each grant it receives.
   logic [ROUND_WAIT_WIDTH-1:0] round_wait_q;
   logic round_others_left;
   logic round_capped_left;
