@@ -516,8 +516,146 @@ package ats_fabric_bfm_pkg;
   typedef enum int {
     CELL_PASS,
     CELL_DROP,
-    CELL_CORRUPT
+    CELL_CORRUPT,
+    CELL_HOLD
   } cell_action_e;
+
+  // Cell rule of a link model: the first unicast cell that matches is
+  // dropped or held. A field of -1, or a packet id of 0, matches anything.
+  // One rule may be given to several lanes, and it still acts on one cell.
+  class ats_fab_cell_rule;
+    cell_action_e action;
+    int src_fi;
+    int dest;
+    int traffic_class;
+    int seq;
+    int unsigned packet_id;
+    int hold_cycles;
+
+    // Later cells of the held cell's flow on the same lane wait behind it,
+    // so the plane keeps the flow's order
+    bit follow;
+
+    bit fired;
+    longint fired_cycle;
+    longint released_cycle;
+    int fired_seq;
+    string fired_on;
+
+    function new(cell_action_e action, int src_fi, int dest, int traffic_class, int seq = -1,
+                 int unsigned packet_id = 0, int hold_cycles = 0, bit follow = 1'b0);
+      this.action = action;
+      this.src_fi = src_fi;
+      this.dest = dest;
+      this.traffic_class = traffic_class;
+      this.seq = seq;
+      this.packet_id = packet_id;
+      this.hold_cycles = hold_cycles;
+      this.follow = follow;
+      fired_cycle = -1;
+      released_cycle = -1;
+      fired_seq = -1;
+    endfunction
+
+    function bit applies_to(header_fields_t h, logic [31:0] first_word);
+      if (fired || h.cell_type != 1) return 1'b0;
+      if (src_fi >= 0 && h.src_fi != src_fi) return 1'b0;
+      if (dest >= 0 && h.dest != dest) return 1'b0;
+      if (traffic_class >= 0 && h.traffic_class != traffic_class) return 1'b0;
+      if (seq >= 0 && h.seq != seq) return 1'b0;
+      if (packet_id != 0 && first_word != packet_id) return 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Grant check over the addressed entries the FIs send. Every non-zero
+  // GRANT total must be a request total or segment end that its source sent
+  // to that destination in its current or previous session. A source's
+  // session count moves on at a session entry without ACK, which is only
+  // sent at the start of a SYNC phase, so the check never sees a session
+  // change that did not happen, and a missed one only widens the values
+  // allowed.
+  class ats_fab_credit_monitor;
+    int source_session[int];
+    bit source_syncing[int];
+    bit values[string][int];
+    int requests_seen;
+    int grants_checked;
+    int violations;
+
+    local function string flow_key(int src, int dst, int traffic_class, int session);
+      return $sformatf("%0d/%0d/%0d/%0d", src, dst, traffic_class, session);
+    endfunction
+
+    local function int session_of(int pair);
+      if (!source_session.exists(pair)) begin
+        source_session[pair] = 0;
+        source_syncing[pair] = 1'b0;
+      end
+      return source_session[pair];
+    endfunction
+
+    function void entry(longint cycle, int entry_type, addr_entry_t addressed);
+      entry_flags_t flags;
+      int src;
+      int dst;
+      int traffic_class;
+      int pair;
+      int session;
+      flags = addressed.flags;
+      src = int'(addressed.src_fi);
+      dst = int'(addressed.dst_fi);
+      traffic_class = int'(addressed.traffic_class);
+      pair = 64 * src + dst;
+      session = session_of(pair);
+
+      // Session entries start a source session; flagged others are dropped
+      if (flags.sync) begin
+        if (entry_type == 9 && traffic_class == 0 && !flags.ack && !source_syncing[pair]) begin
+          source_session[pair] = session + 1;
+          source_syncing[pair] = 1'b1;
+        end
+        return;
+      end
+      if (flags.ack) return;
+
+      if (entry_type == 8) begin
+        request_payload_t request;
+        string key;
+        request = addressed.payload;
+        source_syncing[pair] = 1'b0;
+        key = flow_key(src, dst, traffic_class, session);
+        values[key][int'(request.req_total)] = 1'b1;
+        values[key][int'(request.seg_end)] = 1'b1;
+        requests_seen++;
+      end else if (entry_type == 10) begin
+        grant_payload_t grant;
+        int total;
+        int current;
+        bit found;
+
+        // The sender is the destination; the grant is for its source dst
+        grant = addressed.payload;
+        total = int'(grant.grant_total);
+        if (total == 0) return;
+        current = session_of(64 * dst + src);
+        found = 1'b0;
+        for (int s = current - 1; s <= current; s++) begin
+          string key;
+          key = flow_key(dst, src, traffic_class, s);
+          if (values.exists(key) && values[key].exists(total)) found = 1'b1;
+        end
+        grants_checked++;
+        if (!found) begin
+          violations++;
+          if (violations <= 10)
+            $display(
+                "ERROR: [%0d] fi%0d granted fi%0d class %0d a total of %0d, which is no request total or segment end that fi%0d sent",
+                cycle, src, dst, traffic_class, total, dst);
+        end
+      end
+    endfunction
+  endclass
 
   // One direction of a PCS link: a delay line with fault knobs
   class ats_fab_lane;
@@ -577,8 +715,48 @@ package ats_fabric_bfm_pkg;
     bit mcast_open;
     int mcast_segment_lengths[int];
 
+    // Cell rules, the held cells waiting to go back on the line, and the
+    // frame residues at which the sender has started cells
+    ats_fab_cell_rule rules[$];
+    int cells_held;
+    local ats_fab_cell_record held[$];
+    local longint held_due[$];
+    local ats_fab_cell_rule held_rule[$];
+    local ats_fab_cell_rule matched_rule;
+    local int follow_flow;
+    local bit start_residue[33];
+
+    // Lock windows beyond the first
+    local longint down_from[$];
+    local longint down_until[$];
+
+    // Session entries of one source are taken out of the control beats and
+    // put into an empty entry of a later beat once they are due
+    int delay_session_src;
+    int delay_session_dst;
+    int delay_session_cycles;
+    int entries_delayed;
+    local ctrl_entry_t delayed_entry[$];
+    local longint delayed_due[$];
+
+    // Records for the tests: entries by sender and receiver FI (64 times
+    // the source plus the destination), the first HELLO after hello_mark
+    // that shows the link out of DOWN, intact unicast cells passed on by
+    // destination, and a log of unicast cells
+    ats_fab_credit_monitor monitor;
+    longint session_cycles[int][$];
+    longint plain_last[int];
+    longint hello_mark;
+    longint hello_active_first;
+    int cells_passed_to[64];
+    bit log_cells;
+    longint logged_cycle[$];
+    int logged_flow[$];
+    int logged_seq[$];
+
     local pcs_beat_t line_beat[$];
     local int line_tag[$];
+    local longint line_cycle[$];
     local ats_fab_cell_record inflight[int];
     local ats_fab_cell_record current;
     local cell_action_e action;
@@ -596,15 +774,36 @@ package ats_fabric_bfm_pkg;
       drop_seq_dest = -1;
       lock_low_from = -1;
       lock_low_until = -1;
+      follow_flow = -1;
+      delay_session_src = -1;
+      delay_session_dst = -1;
+      hello_mark = -1;
+      hello_active_first = -1;
     endfunction
 
     function bit locked_at(longint at);
-      return !(at >= lock_low_from && at < lock_low_until);
+      if (at >= lock_low_from && at < lock_low_until) return 1'b0;
+      foreach (down_from[i]) if (at >= down_from[i] && at < down_until[i]) return 1'b0;
+      return 1'b1;
     endfunction
 
     function void set_down(longint from, longint to_cycle);
       lock_low_from  = from;
       lock_low_until = to_cycle;
+    endfunction
+
+    // Add a lock window, keeping the others
+    function void add_down(longint from, longint to_cycle);
+      down_from.push_back(from);
+      down_until.push_back(to_cycle);
+    endfunction
+
+    static function int flow_of(header_fields_t h);
+      return 512 * h.src_fi + 8 * h.dest + h.traffic_class;
+    endfunction
+
+    function int held_count();
+      return held.size();
     endfunction
 
     // A cell holding one packet's tail and the next packet's head
@@ -631,7 +830,19 @@ package ats_fabric_bfm_pkg;
       else report(record, fault);
     endfunction
 
-    local function cell_action_e choose(header_fields_t h);
+    local function cell_action_e choose(header_fields_t h, logic [31:0] first_word);
+      matched_rule = null;
+      if (follow_flow >= 0 && h.cell_type == 1 && flow_of(h) == follow_flow) return CELL_HOLD;
+      foreach (rules[i]) begin
+        if (rules[i].applies_to(h, first_word)) begin
+          rules[i].fired = 1'b1;
+          rules[i].fired_cycle = ctrl.cycle;
+          rules[i].fired_seq = h.seq;
+          rules[i].fired_on = name;
+          matched_rule = rules[i];
+          return rules[i].action;
+        end
+      end
       if (drop_cells > 0) begin
         drop_cells--;
         return CELL_DROP;
@@ -662,6 +873,7 @@ package ats_fabric_bfm_pkg;
         ctrl_entry_t entry;
         addr_entry_t addressed;
         int key;
+        int pair;
         entry = data[56*k+:56];
         if (int'(entry.entry_type) == 0) begin
           entries_empty++;
@@ -669,11 +881,16 @@ package ats_fabric_bfm_pkg;
         end
         if (int'(entry.entry_type) < 8) begin
           entries_local++;
+          if (entry.entry_type == ENTRY_HELLO) note_hello(entry, cycle);
           continue;
         end
         entries_addressed++;
         addressed_count++;
         addressed = entry.body;
+        pair = 64 * int'(addressed.src_fi) + int'(addressed.dst_fi);
+        if (session_entry(entry)) session_cycles[pair].push_back(cycle);
+        else if (addressed.flags == '0) plain_last[pair] = cycle;
+        if (monitor != null) monitor.entry(cycle, int'(entry.entry_type), addressed);
         if (int'(entry.entry_type) != 9) continue;
         key = 512 * int'(addressed.dst_fi) + 8 * int'(addressed.src_fi) +
             int'(addressed.traffic_class);
@@ -682,6 +899,88 @@ package ats_fabric_bfm_pkg;
       controls_at[residue]++;
       addressed_at[residue] += addressed_count;
       if (addressed_count >= 3) full_at[residue]++;
+    endfunction
+
+    local function void note_hello(ctrl_entry_t entry, longint cycle);
+      hello_body_t hello;
+      hello = entry.body;
+      if (hello_mark >= 0 && hello_active_first < 0 && cycle >= hello_mark &&
+          hello.state != LINK_DOWN)
+        hello_active_first = cycle;
+    endfunction
+
+    // Take the chosen session entries out of a control beat and put due
+    // ones into its empty entries, with the beat CRC made good again
+    local function logic [255:0] delay_entries(logic [255:0] data, longint cycle);
+      bit changed;
+      changed = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        ctrl_entry_t entry;
+        addr_entry_t addressed;
+        entry = data[56*k+:56];
+        addressed = entry.body;
+        if (delay_session_src < 0 || !session_entry(entry)) continue;
+        if (int'(addressed.src_fi) != delay_session_src) continue;
+        if (delay_session_dst >= 0 && int'(addressed.dst_fi) != delay_session_dst) continue;
+        delayed_entry.push_back(entry);
+        delayed_due.push_back(cycle + delay_session_cycles);
+        entries_delayed++;
+        data[56*k+:56] = '0;
+        changed = 1'b1;
+      end
+      for (int k = 0; k < 4; k++) begin
+        ctrl_entry_t entry;
+        entry = data[56*k+:56];
+        if (delayed_entry.size() == 0 || delayed_due[0] > cycle) break;
+        if (entry.entry_type != ENTRY_NONE) continue;
+        data[56*k+:56] = delayed_entry.pop_front();
+        void'(delayed_due.pop_front());
+        changed = 1'b1;
+      end
+      if (changed) data[255:224] = control_crc(data);
+      return data;
+    endfunction
+
+    // Put the oldest held cell back on the line once it is due, which is
+    // its hold time after it would have left the line. It takes
+    // the place of idle beats and starts at a frame residue where the sender
+    // has started cells, so the far end sees the sender's phase, and it may
+    // hold one control beat as a cell that straddles the control slot does.
+    local function void release_held(longint cycle);
+      int slots[$];
+      int controls;
+      ats_fab_cell_record record;
+      ats_fab_cell_rule rule;
+      if (held.size() == 0 || cycle < held_due[0] || held[0].beats_in < 8) return;
+      if (line_beat.size() < 9 || line_beat[0].valid) return;
+      if (!start_residue[int'(line_cycle[0]%33)]) return;
+      controls = 0;
+      for (int i = 0; i < line_beat.size() && slots.size() < 8; i++) begin
+        if (line_beat[i].valid && !line_beat[i].control) return;
+        if (!line_beat[i].valid) slots.push_back(i);
+        else if (++controls > 1) return;
+      end
+      if (slots.size() < 8) return;
+      record = held.pop_front();
+      void'(held_due.pop_front());
+      rule = held_rule.pop_front();
+      foreach (slots[b]) begin
+        pcs_beat_t beat;
+        beat = '0;
+        beat.valid = 1'b1;
+        beat.sop = (b == 0);
+        beat.data = record.beats[b];
+        line_beat[slots[b]] = beat;
+        line_tag[slots[b]] = record.tag;
+      end
+      if (rule != null) rule.released_cycle = cycle;
+      if (held.size() == 0) follow_flow = -1;
+    endfunction
+
+    local function void count_passed(ats_fab_cell_record record);
+      header_fields_t h;
+      h = record.header();
+      if (h.cell_type == 1 && h.dest < 64) cells_passed_to[h.dest]++;
     endfunction
 
     local function int status_payload(logic [33:0] payload);
@@ -722,20 +1021,38 @@ package ats_fabric_bfm_pkg;
               mcast_segment_lengths[h.seg_len]++;
             end
           end
-          action = choose(h);
+          start_residue[int'(cycle%33)] = 1'b1;
+          if (log_cells && h.cell_type == 1) begin
+            logged_cycle.push_back(cycle);
+            logged_flow.push_back(flow_of(h));
+            logged_seq.push_back(h.seq);
+          end
+          action = choose(h, beat.data[159:128]);
           if (action == CELL_DROP) begin
             cells_dropped++;
             report(current, "dropped");
           end else if (action == CELL_CORRUPT) begin
             cells_corrupted++;
             report(current, "corrupted");
+          end else if (action == CELL_HOLD) begin
+            cells_held++;
+            held.push_back(current);
+            held_rule.push_back(matched_rule);
+            if (matched_rule == null) held_due.push_back(cycle);
+            else begin
+              held_due.push_back(cycle + matched_rule.hold_cycles + latency);
+              if (matched_rule.follow) follow_flow = flow_of(h);
+            end
           end
         end
         if (current != null && current.beats_in < 8) begin
           current.beats[current.beats_in] = beat.data;
           tag = current.tag;
           if (action == CELL_DROP) beat = '0;
-          else if (action == CELL_CORRUPT && current.beats_in == corrupt_beat)
+          else if (action == CELL_HOLD) begin
+            beat = '0;
+            tag  = -1;
+          end else if (action == CELL_CORRUPT && current.beats_in == corrupt_beat)
             beat.data[160] = !beat.data[160];
           current.beats_in++;
           if (current.beats_in == 8) current = null;
@@ -743,6 +1060,8 @@ package ats_fabric_bfm_pkg;
       end else if (beat.valid && beat.control) begin
         controls_in++;
         count_entries(beat.data, cycle);
+        if (delay_session_src >= 0 || delayed_entry.size() > 0)
+          beat.data = delay_entries(beat.data, cycle);
         if (corrupt_control_every > 0) begin
           control_countdown++;
           if (control_countdown >= corrupt_control_every) begin
@@ -769,15 +1088,19 @@ package ats_fabric_bfm_pkg;
       // Delay line
       line_beat.push_back(beat);
       line_tag.push_back(tag);
+      line_cycle.push_back(cycle);
       out = '0;
       out_tag = -1;
       while (line_beat.size() > latency) begin
         void'(line_beat.pop_front());
         void'(line_tag.pop_front());
+        void'(line_cycle.pop_front());
       end
       if (line_beat.size() == latency) begin
+        release_held(cycle);
         out = line_beat.pop_front();
         out_tag = line_tag.pop_front();
+        void'(line_cycle.pop_front());
       end
 
       // Lock window, judged at the cycle the far end samples
@@ -790,7 +1113,10 @@ package ats_fabric_bfm_pkg;
       if (out.valid) beats_out++;
       if (out_tag >= 0 && inflight.exists(out_tag)) begin
         inflight[out_tag].beats_out++;
-        if (inflight[out_tag].beats_out == 8) inflight.delete(out_tag);
+        if (inflight[out_tag].beats_out == 8) begin
+          if (inflight[out_tag].fault == "") count_passed(inflight[out_tag]);
+          inflight.delete(out_tag);
+        end
       end
       vif.rx_beat <= out;
       vif.rx_lock <= lock;

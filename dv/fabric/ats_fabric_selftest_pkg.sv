@@ -113,6 +113,13 @@ package ats_fabric_selftest_pkg;
     int next_seq;
     int extra_control_permille;
 
+    // With session_src set, entry 0 of every session_every-th control beat
+    // is a session entry from that FI to FI 1, numbered in its payload
+    int session_src;
+    int session_every;
+    int sessions_sent;
+    longint session_sent_at[int];
+
     logic [255:0] cell_data[8];
     int cell_beat;
     int cells_sent;
@@ -127,6 +134,8 @@ package ats_fabric_selftest_pkg;
       rng = new(seed);
       cell_beat = -1;
       extra_control_permille = 100;
+      session_src = -1;
+      session_every = 1;
     endfunction
 
     function logic [255:0] control_beat();
@@ -136,6 +145,17 @@ package ats_fabric_selftest_pkg;
         logic [55:0] entry;
         entry = {4'(rng.range(0, 11)), 20'(rng.next()), rng.next()};
         data[56*k+:56] = entry;
+      end
+      if (session_src >= 0 && controls_sent % session_every == 0) begin
+        addr_entry_t session;
+        session = '0;
+        session.dst_fi = 6'd1;
+        session.src_fi = 6'(session_src);
+        session.flags = 3'b001;
+        session.payload = 34'(sessions_sent);
+        data[55:0] = {ENTRY_STATUS, 52'(session)};
+        session_sent_at[sessions_sent] = ctrl.cycle;
+        sessions_sent++;
       end
       data[255:224] = control_crc(data);
       return data;
@@ -234,6 +254,7 @@ package ats_fabric_selftest_pkg;
     int controls_bad_crc;
     int stray_beats;
     logic [127:0] good_headers[$];
+    longint good_cycles[$];
     pcs_beat_t seen_beat[longint];
     bit seen_lock[longint];
 
@@ -284,6 +305,7 @@ package ats_fabric_selftest_pkg;
         if (cell_data[0][127:96] == cell_crc(cell_data)) begin
           cells_good++;
           good_headers.push_back(cell_data[0][127:0]);
+          good_cycles.push_back(ctrl.cycle);
         end else cells_bad_crc++;
         cell_beat = -1;
       end

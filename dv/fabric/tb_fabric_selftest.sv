@@ -760,6 +760,178 @@ module tb_fabric_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Link model controls for the counterexample tests
+  // ---------------------------------------------------------------------------
+  task automatic test_link_controls();
+    ats_fab_lane model_lane;
+    ats_fab_pcs_sender sender;
+    ats_fab_pcs_receiver receiver;
+    ats_fab_cell_rule drop_rule;
+    ats_fab_cell_rule hold_rule;
+    int latency;
+    int good;
+    int sent;
+    int target;
+    int bad_controls;
+    longint from;
+
+    ctrl.fi_rst_n <= '0;
+    cycles(3);
+    ctrl.fi_rst_n <= '1;
+    latency = 16;
+    model_lane = new("selftest lane", lane, ctrl, latency);
+    sender = new(lane, ctrl, LINK_PHASE, seed);
+    receiver = new(lane, ctrl);
+    sender.origin = ctrl.cycle + 2;
+    fork
+      sender.run();
+      model_lane.run();
+      receiver.run();
+    join_none
+    cycles(latency + 2);
+
+    // Drop the cell with one sequence number
+    target = (sender.next_seq + 7) % 4096;
+    drop_rule = new(CELL_DROP, -1, -1, -1, target);
+    model_lane.rules.push_back(drop_rule);
+    good = receiver.cells_good;
+    sent = sender.cells_sent;
+    sender.cells_to_send = 20;
+    cycles(20 * 9 + 200);
+    check(drop_rule.fired && drop_rule.fired_seq == target, $sformatf(
+          "drop rule fired %0d on number %0d, expected %0d", drop_rule.fired, drop_rule.fired_seq,
+          target));
+    check(receiver.cells_good - good == sender.cells_sent - sent - 1, $sformatf(
+          "%0d good cells of %0d sent with one dropped", receiver.cells_good - good,
+          sender.cells_sent - sent));
+    foreach (receiver.good_headers[i])
+    check(decode_header(receiver.good_headers[i]).seq != target, "the dropped cell arrived");
+    $display("[%0d] link controls: cell %0d dropped", ctrl.cycle, target);
+
+    // Hold one cell for 300 cycles, with its flow's later cells behind it
+    target = (sender.next_seq + 5) % 4096;
+    hold_rule = new(CELL_HOLD, -1, -1, -1, target, 0, 300, 1'b1);
+    model_lane.rules.push_back(hold_rule);
+    good = receiver.cells_good;
+    sent = sender.cells_sent;
+    bad_controls = receiver.controls_bad_crc;
+    sender.cells_to_send = 30;
+    cycles(30 * 9 + 300 + 400);
+    check(hold_rule.fired && hold_rule.released_cycle >= hold_rule.fired_cycle + 300 + latency,
+          $sformatf(
+          "cell %0d held from cycle %0d to %0d, expected 300 cycles", target,
+          hold_rule.fired_cycle, hold_rule.released_cycle));
+    check(model_lane.held_count() == 0, "cells still held");
+    check(receiver.cells_good - good == sender.cells_sent - sent, $sformatf(
+          "%0d good cells of %0d sent with one held", receiver.cells_good - good,
+          sender.cells_sent - sent));
+    check(receiver.cells_bad_crc == 0 && receiver.cells_cut == 0 && receiver.stray_beats == 0 &&
+            receiver.controls_bad_crc == bad_controls, "a held cell broke the framing");
+    begin
+      header_fields_t held;
+      int position;
+      int flow_last;
+      position = -1;
+      foreach (receiver.good_headers[i])
+      if (decode_header(receiver.good_headers[i]).seq == target) position = i;
+      check(position >= 0, "the held cell never arrived");
+      if (position >= 0) begin
+        held = decode_header(receiver.good_headers[position]);
+        check(receiver.good_cycles[position] >= hold_rule.fired_cycle + 300 + latency + 7, $sformatf(
+              "the held cell arrived at cycle %0d, %0d after it was sent",
+              receiver.good_cycles[position], receiver.good_cycles[position] -
+              hold_rule.fired_cycle));
+
+        // Its flow keeps its order, and it starts in a slot of the phase
+        flow_last = -1;
+        foreach (receiver.good_headers[i]) begin
+          header_fields_t h;
+          h = decode_header(receiver.good_headers[i]);
+          if (ats_fab_lane::flow_of(h) != ats_fab_lane::flow_of(held)) continue;
+          if (flow_last >= 0)
+            check(h.seq > flow_last || flow_last - h.seq > 2048, $sformatf(
+                  "cell %0d of the held flow arrived after cell %0d", h.seq, flow_last));
+          flow_last = h.seq;
+        end
+        foreach (receiver.seen_beat[c]) begin
+          int slot;
+          if (!receiver.seen_beat[c].sop || receiver.seen_beat[c].control) continue;
+          if (receiver.seen_beat[c].data[127:0] != receiver.good_headers[position]) continue;
+          slot = int'((c - latency - 1 - sender.origin) % 33);
+          check(slot != 32 && slot % 8 == LINK_PHASE, $sformatf(
+                "the held cell starts in frame slot %0d, outside phase %0d", slot, LINK_PHASE));
+        end
+      end
+    end
+    $display("[%0d] link controls: cell %0d held %0d cycles, %0d cells held in all", ctrl.cycle,
+             target, hold_rule.released_cycle - hold_rule.fired_cycle, model_lane.cells_held);
+
+    // Delay the session entries of FI 5 by 200 cycles
+    model_lane.delay_session_src = 5;
+    model_lane.delay_session_cycles = 200;
+    bad_controls = receiver.controls_bad_crc;
+    from = ctrl.cycle;
+    sender.session_src = 5;
+    sender.session_every = 4;
+    cycles(120 * 33);
+    sender.session_src = -1;
+    cycles(600);
+    begin
+      longint arrived[int];
+      int late;
+      int missing;
+      foreach (receiver.seen_beat[c]) begin
+        if (c < from || !receiver.seen_beat[c].control) continue;
+        for (int k = 0; k < 4; k++) begin
+          ctrl_entry_t entry;
+          addr_entry_t addressed;
+          entry = receiver.seen_beat[c].data[56*k+:56];
+          addressed = entry.body;
+          if (!session_entry(entry) || addressed.src_fi != 6'd5 || addressed.dst_fi != 6'd1)
+            continue;
+          arrived[int'(addressed.payload)] = c;
+        end
+      end
+      late = 0;
+      missing = 0;
+      foreach (sender.session_sent_at[n]) begin
+        if (!arrived.exists(n)) missing++;
+        else if (arrived[n] < sender.session_sent_at[n] + 200 + latency + 1 ||
+                 arrived[n] > sender.session_sent_at[n] + 200 + latency + 1 + 66)
+          late++;
+      end
+      check(sender.sessions_sent >= 20, $sformatf("only %0d session entries sent",
+                                                   sender.sessions_sent));
+      check(missing == 0 && late == 0, $sformatf(
+            "%0d session entries missing and %0d outside 200 to 266 cycles late, of %0d",
+            missing, late, sender.sessions_sent));
+      check(receiver.controls_bad_crc == bad_controls, "a beat with a moved entry failed its CRC");
+      $display("[%0d] link controls: %0d session entries delayed", ctrl.cycle,
+               model_lane.entries_delayed);
+    end
+
+    // Two lock windows
+    from = ctrl.cycle + 100;
+    model_lane.add_down(from, from + 60);
+    model_lane.add_down(from + 200, from + 290);
+    sender.cells_to_send = 50;
+    cycles(50 * 9 + 300);
+    begin
+      int mismatched;
+      mismatched = 0;
+      for (longint c = from - 20; c < from + 310; c++) begin
+        bit expect_lock;
+        expect_lock = !((c >= from && c < from + 60) || (c >= from + 200 && c < from + 290));
+        if (!receiver.seen_lock.exists(c) || receiver.seen_lock[c] != expect_lock) mismatched++;
+        if (!expect_lock && receiver.seen_beat.exists(c)) mismatched++;
+      end
+      check(mismatched == 0, $sformatf(
+            "%0d cycles with the wrong lock or a beat in the two windows", mismatched));
+    end
+    $display("[%0d] link controls: %s", ctrl.cycle, model_lane.counts());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // ---------------------------------------------------------------------------
   // A host that honours the stop vector through the loopback fabric
   // ---------------------------------------------------------------------------
@@ -869,6 +1041,7 @@ module tb_fabric_selftest;
       "scoreboard": test_scoreboard();
       "apb": test_apb();
       "link": test_link();
+      "link_controls": test_link_controls();
       "model": test_model();
       "stop": test_stop();
       default: fail($sformatf("unknown test %s", test_name));
