@@ -57,10 +57,22 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        default. Knobs drop or corrupt the next cells or control beats, corrupt
        the next cell holding one packet's tail and the next one's head, drop
        the cell with a given sequence number, corrupt one control beat in
-       every ``n``, and hold lock low (with no beats) over a window of
-       cycles, which takes a link down and up. Every cell a knob touches is
+       every ``n``, and hold lock low (with no beats) over one or more
+       windows of cycles, which takes a link down and up. A cell rule
+       drops or holds the first unicast cell that matches a source, a
+       destination, a class, a sequence number or a packet id, and one rule
+       given to several lanes acts once. A held cell goes back on the line
+       its hold time later than it would have left, in idle beats at a frame
+       residue where the sender has started cells, so the far end still
+       sees the sender's phase, and with ``follow`` the later cells of its
+       flow on that lane wait behind it. The session entries of one FI can
+       be taken out of its control beats and put into an empty entry of a
+       later beat once a delay has passed. Every cell a knob touches is
        recorded. The models also count cells by class and the entries of
-       every control beat, by cycle within the 33-cycle frame.
+       every control beat, by cycle within the 33-cycle frame, and record
+       the session entries and flag-free addressed entries per sender and
+       receiver FI, the first HELLO that shows the link out of DOWN after a
+       mark, and the intact unicast cells they pass on per destination.
    * - Reference model and scoreboard
      - ``ats_fabric_sb_pkg.sv``
      - Decides for each packet a host sent whether it is dropped at the host
@@ -231,6 +243,12 @@ are in ``dv/fabric/tests.txt`` and use the top ``tb_fabric_selftest``.
        cells and control beats, a tail-and-head cell, a sequence-number
        match, and a lock window with no beat inside it. The transmit checker
        watches the source.
+   * - ``fabric_selftest_link_controls``
+     - The link model's cell rules and entry delay on the same framed
+       source: a cell dropped by sequence number, a cell held 300 cycles
+       that arrives whole, good, in its flow's order and in a slot of the
+       sender's phase, session entries that all arrive 200 to 266 cycles
+       late in beats with a good CRC, and two lock windows.
    * - ``fabric_selftest_stop``
      - A source that honours the stop vector sends packets alternately to
        two FIs through the loopback while the testbench raises one FI's stop
@@ -532,6 +550,90 @@ repeated with assertion failures counted but not stopping the run.
      - every link of one FI down
      - Passes in both simulators. In Verilator, 40 copies were lost under
        the rule and 616 sent after the outage arrived.
+   * - ``fabric_cex_block_timer``, ``_late``
+     - Credit model counterexample. Three one-cell packets of one flow from
+       FI 0 to FI 1 (``SEG_LEN`` 1), cells ``n`` to ``n`` + 2, the second
+       1,000 cycles after the first (200 in the late form) and the third
+       right behind it. The link models into FI 1 drop ``n`` and hold
+       ``n`` + 1 for ``LOSS_TIMEOUT`` - 100 cycles (6,144 in the late
+       form). FI 1 must count exactly one loss in the class, and the
+       second and third packets must arrive. The late form also requires
+       that ``n`` + 1 arrives after ``n`` was declared lost, so that the flow
+       waits for ``n`` + 1 afresh.
+     - blocked timer restart
+     - Pass in both simulators. In both, ``n`` was declared lost about
+       4,170 cycles after ``n`` + 1 reached the link models into FI 1. In the first form ``n`` + 1
+       arrived about 140 cycles before that, so the wait on it was not
+       reached; in the late form it arrived 2,006 cycles after the loss and
+       was delivered.
+   * - ``fabric_cex_reorder_window``
+     - Credit model counterexample. Host port 0 of FI 0 sends class 0 to
+       FI 1 at full rate. The link model of plane 2 into FI 1 holds one
+       cell for 2,000 cycles, with the flow's later cells on that plane
+       behind it. Every packet must arrive in order with no loss declared,
+       the other planes must have carried cells more than ``SOURCE_CAP``
+       ahead of the held one, and none ``TOTAL_LIMIT`` or more ahead.
+     - reorder window of the total limit
+     - Passes in the four-state simulator. The other planes carried cells
+       up to 482 ahead of the held one, and all 107 packets arrived. An
+       earlier form with all four host ports passed its scoreboard checks
+       in Verilator but failed its own wait for the held queue, because
+       four ports keep the plane link full and the link model's queue never
+       drained. The one-port form has not run in Verilator yet.
+   * - ``fabric_cex_double_restart``
+     - Credit model counterexample. ``QUIET_TIME`` 2,400 on every FI, just
+       above twice a transit bound of 1,150 cycles, and the link models
+       hold FI 0's session entries to FI 1 for 1,000 cycles. FI 1 is
+       reset, and reset again 100 cycles after it first sends FI 0 an
+       entry of an UP session. Both sessions must come UP and stop sending
+       session entries after the settle time, traffic between the two must
+       resume, every GRANT total any FI sends must be a request total or
+       segment end its source sent in its current or previous session, no
+       credit count may go below zero, and cells in flight toward FI 0 and
+       FI 1 must stay within ``CREDIT_POOL``.
+     - double restart, late session entries
+     - Passes in both simulators. FI 1's session with FI 0 came UP 5,689
+       cycles after its links, 589 GRANT totals were checked, and at most
+       82 and 139 cells were in flight toward FI 0 and FI 1.
+   * - ``fabric_cex_whole_segment``
+     - Credit model counterexample. FI 0 has ``CREDIT_POOL``,
+       ``TOTAL_LIMIT`` and ``SOURCE_CAP`` 64, every FI ``REQUEST_WINDOW``
+       64 and ``SEG_LEN`` 1, and each FI sends three 9,216-byte packets
+       (39-cell segments) in class 2 to FI 0, whose host ports hold
+       ``tready`` low for 5,000 cycles. The cells that reach FI 0 in that
+       time must be whole segments within 64, every GRANT total must be a
+       request total or segment end, and every packet must arrive once
+       ``tready`` rises.
+     - whole-segment grants at a full limit
+     - Passes in both simulators. Exactly 39 cells reached FI 0 during the
+       stall, and all 12 packets arrived afterwards.
+   * - ``fabric_cex_reset_hold_down``
+     - Credit model counterexample. FI 2 sends class 0 to FI 0 at full rate
+       and FI 0 is reset in mid-traffic. FI 0 must send no HELLO out of
+       DOWN for twice the reset ``QUIET_TIME`` after reset, FI 2's first
+       session entry to FI 0 must come less than ``QUIET_TIME`` after FI 0's
+       links leave DOWN (so it flushed before), cells in flight toward FI 0
+       must stay within ``CREDIT_POOL`` once its links are back, and
+       traffic to and from FI 0 must resume.
+     - reset hold-down
+     - Passes in both simulators. FI 0 first left DOWN 16,403 cycles after
+       reset, FI 2 flushed by cycle 33,893 against 41,005, and at most 205
+       cells were in flight toward FI 0.
+   * - ``fabric_cex_reclaim_restart``
+     - Credit model counterexample. FI 3 sends class 0 to FI 0 at full
+       rate. Its links go down for ``QUIET_TIME`` / 2, come back UP at both
+       ends, and go down for good 100 cycles later, with FI 3 sending in
+       those 100 cycles. FI 0 has ``LOSS_TIMEOUT`` 0, so a packet of FI 3
+       cut by the first outage stays open until the flush, and FI 3 a
+       ``GRANT_LIFETIME`` above the outage. FI 0's first class-0 packet
+       discard after the second outage must come ``QUIET_TIME`` to
+       ``QUIET_TIME`` + ``QUIET_TIME`` / 16 + 1,024 cycles after it began,
+       and cells in flight toward FI 0 must stay within ``CREDIT_POOL``.
+     - reclaim timer restart
+     - Passes in the four-state simulator. The probes got nothing from
+       ``QUIET_TIME`` / 2 + 1,000 to ``QUIET_TIME`` - 200 cycles after the
+       second outage and 1.32 of their rate in the window after the reclaim
+       time. This form has not run in Verilator yet.
    * - ``fabric_control_loss``
      - Review case DR-1. One control beat in eight is corrupted on every
        link in both directions for 20,000 cycles under full random unicast,
@@ -621,6 +723,16 @@ The testbench takes these readings where the specification leaves room:
   time (``QUIET_TIME``), one ``REFRESH`` for the REACH entries, and 2,000
   cycles for grants and cells to cross the fabric.
 * A unicast destination is compared as the whole 12-bit ``dest`` field.
+* An FI's session with a peer is UP from the first addressed entry without
+  flags that it sends to that peer, since no other state sends one.
+* A link leaves DOWN with the first HELLO entry it sends that shows it
+  TRAINING or UP.
+* Cells in flight toward an FI are the intact unicast cells that the link
+  models passed into the planes toward it, less those they passed out of
+  the planes into it. Cells that a link model drops or cuts are not
+  counted, and neither are cells that a PE drops.
+* The transit bound of the double restart test is its session entry delay
+  plus 150 cycles for the rest of an entry's path at that test's load.
 * The bytes of a cell beyond its last data chunk have known values, because
   they are covered by the cell CRC.
 * In the fairness target, 2% is taken relative to each source's weight share.

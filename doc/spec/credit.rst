@@ -702,14 +702,25 @@ says so.
        cycles.
      - ``n`` is declared lost once. ``n + 1`` is delivered and is not declared
        lost.
-     - Not yet run
+     - ``fabric_cex_block_timer`` and ``fabric_cex_block_timer_late`` pass
+       in both simulators. The egress declares a loss by timeout only with
+       a later cell present, so the tests send a cell ``n + 2`` right behind
+       ``n + 1``, and ``n + 1`` leaves 1,000 cycles after ``n``. With the
+       hold above, ``n + 1`` still arrives before ``n`` is declared lost, and
+       the wait on ``n + 1`` is not reached. The late form holds ``n + 1``
+       for 6,144 cycles, 200 cycles after ``n``, and it arrives about 2,000
+       cycles after the loss of ``n`` and is delivered.
    * - Reorder window is the total limit
      - FI 0 sends a flow at full rate. The link model holds one cell for 2,000
        cycles while the rest arrive.
      - Every cell up to ``TOTAL_LIMIT`` - 1 ahead of the held one is
        accepted, no cell is dropped as out of window, and the packets come
        out in order.
-     - Not yet run
+     - ``fabric_cex_reorder_window`` passes in the four-state simulator and
+       has not run in Verilator in this form. One host port sends
+       the flow, and the later cells of the flow on the held cell's plane
+       wait behind it. The other planes carried cells up to 482 ahead of
+       the held one, and every packet arrived in order.
    * - Double restart within the quiet time
      - Set ``QUIET_TIME`` just above twice the transit bound of the link
        models. Reset FI 1. When its session with FI 0 comes up, reset FI 1
@@ -717,7 +728,12 @@ says so.
        entries by the transit bound.
      - FI 0 and FI 1 end up UP in one session. No grant beyond a request or
        inside a segment is seen, credit is conserved and traffic resumes.
-     - Not yet run
+     - ``fabric_cex_double_restart`` passes in both simulators, with
+       ``QUIET_TIME`` 2,400 for a transit bound of 1,150 cycles (a session
+       entry delay of 1,000 and 150 for the rest of the path). The second
+       reset came 100 cycles after FI 1 first sent FI 0 an entry of an UP
+       session, and all 589 GRANT totals seen were requested totals or
+       segment ends.
    * - Whole-segment grants under a full limit
      - ``CREDIT_POOL`` 64, ``TOTAL_LIMIT`` 64, ``REQUEST_WINDOW`` 64,
        ``SEG_LEN`` 1. Four FIs send 9,216-byte packets in one class to FI 0,
@@ -725,14 +741,19 @@ says so.
      - Every GRANT entry stops at a ``seg_end`` or ``req_total`` FI 0
        received, no packet waits for a cell that cannot be granted, and every
        packet is delivered after ``tready`` rises.
-     - Not yet run
+     - ``fabric_cex_whole_segment`` passes in both simulators. Exactly one
+       39-cell segment reached FI 0 while ``tready`` was low, and every
+       GRANT total was a requested total or segment end.
    * - Reset hold-down
      - FI 2 holds grants from FI 0 with cells in flight. Reset FI 0 in
        mid-traffic.
      - FI 0's links stay DOWN for at least twice ``QUIET_TIME``. FI 2 flushes
        its session before FI 0's links come up. Cells in flight toward FI 0
        never exceed ``CREDIT_POOL``.
-     - The fabric form is not run. The session testbench checks that the
+     - ``fabric_cex_reset_hold_down`` passes in both simulators. FI 0's
+       first HELLO out of DOWN came 16,403 cycles after reset, FI 2 flushed
+       at least 7,100 cycles before that, and at most 205 cells were in
+       flight toward FI 0. The session testbench also checks that the
        hold-down lasts 16,384 cycles from reset (``fi_session_handshake``),
        passes in both simulators.
    * - Reclaim timer restart
@@ -742,11 +763,15 @@ says so.
      - FI 0 reclaims FI 3's credit ``QUIET_TIME`` cycles after the second
        outage began, not earlier, and cells in flight toward FI 0 never exceed
        ``CREDIT_POOL``.
-     - The fabric form is not run. The session testbench takes peer 3 out of
-       reach on every plane in the same pattern and checks that the flush
-       comes ``QUIET_TIME`` to ``QUIET_TIME`` + ``QUIET_TIME`` / 16 + 24
-       cycles after the second outage began (``fi_session_reclaim``), passes
-       in both simulators.
+     - ``fabric_cex_reclaim_restart`` passes in the four-state simulator and
+       has not run in Verilator in this form. FI 3 holds FI 0's whole pool,
+       and FI 0's other sources get no credit until ``QUIET_TIME`` after the
+       second outage and full rate after the reclaim time. The session
+       testbench
+       takes peer 3 out of reach on every plane in the same pattern and
+       checks that the flush comes ``QUIET_TIME`` to ``QUIET_TIME`` +
+       ``QUIET_TIME`` / 16 + 24 cycles after the second outage began
+       (``fi_session_reclaim``), passes in both simulators.
    * - Grant after a flush (credit scheduler testbench)
      - Flush a source's session in the cycle after stage 1 picked one of its
        flows.

@@ -806,6 +806,11 @@ package ats_fabric_bfm_pkg;
       return held.size();
     endfunction
 
+    // Let every held cell go at the next room on the line
+    function void release_all();
+      foreach (held_due[i]) held_due[i] = 0;
+    endfunction
+
     // A cell holding one packet's tail and the next packet's head
     static function bit straddles(header_fields_t h);
       int last_end;
