@@ -1,10 +1,10 @@
 # Synthesis of one build
 #
-# gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR THREADS DEFINES LIBS [PARAMETERS]
+# gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR THREADS DEFINES LIBS [PARAMETERS [REFERENCE_DIR]]
 # The first library sets the time unit, so the standard cells must come
 # before the macros, whose libraries are in ns.
 
-lassign $argv top filelist sdc out_dir threads defines libs parameters
+lassign $argv top filelist sdc out_dir threads defines libs parameters reference_dir
 
 # Expand a filelist
 proc read_filelist {path sources_var includes_var defines_var} {
@@ -69,8 +69,16 @@ set_reset_inputs rst_n
 read_sdc $sdc
 
 # Build and report
+# With a reference folder, the RTL is also written as the golden design of the
+# equivalence check, and the synthesis stages are kept as its hints.
 file mkdir $out_dir
-synthesize
+if {$reference_dir ne ""} {
+  file mkdir $reference_dir
+  write_reference -findings $reference_dir/findings.txt $reference_dir/reference.v
+  synthesize -stages $reference_dir/stages
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
 report_checks -path_count 5 > $out_dir/timing.txt

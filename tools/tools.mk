@@ -11,11 +11,14 @@ TOOL_VERSION_COMMANDS := 'gatesyn --version' 'laypnr -version' 'poppy --version'
 SIM_FAIL_PATTERN := ^(ERROR|FATAL):|\[ProcAssertFail\]
 SIM_THREADS ?= 1
 
+# A netlist runs on the kit's cell models with their specify blocks off
+SIM_NETLIST_OPTIONS := -nospecify
+
 .PHONY: sim-run sim-fail-pattern tool-versions
 
 sim-run:
 	@test -n "$(SIM_TOP)" -a -f "$(SIM_FILELIST)" || { echo "sim-run: SIM_TOP and SIM_FILELIST must be set" >&2; exit 2; }
-	poppy sim --threads $(SIM_THREADS) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
+	poppy sim --threads $(SIM_THREADS) $(SIM_OPTIONS) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
 
 sim-fail-pattern:
 	@printf '%s\n' '$(SIM_FAIL_PATTERN)'
@@ -42,10 +45,20 @@ ELAB_FINDING_PATTERN := ^(Warning|ERROR):
 ELAB_REPORTED_PATTERN := \[SV-(222|276)\]
 
 # Synthesis
-# $(call SYNTH_COMMAND,top,filelist,sdc,out folder,defines,libraries,parameters)
-SYNTH_COMMAND = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) $(NPROC) '$(5)' '$(6)' '$(7)'
+# $(call SYNTH_COMMAND,top,filelist,sdc,out folder,defines,libraries,parameters,reference folder)
+SYNTH_COMMAND = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) $(NPROC) "$(5)" "$(6)" "$(7)" "$(8)"
 
 # A constraint that could not be applied is only a warning, so it is caught here
 SYNTH_FAILURE_PATTERN := ^ERROR:|\[SDC-[0-9]+\]
 SYNTH_ESTIMATE_PATTERN := ^Note: \[FLOW-040\]
 SYNTH_MISSED_PATTERN := ^Note: \[FLOW-040\].* is missed by
+
+# Layout
+# The flow scripts run the router in place of OpenROAD. Every layout setting
+# stays in the layout config, so only the program is named here.
+PNR_EXE := $(shell command -v laypnr)
+PNR_FLOW_OPTIONS = OPENROAD_EXE=$(PNR_EXE)
+
+# Equivalence of a routed netlist with its RTL
+# $(call EQUIV_COMMAND,run folder,top,netlist,reference folder,libraries)
+EQUIV_COMMAND = bash $(TOOLS_DIR)/equiv.sh $(1) $(2) $(3) $(4) $(NPROC) $(5)
