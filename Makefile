@@ -288,9 +288,108 @@ mutants:
 	@cd $(ROOT)
 	python3 scripts/mutants.py run -j $(NPROC) --survivors $(MUTANT_SURVIVORS) $(MUTANT_ARGS)
 
+# Layout, unit by unit, at the make pnr size set of ats_pkg
+# Each entry is name:filelist:top:parameters, with the parameters joined by
+# commas. A unit is synthesized, placed and routed by the OpenROAD flow scripts
+# with syn/config.mk and syn/constraints.sdc, judged at both corners, and its
+# routed netlist is proved equal to its RTL. The unit PNR_GATE_UNIT also runs
+# one of its tests on its synthesized netlist, started from unknown values.
+PNR_UNITS ?= \
+  link:syn/synth_link.f:ats_link: \
+  fi_session:syn/synth_fi_session.f:ats_fi_session:NUM_FI=64,NUM_PLANES=8 \
+  fi_credit_sched:syn/synth_fi_credit_sched.f:ats_fi_credit_sched:NUM_FI=64 \
+  csr_pe:syn/synth_csr.f:ats_csr:IS_PE=1,NUM_LINKS=16,PE_CELLS=1024 \
+  csr_fi:syn/synth_csr.f:ats_csr:IS_PE=0,NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024
+PNR_CORES ?= $(NPROC)
+PNR_CORNERS := WC BC
+PNR_GATE_UNIT ?= link
+PNR_GATE_FILELIST := dv/gate/ats_link_gate_tb.f
+PNR_GATE_TOP := ats_link_tb
+PNR_GATE_PLUSARGS := +test=cells +seed=1
+PNR_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+PNR_FLOW = env MAKEFLAGS= MFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_OPTIONS)
+
 pnr:
-	@echo "$@: not built yet"
-	exit 1
+	@cd $(ROOT)
+	if [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "FAIL  OpenROAD flow scripts not found at '$(FLOW_HOME)' (set FLOW_HOME)"; exit 1; fi
+	if [ -z "$(PNR_EXE)" ]; then echo "FAIL  the router is not installed"; exit 1; fi
+	if [ $(words $(SYNTH_CELL_LIBS)) -ne 5 ]; then echo "FAIL  expected 5 slow-corner cell libraries, found: $(SYNTH_CELL_LIBS)"; exit 1; fi
+	mkdir -p $(BUILD)/pnr
+	results=$(BUILD)/pnr/results.txt
+	printf '%-18s %-8s %-8s %-8s %s\n' unit synth layout equiv gate > $$results
+	failures=0
+	for entry in $(PNR_UNITS); do
+	  IFS=: read -r name filelist top parameters <<< "$$entry"
+	  parameters=$${parameters//,/ }
+	  out=$(BUILD)/pnr/$$name
+	  synth=FAIL layout=FAIL equiv=FAIL gate=-
+	  rm -rf $$out
+	  mkdir -p $$out
+	  start=$$SECONDS
+
+	  # Synthesis
+	  echo "pnr $$name: synthesis of $$top $${parameters:+($$parameters)}"
+	  status=0
+	  $(call SYNTH_COMMAND,$$top,$$filelist,$(SYNTH_SDC),$$out/synth,$(MACRO_DEFINE),$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),$$parameters,$$out/reference) > $$out/synth.log 2>&1 || status=$$?
+	  if [ $$status -ne 0 ] || grep -q -E '$(SYNTH_FAILURE_PATTERN)' $$out/synth.log || [ ! -f $$out/synth/$$top.v ]; then
+	    echo "FAIL  $$name synthesis (log build/pnr/$$name/synth.log)"
+	  else
+	    synth=PASS
+	    grep -E '$(SYNTH_ESTIMATE_PATTERN)' $$out/synth.log | sed 's/^/      /' || true
+
+	    # Layout and sign-off figures
+	    echo "pnr $$name: layout with $(PNR_CORES) cores"
+	    flow="$(PNR_FLOW) DESIGN_NAME=$$top SYNTH_NETLIST_FILES=$$out/synth/$$top.v WORK_HOME=$$out/flow"
+	    status=0
+	    /usr/bin/time -f '%e %M' -o $$out/flow_time.txt $$flow > $$out/flow.log 2>&1 || status=$$?
+	    if [ $$status -eq 0 ]; then
+	      $$flow run RUN_SCRIPT=$(ROOT)/syn/signoff.tcl > $$out/signoff.log 2>&1 || status=$$?
+	    fi
+	    [ $$status -eq 0 ] || echo "FAIL  $$name layout flow stopped (log build/pnr/$$name/flow.log)"
+	    if python3 scripts/layout_check.py --flow $$out/flow --design $$top --name $$name --corners $(PNR_CORNERS) \
+	        --time $$out/flow_time.txt --summary $$out/layout.json && [ $$status -eq 0 ]; then
+	      layout=PASS
+	    fi
+
+	    # Equivalence of the routed netlist
+	    routed=$$out/flow/results/asap7/$$top/base/6_final.v
+	    if [ -f $$routed ]; then
+	      echo "pnr $$name: equivalence of the routed netlist"
+	      if $(call EQUIV_COMMAND,$$out/equiv,$$top,$$routed,$$out/reference,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) > $$out/equiv.log 2>&1; then
+	        equiv=PASS
+	        echo "PASS  $$name equivalence"
+	      else
+	        echo "FAIL  $$name equivalence ($$(tail -1 $$out/equiv.log), log build/pnr/$$name/equiv.log)"
+	      fi
+	    else
+	      echo "FAIL  $$name equivalence: no routed netlist"
+	    fi
+
+	    # Gate-level test from unknown values
+	    if [ "$$name" = "$(PNR_GATE_UNIT)" ]; then
+	      gate=FAIL
+	      echo "pnr $$name: gate-level test of the synthesized netlist"
+	      { for model in $(PNR_CELL_MODELS); do echo "-v $$model"; done; echo "$$out/synth/$$top.v"; echo "-f $(PNR_GATE_FILELIST)"; } > $$out/gate.f
+	      status=0
+	      $(MAKE) --no-print-directory -f tools/tools.mk sim-run SIM_TOP=$(PNR_GATE_TOP) SIM_FILELIST=$$out/gate.f \
+	        SIM_PLUSARGS="$(PNR_GATE_PLUSARGS)" SIM_OPTIONS="$(SIM_NETLIST_OPTIONS)" > $$out/gate.log 2>&1 || status=$$?
+	      if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$out/gate.log && ! grep -q -E '$(SIM_FAIL_PATTERN)' $$out/gate.log; then
+	        gate=PASS
+	        echo "PASS  $$name gate-level test"
+	        grep -E 'control outputs known' $$out/gate.log | sed 's/^/      /' || true
+	      else
+	        echo "FAIL  $$name gate-level test (log build/pnr/$$name/gate.log)"
+	      fi
+	    fi
+	  fi
+	  printf '%-18s %-8s %-8s %-8s %s\n' $$name $$synth $$layout $$equiv $$gate >> $$results
+	  echo "pnr $$name: done in $$((SECONDS - start)) s"
+	  [ $$synth$$layout$$equiv = PASSPASSPASS ] && [ $$gate != FAIL ] || failures=$$((failures + 1))
+	done
+	cat $$results
+	echo "pnr: $$failures unit(s) failed"
+	[ $$failures -eq 0 ]
 
 versions: tool-versions
 	@verilator --version

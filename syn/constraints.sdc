@@ -11,12 +11,12 @@ set input_delay_min [expr {0.05 * $clk_period}]
 set output_delay_max [expr {0.2 * $clk_period}]
 set output_delay_min [expr {0.0 * $clk_period}]
 
-# Data inputs
-# rst_n is left out: before placement only data pins are timed, because the
-# reset tree is not buffered until then.
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports -quiet rst_n]]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
+# Inputs
+# rst_n is timed as a synchronous input because every unit takes it from the
+# reset synchronizer of its chip, so its recovery and removal checks hold.
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $input_delay_max -clock clk $inputs
+set_input_delay -min $input_delay_min -clock clk $inputs
 
 # Outputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
