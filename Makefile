@@ -295,11 +295,16 @@ mutants:
 # routed netlist is proved equal to its RTL. The unit PNR_GATE_UNIT also runs
 # one of its tests on its synthesized netlist, started from unknown values.
 PNR_UNITS ?= \
-  link:syn/synth_link.f:ats_link: \
+  fi_entry_tx:syn/synth_fi_entry.f:ats_fi_entry_tx:NUM_FI=64,NUM_PLANES=8 \
+  pe_out_sched:rtl/pe.f:ats_pe_out_sched:NUM_LINKS=16 \
   fi_session:syn/synth_fi_session.f:ats_fi_session:NUM_FI=64,NUM_PLANES=8 \
+  fi_entry_rx:syn/synth_fi_entry.f:ats_fi_entry_rx:NUM_FI=64,NUM_PLANES=8 \
+  link:syn/synth_link.f:ats_link: \
   fi_credit_sched:syn/synth_fi_credit_sched.f:ats_fi_credit_sched:NUM_FI=64 \
+  pe_entry_switch:rtl/pe.f:ats_pe_entry_switch:NUM_LINKS=16 \
   csr_pe:syn/synth_csr.f:ats_csr:IS_PE=1,NUM_LINKS=16,PE_CELLS=1024 \
-  csr_fi:syn/synth_csr.f:ats_csr:IS_PE=0,NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024
+  csr_fi:syn/synth_csr.f:ats_csr:IS_PE=0,NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
+  fi_spray:rtl/fi.f:ats_fi_spray:NUM_FI=64
 PNR_CORES ?= $(NPROC)
 PNR_CORNERS := WC BC
 PNR_GATE_UNIT ?= link

@@ -21,7 +21,10 @@ ATS_MACROS := $(sort $(shell grep -o -h -E '\<fake(ram|regfile)[A-Za-z0-9_]*' $(
 export ADDITIONAL_LEFS = $(foreach macro,$(ATS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ATS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Macro placement
+export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(ATS_ROOT)/syn/macro_snap.tcl
 
 # Corners
 export CORNER = WC
@@ -32,3 +35,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Port pins
+# A unit laid out alone has all of its ports on its edge, and some units have
+# more ports than the die edge holds at the default spacing of two tracks.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
