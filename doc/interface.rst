@@ -478,7 +478,8 @@ each other, and this rule discards the stale ones.
    * - 11
      - DISCARD
      - addressed
-     - ``discard_payload_t``
+     - ``discard_payload_t``, or ``mcast_discard_payload_t`` when payload
+       bit 33 (``mcast``) is set
 
 An addressed entry has the body ``addr_entry_t``: destination FI (bits 51:46),
 source FI (45:40), class (39:37), flags (36:34) and a 34-bit payload. A PE

@@ -304,6 +304,12 @@ before it. Every entry but a timeout holds a
 distinct buffer cell, and a plane has at most one timeout waiting per segment
 start. Unicast releases and multicast events take turns at the output.
 
+Each plane also keeps the latest cut note (source, class, first number, span
+to the discarded number, age). A note breaks its plane's segment through the
+timeout path, so the break is one more event in the same FIFO, and the plane
+that a note names is compared in flops each cycle, with one 12-bit subtraction
+and two compares per plane.
+
 Reassembly
 ----------
 

@@ -230,6 +230,12 @@ commit another start. The checker ``ats_fi_spray_mcast_chk`` asserts one open
 segment per plane and that a class starts a segment only when its last one is
 complete.
 
+Each plane read path remembers the first number of the last multicast segment
+it read and whether that read was sent. The first multicast cell it discards
+that is not a segment's first cell, while that segment was sent, gives a cut
+(plane, class, first number, discarded number) to the entry hub. Reads start
+in the planes' own phase slots, so at most one plane gives a cut per cycle.
+
 The allocator gives a plane when the scheduler commits, not when the
 descriptor arrives. The plane is kept in an allocation record FIFO (16
 entries) until the descriptor comes, and the plane's reservation count covers

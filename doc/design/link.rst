@@ -184,6 +184,16 @@ valid on ``tx_entry`` is always taken in the same cycle. An entry with no
 eligible plane is dropped and counted. One with eligible planes that are all
 busy waits.
 
+Multicast cuts from the spray take a third path through both halves of the
+hub. ``ats_fi_entry_tx`` queues them in a flop FIFO of ``NUM_PLANES`` entries
+and expands the oldest into one DISCARD entry per FI, walking the FI number one
+per cycle and skipping FIs without an UP session or an UP plane that reaches
+them (a registered vector). Expanded entries enter the route stage after
+session entries and ahead of the two schedulers. ``ats_fi_entry_rx`` sorts a
+DISCARD entry with payload bit 33 set into a cut FIFO per plane, merges them
+with a third round-robin arbiter, passes a cut only from a peer whose session
+is UP, and gives it to the egress as ``mcast_cut_t``.
+
 Assertions
 ----------
 
@@ -297,7 +307,8 @@ The entry hub testbench (``dv/unit/fi_entry``) runs at 4 planes and 4 FIs
 and at 8 planes and 64 FIs. It checks routing by type and destination with an
 exact drop model, fairness of the plane merge under saturation, the plane
 rotation, alternation of the two sources, drops for want of a plane, holding
-under backpressure, and a reset in mid-traffic.
+under backpressure, multicast cuts named to every FI with a session and a
+plane (and dropped when the cut queue is full), and a reset in mid-traffic.
 
 Deliberate test bugs were applied to copies of the RTL, outside the
 repository, and run in the simulator to see that the tests fail. These are

@@ -55,6 +55,13 @@ a session, and a session starts every count at zero.
      - ``seq_a``, ``seq_b``, ``b_valid``
      - One or two sequence numbers of cells discarded from the plane queue of
        a link that went down. Sent once and never refreshed.
+   * - DISCARD, multicast
+     - source to every FI
+     - ``mcast``, ``plane``, ``seq_first``, ``seq_cut``
+     - A multicast segment of the entry's class cut at a plane link of the
+       source that went down: its first sequence number and the first number
+       discarded (Multicast in the VOQ scheduling and spraying chapter). Sent
+       once and never refreshed.
 
 A receiver takes a 14-bit count only if it is ahead of the last value it took
 by 1 to 8,191, and takes each field of an entry on its own. A 12-bit

@@ -90,6 +90,17 @@ next ``seg_start``. A new ``seg_start`` while a segment is open breaks the open
 segment and opens the new one. A segment with no cell for ``MCAST_TIMEOUT``
 cycles is broken.
 
+A multicast DISCARD entry names a segment cut at a failed link of its source
+(see the credit protocol chapter for its fields). The egress keeps the latest
+such note per plane for ``MCAST_TIMEOUT`` cycles. The open segment of that
+plane is broken by the note when it has the note's source, class and first
+sequence number and waits for a number from the first to the discarded one,
+and either it waits for the discarded number itself or it has had no cell for
+``MCAST_TIMEOUT`` / 8 cycles (shifted right by three). The second case covers
+the cells that were on the failed link and were lost with it. A note of a
+source that is being flushed is ignored, and a segment broken by a note does
+not count as a timeout.
+
 Each source FI has a latest epoch. A cell whose epoch is one or two ahead of it
 (modulo 4) makes its epoch the latest, and a cell whose epoch is three ahead,
 that is one behind, is dropped and breaks the segment it belongs to. The first
@@ -288,8 +299,8 @@ bytes sent on each host port are counted from the port's transfers.
    * - Error bit 5
      - A cell is dropped because its source is closed or being flushed
    * - Error bit 9
-     - A multicast segment times out. A segment broken by a flush does not
-       count.
+     - A multicast segment times out. A segment broken by a flush or by a
+       cut note does not count.
    * - Error bit 10
      - A multicast cell is dropped for lack of room
    * - Error bit 3 and ``ENTRY_DROP``

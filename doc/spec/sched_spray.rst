@@ -186,11 +186,29 @@ most one open segment, so segments of different classes can be open at once
 on different planes, and the cells of two segments never mix on one link. A
 segment starts only when its plane is healthy, carries no open segment, its
 plane multicast queue has room, and the plane's multicast allowance covers
-the whole segment: the ``ALLOW`` total of the link, less the cells of
-segments started on the plane since the link last became UP. Two segment
-starts are at least three cycles apart. Once started, a segment always
-completes on its plane, also when the plane fails, in which case its cells
-are discarded without a note.
+the whole segment. Two segment starts are at least three cycles apart. Once
+started, a segment always completes on its plane, also when the plane fails,
+in which case its cells are discarded.
+
+The allowance of a plane is the ``ALLOW`` total of its link less the cells the
+FI counts as used. Each segment start adds its length to the used count. While
+the link is DOWN, the used count follows the total, because the PE takes the
+allowance back when its own link leaves UP. While the link is TRAINING, a total
+that grows is kept as allowance, because the PE link may already be UP and
+have given a window, and a total that falls below the used count is taken as
+the used count, as a restarted PE advertises.
+
+A multicast segment is cut when its first cell was read for the link and a
+later cell is discarded at the link's failure. The first discarded cell of a
+cut segment is named in a multicast DISCARD entry with the segment's first
+sequence number, the discarded number, the plane and the class. The group's
+members are known only to the PE, so the FI sends the entry to every FI, its
+own included, that has an UP session and is reached by an UP plane, one FI per
+entry slot of the entry hub and ahead of the scheduler's entries. The rest of
+the segment, and a segment whose first cell is discarded, are not named,
+because no member received a cell of them. The hub holds one cut per plane,
+and a cut that finds it full is dropped and counted as a dropped control
+entry, which leaves its members to ``MCAST_TIMEOUT``.
 
 Parameters
 ----------

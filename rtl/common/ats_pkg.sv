@@ -238,6 +238,16 @@ package ats_pkg;
     logic [SEQ_WIDTH-1:0] seq_a;
   } discard_payload_t;
 
+  // DISCARD payload of a multicast segment cut at a dead plane. The flag sits
+  // in a bit that a unicast DISCARD leaves zero.
+  typedef struct packed {
+    logic                      mcast;
+    logic [5:0]                reserved;
+    logic [PLANE_ID_WIDTH-1:0] plane;
+    logic [SEQ_WIDTH-1:0]      seq_cut;
+    logic [SEQ_WIDTH-1:0]      seq_first;
+  } mcast_discard_payload_t;
+
   // Link-local entries (consumed by the link at the far end)
   typedef struct packed {
     logic [33:0]               reserved;
@@ -363,6 +373,16 @@ package ats_pkg;
     logic [CLASS_WIDTH-1:0] traffic_class;
     logic [SEQ_WIDTH-1:0]   seq;
   } discard_note_t;
+
+  // Multicast segment cut at a dead plane link: its first number and the
+  // first number discarded. The source is the sender at the far end.
+  typedef struct packed {
+    logic [FI_ID_WIDTH-1:0]    src_fi;
+    logic [CLASS_WIDTH-1:0]    traffic_class;
+    logic [PLANE_ID_WIDTH-1:0] plane;
+    logic [SEQ_WIDTH-1:0]      seq_first;
+    logic [SEQ_WIDTH-1:0]      seq_cut;
+  } mcast_cut_t;
 
   // Credit ends at the egress (cell written, dropped or declared lost)
   typedef struct packed {

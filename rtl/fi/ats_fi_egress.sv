@@ -39,6 +39,10 @@ module ats_fi_egress
     input  logic                                                    credit_reseq_discard_valid,
     input  source_discard_t                                         credit_reseq_discard,
 
+    // Entry hub
+    input  logic                                                    hub_egress_cut_valid,
+    input  mcast_cut_t                                              hub_egress_cut,
+
     // Multicast pause toward every plane link
     output logic [NUM_CLASSES-1:0] egress_link_paused,
 
@@ -213,6 +217,8 @@ module ats_fi_egress
       .credit_reseq_status       (credit_reseq_status),
       .credit_reseq_discard_valid(credit_reseq_discard_valid),
       .credit_reseq_discard      (credit_reseq_discard),
+      .hub_reseq_cut_valid       (hub_egress_cut_valid),
+      .hub_reseq_cut             (hub_egress_cut),
       .flush_valid               (session_egress_flush_valid),
       .flush_source              (session_egress_flush_source),
       .flush_ready               (egress_session_flush_ready),

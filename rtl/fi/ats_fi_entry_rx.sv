@@ -16,6 +16,8 @@ module ats_fi_entry_rx
     output ctrl_entry_t                                    hub_sched_entry,
     output logic                                           hub_credit_entry_valid,
     output ctrl_entry_t                                    hub_credit_entry,
+    output logic                                           hub_egress_cut_valid,
+    output mcast_cut_t                                     hub_egress_cut,
     // sessions
     input  logic        [     NUM_FI-1:0]                  session_open,
     output logic                                           hub_session_entry_valid,
@@ -31,9 +33,11 @@ module ats_fi_entry_rx
   localparam int unsigned INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
   localparam int unsigned SRC_FI_LSB = DST_FI_LSB - FI_ID_WIDTH;
+  localparam int unsigned CUT_FIFO_DEPTH = 2;
 
   logic [NUM_PLANES-1:0] to_sched;
   logic [NUM_PLANES-1:0] to_credit;
+  logic [NUM_PLANES-1:0] to_cut;
   logic [NUM_PLANES-1:0] sched_in_ready;
   logic [NUM_PLANES-1:0] credit_in_ready;
   logic [NUM_PLANES-1:0] sched_out_valid;
@@ -46,6 +50,12 @@ module ats_fi_entry_rx
   logic [INDEX_WIDTH-1:0] credit_gnt_index;
   logic sched_gnt_valid;
   logic credit_gnt_valid;
+  logic [NUM_PLANES-1:0] cut_in_ready;
+  logic [NUM_PLANES-1:0] cut_out_valid;
+  ctrl_entry_t [NUM_PLANES-1:0] cut_out_entry;
+  logic [NUM_PLANES-1:0] cut_gnt;
+  logic [INDEX_WIDTH-1:0] cut_gnt_index;
+  logic cut_gnt_valid;
 
   // Sort each plane's entries by type and destination
   always_comb begin
@@ -53,9 +63,11 @@ module ats_fi_entry_rx
       logic mine;
       mine = rx_entry_valid[p] && (rx_entry[p].body[DST_FI_LSB+:FI_ID_WIDTH] == node_id);
       to_sched[p] = mine && (rx_entry[p].entry_type == ENTRY_GRANT);
+      to_cut[p] = mine && rx_entry[p].entry_type == ENTRY_DISCARD &&
+          rx_entry[p].body[ENTRY_PAYLOAD_WIDTH-1];
       to_credit[p] = mine && (rx_entry[p].entry_type == ENTRY_REQUEST ||
                               rx_entry[p].entry_type == ENTRY_STATUS ||
-                              rx_entry[p].entry_type == ENTRY_DISCARD);
+                              (rx_entry[p].entry_type == ENTRY_DISCARD && !to_cut[p]));
     end
   end
 
@@ -91,6 +103,21 @@ module ats_fi_entry_rx
         .out_data (credit_out_entry[p]),
         .count    ()
     );
+
+    ats_fifo_flop #(
+        .WIDTH($bits(ctrl_entry_t)),
+        .DEPTH(CUT_FIFO_DEPTH)
+    ) u_cut_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (to_cut[p]),
+        .in_ready (cut_in_ready[p]),
+        .in_data  (rx_entry[p]),
+        .out_valid(cut_out_valid[p]),
+        .out_ready(cut_gnt[p]),
+        .out_data (cut_out_entry[p]),
+        .count    ()
+    );
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
@@ -119,6 +146,18 @@ module ats_fi_entry_rx
       .gnt_valid(credit_gnt_valid)
   );
 
+  ats_arb_rr #(
+      .N(NUM_PLANES)
+  ) u_cut_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (cut_out_valid),
+      .advance  (1'b1),
+      .gnt      (cut_gnt),
+      .gnt_index(cut_gnt_index),
+      .gnt_valid(cut_gnt_valid)
+  );
+
   logic sched_valid_q;
   logic credit_valid_q;
   ctrl_entry_t sched_entry_q;
@@ -135,8 +174,9 @@ module ats_fi_entry_rx
     end else begin
       sched_valid_q <= sched_gnt_valid;
       credit_valid_q <= credit_gnt_valid;
-      foreign_q <= rx_entry_valid & ~to_sched & ~to_credit;
-      overflow_q <= (to_sched & ~sched_in_ready) | (to_credit & ~credit_in_ready);
+      foreign_q <= rx_entry_valid & ~to_sched & ~to_credit & ~to_cut;
+      overflow_q <= (to_sched & ~sched_in_ready) | (to_credit & ~credit_in_ready) |
+          (to_cut & ~cut_in_ready);
     end
   end
 
@@ -213,6 +253,43 @@ module ats_fi_entry_rx
   assign hub_session_entry_ack = session_ack_q;
   assign hub_session_other_valid = other_valid_q;
   assign hub_session_other_source = other_source_q;
+  // Multicast cuts from a peer whose session is UP go to the egress
+  logic cut_valid_q;
+  logic cut_out_q;
+  mcast_cut_t cut_q;
+  // Only the source, class and payload fields of a cut are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_entry_t cut_entry_q;
+  addr_entry_t cut_body;
+  mcast_discard_payload_t cut_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid_q <= 1'b0;
+      cut_out_q   <= 1'b0;
+    end else begin
+      cut_valid_q <= cut_gnt_valid;
+      cut_out_q   <= cut_valid_q && cut_body.flags[1:0] == '0 && open_padded[cut_body.src_fi];
+    end
+  end
+
+  assign cut_body = addr_entry_t'(cut_entry_q.body);
+  assign cut_payload = mcast_discard_payload_t'(cut_body.payload);
+
+  always_ff @(posedge clk) begin
+    if (cut_gnt_valid) cut_entry_q <= cut_out_entry[cut_gnt_index];
+    if (cut_valid_q) begin
+      cut_q.src_fi        <= cut_body.src_fi;
+      cut_q.traffic_class <= cut_body.traffic_class;
+      cut_q.plane         <= cut_payload.plane;
+      cut_q.seq_first     <= cut_payload.seq_first;
+      cut_q.seq_cut       <= cut_payload.seq_cut;
+    end
+  end
+
+  assign hub_egress_cut_valid = cut_out_q;
+  assign hub_egress_cut = cut_q;
   assign event_session_drop = session_drop_q;
   assign event_foreign = foreign_q;
   assign event_overflow = overflow_q;

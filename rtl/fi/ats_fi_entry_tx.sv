@@ -6,29 +6,37 @@ module ats_fi_entry_tx
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     sched_hub_entry_valid,
-    input  ctrl_entry_t                              sched_hub_entry,
-    output logic                                     hub_sched_entry_ready,
-    input  logic                                     credit_hub_entry_valid,
-    input  ctrl_entry_t                              credit_hub_entry,
-    output logic                                     hub_credit_entry_ready,
-    input  logic                                     session_hub_entry_valid,
-    input  ctrl_entry_t                              session_hub_entry,
-    output logic                                     hub_session_entry_ready,
-    input  logic        [    NUM_FI-1:0]             session_open,
-    input  link_state_e [NUM_PLANES-1:0]             link_state,
-    input  logic        [NUM_PLANES-1:0][MAX_FI-1:0] link_reachable,
-    input  logic        [NUM_PLANES-1:0]             tx_entry_ready,
-    output logic        [NUM_PLANES-1:0]             tx_entry_valid,
-    output ctrl_entry_t [NUM_PLANES-1:0]             tx_entry,
-    output logic                                     event_no_plane
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic        [FI_ID_WIDTH-1:0]             node_id,
+    input  logic                                      sched_hub_entry_valid,
+    input  ctrl_entry_t                               sched_hub_entry,
+    output logic                                      hub_sched_entry_ready,
+    input  logic                                      credit_hub_entry_valid,
+    input  ctrl_entry_t                               credit_hub_entry,
+    output logic                                      hub_credit_entry_ready,
+    input  logic                                      session_hub_entry_valid,
+    input  ctrl_entry_t                               session_hub_entry,
+    output logic                                      hub_session_entry_ready,
+    // The source field of a cut is filled in here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                      spray_hub_cut_valid,
+    input  mcast_cut_t                                spray_hub_cut,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [     NUM_FI-1:0]             session_open,
+    input  link_state_e [ NUM_PLANES-1:0]             link_state,
+    input  logic        [ NUM_PLANES-1:0][MAX_FI-1:0] link_reachable,
+    input  logic        [ NUM_PLANES-1:0]             tx_entry_ready,
+    output logic        [ NUM_PLANES-1:0]             tx_entry_valid,
+    output ctrl_entry_t [ NUM_PLANES-1:0]             tx_entry,
+    output logic                                      event_no_plane,
+    output logic                                      event_cut_drop
 );
 
   localparam int unsigned INPUT_DEPTH = 2;
   localparam int unsigned INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
+  localparam int unsigned FI_INDEX_WIDTH = $clog2(NUM_FI);
 
   // Input registers, so the sources see a registered ready
   logic sched_valid;
@@ -89,6 +97,103 @@ module ats_fi_entry_tx
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Multicast cuts wait here, one per plane at most, and a cut that finds
+  // the queue full is dropped, so its members time the segment out instead
+  logic cut_in_ready;
+  logic cut_out_valid;
+  mcast_cut_t cut_out;
+  logic cut_pop;
+  logic cut_active_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mcast_cut_t cut_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FI_INDEX_WIDTH-1:0] cut_dst_q;
+  logic cut_last;
+  logic cut_take;
+  logic cut_valid;
+  logic cut_drop_q;
+  logic [NUM_FI-1:0] reached_q;
+  ctrl_entry_t cut_entry;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ats_fifo_flop #(
+      .WIDTH($bits(mcast_cut_t)),
+      .DEPTH(NUM_PLANES)
+  ) u_cut_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (spray_hub_cut_valid),
+      .in_ready (cut_in_ready),
+      .in_data  (spray_hub_cut),
+      .out_valid(cut_out_valid),
+      .out_ready(cut_pop),
+      .out_data (cut_out),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FIs that some UP plane reaches
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reached_q <= '0;
+    end else begin
+      for (int d = 0; d < NUM_FI; d++) begin
+        logic reached;
+        reached = 1'b0;
+        for (int p = 0; p < NUM_PLANES; p++) begin
+          reached = reached || (link_state[p] == LINK_UP && link_reachable[p][d]);
+        end
+        reached_q[d] <= reached;
+      end
+    end
+  end
+
+  // Name the cut to every FI in turn, skipping those with no session or no
+  // plane, because the group's members are known only to the PE
+  assign cut_valid = cut_active_q && session_open[cut_dst_q] && reached_q[cut_dst_q];
+  assign cut_last  = (cut_dst_q == FI_INDEX_WIDTH'(NUM_FI - 1));
+  assign cut_pop   = !cut_active_q && cut_out_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_active_q <= 1'b0;
+      cut_q        <= '0;
+      cut_dst_q    <= '0;
+      cut_drop_q   <= 1'b0;
+    end else begin
+      if (cut_pop) begin
+        cut_active_q <= 1'b1;
+        cut_q        <= cut_out;
+        cut_dst_q    <= '0;
+      end else if (cut_active_q && (cut_take || !cut_valid)) begin
+        cut_active_q <= !cut_last;
+        cut_dst_q    <= cut_dst_q + 1'b1;
+      end
+      cut_drop_q <= spray_hub_cut_valid && !cut_in_ready;
+    end
+  end
+
+  // Build the DISCARD entry for one FI
+  always_comb begin
+    addr_entry_t body;
+    mcast_discard_payload_t payload;
+    payload = '0;
+    payload.mcast = 1'b1;
+    payload.plane = cut_q.plane;
+    payload.seq_first = cut_q.seq_first;
+    payload.seq_cut = cut_q.seq_cut;
+    body = '0;
+    body.dst_fi = FI_ID_WIDTH'(cut_dst_q);
+    body.src_fi = node_id;
+    body.traffic_class = cut_q.traffic_class;
+    body.payload = payload;
+    cut_entry = '0;
+    cut_entry.entry_type = ENTRY_DISCARD;
+    cut_entry.body = body;
+  end
+
+  assign event_cut_drop = cut_drop_q;
+
   // Route stage
   logic route_valid_q;
   ctrl_entry_t route_entry_q;
@@ -145,16 +250,19 @@ module ats_fi_entry_tx
   assign route_leave = route_valid_q && (plane_gnt_valid || eligible == '0);
   assign route_load = !route_valid_q || route_leave;
 
-  // Session entries first. The VOQ scheduler owns two entries per flow and
-  // the credit scheduler one, so while both wait the credit scheduler takes
-  // every third turn.
+  // Session entries first, then multicast cuts, which are few and bounded.
+  // The VOQ scheduler owns two entries per flow and the credit scheduler one,
+  // so while both wait the credit scheduler takes every third turn.
   always_comb begin
     sched_take   = 1'b0;
     credit_take  = 1'b0;
     session_take = 1'b0;
+    cut_take     = 1'b0;
     if (route_load) begin
       if (session_valid) begin
         session_take = 1'b1;
+      end else if (cut_valid) begin
+        cut_take = 1'b1;
       end else if (sched_valid && credit_valid) begin
         credit_take = (sched_run_q == 2'd2);
         sched_take  = !credit_take;
@@ -170,15 +278,16 @@ module ats_fi_entry_tx
       route_valid_q <= 1'b0;
       sched_run_q   <= 2'd0;
     end else begin
-      if (route_load) route_valid_q <= sched_take || credit_take || session_take;
+      if (route_load) route_valid_q <= sched_take || credit_take || session_take || cut_take;
       if (credit_take) sched_run_q <= 2'd0;
       else if (sched_take && sched_run_q != 2'd2) sched_run_q <= sched_run_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_take || credit_take || session_take) begin
-      route_entry_q   <= session_take ? session_entry_in : credit_take ? credit_entry : sched_entry;
+    if (sched_take || credit_take || session_take || cut_take) begin
+      route_entry_q <= session_take ? session_entry_in :
+                       cut_take ? cut_entry : credit_take ? credit_entry : sched_entry;
       route_session_q <= session_take;
     end
   end

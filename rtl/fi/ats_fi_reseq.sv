@@ -38,6 +38,10 @@ module ats_fi_reseq
     input logic            credit_reseq_discard_valid,
     input source_discard_t credit_reseq_discard,
 
+    // Multicast segments cut at a dead plane of their source
+    input logic       hub_reseq_cut_valid,
+    input mcast_cut_t hub_reseq_cut,
+
     // Flush of one source's flows, taken while no flush runs
     input  logic                   flush_valid,
     input  logic [FI_ID_WIDTH-1:0] flush_source,
@@ -432,6 +436,8 @@ module ats_fi_reseq
       .event_valid    (event_valid),
       .event_ready    (event_ready),
       .event_cell     (event_cell),
+      .cut_valid      (hub_reseq_cut_valid),
+      .cut            (hub_reseq_cut),
       .flush_active   (flush_active_q),
       .flush_done     (flush_done),
       .flush_source   (flush_source_q),

@@ -24,6 +24,10 @@ module ats_fi_reseq_mcast
     input  logic           event_ready,
     output reseq_release_t event_cell,
 
+    // Segments cut at a dead plane of their source
+    input logic       cut_valid,
+    input mcast_cut_t cut,
+
     // Flush of a source: its open segments are broken, and its epoch is
     // forgotten when the flush ends
     input  logic                   flush_active,
@@ -42,6 +46,7 @@ module ats_fi_reseq_mcast
   logic [       NUM_PLANES-1:0][  SEQ_WIDTH-1:0] expect_q;
   logic [       NUM_PLANES-1:0][FI_ID_WIDTH-1:0] src_q;
   logic [       NUM_PLANES-1:0][CLASS_WIDTH-1:0] class_q;
+  logic [       NUM_PLANES-1:0][  SEQ_WIDTH-1:0] first_q;
   logic [       NUM_PLANES-1:0][TIMER_WIDTH-1:0] idle_q;
 
   // Latest epoch per source
@@ -59,7 +64,9 @@ module ats_fi_reseq_mcast
   logic                                          gap;
   logic [       NUM_PLANES-1:0]                  expired;
   logic [       NUM_PLANES-1:0]                  flushed;
+  logic [       NUM_PLANES-1:0]                  named;
   logic                                          timeout_flush;
+  logic                                          timeout_named;
   logic                                          timeout_valid;
   logic [PLANE_INDEX_WIDTH-1:0]                  timeout_plane;
   logic                                          push;
@@ -81,14 +88,40 @@ module ats_fi_reseq_mcast
   assign drop = !accept;
   assign gap = open_q[plane] && (in_cell.seg_start || drop);
 
-  // Segments whose tail is overdue
-  // Segments whose source is being flushed are closed the same way
+  // Cut notes, one per plane, the latest replacing the last
+  logic [       NUM_PLANES-1:0]                  note_valid_q;
+  logic [       NUM_PLANES-1:0][FI_ID_WIDTH-1:0] note_src_q;
+  logic [       NUM_PLANES-1:0][CLASS_WIDTH-1:0] note_class_q;
+  logic [       NUM_PLANES-1:0][  SEQ_WIDTH-1:0] note_first_q;
+  logic [       NUM_PLANES-1:0][  SEQ_WIDTH-1:0] note_span_q;
+  logic [       NUM_PLANES-1:0][TIMER_WIDTH-1:0] note_age_q;
+  logic                                          cut_taken;
+  logic [PLANE_INDEX_WIDTH-1:0]                  cut_plane;
+  logic [      TIMER_WIDTH-1:0]                  cut_idle;
+
+  assign cut_plane = PLANE_INDEX_WIDTH'(cut.plane);
+  assign cut_taken = cut_valid && !(flush_active && cut.src_fi == flush_source) &&
+      32'(cut.plane) < NUM_PLANES;
+  assign cut_idle = mcast_timeout >> 3;
+
+  // Segments whose tail is overdue, whose source is being flushed, or that a
+  // cut note names. A named segment is broken once it waits for the first
+  // number discarded. It is also broken when it has waited an eighth of the
+  // timeout for an earlier number of the cut, because the cells in flight
+  // when the link failed were most likely lost with it.
   always_comb begin
     expired = '0;
     flushed = '0;
+    named   = '0;
     for (int index = 0; index < NUM_PLANES; index++) begin
+      logic [SEQ_WIDTH-1:0] offset;
+      offset = expect_q[index] - note_first_q[index];
       expired[index] = open_q[index] && idle_q[index] >= mcast_timeout;
       flushed[index] = open_q[index] && flush_active && src_q[index] == flush_source;
+      named[index] = open_q[index] && note_valid_q[index] &&
+          src_q[index] == note_src_q[index] && class_q[index] == note_class_q[index] &&
+          first_q[index] == note_first_q[index] && offset <= note_span_q[index] &&
+          (offset == note_span_q[index] || idle_q[index] >= cut_idle);
     end
   end
 
@@ -98,11 +131,13 @@ module ats_fi_reseq_mcast
     timeout_valid = 1'b0;
     timeout_plane = '0;
     timeout_flush = 1'b0;
+    timeout_named = 1'b0;
     for (int index = NUM_PLANES - 1; index >= 0; index--) begin
-      if (expired[index] || flushed[index]) begin
+      if (expired[index] || flushed[index] || named[index]) begin
         timeout_valid = 1'b1;
         timeout_plane = PLANE_INDEX_WIDTH'(index);
         timeout_flush = flushed[index];
+        timeout_named = named[index] && !expired[index];
       end
     end
   end
@@ -118,6 +153,7 @@ module ats_fi_reseq_mcast
       expect_q <= '0;
       src_q    <= '0;
       class_q  <= '0;
+      first_q  <= '0;
       idle_q   <= '0;
     end else begin
       for (int index = 0; index < NUM_PLANES; index++) begin
@@ -133,11 +169,41 @@ module ats_fi_reseq_mcast
           expect_q[plane] <= in_cell.seq + 1'b1;
           src_q[plane]    <= in_cell.src_fi;
           class_q[plane]  <= in_cell.traffic_class;
+          if (in_cell.seg_start) first_q[plane] <= in_cell.seq;
         end else begin
           open_q[plane] <= 1'b0;
         end
       end else if (push_timeout) begin
         open_q[timeout_plane] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_valid_q <= '0;
+      note_src_q   <= '0;
+      note_class_q <= '0;
+      note_first_q <= '0;
+      note_span_q  <= '0;
+      note_age_q   <= '0;
+    end else begin
+      for (int index = 0; index < NUM_PLANES; index++) begin
+        if (cut_taken && cut_plane == PLANE_INDEX_WIDTH'(index)) begin
+          note_valid_q[index] <= 1'b1;
+          note_src_q[index]   <= cut.src_fi;
+          note_class_q[index] <= cut.traffic_class;
+          note_first_q[index] <= cut.seq_first;
+          note_span_q[index]  <= cut.seq_cut - cut.seq_first;
+          note_age_q[index]   <= '0;
+        end else if (note_valid_q[index]) begin
+          if (note_age_q[index] >= mcast_timeout ||
+              (push_timeout && timeout_plane == PLANE_INDEX_WIDTH'(index)) ||
+              (flush_active && note_src_q[index] == flush_source)) begin
+            note_valid_q[index] <= 1'b0;
+          end
+          if (note_age_q[index] != '1) note_age_q[index] <= note_age_q[index] + 1'b1;
+        end
       end
     end
   end
@@ -157,12 +223,12 @@ module ats_fi_reseq_mcast
 
   // Events wait for reassembly in a FIFO deep enough for a cell event per
   // buffer cell and a timeout per plane
-  reseq_release_t push_event;
-  logic           event_q;
-  reseq_release_t event_data_q;
+  reseq_release_t                                             push_event;
+  logic                                                       event_q;
+  reseq_release_t                                             event_data_q;
   // The fill level is only watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(EGRESS_CELLS + NUM_PLANES + 2)-1:0] event_count;
+  logic           [$clog2(EGRESS_CELLS + NUM_PLANES + 2)-1:0] event_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -207,6 +273,6 @@ module ats_fi_reseq_mcast
   );
 
   assign epoch_drop = cell_valid && older;
-  assign segment_timeout = push_timeout && !timeout_flush;
+  assign segment_timeout = push_timeout && !timeout_flush && !timeout_named;
 
 endmodule

@@ -32,6 +32,9 @@ module ats_fi_spray
     output logic          [PLANE_ID_WIDTH:0] spray_sched_planes_up,
     output logic                             spray_sched_discard_valid,
     output discard_note_t                    spray_sched_discard,
+    // Entry hub
+    output logic                             spray_hub_cut_valid,
+    output mcast_cut_t                       spray_hub_cut,
     // VOQ buffer manager
     output logic          [  NUM_PLANES-1:0] spray_bm_read_valid,
     output cell_read_t    [  NUM_PLANES-1:0] spray_bm_read,
@@ -73,6 +76,7 @@ module ats_fi_spray
   end
 
   logic          [           NUM_PLANES-1:0]                         link_up;
+  logic          [           NUM_PLANES-1:0]                         link_down;
   logic          [           NUM_PLANES-1:0]                         purge_q;
   logic          [           NUM_PLANES-1:0]                         healthy;
   logic          [           NUM_PLANES-1:0][            NUM_FI-1:0] reach;
@@ -131,11 +135,14 @@ module ats_fi_spray
   cell_read_t    [           NUM_PLANES-1:0]                         free;
   logic          [           NUM_PLANES-1:0]                         discard_valid;
   discard_note_t [           NUM_PLANES-1:0]                         discard;
+  logic          [           NUM_PLANES-1:0]                         cut_valid;
+  mcast_cut_t    [           NUM_PLANES-1:0]                         cut;
 
   // Plane health: link UP, and no queue left to purge since it last went down
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
       link_up[p]     = (link_spray_state[p] == LINK_UP);
+      link_down[p]   = (link_spray_state[p] == LINK_DOWN);
       reach[p]       = link_spray_local[p].reachable[NUM_FI-1:0];
       allow_total[p] = link_spray_local[p].allow_total;
       healthy[p]     = link_up[p] && !purge_q[p];
@@ -211,6 +218,7 @@ module ats_fi_spray
       .rst_n             (rst_n),
       .epoch_min_interval(cfg.epoch_min_interval),
       .link_up           (link_up),
+      .link_down         (link_down),
       .healthy           (healthy),
       .reach             (reach),
       .allow_total       (allow_total),
@@ -347,7 +355,9 @@ module ats_fi_spray
         .free_valid   (free_valid[p]),
         .free         (free[p]),
         .discard_valid(discard_valid[p]),
-        .discard      (discard[p])
+        .discard      (discard[p]),
+        .cut_valid    (cut_valid[p]),
+        .cut          (cut[p])
     );
   end
 
@@ -357,11 +367,15 @@ module ats_fi_spray
     spray_bm_free = '0;
     spray_sched_discard_valid = 1'b0;
     spray_sched_discard = '0;
+    spray_hub_cut_valid = 1'b0;
+    spray_hub_cut = '0;
     for (int p = 0; p < NUM_PLANES; p++) begin
       spray_bm_free_valid = spray_bm_free_valid || free_valid[p];
       if (free_valid[p]) spray_bm_free = spray_bm_free | free[p];
       spray_sched_discard_valid = spray_sched_discard_valid || discard_valid[p];
       if (discard_valid[p]) spray_sched_discard = spray_sched_discard | discard[p];
+      spray_hub_cut_valid = spray_hub_cut_valid || cut_valid[p];
+      if (cut_valid[p]) spray_hub_cut = spray_hub_cut | cut[p];
     end
   end
 

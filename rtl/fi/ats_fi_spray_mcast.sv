@@ -11,6 +11,7 @@ module ats_fi_spray_mcast
     input  logic                                                    rst_n,
     input  logic        [  TIMER_WIDTH-1:0]                         epoch_min_interval,
     input  logic        [   NUM_PLANES-1:0]                         link_up,
+    input  logic        [   NUM_PLANES-1:0]                         link_down,
     input  logic        [   NUM_PLANES-1:0]                         healthy,
     input  logic        [   NUM_PLANES-1:0][            NUM_FI-1:0] reach,
     input  logic        [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total,
@@ -148,8 +149,11 @@ module ats_fi_spray_mcast
     end
   end
 
-  // Allowance left on each plane; a plane that is not up starts afresh from
-  // the total it last advertised
+  // Allowance left on each plane. A DOWN link takes the total it last
+  // advertised as used, because the PE takes the allowance back when its link
+  // leaves UP. A TRAINING link keeps a total that grows, since the PE link
+  // may already be UP and have given a window, and takes one that falls
+  // behind, which a restarted PE advertises.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_q  <= '0;
@@ -159,7 +163,7 @@ module ats_fi_spray_mcast
         logic [CREDIT_COUNT_WIDTH-1:0] diff;
         diff = allow_total[p] - sent_q[p];
         avail_q[p] <= diff[CREDIT_COUNT_WIDTH-1] ? '0 : diff;
-        if (!link_up[p]) begin
+        if (link_down[p] || (!link_up[p] && diff[CREDIT_COUNT_WIDTH-1])) begin
           sent_q[p] <= allow_total[p];
         end else if (alloc_valid && alloc_start && start_plane == PLANE_WIDTH'(p)) begin
           sent_q[p] <= sent_q[p] + CREDIT_COUNT_WIDTH'(alloc_cells);

@@ -32,7 +32,9 @@ module ats_fi_spray_plane
     output logic          free_valid,
     output cell_read_t    free,
     output logic          discard_valid,
-    output discard_note_t discard
+    output discard_note_t discard,
+    output logic          cut_valid,
+    output mcast_cut_t    cut
 );
 
   typedef struct packed {
@@ -90,6 +92,35 @@ module ats_fi_spray_plane
   assign discard.dst_fi = start_entry.dst_fi;
   assign discard.traffic_class = start_entry.traffic_class;
   assign discard.seq = start_entry.stamp.seq;
+
+  // Name the first discarded cell of a multicast segment that was started on
+  // the link. The rest of that segment, and a segment whose first cell is
+  // discarded, reached no member, so they need no note.
+  logic                 mcast_first;
+  logic                 mcast_live_q;
+  logic [SEQ_WIDTH-1:0] mcast_first_seq_q;
+
+  assign mcast_first = mcast_entry.stamp.seg_len != '0;
+  assign cut_valid = mcast_pop && purge && !mcast_first && mcast_live_q;
+  assign cut.src_fi = '0;
+  assign cut.traffic_class = mcast_entry.traffic_class;
+  assign cut.plane = PLANE_ID_WIDTH'(PLANE);
+  assign cut.seq_first = mcast_first_seq_q;
+  assign cut.seq_cut = mcast_entry.stamp.seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_live_q      <= 1'b0;
+      mcast_first_seq_q <= '0;
+    end else begin
+      if (mcast_pop && mcast_first) begin
+        mcast_live_q      <= !purge;
+        mcast_first_seq_q <= mcast_entry.stamp.seq;
+      end else if (cut_valid) begin
+        mcast_live_q <= 1'b0;
+      end
+    end
+  end
 
   // Reads in flight, in order
   assign start_flight.cell_ptr = start_entry.cell_ptr;

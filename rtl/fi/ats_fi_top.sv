@@ -291,6 +291,8 @@ module ats_fi_top
   logic [PLANE_ID_WIDTH:0]                   spray_sched_planes_up;
   logic                                      spray_sched_discard_valid;
   discard_note_t                             spray_sched_discard;
+  logic                                      spray_hub_cut_valid;
+  mcast_cut_t                                spray_hub_cut;
   logic                                      hub_sched_entry_valid;
   ctrl_entry_t                               hub_sched_entry;
   logic                                      sched_hub_entry_valid;
@@ -359,6 +361,8 @@ module ats_fi_top
       .spray_sched_planes_up    (spray_sched_planes_up),
       .spray_sched_discard_valid(spray_sched_discard_valid),
       .spray_sched_discard      (spray_sched_discard),
+      .spray_hub_cut_valid      (spray_hub_cut_valid),
+      .spray_hub_cut            (spray_hub_cut),
       .spray_bm_read_valid      (spray_bm_read_valid),
       .spray_bm_read            (spray_bm_read),
       .bm_spray_beat_valid      (bm_spray_beat_valid),
@@ -434,6 +438,9 @@ module ats_fi_top
   logic [NUM_PLANES-1:0]   entry_rx_foreign;
   logic [NUM_PLANES-1:0]   entry_rx_overflow;
   logic                    entry_tx_no_plane;
+  logic                    entry_tx_cut_drop;
+  logic                    hub_egress_cut_valid;
+  mcast_cut_t              hub_egress_cut;
   logic [NUM_FI-1:0]       session_open;
   logic                    hub_session_entry_valid;
   logic [FI_ID_WIDTH-1:0]  hub_session_entry_source;
@@ -458,6 +465,8 @@ module ats_fi_top
       .hub_sched_entry       (hub_sched_entry),
       .hub_credit_entry_valid(hub_credit_entry_valid),
       .hub_credit_entry      (hub_credit_entry),
+      .hub_egress_cut_valid  (hub_egress_cut_valid),
+      .hub_egress_cut        (hub_egress_cut),
       .session_open          (session_open),
       .hub_session_entry_valid(hub_session_entry_valid),
       .hub_session_entry_source(hub_session_entry_source),
@@ -475,6 +484,7 @@ module ats_fi_top
   ) u_entry_tx (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
+      .node_id               (cfg.node_id),
       .sched_hub_entry_valid (sched_hub_entry_valid),
       .sched_hub_entry       (sched_hub_entry),
       .hub_sched_entry_ready (hub_sched_entry_ready),
@@ -484,13 +494,16 @@ module ats_fi_top
       .session_hub_entry_valid(session_hub_entry_valid),
       .session_hub_entry     (session_hub_entry),
       .hub_session_entry_ready(hub_session_entry_ready),
+      .spray_hub_cut_valid   (spray_hub_cut_valid),
+      .spray_hub_cut         (spray_hub_cut),
       .session_open          (session_open),
       .link_state            (link_state),
       .link_reachable        (link_reachable),
       .tx_entry_ready        (link_entry_ready),
       .tx_entry_valid        (hub_link_entry_valid),
       .tx_entry              (hub_link_entry),
-      .event_no_plane        (entry_tx_no_plane)
+      .event_no_plane        (entry_tx_no_plane),
+      .event_cut_drop        (entry_tx_cut_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -607,6 +620,8 @@ module ats_fi_top
       .credit_reseq_status       (credit_reseq_status),
       .credit_reseq_discard_valid(credit_reseq_discard_valid),
       .credit_reseq_discard      (credit_reseq_discard),
+      .hub_egress_cut_valid      (hub_egress_cut_valid),
+      .hub_egress_cut            (hub_egress_cut),
       .egress_link_paused        (egress_link_paused),
       .session_egress_flush_valid (session_egress_flush_valid),
       .session_egress_flush_source(session_egress_flush_source),
@@ -715,7 +730,7 @@ module ats_fi_top
   end
 
   assign chip_stat = '{
-          entry_no_plane: entry_tx_no_plane,
+          entry_no_plane: entry_tx_no_plane || entry_tx_cut_drop,
           credit_entry_dropped: credit_entry_dropped || discard_drop_out,
           grant_dropped: sched_grant_dropped
       };

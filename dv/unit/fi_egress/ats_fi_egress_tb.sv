@@ -77,6 +77,8 @@ module ats_fi_egress_tb;
       .credit_reseq_status       (status),
       .credit_reseq_discard_valid(1'b0),
       .credit_reseq_discard      ('0),
+      .hub_egress_cut_valid      (1'b0),
+      .hub_egress_cut            ('0),
       .egress_link_paused        (paused),
       .session_egress_flush_valid (flush_valid),
       .session_egress_flush_source(flush_source),

@@ -57,6 +57,11 @@ module ats_fi_entry_tb #(
   logic [NUM_PLANES-1:0] tx_entry_valid;
   ctrl_entry_t [NUM_PLANES-1:0] tx_entry;
   logic event_no_plane;
+  logic spray_hub_cut_valid;
+  mcast_cut_t spray_hub_cut;
+  logic event_cut_drop;
+  logic hub_egress_cut_valid;
+  mcast_cut_t hub_egress_cut;
 
   int errors;
   int cycle;
@@ -103,6 +108,8 @@ module ats_fi_entry_tb #(
       .hub_sched_entry         (hub_sched_entry),
       .hub_credit_entry_valid  (hub_credit_entry_valid),
       .hub_credit_entry        (hub_credit_entry),
+      .hub_egress_cut_valid    (hub_egress_cut_valid),
+      .hub_egress_cut          (hub_egress_cut),
       .session_open            (session_open),
       .hub_session_entry_valid (session_in_valid),
       .hub_session_entry_source(session_in_source),
@@ -120,6 +127,7 @@ module ats_fi_entry_tb #(
   ) u_tx (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .node_id                (FI_ID_WIDTH'(NODE)),
       .sched_hub_entry_valid  (sched_hub_entry_valid),
       .sched_hub_entry        (sched_hub_entry),
       .hub_sched_entry_ready  (hub_sched_entry_ready),
@@ -129,13 +137,16 @@ module ats_fi_entry_tb #(
       .session_hub_entry_valid(session_hub_entry_valid),
       .session_hub_entry      (session_hub_entry),
       .hub_session_entry_ready(hub_session_entry_ready),
+      .spray_hub_cut_valid    (spray_hub_cut_valid),
+      .spray_hub_cut          (spray_hub_cut),
       .session_open           (session_open),
       .link_state             (link_state),
       .link_reachable         (link_reachable),
       .tx_entry_ready         (tx_entry_ready),
       .tx_entry_valid         (tx_entry_valid),
       .tx_entry               (tx_entry),
-      .event_no_plane         (event_no_plane)
+      .event_no_plane         (event_no_plane),
+      .event_cut_drop         (event_cut_drop)
   );
 
   function automatic ctrl_entry_t make_entry(entry_type_e kind, int dst, int tag, int serial);
@@ -164,6 +175,10 @@ module ats_fi_entry_tb #(
     body.traffic_class = '0;
     e.body = ENTRY_BODY_WIDTH'(body);
     return e;
+  endfunction
+
+  function automatic bit is_cut(ctrl_entry_t e);
+    return e.entry_type == ENTRY_DISCARD && e.body[ENTRY_PAYLOAD_WIDTH-1];
   endfunction
 
   // Session state as the hub sees it
@@ -357,10 +372,14 @@ module ats_fi_entry_tb #(
   always @(posedge clk) begin
     if (rst_n) begin
       tx_no_plane_events += int'(event_no_plane);
+      cut_drops += int'(event_cut_drop);
+      if (hub_egress_cut_valid) fail("a cut passed to the egress without a cut entry");
 
       // Outputs: the oldest routable entry of their source, the others dropped
       for (int p = 0; p < NUM_PLANES; p++) begin
-        if (tx_entry_valid[p]) begin
+        if (tx_entry_valid[p] && is_cut(tx_entry[p])) begin
+          cut_seen.push_back(tx_entry[p]);
+        end else if (tx_entry_valid[p]) begin
           int s;
           s = entry_tag(tx_entry[p]);
           tx_plane_count[p]++;
@@ -579,6 +598,108 @@ module ats_fi_entry_tb #(
     tx_drain();
   endtask
 
+  // Multicast cuts: each named to every FI with a session and a plane
+  ctrl_entry_t cut_seen[$];
+  int cut_drops;
+
+  task automatic give_cut(int plane, int traffic_class, int first, int cut);
+    spray_hub_cut_valid = 1'b1;
+    spray_hub_cut = '{
+        src_fi: '0,
+        traffic_class: CLASS_WIDTH'(traffic_class),
+        plane: PLANE_ID_WIDTH'(plane),
+        seq_first: SEQ_WIDTH'(first),
+        seq_cut: SEQ_WIDTH'(cut)
+    };
+    wait_cycles(1);
+    spray_hub_cut_valid = 1'b0;
+  endtask
+
+  function automatic ctrl_entry_t cut_entry(int dst, int plane, int traffic_class, int first,
+                                            int cut);
+    addr_entry_t body;
+    mcast_discard_payload_t payload;
+    payload = '0;
+    payload.mcast = 1'b1;
+    payload.plane = PLANE_ID_WIDTH'(plane);
+    payload.seq_first = SEQ_WIDTH'(first);
+    payload.seq_cut = SEQ_WIDTH'(cut);
+    body = '0;
+    body.dst_fi = FI_ID_WIDTH'(dst);
+    body.src_fi = FI_ID_WIDTH'(NODE);
+    body.traffic_class = CLASS_WIDTH'(traffic_class);
+    body.payload = payload;
+    return '{entry_type: ENTRY_DISCARD, body: body};
+  endfunction
+
+  // Compare the cut entries seen with a list of cuts, in order
+  task automatic check_cuts(int cuts[$][4], int closed, int unreached);
+    int index;
+    index = 0;
+    foreach (cuts[c]) begin
+      for (int dst = 0; dst < NUM_FI; dst++) begin
+        ctrl_entry_t want;
+        if (dst == closed || dst == unreached) continue;
+        want = cut_entry(dst, cuts[c][0], cuts[c][1], cuts[c][2], cuts[c][3]);
+        if (index >= cut_seen.size()) begin
+          fail($sformatf("cut %0d not named to fi%0d", c, dst));
+          return;
+        end
+        if (cut_seen[index] != want)
+          fail($sformatf("cut entry %h, expected %h", cut_seen[index], want));
+        index++;
+      end
+    end
+    if (index != cut_seen.size())
+      fail($sformatf("%0d cut entries, expected %0d", cut_seen.size(), index));
+  endtask
+
+  task automatic test_cut();
+    int cuts[$][4];
+    int closed;
+    int unreached;
+    int given;
+    $display("[%0d] multicast cuts: named to every FI with a session and a plane", cycle);
+    closed = 1;
+    unreached = 3;
+    tx_ready_percent = 100;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      link_state[p] = LINK_UP;
+      link_reachable[p] = '1;
+      link_reachable[p][unreached] = 1'b0;
+    end
+    session_open[closed] = 1'b0;
+    cut_seen.delete();
+    cut_drops = 0;
+    wait_cycles(4);
+    cuts.push_back('{1, 4, 10, 15});
+    cuts.push_back('{NUM_PLANES - 1, 6, 4090, 3});
+    foreach (cuts[c]) give_cut(cuts[c][0], cuts[c][1], cuts[c][2], cuts[c][3]);
+    wait_cycles(4 * NUM_FI + 40);
+    check_cuts(cuts, closed, unreached);
+    $display("[%0d] %0d cut entries for %0d cuts", cycle, cut_seen.size(), cuts.size());
+
+    // Busy planes hold the cuts, and the queue drops what it cannot hold
+    cut_seen.delete();
+    cuts.delete();
+    tx_ready_percent = 0;
+    wait_cycles(2);
+    given = NUM_PLANES + 4;
+    for (int n = 0; n < given; n++) begin
+      cuts.push_back('{n % NUM_PLANES, n % NUM_CLASSES, 100 * n, 100 * n + 7});
+      give_cut(cuts[n][0], cuts[n][1], cuts[n][2], cuts[n][3]);
+    end
+    wait_cycles(20);
+    tx_ready_percent = 100;
+    wait_cycles(given * (4 * NUM_FI + 10));
+    $display("[%0d] %0d of %0d cuts dropped with every plane busy", cycle, cut_drops, given);
+    if (cut_drops == 0 || cut_drops > 4)
+      fail($sformatf("%0d cuts dropped, expected 1 to 4", cut_drops));
+    cuts = cuts[0:given-cut_drops-1];
+    check_cuts(cuts, closed, unreached);
+    session_open = '1;
+  endtask
+
   // Session filter on both sides, with a fixed pattern of open peers per round
   task automatic test_session();
     $display("[%0d] session filter: receive", cycle);
@@ -655,6 +776,9 @@ module ats_fi_entry_tb #(
     rx_sessions_seen = 0;
     tx_dropped_seen = 0;
     tx_no_plane_events = 0;
+    spray_hub_cut_valid = 1'b0;
+    spray_hub_cut = '0;
+    cut_drops = 0;
     for (int p = 0; p < NUM_PLANES; p++) begin
       tx_plane_count[p] = 0;
       rx_delivered_sched[p] = 0;
@@ -671,6 +795,7 @@ module ats_fi_entry_tb #(
     end else begin
       test_rx();
       test_tx();
+      test_cut();
       run_reset();
     end
     finish_test();

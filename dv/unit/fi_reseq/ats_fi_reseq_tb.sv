@@ -12,6 +12,7 @@ module ats_fi_reseq_tb;
   localparam int SEQ_SPACE = 4096;
   localparam int LOSS_TIMEOUT = 600;
   localparam int MCAST_TIMEOUT = 200;
+  localparam int CUT_TIMEOUT = 4000;
   localparam int TOTAL_LIMIT = 512;
   localparam longint WATCHDOG_CYCLES = 400000;
 
@@ -46,6 +47,8 @@ module ats_fi_reseq_tb;
   logic           stale_drop;
   logic           epoch_drop;
   logic           mcast_timeout;
+  logic           cut_valid;
+  mcast_cut_t     cut_in;
 
   ats_fi_reseq #(
       .NUM_FI      (NUM_FI),
@@ -68,6 +71,8 @@ module ats_fi_reseq_tb;
       .credit_reseq_status       (status),
       .credit_reseq_discard_valid(discard_valid),
       .credit_reseq_discard      (discard),
+      .hub_reseq_cut_valid       (cut_valid),
+      .hub_reseq_cut             (cut_in),
       .flush_valid               (1'b0),
       .flush_source              ('0),
       .flush_ready               (),
@@ -138,6 +143,9 @@ module ats_fi_reseq_tb;
   bit            mc_epoch_valid                 [      NUM_FI];
   int            mc_epoch                       [      NUM_FI];
   int            mcast_events = 0;
+  longint        abort_at                       [  NUM_PLANES];
+  longint        plane_cell_at                  [  NUM_PLANES];
+  int            timeouts_seen = 0;
   int            mcast_drops = 0;
   int            mcast_aborts = 0;
   int            mc_seq                         [      NUM_FI] [NUM_CLASSES];
@@ -258,6 +266,7 @@ module ats_fi_reseq_tb;
 
   always @(posedge clk) begin
     if (rst_n && discard_outside) outside_seen++;
+    if (rst_n && mcast_timeout) timeouts_seen++;
   end
 
   // Drive inputs
@@ -280,6 +289,7 @@ module ats_fi_reseq_tb;
         cell_busy[id] = 1'b1;
         cell_valid <= 1'b1;
         cell_in <= entry.info;
+        plane_cell_at[slot_plane] = cycle;
         if (entry.info.mcast) begin
           mcast_expect[int'(entry.info.plane)].push_back(model_mcast(entry.info));
         end else begin
@@ -385,6 +395,7 @@ module ats_fi_reseq_tb;
       if (!mc_open[plane]) fail($sformatf("plane %0d abort without an open segment", plane));
       mc_open[plane] = 1'b0;
       mcast_aborts++;
+      abort_at[plane] = cycle;
       return;
     end
     if (!event_in.has_cell) begin
@@ -578,6 +589,84 @@ module ats_fi_reseq_tb;
     if (mcast_drops == 0 || mcast_aborts == 0) fail("mcast: no drop or no timeout exercised");
   endtask
 
+  // Segments cut at a dead plane of their source and named by a note. The
+  // timeout is raised, so that only the note can break them early.
+  task automatic give_cut(int src, int traffic_class, int plane, int first, int cut);
+    @(posedge clk);
+    cut_valid <= 1'b1;
+    cut_in <= '{
+        src_fi: FI_ID_WIDTH'(src),
+        traffic_class: CLASS_WIDTH'(traffic_class),
+        plane: PLANE_ID_WIDTH'(plane),
+        seq_first: SEQ_WIDTH'(first),
+        seq_cut: SEQ_WIDTH'(cut)
+    };
+    @(posedge clk);
+    cut_valid <= 1'b0;
+  endtask
+
+  task automatic wait_closed(int plane, int limit);
+    int waited;
+    waited = 0;
+    while ((plane_queue[plane].size() != 0 || mcast_expect[plane].size() != 0) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (mc_open[plane] && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic run_mcast_cut();
+    int timeouts_before;
+    longint waited;
+    $display("[%0d] mcast_cut: segments named by cut notes, timeout %0d", cycle, CUT_TIMEOUT);
+    cfg.mcast_timeout = TIMER_WIDTH'(CUT_TIMEOUT);
+    timeouts_before = timeouts_seen;
+
+    // Named before its cells arrive, and every cell before the cut arrives
+    give_cut(2, 3, 1, 100, 106);
+    for (int index = 0; index < 6; index++)
+      send_mcast(2, 3, 1, 100 + index, gen_epoch[2], index == 0, 1'b0, 2);
+    wait_closed(1, 2 * CUT_TIMEOUT);
+    waited = abort_at[1] - plane_cell_at[1];
+    $display("[%0d] mcast_cut: waiting for the cut number, broken %0d cycles after the last cell",
+             cycle, waited);
+    if (mc_open[1] || waited < 0 || waited > 40)
+      fail($sformatf("segment waiting for the cut number broken %0d cycles late", waited));
+
+    // Named after its cells, and the last cells before the cut are lost
+    for (int index = 0; index < 4; index++)
+      send_mcast(1, 5, 2, 200 + index, gen_epoch[1], index == 0, 1'b0, 2);
+    repeat (100) @(posedge clk);
+    give_cut(1, 5, 2, 200, 206);
+    wait_closed(2, 2 * CUT_TIMEOUT);
+    waited = abort_at[2] - plane_cell_at[2];
+    $display("[%0d] mcast_cut: waiting inside the cut, broken %0d cycles after the last cell",
+             cycle, waited);
+    if (mc_open[2] || waited < CUT_TIMEOUT / 8 || waited > CUT_TIMEOUT / 8 + 40)
+      fail($sformatf("segment waiting inside the cut broken after %0d cycles, expected %0d",
+                     waited, CUT_TIMEOUT / 8));
+    if (timeouts_seen != timeouts_before) fail("a named segment counted as a timeout");
+
+    // A note for another segment of the same source and class leaves the
+    // open one to its timeout
+    give_cut(0, 1, 3, 500, 504);
+    for (int index = 0; index < 4; index++)
+      send_mcast(0, 1, 3, 480 + index, gen_epoch[0], index == 0, 1'b0, 2);
+    wait_closed(3, 2 * CUT_TIMEOUT);
+    waited = abort_at[3] - plane_cell_at[3];
+    $display("[%0d] mcast_cut: segment not named, broken %0d cycles after the last cell", cycle,
+             waited);
+    if (mc_open[3] || waited < CUT_TIMEOUT) fail($sformatf(
+        "segment that no note names broken after %0d cycles, before the timeout", waited));
+    if (timeouts_seen != timeouts_before + 1) fail("the unnamed segment did not count as a timeout");
+    cfg.mcast_timeout = TIMER_WIDTH'(MCAST_TIMEOUT);
+    wait_idle(2000);
+  endtask
+
   // Lost cells: declared after the timeout, only below the reported number,
   // and a late copy is dropped
   task automatic run_loss();
@@ -768,6 +857,8 @@ module ats_fi_reseq_tb;
     status = '0;
     discard_valid = 1'b0;
     discard = '0;
+    cut_valid = 1'b0;
+    cut_in = '0;
     plane_up = '0;
     for (int id = 0; id < EGRESS_CELLS; id++) free_cells.push_back(id);
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
@@ -784,6 +875,7 @@ module ats_fi_reseq_tb;
     if (test_name == "all" || test_name == "wrap") run_wrap();
     if (test_name == "all" || test_name == "back_to_back") run_back_to_back();
     if (test_name == "all" || test_name == "mcast") run_mcast();
+    if (test_name == "all" || test_name == "mcast_cut") run_mcast_cut();
     if (test_name == "all" || test_name == "loss") run_loss();
     if (test_name == "all" || test_name == "discard") run_discard();
     if (test_name == "all" || test_name == "lists") run_lists();

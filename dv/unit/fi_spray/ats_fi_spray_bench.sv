@@ -45,6 +45,8 @@ module ats_fi_spray_bench #(
   logic                             sched_spray_alloc_valid;
   spray_alloc_t                     sched_spray_alloc;
   mcast_head_t   [ NUM_CLASSES-1:0] sched_spray_mcast_head;
+  logic                             spray_hub_cut_valid;
+  mcast_cut_t                       spray_hub_cut;
   logic          [ NUM_CLASSES-1:0] spray_sched_mcast_ok;
   logic                             sched_spray_desc_valid;
   cell_desc_t                       sched_spray_desc;
@@ -83,6 +85,8 @@ module ats_fi_spray_bench #(
       .spray_sched_planes_up    (spray_sched_planes_up),
       .spray_sched_discard_valid(spray_sched_discard_valid),
       .spray_sched_discard      (spray_sched_discard),
+      .spray_hub_cut_valid      (spray_hub_cut_valid),
+      .spray_hub_cut            (spray_hub_cut),
       .spray_bm_read_valid      (spray_bm_read_valid),
       .spray_bm_read            (spray_bm_read),
       .bm_spray_beat_valid      (bm_spray_beat_shown),
@@ -618,6 +622,34 @@ module ats_fi_spray_bench #(
     end
   endtask
 
+  // A cut names the multicast cell whose discarded read starts in the same
+  // slot, and only a cell that follows the first cell of its segment
+  int cuts_seen;
+  always @(posedge clk) begin
+    if (rst_n && spray_hub_cut_valid) begin
+      int ptr;
+      int plane;
+      ptr = -1;
+      plane = -1;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (spray_bm_read_valid[p]) begin
+          ptr = int'(spray_bm_read[p].cell_ptr);
+          plane = p;
+        end
+      end
+      if (ptr < 0 || !cells[ptr].mcast || !u_dut.purge_q[plane]) begin
+        fail("cut names no discarded multicast cell read in this slot");
+      end else if (cells[ptr].seg_len != 0 || plane != int'(spray_hub_cut.plane) ||
+                   cells[ptr].tclass != int'(spray_hub_cut.traffic_class) ||
+                   cells[ptr].seq % 4096 != int'(spray_hub_cut.seq_cut) ||
+                   (cells[ptr].seq - int'(spray_hub_cut.seq_first) + 4096) % 4096 >= 64) begin
+        fail("cut names the wrong cell or segment");
+      end else begin
+        cuts_seen++;
+      end
+    end
+  end
+
   // Discard notes name the unicast cell whose read starts in the same slot
   int notes_seen;
   always @(posedge clk) begin
@@ -971,6 +1003,7 @@ module ats_fi_spray_bench #(
     live_mcast = 0;
     queue_max = 0;
     notes_seen = 0;
+    cuts_seen = 0;
     cells_sent = 0;
     cells_refused = 0;
     crc_checked = 0;
@@ -1021,8 +1054,8 @@ module ats_fi_spray_bench #(
       $display("fi_spray: %0d errors", errors);
       $fatal(1, "TEST FAILED");
     end
-    $display("fi_spray: %s done at cycle %0d, %0d cells sent with their CRC checked, %0d refused at beat 0, %0d discarded and named",
-             test_name, cycle, cells_sent, cells_refused, notes_seen);
+    $display("fi_spray: %s done at cycle %0d, %0d cells sent with their CRC checked, %0d refused at beat 0, %0d discarded and named, %0d multicast cuts named",
+             test_name, cycle, cells_sent, cells_refused, notes_seen, cuts_seen);
     $display("TEST PASSED");
     $finish;
   end
