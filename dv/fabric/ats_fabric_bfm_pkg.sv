@@ -251,6 +251,13 @@ package ats_fabric_bfm_pkg;
             return;
           end
         end
+
+        // Raise no transfer while the FI is in reset, because a transfer
+        // raised then could only be withdrawn without a handshake
+        if (!vif.rst_n) begin
+          abort(pkt);
+          return;
+        end
         tokens -= 1000;
         vif.tvalid <= 1'b1;
         vif.tdata  <= pkt.beat_data(b);
