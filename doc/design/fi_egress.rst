@@ -254,6 +254,20 @@ in the cycle after that. It is not loaded again until then. Releases go
 through a register into a four-entry output FIFO, and a pop is made only while
 the FIFO has room for it.
 
+Turns. The candidate register holds a request until it is decided, and the
+arbiter moves on only from a wake that enters the register, so every woken
+flow is loaded once per round of the arbiter. A wake that finds a skip or a
+flush waiting gives way to it and keeps its flag for the next round. The
+active flow gives up its slot after four releases while another flow is
+queued, at once while a queued flow carries a skip, and in the cycle after a
+skip or a flush at the candidate could not be taken. It gives up the slot in
+place of a pop, the flow taken from the queue pops in that cycle, and the flow
+is written back as on any leave and woken again if it still has a head. A flow
+with a skip it can apply, or a flushed flow, keeps its slot. A declaration
+therefore waits for at most three queued flows of one release each, and a
+flow whose expected cell has arrived waits for at most one turn of each other
+woken flow, unless a skip or a flush takes its round.
+
 Loss sweep. One flow is visited per cycle. A flow with cells waiting is blocked
 on its expected number, and the block RAM keeps that number and the cycle of
 the first visit that saw it. A visit declares the number lost, by pushing a
@@ -455,8 +469,8 @@ Both units are written for 450 MHz. Every figure below was measured by
 through ``rtl/fi.f`` and the resequencer through ``syn/synth_fi_reseq.f``.
 Area is in um2 and slack in ps. The rows marked before were measured on the
 design as it stood before the changes below. The layout estimate that
-synthesis prints meets the clock by 11 ps for the egress and 3 ps for the
-resequencer.
+synthesis prints meets the clock by 11 ps for the egress and 11 ps for the
+resequencer. The egress row was measured before the resequencer took turns.
 
 .. list-table:: Synthesis
    :header-rows: 1
@@ -468,18 +482,18 @@ resequencer.
      - Worst slack
      - Worst path
    * - ``ats_fi_reseq``, before
-     - 97,043
-     - 15,482
-     - 55,958.1
-     - -87.1
-     - Block RAM of the loss sweep, through the age compare, to its skip
-       register
-   * - ``ats_fi_reseq``
      - 93,994
      - 16,068
      - 56,290.3
      - 86.9
      - Block RAM of the loss sweep, through the age compare, to the skip FIFO
+   * - ``ats_fi_reseq``
+     - 96,132
+     - 16,132
+     - 56,517.5
+     - 52.7
+     - Expected number of the active flow, through the stored pick and the
+       link read address, to the pending pop register
    * - ``ats_fi_egress``, before
      - 557,217
      - 116,506
@@ -517,10 +531,17 @@ the specification now says otherwise:
 * The release engine keeps a loaded flow that has any head and leaves the
   sequence compares to the pick, and the link RAM's read address has a
   multiplexer of its own.
+* Each queued flow keeps the marks of its heads that hold or lie behind its
+  expected number, set at its load and at each new head, so the pick of the
+  queue head needs no compare. The link read enable is built per source of
+  the pop, and the leave of the active flow is decided from its stored pick
+  alone, so the link read reaches neither through the take. The stale drop
+  and loss declared events leave the resequencer through registers.
 * The frees are registered before they reach the free bitmaps.
 
-Earlier, the resequencer had missed the clock by 1,567.6 ps (73,961 cells at
-1,024 egress cells) and the egress by 1,754.4 ps and then 1,259.8 ps. The
+Earlier, the resequencer had missed the clock by 87.1 ps in the loss sweep's
+age compare, and before that by 1,567.6 ps (73,961 cells at 1,024 egress
+cells) and the egress by 1,754.4 ps and then 1,259.8 ps. The
 fixes then registered the new heads, the write-back, the wake requests, the
 RAM write addresses, the releases before the output FIFO, the append input,
 the reassembly context and the queue tails, and split the return slots of a
@@ -634,11 +655,3 @@ cell touches expected to be discarded.
 
 Every egress test drives the plane links with one idle cycle inside about a
 third of the cells, at random, as at the control slot.
-
-Not built yet
--------------
-
-* A declared loss waits for room in the release engine's queue, behind
-  flows that release their cells. Under full load in ``fi_reseq_all_wide``
-  a flow waited 745 cycles against the bound of 744 that the bound checker
-  allows (the loss timeout, two sweep periods and 16 cycles).

@@ -40,7 +40,8 @@ Unicast order
 
 A unicast flow at the egress is a source FI and class. Its cells are released
 to reassembly strictly in sequence number order, wrapping from 4,095 to 0, and
-no number is released twice. A cell whose number is behind the flow's next
+no number is released twice. The order between cells of different flows is
+free. A cell whose number is behind the flow's next
 expected number (by 1 to 2,047) is dropped when it becomes the oldest cell of
 its plane for the flow.
 

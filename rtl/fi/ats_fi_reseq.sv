@@ -58,8 +58,8 @@ module ats_fi_reseq
   localparam int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH;
 
-  if (NUM_FI < 4 || NUM_FI > 64) begin : gen_fi_check
-    $error("ats_fi_reseq: NUM_FI must be 4 to 64");
+  if (NUM_FI < 1 || NUM_FI > 64) begin : gen_fi_check
+    $error("ats_fi_reseq: NUM_FI must be 1 to 64");
   end
   if (NUM_PLANES != 4 && NUM_PLANES != 8) begin : gen_plane_check
     $error("ats_fi_reseq: NUM_PLANES must be 4 or 8");
@@ -225,6 +225,7 @@ module ats_fi_reseq
   reseq_release_t                                               release_cell;
   logic                                                         flush_drop;
   logic                                                         release_stale_drop;
+  logic                                                         release_loss_declared;
   // The released number is watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [       SEQ_WIDTH-1:0]                        release_seq;
@@ -379,11 +380,20 @@ module ats_fi_reseq
       .loss_ready           (reseq_egress_loss_ready),
       .loss                 (reseq_egress_loss),
       .stale_drop           (release_stale_drop),
-      .loss_declared        (loss_declared)
+      .loss_declared        (release_loss_declared)
   );
 
-  // Cells dropped by a flush are not stale
-  assign stale_drop = release_stale_drop && !flush_drop;
+  // Register the event outputs, which come late from the pick. Cells dropped
+  // by a flush are not stale.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_drop    <= 1'b0;
+      loss_declared <= 1'b0;
+    end else begin
+      if (release_valid || stale_drop) stale_drop <= release_stale_drop && !flush_drop;
+      if (release_loss_declared || loss_declared) loss_declared <= release_loss_declared;
+    end
+  end
 
   ats_fi_reseq_sweep #(
       .NUM_FLOWS (NUM_FLOWS),

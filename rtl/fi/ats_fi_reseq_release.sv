@@ -94,6 +94,8 @@ module ats_fi_reseq_release
 
   localparam int QUEUE_DEPTH = 3;
   localparam int EXPECT_WIDTH = SEQ_WIDTH + 1;
+  localparam int TURN_POPS = 4;
+  localparam int TURN_WIDTH = $clog2(TURN_POPS + 1);
 
   typedef struct packed {
     logic [FLOW_INDEX_WIDTH-1:0] flow;
@@ -114,6 +116,12 @@ module ats_fi_reseq_release
     logic [NUM_PLANES-1:0]        onehot;
     logic [PLANE_INDEX_WIDTH-1:0] plane;
   } pick_t;
+
+  // Heads of a queued flow that hold its expected number and that lie behind it
+  typedef struct packed {
+    logic [NUM_PLANES-1:0] due;
+    logic [NUM_PLANES-1:0] behind;
+  } marks_t;
 
   typedef struct packed {
     logic                         en;
@@ -186,16 +194,36 @@ module ats_fi_reseq_release
     return result;
   endfunction
 
-  function automatic pick_t pick_head(input flow_state_t state);
-    logic [NUM_PLANES-1:0] due;
-    logic [NUM_PLANES-1:0] behind;
+  function automatic marks_t marks_of(input flow_state_t state);
+    marks_t result;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      due[plane] = !state.flush && state.head_valid[plane] &&
+      result.due[plane] = !state.flush && state.head_valid[plane] &&
           state.head_seq[plane] == state.expect_seq;
-      behind[plane] = state.head_valid[plane] &&
+      result.behind[plane] = state.head_valid[plane] &&
           (state.flush || seq_after(state.expect_seq, state.head_seq[plane]));
     end
-    return pick_of(due, behind);
+    return result;
+  endfunction
+
+  // Marks of a queued flow after the new heads of this cycle
+  function automatic marks_t merge_marks(input marks_t marks, input flow_state_t state,
+                                         input head_set_t [1:0] head_sets);
+    marks_t result;
+    result = marks;
+    for (int port = 0; port < 2; port++) begin
+      logic due;
+      logic behind;
+      due = !state.flush && head_sets[port].seq == state.expect_seq;
+      behind = state.flush || seq_after(state.expect_seq, head_sets[port].seq);
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (head_sets[port].en && head_sets[port].onehot[plane] &&
+            head_sets[port].flow == state.flow) begin
+          result.due[plane]    = due;
+          result.behind[plane] = behind;
+        end
+      end
+    end
+    return result;
   endfunction
 
   function automatic logic skip_ready_now(input flow_state_t state);
@@ -245,6 +273,11 @@ module ats_fi_reseq_release
 
   // Load stage
   logic                                offer_valid;
+  logic                                cand_done;
+  logic                                cand_preempt;
+  logic                                cand_open;
+  logic                                cand_blocked;
+  logic                                blocked_q;
   logic                                offer_skip;
   logic                                cand_valid;
   logic                                cand_skip;
@@ -271,6 +304,7 @@ module ats_fi_reseq_release
 
   // Loaded flows waiting for the active slot
   flow_state_t                         queue_q             [QUEUE_DEPTH];
+  marks_t                              queue_marks_q       [QUEUE_DEPTH];
   logic        [                  1:0] queue_count_q;
   flow_state_t                         queue_head;
   pick_t                               queue_pick;
@@ -325,6 +359,12 @@ module ats_fi_reseq_release
   logic                                act_pop;
   logic                                act_skip;
   logic                                act_leave;
+  logic                                act_yield;
+  logic                                act_exit;
+  logic        [       TURN_WIDTH-1:0] turn_pops_q;
+  logic                                skip_queued;
+  logic                                yield_wake_q;
+  logic        [ FLOW_INDEX_WIDTH-1:0] yield_flow_q;
   logic                                take;
   logic                                take_pop;
   // The skip fields of the popped flow are not needed for the pop
@@ -491,6 +531,7 @@ module ats_fi_reseq_release
     for (int port = 0; port < 2; port++) begin
       if (wake_req_q[port]) wake_set[wake_req_flow_q[port]] = 1'b1;
     end
+    if (yield_wake_q) wake_set[yield_flow_q] = 1'b1;
   end
 
   // Write-back of a flow leaving the active slot: its state is held one
@@ -528,8 +569,8 @@ module ats_fi_reseq_release
         pending3_q      <= pending2_q;
         pending3_flow_q <= pending2_flow_q;
       end
-      if (act_leave || wb_valid_q) wb_valid_q <= act_leave;
-      if (act_leave) begin
+      if (act_exit || wb_valid_q) wb_valid_q <= act_exit;
+      if (act_exit) begin
         wb_flow_q   <= act_q.flow;
         wb_expect_q <= act_q.flush ? '0 : {eff.gap, eff.expect_seq};
         wb_cell_q   <= eff.head_cell;
@@ -588,17 +629,26 @@ module ats_fi_reseq_release
   );
 
   // -------------------------------------------------------------------------
-  // Load stage: skips first, then wakes, offered into a candidate register and
-  // decided in the next cycle. A flow already held is not loaded again.
+  // Load stage: flushes first, then skips, then wakes, offered into a
+  // candidate register and decided in the next cycle. A flow already held is
+  // not loaded again.
   // -------------------------------------------------------------------------
-  // A skip stays in its FIFO until decided, so the head is not offered again
-  // while it is the candidate. A wake cleared after the arbiter saw it may
-  // still be offered once, and its load finds nothing to do.
-  // Flush requests go first and, like skips, stay until decided. A skip of a
-  // flushed flow belongs to the old session and is dropped.
+  // The candidate is held until it is decided, so the arbiter moves on only
+  // from a wake that will be taken and every woken flow gets its turn. A wake
+  // held while a skip or a flush waits gives way to it and keeps its flag, so
+  // it comes round again. A skip or a flush stays in its FIFO until decided,
+  // so the head is not offered again while it is the candidate. A wake
+  // cleared after the arbiter saw it may still be offered once, and its load
+  // finds nothing to do. A skip of a flushed flow belongs to the old session
+  // and is dropped.
+  assign cand_done = skip_fifo_pop || flush_req_ready || wake_take;
+  assign cand_preempt = cand_valid && !cand_skip && !cand_flush &&
+      (skip_fifo_valid || flush_req_valid);
+  assign cand_open = !cand_valid || cand_done || cand_preempt;
+
   assign offer_flush = flush_req_valid && !(cand_valid && cand_flush);
   assign offer_skip  = !offer_flush && skip_fifo_valid && !(cand_valid && cand_skip);
-  assign offer_valid = !init_active && (offer_flush || offer_skip || wake_gnt_valid);
+  assign offer_valid = !init_active && cand_open && (offer_flush || offer_skip || wake_gnt_valid);
   assign flushed_rd_flow = skip_fifo_flow;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -610,7 +660,7 @@ module ats_fi_reseq_release
       cand_flow     <= '0;
       cand_skip_seq <= '0;
     end else begin
-      if (offer_valid || cand_valid) cand_valid <= offer_valid;
+      if (cand_open && (offer_valid || cand_valid)) cand_valid <= offer_valid;
       if (offer_valid) begin
         cand_skip     <= offer_skip;
         cand_flush    <= offer_flush;
@@ -646,14 +696,25 @@ module ats_fi_reseq_release
   // A held flow already has every head, so its wake is dropped. A skip or a
   // flush of a held flow waits until the flow has left, because the sweep
   // does not send a skip again before its next visit. A wake of a flow being
-  // written back, or any request that finds the queue full, stays and is
-  // offered again.
+  // written back, or any request that finds the queue full, stays in the
+  // candidate register.
   assign skip_fifo_pop = cand_valid && cand_skip && (issue || cand_dead);
   assign flush_req_ready = cand_valid && cand_flush && issue;
   assign wake_take = cand_valid && !cand_skip && !cand_flush && (issue || (cand_busy && !cand_wb));
 
-  // The arbiter moves on from every wake it offers
   assign wake_advance = offer_valid && !offer_skip && !offer_flush;
+
+  // A skip or a flush that could not be taken makes the active flow give up
+  // its slot from the next cycle
+  assign cand_blocked = cand_valid && (cand_skip || cand_flush) && !issue && !cand_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= 1'b0;
+    end else begin
+      if (cand_blocked || blocked_q) blocked_q <= cand_blocked;
+    end
+  end
 
   // A taken wake is cleared a cycle later. The arbiter has moved on by then,
   // and a wake set in that cycle wins.
@@ -771,7 +832,8 @@ module ats_fi_reseq_release
     stored_pick = pick_of(due, behind);
   end
 
-  assign refill_due = refill != '0 && node_rd_seq == act_q.expect_seq && !act_q.flush;
+  assign refill_due = refill != '0 && !act_q.flush && !act_yield &&
+      node_rd_seq == act_q.expect_seq;
 
   always_comb begin
     act_pick = stored_pick;
@@ -801,45 +863,64 @@ module ats_fi_reseq_release
     end
   end
 
-  assign act_pop = act_valid_q && act_pick.valid && release_allow;
+  // Turns. The active flow gives up its slot, with its state written back and
+  // its wake set again, once it has released TURN_POPS cells while another
+  // flow is queued, while a queued flow carries a skip, or once a skip or a
+  // flush could not be taken. A turn ends in place of a pop, and the flow
+  // taken in its cycle pops in it. A flow with a skip it can apply or a flush
+  // keeps its slot, so a declared loss is never dropped.
+  always_comb begin
+    skip_queued = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      skip_queued = skip_queued || (2'(entry) < queue_count_q && queue_q[entry].skip);
+    end
+  end
+
+  assign act_yield = act_valid_q && !act_q.flush && !skip_ready_now(act_q) &&
+      (blocked_q || (queue_count_q != '0 &&
+                     (turn_pops_q == TURN_WIDTH'(TURN_POPS) || skip_queued)));
+
+  assign act_pop = act_valid_q && act_pick.valid && release_allow && !act_yield;
   // A refilled head is only checked for the expected number in its first
-  // cycle, so the flow neither skips nor leaves until it has been checked whole
-  // A flushed flow leaves only when its close can go out.
-  assign act_skip = act_valid_q && !act_q.flush && !act_pick.valid && skip_ready_now(eff) &&
+  // cycle, so the flow neither skips nor leaves until it has been checked whole.
+  // Without a refill only the stored pick counts, which keeps the link read
+  // off these terms. A flushed flow leaves only when its close can go out.
+  assign act_skip = act_valid_q && !act_q.flush && !stored_pick.valid && skip_ready_now(eff) &&
       refill == '0;
-  assign act_leave = act_valid_q && !act_pick.valid && !(skip_ready_now(eff) && !act_q.flush) &&
-      refill == '0 && (!act_q.flush || release_allow);
+  assign act_leave = act_valid_q && !stored_pick.valid &&
+      !(skip_ready_now(eff) && !act_q.flush) && refill == '0 && (!act_q.flush || release_allow);
   assign flush_close_valid = act_leave && act_q.flush;
   assign flush_close_flow = act_q.flow;
 
   assign queue_head = merge_heads(queue_q[0], sets);
-  assign queue_pick = pick_head(queue_q[0]);
-  assign take = (!act_valid_q || act_leave) && queue_count_q != '0;
+  assign queue_pick = pick_of(queue_marks_q[0].due, queue_marks_q[0].behind);
+  assign act_exit = act_leave || act_yield;
+  assign take = (!act_valid_q || act_exit) && queue_count_q != '0;
   // A flushed flow's close takes the release slot of its last cycle, so the
   // flow taken then pops from the next cycle
   assign take_pop = take && queue_pick.valid && release_allow && !(act_valid_q && act_q.flush);
 
-  // Pop from the active flow, or from the flow taken in this cycle
+  // Pop from the active flow, or from the flow taken in this cycle. A take
+  // and a pop of the active flow never meet, so the take chooses.
   assign pop = act_pop || take_pop;
-  assign pop_state = act_pop ? refilled : queue_q[0];
-  assign pop_pick = act_pop ? act_pick : queue_pick;
+  assign pop_state = take ? queue_q[0] : refilled;
+  assign pop_pick = take ? queue_pick : act_pick;
   // The refilled head is chosen last, so the link read reaches the pop
   // through one multiplexer
   assign refill_pop = act_valid_q && release_allow && refill_due;
-  assign early_pop = act_valid_q && release_allow && stored_pick.valid;
+  assign early_pop = act_valid_q && release_allow && !act_yield && stored_pick.valid;
   assign pop_cell = refill_pop ? node_rd_next : early_pop ? stored_cell : queue_cell;
   assign pop_seq = refill_pop ? node_rd_seq : early_pop ? stored_seq : queue_seq;
   assign pop_linked = refill_pop ? refill_linked : early_pop ? stored_linked : queue_linked;
 
   always_comb begin
     next_act = act_q;
-    if (act_valid_q && !act_leave) next_act = eff;
+    if (act_valid_q && !act_exit) next_act = eff;
     if (take) next_act = queue_head;
     if (pop) begin
-      next_act = act_pop ? eff : queue_head;
       next_act.head_valid = next_act.head_valid & ~pop_pick.onehot;
       if (!pop_pick.stale) begin
-        next_act.expect_seq = pop_state.expect_seq + 1'b1;
+        next_act.expect_seq = next_act.expect_seq + 1'b1;
         next_act.gap        = 1'b0;
       end
     end else if (act_skip && loss_room) begin
@@ -862,7 +943,7 @@ module ats_fi_reseq_release
       pend_linked_q <= 1'b0;
     end else begin
       if (act_valid_q || take) begin
-        act_valid_q <= (act_valid_q && !act_leave) || take;
+        act_valid_q <= (act_valid_q && !act_exit) || take;
         act_q       <= next_act;
       end
       if (pend_q || pop) pend_q <= pop;
@@ -876,9 +957,30 @@ module ats_fi_reseq_release
     end
   end
 
+  // Count the pops of a turn, and wake a flow that gave up its slot with
+  // heads left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_pops_q  <= '0;
+      yield_wake_q <= 1'b0;
+      yield_flow_q <= '0;
+    end else begin
+      if (take) begin
+        turn_pops_q <= TURN_WIDTH'(take_pop);
+      end else if (act_pop && turn_pops_q != TURN_WIDTH'(TURN_POPS)) begin
+        turn_pops_q <= turn_pops_q + 1'b1;
+      end
+      if (act_yield || yield_wake_q) yield_wake_q <= act_yield && !act_leave && eff.head_valid != '0;
+      if (act_yield) yield_flow_q <= act_q.flow;
+    end
+  end
+
   // Read the popped cell's link only if it has one. A link written in this
-  // cycle is left to the repair, so the read never meets that write.
-  assign node_rd_en = pop && pop_linked;
+  // cycle is left to the repair, so the read never meets that write. The
+  // enable is built per source of the pop, so the link read reaches it through
+  // the refill compare alone.
+  assign node_rd_en = (refill_pop && refill_linked) ||
+      (early_pop && !refill_due && stored_linked) || (take_pop && queue_linked);
   // The address has a multiplexer of its own, chosen by the refill compare
   // alone, because the RAM's address pins are a heavy load. A refilled head
   // that is due is popped whenever anything is, so the choice is the same.
@@ -907,30 +1009,43 @@ module ats_fi_reseq_release
   assign head_wb_seq  = wb2_seq_q;
 
   // -------------------------------------------------------------------------
-  // Loaded flow queue
+  // Loaded flow queue. Each entry keeps its marks, so the pick of the head
+  // entry needs no sequence compare.
   // -------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count_q <= '0;
-      for (int entry = 0; entry < QUEUE_DEPTH; entry++) queue_q[entry] <= '0;
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        queue_q[entry]       <= '0;
+        queue_marks_q[entry] <= '0;
+      end
     end else begin
       flow_state_t shifted[QUEUE_DEPTH];
+      marks_t shifted_marks[QUEUE_DEPTH];
       logic [1:0] count;
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
         shifted[entry] = note_link(merge_heads(queue_q[entry], sets), link_now_en, link_now_tail);
+        shifted_marks[entry] = merge_marks(queue_marks_q[entry], queue_q[entry], sets);
       end
       count = queue_count_q;
       if (take) begin
-        for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++) shifted[entry] = shifted[entry+1];
+        for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++) begin
+          shifted[entry]       = shifted[entry+1];
+          shifted_marks[entry] = shifted_marks[entry+1];
+        end
         count = count - 1'b1;
       end
       if (queue_push) begin
-        shifted[count] = note_link(loaded, link_now_en, link_now_tail);
+        shifted[count]       = note_link(loaded, link_now_en, link_now_tail);
+        shifted_marks[count] = marks_of(loaded);
         count = count + 1'b1;
       end
       if (queue_count_q != '0 || queue_push) begin
         queue_count_q <= count;
-        for (int entry = 0; entry < QUEUE_DEPTH; entry++) queue_q[entry] <= shifted[entry];
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          queue_q[entry]       <= shifted[entry];
+          queue_marks_q[entry] <= shifted_marks[entry];
+        end
       end
     end
   end

@@ -256,8 +256,14 @@ module ats_fi_reseq_tb;
     end
   end
 
+  // Count the event outputs, which must match the releases and losses seen
+  int stale_events = 0;
+  int loss_events = 0;
+
   always @(posedge clk) begin
     if (rst_n && discard_outside) outside_seen++;
+    if (rst_n && stale_drop) stale_events++;
+    if (rst_n && loss_declared) loss_events++;
   end
 
   // Drive inputs
@@ -790,6 +796,13 @@ module ats_fi_reseq_tb;
 
     repeat (20) @(posedge clk);
     if (released == 0 && mcast_events == 0) fail("nothing was released");
+    if (stale_events != stale_drops_seen) begin
+      fail($sformatf("%0d stale drop events for %0d late cells dropped", stale_events,
+                     stale_drops_seen));
+    end
+    if (loss_events != losses_seen) begin
+      fail($sformatf("%0d loss events for %0d losses declared", loss_events, losses_seen));
+    end
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       for (int seq = 0; seq < SEQ_SPACE; seq++) begin
         if (late_seq[flow][seq]) fail($sformatf("late cell %0d of flow %0d not seen", seq, flow));
