@@ -257,12 +257,14 @@ the FIFO has room for it.
 Turns. The candidate register holds a request until it is decided, and the
 arbiter moves on only from a wake that enters the register, so every woken
 flow is loaded once per round of the arbiter. A wake that finds a skip or a
-flush waiting gives way to it and keeps its flag for the next round. The
-active flow gives up its slot after four releases while another flow is
-queued, at once while a queued flow carries a skip, and in the cycle after a
-skip or a flush at the candidate could not be taken. It gives up the slot in
-place of a pop, the flow taken from the queue pops in that cycle, and the flow
-is written back as on any leave and woken again if it still has a head. A flow
+flush waiting gives way to it and keeps its flag for the next round. A skip
+of the active flow, or of a queued flow, is merged into that flow's state
+and applied once the flow has no head to release. The active flow gives up
+its slot after four releases while another flow is queued, at once while a
+queued flow carries a skip, and in the cycle after a flush, or a skip that
+found the queue full, could not be taken. It gives up the slot in place of a
+pop, the flow taken from the queue pops in that cycle, and the flow is
+written back as on any leave and woken again if it still has a head. A flow
 with a skip it can apply, or a flushed flow, keeps its slot. A declaration
 therefore waits for at most three queued flows of one release each, and a
 flow whose expected cell has arrived waits for at most one turn of each other
@@ -281,9 +283,9 @@ or passes it, so a declaration never comes from an old deadline or a stale
 list. A declaration is never dropped. One that finds the skip FIFO full
 stalls the sweep, which reads the same flow again two cycles later. The
 writes of the stalled visit stand, because the second visit decides the same
-way on them. The engine keeps a skip of a flow that it holds until the flow
-has left, rather than dropping it, because the sweep would send it again only
-a sweep period later. The discard RAM keeps the latest entry of each flow, and
+way on them. The engine merges a skip into a flow it holds, or keeps it
+until a flow being loaded or written back is free, rather than dropping it,
+because the sweep would send it again only a sweep period later. The discard RAM keeps the latest entry of each flow, and
 a visit removes numbers that the flow has passed and numbers ``total_limit``
 or more ahead of the expected number, which it reports as ``discard_outside``.
 Its write wins over an entry that arrives in the same cycle.
@@ -469,8 +471,10 @@ Both units are written for 450 MHz. Every figure below was measured by
 through ``rtl/fi.f`` and the resequencer through ``syn/synth_fi_reseq.f``.
 Area is in um2 and slack in ps. The rows marked before were measured on the
 design as it stood before the changes below. The layout estimate that
-synthesis prints meets the clock by 11 ps for the egress and 11 ps for the
-resequencer. The egress row was measured before the resequencer took turns.
+synthesis prints meets the clock by 11 ps for the egress and 3 ps for the
+resequencer, where the latest path runs from the loss sweep to its
+``discard_outside`` output. The egress row was measured before the
+resequencer took turns.
 
 .. list-table:: Synthesis
    :header-rows: 1
@@ -488,12 +492,12 @@ resequencer. The egress row was measured before the resequencer took turns.
      - 86.9
      - Block RAM of the loss sweep, through the age compare, to the skip FIFO
    * - ``ats_fi_reseq``
-     - 96,132
+     - 93,655
      - 16,132
-     - 56,517.5
-     - 52.7
+     - 56,412.2
+     - 29.2
      - Expected number of the active flow, through the stored pick and the
-       link read address, to the pending pop register
+       link read address, to the registered release
    * - ``ats_fi_egress``, before
      - 557,217
      - 116,506

@@ -287,6 +287,8 @@ module ats_fi_reseq_release
   logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
   logic        [        SEQ_WIDTH-1:0] cand_skip_seq;
   logic                                cand_busy;
+  logic                                skip_merge;
+  logic                                skip_merge_hit;
   logic                                issue;
   logic                                request_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] request_flow_q;
@@ -640,8 +642,9 @@ module ats_fi_reseq_release
   // so the head is not offered again while it is the candidate. A wake
   // cleared after the arbiter saw it may still be offered once, and its load
   // finds nothing to do. A skip of a flushed flow belongs to the old session
-  // and is dropped.
-  assign cand_done = skip_fifo_pop || flush_req_ready || wake_take;
+  // and is dropped. A decided skip leaves the register empty for a cycle, so
+  // the merge of a skip into a held flow stays off the arbiter.
+  assign cand_done = flush_req_ready || wake_take;
   assign cand_preempt = cand_valid && !cand_skip && !cand_flush &&
       (skip_fifo_valid || flush_req_valid);
   assign cand_open = !cand_valid || cand_done || cand_preempt;
@@ -660,7 +663,7 @@ module ats_fi_reseq_release
       cand_flow     <= '0;
       cand_skip_seq <= '0;
     end else begin
-      if (cand_open && (offer_valid || cand_valid)) cand_valid <= offer_valid;
+      if (cand_open || skip_fifo_pop) cand_valid <= cand_open && offer_valid;
       if (offer_valid) begin
         cand_skip     <= offer_skip;
         cand_flush    <= offer_flush;
@@ -693,20 +696,34 @@ module ats_fi_reseq_release
   assign head_rd_en = request_q;
   assign head_rd_flow = request_flow_q;
 
-  // A held flow already has every head, so its wake is dropped. A skip or a
-  // flush of a held flow waits until the flow has left, because the sweep
-  // does not send a skip again before its next visit. A wake of a flow being
-  // written back, or any request that finds the queue full, stays in the
-  // candidate register.
-  assign skip_fifo_pop = cand_valid && cand_skip && (issue || cand_dead);
+  // A skip of the active flow, while it stays, or of a queued flow is merged
+  // into that flow's state, which applies it once the flow has no head to
+  // release. A skip of a flow that is being loaded or written back waits for
+  // it, because the sweep does not send a skip again before its next visit.
+  always_comb begin
+    skip_merge_hit = act_valid_q && !act_exit && act_q.flow == cand_flow;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      skip_merge_hit = skip_merge_hit ||
+          (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
+    end
+  end
+
+  assign skip_merge = cand_valid && cand_skip && !cand_dead && skip_merge_hit;
+
+  // A held flow already has every head, so its wake is dropped. A flush of a
+  // held flow waits until the flow has left. A wake of a flow being written
+  // back, or any request that finds the queue full, stays in the candidate
+  // register.
+  assign skip_fifo_pop = cand_valid && cand_skip && (issue || cand_dead || skip_merge);
   assign flush_req_ready = cand_valid && cand_flush && issue;
   assign wake_take = cand_valid && !cand_skip && !cand_flush && (issue || (cand_busy && !cand_wb));
 
   assign wake_advance = offer_valid && !offer_skip && !offer_flush;
 
-  // A skip or a flush that could not be taken makes the active flow give up
-  // its slot from the next cycle
-  assign cand_blocked = cand_valid && (cand_skip || cand_flush) && !issue && !cand_dead;
+  // A flush that could not be taken, or a skip that found the queue full,
+  // makes the active flow give up its slot from the next cycle
+  assign cand_blocked = cand_valid && !cand_dead && !issue &&
+      (cand_flush || (cand_skip && !skip_merge && !cand_busy));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -928,6 +945,10 @@ module ats_fi_reseq_release
       next_act.gap        = 1'b1;
       next_act.skip       = 1'b0;
     end
+    if (skip_merge && next_act.flow == cand_flow) begin
+      next_act.skip     = 1'b1;
+      next_act.skip_seq = cand_skip_seq;
+    end
     next_act = note_link(next_act, link_now_en, link_now_tail);
   end
 
@@ -1026,6 +1047,10 @@ module ats_fi_reseq_release
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
         shifted[entry] = note_link(merge_heads(queue_q[entry], sets), link_now_en, link_now_tail);
         shifted_marks[entry] = merge_marks(queue_marks_q[entry], queue_q[entry], sets);
+        if (skip_merge && queue_q[entry].flow == cand_flow) begin
+          shifted[entry].skip     = 1'b1;
+          shifted[entry].skip_seq = cand_skip_seq;
+        end
       end
       count = queue_count_q;
       if (take) begin
