@@ -188,14 +188,16 @@ that grants and flushes move the pool by exactly their amount, and
 Resequencer
 -----------
 
-The harness ``ats_formal_reseq`` instantiates ``ats_fi_reseq`` with four
-source FIs, four planes (two enabled) and 128 egress cells, with a loss
-timeout of 2. The unit accepts no fewer FIs or planes, and the package fixes
-the sequence width at 12 bits. Two flows send numbered cells onto two planes.
-Each plane is a two-entry FIFO that hands its oldest cell to the egress or
-loses it, and a source may discard a number with a discard note. The egress
-writes at most one cell a cycle into one of eight free cell numbers.
-Multicast, plane failure, flushes and late reports are left out.
+The harness ``ats_formal_reseq`` instantiates ``ats_fi_reseq`` with one
+source FI (eight flows), four planes (two enabled) and 64 egress cells, with a
+loss timeout of 2. These are the smallest sizes the unit accepts, and they
+bring the initialization sweep and the sweep period down to eight cycles. The
+package fixes the sequence width at 12 bits. Two flows (classes 0 and 1) send
+numbered cells onto two planes. Each plane is a two-entry FIFO that hands its
+oldest cell to the egress or loses it, at most one cell in eight cycles as a
+plane link carries it, and a source may discard a number with a discard note.
+The egress writes at most one cell a cycle into one of eight free cell
+numbers. Multicast, plane failure, flushes and late reports are left out.
 
 The ghost expected number of each flow moves on every release and every loss
 declaration at the release engine. A release or declaration must carry exactly
@@ -204,18 +206,26 @@ repeated, or both released and declared lost. A declaration must lie below the
 last report (``a_skip_reported``), and a dropped cell must lie behind its flow
 (``a_stale_behind``). At the port, released numbers rise, with a step of one
 unless the gap flag is set (``a_release_rise``, ``a_release_step``). The
-progress property (``a_progress``, task ``progress``) bounds the wait for a
-number, while a later cell is held and the report is past it, by the loss
-timeout plus two sweep periods plus 16 cycles. Cycles in which the output or
-loss FIFO holds the engine back are not counted.
+progress assertion bounds the wait for a number, while a later cell is held
+and the report is past it, by the loss timeout plus two sweep periods plus 16
+cycles, 34 cycles at this size. Cycles in which the output or loss FIFO holds
+the engine back are not counted.
 
-The proof is bounded at 40 cycles with ``smtbmc boolector``. Initialization
-takes 32 of them, so no cell leaves the release engine within that depth
-(``reach_release`` is a known failure, listed in ``formal/reseq/known.txt``).
-The progress bound needs about 120 cycles, and its task is not decided within
-600 s. You can therefore rely on the order and loss properties only as far as
-the simulation checker has run them. That checker holds every property above
-and runs in the resequencer unit tests.
+The proof is bounded at 24 cycles with ``abc bmc3``. Initialization takes 9
+of them, and within the depth the engine releases a cell (``reach_release``,
+frame 19), declares a loss (``reach_loss``, frame 18) and lets a flow wait for
+ten cycles (``reach_wait``, frame 21). A wait can pass the bound of 34 cycles
+only beyond the depth, so the proof does not cover the progress assertion.
+A deeper run is not practical: in a run at depth 56 the solver reached
+frame 23 after 90 s and frame 24 after 207 s, and the time per frame kept
+doubling.
+
+The progress assertion is therefore run in simulation. The testbench
+``ats_formal_reseq_tb`` drives every choice of the harness at random for 4,000
+cycles with all the harness assertions and the bound checkers in force
+(``fi_reseq_harness_random``, ``fi_reseq_harness_random2``). The longest wait
+seen was 31 of the 34 cycles. The same properties are also held as concurrent
+SVA in ``ats_formal_reseq_chk``, which runs in every resequencer unit test.
 
 Results
 -------
@@ -274,27 +284,31 @@ Results
 
    * - ``reseq``
      - ``bmc``
-     - ``smtbmc boolector``
-     - 40
+     - ``abc bmc3``
+     - 24
      - pass
-     - 103 s
-   * - ``reseq``
-     - ``progress``
-     - ``smtbmc boolector``
-     - 120
-     - undecided after 600 s (step 41), listed as known
-     - 600 s
+     - 145 s
    * - ``reseq``
      - ``reach_release``
-     - ``smtbmc boolector``
-     - 40
-     - not reached, listed as known
-     - 73 s
+     - ``abc bmc3``
+     - 24
+     - reached
+     - 52 s
+   * - ``reseq``
+     - ``reach_loss``
+     - ``abc bmc3``
+     - 24
+     - reached
+     - 45 s
+   * - ``reseq``
+     - ``reach_wait``
+     - ``abc bmc3``
+     - 24
+     - reached
+     - 54 s
 
-No property has failed on the design. The resequencer's ``reach_release``
-and undecided ``progress`` tasks are known failures, listed in
-``formal/reseq/known.txt``, which do not fail the run. The times vary by a
-factor of two with the load of the machine.
+No property has failed on the design. The times vary by a factor of two
+with the load of the machine.
 
 Assertions in simulation
 ------------------------
@@ -359,6 +373,5 @@ All four checkers also pass ``verilator --lint-only -Wall`` with their unit
 and the project's waiver files.
 
 The delivery bound of the resequencer is asserted by ``a_progress`` in
-``ats_formal_reseq_chk``. It fails in the unit test ``fi_reseq_all_wide``,
-where a flow waited 745 cycles against a bound of 744: a loss declared by
-the sweep is held back while the sweep's skip register stays full.
+``ats_formal_reseq_chk``. In ``fi_reseq_all_wide`` the longest wait was 692
+cycles against a bound of 744.

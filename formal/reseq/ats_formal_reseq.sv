@@ -4,9 +4,9 @@ module ats_formal_reseq
   import ats_pkg::*;
   import ats_fi_egress_pkg::*;
 #(
-    parameter int NUM_FI = 4,
+    parameter int NUM_FI = 1,
     parameter int NUM_PLANES = 4,
-    parameter int EGRESS_CELLS = 128,
+    parameter int EGRESS_CELLS = 64,
     parameter int LOSS_TIMEOUT = 2,
     // Cycles allowed beyond the loss timeout and two sweep periods
     parameter int SLACK = 16
@@ -60,9 +60,9 @@ module ats_formal_reseq
     cfg.total_limit = CREDIT_COUNT_WIDTH'(512);
   end
 
-  // Model flows are class 0 of source FIs 0 and 1
+  // Model flows are classes 0 and 1 of source FI 0
   function automatic logic [FLOW_WIDTH-1:0] flow_index(input logic flow);
-    return FLOW_WIDTH'({FI_ID_WIDTH'(flow), CLASS_WIDTH'(0)});
+    return FLOW_WIDTH'({FI_ID_WIDTH'(0), CLASS_WIDTH'(flow)});
   endfunction
 
   // Source state and plane FIFOs
@@ -70,6 +70,7 @@ module ats_formal_reseq
   logic [SEQ_WIDTH-1:0] report_seq_q[MODEL_FLOWS];
   logic report_valid_q[MODEL_FLOWS];
   logic [1:0] plane_count_q[MODEL_PLANES];
+  logic [2:0] plane_rest_q[MODEL_PLANES];
   logic plane_flow_q[MODEL_PLANES][PLANE_DEPTH];
   logic [SEQ_WIDTH-1:0] plane_seq_q[MODEL_PLANES][PLANE_DEPTH];
 
@@ -144,31 +145,34 @@ module ats_formal_reseq
   assign discard_valid = discard_now;
   always_comb begin
     discard = '0;
-    discard.src_fi = FI_ID_WIDTH'(send_flow);
+    discard.traffic_class = CLASS_WIDTH'(send_flow);
     discard.seq_a = send_seq_q[send_flow];
   end
 
   always_comb begin
     status = '0;
-    status.src_fi = FI_ID_WIDTH'(status_flow);
+    status.traffic_class = CLASS_WIDTH'(status_flow);
     status.next_seq = send_seq_q[status_flow];
   end
 
-  // Plane actions: the egress takes one cell a cycle, into a free cell number
+  // Plane actions: the egress takes one cell a cycle, into a free cell number.
+  // A plane link carries a cell in eight beats, so each plane hands over or
+  // loses at most one cell in eight cycles.
   assign deliver_index = deliver_cell[CELL_INDEX_WIDTH-1:0];
   assign deliver_flow = plane_flow_q[deliver_plane][0];
   assign deliver_seq = plane_seq_q[deliver_plane][0];
-  assign lose_now = rst_n && deliver_valid && deliver_lose && plane_count_q[deliver_plane] != '0;
+  assign lose_now = rst_n && deliver_valid && deliver_lose && plane_count_q[deliver_plane] != '0 &&
+      plane_rest_q[deliver_plane] == '0;
   assign deliver_now = rst_n && init_done && deliver_valid && !deliver_lose &&
-      plane_count_q[deliver_plane] != '0 && 32'(deliver_cell) < MODEL_CELLS &&
-      !held_q[deliver_index];
+      plane_count_q[deliver_plane] != '0 && plane_rest_q[deliver_plane] == '0 &&
+      32'(deliver_cell) < MODEL_CELLS && !held_q[deliver_index];
 
   assign cell_valid = deliver_now;
   always_comb begin
     arrival = '0;
     arrival.cell_id = deliver_cell;
     arrival.plane = PLANE_ID_WIDTH'(deliver_plane);
-    arrival.src_fi = FI_ID_WIDTH'(deliver_flow);
+    arrival.traffic_class = CLASS_WIDTH'(deliver_flow);
     arrival.seq = deliver_seq;
   end
 
@@ -179,7 +183,10 @@ module ats_formal_reseq
         report_seq_q[flow] <= '0;
         report_valid_q[flow] <= 1'b0;
       end
-      for (int plane = 0; plane < MODEL_PLANES; plane++) plane_count_q[plane] <= '0;
+      for (int plane = 0; plane < MODEL_PLANES; plane++) begin
+        plane_count_q[plane] <= '0;
+        plane_rest_q[plane]  <= '0;
+      end
     end else begin
       if (send_now || discard_now) send_seq_q[send_flow] <= send_seq_q[send_flow] + 1'b1;
       if (status_valid && init_done) begin
@@ -204,6 +211,11 @@ module ats_formal_reseq
           count = count + 1'b1;
         end
         plane_count_q[plane] <= count;
+        if (pop) begin
+          plane_rest_q[plane] <= 3'd7;
+        end else if (plane_rest_q[plane] != '0) begin
+          plane_rest_q[plane] <= plane_rest_q[plane] - 1'b1;
+        end
       end
     end
   end
@@ -223,15 +235,15 @@ module ats_formal_reseq
 
   assign port_take = rst_n && release_valid && release_ready && release_out.has_cell;
   assign port_index = release_out.cell_id[CELL_INDEX_WIDTH-1:0];
-  assign port_flow = release_out.index[CLASS_WIDTH];
+  assign port_flow = release_out.index[0];
 
   assign pop_now = rst_n && u_reseq.u_release.release_valid;
   assign pop_stale = u_reseq.u_release.release_cell.drop;
-  assign pop_flow = u_reseq.u_release.release_cell.index[CLASS_WIDTH];
+  assign pop_flow = u_reseq.u_release.release_cell.index[0];
   assign pop_seq = u_reseq.u_release.release_seq;
   assign pop_index = u_reseq.u_release.release_cell.cell_id[CELL_INDEX_WIDTH-1:0];
   assign skip_now = rst_n && u_reseq.u_release.loss_push;
-  assign skip_flow = u_reseq.u_release.act_q.flow[CLASS_WIDTH];
+  assign skip_flow = u_reseq.u_release.act_q.flow[0];
   assign skip_seq = u_reseq.u_release.eff.expect_seq;
 
   // Ghost expected number per flow, and the last number seen at the port
@@ -303,9 +315,22 @@ module ats_formal_reseq
     end
   end
 
-  // Reachability targets, each run as a check that must fail
+  // Reachability targets, each run as a check that must fail: a release, a
+  // declared loss, and a wait of a loss timeout and a sweep period
 `ifdef REACH_RELEASE
   always @(posedge clk) if (rst_n) reach_target : assert (!pop_now);
+`endif
+`ifdef REACH_LOSS
+  always @(posedge clk) if (rst_n) reach_target : assert (!skip_now);
+`endif
+`ifdef REACH_WAIT
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int flow = 0; flow < MODEL_FLOWS; flow++) begin
+        assert (wait_q[flow] < WAIT_WIDTH'(LOSS_TIMEOUT + SWEEP_PERIOD));
+      end
+    end
+  end
 `endif
 
   // Properties
@@ -346,12 +371,10 @@ module ats_formal_reseq
             cell_seq_q[port_index] == port_seq_q[port_flow] + 1'b1);
       end
 
-`ifdef PROGRESS
       // A blocked number is released or declared lost within the bound
       for (int flow = 0; flow < MODEL_FLOWS; flow++) begin
         assert (wait_q[flow] <= WAIT_WIDTH'(BOUND));
       end
-`endif
     end
   end
 

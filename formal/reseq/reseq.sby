@@ -1,21 +1,22 @@
 [tasks]
 bmc
-progress
 reach_release
+reach_loss
+reach_wait
 
 [options]
 mode bmc
-bmc: depth 40
-progress: depth 120
-reach_release: depth 40
+depth 24
+~bmc: aigsmt none
 
 [engines]
-smtbmc boolector
+abc bmc3
 
 [script]
 bmc: read_slang --top ats_formal_reseq ats_pkg.sv ats_fi_egress_pkg.sv ats_ram_1r1w.sv ats_fifo_flop.sv ats_fifo_ram.sv ats_arb_rr.sv ats_arb_rr_tree.sv ats_fi_reseq_store.sv ats_fi_reseq_append.sv ats_fi_reseq_release.sv ats_fi_reseq_sweep.sv ats_fi_reseq_mcast.sv ats_fi_reseq.sv ats_formal_reseq.sv
-progress: read_slang -D PROGRESS --top ats_formal_reseq ats_pkg.sv ats_fi_egress_pkg.sv ats_ram_1r1w.sv ats_fifo_flop.sv ats_fifo_ram.sv ats_arb_rr.sv ats_arb_rr_tree.sv ats_fi_reseq_store.sv ats_fi_reseq_append.sv ats_fi_reseq_release.sv ats_fi_reseq_sweep.sv ats_fi_reseq_mcast.sv ats_fi_reseq.sv ats_formal_reseq.sv
 reach_release: read_slang -D REACH_RELEASE --top ats_formal_reseq ats_pkg.sv ats_fi_egress_pkg.sv ats_ram_1r1w.sv ats_fifo_flop.sv ats_fifo_ram.sv ats_arb_rr.sv ats_arb_rr_tree.sv ats_fi_reseq_store.sv ats_fi_reseq_append.sv ats_fi_reseq_release.sv ats_fi_reseq_sweep.sv ats_fi_reseq_mcast.sv ats_fi_reseq.sv ats_formal_reseq.sv
+reach_loss: read_slang -D REACH_LOSS --top ats_formal_reseq ats_pkg.sv ats_fi_egress_pkg.sv ats_ram_1r1w.sv ats_fifo_flop.sv ats_fifo_ram.sv ats_arb_rr.sv ats_arb_rr_tree.sv ats_fi_reseq_store.sv ats_fi_reseq_append.sv ats_fi_reseq_release.sv ats_fi_reseq_sweep.sv ats_fi_reseq_mcast.sv ats_fi_reseq.sv ats_formal_reseq.sv
+reach_wait: read_slang -D REACH_WAIT --top ats_formal_reseq ats_pkg.sv ats_fi_egress_pkg.sv ats_ram_1r1w.sv ats_fifo_flop.sv ats_fifo_ram.sv ats_arb_rr.sv ats_arb_rr_tree.sv ats_fi_reseq_store.sv ats_fi_reseq_append.sv ats_fi_reseq_release.sv ats_fi_reseq_sweep.sv ats_fi_reseq_mcast.sv ats_fi_reseq.sv ats_formal_reseq.sv
 prep -top ats_formal_reseq
 
 [files]

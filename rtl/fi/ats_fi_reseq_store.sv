@@ -149,7 +149,8 @@ module ats_fi_reseq_store
       if (link_clear_en || link_clear_q) link_clear_q <= link_clear_en;
       if (link_clear_en) begin
         for (int index = 0; index < CELL_GROUPS; index++) begin
-          link_clear_high_q[index] <= link_clear_cell[CELL_INDEX_WIDTH-1:6] == (CELL_INDEX_WIDTH - 6)'(index);
+          link_clear_high_q[index] <= ({6'b0, link_clear_cell[CELL_INDEX_WIDTH-1:0]} >> 6) ==
+              (CELL_INDEX_WIDTH + 6)'(index);
         end
         for (int index = 0; index < 64; index++) begin
           link_clear_low_q[index] <= link_clear_cell[5:0] == 6'(index);
@@ -195,8 +196,7 @@ module ats_fi_reseq_store
       if (head_wb_en) begin
         fresh_keep_q <= head_wb_keep;
         for (int index = 0; index < FLOW_GROUPS; index++) begin
-          fresh_clear_high_q[index] <= head_wb_flow[FLOW_INDEX_WIDTH-1:3] ==
-              (FLOW_INDEX_WIDTH - 3)'(index);
+          fresh_clear_high_q[index] <= ({3'b0, head_wb_flow} >> 3) == (FLOW_INDEX_WIDTH + 3)'(index);
         end
         for (int index = 0; index < 8; index++) begin
           fresh_clear_low_q[index] <= head_wb_flow[2:0] == 3'(index);
