@@ -335,6 +335,15 @@ repeated with assertion failures counted but not stopping the run.
        around the fault may be lost.
      - lock lost inside a cell
      - Passes in both simulators. Eleven packets lost as allowed, all others delivered.
+   * - ``fabric_crc_limit``
+     - Eight cells toward FI 1 on plane 2 corrupted in mid-traffic, the
+       reset ``CRC_ERR_LIMIT`` of ``LINK_CFG``. The link goes down and comes
+       back UP, ``LINK_DOWN`` reads 1, FI 1 ``ERR_STATUS`` has bits 1 and 7
+       set, no other FI has bit 7, no FI has bit 11, and only packets to or
+       from FI 1 around the fault may be lost.
+     - CRC error limit reached
+     - Not yet run. It elaborates, and it is listed as a known issue until
+       it has run.
    * - ``fabric_plane_drop_mid_packet``
      - Two 9,216-byte packets arrive, a plane is lost while the third is
        sprayed, and five more follow. Only the third may be lost.

@@ -237,7 +237,9 @@ the cell in between. ``room`` for a destination compares queued plus reserved
 cells of its next plane with the queue depth, from registers, so the
 scheduler's commit in the same cycle sees every earlier commit. No margin for
 cells in flight is needed, and an overflow cannot happen while the scheduler
-honours ``room``.
+honours ``room``. An arrival that finds its plane queue full all the same is
+lost and raises ``spray_csr_queue_over`` for one cycle, which sets bit 11 of
+``ERR_STATUS``.
 
 The plane queue passes an arriving descriptor straight through in a slot where
 the plane drains and the queue is empty, and accepts an arrival into a full
@@ -510,7 +512,8 @@ checkers bound.
    * - ``fi_spray_random``, ``fi_spray8_random``
      - Mixed traffic with transmit backpressure
 
-Every spray test checks each sent cell's header CRC against the
+Every spray test also fails on any cycle in which ``spray_csr_queue_over``
+is raised. Every spray test checks each sent cell's header CRC against the
 testbench's own bytewise CRC-32 of the cell as sent, with cells stored as the
 packer stores them (CRC formed with the late fields zero). It also checks that
 beat 0 goes out only while ``tx_cell_ready`` is high, that no beat goes out in

@@ -91,6 +91,8 @@ package ats_fabric_pkg;
   localparam int ERR_FI_CELL_LOST = 4;
   localparam int ERR_FI_QUIET_DROP = 5;
   localparam int ERR_TABLE = 6;
+  localparam int ERR_CRC_LIMIT = 7;
+  localparam int ERR_FI_QUEUE_OVER = 11;
   localparam int ERR_FI_CREDIT_UNDERFLOW = 12;
 
   // Link states

@@ -170,6 +170,7 @@ package ats_fabric_tests_pkg;
         "loss_cell_drop": loss_cell_drop();
         "corrupt_straddle": corrupt_straddle();
         "plane_down": plane_down();
+        "crc_limit": crc_limit();
         "plane_drop_mid_packet": plane_drop_mid_packet();
         "plane_drop_early": plane_drop_early();
         "seq_wrap": seq_wrap();
@@ -585,6 +586,57 @@ package ats_fabric_tests_pkg;
       env.check(value == 1, $sformatf("pe2 link 1: LINK_DOWN %0d, expected 1", value));
       env.read_counter(1'b0, 1, REG_ERR_STATUS, value);
       env.check(value[ERR_LINK_LEFT_UP], $sformatf("fi1: ERR_STATUS %h without bit 1", value));
+    endtask
+
+    // -------------------------------------------------------------------
+    // A plane link of an FI taken down by its CRC error limit
+    // -------------------------------------------------------------------
+    task crc_limit();
+      ats_fab_random_traffic traffic;
+      ats_fab_lane lane;
+      longint from;
+      bit ok;
+      logic [31:0] value;
+
+      traffic = new(env.seed, env.num_fi, 12);
+      random_hosts(600, 1000, 10, 900);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      env.set_traffic(traffic);
+      env.cycles(1500);
+
+      // Corrupt as many cells toward FI 1 on plane 2 as the reset limit of
+      // LINK_CFG counts in its window
+      lane = env.down[env.link_index(1, 2)];
+      from = env.ctrl.cycle;
+      lane.corrupt_cells = 8;
+      for (int i = 0; i < 1000 && lane.cells_corrupted < 8; i++) env.cycles(1);
+      env.check(lane.cells_corrupted == 8,
+                $sformatf("fi1 plane 2: %0d cells corrupted, 8 expected", lane.cells_corrupted));
+      env.note($sformatf("fi1 plane 2: eight cells corrupted from cycle %0d", from));
+      env.cycles(200);
+      env.wait_chip_up(1'b0, 1, 5000, ok);
+      env.check(ok, "fi1 plane 2 did not come back UP");
+      env.sb.expose_link(1, from, env.ctrl.cycle);
+      env.note($sformatf("fi1 plane 2 UP again by cycle %0d", env.ctrl.cycle));
+      env.cycles(1000);
+      env.stop_traffic();
+      env.drain(20000);
+
+      // Check the link count and the error status of every FI
+      env.read_counter(1'b0, 1, REG_LINK_DOWN + 16'(16 * 2), value);
+      env.check(value == 1, $sformatf("fi1 plane 2: LINK_DOWN %0d, expected 1", value));
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        env.read_counter(1'b0, fi, REG_ERR_STATUS, value);
+        env.note($sformatf("fi%0d: ERR_STATUS %h", fi, value));
+        env.check(value[ERR_CRC_LIMIT] == (fi == 1), $sformatf(
+                  "fi%0d: ERR_STATUS %h, CRC limit bit %0d", fi, value, value[ERR_CRC_LIMIT]));
+        env.check(!value[ERR_FI_QUEUE_OVER], $sformatf(
+                  "fi%0d: ERR_STATUS %h with the plane queue bit", fi, value));
+        if (fi == 1) begin
+          env.check(value[ERR_LINK_LEFT_UP], $sformatf("fi1: ERR_STATUS %h without bit 1", value));
+        end
+      end
     endtask
 
     // -------------------------------------------------------------------

@@ -44,7 +44,9 @@ module ats_fi_spray
     input  logic          [  NUM_PLANES-1:0] link_spray_cell_ready,
     input  link_local_t   [  NUM_PLANES-1:0] link_spray_local,
     output logic          [  NUM_PLANES-1:0] spray_link_beat_valid,
-    output cell_beat_t    [  NUM_PLANES-1:0] spray_link_beat
+    output cell_beat_t    [  NUM_PLANES-1:0] spray_link_beat,
+    // Error status
+    output logic                             spray_csr_queue_over
 );
 
   localparam int PLANE_WIDTH = $clog2(NUM_PLANES);
@@ -364,5 +366,23 @@ module ats_fi_spray
       if (discard_valid[p]) spray_sched_discard = spray_sched_discard | discard[p];
     end
   end
+
+  // Report an arrival that finds its plane queue full. The room check at
+  // allocation keeps the queues within their bound, so this only marks a
+  // broken bound, and the arrival is lost.
+  logic queue_over;
+  logic queue_over_q;
+
+  assign queue_over = ((unicast_push & ~unicast_push_ready) | (mcast_push & ~mcast_push_ready)) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_over_q <= 1'b0;
+    end else begin
+      if (queue_over || queue_over_q) queue_over_q <= queue_over;
+    end
+  end
+
+  assign spray_csr_queue_over = queue_over_q;
 
 endmodule

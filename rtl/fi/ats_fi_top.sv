@@ -304,6 +304,7 @@ module ats_fi_top
   link_local_t [NUM_PLANES-1:0]              link_rx_local;
   logic [NUM_PLANES-1:0]                     spray_link_beat_valid;
   cell_beat_t [NUM_PLANES-1:0]               spray_link_beat;
+  logic                                      spray_queue_over;
 
   ats_fi_voq_sched #(
       .NUM_FI    (NUM_FI),
@@ -369,7 +370,8 @@ module ats_fi_top
       .link_spray_cell_ready    (link_cell_ready),
       .link_spray_local         (link_rx_local),
       .spray_link_beat_valid    (spray_link_beat_valid),
-      .spray_link_beat          (spray_link_beat)
+      .spray_link_beat          (spray_link_beat),
+      .spray_csr_queue_over     (spray_queue_over)
   );
 
   // ---------------------------------------------------------------------------
@@ -720,10 +722,13 @@ module ats_fi_top
           grant_dropped: sched_grant_dropped
       };
 
-  // Error events; the CRC limit and the plane queue bound have no unit output
-  // yet and are not connected
+  // Error events
   always_comb begin
     error_events                    = '0;
+    error_events.plane_queue_over   = spray_queue_over;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      error_events.crc_limit = error_events.crc_limit || link_events[plane].crc_limit;
+    end
     error_events.credit_violation   = credit_conservation_error;
     error_events.loss_declared      = egress_events.loss_declared;
     error_events.quiet_drop         = session_quiet_drop || egress_events.quiet_drop;

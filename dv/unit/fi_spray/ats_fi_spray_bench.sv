@@ -63,6 +63,7 @@ module ats_fi_spray_bench #(
   logic          [  NUM_PLANES-1:0] link_spray_cell_ready;
   link_local_t   [  NUM_PLANES-1:0] link_spray_local;
   logic          [  NUM_PLANES-1:0] spray_link_beat_valid;
+  logic                             spray_queue_over;
   cell_beat_t    [  NUM_PLANES-1:0] spray_link_beat;
 
   ats_fi_spray #(
@@ -93,7 +94,8 @@ module ats_fi_spray_bench #(
       .link_spray_cell_ready    (link_spray_cell_ready),
       .link_spray_local         (link_spray_local),
       .spray_link_beat_valid    (spray_link_beat_valid),
-      .spray_link_beat          (spray_link_beat)
+      .spray_link_beat          (spray_link_beat),
+      .spray_csr_queue_over     (spray_queue_over)
   );
 
   task automatic fail(string message);
@@ -649,6 +651,7 @@ module ats_fi_spray_bench #(
         if (int'(u_dut.unicast_count[p]) > queue_max) queue_max = int'(u_dut.unicast_count[p]);
         if (int'(u_dut.unicast_count[p]) > QUEUE_DEPTH) fail("plane queue past its bound");
       end
+      if (spray_queue_over) fail("queue over its bound reported to the error status");
     end
   end
 
