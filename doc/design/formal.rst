@@ -287,25 +287,25 @@ Results
      - ``abc bmc3``
      - 24
      - pass
-     - 145 s
+     - 172 s
    * - ``reseq``
      - ``reach_release``
      - ``abc bmc3``
      - 24
      - reached
-     - 52 s
+     - 51 s
    * - ``reseq``
      - ``reach_loss``
      - ``abc bmc3``
      - 24
      - reached
-     - 45 s
+     - 50 s
    * - ``reseq``
      - ``reach_wait``
      - ``abc bmc3``
      - 24
      - reached
-     - 54 s
+     - 55 s
 
 No property has failed on the design. The times vary by a factor of two
 with the load of the machine.
@@ -373,5 +373,5 @@ All four checkers also pass ``verilator --lint-only -Wall`` with their unit
 and the project's waiver files.
 
 The delivery bound of the resequencer is asserted by ``a_progress`` in
-``ats_formal_reseq_chk``. In ``fi_reseq_all_wide`` the longest wait was 692
+``ats_formal_reseq_chk``. In ``fi_reseq_all_wide`` the longest wait was 697
 cycles against a bound of 744.
