@@ -254,6 +254,22 @@ in the cycle after that. It is not loaded again until then. Releases go
 through a register into a four-entry output FIFO, and a pop is made only while
 the FIFO has room for it.
 
+Turns. The candidate register holds a request until it is decided, and the
+arbiter moves on only from a wake that enters the register, so every woken
+flow is loaded once per round of the arbiter. A wake that finds a skip or a
+flush waiting gives way to it and keeps its flag for the next round. A skip
+of the active flow, or of a queued flow, is merged into that flow's state
+and applied once the flow has no head to release. The active flow gives up
+its slot after four releases while another flow is queued, at once while a
+queued flow carries a skip, and in the cycle after a flush, or a skip that
+found the queue full, could not be taken. It gives up the slot in place of a
+pop, the flow taken from the queue pops in that cycle, and the flow is
+written back as on any leave and woken again if it still has a head. A flow
+with a skip it can apply, or a flushed flow, keeps its slot. A declaration
+therefore waits for at most three queued flows of one release each, and a
+flow whose expected cell has arrived waits for at most one turn of each other
+woken flow, unless a skip or a flush takes its round.
+
 Loss sweep. One flow is visited per cycle. A flow with cells waiting is blocked
 on its expected number, and the block RAM keeps that number and the cycle of
 the first visit that saw it. A visit declares the number lost, by pushing a
@@ -267,9 +283,9 @@ or passes it, so a declaration never comes from an old deadline or a stale
 list. A declaration is never dropped. One that finds the skip FIFO full
 stalls the sweep, which reads the same flow again two cycles later. The
 writes of the stalled visit stand, because the second visit decides the same
-way on them. The engine keeps a skip of a flow that it holds until the flow
-has left, rather than dropping it, because the sweep would send it again only
-a sweep period later. The discard RAM keeps the latest entry of each flow, and
+way on them. The engine merges a skip into a flow it holds, or keeps it
+until a flow being loaded or written back is free, rather than dropping it,
+because the sweep would send it again only a sweep period later. The discard RAM keeps the latest entry of each flow, and
 a visit removes numbers that the flow has passed and numbers ``total_limit``
 or more ahead of the expected number, which it reports as ``discard_outside``.
 Its write wins over an entry that arrives in the same cycle.
@@ -462,7 +478,9 @@ through ``rtl/fi.f`` and the resequencer through ``syn/synth_fi_reseq.f``.
 Area is in um2 and slack in ps. The rows marked before were measured on the
 design as it stood before the changes below. The layout estimate that
 synthesis prints meets the clock by 11 ps for the egress and 3 ps for the
-resequencer.
+resequencer, where the latest path runs from the loss sweep to its
+``discard_outside`` output. The egress row was measured before the
+resequencer took turns.
 
 .. list-table:: Synthesis
    :header-rows: 1
@@ -474,18 +492,18 @@ resequencer.
      - Worst slack
      - Worst path
    * - ``ats_fi_reseq``, before
-     - 97,043
-     - 15,482
-     - 55,958.1
-     - -87.1
-     - Block RAM of the loss sweep, through the age compare, to its skip
-       register
-   * - ``ats_fi_reseq``
      - 93,994
      - 16,068
      - 56,290.3
      - 86.9
      - Block RAM of the loss sweep, through the age compare, to the skip FIFO
+   * - ``ats_fi_reseq``
+     - 93,655
+     - 16,132
+     - 56,412.2
+     - 29.2
+     - Expected number of the active flow, through the stored pick and the
+       link read address, to the registered release
    * - ``ats_fi_egress``, before
      - 557,217
      - 116,506
@@ -523,10 +541,17 @@ the specification now says otherwise:
 * The release engine keeps a loaded flow that has any head and leaves the
   sequence compares to the pick, and the link RAM's read address has a
   multiplexer of its own.
+* Each queued flow keeps the marks of its heads that hold or lie behind its
+  expected number, set at its load and at each new head, so the pick of the
+  queue head needs no compare. The link read enable is built per source of
+  the pop, and the leave of the active flow is decided from its stored pick
+  alone, so the link read reaches neither through the take. The stale drop
+  and loss declared events leave the resequencer through registers.
 * The frees are registered before they reach the free bitmaps.
 
-Earlier, the resequencer had missed the clock by 1,567.6 ps (73,961 cells at
-1,024 egress cells) and the egress by 1,754.4 ps and then 1,259.8 ps. The
+Earlier, the resequencer had missed the clock by 87.1 ps in the loss sweep's
+age compare, and before that by 1,567.6 ps (73,961 cells at 1,024 egress
+cells) and the egress by 1,754.4 ps and then 1,259.8 ps. The
 fixes then registered the new heads, the write-back, the wake requests, the
 RAM write addresses, the releases before the output FIFO, the append input,
 the reassembly context and the queue tails, and split the return slots of a
@@ -640,11 +665,3 @@ cell touches expected to be discarded.
 
 Every egress test drives the plane links with one idle cycle inside about a
 third of the cells, at random, as at the control slot.
-
-Not built yet
--------------
-
-* A declared loss waits for room in the release engine's queue, behind
-  flows that release their cells. Under full load in ``fi_reseq_all_wide``
-  a flow waited 745 cycles against the bound of 744 that the bound checker
-  allows (the loss timeout, two sweep periods and 16 cycles).
