@@ -574,12 +574,11 @@ repeated with assertion failures counted but not stopping the run.
        the other planes must have carried cells more than ``SOURCE_CAP``
        ahead of the held one, and none ``TOTAL_LIMIT`` or more ahead.
      - reorder window of the total limit
-     - Passes in the four-state simulator. The other planes carried cells
-       up to 482 ahead of the held one, and all 107 packets arrived. An
-       earlier form with all four host ports passed its scoreboard checks
-       in Verilator but failed its own wait for the held queue, because
-       four ports keep the plane link full and the link model's queue never
-       drained. The one-port form has not run in Verilator yet.
+     - Passes in both simulators. The other planes carried cells up to 482
+       ahead of the held one, and all 107 packets arrived. An earlier form
+       with all four host ports passed its scoreboard checks but failed its
+       own wait for the held queue, because four ports keep the plane link
+       full and the link model's queue never drained.
    * - ``fabric_cex_double_restart``
      - Credit model counterexample. ``QUIET_TIME`` 2,400 on every FI, just
        above twice a transit bound of 1,150 cycles, and the link models
@@ -630,10 +629,10 @@ repeated with assertion failures counted but not stopping the run.
        ``QUIET_TIME`` + ``QUIET_TIME`` / 16 + 1,024 cycles after it began,
        and cells in flight toward FI 0 must stay within ``CREDIT_POOL``.
      - reclaim timer restart
-     - Passes in the four-state simulator. The probes got nothing from
+     - Passes in both simulators. The probes got nothing from
        ``QUIET_TIME`` / 2 + 1,000 to ``QUIET_TIME`` - 200 cycles after the
        second outage and 1.32 of their rate in the window after the reclaim
-       time. This form has not run in Verilator yet.
+       time, and at most 243 cells were in flight toward FI 0.
    * - ``fabric_control_loss``
      - Review case DR-1. One control beat in eight is corrupted on every
        link in both directions for 20,000 cycles under full random unicast,
@@ -762,7 +761,10 @@ built.
        sources with 39-cell packets at the head. Grants end on segment ends
        and every packet completes.
      - Grants on step ends are checked in ``fi_voq_sched_random`` and
-       ``fi_credit_random``. The fabric form is not written.
+       ``fi_credit_random``. ``fabric_cex_whole_segment`` checks every GRANT
+       total against the requested segment ends with 39-cell segments from
+       four sources under a full limit. The form with ten queued segments
+       and 64 sources is not written.
    * - R2-3
      - Stop one FI for good while it holds most of a destination's pool. The
        destination reclaims the credit after the quiet time and other sources

@@ -716,8 +716,8 @@ says so.
      - Every cell up to ``TOTAL_LIMIT`` - 1 ahead of the held one is
        accepted, no cell is dropped as out of window, and the packets come
        out in order.
-     - ``fabric_cex_reorder_window`` passes in the four-state simulator and
-       has not run in Verilator in this form. One host port sends
+     - ``fabric_cex_reorder_window`` passes in both simulators. One host
+       port sends
        the flow, and the later cells of the flow on the held cell's plane
        wait behind it. The other planes carried cells up to 482 ahead of
        the held one, and every packet arrived in order.
@@ -763,8 +763,8 @@ says so.
      - FI 0 reclaims FI 3's credit ``QUIET_TIME`` cycles after the second
        outage began, not earlier, and cells in flight toward FI 0 never exceed
        ``CREDIT_POOL``.
-     - ``fabric_cex_reclaim_restart`` passes in the four-state simulator and
-       has not run in Verilator in this form. FI 3 holds FI 0's whole pool,
+     - ``fabric_cex_reclaim_restart`` passes in both simulators. FI 3 holds
+       FI 0's whole pool,
        and FI 0's other sources get no credit until ``QUIET_TIME`` after the
        second outage and full rate after the reclaim time. The session
        testbench
