@@ -33,12 +33,8 @@ module ats_pe_buffer_alloc #(
   // candidates, such emptied ones LANES and earlier writes LANES - 1, so
   // three times LANES candidates always leave one for every write.
   localparam int CANDIDATES = (3 * LANES < CELL_GROUPS) ? 3 * LANES : CELL_GROUPS;
-  localparam int RANK_WIDTH = $clog2(CANDIDATES + 1);
-  localparam int RANK_LEVELS = (CANDIDATES > 1) ? $clog2(CANDIDATES) : 1;
+  localparam int RANK_WIDTH = $clog2(CANDIDATES + 2);
   localparam int LEVELS = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1;
-  localparam int SEARCH_WIDTH = $clog2(CELL_GROUPS + 1);
-  localparam int PLACE_WIDTH = (SEARCH_WIDTH > 4) ? SEARCH_WIDTH : 4;
-  localparam int PLACE_HIGHS = (CANDIDATES + 1) / 8 + 1;
   localparam int LANE_RANK_WIDTH = $clog2(LANES + 1);
   localparam logic [FREE_COUNT_WIDTH-1:0] FULL_COUNT = FREE_COUNT_WIDTH'(ROWS);
 
@@ -52,56 +48,27 @@ module ats_pe_buffer_alloc #(
   logic [ROW_WIDTH-1:0] ring_head_q[CELL_GROUPS];
   logic [ROW_WIDTH-1:0] ring_tail_q[CELL_GROUPS];
   logic [FREE_COUNT_WIDTH-1:0] count_q[CELL_GROUPS];
-  logic [CELL_GROUPS-1:0] avail_q;
-  // A copy of the free flags for the search, so that neither copy drives
-  // both the search and the start
-  logic [CELL_GROUPS-1:0] search_avail_q;
 
   // Candidates for the next cycle, in rotating group order
   logic [CANDIDATES-1:0] cand_valid_q;
   logic [GROUP_INDEX_WIDTH-1:0] cand_group_q[CANDIDATES];
-  logic [CELL_GROUPS-1:0] cand_hot[CANDIDATES];
   logic [GROUP_INDEX_WIDTH-1:0] pointer_q;
 
   logic [CANDIDATES-1:0] usable;
-  logic [CANDIDATES-1:0] taken;
-  logic [RANK_WIDTH-1:0] usable_rank[RANK_LEVELS+1][CANDIDATES];
-  logic [ROW_WIDTH-1:0] cand_row[CANDIDATES];
+  logic [RANK_WIDTH-1:0] usable_rank[CANDIDATES];
   logic [LANE_RANK_WIDTH-1:0] lane_rank[LANES];
   logic [CELL_GROUPS-1:0] group_pop;
   logic [ROW_WIDTH-1:0] head_row[CELL_GROUPS];
-  logic [CELL_GROUPS-1:0] from_pointer_q;
-  logic [CELL_GROUPS-1:0] below_pointer_q;
-  logic [GROUP_INDEX_WIDTH-1:0] pointer_next;
-  logic [CELL_GROUPS-1:0] upper;
-  logic [CELL_GROUPS-1:0] lower;
-  logic [SEARCH_WIDTH-1:0] upper_prefix[LEVELS+1][CELL_GROUPS];
-  logic [SEARCH_WIDTH-1:0] lower_prefix[LEVELS+1][CELL_GROUPS];
-  logic [7:0] upper_low[CELL_GROUPS];
-  logic [PLACE_HIGHS-1:0] upper_high[CELL_GROUPS];
-  logic [7:0] lower_low[CELL_GROUPS];
-  logic [PLACE_HIGHS-1:0] lower_high[CELL_GROUPS];
-  logic [CELL_GROUPS-1:0] upper_hot[CANDIDATES];
-  logic [CELL_GROUPS-1:0] lower_hot[CANDIDATES];
-  logic [CANDIDATES-1:0] upper_valid;
-  logic [GROUP_INDEX_WIDTH-1:0] upper_group[CANDIDATES];
-  logic [CANDIDATES-1:0] lower_valid;
-  logic [GROUP_INDEX_WIDTH-1:0] lower_group[CANDIDATES];
-  logic [SEARCH_WIDTH-1:0] upper_total;
+  logic [CELL_GROUPS-1:0] avail;
+  logic [CELL_GROUPS-1:0] rotated;
+  logic [RANK_WIDTH-1:0] prefix[LEVELS+1][CELL_GROUPS];
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
 
-  // Candidate groups one-hot, decoded straight from their registers
+  // Candidates that still have a row and that no read takes, ranked in order
   always_comb begin
-    for (int cand = 0; cand < CANDIDATES; cand++) begin
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        cand_hot[cand][group] = (cand_group_q[cand] == GROUP_INDEX_WIDTH'(group));
-      end
-    end
-  end
-
-  // Candidates that still have a row and that no read takes
-  always_comb begin
+    logic [RANK_WIDTH-1:0] count;
+    count = '0;
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       logic read_here;
       read_here = 1'b0;
@@ -110,31 +77,19 @@ module ats_pe_buffer_alloc #(
           read_here = 1'b1;
         end
       end
-      usable[cand] = cand_valid_q[cand] && ((cand_hot[cand] & avail_q) != '0) && !read_here;
+      usable[cand] = cand_valid_q[cand] && (count_q[cand_group_q[cand]] != '0) && !read_here;
+      usable_rank[cand] = count;
+      count = count + RANK_WIDTH'(usable[cand]);
     end
   end
 
-  // Rank the usable candidates in log depth, counting each one itself
-  always_comb begin
-    for (int cand = 0; cand < CANDIDATES; cand++) usable_rank[0][cand] = RANK_WIDTH'(usable[cand]);
-    for (int level = 0; level < RANK_LEVELS; level++) begin
-      for (int cand = 0; cand < CANDIDATES; cand++) begin
-        if (cand >= (1 << level)) begin
-          usable_rank[level+1][cand] = usable_rank[level][cand] + usable_rank[level][cand-(1<<level)];
-        end else begin
-          usable_rank[level+1][cand] = usable_rank[level][cand];
-        end
-      end
-    end
-  end
-
-  // Rank of every lane among the requesters, counting the lane itself
+  // Rank of every requesting lane
   always_comb begin
     logic [LANE_RANK_WIDTH-1:0] count;
     count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      count = count + LANE_RANK_WIDTH'(lane_alloc_req[lane]);
       lane_rank[lane] = count;
+      count = count + LANE_RANK_WIDTH'(lane_alloc_req[lane]);
     end
   end
 
@@ -145,138 +100,69 @@ module ats_pe_buffer_alloc #(
     end
   end
 
-  // Head row of every candidate, ready before the candidates are ranked
-  always_comb begin
-    for (int cand = 0; cand < CANDIDATES; cand++) cand_row[cand] = head_row[cand_group_q[cand]];
-  end
-
   // Lane k among the requesters takes usable candidate k
   always_comb begin
+    alloc_write_mask = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [GROUP_INDEX_WIDTH-1:0] group;
-      logic [ROW_WIDTH-1:0] row;
       logic valid;
       group = '0;
-      row = '0;
       valid = 1'b0;
       for (int cand = 0; cand < CANDIDATES; cand++) begin
-        if (usable[cand] && usable_rank[RANK_LEVELS][cand] == RANK_WIDTH'(lane_rank[lane])) begin
-          group = group | cand_group_q[cand];
-          row = row | cand_row[cand];
+        if (usable[cand] && int'(usable_rank[cand]) == int'(lane_rank[lane])) begin
+          group = cand_group_q[cand];
           valid = 1'b1;
         end
       end
       alloc_lane_grant[lane] = lane_alloc_req[lane] && valid;
       alloc_lane_drop[lane]  = lane_alloc_req[lane] && !valid;
       alloc_lane_group[lane] = group;
-      alloc_lane_row[lane]   = row;
+      alloc_lane_row[lane]   = head_row[group];
+      if (alloc_lane_grant[lane]) alloc_write_mask[group] = 1'b1;
     end
   end
 
-  // A usable candidate is taken when its rank is within the number of
-  // requesting lanes. The groups that start a write come from the one-hot
-  // candidates, so no lane's group is decoded on the way to the pop.
+  assign group_pop = alloc_write_mask;
+
+  // Groups with a free row
   always_comb begin
-    group_pop = '0;
-    for (int cand = 0; cand < CANDIDATES; cand++) begin
-      taken[cand] = usable[cand] &&
-          (usable_rank[RANK_LEVELS][cand] <= RANK_WIDTH'(lane_rank[LANES-1]));
-      if (taken[cand]) group_pop = group_pop | cand_hot[cand];
+    for (int group = 0; group < CELL_GROUPS; group++) avail[group] = (count_q[group] != '0);
+  end
+
+  // Rotate to the search pointer
+  always_comb begin
+    for (int step = 0; step < CELL_GROUPS; step++) begin
+      rotated[step] = avail[GROUP_INDEX_WIDTH'(pointer_q+GROUP_INDEX_WIDTH'(step))];
     end
   end
 
-  assign alloc_write_mask = group_pop;
-
-  // Split the free flags at the search pointer: the groups from the pointer
-  // up come first, then the groups below it. Splitting with masks that are
-  // kept beside the pointer costs far less than rotating the flags.
+  // Inclusive prefix counts in log depth. They saturate one above the
+  // candidate count, so that only the k-th available group matches rank k.
   always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) begin
-      upper[group] = search_avail_q[group] && from_pointer_q[group];
-      lower[group] = search_avail_q[group] && below_pointer_q[group];
-    end
-  end
-
-  // Inclusive prefix counts of both parts in log depth
-  always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) begin
-      upper_prefix[0][group] = SEARCH_WIDTH'(upper[group]);
-      lower_prefix[0][group] = SEARCH_WIDTH'(lower[group]);
-    end
+    for (int step = 0; step < CELL_GROUPS; step++) prefix[0][step] = RANK_WIDTH'(rotated[step]);
     for (int level = 0; level < LEVELS; level++) begin
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        if (group >= (1 << level)) begin
-          upper_prefix[level+1][group] = upper_prefix[level][group] +
-              upper_prefix[level][group-(1<<level)];
-          lower_prefix[level+1][group] = lower_prefix[level][group] +
-              lower_prefix[level][group-(1<<level)];
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        if (step >= (1 << level)) begin
+          logic [RANK_WIDTH:0] sum;
+          sum = {1'b0, prefix[level][step]} + {1'b0, prefix[level][step-(1<<level)]};
+          prefix[level+1][step] = (sum > (RANK_WIDTH + 1)'(CANDIDATES + 1)) ?
+              RANK_WIDTH'(CANDIDATES + 1) : sum[RANK_WIDTH-1:0];
         end else begin
-          upper_prefix[level+1][group] = upper_prefix[level][group];
-          lower_prefix[level+1][group] = lower_prefix[level][group];
+          prefix[level+1][step] = prefix[level][step];
         end
       end
     end
   end
 
-  // Decode every count in two small parts, so that a count bit drives a few
-  // gates rather than one compare per candidate
+  // The first CANDIDATES available groups from the pointer
   always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) begin
-      logic [PLACE_WIDTH-1:0] upper_place;
-      logic [PLACE_WIDTH-1:0] lower_place;
-      upper_place = PLACE_WIDTH'(upper_prefix[LEVELS][group]);
-      lower_place = PLACE_WIDTH'(lower_prefix[LEVELS][group]);
-      for (int value = 0; value < 8; value++) begin
-        upper_low[group][value] = (upper_place[2:0] == 3'(value));
-        lower_low[group][value] = (lower_place[2:0] == 3'(value));
-      end
-      for (int value = 0; value < PLACE_HIGHS; value++) begin
-        upper_high[group][value] = (upper_place[PLACE_WIDTH-1:3] == (PLACE_WIDTH - 3)'(value));
-        lower_high[group][value] = (lower_place[PLACE_WIDTH-1:3] == (PLACE_WIDTH - 3)'(value));
-      end
-    end
-  end
-
-  // The first CANDIDATES free groups of each part, in group order
-  always_comb begin
-    for (int cand = 0; cand < CANDIDATES; cand++) begin
-      upper_valid[cand] = 1'b0;
-      upper_group[cand] = '0;
-      lower_valid[cand] = 1'b0;
-      lower_group[cand] = '0;
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        upper_hot[cand][group] = upper[group] && upper_low[group][(cand+1)%8] &&
-            upper_high[group][(cand+1)/8];
-        lower_hot[cand][group] = lower[group] && lower_low[group][(cand+1)%8] &&
-            lower_high[group][(cand+1)/8];
-        if (upper_hot[cand][group]) begin
-          upper_valid[cand] = 1'b1;
-          upper_group[cand] = upper_group[cand] | GROUP_INDEX_WIDTH'(group);
-        end
-        if (lower_hot[cand][group]) begin
-          lower_valid[cand] = 1'b1;
-          lower_group[cand] = lower_group[cand] | GROUP_INDEX_WIDTH'(group);
-        end
-      end
-    end
-  end
-
-  // The upper part goes first and the lower part fills the places behind
-  // it. Each place takes its lower group by the decoded upper count rather
-  // than by adding the count to every rank.
-  always_comb begin
-    upper_total = upper_prefix[LEVELS][CELL_GROUPS-1];
     for (int cand = 0; cand < CANDIDATES; cand++) begin
       next_valid[cand] = 1'b0;
       next_group[cand] = '0;
-      if (upper_total > SEARCH_WIDTH'(cand)) begin
-        next_valid[cand] = upper_valid[cand];
-        next_group[cand] = upper_group[cand];
-      end
-      for (int ahead = 0; ahead <= cand; ahead++) begin
-        if (upper_total == SEARCH_WIDTH'(ahead)) begin
-          next_valid[cand] = lower_valid[cand-ahead];
-          next_group[cand] = lower_group[cand-ahead];
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        if (rotated[step] && int'(prefix[LEVELS][step]) == cand + 1) begin
+          next_valid[cand] = 1'b1;
+          next_group[cand] = next_group[cand] | GROUP_INDEX_WIDTH'(pointer_q + GROUP_INDEX_WIDTH'(step));
         end
       end
     end
@@ -284,33 +170,21 @@ module ats_pe_buffer_alloc #(
 
   // Candidates follow the free counts every cycle, and the pointer steps by
   // one so that writes spread over the groups
-  assign pointer_next = pointer_q + 1'b1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= '0;
       pointer_q <= '0;
-      from_pointer_q <= '1;
-      below_pointer_q <= '0;
       for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= '0;
     end else begin
       cand_valid_q <= next_valid;
-      pointer_q <= pointer_next;
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        from_pointer_q[group]  <= (GROUP_INDEX_WIDTH'(group) >= pointer_next);
-        below_pointer_q[group] <= (GROUP_INDEX_WIDTH'(group) < pointer_next);
-      end
+      pointer_q <= pointer_q + 1'b1;
       for (int cand = 0; cand < CANDIDATES; cand++) cand_group_q[cand] <= next_group[cand];
     end
   end
 
-  // Ring pointers, counts and free flags; a group can take a read free and a
-  // release in one cycle. Both results of a pop are formed from the old count
-  // and the pop, which comes late, only selects one.
+  // Ring pointers and counts; a group can take a read free and a release in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avail_q <= '1;
-      search_avail_q <= '1;
       for (int group = 0; group < CELL_GROUPS; group++) begin
         ring_head_q[group] <= '0;
         ring_tail_q[group] <= '0;
@@ -323,13 +197,8 @@ module ats_pe_buffer_alloc #(
         if (group_pop[group]) ring_head_q[group] <= ring_head_q[group] + 1'b1;
         if (pushes != '0) ring_tail_q[group] <= ring_tail_q[group] + ROW_WIDTH'(pushes);
         if (group_pop[group] || pushes != '0) begin
-          logic [FREE_COUNT_WIDTH-1:0] pushed;
-          logic still_free;
-          pushed = count_q[group] + FREE_COUNT_WIDTH'(pushes);
-          still_free = (pushes != '0) || (count_q[group] > FREE_COUNT_WIDTH'(1));
-          count_q[group] <= group_pop[group] ? pushed - 1'b1 : pushed;
-          avail_q[group] <= still_free || !group_pop[group];
-          search_avail_q[group] <= still_free || !group_pop[group];
+          count_q[group] <= count_q[group] + FREE_COUNT_WIDTH'(pushes) -
+              FREE_COUNT_WIDTH'(group_pop[group]);
         end
       end
     end
