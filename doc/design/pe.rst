@@ -207,21 +207,12 @@ The slice write data is then a multiplexer over lanes only.
 
 The allocator keeps ``3 x lanes`` candidate groups, registered: the first
 groups with a free row found from a pointer that steps by one group every
-cycle, so writes spread over all groups. The search reads registers only, so
-it is off the write start path. Each group has a free flag, kept beside its
-count, and two masks kept beside the pointer split the groups into those from
-the pointer up and those below it. Each part is counted with a log-depth
-prefix count, the first ``3 x lanes`` free groups of each part are found by
-their counts, and the places that the upper part leaves are filled from the
-lower part, chosen by the decoded count of the upper part. The flags are
-never rotated and no count is added to another before the compare.
-
-In the start cycle a candidate is skipped when a read starts in it (its group
-is compared with the group of each read lane) or when it lost its last row to
-a write in the cycle of the search. The usable candidates are ranked by a
-log-depth count, and the requesting lanes take them in lane order, each with
-the head row of its candidate's free ring, which is read while the
-candidates are ranked. Reads, emptied candidates and
+cycle, so writes spread over all groups. The search reads registers only and
+counts the free groups with a log-depth prefix count, so it is off the write
+start path. In the start cycle a candidate is skipped when a read starts in it
+(its group is compared with the group of each read lane) or when it lost its
+last row to a write in the cycle of the search, and the requesting lanes take
+the rest in lane order. Reads, emptied candidates and
 earlier lanes exclude at most ``3 x lanes - 1`` candidates, so a write finds a
 group whenever more than that many groups had a free row. Otherwise a lane
 that finds none drops its cell with ``full_drop``, and the checker asserts
@@ -252,19 +243,19 @@ prefetch cells empty first, then the first from a pointer that steps by one
 output every cycle and wraps at the lane's outputs. The order of the two lanes
 of a stage swaps every cycle, and an earlier stage always goes first.
 
-Each stage compares the groups of its outputs with the group that each lane
-of the earlier stages took, and with each other's groups. The earlier lanes
+Each stage compares the groups of its outputs with the group that each lane of
+the earlier stages took, and with each other's groups. The earlier lanes
 arrive as registers, one group and a valid bit per lane, so a stage at 64
 links makes at most six compares per output and never looks a group up in a
 set of all groups. Both lane orders are chosen in parallel and the order of
 the cycle is kept, so a stage is two lane choices deep. The last stage's
 choice is registered as a group, a row and a valid bit per lane, and the read
-starts one cycle later. The group starts are decoded from these registers,
-and the write allocator compares its candidates with them, so no choice fans
-out to every group in the cycle it is made. An output chosen for a later read cycle is
-held out of every stage until its grant. A lane idles only while each of its
-requesting outputs wants a group that another lane took for the same read
-cycle, and the checker asserts this against the requests the lane saw.
+starts one cycle later. The group starts are decoded from these registers, and
+the write allocator compares its candidates with them, so no choice fans out
+to every group in the cycle it is made. An output chosen for a later read
+cycle is held out of every stage until its grant. A lane idles only while each
+of its requesting outputs wants a group that another lane took for the same
+read cycle, and the checker asserts this against the requests the lane saw.
 
 At full load a lane needs 32 reads of its 33 cycles per frame. Under
 permutation traffic each output wants one group at a time, and a lane that
@@ -464,10 +455,10 @@ Timing
 These are the longer paths and how they are kept short:
 
 * The write start: the lane multiplexer, the candidates and the read lanes'
-  groups (both registered in the cycle before), the free flag of each
-  candidate, the rank of the usable candidates and the group start. The
-  candidate search, two log-depth prefix counts over the free flags and the
-  merge of their results, runs from registers to registers beside it.
+  groups (both registered in the cycle before), the free count of each
+  candidate, the free ring head and the group start. The candidate search, a
+  rotation and a log-depth prefix count over the free counts, runs from
+  registers to registers beside it.
 * The link of a finished write: the verdict and the lane's queue, tail and
   next pointer write, eight cycles after the start.
 * The read choice: two lanes per stage, each an eight-way rotating choice,
@@ -666,6 +657,9 @@ Tests
        ``PE_CELLS`` cells taken, and at 4 links no drop before that); one
        output down. Every cell's data is compared with a model, bad cells must
        never leave, and every row must be free after each drain.
+   * - ``pe_buffer_64``
+     - The same scenarios at 64 links, in the four-state simulator only. It
+       fails and is listed as a known issue.
    * - ``pe_buffer_4``, ``pe_buffer_16`` (multicast)
      - Multicast segments from every input to groups of one, two and every
        output, to no output and to an FI beyond the links, mixed with
@@ -717,6 +711,10 @@ Tests
 Not built yet
 -------------
 
-* Timing of the read choice. It is a chain over the read lanes. At 32 links
-  ``make synth`` misses the clock by 1,428.6 ps on this chain, and the chain
-  must be made parallel or pipelined for 32 and 64 links.
+* Fairness of the read stages at 64 links. An earlier stage always goes
+  first, so the lanes of the last stage lose every group conflict. In
+  ``pe_buffer_64`` under the permutation by 9, outputs 56 and 62 leave
+  slots idle with cells that waited up to 96 cycles, above the 50 cycles
+  the specification allows. The order of the stages must rotate between
+  the lane pairs, and the multiplexer this puts in front of every stage
+  needs the requests registered first.
