@@ -718,3 +718,8 @@ Not built yet
   the specification allows. The order of the stages must rotate between
   the lane pairs, and the multiplexer this puts in front of every stage
   needs the requests registered first.
+* Timing of the write start at 32 and 64 links. At 32 links ``make synth``
+  misses the clock by 198.5 ps from a candidate register, through the lane's
+  group and its decode, to a free count. The write start must be split over
+  two cycles without losing a group that has held a free row since the cycle
+  before. The PE at 64 links has not been synthesized to the end.
