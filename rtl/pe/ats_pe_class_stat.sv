@@ -85,6 +85,12 @@ module ats_pe_class_stat
   // whenever a count grows. Arrivals toward one output stay below
   // NUM_LINKS / 8 per cycle because an input delivers one cell in eight
   // cycles, so no count saturates and none is lost.
+  //
+  // The choice is registered and taken off the count one cycle later, so the
+  // arbiter and the adders sit in different cycles. A class chosen in the
+  // cycle before still holds that drain in its count, so it may be chosen
+  // again only while the count passes twice DRAIN_MAX, and then for a whole
+  // DRAIN_MAX.
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_output
     logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] refused_q;
     logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] full_q;
@@ -100,6 +106,8 @@ module ats_pe_class_stat
     logic           [         NUM_CLASSES-1:0][       PENDING_WIDTH-1:0] full_next;
     logic           [         NUM_CLASSES-1:0]                           refused_grant;
     logic           [         NUM_CLASSES-1:0]                           full_grant;
+    logic           [         NUM_CLASSES-1:0]                           refused_grant_q;
+    logic           [         NUM_CLASSES-1:0]                           full_grant_q;
     logic           [         CLASS_WIDTH-1:0]                           refused_pick;
     logic           [         CLASS_WIDTH-1:0]                           full_pick;
     logic                                                                refused_any;
@@ -111,14 +119,30 @@ module ats_pe_class_stat
     // Find the amount each class could hand over
     always_comb begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        refused_waiting[class_index] = (refused_q[class_index] != '0);
-        full_waiting[class_index] = (full_q[class_index] != '0);
-        refused_large[class_index] = (refused_q[class_index] > PENDING_WIDTH'(DRAIN_MAX));
-        full_large[class_index] = (full_q[class_index] > PENDING_WIDTH'(DRAIN_MAX));
-        refused_drain[class_index] = refused_large[class_index] ?
-            DRAIN_MAX : refused_q[class_index][PE_STAT_AMOUNT_WIDTH-1:0];
-        full_drain[class_index] = full_large[class_index] ?
-            DRAIN_MAX : full_q[class_index][PE_STAT_AMOUNT_WIDTH-1:0];
+        logic refused_double;
+        logic full_double;
+        refused_double = (refused_q[class_index] > PENDING_WIDTH'(2 * DRAIN_MAX));
+        full_double = (full_q[class_index] > PENDING_WIDTH'(2 * DRAIN_MAX));
+        if (refused_grant_q[class_index]) begin
+          refused_large[class_index] = refused_double;
+          refused_waiting[class_index] = refused_double;
+          refused_drain[class_index] = DRAIN_MAX;
+        end else begin
+          refused_large[class_index] = (refused_q[class_index] > PENDING_WIDTH'(DRAIN_MAX));
+          refused_waiting[class_index] = (refused_q[class_index] != '0);
+          refused_drain[class_index] = refused_large[class_index] ?
+              DRAIN_MAX : refused_q[class_index][PE_STAT_AMOUNT_WIDTH-1:0];
+        end
+        if (full_grant_q[class_index]) begin
+          full_large[class_index] = full_double;
+          full_waiting[class_index] = full_double;
+          full_drain[class_index] = DRAIN_MAX;
+        end else begin
+          full_large[class_index] = (full_q[class_index] > PENDING_WIDTH'(DRAIN_MAX));
+          full_waiting[class_index] = (full_q[class_index] != '0);
+          full_drain[class_index] = full_large[class_index] ?
+              DRAIN_MAX : full_q[class_index][PE_STAT_AMOUNT_WIDTH-1:0];
+        end
       end
       refused_request = (refused_large != '0) ? refused_large : refused_waiting;
       full_request = (full_large != '0) ? full_large : full_waiting;
@@ -160,34 +184,36 @@ module ats_pe_class_stat
       end
     end
 
-    // Add this cycle's events and take off the drained amount
+    // Add this cycle's events and take off the drain chosen a cycle before
     always_comb begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        logic [SUM_WIDTH-1:0] refused_add;
+        logic [SUM_WIDTH-1:0] full_add;
+        logic [SUM_WIDTH-1:0] refused_take;
+        logic [SUM_WIDTH-1:0] full_take;
         logic [SUM_WIDTH-1:0] refused_sum;
         logic [SUM_WIDTH-1:0] full_sum;
-        refused_sum = SUM_WIDTH'(refused_q[class_index]);
-        full_sum = SUM_WIDTH'(full_q[class_index]);
+        refused_add = '0;
+        full_add = '0;
         for (int lane = 0; lane < LANES; lane++) begin
           if (lane_refused_q[lane] && !lane_refused_desc_q[lane].mcast &&
               int'(lane_refused_desc_q[lane].out_link) == out &&
               int'(lane_refused_desc_q[lane].traffic_class) == class_index) begin
-            refused_sum = refused_sum + 1'b1;
+            refused_add = refused_add + 1'b1;
           end
           if (full_drop_q[lane] && !full_desc_q[lane].mcast &&
               int'(full_desc_q[lane].out_link) == out &&
               int'(full_desc_q[lane].traffic_class) == class_index) begin
-            full_sum = full_sum + 1'b1;
+            full_add = full_add + 1'b1;
           end
         end
         if (mcast_refused_q[out] && int'(mcast_refused_class_q) == class_index) begin
-          refused_sum = refused_sum + SUM_WIDTH'(mcast_refused_cells_q);
+          refused_add = refused_add + SUM_WIDTH'(mcast_refused_cells_q);
         end
-        if (refused_grant[class_index]) begin
-          refused_sum = refused_sum - SUM_WIDTH'(refused_drain[class_index]);
-        end
-        if (full_grant[class_index]) begin
-          full_sum = full_sum - SUM_WIDTH'(full_drain[class_index]);
-        end
+        refused_take = refused_grant_q[class_index] ? SUM_WIDTH'(stat_q.refused_cells) : '0;
+        full_take = full_grant_q[class_index] ? SUM_WIDTH'(stat_q.full_drop_cells) : '0;
+        refused_sum = SUM_WIDTH'(refused_q[class_index]) + refused_add - refused_take;
+        full_sum = SUM_WIDTH'(full_q[class_index]) + full_add - full_take;
         refused_next[class_index] = (refused_sum > SUM_WIDTH'(PENDING_MAX)) ?
             PENDING_MAX : refused_sum[PENDING_WIDTH-1:0];
         full_next[class_index] = (full_sum > SUM_WIDTH'(PENDING_MAX)) ?
@@ -197,12 +223,16 @@ module ats_pe_class_stat
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        refused_q <= '0;
-        full_q <= '0;
-        stat_q <= '0;
+        refused_q       <= '0;
+        full_q          <= '0;
+        refused_grant_q <= '0;
+        full_grant_q    <= '0;
+        stat_q          <= '0;
       end else begin
-        refused_q <= refused_next;
-        full_q <= full_next;
+        refused_q       <= refused_next;
+        full_q          <= full_next;
+        refused_grant_q <= refused_any ? refused_grant : '0;
+        full_grant_q    <= full_any ? full_grant : '0;
         stat_q <= '{
             sent_valid: 1'b0,
             sent_class: '0,
