@@ -304,11 +304,11 @@ repeated with assertion failures counted but not stopping the run.
      - One chip reset alone in mid-traffic and brought back. Packets to or
        from the reset chip may be lost, no other packet may be.
      - link down and up
-     - The PE case passes in both simulators. The FI case is a known issue.
-       With the session built and the egress not yet flushing a source, a
-       run in the four-state simulator (seed 1) delivered nine packets of
-       FI 2 at FI 0 and FI 1 joined across its restart, with wrong ``tuser``
-       and lengths.
+     - The PE case passes in both simulators. The FI case passes in the
+       four-state simulator (seed 1) since the host model raises no transfer
+       while its FI is in reset. Before that, the model raised ``tvalid``
+       after a gap that ended inside the reset and withdrew it at the first
+       edge after ``rst_n`` rose, which the host port checker flagged.
    * - ``fabric_sync_allocators``
      - All 16 host ports start together and send the same 16-cell packets to
        the same destination, round after round, so every allocator starts
@@ -438,7 +438,25 @@ repeated with assertion failures counted but not stopping the run.
        3,000 cycles. Only packets within the window of the loss rules may be
        lost, and multicast sent after the plane returns must arrive.
      - plane lost inside a multicast segment
-     - Known issue. Multicast is not built.
+     - Known issue. Every FI now sends multicast after the plane returns,
+       and the elastic buffer check of PE 0 input link 0 then fires (see the
+       known issues list).
+   * - ``fabric_mcast_cut``
+     - FI 1 sends 1,200 to 2,000-byte multicast packets in class 2 to
+       FIs 0, 2 and 3, whose ``MCAST_TIMEOUT`` is 32,000 and whose total
+       multicast pause thresholds are 1. Once one of FI 1's links is seen
+       inside a segment, that link alone goes down for good, so its PE
+       replicates the part of the segment it has and the members hold it
+       open and pause multicast. Four probes sent 3,000 cycles later from
+       another port of FI 1 must reach every member within a quarter of
+       ``MCAST_TIMEOUT`` of the failure, and no member may report a
+       multicast timeout (error bit 9).
+     - multicast cut named to the members
+     - Known issue. At seed 1 the failure cut both cells of the segment
+       inside the link model, so no member held a partial segment, and the
+       probes took more than 8,000 cycles with the pause thresholds at 1.
+       The naming itself is tested by ``fi_reseq_mcast_cut`` and
+       ``fi_entry``.
    * - ``fabric_fi_power_off``
      - FI 3 sends sixty 9,216-byte packets in class 0 to FI 0, with
        ``SOURCE_CAP`` 352 at FI 0, while its link models drop every cell it
@@ -496,9 +514,9 @@ repeated with assertion failures counted but not stopping the run.
        ``LINK_CRC_ERR`` and ``LINK_DOWN`` equal what the link models saw.
        ``HDR_DROP`` is zero on every PE.
      - counter read after faults
-     - Known issue. Every link and drop counter on every chip matched the
-       model. The 114 multicast copies never arrived, because multicast is
-       not built, and ``OUT_CELLS`` read 0 on every PE.
+     - Passes in Verilator (seed 1). Before the FI kept the multicast
+       allowance given while its link trained, FIs 2 and 3 counted a window
+       of 32 cells as used on every plane and never sent multicast again.
    * - ``fabric_statistics_unicast``
      - The same with unicast only (``+mcast_permille=0``). Every PE's 64-bit
        counters are also compared: per input link the good cells received

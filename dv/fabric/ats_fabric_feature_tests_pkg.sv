@@ -166,6 +166,7 @@ package ats_fabric_feature_tests_pkg;
         "mcast_egress_stall": mcast_egress_stall();
         "mcast_slow_member": mcast_slow_member();
         "mcast_plane_fail": mcast_plane_fail();
+        "mcast_cut": mcast_cut();
         "fi_power_off": fi_power_off();
         "fi_double_reset": fi_double_reset();
         "pe_reset_in_restart": pe_reset_in_restart();
@@ -588,6 +589,102 @@ package ats_fabric_feature_tests_pkg;
       env.drain(30000);
       env.check(delivered_mcast_after(to_cycle + 2000) > 0,
                 "no multicast packet sent after the plane came back was delivered");
+    endtask
+
+    // -------------------------------------------------------------------
+    // FI 1's own link to a plane fails in the middle of a multicast
+    // segment, and the PE replicates the part it has. Once the traffic has
+    // drained, the members pause multicast while they hold any multicast
+    // cell, so probes in another class arrive only once the partial segment
+    // is freed, which a cut note must do long before MCAST_TIMEOUT.
+    // -------------------------------------------------------------------
+    task mcast_cut();
+      ats_fab_list_traffic traffic;
+      int timeout;
+      int probes;
+      int members[3];
+      int base[3];
+      int plane;
+      int link;
+      int cells;
+      longint from;
+      longint deadline;
+      bit found;
+      bit arrived;
+      logic [31:0] value;
+
+      timeout = 32000;
+      probes = 4;
+      members = '{0, 2, 3};
+      env.model.group_members[60] = 64'hD;
+      traffic = new();
+      for (int n = 0; n < 12; n++) begin
+        ats_fab_packet pkt;
+        pkt = new(1, 0, 2, 1'b1, 60, rng.range(1200, 2000));
+        traffic.add(pkt);
+      end
+      random_hosts(1000, 1000, 0, 1000);
+      env.faults_active = 1'b1;
+      env.bring_up();
+      for (int fi = 0; fi < env.num_fi; fi++) env.fi_apb[fi].write(REG_MCAST_TIMEOUT, timeout);
+      env.set_traffic(traffic);
+
+      // Wait for the second cell of a segment on one of FI 1's links
+      found = 1'b0;
+      plane = -1;
+      cells = 0;
+      for (int i = 0; i < 40000 && !found; i++) begin
+        env.cycles(1);
+        for (int p = 0; p < env.num_planes && !found; p++) begin
+          ats_fab_lane lane;
+          lane = env.up[env.link_index(1, p)];
+          if (plane == p && !lane.mcast_open) plane = -1;
+          else if (plane == p && lane.cells_in > cells) found = 1'b1;
+          else if (plane < 0 && lane.mcast_open) begin
+            plane = p;
+            cells = lane.cells_in;
+          end
+        end
+      end
+      env.check(found, "no multicast segment of two cells was seen on a link of fi1");
+      link = env.link_index(1, plane);
+      from = env.ctrl.cycle + 1;
+      env.up[link].set_down(from, 64'h7FFF_FFFF_FFFF);
+      env.down[link].set_down(from, 64'h7FFF_FFFF_FFFF);
+      env.sb.expose_link(1, from, from + 3000);
+      env.note($sformatf("fi1 plane %0d down for good from cycle %0d, mid-segment", plane, from));
+
+      // Members pause multicast while they hold a multicast cell
+      env.cycles(2000);
+      foreach (members[m]) begin
+        env.fi_apb[members[m]].write(REG_MCAST_TOTAL_PAUSE, 1);
+        env.fi_apb[members[m]].write(REG_MCAST_TOTAL_RESUME, 1);
+      end
+      foreach (members[m]) base[m] = env.sinks[members[m] * PORTS + 1].packets_received;
+      for (int n = 0; n < probes; n++) begin
+        ats_fab_packet pkt;
+        pkt = new(1, 1, 5, 1'b1, 60, 256);
+        traffic.add(pkt);
+      end
+      deadline = from + timeout / 4;
+      arrived = 1'b0;
+      while (!arrived && env.ctrl.cycle < deadline) begin
+        env.cycles(1);
+        arrived = 1'b1;
+        foreach (members[m])
+          if (env.sinks[members[m] * PORTS + 1].packets_received < base[m] + probes)
+            arrived = 1'b0;
+      end
+      env.check(arrived, $sformatf(
+                "probes not delivered to every member by cycle %0d, a quarter of MCAST_TIMEOUT after the cut",
+                deadline));
+      env.note($sformatf("probes delivered %0d cycles after the cut", env.ctrl.cycle - from));
+      foreach (members[m]) begin
+        env.read_counter(1'b0, members[m], REG_ERR_STATUS, value);
+        env.check(!value[ERR_FI_MCAST_TIMEOUT], $sformatf(
+                  "fi%0d: a multicast segment timed out (ERR_STATUS %h)", members[m], value));
+      end
+      env.drain(20000);
     endtask
 
     // -------------------------------------------------------------------

@@ -91,6 +91,7 @@ package ats_fabric_pkg;
   localparam int ERR_FI_CELL_LOST = 4;
   localparam int ERR_FI_QUIET_DROP = 5;
   localparam int ERR_TABLE = 6;
+  localparam int ERR_FI_MCAST_TIMEOUT = 9;
   localparam int ERR_FI_CREDIT_UNDERFLOW = 12;
 
   // Link states
