@@ -93,6 +93,7 @@ package ats_fabric_pkg;
   localparam int ERR_TABLE = 6;
   localparam int ERR_CRC_LIMIT = 7;
   localparam int ERR_FI_QUEUE_OVER = 11;
+  localparam int ERR_FI_MCAST_TIMEOUT = 9;
   localparam int ERR_FI_CREDIT_UNDERFLOW = 12;
 
   // Link states
