@@ -11,7 +11,7 @@ corrupted inside the PE is caught by the CRC check of the egress FI.
 Cells
 -----
 
-When beat 0 of a good cell arrives, the PE checks its header. Multicast cells
+When beat 0 of a cell arrives, the PE checks its header. Multicast cells
 follow the rules of the next section. A unicast cell is dropped, and sets
 error bit 0 (header check), when any of these holds:
 
@@ -19,6 +19,11 @@ error bit 0 (header check), when any of these holds:
 * destination bits 11:6 are not zero,
 * the route entry of the destination FI is not valid, or names a link at or
   above ``NUM_LINKS``.
+
+The header check does not wait for the cell's CRC, which is known only at
+its last beat. A cell that fails the check therefore counts as a header drop
+even when its CRC is also bad, and the bad CRC counts as well, as a CRC error
+of its input link.
 
 A cell that passes the check is dropped when its output link is not UP at that
 time. It then sets error bit 5 and counts, once its last beat has arrived, and
@@ -167,7 +172,9 @@ starts the next multicast entry. Within a class, unicast and multicast cells
 take turns while both wait, so unicast cells can fall between the cells of an
 entry. A class whose bit is set in the PAUSE entry last received on the output
 link starts no new multicast entry, and an entry already started is sent to its
-end. Unicast is never paused. Entries of one output and class leave in the
+end. A PAUSE entry holds every multicast entry that would start 66 cycles (two
+frames) or more after the control beat that carries it has arrived. Unicast is
+never paused. Entries of one output and class leave in the
 order they were made, so segments of one class from one input link to one
 output leave in the order they arrived. Segments from different input links
 have no order between them.
@@ -210,7 +217,7 @@ An addressed entry is forwarded to the link that the route entry of its
 destination FI names. It is dropped, and counts in ``ENTRY_DROP``, when that
 entry is not valid or the link is not UP, when four entries from the same
 input link are already waiting, or when eight entries are already waiting for
-the output link. The last two also set error bit 3. Entries from one input
+the output link. Each of these drops sets error bit 3. Entries from one input
 link to one destination FI leave in the order they arrived.
 
 Every link sends the same reachability in its REACH entries: the bit of FI
