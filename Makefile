@@ -280,7 +280,7 @@ model formal:
 # A unit's rows join CI once its own tests pass. Survivors that are waived
 # or still open are listed with their reasons in MUTANT_SURVIVORS.
 comma := ,
-MUTANT_CI_UNITS := link csr packer voq_bm voq_sched spray egress pe_ingress csr_stats pe_group_table packer_crc
+MUTANT_CI_UNITS := link csr packer voq_bm voq_sched credit_sched spray reseq egress pe_ingress csr_stats pe_group_table packer_crc
 MUTANT_SURVIVORS := dv/mutants/survivors.tsv
 mutants:
 	@cd $(ROOT)

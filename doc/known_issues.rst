@@ -15,24 +15,22 @@ Features not built
 
    * - Item
      - Reason or state
-   * - Multicast discard naming
-     - Multicast cells discarded at a dead plane are not named to their
-       destinations. The multicast chapter discards them without a note, so
-       every member waits for ``MCAST_TIMEOUT`` before it frees the segment.
-       Naming them in DISCARD entries to every member FI needs the group
-       table in the FI.
-   * - PE group lookup
-     - The PE looks a segment's group up when the segment closes, not at its
-       first cell as the PE chapter says. A segment whose input link goes
-       down is replicated partial, and its members discard it by its missing
-       sequence numbers.
    * - Statistics events not connected
-     - In the FI, the CRC limit error bit (the link now reports
-       ``crc_limit``) and the plane queue over its bound. The host-side
-       input counters are taken at the host pins, not from the packer.
+     - The host-side input counters of the FI are taken at the host pins,
+       not from the packer.
    * - ``make pnr``
-     - Not wired. A layout trial of the PE at 16 links did not finish macro
-       placement in 20 minutes (``doc/design/timing.rst``).
+     - Wired unit by unit at the layout size set. It lays out, times at
+       both corners and proves equal to their RTL eight units: the FI
+       entry transmitter and receiver, session and spray, the link, and
+       the PE output scheduler, entry switch and CSR
+       (``doc/design/timing.rst``). The credit scheduler does not route
+       (3,614 violations at the macro pin faces after seven router
+       passes, cause not found), and the FI CSR ends with 11 router DRC
+       violations. The packer, VOQ buffer manager, VOQ scheduler,
+       resequencer, egress, PE buffer and PE ingress, and both whole
+       chips, have not been laid out, so ``make pnr`` with its default
+       list fails. Its gate-level step runs a unit test of the link on
+       the link's netlist, not a top-level test.
    * - ``make coverage``
      - Wired, but run on the CSR tests only (95.2% of lines, 89.7% of
        branches in ``ats_csr``). The whole suite has not been measured, and
@@ -49,26 +47,10 @@ Each is listed in its ``tests.txt`` with the same reason.
 
    * - Test
      - Reason
-   * - ``fi_reseq_all_wide``
-     - The delivery bound check (``a_progress``) fails in both simulators.
-       A declared loss waits for a slot in the release engine's three-entry
-       queue behind flows that release cells at full load, so a flow waits
-       more than 745 cycles. A skip path outside that queue is not built.
-   * - ``fi_credit_dwrr_backlog``, ``fi_credit_dwrr_backlog_cap``
-     - Over 20,000 cells the weight-2 source gets 0.2437 in Verilator,
-       because one grant covers a whole request of up to 167 cells against a
-       quantum of 16 cells per weight. With the reset source cap of half the
-       pool, the weight-4 source is held to a third of the grants.
    * - ``fi_voq_sched_refresh_full_three``
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
-   * - ``fabric_reset_fi_alone``
-     - Passes in Verilator. In the four-state run the host port checker of
-       FI 2 port 2 fires at cycle 24,103, eight cycles after FI 2 is reset
-       alone (``tvalid`` dropped before ``tready`` on the host side while
-       the FI is in reset), although the scoreboard finds no mismatch and no
-       loss the rules do not allow.
    * - ``fabric_mcast_egress_stall``, ``fabric_mcast_slow_member``
      - Copies of 9,216-byte multicast packets never arrive. Their segments of
        39 and 54 cells are longer than the PE allowance window of
@@ -80,15 +62,16 @@ Each is listed in its ``tests.txt`` with the same reason.
        fails in the first and for group 51 in the second. Not yet traced.
        ``fabric_statistics_unicast``, which reads the same counters of both
        chips without multicast, passes.
-   * - ``pe_top_counters_4``, ``pe_top_counters_16``
-     - ``OUT_CELLS`` of the output that is taken down reads one more than the
-       model in one class, and at 16 links field 9 of one input reads one
-       above the model's range. Neither is traced yet to the PE or the model.
-   * - ``pe_buffer_32``
-     - The multicast threshold scenario, added to this testbench with the
-       multicast datapath after the 32-link test was written on the unicast
-       buffer, ends with 128 multicast copies never sent at 32 links
-       (Verilator, seed 7). Not yet traced.
+   * - ``pe_buffer_64``
+     - In the four-state simulator only, because the Verilator build has
+       not been tried at this size. Outputs 56 and 62, which choose in
+       the last read stage, leave 24 slots idle with cells waiting 46 to
+       96 cycles under the permutation by 9, against the 50 cycles the PE
+       chapter allows. The hot-output scenario does not drain its 3,728
+       cells within the testbench's limit of 20,000 cycles, which leaves
+       1,243 rows held for the full-buffer scenario, and the multicast
+       threshold scenario ends with 704 copies never sent. The testbench
+       may not scale to 64 links; not yet traced.
 
 Targets
 -------
@@ -113,10 +96,13 @@ that count every transfer.
        have not been run.
    * - Fairness
      - each share within 2% of its weight
-     - Missed: ``fabric_fairness`` shares 0.1267, 0.1267, 0.2400 and 0.5066
-       against 0.125, 0.125, 0.25 and 0.5, so the weight-2 source is 4.0%
-       low. The credit scheduler's unit test gives the cause (see
-       ``fi_credit_dwrr_backlog`` above).
+     - Missed: ``fabric_fairness`` shares 0.1266, 0.1266, 0.2398 and
+       0.5069 over 20,000 cells against 0.125, 0.125, 0.25 and 0.5, so
+       the weight-2 source is 4.1% low. A run of the same build over
+       80,000 cells gave 0.1257, 0.1256, 0.2472 and 0.5015. The credit
+       scheduler's unit tests at these weights now meet, and the weight-2
+       source is about 200 cells short in both windows, which points at
+       the state when counting starts. Not yet traced.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
      - Missed: with a 4:1 hotspot into one host port, the worst other flow
@@ -135,19 +121,23 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_pe_top`` at 32 links misses 450 MHz by 129.8 ps in the write
-       allocator's free ring, measured on the unicast buffer before the
-       multicast merge, and the PE at 64 links has not been synthesized
-       (``doc/design/timing.rst``). The merged VOQ scheduler, which holds
-       both the session flush and the paced refresh, has not been
-       synthesized as merged.
+     - ``ats_pe_top`` at 16 links meets 450 MHz by 12.6 ps (the layout
+       estimate by 10 ps) since the class statistics' drain choice is
+       registered. At 32 links it missed by 198.5 ps, before that change,
+       in the write candidate through the lane's group decode to a free
+       count, with the class statistics next at 171.1 ps. The PE at 64
+       links has not been synthesized to the end: the run was stopped
+       after 883 s in logic optimization when the machine ran short of
+       memory. The merged VOQ scheduler, which holds both the session
+       flush and the paced refresh, has not been synthesized as merged,
+       and the egress has not been synthesized again since the multicast
+       cut notes and the resequencer's release turns were added.
    * - Small layout margins
-     - The layout estimate of ``make synth`` meets the clock by only 2 ps in
-       the VOQ buffer manager, 1 ps and 5 ps in the two VOQ scheduler builds,
-       3 ps in the resequencer and 11 ps in the egress. The buffer manager
-       at the full 32,768 cells has not been synthesized, and the PE read
-       choice at 64 links has been synthesized only alone, where it misses
-       by 107 ps.
+     - The layout estimate of ``make synth`` meets the clock by only 2 ps
+       in the VOQ buffer manager, 1 ps and 5 ps in the two VOQ scheduler
+       builds, 3 ps in the resequencer alone and 11 ps in the egress. The
+       buffer manager at the full 32,768 cells has not been synthesized.
+       The PE read choice alone at 64 links meets by 32.7 ps.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by
@@ -188,46 +178,79 @@ Weaknesses
        which waits for a cycle without a multicast cell. A discard number
        outside the window is counted as an entry drop, and one such count is
        lost when four wait at once.
+   * - Multicast cut notes
+     - A named segment that waits for a number before the cut is broken
+       after ``MCAST_TIMEOUT`` / 8 idle cycles, so whole packets are lost
+       if the PE output holds the rest longer. A segment open at a member
+       whose own link leaves UP is not named and waits for
+       ``MCAST_TIMEOUT``. An FI link that is DOWN for under 48 cycles
+       while the PE link stays UP takes the PE's outstanding allowance as
+       used, and the two counts can stay apart (by reasoning, not
+       tested). No spray unit test fails a link inside a multicast
+       segment, so the sending of cut notes is exercised by the fabric
+       test alone.
+   * - Resequencer release engine
+     - ``ats_fi_reseq_release.sv`` holds about 1,100 lines of logic, past
+       the 600 at which a module is split.
    * - Strict class wake
      - A strict flow parked on a static limit wakes on its next request, its
        own credit end or return, or after 1,024 cycles, so a flow whose limit
        software raises waits up to 1,024 cycles.
+   * - Capped flow round wait
+     - A weighted flow held by its own ``SOURCE_CAP`` keeps its round
+       open for up to 127 cycles without a weighted grant, once per grant
+       it receives. A capped flow whose credit frees its next segment
+       more slowly than that loses its extra share.
    * - PE multicast allowance
-     - A segment longer than the allowance window, min(64, ``MCAST_CAP`` /
-       2) cells, is never admitted, so that FI's multicast stops. A
-       multicast cell that a link never delivers shrinks that link's window
-       by one cell until the link next goes down. At 16 links with
-       ``MCAST_CAP`` of 256, 10 of 16 FIs had no allowance for over 4,000
-       cycles and a lone source waited 6,824 cycles, which the PE chapter
-       allows.
-   * - PE chapter gaps
-     - The PE chapter does not say whether a cell with a bad CRC and a bad
-       header counts as a header drop, the PE chapter and the register table
-       disagree on whether an entry dropped by the route table sets bit 3 of
-       ``ERR_STATUS``, and no pause latency is specified. The PE top
-       testbench picks a reading for each (``doc/verification.rst``).
+     - The allowance window is 127 cells, the longest segment an FI
+       forms, so below a ``MCAST_CAP`` of 254 only one input link holds a
+       window at a time. At 16 links with a cap of 256 a source can wait
+       about 51,000 cycles for its first window, because every UP link is
+       topped up whether or not its FI sends multicast. A lost first cell
+       costs its link the cells of its segment until the link leaves UP,
+       because no entry carries the FI's count to the PE.
+   * - PE lane admission
+     - With single-cell segments on every input above eight links, the
+       replication engine, at one enqueue per cycle, falls behind and
+       segments are dropped as room errors.
+   * - PE read stages at 64 links
+     - An earlier read stage always wins a group conflict, so at 64 links
+       the outputs that choose in the last stage can idle past the 50
+       cycles the PE chapter allows (``pe_buffer_64``). The stage order
+       must rotate between lane pairs.
+   * - Specification gaps
+     - The credit chapter's double-restart case sets ``QUIET_TIME`` from
+       a transit bound of the link models, which the specification does
+       not give, so the fabric test takes 1,150 cycles. The credit
+       chapter blocks a flow once a cell ahead of the expected one has
+       arrived, while the egress chapter declares a timeout loss only
+       with cells behind the missing one present, so the blocked-timer
+       case needs a cell behind the held one
+       (``fabric_cex_block_timer``). The two chapters are to be aligned.
    * - PE top testbench
      - Route table writes are tested only with no traffic in flight, no test
        resets a PE under traffic, and the allowance taken back at link down
        is not tested.
    * - Proofs
      - Every proof is bounded, and none is a full proof by induction. The
-       resequencer proof reaches no release at its depth of 40 and its
-       progress task is undecided, so ``make formal`` fails. The PE buffer
-       proof reached a release at depth 16 on the unicast buffer, and its
-       harness was joined with the multicast buffer's ports without a new
-       run. A planted early splice is not caught by the buffer manager
-       proof at its depth of 13 (``doc/design/formal.rst``).
+       resequencer proof is bounded at 24 cycles at one FI: it reaches a
+       release, a loss and a wait, but not the 34-cycle progress bound,
+       which is checked in simulation only (``fi_reseq_harness_random``).
+       The PE buffer proof fails at step 15 on the row freed by a read
+       start, since its harness was joined with the multicast buffer's
+       ports, so ``make formal`` fails. A planted early splice is not
+       caught by the buffer manager proof at its depth of 13
+       (``doc/design/formal.rst``).
    * - Mutants
-     - The rows of the credit scheduler (14, 16), the resequencer (19 to
-       21) and the PE buffer (28, 29) are not run in CI, because those units
-       still have failing tests. Rows 5, 17, 18, 21 and 26 survive their
-       tests (``dv/mutants/survivors.tsv``). Rows 17, 18 and 26 are
-       equivalent by reasoning, without a proof: 18 and 26 write one place
-       past the end of an array, and 17 counts a two-bit guard the other
-       way round through the same number of cycles. Row 13 is waived as equivalent by reasoning, without a proof.
-       Rows 7 and 27 now land on other reset lines of their files, whose
-       text matches the row.
+     - The rows of the PE buffer (28, 29) are not run in CI, because
+       ``pe_buffer_64`` fails. Rows 5, 16, 17, 18 and 26 survive their
+       tests (``dv/mutants/survivors.tsv``). Rows 16, 17, 18 and 26 are
+       equivalent by reasoning, without a proof: 18 and 26 write one
+       place past the end of an array, 17 counts a two-bit guard the
+       other way round through the same number of cycles, and 16 sets a
+       flag that is read only after it is written. Row 13 is waived as
+       equivalent by reasoning, without a proof. Rows 7 and 27 now land
+       on other reset lines of their files, whose text matches the row.
    * - Fabric build time
      - The fabric is built hierarchically, one library per chip: 938 s at
        four planes and 990 s at eight on a loaded machine. Each library

@@ -44,8 +44,8 @@ slang on each shipped build, waivers with reasons in `rtl/lint/`),
 in the simulator, with assertions on), `make elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets) and
 the deliberate test bugs of the link, CSR and its statistics, packer and its
-CRC, VOQ buffer manager, VOQ scheduler, spray, egress, PE ingress and PE group
-table (`make mutants`, table in `dv/mutants/mutants.tsv`).
+CRC, VOQ buffer manager, VOQ scheduler, credit scheduler, spray, resequencer,
+egress, PE ingress and PE group table (`make mutants`, table in `dv/mutants/mutants.tsv`).
 `make formal`, `make model`, `make long`, `make coverage` and `make synth`
 run outside CI. `tools/README.rst` says which tool runs each step.
 
