@@ -41,10 +41,10 @@ yet or does not pass.
      - Credit model with restart (``make model``). Unit tests
        ``fi_session_*``, ``fi_entry_session``, ``fi_voq_sched_flush`` and
        ``fi_egress_flush``, in both simulators. Fabric tests
-       ``fabric_reset_fi_alone``, ``fabric_fi_double_reset`` and
-       ``fabric_pe_reset_in_restart`` pass in Verilator. The four-state run
-       of ``fabric_reset_fi_alone`` is a known issue (a host model check at
-       the reset, ``doc/known_issues.rst``).
+       ``fabric_reset_fi_alone`` (both simulators), ``fabric_fi_double_reset``
+       and ``fabric_pe_reset_in_restart`` (Verilator). Counterexample tests
+       ``fabric_cex_double_restart`` and ``fabric_cex_reset_hold_down``, in
+       both simulators.
    * - DR-3
      - Five sources send 9,216-byte multicast packets to groups that include
        D. Cells interleave at the PE output, D pauses with no packet complete,
@@ -59,8 +59,8 @@ yet or does not pass.
        and the multicast scenarios of ``pe_buffer_4``, and PE top tests
        ``pe_top_mcast_pause_4``, ``pe_top_mcast_pause_16`` and
        ``pe_top_mcast_no_allow_4``, in both simulators. Fabric test
-       ``fabric_mcast_slow_member``: known issue, because its 9,216-byte
-       segments are longer than the PE allowance window.
+       ``fabric_mcast_slow_member``: known issue, three of 954 copies to the
+       slow member are not delivered (``doc/known_issues.rst``).
    * - DR-4
      - Granted class-0 cells wait behind a strict-priority burst, or every
        link of D is down for longer than the loss timeout. D reclaims the
@@ -71,9 +71,10 @@ yet or does not pass.
        number. Conservation counts returned credit.
      - Credit model (``make model``). Fabric tests ``fabric_strict_hold``
        (granted cells held 13,516 cycles behind strict traffic, 585 credits
-       returned unused, nothing declared lost) and ``fabric_dest_down``
-       (every link of one FI down for 8,192 cycles, only allowed losses), in
-       both simulators.
+       returned unused, nothing declared lost), ``fabric_dest_down``
+       (every link of one FI down for 8,192 cycles, only allowed losses) and
+       ``fabric_cex_reclaim_restart`` (reclaim timed from the second
+       outage), in both simulators.
    * - DR-5
      - A FIFO of (flow, deadline) pairs fires for an earlier block three
        cycles after a new block on cell 900 and declares it lost, two cycles
@@ -85,7 +86,10 @@ yet or does not pass.
      - Unit tests ``fi_reseq_loss``, ``fi_reseq_discard``,
        ``fi_reseq_lists`` and ``fi_egress_loss`` (declaration by the
        timeout, by a discard entry and when every plane's list has passed
-       the number).
+       the number), ``fi_reseq_all_wide`` and ``fi_reseq_harness_random``
+       (delivery bound at full load), and fabric tests
+       ``fabric_cex_block_timer`` and ``fabric_cex_block_timer_late``, in
+       both simulators.
    * - DR-6
      - One open cell per host port closes at every change of destination. At
        uniform random destinations, 64-byte packets use 27% of a cell.
@@ -138,7 +142,9 @@ yet or does not pass.
      - Throughput run ``fabric_throughput`` at eight planes (``make
        long``): 0.8935 of offered bytes, below the 97% target
        (``doc/known_issues.rst``). The credit lifetime is not seen at the
-       ports and is not reported.
+       ports and is not reported. Fabric test ``fabric_cex_whole_segment``
+       (every grant stops at a segment end under a full limit), in both
+       simulators.
    * - DR-11
      - A per-source multicast number checked across segments made a cell
        look old after 2,048 multicast cells to other groups, and it was
@@ -220,9 +226,9 @@ yet or does not pass.
        and pauses every multicast class, with room above it for two 54-cell
        segments per plane plus the pause delay (512 + 576 + 864 + 96 cells).
      - Unit test ``fi_egress_mcast_pause`` (pause and release at each
-       threshold). Fabric test ``fabric_mcast_egress_stall``: known issue,
-       because its 39-cell and 54-cell segments are longer than the PE
-       allowance window and never admitted.
+       threshold). Fabric test ``fabric_mcast_egress_stall`` (39-cell and
+       54-cell segments from every plane with every egress port stalled), in
+       Verilator.
    * - L-1
      - Every link transmitter and receiver held two whole cells, because the
        cell CRC sat in the header and was computed again at every hop: about
