@@ -566,7 +566,9 @@ port in ``tuser``.
        cycles of warm-up, the bytes that the egress ports pass in a window
        of 100,000 cycles are divided by the bytes that the schedules offered
        in the same window. ``+min_length`` and ``+max_length`` set other
-       packet sizes.
+       packet sizes. A host leaves one idle cycle after every packet unless
+       ``+back_to_back=1`` is given, which the 64-byte run needs because its
+       packets are one transfer long.
    * - Fairness: each source within 2% of its weight
      - ``fabric_fairness``
      - FIs 0 to 3 send 9,216-byte packets from port 0 to FI 0 port 0 at 868
@@ -579,9 +581,11 @@ port in ``tuser``.
        percentile latency within 1.2 times
      - ``fabric_isolation``
      - The run is made twice from reset with the same seed. Ports 0, 2 and 3
-       of every FI send random unicast in classes 0 to 5 at 500 per thousand.
-       In the second run, port 1 of every FI also sends class 1 to FI 0 port
-       1 at full rate, four times what that port can drain. For every source
+       of every FI send random unicast in classes 0 and 2 to 5 at 500 per
+       thousand. In the second run, port 1 of every FI also sends class 1 to
+       FI 0 port 1 at full rate, four times what that port can drain. Every
+       host honours the stop vector with a reaction time of 32 cycles
+       (``+honour_stop=0`` makes them ignore it). For every source
        port but the hotspot's, the bytes its packets passed at the egress
        ports in the window (30,000 cycles after 5,000 of warm-up) must be at
        least 99% of the bytes it offered in the window. The 99th percentile
@@ -589,6 +593,17 @@ port in ``tuser``.
        egress, of the packets offered in the window may grow at most 1.2
        times. The latency from the host's last transfer and the ideal
        output-queued switch latency are printed beside it.
+
+The isolation run also prints, for the packets of the other flows, the
+latency and the bytes delivered by the window end to each destination FI,
+the cycles their hosts met ``tready`` low, and the cells of each class of FI
+0 requested and not granted. The throughput run prints, for each FI, the
+share of cell slots its plane links used in each direction, the share of
+chunks those cells filled, the host transfers and ``tready`` waits, and the
+credit state read from the entries on the links (cells requested and not
+granted, granted and not sent, and credits outstanding). Both runs take
+``+fi_credit_pool``, ``+fi_total_limit``, ``+fi_class_limit`` and
+``+fi_source_cap`` to write those registers in every FI after bring-up.
 
 The throughput and fairness runs also report the control-slot use of every
 link in each direction over their window. A link's control slot is the cycle

@@ -39,6 +39,12 @@ package ats_fabric_bfm_pkg;
     // at up to one transfer per cycle.
     bit offer_ahead;
     bit log_offers;
+
+    // With back_to_back set, a packet may start in the cycle after the last
+    // transfer of the one before, so single-transfer packets can fill every
+    // cycle. Otherwise one idle cycle follows every packet.
+    bit back_to_back;
+    local bit sent_last;
     longint offer_log_cycle[$];
     int offer_log_bytes[$];
 
@@ -204,7 +210,8 @@ package ats_fabric_bfm_pkg;
       vif.tuser  <= '0;
       forever begin
         ats_fab_packet pkt;
-        next_edge();
+        if (!(back_to_back && sent_last)) next_edge();
+        sent_last = 1'b0;
         if (!vif.rst_n || out_of_reset < reset_hold || stopped) continue;
         pkt = take();
         if (pkt == null) begin
@@ -270,6 +277,7 @@ package ats_fabric_bfm_pkg;
         vif.tlast  <= 1'b0;
       end
       pkt.done_cycle = ctrl.cycle;
+      sent_last = 1'b1;
       packets_sent++;
       if (listener != null) listener.packet_sent(pkt);
     endtask
@@ -545,6 +553,7 @@ package ats_fabric_bfm_pkg;
     longint lock_low_until;
 
     int cells_in;
+    longint chunks_in;
     int controls_in;
     int cells_dropped;
     int cells_corrupted;
@@ -570,6 +579,17 @@ package ats_fabric_bfm_pkg;
     // Return total of the last STATUS entry seen, by destination, source
     // and class
     int status_ret_total[int];
+
+    // Credit state of every unicast flow as the links carry it, shared by
+    // all lanes and keyed 512 x destination + 8 x source + class: the newest
+    // request, grant and return totals, and the data cells seen leaving
+    // their source and arriving at their destination
+    bit is_up;
+    static int flow_req_total[int];
+    static int flow_grant_total[int];
+    static int flow_ret_total[int];
+    static longint flow_cells_sent[int];
+    static longint flow_cells_arrived[int];
 
     // Multicast cells seen, whether the last one left its segment open, and
     // the lengths of the segments started
@@ -674,6 +694,7 @@ package ats_fabric_bfm_pkg;
         entries_addressed++;
         addressed_count++;
         addressed = entry.body;
+        note_flow_entry(int'(entry.entry_type), addressed);
         if (int'(entry.entry_type) != 9) continue;
         key = 512 * int'(addressed.dst_fi) + 8 * int'(addressed.src_fi) +
             int'(addressed.traffic_class);
@@ -682,6 +703,57 @@ package ats_fabric_bfm_pkg;
       controls_at[residue]++;
       addressed_at[residue] += addressed_count;
       if (addressed_count >= 3) full_at[residue]++;
+    endfunction
+
+    // Forget every flow, for a fabric that restarts its sessions
+    static function void clear_flows();
+      flow_req_total.delete();
+      flow_grant_total.delete();
+      flow_ret_total.delete();
+      flow_cells_sent.delete();
+      flow_cells_arrived.delete();
+    endfunction
+
+    // Keep a cumulative 14-bit total only when it moves ahead
+    static function void advance_total(ref int totals[int], input int key, input int value);
+      if (!totals.exists(key) || ((value - totals[key]) & 16'h3FFF) inside {[1 : 8191]})
+        totals[key] = value;
+    endfunction
+
+    local function void note_flow_entry(int entry_type, addr_entry_t addressed);
+      request_payload_t request;
+      status_payload_t status;
+      grant_payload_t grant;
+      int source;
+      int destination;
+      if (entry_type == 10) begin
+        source      = int'(addressed.dst_fi);
+        destination = int'(addressed.src_fi);
+      end else begin
+        source      = int'(addressed.src_fi);
+        destination = int'(addressed.dst_fi);
+      end
+      case (entry_type)
+        8: begin
+          request = addressed.payload;
+          advance_total(flow_req_total,
+                        512 * destination + 8 * source + int'(addressed.traffic_class),
+                        int'(request.req_total));
+        end
+        9: begin
+          status = addressed.payload;
+          advance_total(flow_ret_total,
+                        512 * destination + 8 * source + int'(addressed.traffic_class),
+                        int'(status.ret_total));
+        end
+        10: begin
+          grant = addressed.payload;
+          advance_total(flow_grant_total,
+                        512 * destination + 8 * source + int'(addressed.traffic_class),
+                        int'(grant.grant_total));
+        end
+        default: ;
+      endcase
     endfunction
 
     local function int status_payload(logic [33:0] payload);
@@ -713,6 +785,18 @@ package ats_fabric_bfm_pkg;
           current.cycle = cycle;
           inflight[current.tag] = current;
           cells_in++;
+          chunks_in += h.num_chunks;
+          if (h.cell_type == 1) begin
+            int key;
+            key = 512 * h.dest + 8 * h.src_fi + h.traffic_class;
+            if (is_up) begin
+              if (!flow_cells_sent.exists(key)) flow_cells_sent[key] = 0;
+              flow_cells_sent[key]++;
+            end else begin
+              if (!flow_cells_arrived.exists(key)) flow_cells_arrived[key] = 0;
+              flow_cells_arrived[key]++;
+            end
+          end
           cells_by_class[h.traffic_class]++;
           if (h.cell_type == 2) begin
             mcast_cells_in++;

@@ -115,6 +115,7 @@ package ats_fabric_env_pkg;
       fi = index / num_planes;
       plane = index % num_planes;
       up[index] = new($sformatf("fi%0d plane %0d up", fi, plane), up_vif, ctrl);
+      up[index].is_up = 1'b1;
       down[index] = new($sformatf("fi%0d plane %0d down", fi, plane), down_vif, ctrl);
     endfunction
 

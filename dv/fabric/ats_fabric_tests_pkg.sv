@@ -32,9 +32,13 @@ package ats_fabric_tests_pkg;
     int num_fi;
     bit enabled[64];
 
+    // A class that random classes leave out, or -1
+    int class_skip;
+
     function new(longint unsigned seed, int num_fi);
       rng = new(seed);
       this.num_fi = num_fi;
+      class_skip = -1;
     endfunction
 
     function void set(int fi, int port, int dest, int traffic_class, int lo, int hi);
@@ -55,7 +59,12 @@ package ats_fabric_tests_pkg;
       index = fi * PORTS + port;
       if (!enabled[index]) return null;
       dest = (dest_of[index] < 0) ? rng.range(0, num_fi - 1) : dest_of[index];
-      traffic_class = (class_of[index] < 0) ? rng.range(0, 5) : class_of[index];
+      if (class_of[index] >= 0) traffic_class = class_of[index];
+      else if (class_skip < 0) traffic_class = rng.range(0, 5);
+      else begin
+        traffic_class = rng.range(0, 4);
+        if (traffic_class >= class_skip) traffic_class++;
+      end
       pkt = new(fi, port, traffic_class, 1'b0, dest, rng.range(length_lo[index], length_hi[index]));
       return pkt;
     endfunction
@@ -853,6 +862,144 @@ package ats_fabric_tests_pkg;
       env.note($sformatf("control entries dropped in the PEs (ENTRY_DROP): %0d", dropped));
     endtask
 
+    // Credit limits given on the command line, written into every FI
+    task limit_overrides();
+      int value;
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        if ($value$plusargs("fi_credit_pool=%d", value)) env.fi_apb[fi].write(REG_CREDIT_POOL, value);
+        if ($value$plusargs("fi_total_limit=%d", value)) env.fi_apb[fi].write(REG_TOTAL_LIMIT, value);
+        if ($value$plusargs("fi_source_cap=%d", value)) env.fi_apb[fi].write(REG_SOURCE_CAP, value);
+        if ($value$plusargs("fi_class_limit=%d", value))
+          for (int c = 0; c < NUM_CLASSES; c++)
+            env.fi_apb[fi].write(REG_CLASS_LIMIT0 + 16'(4 * c), value);
+      end
+    endtask
+
+    // Sample the credit state of every unicast flow every 100 cycles over a
+    // window: cells requested and not granted, granted and not sent (less
+    // returns), and credits outstanding at each destination (granted, not
+    // arrived and not returned)
+    task credit_use(int window, bit hot_classes = 1'b0);
+      real waiting[64];
+      real unsent[64];
+      real outstanding[64];
+      real class_waiting[8];
+      real class_outstanding[8];
+      int samples;
+      samples = 0;
+      foreach (waiting[k]) begin
+        waiting[k] = 0.0;
+        unsent[k] = 0.0;
+        outstanding[k] = 0.0;
+      end
+      foreach (class_waiting[c]) begin
+        class_waiting[c] = 0.0;
+        class_outstanding[c] = 0.0;
+      end
+      for (int elapsed = 0; elapsed < window; elapsed += 100) begin
+        env.cycles(100);
+        samples++;
+        for (int d = 0; d < env.num_fi; d++)
+        for (int s = 0; s < env.num_fi; s++)
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          int key;
+          int requested;
+          int granted;
+          int returned;
+          int sent;
+          int arrived;
+          key = 512 * d + 8 * s + c;
+          if (!ats_fab_lane::flow_req_total.exists(key)) continue;
+          requested = ats_fab_lane::flow_req_total[key];
+          granted = ats_fab_lane::flow_grant_total.exists(key) ? ats_fab_lane::flow_grant_total[key] : 0;
+          returned = ats_fab_lane::flow_ret_total.exists(key) ? ats_fab_lane::flow_ret_total[key] : 0;
+          sent = ats_fab_lane::flow_cells_sent.exists(key) ? int'(ats_fab_lane::flow_cells_sent[key]) : 0;
+          arrived = ats_fab_lane::flow_cells_arrived.exists(key) ?
+              int'(ats_fab_lane::flow_cells_arrived[key]) : 0;
+          waiting[s] += real'((requested - granted) & 16'h3FFF);
+          unsent[s] += real'((granted - returned - sent) & 16'h3FFF);
+          outstanding[d] += real'((granted - returned - arrived) & 16'h3FFF);
+          if (d == 0) begin
+            class_waiting[c] += real'((requested - granted) & 16'h3FFF);
+            class_outstanding[c] += real'((granted - returned - arrived) & 16'h3FFF);
+          end
+        end
+      end
+      if (hot_classes)
+        for (int c = 0; c < 6; c++)
+          env.note($sformatf(
+                   "  fi0 class %0d: on average %.1f cells requested and not granted, %.1f credits outstanding",
+                   c, class_waiting[c] / real'(samples), class_outstanding[c] / real'(samples)));
+      for (int fi = 0; fi < env.num_fi; fi++)
+        env.note($sformatf(
+                 "fi%0d: on average %.1f cells requested and not granted and %.1f granted and not sent as a source, %.1f credits outstanding as a destination",
+                 fi,
+                 waiting[fi] / real'(samples),
+                 unsent[fi] / real'(samples),
+                 outstanding[fi] / real'(samples)
+                 ));
+    endtask
+
+    // Data cells, chunks and host backpressure from now on
+    longint link_cells_base[2][64];
+    longint link_chunks_base[2][64];
+    longint host_beats_base[256];
+
+    function void link_use_start();
+      for (int k = 0; k < env.num_fi * env.num_planes; k++) begin
+        link_cells_base[0][k]  = env.up[k].cells_in;
+        link_chunks_base[0][k] = env.up[k].chunks_in;
+        link_cells_base[1][k]  = env.down[k].cells_in;
+        link_chunks_base[1][k] = env.down[k].chunks_in;
+      end
+      for (int i = 0; i < env.num_fi * PORTS; i++) begin
+        env.sources[i].clear_stop_record();
+        host_beats_base[i] = env.sources[i].beats_sent;
+      end
+    endfunction
+
+    // Each plane link carries at most four data cells per 33-cycle frame
+    function void link_use_report(longint cycles);
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        longint cells[2];
+        longint chunks[2];
+        longint beats;
+        longint waits;
+        int backlog;
+        for (int dir = 0; dir < 2; dir++) begin
+          cells[dir]  = 0;
+          chunks[dir] = 0;
+        end
+        for (int plane = 0; plane < env.num_planes; plane++) begin
+          int k;
+          k = env.link_index(fi, plane);
+          cells[0]  += env.up[k].cells_in - link_cells_base[0][k];
+          chunks[0] += env.up[k].chunks_in - link_chunks_base[0][k];
+          cells[1]  += env.down[k].cells_in - link_cells_base[1][k];
+          chunks[1] += env.down[k].chunks_in - link_chunks_base[1][k];
+        end
+        beats   = 0;
+        waits   = 0;
+        backlog = 0;
+        for (int port = 0; port < PORTS; port++) begin
+          beats += env.sources[fi*PORTS+port].beats_sent - host_beats_base[fi*PORTS+port];
+          waits += env.sources[fi*PORTS+port].ready_wait_cycles;
+          backlog += env.sources[fi*PORTS+port].queue.size();
+        end
+        env.note($sformatf(
+                 "fi%0d: up links %.4f of their cell slots with %.4f of chunks used, down links %.4f with %.4f; hosts passed %.4f beats per port-cycle, met tready low on %0d cycles, %0d packets waiting",
+                 fi,
+                 real'(cells[0]) * 33.0 / (4.0 * real'(env.num_planes) * real'(cycles)),
+                 real'(chunks[0]) / (15.0 * real'(cells[0] > 0 ? cells[0] : 1)),
+                 real'(cells[1]) * 33.0 / (4.0 * real'(env.num_planes) * real'(cycles)),
+                 real'(chunks[1]) / (15.0 * real'(cells[1] > 0 ? cells[1] : 1)),
+                 real'(beats) / (real'(PORTS) * real'(cycles)),
+                 waits,
+                 backlog
+                 ));
+      end
+    endfunction
+
     // Bytes the egress ports have passed so far, by source host port
     function void egress_bytes(ref longint bytes[256]);
       foreach (bytes[k]) bytes[k] = 0;
@@ -925,6 +1072,9 @@ package ats_fabric_tests_pkg;
     // Every source offers on a fixed schedule, so a flow that the fabric
     // holds back falls behind its offers, and its throughput is the bytes
     // its egress ports passed in the window over the bytes it offered in it.
+    // The hosts honour the stop vector after 32 cycles, as the specification
+    // expects of a host that must not meet tready low (+honour_stop=0 turns
+    // this off).
     task isolation();
       longint p99[2];
       real ratio_worst[2];
@@ -937,9 +1087,11 @@ package ats_fabric_tests_pkg;
         longint now[256];
         longint start;
         longint stop;
+        longint ready_waits[256];
         int window;
         int worst;
         traffic = new(env.seed, env.num_fi);
+        traffic.class_skip = 1;
         for (int fi = 0; fi < env.num_fi; fi++)
         for (int port = 0; port < PORTS; port++)
         if (port == 1) begin
@@ -948,6 +1100,8 @@ package ats_fabric_tests_pkg;
         for (int i = 0; i < env.num_fi * PORTS; i++) begin
           env.sources[i].rate_permille = (i % PORTS == 1) ? 1000 : 500;
           env.sources[i].log_offers = 1'b1;
+          env.sources[i].honour_stop = plusarg_int("honour_stop", 1) != 0;
+          env.sources[i].stop_delay = plusarg_int("stop_delay", 32);
           env.sinks[i].set_ready(READY_ALWAYS);
         end
         env.sb = new($sformatf("isolation %0d", phase), env.model);
@@ -958,16 +1112,23 @@ package ats_fabric_tests_pkg;
           env.sources[i].offer_log_bytes.delete();
         end
         env.note($sformatf("isolation run %0d %s the hotspot", phase, phase ? "with" : "without"));
+        ats_fab_lane::clear_flows();
         env.bring_up();
+        limit_overrides();
         env.set_traffic(traffic);
         for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].start_offers();
         window = plusarg_int("window", 30000);
         env.cycles(plusarg_int("warmup", 5000));
         start = env.ctrl.cycle;
         egress_bytes(base);
-        env.cycles(window);
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].clear_stop_record();
+          env.sources[i].ready_wait_cycles = 0;
+        end
+        credit_use(window, 1'b1);
         stop = env.ctrl.cycle;
         egress_bytes(now);
+        for (int i = 0; i < env.num_fi * PORTS; i++) ready_waits[i] = env.sources[i].ready_wait_cycles;
         env.cycles(3000);
         env.stop_traffic();
         env.drain(20000);
@@ -1014,6 +1175,7 @@ package ats_fabric_tests_pkg;
                  ),
                  latencies.size()
                  ));
+        isolation_breakdown(start, stop, worst, ready_waits);
         if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
         for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].offer_ahead = 1'b0;
       end
@@ -1027,6 +1189,53 @@ package ats_fabric_tests_pkg;
                 p99[0]
                 ));
     endtask
+
+    // Latency and delivery of the other flows by destination, with the hot
+    // destination and class apart, and the cycles their hosts met tready low
+    function void isolation_breakdown(longint start, longint stop, int worst,
+                                      longint ready_waits[256]);
+      longint latencies[16][$];
+      longint offered[16];
+      longint delivered[16];
+      longint waits;
+      foreach (offered[g]) begin
+        offered[g]   = 0;
+        delivered[g] = 0;
+      end
+      foreach (env.sb.delivered_log[k]) begin
+        ats_fab_packet pkt;
+        int group;
+        pkt = env.sb.delivered_log[k].pkt;
+        if (pkt.src_port == 1 || pkt.offer_cycle < start || pkt.offer_cycle >= stop) continue;
+        group = 2 * pkt.dest + ((pkt.dest == 0 && pkt.traffic_class == 1) ? 1 : 0);
+        latencies[group].push_back(env.sb.delivered_log[k].deliver_cycle - pkt.offer_cycle);
+        offered[group] += pkt.length;
+        if (env.sb.delivered_log[k].deliver_cycle < stop) delivered[group] += pkt.length;
+      end
+      for (int group = 0; group < 2 * env.num_fi; group++) begin
+        if (latencies[group].size() == 0) continue;
+        env.note($sformatf(
+                 "  to fi%0d%s: %0d packets, p50 %0d, p99 %0d cycles from offer, %.4f of bytes delivered by the window end",
+                 group / 2,
+                 (group % 2) ? " class 1" : (group == 0 ? " other classes" : ""),
+                 latencies[group].size(),
+                 percentile(
+                     latencies[group], 50
+                 ),
+                 percentile(
+                     latencies[group], 99
+                 ),
+                 real'(delivered[group]) / real'(offered[group])
+                 ));
+      end
+      waits = 0;
+      for (int i = 0; i < env.num_fi * PORTS; i++) if (i % PORTS != 1) waits += ready_waits[i];
+      env.note($sformatf(
+               "  other hosts met tready low on %0d cycles in all, the worst flow's host on %0d",
+               waits,
+               worst >= 0 ? ready_waits[worst] : 0
+               ));
+    endfunction
 
     // Uniform random destinations at 100% offered load. The hosts offer on a
     // fixed schedule whether or not the ports take the packets, and the
@@ -1046,21 +1255,25 @@ package ats_fabric_tests_pkg;
                     "max_length", 9216));
       for (int i = 0; i < env.num_fi * PORTS; i++) begin
         env.sources[i].rate_permille = 868;
+        env.sources[i].back_to_back = plusarg_int("back_to_back", 0) != 0;
         env.sources[i].log_offers = 1'b1;
         env.sinks[i].set_ready(READY_ALWAYS);
       end
       env.bring_up();
+      limit_overrides();
       env.set_traffic(traffic);
       for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].start_offers();
       env.cycles(plusarg_int("warmup", 20000));
       start = env.ctrl.cycle;
       egress_bytes(base);
       start_control_use();
+      link_use_start();
       env.note("measuring throughput");
-      env.cycles(plusarg_int("window", 100000));
+      credit_use(plusarg_int("window", 100000));
       stop = env.ctrl.cycle;
       egress_bytes(now);
       report_control_use();
+      link_use_report(stop - start);
       offered = 0;
       for (int i = 0; i < env.num_fi * PORTS; i++)
         offered += env.sources[i].offered_between(start, stop);
