@@ -180,15 +180,9 @@ Entries
 ~~~~~~~
 
 The changed sets are flag sets with a round-robin scanner, one word of 16 per
-cycle. The scanner registers the flag it offers and holds it until the choice
-takes it, so every changed entry is sent in one pass of the scanner. A scanner
-that stepped past an offer the full output queue could not take sent a change
-only after several passes at three entries per control beat. A refresh of an
-item clears that item's changed flag, because the refresh carries the same
-values, and a change in the cycle of the refresh keeps its flag. The refresh
-sweep is a counter over destination, entry type and class, with the
-destination in the low bits and offset by the node number plus one, and the
-VOQ of the next step is registered ahead of the choice.
+cycle. The refresh sweep is a counter over destination, entry type and class,
+with the destination in the low bits and offset by the node number plus one,
+and the VOQ of the next step is registered ahead of the choice.
 ``ats_fi_refresh_pace`` lets one step fall due per
 ``(7 / 8) * REFRESH / (16 * NUM_FI)`` cycles by a phase accumulator and counts
 up to 31 due steps. A step of a VOQ never used is taken without an entry.
@@ -467,8 +461,7 @@ checkers bound.
      - Four destinations of one class served 145 or 146 times each over 582
        cells
    * - ``fi_voq_sched_rate``
-     - Eight, six, four and two planes up: 32, 24, 16 and 8 cells per frame;
-       no planes: none
+     - Two planes up: 8 cells per frame; no planes: none
    * - ``fi_voq_sched_room``
      - No cell to a destination without room, the others served
    * - ``fi_voq_sched_back_to_back``, ``_seq_wrap``
@@ -482,14 +475,13 @@ checkers bound.
    * - ``fi_voq_sched_refresh_full``
      - 64 FIs at the reset ``REFRESH`` of 4,096, 94 % of data slots used, the
        hub taking 64 entries in 99 cycles (four per control beat): longest
-       gap between refreshes 3,588 cycles, longest wait of any changed
-       request in the scheduler 254 cycles, and of a watched request from
-       its new segment 1,287 cycles (the larger of the two simulators)
+       gap between refreshes 3,588 cycles, longest wait of a changed request
+       212 cycles (the larger of the two simulators)
    * - ``fi_voq_sched_refresh_full_three``
      - As above with 48 entries in 99 cycles (three per control beat): longest
-       gap 3,602 cycles, longest wait of any changed request in the scheduler
-       535 cycles, and of a watched request 430 cycles. Both waits must stay
-       within ``REFRESH`` / 2.
+       gap 3,602 cycles, but a changed request waited 2,758 cycles in the
+       simulator (789 in Verilator) against the test's bound of ``REFRESH`` /
+       2. It fails and is a known issue.
    * - ``fi_voq_sched_discard``
      - 40 notes named in 29 entries, 11 of them pairs
    * - ``fi_voq_sched_mcast``
@@ -537,6 +529,10 @@ Not built or limited
   ``REQUEST_WINDOW`` cells at a time.
 * At most eight steps per VOQ may be outstanding, requested or granted but not
   used. A VOQ refused for this alone is woken by each cell it issues.
+* At three addressed entries per control beat, the refresh at the reset
+  ``REFRESH`` takes most of the scheduler's entry slots, and changed entries
+  waited up to 2,758 cycles. The link carries four unless a link-local entry is
+  due.
 * A flush keeps the rest of a segment whose first cells were sent and sends
   it in the next session, where the destination discards it (see the credit
   protocol chapter).

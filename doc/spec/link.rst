@@ -341,11 +341,11 @@ of the two simulators.
    * - ``fi_voq_sched_refresh_full``
      - 4
      - 3,588 cycles
-     - 254 cycles
+     - 212 cycles
    * - ``fi_voq_sched_refresh_full_three``
      - 3
      - 3,602 cycles
-     - 535 cycles
+     - 2,758 cycles
    * - ``fi_credit_refresh_full_4096``
      - 4
      - 3,595 cycles

@@ -418,8 +418,6 @@ module ats_fi_voq_sched
         engine_want_voq,
         seg_want_voq
       }),
-      .clear_valid(1'b0),
-      .clear_index('0),
       .pick_valid(want_pick_valid),
       .pick_index(want_pick_voq),
       .pick_take(want_pick_take),

@@ -157,44 +157,32 @@ module ats_fi_voq_sched_entry
   logic [  NUM_UNICAST-1:0] status_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A refresh of an item that is also waiting as a change sends the same
-  // values, so it clears the change
-  logic                     sweep_request_sent;
-  logic                     sweep_status_sent;
-  logic [UNICAST_WIDTH-1:0] sweep_voq_q;
-
   ats_fi_voq_sched_set #(
-      .N               (NUM_UNICAST),
-      .SETS            (1),
-      .HOLD_UNTIL_TAKEN(1'b1)
+      .N   (NUM_UNICAST),
+      .SETS(1)
   ) u_request_changed (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set_valid  (request_changed_valid),
-      .set_index  (changed_voq),
-      .clear_valid(sweep_request_sent),
-      .clear_index(sweep_voq_q),
-      .pick_valid (request_pick_valid),
-      .pick_index (request_pick_voq),
-      .pick_take  (request_take),
-      .flags      (request_flags)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set_valid (request_changed_valid),
+      .set_index (changed_voq),
+      .pick_valid(request_pick_valid),
+      .pick_index(request_pick_voq),
+      .pick_take (request_take),
+      .flags     (request_flags)
   );
 
   ats_fi_voq_sched_set #(
-      .N               (NUM_UNICAST),
-      .SETS            (2),
-      .HOLD_UNTIL_TAKEN(1'b1)
+      .N   (NUM_UNICAST),
+      .SETS(2)
   ) u_status_changed (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set_valid  ({exhaust_valid, status_changed_valid}),
-      .set_index  ({exhaust_voq, changed_voq}),
-      .clear_valid(sweep_status_sent),
-      .clear_index(sweep_voq_q),
-      .pick_valid (status_pick_valid),
-      .pick_index (status_pick_voq),
-      .pick_take  (status_take),
-      .flags      (status_flags)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .set_valid ({exhaust_valid, status_changed_valid}),
+      .set_index ({exhaust_voq, changed_voq}),
+      .pick_valid(status_pick_valid),
+      .pick_index(status_pick_voq),
+      .pick_take (status_take),
+      .flags     (status_flags)
   );
 
   // The sweep visits every REQUEST and STATUS item at the paced rate, with
@@ -205,6 +193,7 @@ module ats_fi_voq_sched_entry
   logic [UNICAST_WIDTH-1:0] sweep_item_voq;
   logic sweep_item_status;
   logic sweep_item_in_range;
+  logic [UNICAST_WIDTH-1:0] sweep_voq_q;
   logic sweep_status_q;
   logic sweep_in_range_q;
   logic sweep_turn_q;
@@ -293,9 +282,6 @@ module ats_fi_voq_sched_entry
       end
     end
   end
-
-  assign sweep_request_sent = sweep_advance && sweep_used && !sweep_status_q;
-  assign sweep_status_sent  = sweep_advance && sweep_used && sweep_status_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

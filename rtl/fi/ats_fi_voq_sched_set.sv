@@ -3,15 +3,12 @@
 module ats_fi_voq_sched_set #(
     parameter int N = 520,
     parameter int SETS = 2,
-    parameter bit HOLD_UNTIL_TAKEN = 1'b0,
     parameter int INDEX_WIDTH = $clog2(N)
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic [       SETS-1:0]                  set_valid,
     input  logic [       SETS-1:0][INDEX_WIDTH-1:0] set_index,
-    input  logic                                    clear_valid,
-    input  logic [INDEX_WIDTH-1:0]                  clear_index,
     output logic                                    pick_valid,
     output logic [INDEX_WIDTH-1:0]                  pick_index,
     input  logic                                    pick_take,
@@ -51,81 +48,29 @@ module ats_fi_voq_sched_set #(
     for (int i = WORD - 1; i >= 0; i--) if (ahead[i]) first_index = 4'(i);
   end
 
-  assign next_word = (word_q == WORD_INDEX_WIDTH'(WORDS - 1)) ? '0 : word_q + 1'b1;
+  assign pick_valid = (ahead != '0);
+  assign pick_index = INDEX_WIDTH'({word_q, first_index});
+  assign next_word  = (word_q == WORD_INDEX_WIDTH'(WORDS - 1)) ? '0 : word_q + 1'b1;
 
-  if (HOLD_UNTIL_TAKEN) begin : gen_hold
-    // The offer is registered and stays until it is taken, so a taker that
-    // serves every flag takes them in turn and its choice starts at a flop.
-    // A clear of the offered flag withdraws the offer a cycle later, which is
-    // safe because the taker never takes and clears one flag in one cycle.
-    logic                   offer_valid_q;
-    logic [INDEX_WIDTH-1:0] offer_index_q;
-    logic                   load;
-    logic                   found_cleared;
+  always_comb begin
+    clear_mask = '0;
+    if (pick_valid && pick_take) clear_mask[pick_index] = 1'b1;
+  end
 
-    // A flag found in the cycle it is taken or cleared is not offered
-    assign found_cleared = (offer_valid_q && pick_take && offer_index_q == {word_q, first_index}) ||
-        (clear_valid && clear_index == {word_q, first_index});
-
-    assign load = !offer_valid_q || pick_take || (clear_valid && clear_index == offer_index_q);
-
-    always_comb begin
-      clear_mask = '0;
-      if (offer_valid_q && pick_take) clear_mask[offer_index_q] = 1'b1;
-      if (clear_valid) clear_mask[clear_index] = 1'b1;
-    end
-
-    // Search while no offer stands, one word per cycle
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        flags_q       <= '0;
-        word_q        <= '0;
-        low_q         <= '0;
-        offer_valid_q <= 1'b0;
-        offer_index_q <= '0;
+  // Step past each offered flag whether taken or not, so that one flag the
+  // taker cannot serve yet blocks nobody. A set in the cycle of the take wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_q <= '0;
+      word_q  <= '0;
+      low_q   <= '0;
+    end else begin
+      flags_q <= (flags_q & ~clear_mask) | set_mask;
+      if (!pick_valid || first_index == 4'(WORD - 1)) begin
+        word_q <= next_word;
+        low_q  <= '0;
       end else begin
-        flags_q <= (flags_q & ~clear_mask) | set_mask;
-        if (load) begin
-          offer_valid_q <= (ahead != '0) && !found_cleared;
-          if (ahead != '0) offer_index_q <= INDEX_WIDTH'({word_q, first_index});
-          if (ahead == '0 || first_index == 4'(WORD - 1)) begin
-            word_q <= next_word;
-            low_q  <= '0;
-          end else begin
-            low_q <= first_index + 1'b1;
-          end
-        end
-      end
-    end
-
-    assign pick_valid = offer_valid_q;
-    assign pick_index = offer_index_q;
-  end else begin : gen_step
-    assign pick_valid = (ahead != '0);
-    assign pick_index = INDEX_WIDTH'({word_q, first_index});
-
-    always_comb begin
-      clear_mask = '0;
-      if (pick_valid && pick_take) clear_mask[pick_index] = 1'b1;
-      if (clear_valid) clear_mask[clear_index] = 1'b1;
-    end
-
-    // Step past each offered flag whether taken or not, so that one flag the
-    // taker cannot serve yet blocks nobody. A set in the cycle of the take
-    // wins.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        flags_q <= '0;
-        word_q  <= '0;
-        low_q   <= '0;
-      end else begin
-        flags_q <= (flags_q & ~clear_mask) | set_mask;
-        if (!pick_valid || first_index == 4'(WORD - 1)) begin
-          word_q <= next_word;
-          low_q  <= '0;
-        end else begin
-          low_q <= first_index + 1'b1;
-        end
+        low_q <= first_index + 1'b1;
       end
     end
   end
