@@ -89,11 +89,20 @@ that count every transfer.
      - Result
    * - Throughput
      - at least 97% of offered traffic
-     - Missed: ``fabric_throughput`` at eight planes, every port at 86.8% of
-       its rate with packets of 64 to 9,216 bytes to random destinations,
-       delivered 78,885,377 of 88,288,310 offered bytes (0.8935). Every
-       packet arrived in the end. The 64-byte and 1,500-byte runs of the list
-       have not been run.
+     - Missed: ``fabric_throughput`` at eight planes, every port at 86.8%
+       of its rate with packets of 64 to 9,216 bytes to random
+       destinations, delivered 78,885,377 of 88,288,310 offered bytes
+       (0.8935). Every packet arrived in the end. The cause found is the
+       destination's limits: ``TOTAL_LIMIT`` and ``CLASS_LIMIT`` (512
+       cells) count credit outstanding and unicast cells queued in the
+       egress buffer together, so destinations stop granting while about
+       200 of 352 credits are out. A 20,000-cycle probe gave 0.9099 at
+       the reset limits and 0.9849 with both limits at 2,048, which the
+       multicast budget of the egress (review case R2-6) does not allow
+       as it stands. The 1,500-byte run gave 0.9762 and the 64-byte run
+       0.6475 (hosts sending back to back), both measured with a VOQ
+       scheduler change that was withdrawn, so neither is a figure of the
+       present RTL.
    * - Fairness
      - each share within 2% of its weight
      - Missed: ``fabric_fairness`` shares 0.1266, 0.1266, 0.2398 and
@@ -105,11 +114,19 @@ that count every transfer.
        the state when counting starts. Not yet traced.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
-     - Missed: with a 4:1 hotspot into one host port, the worst other flow
-       kept 0.7452 of its offered bytes (0.9951 without the hotspot), and
-       the 99th-percentile latency from offer rose from 1,945 to 11,433
-       cycles, 5.9 times. A flow here is one source host port, all classes
+     - Missed: with a 4:1 hotspot into one host port in a class of its
+       own and hosts that honour the stop vector after 32 cycles, the
+       worst other flow kept 0.9693 of its offered bytes (0.9986 without
+       the hotspot), and the 99th-percentile latency from offer rose from
+       1,872 to 6,985 cycles, 3.7 times. These were measured with the
+       withdrawn VOQ scheduler change. The cause found is the credit
+       scheduler: a hotspot flow that waits for total or class room holds
+       every weighted class of that destination, so packets to the hot FI
+       in other classes waited 7,848 cycles at the 99th percentile
+       against 1,586. No test yet sends other traffic from the hot host
+       port itself. A flow here is one source host port, all classes
        together.
+
 
 Weaknesses
 ----------
@@ -128,16 +145,12 @@ Weaknesses
        count, with the class statistics next at 171.1 ps. The PE at 64
        links has not been synthesized to the end: the run was stopped
        after 883 s in logic optimization when the machine ran short of
-       memory. The merged VOQ scheduler, which holds both the session
-       flush and the paced refresh, has not been synthesized as merged,
-       and the egress has not been synthesized again since the multicast
-       cut notes and the resequencer's release turns were added.
+       memory.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 2 ps
-       in the VOQ buffer manager, 1 ps and 5 ps in the two VOQ scheduler
-       builds, 3 ps in the resequencer alone and 11 ps in the egress. The
-       buffer manager at the full 32,768 cells has not been synthesized.
-       The PE read choice alone at 64 links meets by 32.7 ps.
+       in the VOQ buffer manager and 3 ps in the resequencer alone, and
+       by 17 ps in the VOQ scheduler at 1,024 cells. The buffer manager
+       at the full 32,768 cells has not been synthesized.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by
@@ -231,6 +244,10 @@ Weaknesses
      - Route table writes are tested only with no traffic in flight, no test
        resets a PE under traffic, and the allowance taken back at link down
        is not tested.
+   * - Fabric host model
+     - A host sends one idle cycle after every packet unless
+       ``+back_to_back=1`` is given, which caps 64-byte packets at about
+       half the port rate. Only the 64-byte throughput run sets it.
    * - Proofs
      - Every proof is bounded, and none is a full proof by induction. The
        resequencer proof is bounded at 24 cycles at one FI: it reaches a
