@@ -316,6 +316,7 @@ module ats_fi_reseq_release
   logic                                act_valid_q;
   flow_state_t                         act_q;
   logic                                pend_q;
+  logic                                pend_capture;
   logic        [PLANE_INDEX_WIDTH-1:0] pend_plane_q;
   logic        [       NUM_PLANES-1:0] pend_onehot_q;
   logic        [       NUM_PLANES-1:0] refill;
@@ -920,6 +921,10 @@ module ats_fi_reseq_release
   // Pop from the active flow, or from the flow taken in this cycle. A take
   // and a pop of the active flow never meet, so the take chooses.
   assign pop = act_pop || take_pop;
+
+  // Load the popped fields whenever a pop can happen, which keeps the late
+  // pop decision off their enables. They are read only while pend_q is set.
+  assign pend_capture = release_allow && (act_valid_q || queue_count_q != '0);
   assign pop_state = take ? queue_q[0] : refilled;
   assign pop_pick = take ? queue_pick : act_pick;
   // The refilled head is chosen last, so the link read reaches the pop
@@ -968,7 +973,7 @@ module ats_fi_reseq_release
         act_q       <= next_act;
       end
       if (pend_q || pop) pend_q <= pop;
-      if (pop) begin
+      if (pend_capture) begin
         pend_plane_q <= pop_pick.plane;
         pend_onehot_q <= pop_pick.onehot;
         pend_cell_q  <= pop_cell;
