@@ -25,11 +25,9 @@ Results
 Every figure below was measured by ``make synth`` with the filelist and the
 parameters given. Area is in um2 and slack in ps. Units other than the tops
 are read through ``rtl/fi.f`` or one of ``syn/synth_*.f`` with the top named.
-The PE top at 16 links was measured on the merged RTL. Every other unit was
-measured on its own branch of the work just before it was merged. The two
-VOQ scheduler rows come from the two changes that were merged into it (the
-new session at 1,024 cells, the control refresh at full size), and the
-merged scheduler has not been synthesized.
+The PE top at 16 links, the spray and the resequencer were measured on the
+merged RTL, and the VOQ scheduler on the merged scheduler. Every other unit
+was measured on its own branch of the work just before it was merged.
 
 .. list-table:: Units that meet 450 MHz
    :header-rows: 1
@@ -43,11 +41,11 @@ merged scheduler has not been synthesized.
      - Worst path
    * - ``ats_pe_top``
      - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 1,320,270
-     - 315,790
-     - 415,924.8
-     - 63.9
-     - A replication segment register to a class refusal count
+     - 1,335,202
+     - 320,092
+     - 418,314.8
+     - 12.6
+     - A CSR link counter's flush amount to its write word
    * - ``ats_link``
      - none
      - 17,806
@@ -71,32 +69,32 @@ merged scheduler has not been synthesized.
      - Back-to-back dequeues into the next-cell read
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 123,661
-     - 23,813
-     - 37,665.1
-     - 150.1
-     - ``read_balance`` to ``kept3_q``
+     - 123,789
+     - 23,825
+     - 37,680.9
+     - 51.8
+     - not recorded
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64``
-     - 131,020
-     - 23,811
-     - 175,122.7
-     - 49.1
-     - Changed request set to the next-sequence macro read
+     - 132,459
+     - 23,945
+     - 175,289.8
+     - 64.3
+     - Engine state to the state macro
    * - ``ats_fi_spray``
      - ``NUM_FI=64``
-     - 112,061
-     - 29,925
-     - 16,696.9
-     - 58.2
-     - ``usable_q`` to ``staged_table_q``
+     - 112,295
+     - 30,030
+     - 16,752.2
+     - 36.8
+     - A plane link's local entry to the multicast sent count
    * - ``ats_fi_reseq``
      - ``NUM_FI=64`` (``syn/synth_fi_reseq.f``)
-     - 93,994
-     - 16,068
-     - 56,290.3
-     - 86.9
-     - Block RAM to the skip FIFO
+     - 97,503
+     - 16,628
+     - 56,829.2
+     - 70.1
+     - Active flow state through the pop choice to the released cell
    * - ``ats_fi_egress``
      - ``NUM_FI=64``
      - 591,007
@@ -106,11 +104,11 @@ merged scheduler has not been synthesized.
      - Sweep block RAM through the stall to the visit register
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
-     - 46,955
-     - 9,589
-     - 14,474.8
-     - 49.6
-     - Stage 3 flow to the GRANT changed-FIFO count
+     - 52,186
+     - 10,365
+     - 15,153.5
+     - 46.5
+     - Stage 3 class through the decision to the class count of credit outstanding
    * - ``ats_fi_session``
      - ``NUM_FI=64 NUM_PLANES=8``
      - 7,315
@@ -141,24 +139,36 @@ merged scheduler has not been synthesized.
      - not recorded
    * - ``ats_fi_entry_rx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 14,119
-     - 3,973
-     - 2,098.2
-     - 543.9
+     - 16,745
+     - 4,697
+     - 2,487.1
+     - 323.8
      - ``node_id`` to a plane FIFO
    * - ``ats_fi_entry_tx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 2,243
-     - 416
-     - 292.1
-     - 145.5
-     - Route register through the open bit and the plane choice to the route
-       register
+     - 3,701
+     - 769
+     - 519.4
+     - 390.9
+     - Route register to the route register
 
-The PE top at 16 links meets the clock by 93 ps in the layout estimate. It
-went from -564.6 ps to this figure when each counter RAM bank of the CSR got
-its own read address register, loaded in the APB setup phase, and the read
-choice was split into stages of two read lanes.
+   * - ``ats_pe_buffer_read_arb``
+     - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6``
+     - 14,567
+     - 357
+     - 1,556.2
+     - 32.7
+     - Port to a lane's row register
+
+The PE top at 16 links meets the clock by 10 ps in the layout estimate. It
+went from -564.6 ps to 63.9 ps when each counter RAM bank of the CSR got its
+own read address register, loaded in the APB setup phase, and the read
+choice was split into stages of two read lanes. The class statistics of the
+multicast work then took it to -131.9 ps, in a count that added the
+events, took off the drain and chose the next drain in one cycle. The drain
+choice is now registered and taken off a cycle later. The read choice at 64
+links keeps only the picks and one group per earlier lane between its
+stages, and went from -107.0 ps to 32.7 ps.
 
 .. list-table:: Units that miss 450 MHz
    :header-rows: 1
@@ -172,17 +182,18 @@ choice was split into stages of two read lanes.
      - Worst path
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
-     - 2,479,578
-     - 557,722
-     - 788,340.9
-     - -129.8
-     - A group's ``stage_row_q`` into the write allocator's free ring
+     - 2,880,881
+     - 639,473
+     - 851,503.8
+     - -198.5
+     - The write candidate through the lane's group decode to a free count
 
-The 32-link figure was taken before the multicast datapath was merged, on
-the unicast buffer, and went from -1,428.6 ps when the read choice was
-staged. Its layout estimate meets the clock by 99 ps. The read choice alone
-at 64 links misses by 107 ps with 444 ps port delays, and has not been
-measured in the chip at 64 links.
+The 32-link figure was taken with the multicast datapath and the staged read
+choice, before the class statistics' drain choice was registered, when the
+class statistics missed by 171.1 ps. Its layout estimate meets the clock by
+6 ps. The PE top at 64 links has not been synthesized to the end: the run was
+stopped after 883 s in logic optimization, at 5.0 GB, when the machine ran
+short of memory.
 
 Fixes
 -----
@@ -249,10 +260,124 @@ reported that can pass the end of an array.
 Layout
 ------
 
-The layout is run by the OpenROAD flow scripts with ``syn/config.mk``, which
-takes the netlist of ``make synth``. ``make pnr`` is not wired yet, so the
-flow was started by hand on the PE netlist at 16 links with ``NUM_CORES=4``
-and a limit of 20 minutes.
+``make pnr`` synthesizes each unit and places and routes it with the
+OpenROAD flow scripts, one unit at a time, at the layout size set of
+``ats_pkg``. Both chips are far over 40,000 cells at that size, so they are
+laid out unit by unit, every unit with ``syn/config.mk`` and
+``syn/constraints.sdc``. You choose the units with ``PNR_UNITS`` and the
+threads with ``PNR_CORES``, for example::
+
+   make pnr PNR_UNITS=link:syn/synth_link.f:ats_link: PNR_CORES=2
+
+A unit passes when its flow ends with a GDS, the router reports no DRC
+violation, every signal net has a wire, and setup and hold slack are not
+negative at the WC and BC corners. ``syn/signoff.tcl`` times these with
+propagated clocks and extracted parasitics. Every port must also have a
+minimum and a maximum delay, and the routed netlist must be proved equal to
+its RTL from reset. Inputs, ``rst_n`` included, have delays of 444 ps
+maximum and 111 ps minimum, and outputs 444 ps and 0 ps. ``rst_n`` is timed
+because every unit takes it from its chip's reset synchronizer. After macro
+placement, each SRAM macro is moved by less than one track, so that the outer
+edge of its pins lies on a track of the layer above. The link also runs
+``link_cells`` on its synthesized netlist from X in the four-state simulator,
+and every control output must be known after reset. At the fast corner the
+flow drops one unconditional A-to-Y arc of the XOR2 and XNOR2 cells, which
+the slow library lacks. The conditional arcs still time those paths.
+
+.. list-table:: Units through ``make pnr`` (slack in ps, area in um2)
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Core area
+     - Utilization
+     - Time
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+   * - ``ats_fi_entry_tx``
+     - ``NUM_FI=64 NUM_PLANES=8``
+     - 3,424
+     - 722
+     - 51.5%
+     - 120 s
+     - 560.3 / 56.5
+     - 963.6 / 39.5
+     - 0
+   * - ``ats_pe_out_sched``
+     - ``NUM_LINKS=16``
+     - 6,436
+     - 1,695
+     - 44.8%
+     - 156 s
+     - 470.4 / 67.3
+     - 917.0 / 38.5
+     - 0
+   * - ``ats_fi_session``
+     - ``NUM_FI=64 NUM_PLANES=8``
+     - 8,992
+     - 2,500
+     - 44.5%
+     - 142 s
+     - 1,320.7 / 66.3
+     - 1,559.9 / 41.3
+     - 0
+   * - ``ats_fi_entry_rx``
+     - ``NUM_FI=64 NUM_PLANES=8``
+     - 16,573
+     - 5,216
+     - 43.7%
+     - 263 s
+     - 1,110.0 / 12.9
+     - 1,493.4 / 33.8
+     - 0
+   * - ``ats_link``
+     - none
+     - 22,663
+     - 6,831
+     - 45.2%
+     - 252 s
+     - 940.6 / 30.7
+     - 1,222.7 / 31.2
+     - 0
+   * - ``ats_pe_entry_switch``
+     - ``NUM_LINKS=16``
+     - 66,632
+     - 19,652
+     - 44.8%
+     - 770 s
+     - 348.6 / 43.0
+     - 859.4 / 33.5
+     - 0
+   * - ``ats_csr`` (PE, 55 macros)
+     - ``IS_PE=1 NUM_LINKS=16 PE_CELLS=1024``
+     - 91,054
+     - 38,998
+     - 44.1%
+     - 541 s
+     - 435.0 / 66.3
+     - 939.7 / 12.3
+     - 0
+   * - ``ats_fi_spray``
+     - ``NUM_FI=64``
+     - 152,635
+     - 41,687
+     - 47.9%
+     - 912 s
+     - 412.5 / 51.3
+     - 900.7 / 30.8
+     - 0
+
+Every unit in the table passed its equivalence proof. The credit scheduler
+(28 register-file macros) does not finish detailed routing, with 3,614
+violations left after seven passes, most of them spacing at the macro pin
+faces. The FI CSR (30 macros) ends with 11 router DRC violations, although
+its routed netlist passed equivalence. The other units and the whole chips
+have not been laid out, so ``make pnr`` with its default list fails.
+
+Before ``make pnr`` was wired, the flow was started by hand on the whole PE
+netlist at 16 links with ``NUM_CORES=4`` and a limit of 20 minutes.
 
 .. list-table:: PE at 16 links in the layout flow
    :header-rows: 1
