@@ -74,7 +74,9 @@ Built and tested at unit level:
   per-queue stop vector toward the hosts (`fi_host_stop`), VOQ scheduler
   and credit requester, spray allocator and plane queues, resequencer with
   loss by timeout, discard and plane passage, 2,048-cell egress with
-  multicast pause thresholds, egress credit scheduler
+  multicast pause thresholds, egress credit scheduler with grants bounded by
+  each flow's deficit, and multicast segments cut at a failed plane named to
+  every FI so that members break them at once
 * new session per peer FI (quiet time, handshake, flush of both schedulers
   and the egress, reclaim of a peer unreachable for the quiet time, plane
   links held DOWN for 16,384 cycles after an FI reset), and control refresh
@@ -94,11 +96,14 @@ plane lost while a flow's first packets are sprayed, sequence wrap, a weight
 change with credit outstanding, the host stop honoured by the host, one host
 port using more than a quarter of the VOQ buffer, granted cells held behind
 strict traffic, a destination with every link down past the loss timeout,
-control beats corrupted under full load, and multicast with and without a
-failed plane. Random unicast also passes at eight planes. In Verilator, an
-FI reset alone, reset twice, powered off, and a PE reset during an FI's
-restart recover through the new session, and multicast to groups of every
-size and with one FI held in reset pass. `doc/known_issues.rst` lists the fabric tests that run in
+control beats corrupted under full load, multicast with and without a
+failed plane, an FI reset alone, and the credit protocol's seven
+counterexamples (`doc/spec/credit.rst`). Random unicast also passes at eight
+planes. In Verilator, an FI reset twice, powered off, and a PE reset during
+an FI's restart recover through the new session, and multicast to groups of
+every size, with one FI held in reset and with every egress port stalled
+under 39-cell and 54-cell segments pass, as do the statistics of both chips
+read over APB after random unicast and multicast. `doc/known_issues.rst` lists the fabric tests that run in
 Verilator only and those that fail.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
@@ -107,12 +112,22 @@ counts and what they leave out.
 
 Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): every FI unit, the CSR and the PE top at 16 links
-meet 450 MHz. The PE top at 32 links does not yet.
+meet 450 MHz. The PE top at 32 links does not yet, and at 64 links it has not
+been synthesized to the end.
+
+Layout (`make pnr`, unit by unit at the layout size set, results in
+`doc/design/timing.rst`): the FI entry transmitter and receiver, session and
+spray, the link, and the PE output scheduler, entry switch and CSR are
+placed and routed with no DRC violation, meet setup and hold at both
+corners and are proved equal to their RTL. The credit scheduler and the FI
+CSR do not pass yet, and the other units and the whole chips are not laid
+out, so `make pnr` with its default list fails.
 
 Proofs (`make formal`): the spray's round robin and the plane queue bound
 N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The buffer
-managers, the credit pool and the resequencer's order have bounded proofs,
-whose depths and gaps are in `doc/design/formal.rst`.
+managers, the credit pool and the resequencer (at one FI, 24 cycles deep)
+have bounded proofs that pass. The PE buffer proof fails since the multicast
+ports joined its harness. Depths and gaps are in `doc/design/formal.rst`.
 
 Targets (`make long`): throughput, fairness and isolation are measured and
 missed; the figures are in `doc/known_issues.rst`.
@@ -120,6 +135,6 @@ missed; the figures are in `doc/known_issues.rst`.
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
-PE top at 32 links misses the clock, the layout run is not wired, the three
-targets are not met, and some statistics events and the naming of multicast
-cells discarded at a dead plane are not built.
+PE top at 32 links misses the clock, `make pnr` does not pass on every unit,
+`make formal` fails on the PE buffer proof, and the three targets are not
+met.
