@@ -51,17 +51,11 @@ Each is listed in its ``tests.txt`` with the same reason.
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
-   * - ``fabric_mcast_egress_stall``, ``fabric_mcast_slow_member``
-     - Copies of 9,216-byte multicast packets never arrive. Their segments of
-       39 and 54 cells are longer than the PE allowance window of
-       min(64, ``MCAST_CAP`` / 2) cells, 32 at the testbench cap of 64, which
-       the PE never admits (not yet confirmed by a trace). 36 of 84 and 880
-       of 944 copies were delivered.
-   * - ``fabric_mcast_plane_fail``, ``fabric_statistics``
-     - Multicast copies toward FI 0 are never delivered, after the plane
-       fails in the first and for group 51 in the second. Not yet traced.
-       ``fabric_statistics_unicast``, which reads the same counters of both
-       chips without multicast, passes.
+   * - ``fabric_mcast_slow_member``
+     - Three of 954 copies of 9,216-byte packets, from FI 1 port 1 to the
+       slow FI 3, never arrive (951 delivered). Not yet traced. The PE
+       may refuse them at the dynamic threshold of the multicast queue
+       toward the paused FI 3, which the test does not allow.
    * - ``pe_buffer_64``
      - In the four-state simulator only, because the Verilator build has
        not been tried at this size. Outputs 56 and 62, which choose in

@@ -32,13 +32,23 @@ module ats_fi_egress_read_arb
     end
   end
 
-  // First choice from the rotating pointer, second from after the first, in
-  // another bank when both read data
+  // Find every pair of ports whose data visits fall in one bank
+  logic [NUM_HOST_PORTS-1:0][NUM_HOST_PORTS-1:0] same_bank;
+
   always_comb begin
-    first_valid  = 1'b0;
-    first_port   = '0;
-    second_valid = 1'b0;
-    second_port  = '0;
+    for (int port = 0; port < NUM_HOST_PORTS; port++) begin
+      for (int other = 0; other < NUM_HOST_PORTS; other++) begin
+        same_bank[port][other] = req_visit[port].data && req_visit[other].data &&
+            req_visit[port].cell_id[CELL_ID_WIDTH-1-:BANK_WIDTH] ==
+                req_visit[other].cell_id[CELL_ID_WIDTH-1-:BANK_WIDTH];
+      end
+    end
+  end
+
+  // First choice from the rotating pointer
+  always_comb begin
+    first_valid = 1'b0;
+    first_port  = '0;
     for (int step = NUM_HOST_PORTS - 1; step >= 0; step--) begin
       logic [PORT_WIDTH-1:0] port;
       port = pointer_q + PORT_WIDTH'(step);
@@ -47,18 +57,31 @@ module ats_fi_egress_read_arb
         first_port  = port;
       end
     end
-    for (int step = NUM_HOST_PORTS - 1; step >= 1; step--) begin
-      logic [PORT_WIDTH-1:0] port;
-      port = first_port + PORT_WIDTH'(step);
-      if (first_valid && eligible[port] &&
-          !(req_visit[port].data && req_visit[first_port].data &&
-            req_visit[port].cell_id[CELL_ID_WIDTH-1-:BANK_WIDTH] ==
-                req_visit[first_port].cell_id[CELL_ID_WIDTH-1-:BANK_WIDTH])) begin
-        second_valid = 1'b1;
-        second_port  = port;
+  end
+
+  // Second choice from after the first, in another bank when both read data.
+  // It is found for every possible first port at once and then selected, so
+  // the bank compare does not wait for the first choice.
+  logic [NUM_HOST_PORTS-1:0]                 after_valid;
+  logic [NUM_HOST_PORTS-1:0][PORT_WIDTH-1:0] after_port;
+
+  always_comb begin
+    for (int first = 0; first < NUM_HOST_PORTS; first++) begin
+      after_valid[first] = 1'b0;
+      after_port[first]  = '0;
+      for (int step = NUM_HOST_PORTS - 1; step >= 1; step--) begin
+        logic [PORT_WIDTH-1:0] port;
+        port = PORT_WIDTH'(first) + PORT_WIDTH'(step);
+        if (eligible[port] && !same_bank[first][port]) begin
+          after_valid[first] = 1'b1;
+          after_port[first]  = port;
+        end
       end
     end
   end
+
+  assign second_valid = first_valid && after_valid[first_port];
+  assign second_port  = after_port[first_port];
 
   // The pointer moves every cycle, so it has no enable
   always_ff @(posedge clk or negedge rst_n) begin
