@@ -3,6 +3,7 @@
 module ats_fifo_flop #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 4,
+    parameter bit WRITE_WHILE_ROOM = 1'b0,
     parameter int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input  logic                   clk,
@@ -34,8 +35,15 @@ module ats_fifo_flop #(
   assign pop = out_valid && out_ready;
 
   // Storage
+  // With WRITE_WHILE_ROOM the free entry at the write pointer takes in_data
+  // in every cycle with room, which keeps a late in_valid off the entries'
+  // enables. That entry is not read before the push that fills it.
+  logic store;
+
+  assign store = WRITE_WHILE_ROOM ? in_ready : push;
+
   always_ff @(posedge clk) begin
-    if (push) mem_q[wr_ptr_q] <= in_data;
+    if (store) mem_q[wr_ptr_q] <= in_data;
   end
 
   // Pointers and count

@@ -432,7 +432,8 @@ module ats_fi_reseq_sweep
 
   ats_fifo_flop #(
       .WIDTH(FLOW_INDEX_WIDTH + SEQ_WIDTH),
-      .DEPTH(2)
+      .DEPTH(2),
+      .WRITE_WHILE_ROOM(1'b1)
   ) u_skip_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
