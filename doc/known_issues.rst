@@ -132,14 +132,17 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_pe_top`` at 16 links meets 450 MHz by 12.6 ps (the layout
-       estimate by 10 ps) since the class statistics' drain choice is
-       registered. At 32 links it missed by 198.5 ps, before that change,
-       in the write candidate through the lane's group decode to a free
-       count, with the class statistics next at 171.1 ps. The PE at 64
-       links has not been synthesized to the end: the run was stopped
-       after 883 s in logic optimization when the machine ran short of
-       memory.
+     - ``ats_fi_egress`` misses 450 MHz by 20.4 ps, from the resequencer
+       sweep's discard RAM read through the note update to its write
+       data; it met by 13.8 ps before the multicast cut notes and the
+       release turns were merged. ``ats_pe_top`` at 16 links meets 450
+       MHz by 12.6 ps (the layout estimate by 10 ps) since the class
+       statistics' drain choice is registered. At 32 links it missed by
+       198.5 ps, before that change, in the write candidate through the
+       lane's group decode to a free count, with the class statistics
+       next at 171.1 ps. The PE at 64 links has not been synthesized to
+       the end: the run was stopped after 883 s in logic optimization
+       when the machine ran short of memory.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 2 ps
        in the VOQ buffer manager and 3 ps in the resequencer alone, and

@@ -95,13 +95,6 @@ was measured on its own branch of the work just before it was merged.
      - 56,829.2
      - 70.1
      - Active flow state through the pop choice to the released cell
-   * - ``ats_fi_egress``
-     - ``NUM_FI=64``
-     - 591,007
-     - 121,199
-     - 342,980.8
-     - 13.8
-     - Sweep block RAM through the stall to the visit register
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
      - 52,186
@@ -180,6 +173,13 @@ stages, and went from -107.0 ps to 32.7 ps.
      - Area
      - Worst slack
      - Worst path
+   * - ``ats_fi_egress``
+     - ``NUM_FI=64``
+     - 592,815
+     - 121,695
+     - 343,557.0
+     - -20.4
+     - The sweep's discard RAM read through the note update to its write data
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -187,6 +187,14 @@ stages, and went from -107.0 ps to 32.7 ps.
      - 851,503.8
      - -198.5
      - The write candidate through the lane's group decode to a free count
+
+The egress met the clock by 13.8 ps before the multicast cut notes and the
+resequencer's release turns were merged into it, and missed by 81.7 ps after.
+Two fixes took it to -20.4 ps: the second read choice is found for every
+possible first choice at once, and the resequencer's skip FIFO takes its data
+while it has room. The resequencer alone meets by 70.1 ps, and its path
+inside the egress runs from the sweep's discard RAM read to its write. Its
+layout estimate meets the clock by 13 ps.
 
 The 32-link figure was taken with the multicast datapath and the staged read
 choice, before the class statistics' drain choice was registered, when the

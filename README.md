@@ -111,9 +111,10 @@ credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
 counts and what they leave out.
 
 Synthesis at the slow corner (`make synth`, results in
-`doc/design/timing.rst`): every FI unit, the CSR and the PE top at 16 links
-meet 450 MHz. The PE top at 32 links does not yet, and at 64 links it has not
-been synthesized to the end.
+`doc/design/timing.rst`): every FI unit but the egress, the CSR and the PE
+top at 16 links meet 450 MHz. The egress misses by 20.4 ps since the
+resequencer's newest changes joined it, the PE top at 32 links does not meet
+yet, and at 64 links it has not been synthesized to the end.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session and
@@ -135,6 +136,7 @@ missed; the figures are in `doc/known_issues.rst`.
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
-PE top at 32 links misses the clock, `make pnr` does not pass on every unit,
+egress and the PE top at 32 links miss the clock, `make pnr` does not pass on
+every unit,
 `make formal` fails on the PE buffer proof, and the three targets are not
 met.
