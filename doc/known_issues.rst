@@ -59,13 +59,14 @@ Each is listed in its ``tests.txt`` with the same reason.
    * - ``pe_buffer_64``
      - In the four-state simulator only, because the Verilator build has
        not been tried at this size. Outputs 56 and 62, which choose in
-       the last read stage, leave 24 slots idle with cells waiting 46 to
-       96 cycles under the permutation by 9, against the 50 cycles the PE
-       chapter allows. The hot-output scenario does not drain its 3,728
-       cells within the testbench's limit of 20,000 cycles, which leaves
-       1,243 rows held for the full-buffer scenario, and the multicast
-       threshold scenario ends with 704 copies never sent. The testbench
-       may not scale to 64 links; not yet traced.
+       the last read stage, leave slots idle with cells waiting up to 96
+       cycles under the permutation by 9, against the 50 cycles the PE
+       chapter allows, and that permutation's latency reaches 139 cycles
+       against 80. The hot-output scenario leaves 1,245 of its 3,728
+       cells unsent at the end of its drain of 20,000 cycles, so the
+       full-buffer scenario finds 2,854 free rows instead of 4,096. Not
+       yet traced whether the testbench does not scale to 64 links. The
+       multicast scenarios pass.
 
 Targets
 -------
