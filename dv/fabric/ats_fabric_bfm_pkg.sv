@@ -1037,6 +1037,7 @@ package ats_fabric_bfm_pkg;
       grant_payload_t grant;
       int source;
       int destination;
+      int key;
       if (entry_type == 10) begin
         source      = int'(addressed.dst_fi);
         destination = int'(addressed.src_fi);
@@ -1044,24 +1045,19 @@ package ats_fabric_bfm_pkg;
         source      = int'(addressed.src_fi);
         destination = int'(addressed.dst_fi);
       end
+      key = 512 * destination + 8 * source + int'(addressed.traffic_class);
       case (entry_type)
         8: begin
           request = addressed.payload;
-          advance_total(flow_req_total,
-                        512 * destination + 8 * source + int'(addressed.traffic_class),
-                        int'(request.req_total));
+          advance_total(flow_req_total, key, int'(request.req_total));
         end
         9: begin
           status = addressed.payload;
-          advance_total(flow_ret_total,
-                        512 * destination + 8 * source + int'(addressed.traffic_class),
-                        int'(status.ret_total));
+          advance_total(flow_ret_total, key, int'(status.ret_total));
         end
         10: begin
           grant = addressed.payload;
-          advance_total(flow_grant_total,
-                        512 * destination + 8 * source + int'(addressed.traffic_class),
-                        int'(grant.grant_total));
+          advance_total(flow_grant_total, key, int'(grant.grant_total));
         end
         default: ;
       endcase
