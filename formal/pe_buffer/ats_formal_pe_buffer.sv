@@ -24,6 +24,7 @@ module ats_formal_pe_buffer
   localparam int FREE_COUNT_WIDTH = $clog2(ROWS + 1);
   localparam int OUTPUT_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
   localparam int QUEUE_WIDTH = OUTPUT_INDEX_WIDTH + 1 + CLASS_WIDTH;
+  localparam int RELEASE_DELAY = 2;
 
   typedef enum logic [1:0] {
     OWNER_FREE  = 2'd0,
@@ -191,15 +192,21 @@ module ats_formal_pe_buffer
   end
 
   logic first_read_now;
-  logic [NUM_LINKS-1:0] read_last_q;
-  logic [NUM_LINKS-1:0][PTR_WIDTH-1:0] read_last_cell_q;
+  logic [NUM_LINKS-1:0] read_past_q[RELEASE_DELAY];
+  logic [NUM_LINKS-1:0][PTR_WIDTH-1:0] read_past_cell_q[RELEASE_DELAY];
 
-  initial read_last_q = '0;
+  initial begin
+    for (int stage = 0; stage < RELEASE_DELAY; stage++) read_past_q[stage] = '0;
+  end
 
-  // Remember last cycle's reads for the release check
+  // Delay the reads to the cycle of their release
   always @(posedge clk) begin
-    read_last_q      <= rst_n ? read_valid : '0;
-    read_last_cell_q <= read_cell;
+    read_past_q[0]      <= rst_n ? read_valid : '0;
+    read_past_cell_q[0] <= read_cell;
+    for (int stage = 1; stage < RELEASE_DELAY; stage++) begin
+      read_past_q[stage]      <= rst_n ? read_past_q[stage-1] : '0;
+      read_past_cell_q[stage] <= read_past_cell_q[stage-1];
+    end
   end
 
   always_comb begin
@@ -273,11 +280,13 @@ module ats_formal_pe_buffer
         end
       end
 
-      // Unicast rows hold one reference, so the read start frees the row in the next cycle
+      // A unicast read is its row's last reference, so the row is freed two
+      // cycles after the read grant, once slice 0 has compared the count
       for (int out = 0; out < NUM_LINKS; out++) begin
-        if (read_last_q[out]) begin
-          assert (release_valid[read_last_cell_q[out][PTR_WIDTH-1:ROW_WIDTH]] &&
-                  release_cell[read_last_cell_q[out][PTR_WIDTH-1:ROW_WIDTH]] == read_last_cell_q[out]);
+        if (read_past_q[RELEASE_DELAY-1][out]) begin
+          assert (release_valid[read_past_cell_q[RELEASE_DELAY-1][out][PTR_WIDTH-1:ROW_WIDTH]] &&
+                  release_cell[read_past_cell_q[RELEASE_DELAY-1][out][PTR_WIDTH-1:ROW_WIDTH]] ==
+                  read_past_cell_q[RELEASE_DELAY-1][out]);
         end
       end
 

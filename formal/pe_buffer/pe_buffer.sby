@@ -4,8 +4,8 @@ reach_release
 
 [options]
 mode bmc
-bmc: depth 16
-~bmc: depth 16
+bmc: depth 17
+~bmc: depth 17
 ~bmc: aigsmt none
 
 [engines]
