@@ -40,6 +40,7 @@ bind ats_pe_buffer ats_formal_pe_buffer_chk #(
     .arb_grant (arb_grant),
     .arb_group (arb_group),
     .arb_row   (arb_row),
+    .arb_mcast (arb_mcast),
     .free_valid(group_free_valid),
     .free_row  (group_free_row),
     .free_count(free_count)

@@ -11,18 +11,19 @@ module ats_formal_pe_buffer_chk
     parameter int ROW_WIDTH = 6,
     parameter int FREE_COUNT_WIDTH = 7
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic          [      LANES-1:0]                   lane_grant,
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic          [      LANES-1:0]                        lane_grant,
     input logic          [      LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group,
-    input logic          [      LANES-1:0][ROW_WIDTH-1:0]    lane_row,
-    input pe_cell_desc_t [      LANES-1:0]                   lane_desc,
-    input logic          [  NUM_LINKS-1:0]                   arb_grant,
+    input logic          [      LANES-1:0][        ROW_WIDTH-1:0] lane_row,
+    input pe_cell_desc_t [      LANES-1:0]                        lane_desc,
+    input logic          [  NUM_LINKS-1:0]                        arb_grant,
     input logic          [  NUM_LINKS-1:0][GROUP_INDEX_WIDTH-1:0] arb_group,
-    input logic          [  NUM_LINKS-1:0][ROW_WIDTH-1:0]    arb_row,
-    input logic          [CELL_GROUPS-1:0]                   free_valid,
-    input logic          [CELL_GROUPS-1:0][ROW_WIDTH-1:0]    free_row,
-    input logic          [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] free_count
+    input logic          [  NUM_LINKS-1:0][        ROW_WIDTH-1:0] arb_row,
+    input logic          [  NUM_LINKS-1:0]                        arb_mcast,
+    input logic          [CELL_GROUPS-1:0]                        free_valid,
+    input logic          [CELL_GROUPS-1:0][        ROW_WIDTH-1:0] free_row,
+    input logic          [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0] free_count
 );
 
   localparam int ROWS = 1 << ROW_WIDTH;
@@ -90,12 +91,18 @@ module ats_formal_pe_buffer_chk
     a_write_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_grant[lane] |-> owner_q[{lane_group[lane], lane_row[lane]}] == OWNER_FREE)
-    else $error("pe_buffer ownership: lane %0d writes row %0d:%0d, which is not free", lane,
-                lane_group[lane], lane_row[lane]);
+    else
+      $error(
+          "pe_buffer ownership: lane %0d writes row %0d:%0d, which is not free",
+          lane,
+          lane_group[lane],
+          lane_row[lane]
+      );
   end
 
   for (genvar out = 0; out < NUM_LINKS; out++) begin : gen_out
     logic [PTR_WIDTH-1:0] row_ptr;
+    logic [1:0][PTR_WIDTH-1:0] grant_ptr_q;
     logic head_match;
 
     assign row_ptr = {arb_group[out], arb_row[out]};
@@ -109,13 +116,19 @@ module ats_formal_pe_buffer_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_grant[out] |-> owner_q[row_ptr] == OWNER_QUEUE &&
         queue_of_q[row_ptr] / (2 * NUM_CLASSES) == out)
-    else $error("pe_buffer ownership: output %0d reads row %0d, which it does not hold", out, row_ptr);
+    else
+      $error("pe_buffer ownership: output %0d reads row %0d, which it does not hold", out, row_ptr);
 
-    // Unicast rows hold one reference, so the read start frees the row in the next cycle
+    // Hold each grant's row until its free is due
+    always_ff @(posedge clk) grant_ptr_q <= {grant_ptr_q[0], row_ptr};
+
+    // A unicast read is its row's last reference, so the row is freed two
+    // cycles after the read grant, once slice 0 has compared the count
     a_read_release :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arb_grant[out] |=> free_valid[$past(arb_group[out])] &&
-        free_row[$past(arb_group[out])] == $past(arb_row[out]))
+        arb_grant[out] && !arb_mcast[out] |-> ##2
+        free_valid[grant_ptr_q[1][PTR_WIDTH-1:ROW_WIDTH]] &&
+        free_row[grant_ptr_q[1][PTR_WIDTH-1:ROW_WIDTH]] == grant_ptr_q[1][ROW_WIDTH-1:0])
     else $error("pe_buffer ownership: row read by output %0d was not freed", out);
 
     a_read_order :
@@ -131,8 +144,13 @@ module ats_formal_pe_buffer_chk
 
     a_free_count :
     assert property (@(posedge clk) disable iff (!rst_n) int'(free_count[group]) == free_owned[group])
-    else $error("pe_buffer ownership: group %0d counts %0d free rows, %0d are free", group,
-                free_count[group], free_owned[group]);
+    else
+      $error(
+          "pe_buffer ownership: group %0d counts %0d free rows, %0d are free",
+          group,
+          free_count[group],
+          free_owned[group]
+      );
   end
 
 endmodule
