@@ -111,6 +111,12 @@ control slot. Cells are routed to existing links only, the CRC verdict of
 every cell is free, and the scheduler picks only queues that show ready. The
 cell data is not observed, so synthesis removes the slice RAMs from the model.
 
+The proof covers unicast cells only. Every cell start is unicast and carries
+a row, ``ingress_buffer_mcast_open`` is held low and the group table never
+takes a lookup, so no segment opens. Reference counts above one, segment hold,
+replication and the release of a segment that no output takes are not
+covered by the proof and are left to simulation.
+
 The write, read and release events are taken inside the unit (the allocator
 grant, the read arbiter grant, the group free and the release of a bad
 cell's row). Every row has one ghost owner: free, a queue or a read. A row is
@@ -128,16 +134,23 @@ queue back to free without a read.
      - unlabelled, in the output loop
    * - A read never passes an older row of its queue
      - unlabelled, in the output loop
-   * - A read frees its row in the next cycle (one reference per row)
+   * - A unicast read frees its row two cycles after its grant
      - unlabelled, in the output loop
    * - A row is freed only after its read or as a bad cell's row, and each
        group's free count equals its free rows
      - unlabelled, in the group loop
 
-A cell is linked eight cycles after its write starts and read three cycles
-after that, so the first release of a row comes 15 cycles after reset. The
-proof runs ``abc bmc3`` to a depth of 16 cycles, which reaches the release of
-a watched row (``reach_release``) in its last cycle. The order assertion is
+A read grant starts slice 0 of its group in the next cycle, where the row's
+read count is compared with the copies less one, and the freed row is handed
+to the free ring one cycle after that. A unicast read holds the last
+reference, so its row is freed exactly two cycles after the grant.
+
+A cell is linked eight cycles after its write starts and granted its read
+three cycles after that, so the first grant comes at step 13 and the first
+release at step 15. An assertion in a clocked block is reported one step
+after the cycle it checks. The proof runs ``abc bmc3`` to a depth of 17
+cycles, which reaches the release of a watched row (``reach_release``, frame
+16) in its last cycle. The order assertion is
 not exercised, because the second read of one queue lies beyond the depth,
 and row reuse (a freed row goes to the end of its group's free ring, behind
 63 others) lies far beyond it. Both are checked in simulation only.
@@ -147,6 +160,14 @@ and taken as free by the solver, and the release of a bad cell's row then
 failed the free count check at step 12. The earlier depth of 10 was too short
 to show it, and also too short for any release since the write pipeline was
 rebuilt.
+
+When the freed row was moved one cycle later to shorten the free path, the
+release assertion still expected the free in the cycle after the grant, and
+the proof at depth 16 failed on it at step 15. In the trace, output 0 was
+granted a row of group 0 at step 13 and the group freed it at step 15, one
+cycle after the old assertion expected it. The unit frees the row at the
+cycle that the PE chapter gives, so the assertion and the depth were moved,
+not the design.
 
 Credit scheduler
 ----------------
@@ -260,15 +281,15 @@ Results
    * - ``pe_buffer``
      - ``bmc``
      - ``abc bmc3``
-     - 16
+     - 17
      - pass
-     - 170 s
+     - 72 s
    * - ``pe_buffer``
      - ``reach_release``
      - ``abc bmc3``
-     - 16
+     - 17
      - reached
-     - 173 s
+     - 77 s
    * - ``credit``
      - ``bmc``
      - ``abc bmc3``
@@ -307,8 +328,9 @@ Results
      - reached
      - 55 s
 
-No property has failed on the design. The times vary by a factor of two
-with the load of the machine.
+No property has failed on the design. The ``pe_buffer`` rows come from a
+later run of that folder alone. The times vary by a factor of two with the
+load of the machine.
 
 Assertions in simulation
 ------------------------
@@ -353,7 +375,7 @@ mutant, applied to a copy and never to the product) to show that it fires.
      - Deliberate test bug in a copy
      - Checker that fired
    * - PE buffer, seed 3
-     - pass
+     - fails, see below
      - Row 5 of every group is never freed
      - ``a_read_release``
    * - VOQ buffer manager, random
@@ -371,6 +393,20 @@ mutant, applied to a copy and never to the product) to show that it fires.
 
 All four checkers also pass ``verilator --lint-only -Wall`` with their unit
 and the project's waiver files.
+
+The PE buffer checker was written for the unicast buffer and has not been
+brought up to the multicast datapath. Run with ``pe_buffer_4`` (seed 3) in
+the four-state simulator, the test itself passes, but the checker fires
+``a_free_count``, ``a_write_free``, ``a_read_owned`` and ``a_read_order``.
+The checker has no port for the release of a bad cell's row or of a segment
+that no output takes, and it keeps one owner and one queue per row, which a
+multicast row read by several outputs does not have.
+``a_read_release``, which now expects the free of a unicast row two cycles
+after its grant, did not fire in that run, and a copy of the checker that
+expects it one cycle after the grant fired it. Verilator stops at the first
+failed assertion (``a_free_count``, cycle 335), so that run says nothing of
+the release. The mutant result in the table above was taken on the unicast
+buffer.
 
 The delivery bound of the resequencer is asserted by ``a_progress`` in
 ``ats_formal_reseq_chk``. In ``fi_reseq_all_wide`` the longest wait was 697
