@@ -283,13 +283,13 @@ Results
      - ``abc bmc3``
      - 17
      - pass
-     - 72 s
+     - 63 s
    * - ``pe_buffer``
      - ``reach_release``
      - ``abc bmc3``
      - 17
      - reached
-     - 77 s
+     - 64 s
    * - ``credit``
      - ``bmc``
      - ``abc bmc3``
@@ -329,7 +329,7 @@ Results
      - 55 s
 
 No property has failed on the design. The ``pe_buffer`` rows come from a
-later run of that folder alone. The times vary by a factor of two with the
+later run of ``make formal``, in which every proof passed. The times vary by a factor of two with the
 load of the machine.
 
 Assertions in simulation
