@@ -251,11 +251,13 @@ Weaknesses
        resequencer proof is bounded at 24 cycles at one FI: it reaches a
        release, a loss and a wait, but not the 34-cycle progress bound,
        which is checked in simulation only (``fi_reseq_harness_random``).
-       The PE buffer proof fails at step 15 on the row freed by a read
-       start, since its harness was joined with the multicast buffer's
-       ports, so ``make formal`` fails. A planted early splice is not
-       caught by the buffer manager proof at its depth of 13
-       (``doc/design/formal.rst``).
+       The PE buffer proof is bounded at 17 cycles, covers unicast cells
+       only, and does not reach a second read of one queue or the reuse
+       of a freed row. Its simulation checker
+       (``ats_formal_pe_buffer_chk``) has not been brought up to date for
+       multicast and fires on ``pe_buffer_4``, so no CI test runs it. A
+       planted early splice is not caught by the buffer manager proof at
+       its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
      - The rows of the PE buffer (28, 29) are not run in CI, because
        ``pe_buffer_64`` fails. Rows 5, 16, 17, 18 and 26 survive their

@@ -79,6 +79,7 @@ module ats_pe_buffer_replicate
   logic [LANES-1:0][SLOTS-1:0] slot_used_q;
   logic [LANES-1:0][SLOTS-1:0] slot_ready_q;
   logic [NUM_LINKS-1:0] slot_members_q[LANES][SLOTS];
+  logic [NUM_LINKS-1:0] head_members;
   logic [SLOT_WIDTH-1:0] open_slot_q[NUM_LINKS];
   logic [LANES-1:0][SLOT_WIDTH-1:0] free_slot;
   logic [LANES-1:0][SLOT_WIDTH-1:0] close_slot;
@@ -314,9 +315,24 @@ module ats_pe_buffer_replicate
 
   // A closed segment goes to the engine once its members are known. Its
   // slot is given back then, so a late answer never lands in a reused slot.
+  // Read the slots by compare, because SLOTS need not be a power of two
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      close_ready[lane] = close_valid[lane] && slot_ready_q[lane][close_head_slot[lane]];
+      logic head_ready;
+      head_ready = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (close_head_slot[lane] == SLOT_WIDTH'(slot)) head_ready = slot_ready_q[lane][slot];
+      end
+      close_ready[lane] = close_valid[lane] && head_ready;
+    end
+  end
+
+  always_comb begin
+    head_members = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (close_head_slot[close_lane] == SLOT_WIDTH'(slot)) begin
+        head_members = slot_members_q[close_lane][slot];
+      end
     end
   end
 
@@ -349,7 +365,7 @@ module ats_pe_buffer_replicate
       if (next_fill) begin
         next_seg_q <= close_seg[close_lane];
         next_whole_q <= close_whole[close_lane];
-        next_members_q <= slot_members_q[close_lane][close_head_slot[close_lane]];
+        next_members_q <= head_members;
       end
     end
   end

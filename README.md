@@ -127,8 +127,8 @@ out, so `make pnr` with its default list fails.
 Proofs (`make formal`): the spray's round robin and the plane queue bound
 N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The buffer
 managers, the credit pool and the resequencer (at one FI, 24 cycles deep)
-have bounded proofs that pass. The PE buffer proof fails since the multicast
-ports joined its harness. Depths and gaps are in `doc/design/formal.rst`.
+and the PE buffer (17 cycles, unicast cells only) have bounded proofs that
+pass. Depths and gaps are in `doc/design/formal.rst`.
 
 Targets (`make long`): throughput, fairness and isolation are measured and
 missed; the figures are in `doc/known_issues.rst`.
@@ -137,6 +137,4 @@ missed; the figures are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 egress and the PE top at 32 links miss the clock, `make pnr` does not pass on
-every unit,
-`make formal` fails on the PE buffer proof, and the three targets are not
-met.
+every unit, and the three targets are not met.
