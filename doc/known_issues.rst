@@ -260,14 +260,16 @@ Weaknesses
        its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
      - The rows of the PE buffer (28, 29) are not run in CI, because
-       ``pe_buffer_64`` fails. Rows 5, 16, 17, 18 and 26 survive their
-       tests (``dv/mutants/survivors.tsv``). Rows 16, 17, 18 and 26 are
-       equivalent by reasoning, without a proof: 18 and 26 write one
-       place past the end of an array, 17 counts a two-bit guard the
-       other way round through the same number of cycles, and 16 sets a
-       flag that is read only after it is written. Row 13 is waived as
-       equivalent by reasoning, without a proof. Rows 7 and 27 now land
-       on other reset lines of their files, whose text matches the row.
+       ``pe_buffer_64`` fails. Rows 5, 16, 17 and 26 survive their tests
+       (``dv/mutants/survivors.tsv``). Rows 16, 17 and 26 are equivalent
+       by reasoning, without a proof: 26 writes one place past the end of
+       an array, 17 counts a two-bit guard the other way round through
+       the same number of cycles, and 16 sets a flag that is read only
+       after it is written. Row 18, listed as equivalent before, is
+       killed by the spray tests' check of the plane queue bound, so that
+       reasoning was wrong. Row 13 is waived as equivalent by reasoning,
+       without a proof. Rows 7 and 27 now land on other reset lines of
+       their files, whose text matches the row.
    * - Fabric build time
      - The fabric is built hierarchically, one library per chip: 938 s at
        four planes and 990 s at eight on a loaded machine. Each library
