@@ -14,11 +14,18 @@ SIM_THREADS ?= 1
 # A netlist runs on the kit's cell models with their specify blocks off
 SIM_NETLIST_OPTIONS := -nospecify
 
-.PHONY: sim-run sim-fail-pattern tool-versions
+.PHONY: sim-run sim-fail-pattern sim-cache-pattern tool-versions
 
+# SIM_CACHE names a folder where the compiled design is kept, so that later
+# runs of the same testbench skip the compile. A run writes it as soon as the
+# compile ends.
 sim-run:
 	@test -n "$(SIM_TOP)" -a -f "$(SIM_FILELIST)" || { echo "sim-run: SIM_TOP and SIM_FILELIST must be set" >&2; exit 2; }
-	poppy sim --threads $(SIM_THREADS) $(SIM_OPTIONS) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
+	poppy sim --threads $(SIM_THREADS) $(SIM_OPTIONS) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
+
+# Files that show a finished compile in SIM_CACHE
+sim-cache-pattern:
+	@printf '%s\n' '*.image'
 
 sim-fail-pattern:
 	@printf '%s\n' '$(SIM_FAIL_PATTERN)'
