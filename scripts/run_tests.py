@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import hashlib
 import os
 import re
@@ -19,7 +20,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
 SIMULATORS = ("verilator", "sim")
-TEST_KEYS = {"sims", "plusargs", "known", "timeout"}
+TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout"}
 DEFAULT_TIMEOUT = 300
 DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
@@ -28,6 +29,11 @@ BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
 HIER_OUTPUT_GROUPS = 8
+# Verilator writes the fabric's evaluation as a few very large functions,
+# which the compiler optimizes in time that grows faster than their size.
+# Splitting them into functions of about this many statements keeps every
+# compile short.
+HIER_SPLIT_CFUNCS = 2000
 
 # Verilator build options. Lint is a target of its own, so warnings are not
 # fatal here. Random initial state stands in for X, which Verilator lacks.
@@ -59,6 +65,7 @@ class Test:
     plusargs: list = field(default_factory=list)
     known: str = ""
     timeout: int = DEFAULT_TIMEOUT
+    ci_sims: tuple = ()
 
     @property
     def seed(self):
@@ -89,12 +96,12 @@ def parse_test_line(words, source):
         key, sep, value = word.partition("=")
         if not sep or key not in TEST_KEYS:
             raise ListError(f"{source}: unknown field '{word}'")
-        if key == "sims":
+        if key in ("sims", "ci_sims"):
             sims = tuple(s for s in value.split(",") if s)
             bad = [s for s in sims if s not in SIMULATORS]
             if bad or not sims:
                 raise ListError(f"{source}: unknown simulator in '{word}'")
-            test.sims = sims
+            setattr(test, key, sims)
         elif key == "plusargs":
             test.plusargs = value.split()
         elif key == "known":
@@ -105,7 +112,26 @@ def parse_test_line(words, source):
             if not value.isdigit() or int(value) == 0:
                 raise ListError(f"{source}: bad timeout '{value}'")
             test.timeout = int(value)
+    if not set(test.ci_sims) <= set(test.sims):
+        raise ListError(f"{source}: ci_sims names a simulator that sims leaves out")
     return test
+
+
+def ci_simulators(test, tests):
+    """Simulators that CI runs a test in.
+
+    Without ci_sims, a test listed for Verilator runs there alone. A test
+    listed for the four-state simulator alone runs there, unless its top,
+    filelist and plusargs repeat a test listed for Verilator, which then
+    stands for it in CI.
+    """
+    if test.ci_sims:
+        return test.ci_sims
+    if "verilator" in test.sims:
+        return ("verilator",)
+    twins = [other for other in tests if "verilator" in other.sims
+             and (other.top, other.filelist, other.plusargs) == (test.top, test.filelist, test.plusargs)]
+    return () if twins else test.sims
 
 
 def read_test_lists(root, list_files=()):
@@ -232,7 +258,7 @@ def stop_all(signal_number, frame):
 
 
 def run_logged(command, cwd, log_path, timeout, env=None, append=False):
-    """Run a command with its output in a log; return (exit code, timed out)."""
+    """Run a command with its output in a log; return (exit code, timed out, processor seconds, seconds)."""
     with open(log_path, "a" if append else "w") as log:
         log.write("# " + shlex.join(str(c) for c in command) + "\n")
         log.flush()
@@ -240,12 +266,21 @@ def run_logged(command, cwd, log_path, timeout, env=None, append=False):
             [str(c) for c in command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         LIVE_PROCESSES.add(process)
+        # Reap the process here rather than through Popen, so that its
+        # processor time, with that of every child it waited for, is known
+        start = time.monotonic()
         try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return -1, True
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    return process.returncode, False, usage.ru_utime + usage.ru_stime, time.monotonic() - start
+                if time.monotonic() > start + timeout:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    _, _, usage = os.wait4(process.pid, 0)
+                    process.returncode = -1
+                    return -1, True, usage.ru_utime + usage.ru_stime, time.monotonic() - start
+                time.sleep(0.1)
         finally:
             LIVE_PROCESSES.discard(process)
 
@@ -288,16 +323,43 @@ class Runner:
         self.print_lock = threading.Lock()
         self.jobserver = None
         self.sim_fail_pattern = self.read_sim_fail_pattern()
+        self.sim_cache_pattern = self.read_tools_value("sim-cache-pattern")
+        self.sim_compiled = {}
+        self.times_path = out_dir / "times.tsv"
+        self.times_path.write_text("kind\tsim\tname\tbuild\twall_s\tcpu_s\tstatus\n")
 
     def start_jobserver(self):
-        """Give every build's make one pool of compile jobs."""
+        """Give every build's make and every test run one pool of job slots."""
         if self.jobs < 2:
             return
         path = self.out_dir / "jobserver.fifo"
         path.unlink(missing_ok=True)
         os.mkfifo(path)
         self.jobserver = (path, os.open(path, os.O_RDWR))
-        os.write(self.jobserver[1], b"+" * (self.jobs - 1))
+        os.write(self.jobserver[1], b"+" * self.jobs)
+
+    @contextlib.contextmanager
+    def slot(self):
+        """Hold one job slot of the pool.
+
+        A Verilator build keeps its slot through its make, which takes its
+        first compile job on it and the rest from the pool. A worker that
+        waits for a build holds no slot, so a build that is the last one
+        left gets every slot that no test is using.
+        """
+        if not self.jobserver:
+            yield
+            return
+        token = os.read(self.jobserver[1], 1)
+        try:
+            yield
+        finally:
+            os.write(self.jobserver[1], token)
+
+    def record(self, kind, sim, name, build, wall, cpu, status):
+        with self.print_lock:
+            with self.times_path.open("a") as handle:
+                handle.write(f"{kind}\t{sim}\t{name}\t{build}\t{wall:.1f}\t{cpu:.1f}\t{status}\n")
 
     def make_environment(self):
         if not self.jobserver:
@@ -308,13 +370,16 @@ class Runner:
         with self.print_lock:
             print(text, flush=True)
 
-    def read_sim_fail_pattern(self):
-        command = ["make", "-s", "-f", str(TOOLS_MAKEFILE), "sim-fail-pattern"]
+    def read_tools_value(self, target):
+        command = ["make", "-s", "-f", str(TOOLS_MAKEFILE), target]
         result = subprocess.run(command, capture_output=True, text=True, cwd=REPO)
-        pattern = result.stdout.strip()
-        if result.returncode != 0 or not pattern:
-            raise ListError(f"could not read the simulator's failure pattern: {result.stderr.strip()}")
-        return re.compile(pattern)
+        value = result.stdout.strip()
+        if result.returncode != 0 or not value:
+            raise ListError(f"could not read {target} of the simulator: {result.stderr.strip()}")
+        return value
+
+    def read_sim_fail_pattern(self):
+        return re.compile(self.read_tools_value("sim-fail-pattern"))
 
     def build_key(self, test):
         text = f"{test.top}\n{test.filelist}\n{self.coverage}"
@@ -328,94 +393,136 @@ class Runner:
         with lock:
             if key in self.build_results:
                 return self.build_results[key]
-            directory = self.out_dir / "verilator" / "_build" / key
-            start = time.monotonic()
-            try:
-                filelist = write_filelist(test, self.root, directory)
-            except ListError as error:
-                self.build_results[key] = (None, str(error), None)
-                return self.build_results[key]
-            command = ["verilator", *VERILATOR_OPTIONS]
-            if self.coverage:
-                command += COVERAGE_OPTIONS
-            # A configuration file that names hierarchical blocks (the fabric's
-            # chip shells) turns on hierarchical Verilation, which compiles
-            # each block once and links it into every instance
-            # Each block's files are also joined into a few compile units,
-            # because the testbench packages that every block carries add
-            # about a hundred small files per block, and each costs a
-            # compiler start and a load of the block's precompiled header
-            if any(HIER_BLOCK.search(Path(line).read_text())
-                   for line in filelist.read_text().splitlines() if line.endswith(".vlt")):
-                command += ["--hierarchical", "--output-groups", str(HIER_OUTPUT_GROUPS)]
-            command += [
-                "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
-                "-o", "simv",
-            ]
-            log_path = directory / "build.log"
-            exit_code, timed_out = run_logged(command, self.root, log_path, self.build_timeout)
+            with self.slot():
+                return self.build_verilator(test, key)
 
-            # Compile under the shared job pool
-            if exit_code == 0 and not timed_out:
-                make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *VERILATOR_OPT_LEVELS]
-                env = dict(os.environ, **self.make_environment())
-                # Share compiled objects between builds, and between runs
-                # where CCACHE_DIR is set
-                if shutil.which("ccache"):
-                    make.append("OBJCACHE=ccache")
-                    env.setdefault("CCACHE_DIR", str(self.out_dir / "ccache"))
-                remaining = max(1, self.build_timeout - int(time.monotonic() - start))
-                exit_code, timed_out = run_logged(make, self.root, log_path, remaining, env, append=True)
-                # Build once more without the compiler cache when the compiler
-                # refused a precompiled header. A cached header left by a build
-                # that was stopped midway was seen to be refused this way.
-                if exit_code != 0 and not timed_out and BAD_PCH.search(log_path.read_text(errors="replace")):
-                    for header in (directory / "obj").glob("*.gch"):
-                        header.unlink()
-                    env["CCACHE_DISABLE"] = "1"
-                    remaining = max(1, self.build_timeout - int(time.monotonic() - start))
-                    exit_code, timed_out = run_logged(make, self.root, log_path, remaining, env, append=True)
-            seconds = time.monotonic() - start
-            binary = directory / "obj" / "simv"
-            if timed_out:
-                error = f"build timed out after {self.build_timeout} s"
-            elif exit_code != 0 or not binary.exists():
-                text = log_path.read_text(errors="replace")
-                error = "build failed: " + (first_match(VERILATOR_FAIL, text) or f"exit code {exit_code}")
-            else:
-                error = ""
-            self.say(f"       built {test.top} for verilator ({seconds:.1f} s)"
-                     + (f": {error}" if error else ""))
-            self.build_results[key] = (None if error else binary, error, log_path)
+    def build_verilator(self, test, key):
+        directory = self.out_dir / "verilator" / "_build" / key
+        start = time.monotonic()
+        cpu = 0.0
+        try:
+            filelist = write_filelist(test, self.root, directory)
+        except ListError as error:
+            self.build_results[key] = (None, str(error), None)
             return self.build_results[key]
+        command = ["verilator", *VERILATOR_OPTIONS]
+        if self.coverage:
+            command += COVERAGE_OPTIONS
+        # A configuration file that names hierarchical blocks (the fabric's
+        # chip shells) turns on hierarchical Verilation, which compiles
+        # each block once and links it into every instance
+        # Each block's files are also joined into a few compile units,
+        # because the testbench packages that every block carries add
+        # about a hundred small files per block, and each costs a
+        # compiler start and a load of the block's precompiled header
+        if any(HIER_BLOCK.search(Path(line).read_text())
+               for line in filelist.read_text().splitlines() if line.endswith(".vlt")):
+            command += ["--hierarchical", "--output-groups", str(HIER_OUTPUT_GROUPS),
+                        "--output-split-cfuncs", str(HIER_SPLIT_CFUNCS)]
+        command += [
+            "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
+            "-o", "simv",
+        ]
+        log_path = directory / "build.log"
+        exit_code, timed_out, used, _ = run_logged(command, self.root, log_path, self.build_timeout)
+        cpu += used
+
+        # Compile under the shared job pool
+        if exit_code == 0 and not timed_out:
+            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *VERILATOR_OPT_LEVELS]
+            env = dict(os.environ, **self.make_environment())
+            # Share compiled objects between builds, the coverage builds and
+            # the mutants, and between runs where CCACHE_DIR is set
+            if shutil.which("ccache"):
+                make.append("OBJCACHE=ccache")
+                env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+            remaining = max(1, self.build_timeout - int(time.monotonic() - start))
+            exit_code, timed_out, used, _ = run_logged(make, self.root, log_path, remaining, env, append=True)
+            cpu += used
+            # Build once more without the compiler cache when the compiler
+            # refused a precompiled header. A cached header left by a build
+            # that was stopped midway was seen to be refused this way.
+            if exit_code != 0 and not timed_out and BAD_PCH.search(log_path.read_text(errors="replace")):
+                for header in (directory / "obj").glob("*.gch"):
+                    header.unlink()
+                env["CCACHE_DISABLE"] = "1"
+                remaining = max(1, self.build_timeout - int(time.monotonic() - start))
+                exit_code, timed_out, used, _ = run_logged(make, self.root, log_path, remaining, env, append=True)
+                cpu += used
+        seconds = time.monotonic() - start
+        binary = directory / "obj" / "simv"
+        if timed_out:
+            error = f"build timed out after {self.build_timeout} s"
+        elif exit_code != 0 or not binary.exists():
+            text = log_path.read_text(errors="replace")
+            error = "build failed: " + (first_match(VERILATOR_FAIL, text) or f"exit code {exit_code}")
+        else:
+            error = ""
+        self.say(f"       built {test.top} for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time)"
+                 + (f": {error}" if error else ""))
+        self.record("build", "verilator", test.top, test.filelist, seconds, cpu, "FAIL" if error else "PASS")
+        self.build_results[key] = (None if error else binary, error, log_path)
+        return self.build_results[key]
 
     def run_verilator(self, test, directory):
         binary, error, build_log = self.verilator_build(test)
         if error:
-            return error, build_log
+            return error, build_log, 0.0, 0.0
         log_path = directory / "run.log"
         command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
         if self.coverage:
             command.append(f"+verilator+coverage+file+{directory / 'coverage.dat'}")
         command += test.plusargs
-        exit_code, timed_out = run_logged(command, self.root, log_path, test.timeout)
-        return judge(exit_code, timed_out, test.timeout, log_path, VERILATOR_FAIL), log_path
+        with self.slot():
+            exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, test.timeout)
+        return judge(exit_code, timed_out, test.timeout, log_path, VERILATOR_FAIL), log_path, cpu, seconds
 
     def run_simulator(self, test, directory):
+        # Every run of a testbench names the same filelist, which is part of
+        # what the simulator's cache is keyed on
+        build = self.out_dir / "sim" / "_build" / self.build_key(test)
+        cache = build / "cache"
         try:
-            filelist = write_filelist(test, self.root, directory, "sim")
+            with self.lock:
+                filelist = write_filelist(test, self.root, build, "sim")
         except ListError as error:
-            return str(error), None
+            return str(error), None, 0.0, 0.0
+        cache.mkdir(parents=True, exist_ok=True)
         log_path = directory / "run.log"
         command = [
             "make", "-s", "--no-print-directory", "-f", TOOLS_MAKEFILE, "sim-run",
             f"SIM_TOP={test.top}", f"SIM_FILELIST={filelist}", f"SIM_SEED={test.seed}",
-            f"SIM_PLUSARGS={' '.join(test.plusargs)}",
+            f"SIM_PLUSARGS={' '.join(test.plusargs)}", f"SIM_CACHE={cache}",
         ]
+
+        # Compile each testbench once. The first run of a testbench compiles
+        # it into the cache, and the others start once the compiled design is
+        # there, or once that run has ended.
+        with self.lock:
+            first = test.filelist + test.top not in self.sim_compiled
+            compiled = self.sim_compiled.setdefault(test.filelist + test.top, threading.Event())
+        if not first:
+            compiled.wait()
+
         # The simulator compiles and runs in one step, so allow for the compile
         limit = test.timeout + SIM_COMPILE_ALLOWANCE
-        exit_code, timed_out = run_logged(command, self.root, log_path, limit)
-        return judge(exit_code, timed_out, limit, log_path, self.sim_fail_pattern), log_path
+        with self.slot():
+            watcher = None
+            if first:
+                watcher = threading.Thread(target=self.watch_cache, args=(cache, compiled), daemon=True)
+                watcher.start()
+            try:
+                exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, limit)
+            finally:
+                compiled.set()
+        return judge(exit_code, timed_out, limit, log_path, self.sim_fail_pattern), log_path, cpu, seconds
+
+    def watch_cache(self, cache, compiled):
+        while not compiled.is_set():
+            if any(cache.glob(self.sim_cache_pattern)):
+                compiled.set()
+                return
+            time.sleep(0.5)
 
     def run(self, test, sim):
         # Runs start in the root, because testbenches open their data files
@@ -425,11 +532,12 @@ class Runner:
         if directory.exists():
             shutil.rmtree(directory)
         directory.mkdir(parents=True)
+        cpu = running = 0.0
         try:
             if sim == "verilator":
-                reason, log_path = self.run_verilator(test, directory)
+                reason, log_path, cpu, running = self.run_verilator(test, directory)
             else:
-                reason, log_path = self.run_simulator(test, directory)
+                reason, log_path, cpu, running = self.run_simulator(test, directory)
         except Exception as error:  # a crash of the runner fails the test
             reason, log_path = f"runner error: {error!r}", None
         seconds = time.monotonic() - start
@@ -437,6 +545,7 @@ class Runner:
             status = "KNOWN" if test.known else "FAIL"
         else:
             status = "PASS"
+        self.record("run", sim, test.name, test.filelist, running, cpu, status)
         log = str(Path(log_path).relative_to(REPO)) if log_path and Path(log_path).is_relative_to(REPO) else str(log_path or "")
         return Result(test, sim, status, seconds, reason, log)
 
@@ -470,6 +579,8 @@ def print_summary(results, list_errors, skipped):
 def main():
     parser = argparse.ArgumentParser(description="Run the testbenches listed in dv/**/tests.txt.")
     parser.add_argument("--sim", choices=("verilator", "sim", "both"), default="both")
+    parser.add_argument("--ci", action="store_true",
+                        help="run each test in the simulators of its ci_sims (Verilator by default)")
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--root", default=str(REPO), help="folder whose dv/**/tests.txt is read")
@@ -510,14 +621,23 @@ def main():
     if args.list:
         for test in tests:
             notes = f" known: {test.known}" if test.known else ""
-            print(f"{test.name:32} {test.top:28} {test.filelist} [{','.join(test.sims)}]{notes}")
+            ci = ",".join(ci_simulators(test, tests)) or "none"
+            print(f"{test.name:32} {test.top:28} {test.filelist} [{','.join(test.sims)}] ci:{ci}{notes}")
         for error in list_errors:
             print(f"error: {error}")
         return 0 if tests and not list_errors else 1
 
-    runs = [(t, s) for t in tests for s in chosen if s in t.sims]
-    skipped = [f"{t.name} in {s}: listed for {','.join(t.sims)} only"
-               for t in tests for s in chosen if s not in t.sims]
+    if args.ci:
+        every = read_test_lists(root, args.tests)[0]
+        runs = [(t, s) for t in tests for s in ci_simulators(t, every) if s in chosen]
+        skipped = []
+        regress_only = sum(1 for t in tests for s in t.sims if s in chosen and s not in ci_simulators(t, every))
+        if regress_only:
+            print(f"{regress_only} runs are left to make regress (see ci_sims in the test lists)")
+    else:
+        runs = [(t, s) for t in tests for s in chosen if s in t.sims]
+        skipped = [f"{t.name} in {s}: listed for {','.join(t.sims)} only"
+                   for t in tests for s in chosen if s not in t.sims]
     if not runs:
         lists = " ".join(args.tests) or f"{root}/dv/**/tests.txt"
         print(f"No test found in {lists}" + (f" matching '{args.filter}'" if args.filter else ""))
@@ -543,13 +663,17 @@ def main():
         else:
             rest.append((test, sim))
     first.sort(key=lambda run: -source_bytes(run[0], root))
-    runs = first + sorted(rest, key=lambda run: run[1] == "verilator")
+    # Longer tests first, by their time limit, so that none starts last
+    runs = first + sorted(rest, key=lambda run: (run[1] == "verilator", -run[0].timeout))
     runner.start_jobserver()
     print(f"Running {len(runs)} tests ({len(tests)} testbenches, {'/'.join(chosen)}) "
           f"on {runner.jobs} jobs{', with coverage' if coverage else ''}", flush=True)
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=runner.jobs) as pool:
+    # Twice as many workers as job slots, because a worker that waits for a
+    # build holds no slot
+    workers = runner.jobs * 2 if runner.jobserver else runner.jobs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = [pool.submit(runner.run, t, s) for t, s in runs]
         for future in concurrent.futures.as_completed(futures):
             if future.cancelled():
