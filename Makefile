@@ -40,10 +40,10 @@ SYNTH_MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: help lint elab test long ci model formal mutants coverage synth pnr versions clean
+.PHONY: help lint elab test regress long ci model formal mutants coverage synth pnr versions clean
 
 help:
-	@echo "Targets: lint elab test long ci synth model formal mutants coverage pnr versions clean"
+	@echo "Targets: lint elab test regress long ci synth model formal mutants coverage pnr versions clean"
 
 # Shell helpers
 # modules_of FILELIST lists the modules of the files that a filelist names
@@ -182,9 +182,18 @@ elab:
 	[ $$failures -eq 0 ]
 
 # Simulation
+# make test runs every test in the simulators of its ci_sims, which is
+# Verilator alone unless the test list says otherwise. make regress runs
+# every test in every simulator that its line allows.
+TEST_OUT := $(BUILD)/test
+COVERAGE ?= 0
 test:
 	@cd $(ROOT)
-	python3 scripts/run_tests.py $(TEST_ARGS)
+	COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --ci -j $(NPROC) --out $(TEST_OUT) $(TEST_ARGS)
+
+regress:
+	@cd $(ROOT)
+	python3 scripts/run_tests.py --sim both -j $(NPROC) --out $(BUILD)/regress $(REGRESS_ARGS)
 
 # Long runs that measure the fabric targets, outside CI
 LONG_TESTS := dv/fabric/long_tests.list
@@ -193,40 +202,64 @@ long:
 	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) --build-timeout 7200 $(LONG_ARGS)
 
 # Line and branch coverage of the RTL over the unit and fabric tests in
-# Verilator, merged and summed by unit
+# Verilator, merged and summed by unit. A unit under the target fails make
+# coverage. CI takes its figures from the coverage build of make test and
+# fails only where they cannot be read, until every unit meets the target
+# (COVERAGE_REQUIRED).
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+COVERAGE_REQUIRED ?= 0
 coverage:
 	@cd $(ROOT)
 	rm -rf $(BUILD)/coverage/verilator/*/coverage.dat
 	status=0
-	COVERAGE=1 python3 scripts/run_tests.py --sim verilator --out $(BUILD)/coverage -j $(NPROC) $(COVERAGE_ARGS) || status=$$?
-	python3 scripts/coverage.py --out $(BUILD)/coverage || status=$$?
+	COVERAGE=1 python3 scripts/run_tests.py --ci --sim verilator --out $(BUILD)/coverage -j $(NPROC) $(COVERAGE_ARGS) || status=$$?
+	python3 scripts/coverage.py --out $(BUILD)/coverage --exclusions $(COVERAGE_EXCLUSIONS) --require-target || status=$$?
 	exit $$status
 
 # Continuous integration
-# The closing line of the tests is printed again at the end, so that it is the
-# last line of the run whatever ran after the tests.
+# Every step runs, so that one failure does not hide another, except the
+# mutants, which need the tests to pass. The Verilator build of the tests is
+# the coverage build. The proofs take one core each, so they run beside the
+# other steps and their log is shown in their turn. The closing line of the
+# tests is printed again at the end, so that it is the last line of the run.
 ci:
 	@cd $(ROOT)
 	status=0
 	start=$$SECONDS
-	rm -f $(BUILD)/test/result.txt
-	echo "== lint"
-	$(MAKE) --no-print-directory lint || status=$$?
-	if [ $$status -eq 0 ]; then
-	  echo "== test"
-	  $(MAKE) --no-print-directory test || status=$$?
-	fi
-	if [ $$status -eq 0 ]; then
-	  echo "== elab"
-	  $(MAKE) --no-print-directory elab || status=$$?
-	fi
-	if [ $$status -eq 0 ] && [ -n "$(strip $(MUTANT_CI_UNITS))" ]; then
-	  echo "== mutants"
-	  $(MAKE) --no-print-directory mutants MUTANT_ARGS="--units $(subst $(eval) ,$(comma),$(strip $(MUTANT_CI_UNITS))) --no-baseline" || status=$$?
+	rm -f $(TEST_OUT)/result.txt
+	mkdir -p $(BUILD)
+	$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 &
+	formal=$$!
+	show_formal() {
+	  local result=0
+	  wait $$formal || result=$$?
+	  cat $(BUILD)/formal.log
+	  return $$result
+	}
+	step() {
+	  local name=$$1 begin=$$SECONDS result=0
+	  shift
+	  echo "== $$name"
+	  "$$@" || result=$$?
+	  echo "== $$name ended with status $$result after $$((SECONDS - begin)) s"
+	  [ $$result -eq 0 ] || status=1
+	  return $$result
+	}
+	step lint $(MAKE) --no-print-directory lint || true
+	tests=0
+	step test $(MAKE) --no-print-directory test COVERAGE=1 || tests=1
+	step elab $(MAKE) --no-print-directory elab || true
+	step coverage python3 scripts/coverage.py --out $(TEST_OUT) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  $(if $(filter 1,$(COVERAGE_REQUIRED)),--require-target) || true
+	step formal show_formal || true
+	if [ $$tests -eq 0 ]; then
+	  step mutants $(MAKE) --no-print-directory mutants MUTANT_ARGS="--no-baseline" || true
+	else
+	  echo "== mutants not run, because the tests failed"
 	fi
 	echo "== ci ended with status $$status after $$((SECONDS - start)) s"
-	if [ -f $(BUILD)/test/result.txt ]; then
-	  cat $(BUILD)/test/result.txt
+	if [ -f $(TEST_OUT)/result.txt ]; then
+	  cat $(TEST_OUT)/result.txt
 	else
 	  echo "ci: the tests left no result"
 	  echo "0 passed, 0 failed"
@@ -276,11 +309,9 @@ model formal:
 	if [ ! -f $@/run.sh ]; then echo "$@: $@/run.sh is missing, so nothing was run"; exit 1; fi
 	bash $@/run.sh
 
-# Deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL.
-# A unit's rows join CI once its own tests pass. Survivors that are waived
-# or still open are listed with their reasons in MUTANT_SURVIVORS.
-comma := ,
-MUTANT_CI_UNITS := link csr packer voq_bm voq_sched credit_sched spray reseq egress pe_ingress csr_stats pe_group_table packer_crc
+# Deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL,
+# every row in CI. Survivors that are waived or still open are listed with
+# their reasons in MUTANT_SURVIVORS.
 MUTANT_SURVIVORS := dv/mutants/survivors.tsv
 mutants:
 	@cd $(ROOT)
