@@ -10,7 +10,7 @@ status=0
 for task in rr_4x4 rr_2x8 bound_4x2 bound_8x4; do
   echo "spray: proving $task"
   rm -rf "$build/$task"
-  sby -f -d "$build/$task" spray.sby "$task" > "$build/$task.log" 2>&1
+  timeout "${FORMAL_TIMEOUT:-600}" sby -f -d "$build/$task" spray.sby "$task" > "$build/$task.log" 2>&1
   result=$(cat "$build/$task/status" 2>/dev/null | awk '{print $1}')
   echo "spray: $task $result"
   if [ "$result" != "PASS" ]; then
