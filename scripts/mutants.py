@@ -13,14 +13,21 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+KILLS = REPO / "dv" / "mutants" / "kills.tsv"
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault planted in a copy of\n"
     "# the RTL to check that the named test catches it. None of them is ever\n"
     "# applied to the product. Columns: id, unit, kind, file, line, old text,\n"
     "# new text, test (a filter on test names). Rows are only ever added, except a row that does not\n"
-    "# build or whose line is gone.\n"
+    "# build or whose line is gone, and an id is never used again.\n"
 )
+LAST_ID = re.compile(r"^# Last id used: (\d+)$", re.M)
 COLUMNS = ("id", "unit", "kind", "file", "line", "old", "new", "test")
+KILLS_HEADER = (
+    "# Written by scripts/mutants.py run: for each mutant id, the test that\n"
+    "# killed it last. A run tries that test alone first, and the whole filter\n"
+    "# of the row only when it does not kill.\n"
+)
 
 # Fault operators, tried in this order from a rotating start
 OPERATORS = [
@@ -57,10 +64,18 @@ def read_table():
     return rows
 
 
-def write_table(rows):
+def last_id(rows):
+    """Highest id ever given, including rows since dropped."""
+    text = TABLE.read_text() if TABLE.exists() else ""
+    match = LAST_ID.search(text)
+    return max([int(row["id"]) for row in rows] + [int(match.group(1)) if match else 0])
+
+
+def write_table(rows, highest):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w") as handle:
         handle.write(HEADER)
+        handle.write(f"# Last id used: {highest}\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
@@ -99,8 +114,10 @@ def shuffled(lines, unit, tag):
 
 def draw(args):
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
-        raise SystemExit(f"mutants: unit {args.unit} already drawn; later draws only add other units")
+    kinds = [args.kind] if args.kind else ["control", "data"]
+    if any(row["unit"] == args.unit and row["kind"] in kinds for row in rows):
+        raise SystemExit(f"mutants: unit {args.unit} already has {' or '.join(kinds)} rows; "
+                         "a later draw only adds a unit, or a kind of a unit, that has none")
     control, data = [], []
     for name in args.files:
         path = REPO / name
@@ -111,12 +128,16 @@ def draw(args):
                 continue
             key = f"{name}:{number}"
             (control if CONTROL_WORDS.search(text.split("//")[0]) else data).append(key)
-    want_control = (args.count + 1) // 2
+    if args.kind == "data":
+        control = []
+    elif args.kind == "control":
+        data = []
+    want_control = (args.count + 1) // 2 if not args.kind else args.count
     picks = shuffled(control, args.unit, "control")[:want_control]
     picks += shuffled(data, args.unit, "data")[: args.count - len(picks)]
     if len(picks) < args.count:
         picks += [k for k in shuffled(control, args.unit, "control") if k not in picks][: args.count - len(picks)]
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    next_id = last_id(rows) + 1
     for key in picks:
         name, number = key.rsplit(":", 1)
         text = (REPO / name).read_text().splitlines()[int(number) - 1]
@@ -131,7 +152,7 @@ def draw(args):
         })
         print(f"drew {next_id}: {key}: {old!r} -> {new!r}")
         next_id += 1
-    write_table(rows)
+    write_table(rows, next_id - 1)
 
 
 def prepare_copy(row, work):
@@ -165,9 +186,10 @@ def run_tests(root, out, test_filter, log_path, first_fail):
                "--out", str(out), "--sim", "verilator", "-j", "1", "--filter", test_filter]
     if first_fail:
         command.append("--first-fail")
-    # Builds of every copy share one compiler cache
-    env = dict(os.environ)
-    env.setdefault("CCACHE_DIR", str(REPO / "build" / "mutants" / "ccache"))
+    # Builds of every copy share the compiler cache of the tests. Coverage
+    # is never measured on a mutant.
+    env = dict(os.environ, COVERAGE="0")
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
     result = subprocess.run(command, capture_output=True, text=True, cwd=root, env=env)
     output = result.stdout + result.stderr
     log_path.write_text(output)
@@ -201,12 +223,56 @@ def baseline(test_filter):
     return ""
 
 
-def run_one(row):
+def tests_of(test_filter):
+    """Names of the Verilator tests that a row's filter selects, in list order."""
+    command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--list", "--filter", test_filter]
+    result = subprocess.run(command, capture_output=True, text=True, cwd=REPO)
+    names = []
+    for line in result.stdout.splitlines():
+        match = re.match(r"^(\S+)\s.*?\[([a-z,]+)\]", line)
+        if match and "verilator" in match.group(2).split(","):
+            names.append(match.group(1))
+    return names
+
+
+def run_one(row, kills):
+    """Run a row's recorded test alone, then its filter's tests one at a time until one kills."""
     work = REPO / "build" / "mutants" / f"m{row['id']}"
     if not prepare_copy(row, work):
-        return row, "line gone"
-    _, output = run_tests(work, work / "build" / "test", row["test"], work / "run.log", True)
-    return row, verdict(output)
+        return row, "line gone", ""
+    # Try the unit's own tests first, then the recorded killer before all
+    candidates = sorted(tests_of(row["test"]), key=lambda name: not name.startswith(row["unit"]))
+    recorded = kills.get(row["id"])
+    if recorded in candidates:
+        candidates.remove(recorded)
+        candidates.insert(0, recorded)
+    if not candidates:
+        return row, "no test matches", ""
+    outcome = "survived"
+    for number, name in enumerate(candidates):
+        log = work / f"run_{number}.log"
+        _, output = run_tests(work, work / "build" / "test", f"^{re.escape(name)}$", log, True)
+        result = verdict(output)
+        if result == "killed":
+            return row, result, name
+        if result != "survived":
+            outcome = result
+    return row, outcome, ""
+
+
+def read_kills():
+    kills = {}
+    if KILLS.exists():
+        for line in KILLS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, name = line.partition("\t")
+                kills[ident.strip()] = name.strip()
+    return kills
+
+
+def write_kills(kills):
+    rows = sorted(kills.items(), key=lambda item: int(item[0]))
+    KILLS.write_text(KILLS_HEADER + "".join(f"{ident}\t{name}\n" for ident, name in rows))
 
 
 def read_survivors(path):
@@ -252,15 +318,21 @@ def run(args):
 
     # Apply each fault and run its tests
     results = []
+    kills = read_kills()
     runnable = [row for row in chosen if row["test"] not in broken]
     results += [(row, "tests fail unchanged") for row in chosen if row["test"] in broken]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(run_one, runnable):
+        for row, outcome, killer in pool.map(lambda row: run_one(row, kills), runnable):
             results.append((row, outcome))
+            if killer:
+                kills[row["id"]] = killer
             state, reason = survivors.get(row["id"], ("", ""))
             note = f" ({state}: {reason})" if outcome == "survived" and state else ""
+            note += f" by {killer}" if killer else ""
             print(f"mutant {row['id']:>3} {row['unit']:<14} {outcome:<30} {row['file']}:{row['line']}{note}",
                   flush=True)
+    if args.record:
+        write_kills(kills)
 
     # Summary
     counts = {}
@@ -286,12 +358,16 @@ def main():
     d.add_argument("test")
     d.add_argument("count", type=int)
     d.add_argument("files", nargs="+")
+    d.add_argument("--kind", choices=("control", "data"),
+                   help="draw this kind of line alone, for a unit that has no row of it")
     r = sub.add_parser("run", help="apply each fault to a copy and run its test")
     r.add_argument("--units", default="", help="comma-separated units (default all)")
     r.add_argument("--id", default="", help="comma-separated row ids")
     r.add_argument("-j", "--jobs", type=int, default=4)
     r.add_argument("--no-baseline", dest="baseline", action="store_false",
                    help="skip the run on unchanged RTL, where make test has just passed")
+    r.add_argument("--record", action="store_true",
+                   help=f"write the killing test of each row to {KILLS.relative_to(REPO)}")
     r.add_argument("--survivors", default="",
                    help="survivors that are waived or known, one 'id<TAB>waived|known<TAB>reason' a line")
     args = parser.parse_args()
