@@ -29,11 +29,6 @@ BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
 HIER_OUTPUT_GROUPS = 8
-# Verilator writes the fabric's evaluation as a few very large functions,
-# which the compiler optimizes in time that grows faster than their size.
-# Splitting them into functions of about this many statements keeps every
-# compile short.
-HIER_SPLIT_CFUNCS = 2000
 
 # Verilator build options. Lint is a target of its own, so warnings are not
 # fatal here. Random initial state stands in for X, which Verilator lacks.
@@ -417,8 +412,7 @@ class Runner:
         # compiler start and a load of the block's precompiled header
         if any(HIER_BLOCK.search(Path(line).read_text())
                for line in filelist.read_text().splitlines() if line.endswith(".vlt")):
-            command += ["--hierarchical", "--output-groups", str(HIER_OUTPUT_GROUPS),
-                        "--output-split-cfuncs", str(HIER_SPLIT_CFUNCS)]
+            command += ["--hierarchical", "--output-groups", str(HIER_OUTPUT_GROUPS)]
         command += [
             "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
             "-o", "simv",
