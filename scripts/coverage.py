@@ -136,9 +136,11 @@ def main():
 
     # Check that every Verilator run left its data
     runs = sorted(out.glob("verilator/*/coverage.dat"))
-    missing = [folder.name for folder in sorted(out.glob("verilator/*"))
-               if folder.name != "_build" and (folder / "run.log").exists()
-               and not (folder / "coverage.dat").exists()]
+    folders = [folder for folder in sorted(out.glob("verilator/*"))
+               if folder.name != "_build" and (folder / "run.log").exists()]
+    uncovered = [folder.name for folder in folders if (folder / "no_coverage.txt").exists()]
+    missing = [folder.name for folder in folders
+               if not (folder / "coverage.dat").exists() and folder.name not in uncovered]
     if not runs:
         print(f"coverage: FAIL  no coverage.dat under {out}/verilator")
         return 2
@@ -211,6 +213,9 @@ def main():
         report.append(f"excluded {relative}: {reason}")
     for relative in unmapped:
         report.append(f"FAIL  {relative} belongs to no unit")
+    if uncovered:
+        report.append(f"not counted: {len(uncovered)} tests of hierarchical builds, which are built "
+                      f"without coverage ({', '.join(uncovered)})")
 
     # Cover statements of the checkers and testbenches, summed over instances
     if covers:

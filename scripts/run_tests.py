@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import contextlib
+import functools
 import hashlib
 import os
 import re
@@ -214,6 +215,15 @@ def flatten_filelist(path, root, seen=()):
     return lines
 
 
+@functools.cache
+def hierarchical_filelist(root, filelist):
+    try:
+        lines = flatten_filelist(root / filelist, root)
+    except ListError:
+        return False
+    return any(HIER_BLOCK.search(Path(line).read_text()) for line in lines if line.endswith(".vlt"))
+
+
 def source_bytes(test, root):
     """Size of a test's sources, which orders the builds."""
     try:
@@ -377,8 +387,18 @@ class Runner:
         return re.compile(self.read_tools_value("sim-fail-pattern"))
 
     def build_key(self, test):
-        text = f"{test.top}\n{test.filelist}\n{self.coverage}"
+        text = f"{test.top}\n{test.filelist}\n{self.covered(test)}"
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+
+    def hierarchical(self, test):
+        """Whether a configuration file of the test names hierarchical blocks."""
+        return hierarchical_filelist(self.root, test.filelist)
+
+    def covered(self, test):
+        # A hierarchical build is never built with coverage, because the
+        # fabric's coverage build ran its test and then crashed with a
+        # segmentation fault while it wrote its coverage file
+        return self.coverage and not self.hierarchical(test)
 
     def verilator_build(self, test):
         """Build once per top and filelist; return (binary, error)."""
@@ -401,7 +421,7 @@ class Runner:
             self.build_results[key] = (None, str(error), None)
             return self.build_results[key]
         command = ["verilator", *VERILATOR_OPTIONS]
-        if self.coverage:
+        if self.covered(test):
             command += COVERAGE_OPTIONS
         # A configuration file that names hierarchical blocks (the fabric's
         # chip shells) turns on hierarchical Verilation, which compiles
@@ -410,8 +430,7 @@ class Runner:
         # because the testbench packages that every block carries add
         # about a hundred small files per block, and each costs a
         # compiler start and a load of the block's precompiled header
-        if any(HIER_BLOCK.search(Path(line).read_text())
-               for line in filelist.read_text().splitlines() if line.endswith(".vlt")):
+        if self.hierarchical(test):
             command += ["--hierarchical", "--output-groups", str(HIER_OUTPUT_GROUPS)]
         command += [
             "--top-module", test.top, "-f", filelist, "-Mdir", directory / "obj",
@@ -464,8 +483,10 @@ class Runner:
             return error, build_log, 0.0, 0.0
         log_path = directory / "run.log"
         command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
-        if self.coverage:
+        if self.covered(test):
             command.append(f"+verilator+coverage+file+{directory / 'coverage.dat'}")
+        elif self.coverage:
+            (directory / "no_coverage.txt").write_text("hierarchical build, built without coverage\n")
         command += test.plusargs
         with self.slot():
             exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, test.timeout)
