@@ -322,17 +322,19 @@ def run(args):
     runnable = [row for row in chosen if row["test"] not in broken]
     results += [(row, "tests fail unchanged") for row in chosen if row["test"] in broken]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, killer in pool.map(lambda row: run_one(row, kills), runnable):
+        futures = [pool.submit(run_one, row, kills) for row in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, killer = future.result()
             results.append((row, outcome))
             if killer:
                 kills[row["id"]] = killer
+                if args.record:
+                    write_kills(kills)
             state, reason = survivors.get(row["id"], ("", ""))
             note = f" ({state}: {reason})" if outcome == "survived" and state else ""
             note += f" by {killer}" if killer else ""
             print(f"mutant {row['id']:>3} {row['unit']:<14} {outcome:<30} {row['file']}:{row['line']}{note}",
                   flush=True)
-    if args.record:
-        write_kills(kills)
 
     # Summary
     counts = {}
