@@ -25,8 +25,8 @@ LAST_ID = re.compile(r"^# Last id used: (\d+)$", re.M)
 COLUMNS = ("id", "unit", "kind", "file", "line", "old", "new", "test")
 KILLS_HEADER = (
     "# Written by scripts/mutants.py run: for each mutant id, the test that\n"
-    "# killed it last. A run tries that test alone first, and the whole filter\n"
-    "# of the row only when it does not kill.\n"
+    "# killed it last. A run tries that test alone first, and the other tests\n"
+    "# of the row's filter one at a time only when it does not kill.\n"
 )
 
 # Fault operators, tried in this order from a rotating start
