@@ -31,10 +31,27 @@ Features not built
        chips, have not been laid out, so ``make pnr`` with its default
        list fails. Its gate-level step runs a unit test of the link on
        the link's netlist, not a top-level test.
-   * - ``make coverage``
-     - Wired, but run on the CSR tests only (95.2% of lines, 89.7% of
-       branches in ``ats_csr``). The whole suite has not been measured, and
-       the hierarchical fabric build has not been run with coverage.
+   * - Coverage figures
+     - ``make ci`` measures line and branch coverage on the Verilator build
+       of its tests, but the whole suite has not yet been run with
+       coverage, so no unit has a figure over the suite and none is known
+       to meet 90%. The CI step therefore fails only when the figures
+       cannot be read, until every unit meets the target. Measured so far:
+       the CSR tests alone (95.2% of lines and 89.7% of branches in
+       ``ats_csr``). The cover points of the fabric tests table have no
+       cover statements, so the database does not count them.
+   * - Fabric coverage
+     - The hierarchical fabric build with coverage passed
+       ``fabric_one_packet`` and then crashed with a segmentation fault
+       while it wrote the coverage file, so the fabric testbench is built
+       without coverage and its tests add nothing to the figures. Not yet
+       traced further than the coverage write.
+   * - CI run time
+     - ``make ci`` has not been timed as a whole. The estimate from single
+       builds and runs (``doc/verification.rst``, Run time) is about 36
+       minutes on eight cores and two hours and twenty minutes on two, over the
+       limits of 30 and 120 minutes, with processor times measured on a
+       loaded machine.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -259,8 +276,17 @@ Weaknesses
        planted early splice is not caught by the buffer manager proof at
        its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
-     - The rows of the PE buffer (28, 29) are not run in CI, because
-       ``pe_buffer_64`` fails. Rows 5, 16, 17 and 26 survive their tests
+     - Every row runs in CI. The rows of the PE buffer (28, 29) run on
+       ``pe_buffer_4`` and ``pe_buffer_16``, and both are killed by
+       ``pe_buffer_4``. Rows 1, 2 and 30, of the link's control path and
+       the PE output scheduler, were dropped with their lines, and rows 33
+       to 36 were drawn in their place. Row 33 of the output scheduler
+       survives ``pe_out_sched`` and ``pe_core_4``, because no test holds
+       the buffer back at an output's phase slot and checks its rate, and
+       its run on ``pe_core_16`` has not been completed. Only rows 28, 29,
+       33 and 34 have been run since these changes, and rows 35 and 36 of
+       the link have not been run.
+       Rows 5, 16, 17, 26 and 33 survive their tests
        (``dv/mutants/survivors.tsv``). Rows 16, 17 and 26 are equivalent
        by reasoning, without a proof: 26 writes one place past the end of
        an array, 17 counts a two-bit guard the other way round through
@@ -271,7 +297,8 @@ Weaknesses
        without a proof. Rows 7 and 27 now land on other reset lines of
        their files, whose text matches the row.
    * - Fabric build time
-     - The fabric is built hierarchically, one library per chip: 938 s at
-       four planes and 990 s at eight on a loaded machine. Each library
-       still compiles its own copy of the testbench packages, and the
-       ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.
+     - The fabric is built hierarchically, one library per chip, in 624 s
+       of processor time at four planes (``doc/verification.rst``, Run
+       time). Splitting Verilator's functions did not shorten it. Each
+       library still compiles its own copy of the testbench packages, and
+       the ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.

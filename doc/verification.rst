@@ -1032,3 +1032,312 @@ room:
 Run them with::
 
     python3 scripts/run_tests.py --filter '^pe_top_' --sim both
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run``, which installs the Debian packages that the checks use
+(make, python3, g++ and ccache), keeps the compiler cache in
+``$HOME/.cache/ccache`` and runs ``make ci`` on every core of the machine.
+``make ci`` fails if any of its steps fails. Every step runs even when an
+earlier one has failed, except the mutants, which need the tests to pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Step
+     - Target
+     - What it runs
+   * - Lint
+     - ``make lint``
+     - Verilator ``-Wall`` and slang on every shipped build.
+   * - Tests
+     - ``make test COVERAGE=1``
+     - Every test of ``dv/**/tests.txt`` in Verilator, on a build with line
+       and branch coverage except the fabric's, and the tests of `Four-state runs`_ in the
+       simulator as well.
+   * - Elaboration
+     - ``make elab``
+     - The synthesis tool's check of every shipped build for latches,
+       combinational loops and undriven or multiply driven nets.
+   * - Coverage
+     - ``scripts/coverage.py``
+     - The line and branch figures of every unit from the data of the
+       tests (see `Coverage`_).
+   * - Proofs
+     - ``make formal``
+     - Every proof folder under ``formal``. A proof has 600 s
+       (``FORMAL_TIMEOUT``) and a folder 1,800 s. A proof stopped at its
+       limit is undecided and fails. The proofs take one core and run
+       beside the other steps.
+   * - Mutants
+     - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` (see `Mutants`_).
+
+``make regress`` runs every test in every simulator that its line allows,
+and is not part of CI.
+
+Test lists
+~~~~~~~~~~
+
+Each line of a ``tests.txt`` names a test, its top and its filelist, and
+then takes these optional keys:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Key
+     - Default
+     - Meaning
+   * - ``sims``
+     - ``verilator,sim``
+     - Simulators the test can run in, all of which ``make regress`` uses.
+   * - ``ci_sims``
+     - see below
+     - Simulators that ``make test`` and CI run the test in, a subset of
+       ``sims``.
+   * - ``plusargs``
+     - none
+     - Arguments of the run, quoted.
+   * - ``known``
+     - none
+     - The reason the test fails. Its failure is reported as a known issue
+       and does not fail the run.
+   * - ``timeout``
+     - 300
+     - Wall-clock limit of one run in seconds. A four-state run has 120 s
+       more for its compile.
+
+Without ``ci_sims``, CI runs a test in Verilator when ``sims`` allows it. A
+test listed for the four-state simulator alone runs there in CI, unless a
+test listed for Verilator has the same top, filelist and plusargs, which
+then stands for it. ``python3 scripts/run_tests.py --list`` shows both sets
+for every test.
+
+Builds
+~~~~~~
+
+A testbench configuration is a top and a filelist, and the filelist holds
+the defines. The runner builds each configuration once per simulator and
+runs all of its tests on that build. Verilator builds start first, largest
+first. The four-state runs, which need no Verilator build, start next, and
+then the Verilator runs, each in order of their time limit, longest first.
+The four-state simulator compiles a configuration in the first test that
+needs it and keeps the compiled design for the other tests (``SIM_CACHE``).
+
+Builds and runs share one pool of job slots, as many as ``-j`` (every core
+by default). A Verilator build holds one slot, and its make takes further
+compile jobs from the pool, so a build that is the last one left uses
+every slot that no test holds. Every model is compiled at ``-O1``, and at
+``-O0`` for the code that runs once at start (``OPT_SLOW``). The fabric
+chips are built as hierarchical blocks (see `Running the tests`_). The
+compiler cache (``CCACHE_DIR``, or ``build/ccache``) is shared by the
+tests, the coverage builds and the mutants.
+
+The runner writes ``times.tsv`` to its output folder, with the wall and
+processor seconds of every build and every run.
+
+Mutants
+~~~~~~~
+
+Each row of ``dv/mutants/mutants.tsv`` is a deliberate test bug, planted in
+a copy of the RTL. A run tries the test that killed the row last
+(``dv/mutants/kills.tsv``, written by ``make mutants
+MUTANT_ARGS=--record``) and, if that test does not kill it, the other tests
+of the row's filter one at a time, the unit's own tests first, until one
+does. A build failure or a wall-clock time-out is no kill. Survivors are
+listed with their reasons in ``dv/mutants/survivors.tsv``, and at most two
+are waived. Rows are only added and an id is never used again.
+``python3 scripts/mutants.py draw --kind control`` draws rows of one kind
+for a unit whose rows of that kind are gone.
+
+Run time
+~~~~~~~~
+
+CI must finish within 30 minutes on eight cores and within 120 minutes on
+two, from a clean clone with an empty home folder and a cold compiler
+cache.
+
+The figures below were measured one part at a time on a shared machine of
+eight cores whose load average stayed between 27 and 47, so the wall times
+are several times what an idle machine gives. The processor times are
+steadier and are the ones to compare. Builds ran with ``-j 2`` unless a
+row says otherwise, with the compiler cache off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Part
+     - Measured by
+     - Result
+   * - Fabric build, four planes
+     - ``run_tests.py --filter '^fabric_one_packet$' --sim verilator``
+     - 832 s wall. A second build at ``-j 1`` used 624 s of processor
+       time.
+   * - Fabric build with Verilator's functions split at 2,000 statements
+     - the same
+     - 1,362 s wall and 674 s of processor time, so the split was
+       dropped.
+   * - Fabric coverage build
+     - the same with ``COVERAGE=1``, ``-j 1``
+     - 851 s of processor time, 36% more than without coverage. Its run of
+       ``fabric_one_packet`` passed and then crashed with a segmentation
+       fault while it wrote the coverage file, so the fabric is built
+       without coverage.
+   * - ``fabric_one_packet`` in Verilator
+     - the test's binary
+     - 58 s of processor time without coverage, 89 s with coverage (until
+       the crash, after the test had ended).
+   * - ``fabric_one_packet`` in the four-state simulator
+     - ``make -f tools/tools.mk sim-run``
+     - 208 s of processor time with the compile, 136 s with the compiled
+       design taken from the cache.
+   * - Unit testbench builds
+     - ``run_tests.py`` with coverage, and the mutant copies
+     - 31 to 62 s of processor time for the common library testbenches,
+       143 to 154 s for ``ats_pe_buffer_tb`` at four links and 193 s for
+       ``ats_pe_core_tb``.
+   * - Proofs
+     - ``make formal``
+     - 1,371 s on one core, every proof passed (``bm`` 81 s, ``credit``
+       178 s, ``pe_buffer`` 433 s, ``reseq`` 413 s, ``spray`` 266 s).
+   * - Mutants of the PE buffer and the PE output scheduler
+     - ``scripts/mutants.py run -j 2 --units pe_buffer,pe_out_sched``
+     - Rows 28 and 29 were killed by ``pe_buffer_4`` within 7 minutes,
+       on builds of 143 and 154 s of processor time. Row 34 survived
+       ``pe_out_sched`` and was killed by ``pe_core_4`` after 10 minutes.
+       Row 33 survived ``pe_out_sched`` and ``pe_core_4``, and its run of
+       ``pe_core_16`` had not ended after 35 minutes, so the run as a
+       whole was not timed to its end.
+
+One coverage build serves both the verdict and the coverage, which is
+cheaper than a plain build beside a coverage build by a whole plain build
+and a second run of every Verilator test. On the fabric, coverage costs 36%
+more processor time in the build and 53% more in the run.
+
+The last full run of ``make ci`` before these changes took 4,148 s on eight
+cores, with every test in both simulators and the mutants of 13 units. The
+whole of the new CI has not been run, and the per-test times of the full
+suite are recorded only from this release on (``times.tsv``), so the
+totals below are estimates from the parts above:
+
+* The Verilator builds take about 45 builds of 30 to 650 s of processor
+  time, about 7,000 s in all with coverage on every build but the
+  fabric's. On eight cores the fabric build, which starts first, is the
+  longest path of the step before its tests.
+* The Verilator runs of the 67 fabric tests take at least the 58 s of
+  ``fabric_one_packet`` each, about 3,900 s, and most run longer.
+* The four-state step drops 24 fabric runs, each of which compiled the
+  fabric (70 s of processor time) and ran for minutes up to a quarter of
+  an hour, and four fabric runs remain.
+* The mutants take one build and one test per row once ``kills.tsv``
+  names the killing test: about 33 builds of 150 to 200 s of processor
+  time, about 5,800 s. A row without a recorded test, or a survivor, runs
+  more.
+* The proofs take 600 to 1,400 s of one core and run beside the other
+  steps.
+
+These add up to at least 17,000 s of processor time, about 36 minutes on
+eight cores and two hours and twenty minutes on two, over both limits. The
+processor times were measured under a heavy load, which overstates them
+for a machine of its own, so the full timed run decides, and it is listed
+as open in the known issues. The largest shares left are the unit
+testbench builds and the mutants, which build a whole testbench for every
+row.
+
+Four-state runs
+---------------
+
+Verilator has two states and starts every register at a random value. The
+four-state simulator starts them at X, so it shows a register that is read
+before reset sets it and an X that reaches a control decision. CI runs
+these tests in both simulators. The four-state runs of the other tests are
+in ``make regress``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``common_reset_sync``
+     - The reset synchronizer, which every clock domain's reset passes
+       through.
+   * - ``link_reset``, ``link_refresh_reset``
+     - Link reset in mid-traffic and with the reset refresh interval.
+   * - ``link_down_lock``, ``link_down_disable``, ``link_down_silence``,
+       ``link_down_crc``, ``link_down_cut``
+     - Every way a link leaves UP, which clears the link state while cells
+       and entries are in flight.
+   * - ``link_crc``
+     - Cells and control beats with bad CRCs, the error path of the
+       receiver.
+   * - ``fi_packer_reset``, ``fi_ingress_reset``, ``fi_voq_bm_reset``,
+       ``fi_voq_sched_reset``, ``fi_credit_reset``, ``fi_egress_reset``
+     - Reset of each FI unit in mid-traffic.
+   * - ``fi_packer_drops``, ``fi_ingress_drops``
+     - Packets that break the drop rules at the host port.
+   * - ``fi_voq_sched_flush``, ``fi_credit_flush``, ``fi_egress_flush``
+     - The flush of a source whose session ended.
+   * - ``fi_egress_loss``, ``fi_reseq_loss``, ``fi_reseq_mcast_cut``
+     - Cells declared lost, and multicast segments cut by a failed link.
+   * - ``fi_session_quiet_drop``
+     - A peer that goes quiet and is dropped.
+   * - ``fi_spray_link_down``
+     - A plane lost under spraying.
+   * - ``pe_top_link_down_4``, ``pe_top_header_drops_4``
+     - A PE link held down at both ends, and cells that fail the header
+       check or carry bad CRCs.
+   * - ``fabric_reset_mid_traffic_sim``
+     - Every chip reset at once in mid-traffic, with accesses in the first
+       cycle after reset.
+   * - ``fabric_reset_fi_alone``, ``fabric_reset_pe_alone_sim``
+     - One chip reset alone while the others carry traffic.
+   * - ``fabric_loss_cell_drop_sim``
+     - Dropped and corrupted cells, with the CRC error counts and error
+       bits that they set.
+
+Coverage
+--------
+
+Every unit must reach 90% of its lines and 90% of its branches over the
+unit and fabric tests in Verilator. The fabric testbench, which is built
+hierarchically, is built without coverage for now, because its coverage
+build crashed with a segmentation fault while it wrote the coverage file
+after a passing test. Its tests are named in the report as not counted,
+and the figures come from the unit and PE top tests alone. A unit is a set of RTL files, given in
+``scripts/coverage.py``. Each arm of an ``if``, ``case`` or conditional
+operator counts as a branch. ``make coverage`` runs the tests of CI on a
+coverage build and fails when a unit is under the target, and in CI the
+figures come from the coverage build of the tests. CI fails the coverage
+step when the figures cannot be read (no data from a run, a database line
+not understood, a file of no unit or a unit with no data), and fails it on
+a unit under the target once ``COVERAGE_REQUIRED`` is set to 1, which is to
+be done when every unit meets the target. The units under the target are
+listed in the known issues.
+
+Files left out of the figures are listed with their reasons in
+``dv/coverage/exclusions.tsv``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Files
+     - Reason
+   * - ``rtl/sim/``
+     - Behavioural models of the SRAM macros, which are not taped out.
+   * - ``ats_ram_1r1w_asap7``, ``ats_ram_1rw_asap7``
+     - Macro tiling, read only with ``ATS_ASAP7_MACROS`` defined, which
+       simulation does not define.
+
+The report (``report.txt`` in the test folder) also gives the hits of every
+cover statement, summed over its instances. The cover statements are in the
+top port checkers (``ats_top_axis_chk``, ``ats_top_apb_chk`` and
+``ats_top_pcs_chk``). The cover points of the fabric tests table (multicast
+fan-out, the loss rules, the pause thresholds, the link state transitions,
+the session states and the error bits) have no cover statement yet, so they
+are not counted from the database.

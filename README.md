@@ -38,16 +38,20 @@ this source tree and run one clock at 450 MHz in ASAP7.
 
 ## Checks
 
-The test command is `make ci`, which runs `make lint` (Verilator `-Wall` and
+The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang on each shipped build, waivers with reasons in `rtl/lint/`),
-`make test` (every testbench listed in a `dv/**/tests.txt`, in Verilator and
-in the simulator, with assertions on), `make elab` (the synthesis tool's
-elaboration check for latches, loops, undriven and multiply driven nets) and
-the deliberate test bugs of the link, CSR and its statistics, packer and its
-CRC, VOQ buffer manager, VOQ scheduler, credit scheduler, spray, resequencer,
-egress, PE ingress and PE group table (`make mutants`, table in `dv/mutants/mutants.tsv`).
-`make formal`, `make model`, `make long`, `make coverage` and `make synth`
-run outside CI. `tools/README.rst` says which tool runs each step.
+`make test` (every test listed in a `dv/**/tests.txt` in Verilator, with
+assertions on and line and branch coverage, and the reset, loss and
+link-fault tests in the four-state simulator as well), `make elab` (the
+synthesis tool's elaboration check for latches, loops, undriven and
+multiply driven nets), the coverage figures per unit, `make formal` (the
+bounded proofs, each with a time limit) and `make mutants` (every row of
+`dv/mutants/mutants.tsv`, deliberate test bugs planted in copies of the
+RTL). `make regress` runs every test in both simulators, and `make model`,
+`make long` and `make synth` run outside CI. The steps, their run times and
+the tests that run in both simulators are described in
+`doc/verification.rst`, and `tools/README.rst` says which tool runs each
+step.
 
 ## Status
 
@@ -87,7 +91,7 @@ Built and tested at unit level:
 The PE top is also tested alone at 4 and 16 links (`dv/pe_top`) against a
 model of the PE written from the specification.
 
-Fabric tests (`make test`, four FIs and four PEs at four planes) that pass in
+Fabric tests (`make regress`, four FIs and four PEs at four planes) that pass in
 Verilator and in the four-state simulator: one packet end to end, random
 unicast of 64 to 9,216 bytes with random `tready`, host drops, reset of the
 fabric in mid-traffic, reset of a PE alone, allocators synchronized onto one
