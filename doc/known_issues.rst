@@ -44,8 +44,9 @@ Features not built
      - The hierarchical fabric build with coverage passed
        ``fabric_one_packet`` and then crashed with a segmentation fault
        while it wrote the coverage file, so the fabric testbench is built
-       without coverage and its tests add nothing to the figures. Not yet
-       traced further than the coverage write.
+       without coverage and its tests add nothing to the figures. The FI
+       top level, which only the fabric testbench reads, has no figure.
+       Not yet traced further than the coverage write.
    * - CI run time
      - ``make ci`` has not been timed as a whole. The estimate from single
        builds and runs (``doc/verification.rst``, Run time) is about 36

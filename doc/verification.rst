@@ -1308,7 +1308,9 @@ unit and fabric tests in Verilator. The fabric testbench, which is built
 hierarchically, is built without coverage for now, because its coverage
 build crashed with a segmentation fault while it wrote the coverage file
 after a passing test. Its tests are named in the report as not counted,
-and the figures come from the unit and PE top tests alone. A unit is a set of RTL files, given in
+and the figures come from the unit and PE top tests alone. A unit whose
+files only the fabric testbench reads (``fi_top``, the FI top level) is
+reported as not measured and does not fail the step. A unit is a set of RTL files, given in
 ``scripts/coverage.py``. Each arm of an ``if``, ``case`` or conditional
 operator counts as a branch. ``make coverage`` runs the tests of CI on a
 coverage build and fails when a unit is under the target, and in CI the

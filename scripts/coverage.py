@@ -7,6 +7,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+import run_tests
+
 REPO = Path(__file__).resolve().parent.parent
 TARGET = 90.0
 
@@ -192,11 +194,28 @@ def main():
 
     # Report
     report = [f"{'unit':<14} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}  target {TARGET:.0f}%"]
-    below, no_data = [], []
+    # A unit whose files are read only by builds without coverage is not
+    # measured, which the report says, and any other unit without data fails
+    unmeasured_files = set()
+    for folder in uncovered:
+        filelist = (out / "verilator" / folder / "no_coverage.txt").read_text().strip()
+        try:
+            lines = run_tests.flatten_filelist(REPO / filelist, REPO)
+        except run_tests.ListError:
+            continue
+        for line in lines:
+            path = Path(line)
+            if path.is_relative_to(REPO):
+                unmeasured_files.add(str(path.relative_to(REPO)))
+    below, no_data, unmeasured = [], [], []
     for name, _ in UNITS:
         if name not in totals or not totals[name][1]:
-            report.append(f"{name:<14} {'no data':>15}")
-            no_data.append(name)
+            if any(unit_of(path) == name and not excluded(path) for path in unmeasured_files):
+                report.append(f"{name:<14} {'not measured':>15}  read only by builds without coverage")
+                unmeasured.append(name)
+            else:
+                report.append(f"{name:<14} {'no data':>15}")
+                no_data.append(name)
             continue
         line_hit, line_total, branch_hit, branch_total = totals[name]
         line_pct = percent(line_hit, line_total)
@@ -234,6 +253,8 @@ def main():
     # Verdict
     print(f"coverage: {len(below)} unit(s) below {TARGET:.0f}%"
           + (f" ({', '.join(below)})" if below else "") + f", report in {out / 'report.txt'}")
+    if unmeasured:
+        print(f"coverage: {len(unmeasured)} unit(s) not measured ({', '.join(unmeasured)})")
     if missing or unmapped or no_data:
         print("coverage: FAIL  the figures are incomplete")
         return 2

@@ -486,7 +486,7 @@ class Runner:
         if self.covered(test):
             command.append(f"+verilator+coverage+file+{directory / 'coverage.dat'}")
         elif self.coverage:
-            (directory / "no_coverage.txt").write_text("hierarchical build, built without coverage\n")
+            (directory / "no_coverage.txt").write_text(f"{test.filelist}\n")
         command += test.plusargs
         with self.slot():
             exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, test.timeout)
