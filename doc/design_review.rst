@@ -268,3 +268,34 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-1
+     - A flow waiting for class or total room held the credit scheduler's
+       weighted round, so every weighted class of its destination stopped.
+       Passing over every blocked flow instead starves a 39-cell segment
+       behind 16-cell ones, because the room never grows past 17.
+     - critical
+     - A flow blocked by its own cap or a static limit is passed over and
+       keeps a bounded deficit. A flow short of its class room holds only
+       its class, and one short of the pool or total room holds the
+       destination, until its segment fits. A parked flow is woken by the
+       event that frees it or by a change of the limits, and the round no
+       longer waits for a capped flow.
+     - Unit tests ``fi_credit_cap_beside``, ``fi_credit_class_block``,
+       ``fi_credit_total_mix``, ``fi_credit_dwrr_capped`` and
+       ``fi_credit_limit_wake``. ``fi_credit_dwrr_backlog_cap`` fails, as
+       the known issues say. The isolation run at eight planes has not
+       been run on this design.
+   * - L3-7
+     - 2,816 unicast cells plus a 1,280-cell multicast cap fill 4,096
+       exactly, and with one plane failed each destination's 352 credits
+       spread over seven planes, so unicast cells are dropped.
+     - critical
+     - The pool is ``CREDIT_POOL`` (44) cells per own plane link that is UP,
+       352 with eight. Credit outstanding above a shrunken pool is not
+       reclaimed, and no grant is made until it falls below.
+     - Unit test ``fi_credit_pool_links`` (the pool down and up with the
+       links, and credit above a shrunken pool left to end) and
+       ``fi_credit_limit_wake`` (a link that comes UP). The multicast cap is
+       the PE buffer's part of the fix and is not covered here. The fabric
+       run with a failed plane under full unicast load and the multicast cap
+       has not been run on this design.

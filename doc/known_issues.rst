@@ -51,6 +51,13 @@ Each is listed in its ``tests.txt`` with the same reason.
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
+   * - ``fi_credit_dwrr_backlog_cap``
+     - A source held by its own ``SOURCE_CAP`` is passed over, and no round
+       waits for it. The weight-4 source holds at most 156 credits of 39-cell
+       segments under the reset cap of 176, and its share follows the credits
+       it holds: 0.3860 to 0.3899 of the cells over 20,000 and 80,000 cells
+       in the two simulators, against 0.5. The other three share the rest by
+       their weights.
    * - ``fabric_mcast_slow_member``
      - Three of 954 copies of 9,216-byte packets, from FI 1 port 1 to the
        slow FI 3, never arrive (951 delivered). Not yet traced. The PE
@@ -203,15 +210,19 @@ Weaknesses
    * - Resequencer release engine
      - ``ats_fi_reseq_release.sv`` holds about 1,100 lines of logic, past
        the 600 at which a module is split.
-   * - Strict class wake
-     - A strict flow parked on a static limit wakes on its next request, its
-       own credit end or return, or after 1,024 cycles, so a flow whose limit
-       software raises waits up to 1,024 cycles.
-   * - Capped flow round wait
-     - A weighted flow held by its own ``SOURCE_CAP`` keeps its round
-       open for up to 127 cycles without a weighted grant, once per grant
-       it receives. A capped flow whose credit frees its next segment
-       more slowly than that loses its extra share.
+   * - Credit scheduler grant module
+     - ``ats_fi_credit_sched_grant.sv`` holds about 690 lines of logic, past
+       the 600 at which a module is split. The holds on shared room are the
+       part to move out.
+   * - Capped source share
+     - A weighted source held by its own ``SOURCE_CAP`` is passed over, so
+       its share of the egress follows the credits its cap lets it hold, not
+       its weight. At the reset ``SOURCE_CAP`` of 176 (half the pool) a
+       weight-4 source among weights 1:1:2:4 with 39-cell segments holds at
+       most 156 credits and receives about 0.39 of the cells instead of 0.5
+       (``fi_credit_dwrr_backlog_cap``). The fabric fairness run has not been
+       repeated on this design. By the same reasoning its weight-4 source
+       will fall short wherever the reset cap holds it.
    * - PE multicast allowance
      - The allowance window is 127 cells, the longest segment an FI
        forms, so below a ``MCAST_CAP`` of 254 only one input link holds a

@@ -78,7 +78,7 @@
 #define ATS_FI_SCHED_WEIGHT(c) (0x130u + 4u * (uint32_t)(c))
 #define ATS_FI_REQUEST_WINDOW  0x148u
 #define ATS_FI_GRANT_LIFETIME  0x14Cu
-#define ATS_FI_CREDIT_POOL     0x150u
+#define ATS_FI_CREDIT_POOL     0x150u /* cells per UP plane link, reset 44 */
 #define ATS_FI_TOTAL_LIMIT     0x154u
 #define ATS_FI_SOURCE_CAP      0x158u
 #define ATS_FI_CLASS_LIMIT(c)  (0x160u + 4u * (uint32_t)(c))

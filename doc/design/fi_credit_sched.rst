@@ -46,7 +46,11 @@ second copy of each count RAM gives the grant path a read port of its own.
 The pool count and the per-class counts of credit outstanding are registers.
 They rise by the amount of each grant and fall by each return and credit end.
 The room under the pool, the total limit and each class limit is kept in a
-register, so the decision only compares.
+register, so the decision only compares. The pool itself is ``CREDIT_POOL``
+times the number of UP bits in ``link_up``, counted and multiplied in two
+registered steps. The pool room is formed from it afresh every cycle, so a
+shrunken pool gives a negative room that no grant fits until enough credits
+end. Nothing is reclaimed.
 
 Grant decision
 --------------
@@ -81,43 +85,67 @@ time its deficit has grown by a quantum or its REQUEST entry has arrived. The
 deficit stays below the largest request plus one quantum, because R is
 granted once the deficit covers it.
 
-A weighted flow held only by its own source cap stays in the round and is
-parked until one of its credits ends or is returned, or a REQUEST entry moves
-its counts. While a flow is parked this way the round stays open, and it is
-closed only when the parked flows are granted or 127 cycles have passed
-without a weighted grant. Without this wait the other flows fill the pool
-while the capped flow waits for its own credits, each round closes without
-it, and the flow loses its quantum. At the reset ``SOURCE_CAP`` of half the
-pool, a weight-4 source of four sources with weights 1:1:2:4 then got the
-same share as the weight-2 source. The 127-cycle limit bounds what a source
-that keeps its credit unsent at its cap can cost the others: each round waits
-for it at most that long after the last weighted grant.
+A flow whose smallest target does not fit is parked, except the holder of
+the destination: its parked bit keeps it out of the pick until a wake clears
+the bit. What it holds depends on what stopped it.
 
-A flow whose target does not fit the shared room (pool, total or class) takes
-the hold. While the hold is set, no other flow of the same or a lower priority
-is granted, so a large segment is never starved by small ones. The hold is
-released when its flow is granted or no longer waits on shared room. A flow
-whose smallest target exceeds a static limit (``CREDIT_POOL``,
-``TOTAL_LIMIT``, its ``CLASS_LIMIT`` or ``SOURCE_CAP``), or its own cap,
-never takes the hold. A target above a static limit is never granted, so the
-request window of the sources must stay below them.
+* Held by its own cap, or by a static limit (its smallest target above
+  ``SOURCE_CAP``, ``TOTAL_LIMIT``, its ``CLASS_LIMIT`` or the pool), it holds
+  nothing and keeps its deficit and its quantum bit.
+* Short of its class room, it takes the class hold of its class, with the
+  amount it waits for.
+* Short of pool or total room, it takes the destination hold and is not
+  parked, because it is the only flow left in the pick and is checked again
+  every few cycles.
 
-A weighted flow held by a static limit leaves the round. A strict flow held
-by a static limit or by its own cap is parked: it is not picked again until
-something that could let it through happens. These wake it:
+A strict flow whose segment end is not known yet and whose request total is
+above a static limit takes a hold in the same way, because its next REQUEST
+entry will usually name a segment that fits.
 
-* a REQUEST entry that moves its request total or segment end,
-* a credit end or a return of its own, which lowers its credits outstanding,
-* every 1,024 cycles, all parked flows at once, so that a limit raised by
-  software is seen.
+A class hold keeps every other flow of that class out of the pick, and the
+destination hold keeps every flow but the holder out of it. Stage 3 also
+checks the holds, since a pick can be in flight when a hold is set. The
+holds are the only state shared between flows. A flow blocked by its class
+room therefore never stops another class, and a 39-cell segment waiting for
+total room is not overtaken by 16-cell ones, because no other grant can take
+the room it waits for.
 
-A parked flow therefore takes no pick from the classes below it. A check
-whose flow had an entry taken after its read does not park the flow, because
-the wake of that entry may have come before the park. One
-exception keeps the strict order: a strict flow whose segment end is not yet
-known (E not ahead of G) and whose request total alone is above a static limit
-waits for its next REQUEST entry with the hold, as if it waited on shared
-room, because its next segment will usually fit.
+These clear the parked bit:
+
+* a REQUEST entry that moves the flow's counts,
+* a credit end or a return of its own,
+* a flush of its source,
+* for the holder of a class, its amount fitting the class room, compared
+  every cycle from registers,
+* for every parked flow, a change of ``CREDIT_POOL``, ``TOTAL_LIMIT``,
+  ``SOURCE_CAP``, a ``CLASS_LIMIT`` or the pool. This wake lasts 8 cycles, which
+  covers the two steps of the static limits and the checks past them, so a
+  check that read the old limit cannot park a flow after the wake.
+
+A check whose flow had an entry taken or a credit end counted after its read
+does not park the flow, because the wake of that change may have come before
+the park. A holder that is checked and no longer waits on shared room, or is
+flushed, drops its hold. A flow short of the pool that held its class moves
+to the destination hold, and the reverse.
+
+A holder that is granted may not take a hold again for 8 cycles. Its own
+checks, picked while the hold kept every other flow out of the pick, reach
+stage 3 before the others can, and without this rule it took every hold in
+turn and starved the other strict flows of its class. Such a check is
+treated as held off. A weighted flow whose deficit is spent takes its
+quantum and leaves the round even when a hold keeps it off, because a flow
+with a debt that is always held off would otherwise never get back to a
+positive deficit.
+
+A weighted round ends when no flow with a request is left in it, not counting
+parked flows or the flows of a class under a class hold. No round starts
+while the destination hold is taken. A parked flow keeps its deficit and the
+quantum bit of its round, and a new round only sets that bit again, so a flow
+that has been passed over for many rounds comes back with one quantum. At the
+reset ``SOURCE_CAP`` of half the pool, a weight-4 source among weights 1:1:2:4
+with 39-cell segments can hold at most 156 credits, and its share of the
+egress follows the credits it holds. It receives about 0.39 of the cells, not
+0.5 (see the known issues).
 
 Pipeline
 --------
@@ -136,15 +164,18 @@ Pipeline
        the taken counts, the end count and the weight.
    * - P2
      - Bypass, then compute the amounts to E and R, the credits outstanding,
-       the cap room, and the deficit with and without a new quantum, before
-       and after either amount.
+       the cap room, the deficit with and without a new quantum, before
+       and after either amount, and whether a hold keeps the flow off.
    * - P3
      - Compare with the rooms, decide, write the grant state, update the
-       counts, the rooms, the flow bits and the hold.
+       counts, the rooms, the flow bits and the holds.
 
-The flow bits (request pending, in the round or, for a strict flow, not
-parked, quantum due, and parked on its own cap for a weighted flow) are flops
-and are read at P1 and P3. The read-after-write hazards are handled as
+The flow bits (request pending, in the round, quantum due and parked) are
+flops, read at P1 and P3. A registered mask of the flows the holds allow is
+ANDed into the pick, one cycle behind the holds. Whether stage 3 is held off
+is decided in stage 2, from the holds and the hold that the decision in stage
+3 sets in that cycle. A hold released in that cycle still holds the next
+check off, which only delays it. The read-after-write hazards are handled as
 follows:
 
 .. list-table::
@@ -263,6 +294,10 @@ Ports
      - ``fi_cfg_t``
      - ``credit_pool``, ``class_limit``, ``total_limit``, ``source_cap``,
        ``refresh_interval``, ``node_id``
+   * - ``link_up``
+     - in
+     - ``NUM_PLANES`` bits
+     - The FI's own plane links that are UP, which set the pool
    * - ``hub_credit_entry_valid``, ``hub_credit_entry``
      - in
      - ``ctrl_entry_t``
@@ -395,6 +430,32 @@ which shows that no credit was lost.
        source cap: classes 6 and 0 keep at least 90% of what they get alone,
        and half of the room left by the cap; the parked segment is granted
        once the pool is raised
+   * - ``fi_credit_cap_beside``
+     - A class 0 flow, then a class 7 flow, that keeps its credit unsent at
+       its cap beside three flows that can be granted: the others are
+       granted at least 3,800 cells in 4,000 cycles, with no gap over 100
+       cycles
+   * - ``fi_credit_class_block``
+     - Class 0 cells stay in the egress until class 0 reaches its limit:
+       no class 0 grant, and classes 1 and 7 keep at least 90% of what
+       they got before
+   * - ``fi_credit_total_mix``
+     - A source with 39-cell segments among three with 16-cell ones, equal
+       weights, at the total limit: each share within 2% of the model's
+   * - ``fi_credit_dwrr_capped``
+     - Weights 1:1:2:4, a pool of 96 and a cap of 80, with the weight-4
+       source keeping its credit unsent from cell 6,000 to 12,000 of the
+       window: each share within 2% of a model that shares each grant by
+       weight among the sources not held by their cap
+   * - ``fi_credit_pool_links``
+     - Sources keep their credit while the UP links go 8, 4, 8 and 1: the
+       credits outstanding settle at the pool, credit above a shrunken pool
+       is kept, and no grant is made until the credits outstanding fall
+       below it
+   * - ``fi_credit_limit_wake``
+     - A class 7 segment above its class limit, a weighted one above the
+       source cap and one above the pool of one link: each is granted
+       within 24 cycles of the limit raised or the second link UP
 
 The shares follow the weights over the 20,000 cells of the fairness target.
 
@@ -411,22 +472,22 @@ The shares follow the weights over the 20,000 cells of the fairness target.
      - 0.1251, 0.1251, 0.2498, 0.5000
    * - ``fi_credit_dwrr_backlog_cap``
      - 176
-     - 0.1248, 0.1248, 0.2495, 0.5010
-     - 0.1251, 0.1251, 0.2498, 0.5000
+     - 0.1540, 0.1540, 0.3060, 0.3860
+     - 0.1525, 0.1525, 0.3051, 0.3899
 
-Both simulators give the same figures. Before grants were bounded by the
-deficit, the weight-2 source got 0.2437 over 20,000 cells, and at a cap of 176
-the shares were 0.1667, 0.1667, 0.3333 and 0.3333. In ``fi_credit_cap_hold``
-the three sources that send are granted one cell a cycle, with shares of
-0.2495, 0.2515 and 0.4990. With the slow mark left out, the capped source held
-them to 0.47 cells a cycle. The round wait needs more than 63 cycles in the
-capped test, where the weight-4 source frees a 39-cell segment at about half
-a cell a cycle.
+The figures are Verilator's. The four-state simulator gives the same for
+``fi_credit_dwrr_backlog``, and 0.3899 and 0.3884 for the weight-4 source of
+``fi_credit_dwrr_backlog_cap``. At the cap of 176 that source is passed over
+whenever its cap holds it, so its share follows the 156 credits it can hold,
+and ``fi_credit_dwrr_backlog_cap`` is a known failure.
+In ``fi_credit_cap_hold`` the three sources that send are granted one cell a
+cycle, with shares of 0.2495, 0.2515 and 0.4990.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the
 class counts add up to the pool count, that no count underflows, that every
-grant fits the pool, the limits and the cap, that a grant lands on E or R,
+grant fits the pool, the limits and the cap, that no grant passes a flow that
+holds the destination or the granted flow's class, that a grant lands on E or R,
 that a weighted grant beyond the deficit lands on E, and the GRANT entry
 handshake.
 

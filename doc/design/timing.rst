@@ -97,11 +97,11 @@ was measured on its own branch of the work just before it was merged.
      - Active flow state through the pop choice to the released cell
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
-     - 52,186
-     - 10,365
-     - 15,153.5
-     - 46.5
-     - Stage 3 class through the decision to the class count of credit outstanding
+     - 56,915
+     - 10,784
+     - 15,840.6
+     - 1.9
+     - Stage 3 class through the decision to the pool room
    * - ``ats_fi_session``
      - ``NUM_FI=64 NUM_PLANES=8``
      - 7,315
@@ -162,6 +162,13 @@ events, took off the drain and chose the next drain in one cycle. The drain
 choice is now registered and taken off a cycle later. The read choice at 64
 links keeps only the picks and one group per earlier lane between its
 stages, and went from -107.0 ps to 32.7 ps.
+
+The credit scheduler's layout estimate meets the clock by 9 ps. Its worst
+slack moved between 1.9 ps and 70.5 ps over the last small changes to the
+holds, with the same path, so its margin is thin. The holds
+on shared room first took it to -100.2 ps, on a path from the stage 3 class
+through the class hold select to the report's changed set, until the hold
+check moved into stage 2.
 
 .. list-table:: Units that miss 450 MHz
    :header-rows: 1
@@ -252,6 +259,12 @@ tests of each unit were run after its fixes and all pass.
        both known a cycle early, and are matched and registered in stage 2.
        The rooms add a negated change that is chosen, not computed, after
        the decision, in a prefix adder.
+   * - Credit scheduler, ``ats_fi_credit_sched_grant.sv``
+     - Stage 3 class, through the class hold select and the flow compare,
+       the decision and the report's changed set (100 ps short)
+     - Whether a hold keeps the flow off is decided in stage 2, from the
+       holds and the hold that stage 3 sets in the same cycle, and
+       registered.
 
 The compare tree was proved equal to the package functions ``count_ahead``
 and ``seq_after``, and the prefix adder to the plain sum, each by a SAT proof

@@ -112,9 +112,10 @@ current ``req_total`` and ``seg_end``.
 
 * at least the longest segment the packer can build, which is ``SEG_LEN`` +
   38 cells for 9,216-byte packets,
-* at most ``CREDIT_POOL``, ``SOURCE_CAP``, ``TOTAL_LIMIT`` and every
+* at most the pool, ``SOURCE_CAP``, ``TOTAL_LIMIT`` and every
   ``CLASS_LIMIT``, so that the largest grant the destination may have to make
-  fits once its egress has drained.
+  fits once its egress has drained. With fewer plane links UP the pool is
+  smaller, and a segment above it waits until links come back.
 
 Grants
 ^^^^^^
@@ -124,7 +125,7 @@ The destination grants to a flow by moving its ``grant_total`` up to the
 grant unit is the difference from the current ``grant_total``, which the
 request window bounds. A grant is made only if, after it,
 
-* credits outstanding in all stay within ``CREDIT_POOL``,
+* credits outstanding in all stay within the pool,
 * credits outstanding plus unicast cells in the egress buffer stay within
   ``TOTAL_LIMIT``, and within ``CLASS_LIMIT`` for the class,
 * the flow's credits outstanding stay within ``SOURCE_CAP``.
@@ -141,19 +142,66 @@ always drains. If a grant could stop inside a segment, the limits could fill
 with partial packets whose remaining cells can never be granted (see
 `Counterexample tests`_).
 
-A unit that fits the scheduler's weights but not the pool or limits is not
-skipped in favour of smaller ones within its class. The class waits for the
-pool, so a long segment is not starved by short ones.
+The pool is ``CREDIT_POOL`` cells for each of the destination's own plane
+links that is UP, so the reset value of 44 gives 352 cells with all eight
+links UP. This keeps a PE from holding more than its share of any
+destination's credit when a plane fails. The pool follows the link state
+within 3 cycles. Credit outstanding above a pool that has shrunk is not
+reclaimed. It ends as usual, and no grant is made until the credits
+outstanding plus the grant fit the smaller pool.
 
-Classes 7 and 6 are served first, 7 before 6, and hold back the classes below
-them only while they wait for shared room (the pool, the total limit or their
-class limit). A strict flow whose smallest target is above a static limit, or
-above what its own ``SOURCE_CAP`` leaves, holds back nothing: the classes below
-it are granted until its request changes, one of its credits ends or is
-returned, or at most 1,024 cycles have passed, and it is then checked again.
-A strict flow whose next segment end is not known yet and whose request total
-alone is above a static limit waits for its next REQUEST entry and holds the
-lower classes back meanwhile.
+Blocking
+^^^^^^^^
+
+The smallest grant a flow can take is up to ``seg_end`` when that is ahead
+of ``grant_total``, else up to ``req_total``. When the smallest grant does not
+fit, what the flow does depends on what stops it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stopped by
+     - Effect
+     - The flow is checked again on
+   * - Its own ``SOURCE_CAP``
+     - The flow is passed over and keeps its deficit
+     - a credit of its own that ends or is returned
+   * - A static limit: the smallest grant is above the pool, ``TOTAL_LIMIT``,
+       its ``CLASS_LIMIT`` or ``SOURCE_CAP``
+     - The flow is passed over and keeps its deficit
+     - a change of the limits
+   * - The room under its ``CLASS_LIMIT``
+     - The flow holds its class. No other flow of the class is granted until
+       it is.
+     - class room for its smallest grant
+   * - The room in the pool or under ``TOTAL_LIMIT``
+     - The flow holds the destination. No other flow is granted until it is.
+     - every few cycles
+
+A flow stopped by its own cap, a static limit or its class room is parked,
+and it is also checked again on a REQUEST entry that moves its counts, a
+flush of its source, and a change of ``CREDIT_POOL``, ``TOTAL_LIMIT``,
+``SOURCE_CAP``, a ``CLASS_LIMIT`` or the UP links. The flow that holds the
+destination is the only one picked and is checked again every few cycles. A
+flow that is stopped by both its own cap and shared room is passed over. A
+holder that has been granted cannot take a hold again for 8 cycles, so a
+hold passes in turn among the flows that wait for it. Because a flow holds only the limit that
+stops it, a flow waiting for its class's room stops only its own class, and
+no class ever waits on another class's limit. A long segment is not starved
+by short ones, because no other grant can take the room it waits for.
+
+A parked flow is back in the pick within two cycles after the event that
+wakes it reaches the scheduler, and a credit end reaches it four cycles after
+it arrives. When nothing else is waiting and the GRANT entries are taken as
+they come, the GRANT entry of a flow that a raised limit or a link that comes
+UP lets through leaves within 24 cycles of the change.
+
+Classes 7 and 6 are served first, 7 before 6. A flow that holds the
+destination is granted before any other flow, whatever its class, so a
+strict flow waits at most for the segment of that one flow. A strict flow
+whose ``seg_end`` is not ahead of its grant total and whose ``req_total`` is
+above a static limit waits for its next REQUEST entry, holding its class or
+the destination by the room its ``req_total`` does not fit.
 
 Classes 0 to 5 share what the strict classes leave by deficit round robin
 over their flows, with the source weights of table 2. In each round every
@@ -163,13 +211,15 @@ only when its deficit covers it, and otherwise only up to ``seg_end``, so a
 grant exceeds the deficit by less than one segment and the excess is carried
 into later rounds as a debt. A flow whose request exceeds its deficit while
 its ``seg_end`` is not ahead of its grant total receives its quantum and
-waits for the next round. A flow held only by its own ``SOURCE_CAP`` keeps
-its place in the round, and the round is closed without it only once 127
-cycles have passed without a weighted grant. Such a flow then holds no round
-open until it has been granted again. The wait keeps the other flows from
-filling the pool while the capped flow's own credits end, so its share
-follows its weight as long as those credits end fast enough to let its next
-segment through within the 127 cycles.
+waits for the next round. A round ends when no flow of it is left to check.
+Parked flows and the flows of a class that one of them holds are not waited
+for, and no round ends while a flow holds the destination. A parked flow keeps
+its deficit and the one quantum of the round it was parked in, and takes no
+further quantum until it is checked, so its deficit stays below its largest
+request plus one quantum. The shares therefore follow the weights among the
+flows that are not held by their own cap. A flow held by its cap gets what
+its cap carries (for example, with 39-cell segments a ``SOURCE_CAP`` of 176
+lets a source hold at most 156 of the 352 credits).
 
 Sending and the grant lifetime
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

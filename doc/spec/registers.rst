@@ -164,8 +164,9 @@ FI registers
        ``REFRESH`` / 2
    * - 0x150
      - ``CREDIT_POOL``
-     - 352
-     - [13:0] credits this FI grants in all
+     - 44
+     - [13:0] credits this FI grants for each of its own plane links that
+       is UP, so 352 in all with eight links UP
    * - 0x154
      - ``TOTAL_LIMIT``
      - 512

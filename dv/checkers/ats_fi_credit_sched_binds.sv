@@ -1,11 +1,13 @@
 // Checker binds for the egress credit scheduler
 
 bind ats_fi_credit_sched ats_fi_credit_sched_chk #(
-    .NUM_FI(NUM_FI)
+    .NUM_FI    (NUM_FI),
+    .NUM_PLANES(NUM_PLANES)
 ) u_fi_credit_sched_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .cfg                   (cfg),
+    .link_up               (link_up),
     .credit_hub_entry_valid(credit_hub_entry_valid),
     .credit_hub_entry      (credit_hub_entry),
     .credit_hub_entry_ready(credit_hub_entry_ready),
@@ -20,6 +22,10 @@ bind ats_fi_credit_sched ats_fi_credit_sched_chk #(
     .seg_end               (u_grant.p3_seg_end_q),
     .outstanding           (u_grant.p3_outstanding_q),
     .deficit               (u_grant.p3_deficit_now),
+    .dest_hold_valid       (u_grant.dest_hold_valid_q),
+    .dest_hold_flow        (u_grant.dest_hold_flow_q),
+    .class_hold_valid      (u_grant.class_hold_valid_q),
+    .class_hold_flow       (u_grant.class_hold_flow_q),
     .return_valid          (return_valid),
     .return_flow           (return_flow),
     .return_amount         (return_amount),

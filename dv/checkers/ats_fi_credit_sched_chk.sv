@@ -4,6 +4,7 @@ module ats_fi_credit_sched_chk
   import ats_pkg::*;
 #(
     parameter int NUM_FI = 64,
+    parameter int NUM_PLANES = 8,
     parameter int NUM_FLOWS = NUM_FI * NUM_CLASSES,
     parameter int FLOW_WIDTH = $clog2(NUM_FLOWS),
     parameter int USED_WIDTH = CREDIT_COUNT_WIDTH + 2
@@ -14,6 +15,7 @@ module ats_fi_credit_sched_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input fi_cfg_t                                                    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [        NUM_PLANES-1:0]                       link_up,
     input logic                                                       credit_hub_entry_valid,
     input ctrl_entry_t                                                credit_hub_entry,
     input logic                                                       credit_hub_entry_ready,
@@ -29,6 +31,11 @@ module ats_fi_credit_sched_chk
     input logic        [CREDIT_COUNT_WIDTH-1:0]                       seg_end,
     input logic        [CREDIT_COUNT_WIDTH-1:0]                       outstanding,
     input logic signed [                  16:0]                       deficit,
+    // holds on shared room
+    input logic                                                       dest_hold_valid,
+    input logic        [        FLOW_WIDTH-1:0]                       dest_hold_flow,
+    input logic        [       NUM_CLASSES-1:0]                       class_hold_valid,
+    input logic        [       NUM_CLASSES-1:0][      FLOW_WIDTH-1:0] class_hold_flow,
     // credit given back
     input logic                                                       return_valid,
     input logic        [        FLOW_WIDTH-1:0]                       return_flow,
@@ -136,11 +143,49 @@ module ats_fi_credit_sched_chk
     else $error("credit_sched: class %0d count underflow", traffic_class);
   end
 
+  // Pool of the UP links, the largest of the last four cycles, because a
+  // change of the links reaches the decision three cycles late
+  int pool_now;
+  int pool_history [4];
+  int pool_allowed;
+
+  always_comb begin
+    pool_now = int'(cfg.credit_pool) * $countones(link_up);
+    pool_allowed = pool_now;
+    for (int index = 0; index < 4; index++) begin
+      if (pool_history[index] > pool_allowed) pool_allowed = pool_history[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < 4; index++) pool_history[index] <= 0;
+    end else begin
+      pool_history[0] <= pool_now;
+      for (int index = 1; index < 4; index++) pool_history[index] <= pool_history[index-1];
+    end
+  end
+
   // A grant fits the pool, the limits and the cap
   a_grant_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant |-> 32'(pool_used) + 32'(amount) <= 32'(cfg.credit_pool))
+      grant |-> 32'(pool_used) + 32'(amount) <= pool_allowed)
   else $error("credit_sched: grant of %0d exceeds the pool", amount);
+
+  // No grant passes a flow that holds the destination or the flow's class
+  a_grant_dest_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && dest_hold_valid |-> flow == dest_hold_flow)
+  else
+    $error(
+        "credit_sched: flow %0d granted while flow %0d holds the destination", flow, dest_hold_flow
+    );
+
+  a_grant_class_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && class_hold_valid[flow[CLASS_WIDTH-1:0]] |->
+      flow == class_hold_flow[flow[CLASS_WIDTH-1:0]])
+  else $error("credit_sched: flow %0d granted while its class is held", flow);
 
   a_grant_total :
   assert property (@(posedge clk) disable iff (!rst_n)

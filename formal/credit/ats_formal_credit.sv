@@ -52,11 +52,13 @@ module ats_formal_credit
   logic entry_dropped;
 
   ats_fi_credit_sched #(
-      .NUM_FI(NUM_FI)
+      .NUM_FI    (NUM_FI),
+      .NUM_PLANES(1)
   ) u_sched (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg                       (cfg),
+      .link_up                   (1'b1),
       .hub_credit_entry_valid    (entry_valid),
       .hub_credit_entry          (entry),
       .egress_credit_end_valid   (end_valid),

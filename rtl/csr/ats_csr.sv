@@ -170,7 +170,7 @@ module ats_csr
       unit_reg_mask[18]       = 32'h0000_3FFF;
       unit_reg_reset[19]      = 32'd2048;
       unit_reg_mask[19]       = 32'h0000_FFFF;
-      unit_reg_reset[20]      = 32'd352;
+      unit_reg_reset[20]      = 32'd44;
       unit_reg_mask[20]       = 32'h0000_3FFF;
       unit_reg_reset[21]      = 32'd512;
       unit_reg_mask[21]       = 32'h0000_3FFF;

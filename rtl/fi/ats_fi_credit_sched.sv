@@ -4,11 +4,14 @@ module ats_fi_credit_sched
   import ats_pkg::*;
   import ats_fi_credit_sched_pkg::*;
 #(
-    parameter int NUM_FI = 64
+    parameter int NUM_FI = 64,
+    parameter int NUM_PLANES = 8
 ) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  fi_cfg_t                                                 cfg,
+    // plane links of this FI that are UP
+    input  logic            [ NUM_PLANES-1:0]                       link_up,
     // request, status and discard entries
     input  logic                                                    hub_credit_entry_valid,
     input  ctrl_entry_t                                             hub_credit_entry,
@@ -55,84 +58,90 @@ module ats_fi_credit_sched
     FLUSH_END = 2'd3
   } flush_state_e;
 
-  logic                             init_active_q;
-  logic          [  FLOW_WIDTH-1:0] init_flow_q;
-  logic                             enable;
+  logic                                             init_active_q;
+  logic          [  FLOW_WIDTH-1:0]                 init_flow_q;
+  logic                                             enable;
 
-  flush_state_e                     flush_state_q;
-  logic          [SOURCE_WIDTH-1:0] flush_source_q;
-  logic          [             3:0] flush_count_q;
-  logic          [      NUM_FI-1:0] frozen_q;
-  logic                             flush_op_valid;
-  logic          [  FLOW_WIDTH-1:0] flush_op_flow;
-  logic                             flush_select;
-  logic          [      NUM_FI-1:0] flush_sources;
+  flush_state_e                                     flush_state_q;
+  logic          [SOURCE_WIDTH-1:0]                 flush_source_q;
+  logic          [             3:0]                 flush_count_q;
+  logic          [      NUM_FI-1:0]                 frozen_q;
+  logic                                             flush_op_valid;
+  logic          [  FLOW_WIDTH-1:0]                 flush_op_flow;
+  logic                                             flush_select;
+  logic          [      NUM_FI-1:0]                 flush_sources;
 
-  logic                             table_take;
-  logic                             table_hit;
-  logic                             table_op_q;
-  logic                             table_write_q;
-  logic                             table_hit_q;
-  logic          [  FLOW_WIDTH-1:0] table_flow_q;
-  logic          [WEIGHT_WIDTH-1:0] table_wdata_q;
-  logic                             table_rsp_valid_q;
-  logic                             table_rsp_write_q;
-  logic                             table_rsp_hit_q;
-  logic          [WEIGHT_WIDTH-1:0] table_rsp_wdata_q;
+  logic                                             table_take;
+  logic                                             table_hit;
+  logic                                             table_op_q;
+  logic                                             table_write_q;
+  logic                                             table_hit_q;
+  logic          [  FLOW_WIDTH-1:0]                 table_flow_q;
+  logic          [WEIGHT_WIDTH-1:0]                 table_wdata_q;
+  logic                                             table_rsp_valid_q;
+  logic                                             table_rsp_write_q;
+  logic                                             table_rsp_hit_q;
+  logic          [WEIGHT_WIDTH-1:0]                 table_rsp_wdata_q;
 
-  logic                             weight_rd_en;
-  logic          [  FLOW_WIDTH-1:0] weight_rd_flow_q;
-  logic          [WEIGHT_WIDTH-1:0] weight_rd_data;
+  logic                                             weight_rd_en;
+  logic          [  FLOW_WIDTH-1:0]                 weight_rd_flow_q;
+  logic          [WEIGHT_WIDTH-1:0]                 weight_rd_data;
 
   // Entry path to the others
-  logic                             grant_taken_rd_en;
-  logic          [  FLOW_WIDTH-1:0] grant_taken_rd_flow;
-  credit_taken_t                    grant_taken_rd_data;
-  logic                             taken_wr_valid;
-  logic          [  FLOW_WIDTH-1:0] taken_wr_flow;
-  credit_taken_t                    taken_wr_data;
-  logic                             request_update_valid;
-  logic          [  FLOW_WIDTH-1:0] request_update_flow;
-  logic                             return_valid;
-  logic          [ CLASS_WIDTH-1:0] return_class;
-  logic          [  FLOW_WIDTH-1:0] return_flow;
-  logic          [         CNT-1:0] return_amount;
+  logic                                             grant_taken_rd_en;
+  logic          [  FLOW_WIDTH-1:0]                 grant_taken_rd_flow;
+  credit_taken_t                                    grant_taken_rd_data;
+  logic                                             taken_wr_valid;
+  logic          [  FLOW_WIDTH-1:0]                 taken_wr_flow;
+  credit_taken_t                                    taken_wr_data;
+  logic                                             request_update_valid;
+  logic          [  FLOW_WIDTH-1:0]                 request_update_flow;
+  logic                                             return_valid;
+  logic          [ CLASS_WIDTH-1:0]                 return_class;
+  logic          [  FLOW_WIDTH-1:0]                 return_flow;
+  logic          [         CNT-1:0]                 return_amount;
 
   // End path to the grant path
-  logic                             grant_ended_rd_en;
-  logic          [  FLOW_WIDTH-1:0] grant_ended_rd_flow;
-  logic          [         CNT-1:0] grant_ended_rd_data;
-  logic                             ended_wr_valid;
-  logic          [  FLOW_WIDTH-1:0] ended_wr_flow;
-  logic                             ended_next_valid;
-  logic          [  FLOW_WIDTH-1:0] ended_next_flow;
-  logic          [         CNT-1:0] ended_wr_data;
-  logic                             release_valid;
-  logic          [ CLASS_WIDTH-1:0] release_class;
-  logic          [  FLOW_WIDTH-1:0] release_flow;
+  logic                                             grant_ended_rd_en;
+  logic          [  FLOW_WIDTH-1:0]                 grant_ended_rd_flow;
+  logic          [         CNT-1:0]                 grant_ended_rd_data;
+  logic                                             ended_wr_valid;
+  logic          [  FLOW_WIDTH-1:0]                 ended_wr_flow;
+  logic                                             ended_next_valid;
+  logic          [  FLOW_WIDTH-1:0]                 ended_next_flow;
+  logic          [         CNT-1:0]                 ended_wr_data;
+  logic                                             release_valid;
+  logic          [ CLASS_WIDTH-1:0]                 release_class;
+  logic          [  FLOW_WIDTH-1:0]                 release_flow;
 
   // Selection and grant path
-  logic                             pick_valid;
-  logic          [  FLOW_WIDTH-1:0] pick_flow;
-  logic                             pick_take;
-  logic          [  FLOW_WIDTH-1:0] check_flow;
-  logic                             check_eligible;
-  logic                             decide_next_valid;
-  logic          [  FLOW_WIDTH-1:0] decide_next_flow;
-  logic                             decide_fresh;
-  logic                             update_valid;
-  logic          [  FLOW_WIDTH-1:0] update_flow;
-  logic                             update_clear_pending;
-  logic                             update_clear_active;
-  logic                             update_clear_fresh;
-  logic                             update_set_active;
-  logic                             update_set_capped;
-  logic                             update_granted;
-  logic                             round_start;
-  logic                             grant_wr_valid;
-  logic          [  FLOW_WIDTH-1:0] grant_wr_flow;
-  logic          [         CNT-1:0] grant_wr_total;
-  logic                             grant_wr_flush;
+  logic                                             pick_valid;
+  logic          [  FLOW_WIDTH-1:0]                 pick_flow;
+  logic                                             pick_take;
+  logic          [  FLOW_WIDTH-1:0]                 check_flow;
+  logic                                             check_eligible;
+  logic                                             decide_next_valid;
+  logic          [  FLOW_WIDTH-1:0]                 decide_next_flow;
+  logic                                             decide_fresh;
+  logic                                             update_valid;
+  logic          [  FLOW_WIDTH-1:0]                 update_flow;
+  logic                                             update_clear_pending;
+  logic                                             update_clear_active;
+  logic                                             update_clear_fresh;
+  logic                                             update_set_active;
+  logic                                             update_park;
+  logic                                             dest_hold_valid;
+  logic          [  FLOW_WIDTH-1:0]                 dest_hold_flow;
+  logic          [ NUM_CLASSES-1:0]                 class_hold_valid;
+  logic          [ NUM_CLASSES-1:0][FLOW_WIDTH-1:0] class_hold_flow;
+  logic          [ NUM_CLASSES-1:0]                 class_wake;
+  logic                                             limit_wake;
+  logic                                             update_granted;
+  logic                                             round_start;
+  logic                                             grant_wr_valid;
+  logic          [  FLOW_WIDTH-1:0]                 grant_wr_flow;
+  logic          [         CNT-1:0]                 grant_wr_total;
+  logic                                             grant_wr_flush;
 
   // Initialization sweep over every flow
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,8 +341,13 @@ module ats_fi_credit_sched
       .update_clear_active (update_clear_active),
       .update_clear_fresh  (update_clear_fresh),
       .update_set_active   (update_set_active),
-      .update_set_capped   (update_set_capped),
-      .update_granted      (update_granted),
+      .update_park         (update_park),
+      .dest_hold_valid     (dest_hold_valid),
+      .dest_hold_flow      (dest_hold_flow),
+      .class_hold_valid    (class_hold_valid),
+      .class_hold_flow     (class_hold_flow),
+      .class_wake          (class_wake),
+      .limit_wake          (limit_wake),
       .end_wake_valid      (release_valid),
       .end_wake_flow       (release_flow),
       .return_wake_valid   (return_valid),
@@ -352,12 +366,14 @@ module ats_fi_credit_sched
   );
 
   ats_fi_credit_sched_grant #(
-      .NUM_FI(NUM_FI)
+      .NUM_FI    (NUM_FI),
+      .NUM_PLANES(NUM_PLANES)
   ) u_grant (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg                    (cfg),
       .enable                 (enable),
+      .link_up                (link_up),
       .init_valid             (init_active_q),
       .init_flow              (init_flow_q),
       .pick_valid             (pick_valid),
@@ -377,8 +393,14 @@ module ats_fi_credit_sched
       .update_clear_active    (update_clear_active),
       .update_clear_fresh     (update_clear_fresh),
       .update_set_active      (update_set_active),
-      .update_set_capped      (update_set_capped),
+      .update_park            (update_park),
       .update_granted         (update_granted),
+      .dest_hold_valid        (dest_hold_valid),
+      .dest_hold_flow         (dest_hold_flow),
+      .class_hold_valid       (class_hold_valid),
+      .class_hold_flow        (class_hold_flow),
+      .class_wake             (class_wake),
+      .limit_wake             (limit_wake),
       .taken_rd_en            (grant_taken_rd_en),
       .taken_rd_flow          (grant_taken_rd_flow),
       .taken_rd_data          (grant_taken_rd_data),
@@ -429,7 +451,7 @@ module ats_fi_credit_sched
   // Debug-only tap, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_taps;
-  assign unused_taps = ^{round_start};
+  assign unused_taps = ^{round_start, update_granted};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

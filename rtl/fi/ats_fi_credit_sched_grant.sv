@@ -5,6 +5,7 @@ module ats_fi_credit_sched_grant
   import ats_fi_credit_sched_pkg::*;
 #(
     parameter int NUM_FI = 64,
+    parameter int NUM_PLANES = 8,
     parameter int NUM_FLOWS = NUM_FI * NUM_CLASSES,
     parameter int FLOW_WIDTH = $clog2(NUM_FLOWS)
 ) (
@@ -15,6 +16,7 @@ module ats_fi_credit_sched_grant
     input  fi_cfg_t                                                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                   enable,
+    input  logic          [  NUM_PLANES-1:0]                       link_up,
     input  logic                                                   init_valid,
     input  logic          [  FLOW_WIDTH-1:0]                       init_flow,
     // pick from the selection, and cycles it must not be taken
@@ -37,8 +39,15 @@ module ats_fi_credit_sched_grant
     output logic                                                   update_clear_active,
     output logic                                                   update_clear_fresh,
     output logic                                                   update_set_active,
-    output logic                                                   update_set_capped,
+    output logic                                                   update_park,
     output logic                                                   update_granted,
+    // holds on shared room, and wakes of parked flows
+    output logic                                                   dest_hold_valid,
+    output logic          [  FLOW_WIDTH-1:0]                       dest_hold_flow,
+    output logic          [ NUM_CLASSES-1:0]                       class_hold_valid,
+    output logic          [ NUM_CLASSES-1:0][      FLOW_WIDTH-1:0] class_hold_flow,
+    output logic          [ NUM_CLASSES-1:0]                       class_wake,
+    output logic                                                   limit_wake,
     // counts taken from the source
     output logic                                                   taken_rd_en,
     output logic          [  FLOW_WIDTH-1:0]                       taken_rd_flow,
@@ -112,6 +121,8 @@ module ats_fi_credit_sched_grant
   logic signed [USED_WIDTH-1:0] p3_cap_room_q;
   logic [CNT-1:0] p3_outstanding_q;
   logic p3_static_ok;
+  logic p3_held_off_q;
+  logic p3_recent_holder_q;
   logic [CNT-1:0] p3_static_limit_q;
   logic [NUM_CLASSES-1:0] p3_class_hot_q;
 
@@ -132,10 +143,20 @@ module ats_fi_credit_sched_grant
   logic [CNT:0] release_pool_q;
   logic [NUM_CLASSES-1:0][CNT:0] release_class_q;
 
-  // Hold on shared room
-  logic hold_valid_q;
-  logic [FLOW_WIDTH-1:0] hold_flow_q;
-  logic [1:0] hold_level_q;
+  // Holds on shared room
+  logic dest_hold_valid_q;
+  logic [FLOW_WIDTH-1:0] dest_hold_flow_q;
+  logic [NUM_CLASSES-1:0] class_hold_valid_q;
+  logic [NUM_CLASSES-1:0][FLOW_WIDTH-1:0] class_hold_flow_q;
+  logic [NUM_CLASSES-1:0][CNT-1:0] class_hold_amount_q;
+  logic [NUM_CLASSES-1:0] class_wake_q;
+  logic [FLOW_WIDTH-1:0] recent_holder_flow_q;
+  logic [3:0] recent_holder_count_q;
+
+  // Pool of the UP plane links
+  localparam int POOL_WIDTH = CNT + $clog2(NUM_PLANES + 1);
+  logic [$clog2(NUM_PLANES+1)-1:0] links_up_q;
+  logic [POOL_WIDTH-1:0] pool_limit_q;
 
   credit_grant_state_t grant_rd_data;
   credit_grant_state_t grant_wr_data;
@@ -219,6 +240,59 @@ module ats_fi_credit_sched_grant
     if (ended_wr_valid) ended_last_data_q <= ended_wr_data;
   end
 
+  // Count the UP plane links and scale the pool by them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      links_up_q   <= '0;
+      pool_limit_q <= '0;
+    end else begin
+      logic [$clog2(NUM_PLANES+1)-1:0] count;
+      count = '0;
+      for (int plane = 0; plane < NUM_PLANES; plane++) count = count + link_up[plane];
+      links_up_q   <= count;
+      pool_limit_q <= POOL_WIDTH'(cfg.credit_pool) * POOL_WIDTH'(links_up_q);
+    end
+  end
+
+  // Wake every parked flow for a while after a limit or the pool changes.
+  // The wake outlasts the two steps of the static limits and the checks
+  // already past them, so a check that read the old limit cannot park a
+  // flow after its wake.
+  localparam int LIMIT_WAKE_CYCLES = 8;
+  typedef struct packed {
+    logic [POOL_WIDTH-1:0]           pool;
+    logic [CNT-1:0]                  total;
+    logic [CNT-1:0]                  cap;
+    logic [NUM_CLASSES-1:0][CNT-1:0] class_limit;
+  } limit_set_t;
+
+  limit_set_t limit_now;
+  limit_set_t limit_seen_q;
+  logic [3:0] limit_wake_count_q;
+
+  assign limit_now = '{
+          pool: pool_limit_q,
+          total: cfg.total_limit,
+          cap: cfg.source_cap,
+          class_limit: cfg.class_limit
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_seen_q       <= '0;
+      limit_wake_count_q <= '0;
+    end else begin
+      if (limit_now != limit_seen_q) begin
+        limit_seen_q       <= limit_now;
+        limit_wake_count_q <= 4'(LIMIT_WAKE_CYCLES);
+      end else if (limit_wake_count_q != '0) begin
+        limit_wake_count_q <= limit_wake_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign limit_wake = limit_wake_count_q != '0;
+
   // Lowest of the pool, the total limit, the source cap and the class limit,
   // per class, taken from the configuration in two steps
   logic [CNT-1:0] shared_limit_q;
@@ -231,7 +305,8 @@ module ats_fi_credit_sched_grant
       own_limit_q    <= '0;
       static_limit_q <= '0;
     end else begin
-      shared_limit_q <= (cfg.total_limit < cfg.credit_pool) ? cfg.total_limit : cfg.credit_pool;
+      shared_limit_q <= (POOL_WIDTH'(cfg.total_limit) < pool_limit_q) ? cfg.total_limit :
+          CNT'(pool_limit_q);
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
         own_limit_q[traffic_class] <= (cfg.class_limit[traffic_class] < cfg.source_cap) ?
             cfg.class_limit[traffic_class] : cfg.source_cap;
@@ -269,6 +344,22 @@ module ats_fi_credit_sched_grant
   assign p2_end_ahead = count_ahead(p2_taken.seg_end, p2_grant.grant_total);
   assign p2_quantum = DEFICIT_WIDTH'({weight_rd_data, QUANTUM_SHIFT'(0)});
 
+  // Held off by a flow that waits on the pool or the total limit, or on the
+  // room of this flow's own class. Decided a stage early from the holds and
+  // the holds that the decision in stage 3 sets now. A hold released now
+  // still holds the flow off, which only delays it.
+  logic p2_held_off;
+  logic p3_sets_dest_hold;
+  logic p3_sets_class_hold;
+
+  always_comb begin
+    logic [CLASS_WIDTH-1:0] p2_class;
+    p2_class = p2_flow_q[CLASS_WIDTH-1:0];
+    p2_held_off = (dest_hold_valid_q && dest_hold_flow_q != p2_flow_q) ||
+        (class_hold_valid_q[p2_class] && class_hold_flow_q[p2_class] != p2_flow_q) ||
+        p3_sets_dest_hold || (p3_sets_class_hold && p3_flow_q[CLASS_WIDTH-1:0] == p2_class);
+  end
+
   // Counts that moved after the read
   assign p2_hit_now = taken_wr_valid && taken_wr_flow == p2_flow_q;
   assign p2_ended_now = ended_wr_valid && ended_wr_flow == p2_flow_q;
@@ -294,11 +385,9 @@ module ats_fi_credit_sched_grant
       p3_deficit_q <= p2_grant.deficit;
       p3_deficit_fresh_q <= p2_grant.deficit + p2_quantum;
       p3_req_left_q <= p2_grant.deficit - $signed(DEFICIT_WIDTH'(p2_req_amount));
-      p3_req_left_fresh_q <= p2_grant.deficit + p2_quantum -
-          $signed(DEFICIT_WIDTH'(p2_req_amount));
+      p3_req_left_fresh_q <= p2_grant.deficit + p2_quantum - $signed(DEFICIT_WIDTH'(p2_req_amount));
       p3_end_left_q <= p2_grant.deficit - $signed(DEFICIT_WIDTH'(p2_end_amount));
-      p3_end_left_fresh_q <= p2_grant.deficit + p2_quantum -
-          $signed(DEFICIT_WIDTH'(p2_end_amount));
+      p3_end_left_fresh_q <= p2_grant.deficit + p2_quantum - $signed(DEFICIT_WIDTH'(p2_end_amount));
       p3_ended_q <= p2_ended;
       p3_ended_base_q <= p2_grant.ended_base;
       p3_req_total_q <= p2_taken.req_total;
@@ -310,6 +399,8 @@ module ats_fi_credit_sched_grant
       p3_outstanding_q <= p2_outstanding;
       p3_cap_room_q <= USED_WIDTH'(cfg.source_cap) - USED_WIDTH'(p2_outstanding);
       p3_static_limit_q <= static_limit_q[p2_flow_q[CLASS_WIDTH-1:0]];
+      p3_held_off_q <= p2_held_off;
+      p3_recent_holder_q <= recent_holder_count_q != '0 && recent_holder_flow_q == p2_flow_q;
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
         p3_class_hot_q[traffic_class] <= (p2_flow_q[CLASS_WIDTH-1:0] == CLASS_WIDTH'(traffic_class));
       end
@@ -329,7 +420,8 @@ module ats_fi_credit_sched_grant
   logic                            p3_req_within;
   logic                            p3_take_req;
   logic                            p3_deficit_wait;
-  logic                            p3_capped;
+  logic                            p3_park;
+  logic                            p3_shared_short;
   logic                            p3_min_own_fits;
   logic                            p3_grant;
   logic                            p3_shared_wait;
@@ -361,22 +453,33 @@ module ats_fi_credit_sched_grant
   assign decide_next_flow = p2_flow_q;
   assign p3_deficit_now = decide_fresh ? p3_deficit_fresh_q : p3_deficit_q;
   assign p3_allowed = !p3_weighted || (p3_deficit_now > 0);
-  assign p3_held_off = hold_valid_q && hold_flow_q != p3_flow_q && class_level(
-      p3_class
-  ) <= hold_level_q;
 
-  // The class room is selected by a class decoded a stage early, which keeps
-  // the decode of the flow number off the decision
+  // The class room and class hold are selected by a class decoded a stage
+  // early, which keeps the decode of the flow number off the decision
   logic signed [ROOM_WIDTH-1:0] p3_class_room;
+  logic                         p3_class_hold_valid;
+  logic        [FLOW_WIDTH-1:0] p3_class_hold_flow;
 
   always_comb begin
     p3_class_room = '0;
+    p3_class_hold_valid = 1'b0;
+    p3_class_hold_flow = '0;
     for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
       if (p3_class_hot_q[traffic_class]) begin
         p3_class_room = p3_class_room | class_room_q[traffic_class];
+        p3_class_hold_valid = p3_class_hold_valid | class_hold_valid_q[traffic_class];
+        p3_class_hold_flow = p3_class_hold_flow | class_hold_flow_q[traffic_class];
       end
     end
   end
+
+  // Holders, for the release of their holds
+  logic p3_dest_holder;
+  logic p3_class_holder;
+
+  assign p3_dest_holder = dest_hold_valid_q && dest_hold_flow_q == p3_flow_q;
+  assign p3_class_holder = p3_class_hold_valid && p3_class_hold_flow == p3_flow_q;
+  assign p3_held_off = p3_held_off_q;
 
   assign p3_req_fits = p3_req_ahead_q && $signed(
       {2'b00, p3_req_amount_q}
@@ -423,16 +526,17 @@ module ats_fi_credit_sched_grant
   // yet, so the flow takes its quantum and waits for the next round
   assign p3_deficit_wait = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
       p3_req_fits && !p3_req_within && !p3_end_fits;
-  assign p3_shared_wait = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
+  assign p3_shared_short = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
       !p3_req_fits && !p3_end_fits && ((p3_static_ok && p3_min_own_fits) || p3_end_unknown);
+  assign p3_shared_wait = p3_shared_short && !p3_recent_holder_q;
   assign p3_own_block = p3_check && p3_req_ahead_q && p3_allowed && !p3_held_off &&
       !p3_req_fits && !p3_end_fits && !(p3_static_ok && p3_min_own_fits) && !p3_end_unknown;
 
-  // A weighted flow held by its own cap alone stays in the round and waits for
-  // one of its credits to end. Not when a count moved after the read, because
-  // the wake of that move may already have passed.
-  assign p3_capped = p3_weighted && p3_own_block && p3_static_ok && !p3_dirty &&
-      p3_ended_hits_q == '0;
+  // Park a flow held by its own cap or a static limit, and one that waits on
+  // its class room. Not when a count moved after the read, because the wake
+  // of that move may already have passed. The holder of the destination is
+  // the only flow left in the pick, so it is checked again at once instead.
+  assign p3_park = (p3_own_block || p3_sets_class_hold) && !p3_dirty && p3_ended_hits_q == '0;
 
   // The larger target that is taken
   assign p3_amount = p3_take_req ? p3_req_amount_q : p3_end_amount_q;
@@ -454,8 +558,10 @@ module ats_fi_credit_sched_grant
 
   always_comb begin
     logic signed [DEFICIT_WIDTH-1:0] spent;
-    p3_deficit_used = p3_weighted && p3_check && !p3_held_off && p3_req_ahead_q &&
-        !p3_shared_wait && !p3_own_block;
+    // A flow out of deficit takes its quantum even when a hold keeps it off,
+    // else a flow with a debt that is always held off never gets positive
+    p3_deficit_used = p3_weighted && p3_check && (!p3_held_off || !p3_allowed) &&
+        p3_req_ahead_q && !p3_shared_short && !p3_own_block;
     spent = p3_deficit_now;
     if (p3_grant) spent = p3_take_req ? p3_deficit_req : p3_deficit_end;
     p3_deficit_new = p3_deficit_used ? spent : p3_deficit_q;
@@ -487,14 +593,9 @@ module ats_fi_credit_sched_grant
   assign update_valid = p3_check;
   assign update_flow = p3_flow_q;
   assign update_clear_pending = !p3_still_pending && !p3_dirty;
-  // A strict flow that waits on a static limit or its own cap is parked. Not
-  // when an entry moved its counts after the read, because the wake of that
-  // entry may already have passed.
-  assign update_clear_active = p3_weighted ? (!p3_allowed || p3_deficit_wait ||
-      (p3_own_block && !p3_static_ok) ||
-      (p3_grant && (p3_spent_out || (!p3_still_pending && !p3_dirty)))) :
-      (p3_own_block && !p3_dirty);
-  assign update_set_capped = p3_capped;
+  assign update_clear_active = p3_weighted && (!p3_allowed || p3_deficit_wait ||
+      (p3_grant && (p3_spent_out || (!p3_still_pending && !p3_dirty))));
+  assign update_park = p3_park;
   assign update_granted = p3_grant;
   assign update_clear_fresh = p3_deficit_used && decide_fresh;
   // A flow that waits on shared room stays in the round, even when a check of
@@ -507,22 +608,84 @@ module ats_fi_credit_sched_grant
   assign grant_wr_total = p3_flush ? '0 : p3_grant_new;
   assign grant_wr_flush = p3_flush;
 
-  // Hold the shared room for a flow that waits on it
+  // Hold the shared room for a flow that waits on it. A flow short of the
+  // pool or the total limit holds the destination, one short of its class
+  // room holds its class. The amount it waits for wakes it once it fits.
+  logic p3_dest_short;
+
+  assign p3_dest_short = !fits_room(
+      p3_min_amount, pool_room_q
+  ) || !fits_room(
+      p3_min_amount, total_room_q
+  );
+  assign p3_sets_dest_hold = p3_shared_wait && p3_dest_short;
+  assign p3_sets_class_hold = p3_shared_wait && !p3_dest_short;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-      hold_flow_q  <= '0;
-      hold_level_q <= LEVEL_WEIGHTED;
+      dest_hold_valid_q   <= 1'b0;
+      dest_hold_flow_q    <= '0;
+      class_hold_valid_q  <= '0;
+      class_hold_flow_q   <= '0;
+      class_hold_amount_q <= '0;
     end else begin
-      if (hold_valid_q && hold_flow_q == p3_flow_q && (p3_flush || (p3_check && !p3_shared_wait))) begin
-        hold_valid_q <= 1'b0;
-      end else if (p3_shared_wait && (!hold_valid_q || class_level(p3_class) > hold_level_q)) begin
-        hold_valid_q <= 1'b1;
-        hold_flow_q  <= p3_flow_q;
-        hold_level_q <= class_level(p3_class);
+      if (p3_sets_dest_hold) begin
+        dest_hold_valid_q <= 1'b1;
+        dest_hold_flow_q  <= p3_flow_q;
+      end else if (p3_dest_holder && (p3_flush || (p3_check && !p3_held_off))) begin
+        dest_hold_valid_q <= 1'b0;
+      end
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        if (p3_class_hot_q[traffic_class]) begin
+          if (p3_sets_class_hold) begin
+            class_hold_valid_q[traffic_class]  <= 1'b1;
+            class_hold_flow_q[traffic_class]   <= p3_flow_q;
+            class_hold_amount_q[traffic_class] <= p3_min_amount;
+          end else if (p3_class_holder && (p3_flush || (p3_check && !p3_held_off))) begin
+            class_hold_valid_q[traffic_class] <= 1'b0;
+          end
+        end
       end
     end
   end
+
+  // Keep a holder that has just been granted from taking a hold again for a
+  // few cycles. Its own checks picked before the grant reach the decision
+  // ahead of the other flows, which the holds kept out of the pick, and
+  // would otherwise take every hold in turn.
+  localparam int RECENT_HOLDER_CYCLES = 8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_holder_flow_q  <= '0;
+      recent_holder_count_q <= '0;
+    end else begin
+      if (p3_grant && (p3_dest_holder || p3_class_holder)) begin
+        recent_holder_flow_q  <= p3_flow_q;
+        recent_holder_count_q <= 4'(RECENT_HOLDER_CYCLES);
+      end else if (recent_holder_count_q != '0) begin
+        recent_holder_count_q <= recent_holder_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Wake the holder of a class once its amount fits the class room
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_wake_q <= '0;
+    end else begin
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        class_wake_q[traffic_class] <= class_hold_valid_q[traffic_class] &&
+            fits_room(class_hold_amount_q[traffic_class], class_room_q[traffic_class]);
+      end
+    end
+  end
+
+  assign dest_hold_valid = dest_hold_valid_q;
+  assign dest_hold_flow = dest_hold_flow_q;
+  assign class_hold_valid = class_hold_valid_q;
+  assign class_hold_flow = class_hold_flow_q;
+  assign class_wake = class_wake_q;
 
   // Releases and occupancy, registered
   always_ff @(posedge clk or negedge rst_n) begin
@@ -602,7 +765,7 @@ module ats_fi_credit_sched_grant
     logic [USED_WIDTH-1:0] release_pool;
     release_pool = release_pool_valid_q ? USED_WIDTH'(release_pool_q) : '0;
     pool_used_base = pool_used_q - release_pool;
-    pool_room_base = $signed(ROOM_WIDTH'(cfg.credit_pool)) - $signed(ROOM_WIDTH'(pool_used_q)) +
+    pool_room_base = $signed(ROOM_WIDTH'(pool_limit_q)) - $signed(ROOM_WIDTH'(pool_used_q)) +
         $signed(ROOM_WIDTH'(release_pool));
     total_room_base = $signed(ROOM_WIDTH'(cfg.total_limit)) - $signed(ROOM_WIDTH'(pool_used_q)) -
         $signed(ROOM_WIDTH'(occupancy_sum_q)) + $signed(ROOM_WIDTH'(release_pool));

@@ -10,11 +10,6 @@ package ats_fi_credit_sched_pkg;
   localparam int unsigned DEFICIT_WIDTH = 17;
   localparam int unsigned QUANTUM_SHIFT = 4;
 
-  // Priority levels for the shared-room hold
-  localparam logic [1:0] LEVEL_WEIGHTED = 2'd0;
-  localparam logic [1:0] LEVEL_CLASS6 = 2'd1;
-  localparam logic [1:0] LEVEL_CLASS7 = 2'd2;
-
   // Counts taken from the source, owned by the entry path
   typedef struct packed {
     logic [CNT-1:0]       req_total;
@@ -29,11 +24,5 @@ package ats_fi_credit_sched_pkg;
     logic signed [DEFICIT_WIDTH-1:0] deficit;
     logic [CNT-1:0]                  ended_base;
   } credit_grant_state_t;
-
-  function automatic logic [1:0] class_level(input logic [CLASS_WIDTH-1:0] traffic_class);
-    if (traffic_class == 3'd7) return LEVEL_CLASS7;
-    if (traffic_class == 3'd6) return LEVEL_CLASS6;
-    return LEVEL_WEIGHTED;
-  endfunction
 
 endpackage

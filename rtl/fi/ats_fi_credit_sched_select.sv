@@ -8,58 +8,63 @@ module ats_fi_credit_sched_select
     parameter int NUM_FLOWS = NUM_FI * NUM_CLASSES,
     parameter int FLOW_WIDTH = $clog2(NUM_FLOWS)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic [    NUM_FI-1:0] frozen,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [     NUM_FI-1:0]                 frozen,
     // a flow with a request total ahead of its grant
-    input  logic                  request_update_valid,
-    input  logic [FLOW_WIDTH-1:0] request_update_flow,
+    input  logic                                   request_update_valid,
+    input  logic [ FLOW_WIDTH-1:0]                 request_update_flow,
     // decision of the check stage
-    input  logic                  update_valid,
-    input  logic [FLOW_WIDTH-1:0] update_flow,
-    input  logic                  update_clear_pending,
-    input  logic                  update_clear_active,
-    input  logic                  update_clear_fresh,
-    input  logic                  update_set_active,
-    input  logic                  update_set_capped,
-    input  logic                  update_granted,
-    // credit ended or returned, which wakes a parked flow
-    input  logic                  end_wake_valid,
-    input  logic [FLOW_WIDTH-1:0] end_wake_flow,
-    input  logic                  return_wake_valid,
-    input  logic [FLOW_WIDTH-1:0] return_wake_flow,
+    input  logic                                   update_valid,
+    input  logic [ FLOW_WIDTH-1:0]                 update_flow,
+    input  logic                                   update_clear_pending,
+    input  logic                                   update_clear_active,
+    input  logic                                   update_clear_fresh,
+    input  logic                                   update_set_active,
+    input  logic                                   update_park,
+    // holds on shared room
+    input  logic                                   dest_hold_valid,
+    input  logic [ FLOW_WIDTH-1:0]                 dest_hold_flow,
+    input  logic [NUM_CLASSES-1:0]                 class_hold_valid,
+    input  logic [NUM_CLASSES-1:0][FLOW_WIDTH-1:0] class_hold_flow,
+    // room for a class holder, a changed limit, a credit ended or returned,
+    // each of which wakes parked flows
+    input  logic [NUM_CLASSES-1:0]                 class_wake,
+    input  logic                                   limit_wake,
+    input  logic                                   end_wake_valid,
+    input  logic [ FLOW_WIDTH-1:0]                 end_wake_flow,
+    input  logic                                   return_wake_valid,
+    input  logic [ FLOW_WIDTH-1:0]                 return_wake_flow,
     // drop every flow of one source
-    input  logic                  flush_valid,
-    input  logic [    NUM_FI-1:0] flush_sources,
+    input  logic                                   flush_valid,
+    input  logic [     NUM_FI-1:0]                 flush_sources,
     // pick, taken by the grant path
-    output logic                  pick_valid,
-    output logic [FLOW_WIDTH-1:0] pick_flow,
-    input  logic                  pick_take,
+    output logic                                   pick_valid,
+    output logic [ FLOW_WIDTH-1:0]                 pick_flow,
+    input  logic                                   pick_take,
     // state looked up by the grant path
-    input  logic [FLOW_WIDTH-1:0] check_flow,
-    output logic                  check_eligible,
-    input  logic                  decide_next_valid,
-    input  logic [FLOW_WIDTH-1:0] decide_next_flow,
-    output logic                  decide_fresh,
+    input  logic [ FLOW_WIDTH-1:0]                 check_flow,
+    output logic                                   check_eligible,
+    input  logic                                   decide_next_valid,
+    input  logic [ FLOW_WIDTH-1:0]                 decide_next_flow,
+    output logic                                   decide_fresh,
     // a new weighted round started
-    output logic                  round_start
+    output logic                                   round_start
 );
 
   localparam int SOURCE_WIDTH = (NUM_FI > 1) ? $clog2(NUM_FI) : 1;
   localparam int ARB_GROUP = (NUM_FI > 8) ? 8 : NUM_FI;
-  localparam int REARM_WIDTH = 10;
-  localparam int ROUND_WAIT_WIDTH = 7;
 
   logic [                   NUM_FLOWS-1:0]                   pending_q;
   logic [                   NUM_FLOWS-1:0]                   active_q;
   logic [                   NUM_FLOWS-1:0]                   fresh_q;
-  logic [                   NUM_FLOWS-1:0]                   capped_q;
-  logic [                   NUM_FLOWS-1:0]                   slow_q;
+  logic [                   NUM_FLOWS-1:0]                   parked_q;
+  logic [                   NUM_FLOWS-1:0]                   allowed_q;
   logic [                   NUM_FLOWS-1:0]                   eligible;
   logic [                   NUM_FLOWS-1:0]                   weighted_mask;
   logic [                   NUM_FLOWS-1:0]                   frozen_flows;
+  logic [                   NUM_FLOWS-1:0]                   class_held_flows;
   logic                                                      round_start_q;
-  logic                                                      round_expired_q;
 
   logic [                 NUM_CLASSES-1:0]                   class_valid;
   logic [                 NUM_CLASSES-1:0][SOURCE_WIDTH-1:0] class_source;
@@ -69,138 +74,112 @@ module ats_fi_credit_sched_select
   logic                                                      weighted_valid;
   logic [                 CLASS_WIDTH-1:0]                   pick_class;
 
-  // Weighted flows and those that may be picked. A weighted flow leaves the
-  // pick for the rest of its round, or until a credit of its own ends while
-  // its cap holds it, and a strict flow while it is parked.
+  // Flows that may be picked. A weighted flow leaves the pick for the rest of
+  // its round, and any flow while it is parked.
   always_comb begin
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       weighted_mask[flow] = !strict_class(CLASS_WIDTH'(flow % NUM_CLASSES));
       frozen_flows[flow] = frozen[flow/NUM_CLASSES];
-      eligible[flow] = pending_q[flow] && !frozen_flows[flow] && active_q[flow] && !capped_q[flow];
+      class_held_flows[flow] = class_hold_valid[flow%NUM_CLASSES];
+      eligible[flow] = pending_q[flow] && !frozen_flows[flow] && active_q[flow] &&
+          !parked_q[flow] && allowed_q[flow];
     end
   end
 
-  // Wake every parked strict flow now and then, so that one parked on a limit
-  // that software has since raised is checked again. A flow parked on its own
-  // source cap also wakes at each of its credits that ends.
-  logic [REARM_WIDTH-1:0] rearm_count_q;
-  logic strict_rearm;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rearm_count_q <= '0;
-    else rearm_count_q <= rearm_count_q + 1'b1;
-  end
-
-  assign strict_rearm = (rearm_count_q == '1);
-
-  // Hold the round open for a flow that waits on its own cap, so that the
-  // other flows do not fill the pool ahead of it. The wait ends once no
-  // weighted grant has been made for 2^ROUND_WAIT_WIDTH - 1 cycles. A flow
-  // still capped then is marked slow and holds no round until it is granted,
-  // so a source that keeps its credit unsent costs the others one wait for
-  // each grant it receives.
-  logic [ROUND_WAIT_WIDTH-1:0] round_wait_q;
-  logic round_others_left;
-  logic round_capped_left;
-  logic round_granted;
-
-  assign round_others_left = (eligible & weighted_mask) != '0;
-  assign round_capped_left =
-      (pending_q & active_q & capped_q & ~slow_q & weighted_mask & ~frozen_flows) != '0;
-  assign round_granted = update_valid && update_granted && !strict_class(
-      update_flow[CLASS_WIDTH-1:0]
-  );
-
+  // Keep the pick to the holder while a flow holds the destination, and to
+  // the holder of a class within that class. Registered, so the grant path
+  // also checks the holds at its decision.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round_wait_q <= '0;
+      allowed_q <= '1;
     end else begin
-      if (round_start_q || round_granted || !round_capped_left) begin
-        if (round_wait_q != '0) round_wait_q <= '0;
-      end else if (round_wait_q != '1) begin
-        round_wait_q <= round_wait_q + 1'b1;
+      logic [NUM_FLOWS-1:0] allowed;
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        if (dest_hold_valid) begin
+          allowed[flow] = FLOW_WIDTH'(flow) == dest_hold_flow;
+        end else begin
+          allowed[flow] = !class_hold_valid[flow%NUM_CLASSES] ||
+              FLOW_WIDTH'(flow) == class_hold_flow[flow%NUM_CLASSES];
+        end
       end
+      if (allowed != allowed_q) allowed_q <= allowed;
     end
   end
 
-  // Start a round when no weighted flow is left in the current one. The
-  // decision is registered, so the round starts one cycle late.
+  // Start a round when no weighted flow is left to check in the current one.
+  // Parked flows are passed over, and so are the classes that wait on their
+  // own room. No round starts while a flow holds the destination.
+  logic round_left;
+  logic round_wanted;
+
+  assign round_left =
+      (pending_q & active_q & ~parked_q & weighted_mask & ~frozen_flows & ~class_held_flows) != '0;
+  assign round_wanted = (pending_q & weighted_mask & ~frozen_flows & ~class_held_flows) != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round_start_q   <= 1'b0;
-      round_expired_q <= 1'b0;
+      round_start_q <= 1'b0;
     end else begin
-      round_start_q <= !round_start_q && ((pending_q & weighted_mask & ~frozen_flows) != '0) &&
-          !round_others_left && (!round_capped_left || round_wait_q == '1);
-      if (round_expired_q != round_capped_left) round_expired_q <= round_capped_left;
+      round_start_q <= !round_start_q && round_wanted && !round_left && !dest_hold_valid;
     end
   end
   assign round_start = round_start_q;
 
-  // Flow state bits. A request update is newer than a decision in the same
-  // cycle, so its set wins over the clear.
+  // Flow state bits. A request update or a wake is newer than a decision in
+  // the same cycle, so its set wins over the clear.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
       active_q  <= '1;
       fresh_q   <= '1;
-      capped_q  <= '0;
-      slow_q    <= '0;
+      parked_q  <= '0;
     end else begin
       logic [NUM_FLOWS-1:0] pending;
       logic [NUM_FLOWS-1:0] active;
       logic [NUM_FLOWS-1:0] fresh;
-      logic [NUM_FLOWS-1:0] capped;
-      logic [NUM_FLOWS-1:0] slow;
+      logic [NUM_FLOWS-1:0] parked;
       pending = pending_q;
       active  = active_q;
       fresh   = fresh_q;
-      capped  = capped_q;
-      slow    = slow_q;
+      parked  = parked_q;
       if (update_valid) begin
         if (update_clear_pending) pending[update_flow] = 1'b0;
         if (update_clear_active) active[update_flow] = 1'b0;
         if (update_clear_fresh) fresh[update_flow] = 1'b0;
         if (update_set_active) active[update_flow] = 1'b1;
-        if (update_set_capped) capped[update_flow] = 1'b1;
-        if (update_granted) slow[update_flow] = 1'b0;
+        if (update_park) parked[update_flow] = 1'b1;
       end
       if (round_start_q) begin
-        if (round_expired_q) slow = slow | capped_q;
         active = '1;
         fresh  = '1;
-        capped = '0;
       end
-      if (strict_rearm) active = active | ~weighted_mask;
+      if (limit_wake) parked = '0;
+      // The holder of the destination is never parked, because a check picked
+      // before another one parked the flow can still take the hold
+      if (dest_hold_valid) parked[dest_hold_flow] = 1'b0;
+      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+        if (class_wake[traffic_class]) parked[class_hold_flow[traffic_class]] = 1'b0;
+      end
       if (request_update_valid) begin
         pending[request_update_flow] = 1'b1;
-        capped[request_update_flow]  = 1'b0;
-        if (!weighted_mask[request_update_flow]) active[request_update_flow] = 1'b1;
+        parked[request_update_flow]  = 1'b0;
       end
-      if (end_wake_valid) begin
-        capped[end_wake_flow] = 1'b0;
-        if (!weighted_mask[end_wake_flow]) active[end_wake_flow] = 1'b1;
-      end
-      if (return_wake_valid) begin
-        capped[return_wake_flow] = 1'b0;
-        if (!weighted_mask[return_wake_flow]) active[return_wake_flow] = 1'b1;
-      end
+      if (end_wake_valid) parked[end_wake_flow] = 1'b0;
+      if (return_wake_valid) parked[return_wake_flow] = 1'b0;
       if (flush_valid) begin
         for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
           if (flush_sources[flow/NUM_CLASSES]) begin
             pending[flow] = 1'b0;
             active[flow]  = 1'b1;
             fresh[flow]   = 1'b1;
-            capped[flow]  = 1'b0;
-            slow[flow]    = 1'b0;
+            parked[flow]  = 1'b0;
           end
         end
       end
       if (pending != pending_q) pending_q <= pending;
       if (active != active_q) active_q <= active;
       if (fresh != fresh_q) fresh_q <= fresh;
-      if (capped != capped_q) capped_q <= capped;
-      if (slow != slow_q) slow_q <= slow;
+      if (parked != parked_q) parked_q <= parked;
     end
   end
 

@@ -635,11 +635,13 @@ module ats_fi_top
   );
 
   ats_fi_credit_sched #(
-      .NUM_FI(NUM_FI)
+      .NUM_FI    (NUM_FI),
+      .NUM_PLANES(NUM_PLANES)
   ) u_credit_sched (
       .clk                       (clk),
       .rst_n                     (core_rst_n),
       .cfg                       (cfg),
+      .link_up                   (link_up),
       .hub_credit_entry_valid    (hub_credit_entry_valid),
       .hub_credit_entry          (hub_credit_entry),
       .egress_credit_end_valid   (egress_credit_end_valid),

@@ -747,7 +747,7 @@ module ats_csr_tb;
       end
       read_expect("REQUEST_WINDOW", 16'h148, 128);
       read_expect("GRANT_LIFETIME", 16'h14C, 2048);
-      read_expect("CREDIT_POOL", 16'h150, 352);
+      read_expect("CREDIT_POOL", 16'h150, 44);
       read_expect("TOTAL_LIMIT", 16'h154, 512);
       read_expect("SOURCE_CAP", 16'h158, 176);
       read_expect("LOSS_TIMEOUT", 16'h180, 4096);

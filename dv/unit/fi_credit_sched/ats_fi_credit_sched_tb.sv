@@ -15,10 +15,12 @@ module ats_fi_credit_sched_tb;
   localparam int SEQ_MOD = 1 << SEQ_WIDTH;
   localparam int NODE = 5;
   localparam int WATCHDOG = 400000;
+  localparam int NUM_PLANES = 8;
 
   logic clk = 1'b0;
   logic rst_n;
   fi_cfg_t cfg;
+  logic [NUM_PLANES-1:0] link_up = '1;
   logic hub_credit_entry_valid;
   ctrl_entry_t hub_credit_entry;
   logic egress_credit_end_valid;
@@ -44,11 +46,13 @@ module ats_fi_credit_sched_tb;
   logic conservation_error;
 
   ats_fi_credit_sched #(
-      .NUM_FI(NUM_FI)
+      .NUM_FI    (NUM_FI),
+      .NUM_PLANES(NUM_PLANES)
   ) dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg                       (cfg),
+      .link_up                   (link_up),
       .hub_credit_entry_valid    (hub_credit_entry_valid),
       .hub_credit_entry          (hub_credit_entry),
       .egress_credit_end_valid   (egress_credit_end_valid),
@@ -91,6 +95,7 @@ module ats_fi_credit_sched_tb;
   int backlog[NUM_FLOWS];
   int window[NUM_FLOWS];
   int granted_cells[NUM_FLOWS];
+  longint last_grant_cycle[NUM_FLOWS];
   int refreshes[NUM_FLOWS];
   bit sent_request[NUM_FLOWS];
   bit sent_status[NUM_FLOWS];
@@ -107,6 +112,8 @@ module ats_fi_credit_sched_tb;
   cell_t in_flight[$];
   int occupancy[NUM_CLASSES];
   int occupancy_rise[NUM_CLASSES];
+  // Classes whose egress occupancy does not drain
+  bit drain_hold[NUM_CLASSES];
 
   source_status_t expect_status[$];
   source_discard_t expect_discard[$];
@@ -141,11 +148,21 @@ module ats_fi_credit_sched_tb;
     $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
+  // The pool is CREDIT_POOL cells for each UP plane link
+  function automatic int pool_cells();
+    return int'(cfg.credit_pool) * $countones(link_up);
+  endfunction
+
+  function automatic void set_pool(int cells);
+    cfg.credit_pool = 14'(cells / $countones(link_up));
+  endfunction
+
   function automatic void set_defaults();
     cfg = '0;
     cfg.node_id = FI_ID_WIDTH'(NODE);
     cfg.refresh_interval = 16'd256;
-    cfg.credit_pool = 14'd352;
+    link_up = '1;
+    cfg.credit_pool = 14'd44;
     cfg.total_limit = 14'd512;
     cfg.source_cap = 14'd176;
     for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd512;
@@ -162,6 +179,7 @@ module ats_fi_credit_sched_tb;
       backlog[f] = 0;
       window[f] = 64;
       granted_cells[f] = 0;
+      last_grant_cycle[f] = 0;
       refreshes[f] = 0;
       sent_request[f] = 1;
       sent_status[f] = 1;
@@ -174,6 +192,7 @@ module ats_fi_credit_sched_tb;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       occupancy[c] = 0;
       occupancy_rise[c] = 0;
+      drain_hold[c] = 0;
     end
     expect_status.delete();
     expect_discard.delete();
@@ -242,6 +261,58 @@ module ats_fi_credit_sched_tb;
   endfunction
 
   // Take a grant entry
+  // Expected cells per source of one class under DWRR, from the weights of
+  // the sources that can take a grant when it is seen. A source held by its
+  // own cap is passed over, so its weight drops out while it is held.
+  bit share_model_on;
+  int share_class;
+  int share_weights[4];
+  real share_expected[4];
+  int share_cells[4];
+
+  function automatic bit source_capped(int f);
+    int outstanding;
+    int next_segment;
+    outstanding = grant_seen[f] - ended[f] - returned[f];
+    next_segment = seg_end_field(f) - grant_seen[f];
+    return outstanding + next_segment > int'(cfg.source_cap);
+  endfunction
+
+  function automatic void note_grant(int f, int delta);
+    int weight_sum;
+    bit capped[4];
+    if (!share_model_on || f % NUM_CLASSES != share_class || f / NUM_CLASSES >= 4) return;
+    weight_sum = 0;
+    for (int s = 0; s < 4; s++) begin
+      capped[s] = source_capped(flow_of(s, share_class));
+      if (!capped[s]) weight_sum += share_weights[s];
+    end
+    for (int s = 0; s < 4; s++) begin
+      if (!capped[s] && weight_sum > 0)
+        share_expected[s] += real'(delta) * real'(share_weights[s]) / real'(weight_sum);
+    end
+    share_cells[f/NUM_CLASSES] += delta;
+  endfunction
+
+  function automatic void start_share_model();
+    share_model_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      share_expected[s] = 0.0;
+      share_cells[s] = 0;
+    end
+  endfunction
+
+  function automatic int share_total();
+    return share_cells[0] + share_cells[1] + share_cells[2] + share_cells[3];
+  endfunction
+
+  // Request one more segment of a flow
+  function automatic void add_segment(int f, int cells);
+    req_total[f] += cells;
+    seg_ends[f].push_back(req_total[f]);
+    sent_request[f] = 0;
+  endfunction
+
   function automatic void take_grant(ctrl_entry_t entry);
     addr_entry_t body;
     grant_payload_t payload;
@@ -274,9 +345,38 @@ module ats_fi_credit_sched_tb;
     end
     while (seg_ends[f].size() > 0 && seg_ends[f][0] <= total) void'(seg_ends[f].pop_front());
     granted_cells[f] += delta;
+    last_grant_cycle[f] = cycle;
+    note_grant(f, delta);
     grants_seen++;
     grant_seen[f]   = total;
     sent_request[f] = 0;
+  endfunction
+
+  // Credit above a shrunken pool is not reclaimed, and no grant is made while
+  // it stays above. A limit change reaches the decision a few cycles late.
+  int pool_limit_seen = -1;
+  int pool_limit_before = 0;
+  int pool_grace = 0;
+  int pool_floor = 0;
+
+  function automatic void check_pool(int pool);
+    int limit;
+    limit = pool_cells();
+    if (limit != pool_limit_seen) begin
+      pool_limit_before = (pool_limit_seen < 0) ? limit : pool_limit_seen;
+      pool_limit_seen = limit;
+      pool_grace = 16;
+    end
+    if (pool_grace > 0) begin
+      pool_grace--;
+      pool_floor = pool;
+      if (pool > limit && pool > pool_limit_before)
+        error($sformatf("pool exceeded: %0d over %0d", pool, limit));
+    end else begin
+      if (pool < pool_floor) pool_floor = pool;
+      if (pool > limit && pool > pool_floor)
+        error($sformatf("pool exceeded: %0d over %0d, grants above a shrunken pool", pool, limit));
+    end
   endfunction
 
   // Conservation and limits, from the model alone
@@ -298,7 +398,7 @@ module ats_fi_credit_sched_tb;
       pool += outstanding;
       by_class[f%NUM_CLASSES] += outstanding;
     end
-    if (pool > int'(cfg.credit_pool)) error($sformatf("pool exceeded: %0d", pool));
+    check_pool(pool);
     total = pool;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       total += occupancy[c];
@@ -414,7 +514,7 @@ module ats_fi_credit_sched_tb;
       for (int k = 0; k < flow_count; k++) begin
         int g;
         g = (f + k) % NUM_FLOWS;
-        if (!frozen[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
+        if (!frozen[g] && !unsent[g] && grant_seen[g] - sent[g] - returned[g] > 0) begin
           in_flight.push_back('{flow : g, due: cycle + min_flight + $urandom_range(20)});
           sent[g]++;
           sent_status[g] = 0;
@@ -442,7 +542,8 @@ module ats_fi_credit_sched_tb;
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (occupancy[c] > 0 && $urandom_range(99) < drain_percent) occupancy[c]--;
+      if (occupancy[c] > 0 && !drain_hold[c] && $urandom_range(99) < drain_percent)
+        occupancy[c]--;
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       egress_credit_occupancy[c] <= CELL_COUNT_WIDTH'(occupancy[c]);
@@ -591,13 +692,13 @@ module ats_fi_credit_sched_tb;
     cfg.total_limit = 14'd512;
     cfg.source_cap = 14'd512;
     for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd512;
-    req_total[f] += int'(cfg.credit_pool);
+    req_total[f] += pool_cells();
     seg_ends[f].push_back(req_total[f]);
     sent_request[f] = 0;
     run(200);
     got = grant_seen[f] - earlier;
-    if (got != int'(cfg.credit_pool))
-      error($sformatf("after the drain flow %0d got %0d of a pool of %0d", f, got, cfg.credit_pool
+    if (got != pool_cells())
+      error($sformatf("after the drain flow %0d got %0d of a pool of %0d", f, got, pool_cells()
             ));
     else $display("full pool of %0d granted again after the drain", got);
     send_percent = 100;
@@ -605,7 +706,7 @@ module ats_fi_credit_sched_tb;
 
   // Scenarios
   task automatic test_random(bit with_reset);
-    cfg.credit_pool = 14'd64;
+    set_pool(64);
     cfg.total_limit = 14'd96;
     cfg.source_cap  = 14'd40;
     for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd48;
@@ -669,7 +770,7 @@ module ats_fi_credit_sched_tb;
   task automatic test_dwrr(bit change);
     int weights[4];
     weights = '{1, 1, 2, 4};
-    cfg.credit_pool = 14'd48;
+    set_pool(48);
     segment_max = 8;
     for (int s = 0; s < 4; s++) begin
       table_write(flow_of(s, 2), weights[s]);
@@ -704,7 +805,7 @@ module ats_fi_credit_sched_tb;
     int cap;
     weights = '{1, 1, 2, 4};
     if ($value$plusargs("source_cap=%d", cap)) cfg.source_cap = 14'(cap);
-    $display("pool %0d, source cap %0d", cfg.credit_pool, cfg.source_cap);
+    $display("pool %0d, source cap %0d", pool_cells(), cfg.source_cap);
     segment_min = 39;
     segment_max = 39;
     min_flight = 40;
@@ -764,7 +865,7 @@ module ats_fi_credit_sched_tb;
 
   task automatic test_strict();
     int start[NUM_CLASSES];
-    cfg.credit_pool = 14'd32;
+    set_pool(32);
     segment_max = 6;
     traffic_on = 1;
     backlog[flow_of(1, 7)] = 1 << 30;
@@ -842,7 +943,7 @@ module ats_fi_credit_sched_tb;
     int alone;
     int blocked;
     int strict_cells;
-    cfg.credit_pool = 14'd96;
+    set_pool(96);
     cfg.source_cap = 14'd96;
     drain_percent = 100;
     min_flight = 200;
@@ -872,7 +973,7 @@ module ats_fi_credit_sched_tb;
     if (blocked * 10 < alone * 9) error("a class 7 request above the pool held back lower classes");
 
     // Raising the pool lets the parked request through
-    cfg.credit_pool = 14'd352;
+    set_pool(352);
     cfg.source_cap = 14'd176;
     run(3000);
     if (grant_seen[flow_of(1, 7)] != req_total[flow_of(1, 7)])
@@ -901,7 +1002,7 @@ module ats_fi_credit_sched_tb;
     // With a credit life of 200 to 220 cycles after a cell is sent, class 7
     // gets at least one 16-cell segment per 300 cycles and the lower classes
     // at least half of the 72 cells of pool it leaves per 220 cycles.
-    cfg.credit_pool = 14'd96;
+    set_pool(96);
     cfg.source_cap = 14'd24;
     segment_min = 16;
     segment_max = 16;
@@ -922,6 +1023,324 @@ module ats_fi_credit_sched_tb;
     backlog[flow_of(0, 6)] = 0;
     segment_min = 1;
     closing_flow = flow_of(1, 7);
+  endtask
+
+
+  // Cells granted to a set of flows since a mark
+  function automatic int cells_of(int flows[$]);
+    int sum;
+    sum = 0;
+    foreach (flows[i]) sum += granted_cells[flows[i]];
+    return sum;
+  endfunction
+
+  // A flow held by its own cap, first weighted and then strict, beside flows
+  // that can be granted: grants to the others never stop
+  task automatic test_cap_beside();
+    int others[$];
+    int capped[2];
+    int start;
+    longint gap;
+    capped = '{flow_of(3, 0), flow_of(3, 7)};
+    others = '{flow_of(0, 0), flow_of(1, 0), flow_of(2, 6)};
+    cfg.source_cap = 14'd64;
+    segment_min = 16;
+    segment_max = 16;
+    min_flight = 40;
+    parallel_send = 1;
+    drain_percent = 100;
+    traffic_on = 1;
+    for (int f = 0; f < flow_count; f++) window[f] = 64;
+    foreach (others[i]) backlog[others[i]] = 1 << 30;
+    for (int round = 0; round < 2; round++) begin
+      int f;
+      f = capped[round];
+      unsent[f] = 1;
+      backlog[f] = 1 << 30;
+      run(2000);
+      $display("flow %0d holds %0d credits unsent against a cap of %0d", f,
+               grant_seen[f] - ended[f] - returned[f], cfg.source_cap);
+      if (grant_seen[f] - ended[f] - returned[f] + 16 <= int'(cfg.source_cap))
+        error($sformatf("flow %0d is not held by its cap", f));
+      start = cells_of(others);
+      gap = 0;
+      for (int t = 0; t < 4000; t++) begin
+        longint latest;
+        run(1);
+        latest = 0;
+        foreach (others[i]) if (last_grant_cycle[others[i]] > latest) latest = last_grant_cycle[others[i]];
+        if (cycle - latest > gap) gap = cycle - latest;
+      end
+      $display("flow %0d capped: others granted %0d cells in 4000 cycles, longest gap %0d cycles",
+               f, cells_of(others) - start, gap);
+      if (gap > 100) error($sformatf("grants to the others stopped for %0d cycles", gap));
+      if (cells_of(others) - start < 3800)
+        error($sformatf("the others got %0d cells in 4000 cycles", cells_of(others) - start));
+      unsent[f] = 0;
+      backlog[f] = 0;
+    end
+    foreach (others[i]) backlog[others[i]] = 0;
+    parallel_send = 0;
+    segment_min = 1;
+    closing_flow = flow_of(0, 0);
+  endtask
+
+  // A flow at its class limit stops its own class and no other
+  task automatic test_class_block();
+    int alone[NUM_CLASSES];
+    int held[NUM_CLASSES];
+    int classes[3];
+    classes = '{0, 1, 7};
+    cfg.class_limit[0] = 14'd64;
+    segment_min = 8;
+    segment_max = 8;
+    min_flight = 20;
+    parallel_send = 1;
+    drain_percent = 100;
+    traffic_on = 1;
+    for (int f = 0; f < flow_count; f++) window[f] = 32;
+    // Class 7 takes about a third of the egress, so the others have room
+    window[flow_of(3, 7)] = 8;
+    backlog[flow_of(0, 0)] = 1 << 30;
+    backlog[flow_of(1, 0)] = 1 << 30;
+    backlog[flow_of(2, 1)] = 1 << 30;
+    backlog[flow_of(3, 7)] = 1 << 30;
+    run(1000);
+    mark_classes();
+    run(4000);
+    foreach (classes[i]) alone[classes[i]] = class_granted(classes[i]);
+    $display("free: class 0 %0d, class 1 %0d, class 7 %0d cells", alone[0], alone[1], alone[7]);
+
+    // Class 0 cells stay in the egress, so class 0 reaches its limit
+    drain_hold[0] = 1;
+    run(1000);
+    mark_classes();
+    run(4000);
+    foreach (classes[i]) held[classes[i]] = class_granted(classes[i]);
+    $display("class 0 at its limit: class 0 %0d, class 1 %0d, class 7 %0d cells", held[0], held[1],
+             held[7]);
+    if (held[0] != 0) error("class 0 granted beyond its limit");
+    if (held[1] * 10 < alone[1] * 9) error("class 1 held back by the class 0 limit");
+    if (held[7] * 10 < alone[7] * 9) error("class 7 held back by the class 0 limit");
+
+    // Class 0 moves again once its cells drain
+    drain_hold[0] = 0;
+    mark_classes();
+    run(2000);
+    if (class_granted(0) == 0) error("class 0 not granted after its cells drained");
+    for (int f = 0; f < flow_count; f++) backlog[f] = 0;
+    parallel_send = 0;
+    segment_min = 1;
+    closing_flow = flow_of(0, 0);
+  endtask
+
+  // A 39-cell segment among 16-cell ones at the total limit gets its share
+  task automatic test_total_mix();
+    share_class = 0;
+    share_weights = '{1, 1, 1, 1};
+    cfg.total_limit = 14'd96;
+    cfg.source_cap = 14'd352;
+    min_flight = 20;
+    parallel_send = 1;
+    drain_percent = 60;
+    traffic_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      backlog[flow_of(s, 0)] = 1 << 30;
+      window[flow_of(s, 0)] = 64;
+    end
+    // Source 0 sends 39-cell segments, the others 16-cell ones
+    segment_min = 16;
+    segment_max = 16;
+    backlog[flow_of(0, 0)] = 0;
+    add_segment(flow_of(0, 0), 39);
+    add_segment(flow_of(0, 0), 39);
+    run(2000);
+    start_share_model();
+    while (share_total() < 20000) begin
+      // Keep two 39-cell segments requested ahead of the grant
+      if (req_total[flow_of(0, 0)] - grant_seen[flow_of(0, 0)] < 78) add_segment(flow_of(0, 0), 39);
+      run(1);
+    end
+    share_model_on = 0;
+    check_model_shares();
+    for (int f = 0; f < flow_count; f++) backlog[f] = 0;
+    parallel_send = 0;
+    segment_min = 1;
+    closing_flow = flow_of(1, 0);
+  endtask
+
+  function automatic void check_model_shares();
+    int total;
+    total = share_total();
+    for (int s = 0; s < 4; s++) begin
+      real share;
+      real want;
+      share = real'(share_cells[s]) / real'(total);
+      want  = share_expected[s] / real'(total);
+      $display("source %0d weight %0d: share %0.4f, expected %0.4f", s, share_weights[s], share,
+               want);
+      if (share < want * 0.98 || share > want * 1.02)
+        error($sformatf("source %0d share %0.4f outside 2%% of %0.4f", s, share, want));
+    end
+  endfunction
+
+  // DWRR 1:1:2:4 with the weight-4 source held at its cap for part of the
+  // window
+  task automatic test_dwrr_capped();
+    share_class = 2;
+    share_weights = '{1, 1, 2, 4};
+    set_pool(96);
+    cfg.source_cap = 14'd80;
+    segment_max = 4;
+    for (int s = 0; s < 4; s++) table_write(flow_of(s, 2), share_weights[s]);
+    traffic_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      backlog[flow_of(s, 2)] = 1 << 30;
+      window[flow_of(s, 2)]  = 32;
+    end
+    run(2000);
+    start_share_model();
+    while (share_total() < 20000) begin
+      int total;
+      total = share_total();
+      if (unsent[flow_of(3, 2)] != (total >= 6000 && total < 12000)) begin
+        $display("cycle %0d: %0d cells, source 3 %0d against %0.1f expected, %s", cycle, total,
+                 share_cells[3], share_expected[3], unsent[flow_of(3, 2)] ? "sends again" :
+                 "keeps its credit");
+      end
+      unsent[flow_of(3, 2)] = total >= 6000 && total < 12000;
+      run(1);
+    end
+    share_model_on = 0;
+    unsent[flow_of(3, 2)] = 0;
+    check_model_shares();
+    closing_flow = flow_of(2, 2);
+  endtask
+
+  // Credits outstanding of the flows of one class
+  function automatic int class_outstanding(int traffic_class);
+    int sum;
+    sum = 0;
+    for (int source = 0; source < source_count; source++) begin
+      int f;
+      f = flow_of(source, traffic_class);
+      sum += grant_seen[f] - ended[f] - returned[f];
+    end
+    return sum;
+  endfunction
+
+  // The pool follows the UP links, and credit above a shrunken pool is not
+  // reclaimed but ends before the next grant
+  task automatic test_pool_links();
+    int levels[4];
+    int links[4];
+    levels = '{8, 4, 8, 1};
+    links = '{'hff, 'h0f, 'hff, 'h10};
+    cfg.credit_pool = 14'd44;
+    cfg.source_cap = 14'd352;
+    cfg.total_limit = 14'd1024;
+    for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd1024;
+    segment_min = 4;
+    segment_max = 4;
+    traffic_on = 1;
+    for (int s = 0; s < 4; s++) begin
+      backlog[flow_of(s, 1)] = 1 << 30;
+      window[flow_of(s, 1)] = 128;
+      unsent[flow_of(s, 1)] = 1;
+    end
+    parallel_send = 1;
+    min_flight = 30;
+    drain_percent = 100;
+    for (int step_index = 0; step_index < 4; step_index++) begin
+      int outstanding;
+      int prior;
+      link_up = NUM_PLANES'(links[step_index]);
+      prior = class_outstanding(1);
+      // Sources keep their credit for a while, then send it
+      run(600);
+      outstanding = class_outstanding(1);
+      $display("%0d links up: pool %0d, %0d credits outstanding, %0d before", levels[step_index],
+               pool_cells(), outstanding, prior);
+      if (prior >= pool_cells() ? outstanding != prior :
+          (outstanding > pool_cells() || outstanding <= pool_cells() - 4))
+        error($sformatf("%0d credits outstanding with a pool of %0d and %0d before the change",
+                        outstanding, pool_cells(), prior));
+      for (int s = 0; s < 4; s++) unsent[flow_of(s, 1)] = 0;
+      run(100);
+      for (int s = 0; s < 4; s++) unsent[flow_of(s, 1)] = 1;
+      run(600);
+      outstanding = class_outstanding(1);
+      $display("after sending: %0d credits outstanding", outstanding);
+      // Credits end one by one and grants are 4-cell segments
+      if (outstanding > pool_cells() || outstanding <= pool_cells() - 4)
+        error($sformatf("%0d credits outstanding settle against a pool of %0d", outstanding,
+                        pool_cells()));
+    end
+    for (int s = 0; s < 4; s++) begin
+      unsent[flow_of(s, 1)] = 0;
+      backlog[flow_of(s, 1)] = 0;
+    end
+    link_up = '1;
+    parallel_send = 0;
+    segment_min = 1;
+    closing_flow = flow_of(0, 1);
+  endtask
+
+  // A register write that raises a limit wakes the flow parked on it
+  localparam int WAKE_BOUND = 24;
+
+  task automatic wait_grant(int f, string what);
+    longint start;
+    start = cycle;
+    while (grant_seen[f] != req_total[f] && cycle - start < 1000) run(1);
+    $display("%s: granted %0d cycles after the write", what, cycle - start);
+    if (grant_seen[f] != req_total[f]) error({what, ": never granted"});
+    else if (cycle - start > WAKE_BOUND)
+      error($sformatf("%s: granted %0d cycles after the write, bound %0d", what, cycle - start,
+                      WAKE_BOUND));
+  endtask
+
+  task automatic test_limit_wake();
+    int strict_flow;
+    int weighted_flow;
+    strict_flow = flow_of(1, 7);
+    weighted_flow = flow_of(2, 3);
+    cfg.class_limit[7] = 14'd32;
+    cfg.source_cap = 14'd40;
+    drain_percent = 100;
+    segment_min = 4;
+    segment_max = 4;
+    traffic_on = 1;
+    for (int f = 0; f < flow_count; f++) window[f] = 128;
+    backlog[flow_of(0, 0)] = 1 << 30;
+    backlog[flow_of(3, 5)] = 1 << 30;
+    // One segment above the class 7 limit, one above the source cap
+    add_segment(strict_flow, 36);
+    add_segment(weighted_flow, 60);
+    run(3000);
+    if (grant_seen[strict_flow] != 0 || grant_seen[weighted_flow] != 0)
+      error("a segment above its limit was granted");
+    cfg.class_limit[7] = 14'd512;
+    wait_grant(strict_flow, "class 7 limit raised");
+    run(500);
+    cfg.source_cap = 14'd176;
+    wait_grant(weighted_flow, "source cap raised");
+    backlog[flow_of(0, 0)] = 0;
+    backlog[flow_of(3, 5)] = 0;
+    run(2000);
+    // The pool raised by a link that comes up
+    for (int f = 0; f < flow_count; f++) backlog[f] = 0;
+    drain(20000);
+    link_up = NUM_PLANES'(1);
+    run(100);
+    add_segment(flow_of(0, 6), 60);
+    run(500);
+    if (grant_seen[flow_of(0, 6)] != 0) error("a segment above the pool was granted");
+    link_up = NUM_PLANES'(3);
+    wait_grant(flow_of(0, 6), "second link up");
+    link_up = '1;
+    segment_min = 1;
+    closing_flow = flow_of(0, 0);
   endtask
 
   task automatic test_refresh();
@@ -1068,7 +1487,7 @@ module ats_fi_credit_sched_tb;
     int victim;
     int waited;
     victim = 1;
-    cfg.credit_pool = 14'd64;
+    set_pool(64);
     traffic_on = 1;
     check_reports = 0;
     for (int f = 0; f < flow_count; f++) backlog[f] = 1 << 30;
@@ -1129,7 +1548,7 @@ module ats_fi_credit_sched_tb;
   task automatic test_flush();
     int victim;
     victim = 2;
-    cfg.credit_pool = 14'd64;
+    set_pool(64);
     traffic_on = 1;
     check_reports = 0;
     for (int f = 0; f < flow_count; f++) backlog[f] = 1 << 30;
@@ -1195,6 +1614,12 @@ module ats_fi_credit_sched_tb;
       "flush": test_flush();
       "flush_after_pick": test_flush_after_pick();
       "refresh_full": test_refresh_full();
+      "cap_beside": test_cap_beside();
+      "class_block": test_class_block();
+      "total_mix": test_total_mix();
+      "dwrr_capped": test_dwrr_capped();
+      "pool_links": test_pool_links();
+      "limit_wake": test_limit_wake();
       default: error({"unknown test ", test_name});
     endcase
     if (closing_flow >= 0) begin
