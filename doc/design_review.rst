@@ -268,3 +268,31 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-2
+     - Unicast room in the egress was 512 cells of credit outstanding plus
+       cells held, and destinations stopped granting with about 200 of 352
+       credits out while the host ports drained unevenly: throughput 0.8935.
+     - major
+     - A 4,096-cell egress at every size. ``TOTAL_LIMIT`` and
+       ``CLASS_LIMIT0`` to ``7`` reset to 2,048, and multicast keeps its
+       reserve above ``MCAST_TOTAL_PAUSE`` (2,048 + 1,024 + 864 + 96 + 32 +
+       32 cells, the budget of the egress chapter).
+     - Unit tests ``fi_egress_capacity`` (3,925 unicast cells held with no
+       drop, and the multicast cap), ``fi_egress_reserve`` and
+       ``fi_egress_reserve_wide``, with the egress checker's capacity
+       assertions. The throughput run at eight planes has not been repeated
+       with the new limits.
+   * - L3-10
+     - A lost pause entry was sent again only at the refresh interval,
+       thousands of cycles at full size, far beyond the egress's multicast
+       reserve.
+     - major
+     - Every control beat carries the link's pause state, the reserve covers
+       one lost beat (one frame), and ``SEG_LEN`` refuses a length whose
+       segments the reserve does not cover.
+     - Unit tests ``fi_egress_reserve_wide`` (eight planes of 54-cell
+       segments, 132 cycles of pause delay and lost beat, no drop for room)
+       and ``fi_egress_seglen`` (the refusal against the testbench's model
+       at four and eight planes). The pause state in every beat is built in
+       the link, and the multicast stall test with corrupted control beats
+       does not exist yet.

@@ -92,9 +92,9 @@ that count every transfer.
        cells) count credit outstanding and unicast cells queued in the
        egress buffer together, so destinations stop granting while about
        200 of 352 credits are out. A 20,000-cycle probe gave 0.9099 at
-       the reset limits and 0.9849 with both limits at 2,048, which the
-       multicast budget of the egress (review case R2-6) does not allow
-       as it stands. The 1,500-byte run gave 0.9762 and the 64-byte run
+       the reset limits and 0.9849 with both limits at 2,048. The egress
+       now holds 4,096 cells and both limits reset to 2,048 (review case
+       L3-2), and the throughput run has not been repeated since. The 1,500-byte run gave 0.9762 and the 64-byte run
        0.6475 (hosts sending back to back), both measured with a VOQ
        scheduler change that was withdrawn, so neither is a figure of the
        present RTL.
@@ -133,10 +133,10 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_fi_egress`` misses 450 MHz by 20.4 ps, from the resequencer
-       sweep's discard RAM read through the note update to its write
-       data; it met by 13.8 ps before the multicast cut notes and the
-       release turns were merged. ``ats_pe_top`` at 16 links meets 450
+     - ``ats_fi_egress`` at 4,096 cells misses 450 MHz by 171.3 ps in
+       ``make synth``, from a registered descriptor to the write data pins
+       of all 64 descriptor RAM macros (the layout estimate meets by 8
+       ps). ``ats_pe_top`` at 16 links meets 450
        MHz by 12.6 ps (the layout estimate by 10 ps) since the class
        statistics' drain choice is registered. At 32 links it missed by
        198.5 ps, before that change, in the write candidate through the

@@ -25,7 +25,7 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
      - ``dv/fabric/tb_fabric.sv``, ``ats_fabric_fi_chip.sv``,
        ``ats_fabric_pe_chip.sv``
      - Four ``ats_fi_top`` (``NUM_FI`` 4, ``NUM_PLANES`` 4, ``VOQ_CELLS``
-       1,024, ``EGRESS_CELLS`` 2,048) and four ``ats_pe_top``
+       1,024, ``EGRESS_CELLS`` 4,096) and four ``ats_pe_top``
        (``NUM_LINKS`` 4, ``PE_CELLS`` 256), each inside a shell without
        parameters. Plane link ``p`` of FI ``n`` reaches link ``n`` of PE
        ``p`` through a link model. ``dv/fabric/fabric8.f`` builds the same

@@ -169,7 +169,8 @@ read in the spare's bank gives way to that write.
 Egress buffer
 -------------
 
-The buffer is ``EGRESS_CELLS / 256`` banks of eight 256-bit slices, each slice
+The buffer is ``EGRESS_CELLS / 256`` banks (sixteen at 4,096 cells) of eight
+256-bit slices, each slice
 an ``ats_ram_1rw`` of 256 rows (one ASAP7 256x256 macro). A cell is a bank and
 a row, and its beat ``b`` is in slice ``b``. A write or a read that starts in
 cycle ``s`` uses slice ``b`` in cycle ``s + 1 + b``, so accesses that start in
@@ -218,7 +219,11 @@ arrives so that synthesis keeps it apart from the other, which feeds the busy
 lookup, the link flag decode and the later stages. A0 reads the tail and the
 list's busy flag, and decodes the new cell's number for its link flag. A1 links the cell behind the
 tail, or makes it the head of an empty list, and clears the cell's own link
-flag. A2 registers the new head for the release engine and the head banks,
+flag. The old tail's link flag is set a cycle after the node write, from a
+decode registered in two parts like the clear, because a decode of the tail
+RAM's data into 4,096 flags in one cycle does not meet the clock. The reads of
+the link flags match that set in flight, so every flag reads as it would had
+it been set with the write. A2 registers the new head for the release engine and the head banks,
 writes the tail, and repairs the one race of the scheme: when the release
 engine pops a list's last cell in the cycle of a link onto it, or the next, the
 busy flag is cleared one cycle late and the link is lost. A2 compares the
@@ -288,7 +293,11 @@ until a flow being loaded or written back is free, rather than dropping it,
 because the sweep would send it again only a sweep period later. The discard RAM keeps the latest entry of each flow, and
 a visit removes numbers that the flow has passed and numbers ``total_limit``
 or more ahead of the expected number, which it reports as ``discard_outside``.
-Its write wins over an entry that arrives in the same cycle.
+That cleaning write is registered and lands a cycle after the visit's check,
+so the note update ends in a flop rather than at the RAM. It wins over an
+entry that arrives in the cycle it lands. Only a second visit of the same flow
+after a stall can read the flow in that cycle, and it takes the write by
+bypass.
 
 Flush. A flush of source ``s`` is taken while none runs. It sets the flushed
 flags of the source's eight flows, one flop per flow, which a report of the
@@ -415,42 +424,42 @@ RAMs
      - Size
      - Accesses per cycle
    * - Buffer slices
-     - 64 of 256 x 256, ``ats_ram_1rw``
+     - 128 of 256 x 256, ``ats_ram_1rw``
      - One: the write or one of the two reads that reach it
    * - Header store
-     - 2,048 x 55, ``ats_ram_1r1w``
+     - 4,096 x 55, ``ats_ram_1r1w``
      - One write (cell write), one read (R0)
    * - Context RAM
-     - 520 x 65
+     - 520 x 67
      - One read (R0), one write (R1 or clearing)
    * - Chain RAM, two copies
-     - 2,048 x 11 each
+     - 4,096 x 12 each
      - One write each (R1), one read each (walkers of a port pair, alternate
        cycles)
    * - Descriptor RAM
-     - 2,048 x 57
+     - 8,192 x 58
      - One write (enqueue), one read (dequeue)
    * - Queue link RAM
-     - 2,048 x 12
+     - 8,192 x 13
      - One write (enqueue), one read (dequeue)
    * - Word FIFOs, four
      - 32 x 544 each, in ``ats_fifo_ram``
      - One write, one read
    * - Tail RAM
-     - 4,096 x 11
+     - 4,096 x 12
      - One read (A0), one write (A2)
    * - Node RAM
-     - 2,048 x 23
+     - 4,096 x 24
      - One write (A1), one read (pop)
    * - Head RAMs, two banks of eight
-     - 512 x 23 each
+     - 512 x 24 each
      - Set bank: one write (new head), one read (load). Write-back bank: one
        write (flow leaving), one read (load)
    * - Expected number, three copies
      - 512 x 13 and two of 512 x 12
      - One write (flow written back or clearing), one read each
    * - Multicast event FIFO
-     - 2,057 x 24, in ``ats_fifo_ram``
+     - 4,105 x 25, in ``ats_fifo_ram``
      - One write, one read
    * - Report RAM
      - 512 x 13
@@ -465,15 +474,15 @@ RAMs
 Every read of an address written in the same cycle is bypassed, and the
 append read of an expected number is made a cycle after its request so that
 its match with the write is known from registers. Flop arrays are the busy and
-fresh flags (4,096 each), the link flags (2,048), the wake flags (512), the
-free bitmaps (eight of 256), the staging (eight of 11 x 259) and the return
+fresh flags (4,096 each), the link flags (4,096), the wake flags (512), the
+free bitmaps (sixteen of 256), the staging (eight of 11 x 259) and the return
 slots (four ports, each eight arrays of 4 x 256, one per beat).
 
 Timing
 ------
 
-Both units are written for 450 MHz. Every figure below was measured by
-``make synth`` at ``NUM_FI=64`` and the full 2,048 egress cells, the egress
+Both units are written for 450 MHz. Every figure in the table was measured
+by ``make synth`` at ``NUM_FI=64`` and the earlier 2,048 egress cells, the egress
 through ``rtl/fi.f`` and the resequencer through ``syn/synth_fi_reseq.f``.
 Area is in um2 and slack in ps. The rows marked before were measured on the
 design as it stood before the changes below. The layout estimate that
@@ -548,6 +557,26 @@ the specification now says otherwise:
   alone, so the link read reaches neither through the take. The stale drop
   and loss declared events leave the resequencer through registers.
 * The frees are registered before they reach the free bitmaps.
+
+At 4,096 cells the egress first missed the clock by 1,455.0 ps (700,704
+cells), where paths that met at 2,048 cells drove twice the loads. Each fix
+below keeps the behaviour at the units' ports:
+
+* The link flag of an old tail is set a cycle after the node write, from a
+  registered decode, with a compare on the flag reads for the set in flight
+  (1,455.0 ps).
+* The node RAM is four banks of 1,024 cells, each with a read address of its
+  own that is zero while another bank is read (344.8 ps).
+* The append reads the tail a cycle ahead of A0, straight from the input
+  registers, and registers the tail in two copies, one for the node write
+  and the link flags and one for the release engine's compares (1,450.4 ps,
+  then 419.9 ps).
+* The descriptor and queue link RAMs are eight banks of 1,024 descriptors,
+  each with write address registers of its own and a gated read address
+  (175.5 ps), and then with write data registers of its own (171.3 ps,
+  the write data of the descriptor RAM into all its macros).
+* The loss sweep registers its cleaning write of the discard RAM, which
+  lands a cycle after the check (the path of -20.4 ps at 2,048 cells).
 
 Earlier, the resequencer had missed the clock by 87.1 ps in the loss sweep's
 age compare, and before that by 1,567.6 ps (73,961 cells at 1,024 egress

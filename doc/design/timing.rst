@@ -174,12 +174,13 @@ stages, and went from -107.0 ps to 32.7 ps.
      - Worst slack
      - Worst path
    * - ``ats_fi_egress``
-     - ``NUM_FI=64``
-     - 592,815
-     - 121,695
-     - 343,557.0
-     - -20.4
-     - The sweep's discard RAM read through the note update to its write data
+     - ``NUM_FI=64``, 4,096 cells
+     - 709,807
+     - 147,794
+     - 577,235.0
+     - -171.3
+     - A registered descriptor to the write data pins of every descriptor
+       RAM macro
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -188,13 +189,20 @@ stages, and went from -107.0 ps to 32.7 ps.
      - -198.5
      - The write candidate through the lane's group decode to a free count
 
-The egress met the clock by 13.8 ps before the multicast cut notes and the
-resequencer's release turns were merged into it, and missed by 81.7 ps after.
-Two fixes took it to -20.4 ps: the second read choice is found for every
-possible first choice at once, and the resequencer's skip FIFO takes its data
-while it has room. The resequencer alone meets by 70.1 ps, and its path
-inside the egress runs from the sweep's discard RAM read to its write. Its
-layout estimate meets the clock by 13 ps.
+The egress is measured at 4,096 cells with
+``make synth SYNTH_BUILDS=rtl/fi.f:ats_fi_egress SYNTH_PARAMETERS=NUM_FI=64``,
+and its layout estimate meets the clock by 8 ps. At 2,048 cells it missed by
+20.4 ps (592,815 cells), from the sweep's discard RAM read through the note
+update to its write data, and that path now ends in a register. At 4,096
+cells the first run missed by 1,455.0 ps (700,704 cells), because nets that
+met at 2,048 cells drove twice the loads: the tail RAM's data into 4,096 link
+flags and the release engine's compares, the link read address into 32 macros
+of the node RAM, and the queue's write addresses into 64 macros. The fixes,
+each in the RTL and listed in the egress design note, took it to -344.8,
+-1,450.4, -419.9, -175.5 and -171.3 ps in turn. The last path is the write
+data of the descriptor RAM, which still reaches all 64 macros from one
+register. The resequencer alone meets by 70.1 ps at 2,048 cells and has not
+been measured alone at 4,096.
 
 The 32-link figure was taken with the multicast datapath and the staged read
 choice, before the class statistics' drain choice was registered, when the

@@ -19,9 +19,10 @@ again by the next cell of the same plane.
 A checked cell is taken when its header has a cell type of unicast or multicast, a
 source FI below ``NUM_FI`` and, for unicast, a destination equal to the FI's
 own node number. Any other cell is dropped and counted. A multicast cell is
-also dropped when the multicast cells held one cycle before its decision reach
-``EGRESS_CELLS`` minus ``TOTAL_LIMIT``, and any cell is dropped when the egress
-buffer has no free cell. Nothing is taken while the FI is initializing.
+also dropped when, at its first beat, the multicast cells counted as held
+reach ``EGRESS_CELLS`` minus ``TOTAL_LIMIT``. A cell is counted a few cycles
+after its last beat, so multicast may hold up to two cells per plane more than
+that. Any cell is dropped when the egress buffer has no free cell. Nothing is taken while the FI is initializing.
 
 Once the FI is initialized, every checked unicast cell of a valid source
 addressed to this FI ends its credit, whether it is taken or dropped for room,
@@ -169,37 +170,81 @@ while the total count is paused:
 Multicast room
 --------------
 
-Multicast must not run out of room while a pause travels to the planes. Take
-the host ports stalled and unicast holding its ``TOTAL_LIMIT`` of 512 cells,
-which leaves 1,536 of the 2,048 cells to multicast. When the total count
-crosses ``MCAST_TOTAL_PAUSE``, each of the eight planes may be inside a
-segment, and before the pause takes effect at a PE output it may start one
-more, which is then sent whole. A segment is at most 54 cells (short packets
-ahead of a 9,216-byte one). The cells that arrive while the pause entry waits
-for its control slot and crosses the link are the pause delay.
+The egress buffer holds 4,096 cells (``EGRESS_CELLS``). Unicast may take up
+to ``TOTAL_LIMIT``, which the credit scheduler applies to its credits
+outstanding plus the unicast cells held, and multicast has the rest. A
+multicast cell is dropped when the multicast cells held reach
+``EGRESS_CELLS`` minus ``TOTAL_LIMIT`` (see Cells taken), so multicast never
+takes the room that unicast was granted.
 
-.. list-table:: Multicast budget at the reset values
+Multicast must not run out of room while a pause travels to the planes. Take
+the host ports stalled and unicast holding its ``TOTAL_LIMIT``. When the total
+count crosses ``MCAST_TOTAL_PAUSE``, each plane may be inside a segment, and
+before the pause takes effect at a PE output it may start one more, which is
+then sent whole. The cells that arrive while the pause entry waits for its
+control slot and crosses the link are the pause delay, at most 99 cycles.
+Every control beat carries the link's pause state, so a lost control beat
+delays the pause by one frame of 33 cycles and no more. A plane link
+delivers at most four cells per frame.
+
+A segment closes at the first packet end at or past ``SEG_LEN`` cells. The
+packet that crosses that point may start in the last chunk of cell
+``SEG_LEN`` - 1 and, at 9,216 bytes, fill 39 more cells, so a segment holds at
+most ``SEG_LEN`` + 38 cells, 54 at the reset value of 16.
+
+.. list-table:: Multicast budget at the reset values and eight planes
    :header-rows: 1
 
    * - Item
      - Cells
    * - Egress buffer
-     - 2,048
+     - 4,096
    * - Unicast, ``TOTAL_LIMIT``
-     - 512
+     - 2,048
    * - Total pause threshold, ``MCAST_TOTAL_PAUSE``
-     - 576
-   * - Two 54-cell segments on each of eight planes
+     - 1,024
+   * - Two 54-cell segments on each of eight planes, 8 x 2 x 54
      - 864
-   * - Pause delay, at most 99 cycles at 32 cells per 33 cycles over eight planes
+   * - Pause delay, 99 cycles or three frames of four cells on eight planes,
+       8 x 3 x 4
      - 96
+   * - One lost control beat, one frame of four cells on eight planes, 8 x 4
+     - 32
+   * - Counting margin
+     - 32
    * - Left over
      - 0
 
-If you raise ``MCAST_TOTAL_PAUSE`` or ``TOTAL_LIMIT``, or the pause delay of
-your fabric is longer, lower the other to keep the sum within 2,048. Multicast
-cells beyond ``EGRESS_CELLS`` minus ``TOTAL_LIMIT`` are dropped and counted,
-which breaks their segments and discards their packets.
+The counting margin covers the cells that have started but are not yet
+counted, at most two per plane (see Cells taken), and the one cell by which
+the count passes the threshold before the pause is raised.
+
+The reserve above ``MCAST_TOTAL_PAUSE`` is therefore ``NUM_PLANES`` x (2 x
+(``SEG_LEN`` + 38) + 16) + 32 cells, and it must fit in ``EGRESS_CELLS`` minus
+``TOTAL_LIMIT`` minus ``MCAST_TOTAL_PAUSE``. The ``SEG_LEN`` register refuses
+a length for which it does not (see the register chapter): at the reset
+values and eight planes the longest length taken is 16, and at four planes
+it is 78. Lower ``MCAST_TOTAL_PAUSE`` or ``TOTAL_LIMIT`` before you write a longer
+length. The check is made when ``SEG_LEN`` is written, so if you raise
+``MCAST_TOTAL_PAUSE`` or ``TOTAL_LIMIT`` later, lower ``SEG_LEN`` first or the
+reserve no longer holds. Multicast cells beyond ``EGRESS_CELLS`` minus
+``TOTAL_LIMIT`` are dropped and counted, which breaks their segments and
+discards their packets.
+
+The reset values of the limits and thresholds are chosen as follows:
+
+* ``TOTAL_LIMIT`` is 2,048, half the buffer. One FI's four host ports drain
+  unevenly from moment to moment, and grants must not stop while a port could
+  drain. The throughput run at eight planes decides the final value.
+* ``CLASS_LIMIT0`` to ``7`` are 2,048 too. A load carried in a single class
+  must reach the same room as a load spread over all eight, so no class limit
+  holds a class below the total limit at reset. A lower class limit is a
+  choice that you make to isolate classes from each other.
+* ``MCAST_TOTAL_PAUSE`` is 1,024 and ``MCAST_TOTAL_RESUME`` 896, which leaves
+  the reserve of the table above.
+* ``MCAST_PAUSE`` is 768 and ``MCAST_RESUME`` 640, below the total threshold,
+  so one class of complete packets is paused before it alone fills the total
+  count. Both pairs have 128 cells of hysteresis.
 
 Counters toward the credit scheduler
 ------------------------------------

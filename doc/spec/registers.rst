@@ -135,7 +135,11 @@ FI registers
    * - 0x100
      - ``SEG_LEN``
      - 16
-     - [6:0] segment length in cells, 1 to 64
+     - [6:0] segment length in cells, 1 to 64. A write is refused, and the
+       register keeps its value, when ``NUM_PLANES`` x (2 x (length + 38) +
+       16) + 32 is more than 4,096 minus ``TOTAL_LIMIT`` minus
+       ``MCAST_TOTAL_PAUSE`` at the time of the write (the multicast reserve
+       of the egress chapter)
    * - 0x104
      - ``IDLE_CLOSE``
      - 512
@@ -168,7 +172,7 @@ FI registers
      - [13:0] credits this FI grants in all
    * - 0x154
      - ``TOTAL_LIMIT``
-     - 512
+     - 2,048
      - [13:0] credits outstanding plus unicast cells in the egress buffer
    * - 0x158
      - ``SOURCE_CAP``
@@ -176,7 +180,7 @@ FI registers
      - [13:0] credits outstanding per source and class
    * - 0x160 to 0x17C
      - ``CLASS_LIMIT0`` to ``7``
-     - 512
+     - 2,048
      - [13:0] credits outstanding plus egress unicast cells, per class
    * - 0x180
      - ``LOSS_TIMEOUT``
@@ -198,12 +202,12 @@ FI registers
      - [7:0] weight of class 0 to 5 at the egress ports
    * - 0x1A8
      - ``MCAST_PAUSE``
-     - 384
+     - 768
      - [15:0] multicast cells of complete packets held above which every
        multicast class is paused
    * - 0x1AC
      - ``MCAST_RESUME``
-     - 256
+     - 640
      - [15:0] multicast cells of complete packets held below which pause is
        lifted
    * - 0x1B0
@@ -225,12 +229,12 @@ FI registers
      - [15:0] cells below the raise level at which a stop bit is lowered
    * - 0x1C0
      - ``MCAST_TOTAL_PAUSE``
-     - 576
+     - 1,024
      - [15:0] multicast cells held, open segments included, above which every
        multicast class is paused
    * - 0x1C4
      - ``MCAST_TOTAL_RESUME``
-     - 448
+     - 896
      - [15:0] multicast cells held, open segments included, below which that
        pause is lifted
 

@@ -26,7 +26,8 @@ bind ats_fi_egress ats_fi_egress_chk #(
     .free_valid    (free_valid),
     .free_cell     (free_cell),
     .enqueue_count (u_reasm.enqueue_count_q),
-    .unicast_held  (egress_credit_held)
+    .unicast_held  (egress_credit_held),
+    .mcast_held    (u_account.mcast_held_q)
 );
 
 // A flush asked of the egress is held, with its source, until taken

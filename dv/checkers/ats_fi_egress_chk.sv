@@ -5,7 +5,7 @@ module ats_fi_egress_chk
   import ats_fi_egress_pkg::*;
 #(
     parameter int NUM_PLANES   = 8,
-    parameter int EGRESS_CELLS = 2048
+    parameter int EGRESS_CELLS = 4096
 ) (
     input logic clk,
     // The assertions sample the reset in their disable condition
@@ -40,7 +40,8 @@ module ats_fi_egress_chk
 
     // Reassembly and occupancy
     input logic [            4:0]                       enqueue_count,
-    input logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_held
+    input logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] unicast_held,
+    input logic [CELL_COUNT_WIDTH-1:0]                  mcast_held
 );
 
   localparam int CELL_INDEX_WIDTH = $clog2(EGRESS_CELLS);
@@ -226,11 +227,32 @@ module ats_fi_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n) enqueue_count <= 5'd16)
   else $error("egress: enqueue FIFO over its depth");
 
-  a_unicast_bound :
+  // Count the cells held, from the allocations and frees themselves
+  int held_count_q;
+  int frees_now;
+
+  always_comb begin
+    frees_now = 0;
+    for (int index = 0; index <= READ_STREAMS; index++) frees_now += int'(free_valid[index]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= 0;
+    end else begin
+      held_count_q <= held_count_q + int'(alloc_new) - frees_now;
+    end
+  end
+
+  a_within_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count_q <= EGRESS_CELLS)
+  else $error("egress: %0d cells held, above the %0d of the buffer", held_count_q, EGRESS_CELLS);
+
+  a_counts_within_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(unicast_held[0]) + 32'(unicast_held[1]) + 32'(unicast_held[2]) + 32'(unicast_held[3]) +
        32'(unicast_held[4]) + 32'(unicast_held[5]) + 32'(unicast_held[6]) +
-       32'(unicast_held[7])) <= EGRESS_CELLS)
-  else $error("egress: unicast count above the buffer size");
+       32'(unicast_held[7]) + 32'(mcast_held)) <= EGRESS_CELLS)
+  else $error("egress: unicast and multicast counts above the buffer size");
 
 endmodule

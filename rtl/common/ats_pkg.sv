@@ -40,21 +40,21 @@ package ats_pkg;
   localparam int unsigned FULL_NUM_FI = 64;
   localparam int unsigned FULL_NUM_PLANES = 8;
   localparam int unsigned FULL_VOQ_CELLS = 32768;
-  localparam int unsigned FULL_EGRESS_CELLS = 2048;
+  localparam int unsigned FULL_EGRESS_CELLS = 4096;
   localparam int unsigned FULL_PE_LINKS = 64;
   localparam int unsigned FULL_PE_CELLS = 4096;
 
   localparam int unsigned PNR_NUM_FI = 64;
   localparam int unsigned PNR_NUM_PLANES = 8;
   localparam int unsigned PNR_VOQ_CELLS = 1024;
-  localparam int unsigned PNR_EGRESS_CELLS = 2048;
+  localparam int unsigned PNR_EGRESS_CELLS = 4096;
   localparam int unsigned PNR_PE_LINKS = 16;
   localparam int unsigned PNR_PE_CELLS = 1024;
 
   localparam int unsigned TB_NUM_FI = 4;
   localparam int unsigned TB_NUM_PLANES = 4;
   localparam int unsigned TB_VOQ_CELLS = 1024;
-  localparam int unsigned TB_EGRESS_CELLS = 2048;
+  localparam int unsigned TB_EGRESS_CELLS = 4096;
   localparam int unsigned TB_PE_LINKS = 4;
   localparam int unsigned TB_PE_CELLS = 256;
 

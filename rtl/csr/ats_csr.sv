@@ -9,6 +9,7 @@ module ats_csr
     parameter  int unsigned NUM_LINKS  = 64,
     parameter  int unsigned VOQ_CELLS  = 32768,
     parameter  int unsigned PE_CELLS   = 4096,
+    parameter  int unsigned EGRESS_CELLS = 4096,
     localparam int unsigned PORTS      = IS_PE ? NUM_LINKS : NUM_PLANES
 ) (
     input  logic                              clk,
@@ -172,14 +173,14 @@ module ats_csr
       unit_reg_mask[19]       = 32'h0000_FFFF;
       unit_reg_reset[20]      = 32'd352;
       unit_reg_mask[20]       = 32'h0000_3FFF;
-      unit_reg_reset[21]      = 32'd512;
+      unit_reg_reset[21]      = 32'd2048;
       unit_reg_mask[21]       = 32'h0000_3FFF;
       unit_reg_reset[22]      = 32'd176;
       unit_reg_mask[22]       = 32'h0000_3FFF;
       unit_reg_present[22:18] = '1;
       // CLASS_LIMIT0 to 7 at 0x160
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        unit_reg_reset[24+class_index]   = 32'd512;
+        unit_reg_reset[24+class_index]   = 32'd2048;
         unit_reg_mask[24+class_index]    = 32'h0000_3FFF;
         unit_reg_present[24+class_index] = 1'b1;
       end
@@ -198,8 +199,8 @@ module ats_csr
         unit_reg_present[36+weight] = 1'b1;
       end
       // MCAST_PAUSE, MCAST_RESUME, EPOCH_MIN, QUIET_TIME at 0x1A8
-      unit_reg_reset[42]    = 32'd384;
-      unit_reg_reset[43]    = 32'd256;
+      unit_reg_reset[42]    = 32'd768;
+      unit_reg_reset[43]    = 32'd640;
       unit_reg_reset[44]    = 32'd1024;
       unit_reg_reset[45]    = 32'd8192;
       unit_reg_mask[45:42]  = {4{32'h0000_FFFF}};
@@ -207,8 +208,8 @@ module ats_csr
       // STOP_MARGIN, STOP_HYSTERESIS, MCAST_TOTAL_PAUSE, MCAST_TOTAL_RESUME at 0x1B8
       unit_reg_reset[46]    = 32'd64;
       unit_reg_reset[47]    = 32'd32;
-      unit_reg_reset[48]    = 32'd576;
-      unit_reg_reset[49]    = 32'd448;
+      unit_reg_reset[48]    = 32'd1024;
+      unit_reg_reset[49]    = 32'd896;
       unit_reg_mask[49:46]  = {4{32'h0000_FFFF}};
       unit_reg_present[49:46] = '1;
     end
@@ -221,13 +222,45 @@ module ats_csr
   assign unit_hit   = (word_addr[15:8] == 8'h01) && (32'(unit_index) < NUM_FI_REGS)
                       && unit_reg_present[unit_index];
 
+  // Multicast room above the total pause threshold, kept a cycle behind the
+  // registers, so the segment length check starts from a flop
+  localparam int ROOM_WIDTH = 18;
+  localparam int SEG_OVERRUN_CELLS = MAX_PACKET_CELLS - 2;
+  localparam int PAUSE_FRAMES = 3;
+  localparam int LOST_BEAT_FRAMES = 1;
+  localparam int PLANE_RESERVE_EXTRA = 2 * SEG_OVERRUN_CELLS +
+      (PAUSE_FRAMES + LOST_BEAT_FRAMES) * CELLS_PER_FRAME;
+  localparam int COUNT_MARGIN_CELLS = 32;
+
+  logic signed [ROOM_WIDTH-1:0] mcast_room_q;
+  logic        [ROOM_WIDTH-1:0] seg_reserve;
+  logic                         seg_len_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_room_q <= '0;
+    end else if (!IS_PE) begin
+      mcast_room_q <= ROOM_WIDTH'(EGRESS_CELLS) - ROOM_WIDTH'(unit_reg_q[21][13:0]) -
+          ROOM_WIDTH'(unit_reg_q[48][15:0]);
+    end
+  end
+
+  // Refuse a segment length whose two longest segments per plane, with the
+  // pause delay, a lost control beat and the counting margin, do not fit in
+  // that room
+  assign seg_reserve = ROOM_WIDTH'(NUM_PLANES) *
+      (ROOM_WIDTH'({apb_pwdata[SEG_LEN_WIDTH-1:0], 1'b0}) + ROOM_WIDTH'(PLANE_RESERVE_EXTRA)) +
+      ROOM_WIDTH'(COUNT_MARGIN_CELLS);
+  assign seg_len_refused = !IS_PE && (mcast_room_q < 0 || seg_reserve > ROOM_WIDTH'(mcast_room_q));
+
   // Write unit registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unit_reg_q <= unit_reg_reset;
     end else begin
       for (int index = 0; index < NUM_FI_REGS; index++) begin
-        if (write_access && unit_hit && (32'(unit_index) == index)) begin
+        if (write_access && unit_hit && (32'(unit_index) == index) &&
+            !(index == 0 && seg_len_refused)) begin
           unit_reg_q[index] <= apb_pwdata & unit_reg_mask[index];
         end
       end

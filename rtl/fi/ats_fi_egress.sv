@@ -6,7 +6,7 @@ module ats_fi_egress
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 2048
+    parameter int EGRESS_CELLS = 4096
 ) (
     input logic    clk,
     input logic    rst_n,

@@ -4,7 +4,7 @@ module ats_fi_egress_account
   import ats_pkg::*;
   import ats_fi_egress_pkg::*;
 #(
-    parameter int EGRESS_CELLS = 2048
+    parameter int EGRESS_CELLS = 4096
 ) (
     input logic clk,
     input logic rst_n,

@@ -11,8 +11,8 @@ package ats_fi_egress_pkg;
   // Egress buffer geometry: banks of 256 cells, each cell eight 256-bit beats
   localparam int unsigned BANK_CELLS = 256;
   localparam int unsigned BANK_ROW_WIDTH = 8;
-  localparam int unsigned MAX_BANKS = 8;
-  localparam int unsigned BANK_WIDTH = 3;
+  localparam int unsigned MAX_BANKS = 16;
+  localparam int unsigned BANK_WIDTH = 4;
   localparam int unsigned CELL_ID_WIDTH = BANK_WIDTH + BANK_ROW_WIDTH;
   localparam int unsigned READ_STREAMS = 2;
 

@@ -6,7 +6,7 @@ module ats_fi_reseq
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 2048
+    parameter int EGRESS_CELLS = 4096
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -180,6 +180,7 @@ module ats_fi_reseq
   logic           [   CELL_ID_WIDTH-1:0]                        tail_wr_cell;
   logic                                                         node_wr_en;
   logic           [   CELL_ID_WIDTH-1:0]                        node_wr_cell;
+  logic           [   CELL_ID_WIDTH-1:0]                        link_note_tail;
   logic           [   CELL_ID_WIDTH-1:0]                        node_wr_next;
   logic           [       SEQ_WIDTH-1:0]                        node_wr_seq;
   logic                                                         link_clear_en;
@@ -305,6 +306,7 @@ module ats_fi_reseq
       .tail_wr_cell    (tail_wr_cell),
       .node_wr_en      (node_wr_en),
       .node_wr_cell    (node_wr_cell),
+      .link_note_tail  (link_note_tail),
       .node_wr_next    (node_wr_next),
       .node_wr_seq     (node_wr_seq),
       .link_clear_en   (link_clear_en),
@@ -356,7 +358,7 @@ module ats_fi_reseq
       .busy_clear_en        (busy_clear_en),
       .busy_clear_list      (busy_clear_list),
       .link_now_en          (node_wr_en),
-      .link_now_tail        (node_wr_cell),
+      .link_now_tail        (link_note_tail),
       .pop_last_q           (pop_last_q),
       .pop_last_cell_q      (pop_last_cell_q),
       .append_expect_rd_en  (append_expect_rd_en),

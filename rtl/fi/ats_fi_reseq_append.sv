@@ -33,6 +33,7 @@ module ats_fi_reseq_append
     output logic [CELL_ID_WIDTH-1:0] tail_wr_cell,
     output logic                     node_wr_en,
     output logic [CELL_ID_WIDTH-1:0] node_wr_cell,
+    output logic [CELL_ID_WIDTH-1:0] link_note_tail,
     output logic [CELL_ID_WIDTH-1:0] node_wr_next,
     output logic [    SEQ_WIDTH-1:0] node_wr_seq,
     output logic                     link_clear_en,
@@ -68,7 +69,8 @@ module ats_fi_reseq_append
   logic     [ FLOW_INDEX_WIDTH-1:0] in_flow;
   logic     [PLANE_INDEX_WIDTH-1:0] in_plane;
   logic                             a0_valid_q;
-  logic     [       LIST_WIDTH-1:0] a0_list_q;
+  logic     [    CELL_ID_WIDTH-1:0] a1_tail_q;
+  logic     [    CELL_ID_WIDTH-1:0] a1_note_q;
   logic     [ FLOW_INDEX_WIDTH-1:0] a0_flow_q;
   logic     [PLANE_INDEX_WIDTH-1:0] a0_plane_q;
   logic     [    CELL_ID_WIDTH-1:0] a0_cell_q;
@@ -100,22 +102,23 @@ module ats_fi_reseq_append
   assign in_flow = FLOW_INDEX_WIDTH'({in_cell.src_fi, in_cell.traffic_class});
   assign in_plane = PLANE_INDEX_WIDTH'(in_cell.plane);
 
-  // Register the cell twice. The list copy drives only the tail and
-  // expected-number RAM pins, and it is zero when idle so that synthesis does
-  // not merge it with the copy that feeds the busy lookup.
+  // Read the tail a cycle ahead of A0, as the cell arrives, so that its data
+  // is registered before it reaches the many loads of A1. The address is
+  // taken straight from the input registers, with no gate that the heavy
+  // load of the RAM pins would slow.
+  assign tail_rd_en = cell_valid;
+  assign tail_rd_list = {in_flow, in_plane};
+
+  // Register the cell
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a0_valid_q <= 1'b0;
-      a0_list_q  <= '0;
       a0_flow_q  <= '0;
       a0_plane_q <= '0;
       a0_cell_q  <= '0;
       a0_seq_q   <= '0;
     end else begin
-      if (cell_valid || a0_valid_q) begin
-        a0_valid_q <= cell_valid;
-        a0_list_q  <= cell_valid ? {in_flow, in_plane} : '0;
-      end
+      if (cell_valid || a0_valid_q) a0_valid_q <= cell_valid;
       if (cell_valid) begin
         a0_flow_q  <= in_flow;
         a0_plane_q <= in_plane;
@@ -125,11 +128,9 @@ module ats_fi_reseq_append
     end
   end
 
-  // Stage A0: look up the tail and the flow's expected number
+  // Stage A0: take the tail and look up the flow's expected number
   assign a0_flow = a0_flow_q;
   assign a0_plane = a0_plane_q;
-  assign tail_rd_en = a0_valid_q;
-  assign tail_rd_list = a0_list_q;
   assign expect_rd_en = a0_valid_q;
   assign expect_rd_flow = a0_flow_q;
 
@@ -164,6 +165,8 @@ module ats_fi_reseq_append
       a1_plane_q <= '0;
       a1_cell_q  <= '0;
       a1_seq_q   <= '0;
+      a1_tail_q  <= '0;
+      a1_note_q  <= '0;
       a2_valid_q <= 1'b0;
       a2_list_q  <= '0;
       a2_cell_q  <= '0;
@@ -175,7 +178,11 @@ module ats_fi_reseq_append
         a1_plane_q <= a0_plane;
         a1_cell_q  <= a0_cell_q;
         a1_seq_q   <= a0_seq_q;
+        a1_tail_q  <= tail_rd_cell;
       end
+      // A second copy of the tail for the release engine's compares, zero
+      // when idle so that synthesis keeps it apart, splits the load
+      if (a0_valid_q || a1_valid_q) a1_note_q <= a0_valid_q ? tail_rd_cell : '0;
       if (a1_valid_q || a2_valid_q) a2_valid_q <= a1_valid_q;
       if (a1_valid_q) begin
         a2_list_q <= {a1_flow_q, a1_plane_q};
@@ -193,13 +200,14 @@ module ats_fi_reseq_append
   assign tail_wr_list = a2_list_q;
   assign tail_wr_cell = a2_cell_q;
   assign node_wr_en = a1_link;
-  assign node_wr_cell = tail_rd_cell;
+  assign node_wr_cell = a1_tail_q;
+  assign link_note_tail = a1_note_q;
   assign node_wr_next = a1_cell_q;
   assign node_wr_seq = a1_seq_q;
 
   assign link_now = '{
           valid: a1_link,
-          tail: tail_rd_cell,
+          tail: a1_tail_q,
           flow : a1_flow_q,
           plane: a1_plane_q,
           cell_id: a1_cell_q,

@@ -6,7 +6,7 @@ module ats_fi_reseq_mcast
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 2048,
+    parameter int EGRESS_CELLS = 4096,
     parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1
 ) (
     input logic                   clk,

@@ -6,7 +6,7 @@ module ats_fi_reseq_store
 #(
     parameter int NUM_FLOWS = 512,
     parameter int NUM_PLANES = 8,
-    parameter int EGRESS_CELLS = 2048,
+    parameter int EGRESS_CELLS = 4096,
     parameter int FLOW_INDEX_WIDTH = $clog2(NUM_FLOWS),
     parameter int PLANE_INDEX_WIDTH = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     parameter int LIST_WIDTH = FLOW_INDEX_WIDTH + PLANE_INDEX_WIDTH
@@ -87,6 +87,12 @@ module ats_fi_reseq_store
   localparam int FLOW_GROUPS = NUM_FLOWS / 8;
   localparam int CELL_GROUPS = EGRESS_CELLS / 64;
 
+  // Node RAM banks of up to 1,024 cells
+  localparam int NODE_BANKS = (EGRESS_CELLS > 1024) ? EGRESS_CELLS / 1024 : 1;
+  localparam int NODE_BANK_CELLS = EGRESS_CELLS / NODE_BANKS;
+  localparam int NODE_ROW_WIDTH = $clog2(NODE_BANK_CELLS);
+  localparam int NODE_BANK_WIDTH = (NODE_BANKS > 1) ? $clog2(NODE_BANKS) : 1;
+
   // Flag clears, decoded in two parts a cycle after their request
   logic                    fresh_clear_q;
   logic [FLOW_GROUPS-1:0]  fresh_clear_high_q;
@@ -95,6 +101,10 @@ module ats_fi_reseq_store
   logic                    link_clear_q;
   logic [CELL_GROUPS-1:0]  link_clear_high_q;
   logic [63:0]             link_clear_low_q;
+  logic                    link_set_q;
+  logic [CELL_INDEX_WIDTH-1:0] link_set_cell_q;
+  logic [CELL_GROUPS-1:0]  link_set_high_q;
+  logic [63:0]             link_set_low_q;
 
   logic [NUM_PLANES-1:0] fresh_sel_q;
   logic [NUM_PLANES-1:0] busy_sel_q;
@@ -123,29 +133,80 @@ module ats_fi_reseq_store
       .wr_data(tail_wr_cell)
   );
 
-  // Links
-  ats_ram_1r1w #(
-      .DATA_WIDTH(HEAD_WIDTH),
-      .DEPTH     (EGRESS_CELLS)
-  ) u_node_ram (
-      .clk    (clk),
-      .rd_en  (node_rd_en),
-      .rd_addr(node_rd_cell[CELL_INDEX_WIDTH-1:0]),
-      .rd_data({node_rd_next, node_rd_seq}),
-      .wr_en  (node_wr_en),
-      .wr_addr(node_wr_cell[CELL_INDEX_WIDTH-1:0]),
-      .wr_data({node_wr_next, node_wr_seq})
-  );
+  // Links, in banks. The read address comes late from the release engine's
+  // pick, so each bank gets its own copy, held at zero while another bank is
+  // read, which keeps the load of the macro address pins on one net small.
+  logic [NODE_BANKS-1:0][HEAD_WIDTH-1:0] node_bank_rd;
+  logic [NODE_BANK_WIDTH-1:0]            node_rd_bank;
+  logic [NODE_BANK_WIDTH-1:0]            node_wr_bank;
+  logic [NODE_BANK_WIDTH-1:0]            node_rd_bank_q;
 
-  // Set a link from the old tail, and clear the new tail's own link in the
-  // cycle after its request, from a decode registered in two parts. The two
-  // never name one cell in a cycle.
+  if (NODE_BANKS > 1) begin : gen_node_bank_sel
+    assign node_rd_bank = node_rd_cell[CELL_INDEX_WIDTH-1-:NODE_BANK_WIDTH];
+    assign node_wr_bank = node_wr_cell[CELL_INDEX_WIDTH-1-:NODE_BANK_WIDTH];
+  end else begin : gen_node_bank_one
+    assign node_rd_bank = '0;
+    assign node_wr_bank = '0;
+  end
+
+  for (genvar bank = 0; bank < NODE_BANKS; bank++) begin : gen_node_bank
+    logic                      rd_sel;
+    logic [NODE_ROW_WIDTH-1:0] rd_row;
+
+    assign rd_sel = node_rd_bank == NODE_BANK_WIDTH'(bank);
+    assign rd_row = rd_sel ? node_rd_cell[NODE_ROW_WIDTH-1:0] : '0;
+
+    ats_ram_1r1w #(
+        .DATA_WIDTH(HEAD_WIDTH),
+        .DEPTH     (NODE_BANK_CELLS)
+    ) u_node_ram (
+        .clk    (clk),
+        .rd_en  (node_rd_en && rd_sel),
+        .rd_addr(rd_row),
+        .rd_data(node_bank_rd[bank]),
+        .wr_en  (node_wr_en && node_wr_bank == NODE_BANK_WIDTH'(bank)),
+        .wr_addr(node_wr_cell[NODE_ROW_WIDTH-1:0]),
+        .wr_data({node_wr_next, node_wr_seq})
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_rd_bank_q <= '0;
+    end else begin
+      if (node_rd_en) node_rd_bank_q <= node_rd_bank;
+    end
+  end
+
+  assign {node_rd_next, node_rd_seq} = node_bank_rd[node_rd_bank_q];
+
+  // Set a link from the old tail, and clear the new tail's own link, each in
+  // the cycle after its request from a decode registered in two parts. The
+  // set lands a cycle after the node write, so the reads below take a set in
+  // flight by compare. A set and a clear of one cell that land together were
+  // requested together, and the clear wins as it did when the set went
+  // first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_clear_q      <= 1'b0;
       link_clear_high_q <= '0;
       link_clear_low_q  <= '0;
+      link_set_q        <= 1'b0;
+      link_set_cell_q   <= '0;
+      link_set_high_q   <= '0;
+      link_set_low_q    <= '0;
     end else begin
+      if (node_wr_en || link_set_q) link_set_q <= node_wr_en;
+      if (node_wr_en) begin
+        link_set_cell_q <= node_wr_cell[CELL_INDEX_WIDTH-1:0];
+        for (int index = 0; index < CELL_GROUPS; index++) begin
+          link_set_high_q[index] <= ({6'b0, node_wr_cell[CELL_INDEX_WIDTH-1:0]} >> 6) ==
+              (CELL_INDEX_WIDTH + 6)'(index);
+        end
+        for (int index = 0; index < 64; index++) begin
+          link_set_low_q[index] <= node_wr_cell[5:0] == 6'(index);
+        end
+      end
       if (link_clear_en || link_clear_q) link_clear_q <= link_clear_en;
       if (link_clear_en) begin
         for (int index = 0; index < CELL_GROUPS; index++) begin
@@ -164,21 +225,23 @@ module ats_fi_reseq_store
       link_q <= '0;
     end else begin
       for (int index = 0; index < EGRESS_CELLS; index++) begin
-        if (node_wr_en && node_wr_cell == CELL_ID_WIDTH'(index)) begin
-          link_q[index] <= 1'b1;
-        end else if (link_clear_q && link_clear_high_q[index/64] && link_clear_low_q[index%64]) begin
+        if (link_clear_q && link_clear_high_q[index/64] && link_clear_low_q[index%64]) begin
           link_q[index] <= 1'b0;
+        end else if (link_set_q && link_set_high_q[index/64] && link_set_low_q[index%64]) begin
+          link_q[index] <= 1'b1;
         end
       end
     end
   end
 
   // Links behind the loaded heads and behind a popped list's next head
-  assign refill_linked = link_q[refill_cell[CELL_INDEX_WIDTH-1:0]];
+  assign refill_linked = link_q[refill_cell[CELL_INDEX_WIDTH-1:0]] ||
+      (link_set_q && link_set_cell_q == refill_cell[CELL_INDEX_WIDTH-1:0]);
 
   always_comb begin
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      head_rd_linked[plane] = link_q[head_rd_cell[plane][CELL_INDEX_WIDTH-1:0]];
+      head_rd_linked[plane] = link_q[head_rd_cell[plane][CELL_INDEX_WIDTH-1:0]] ||
+          (link_set_q && link_set_cell_q == head_rd_cell[plane][CELL_INDEX_WIDTH-1:0]);
     end
   end
 

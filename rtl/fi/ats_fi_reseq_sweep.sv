@@ -133,6 +133,11 @@ module ats_fi_reseq_sweep
   discards_t                      discard_bypass_data_q;
   logic                           discard_named;
   logic                           discard_clean;
+  logic                           clean_q;
+  logic    [FLOW_INDEX_WIDTH-1:0] clean_flow_q;
+  discards_t                      clean_data_q;
+  logic                           clean_hit;
+  logic                           entry_wr;
 
   // Time and visit order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,18 +260,36 @@ module ats_fi_reseq_sweep
     end
   end
 
-  assign discard_wr_en = init_active || discard_clean || discard_q;
-  assign discard_wr_flow = init_active ? init_flow : discard_clean ? check_flow_q : discard_flow_q;
-  assign discard_wr_data = init_active ? '0 : discard_clean ? discards_next : discard_entry;
-  // A cleaning write is for the flow visited last cycle, never the one read
-  assign discard_hit = discard_q && discard_flow_q == visit_q;
+  // Register the cleaning write, so the note update ends in a flop and not at
+  // the RAM. It lands a cycle after the check, when only a second visit of the
+  // same flow after a stall can read it, and that read takes it by bypass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_q      <= 1'b0;
+      clean_flow_q <= '0;
+      clean_data_q <= '0;
+    end else begin
+      if (discard_clean || clean_q) clean_q <= discard_clean;
+      if (discard_clean) begin
+        clean_flow_q <= check_flow_q;
+        clean_data_q <= discards_next;
+      end
+    end
+  end
+
+  assign entry_wr = discard_q && !clean_q && !init_active;
+  assign discard_wr_en = init_active || clean_q || discard_q;
+  assign discard_wr_flow = init_active ? init_flow : clean_q ? clean_flow_q : discard_flow_q;
+  assign discard_wr_data = init_active ? '0 : clean_q ? clean_data_q : discard_entry;
+  assign discard_hit = entry_wr && discard_flow_q == visit_q;
+  assign clean_hit = clean_q && clean_flow_q == visit_q;
 
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(discards_t)),
       .DEPTH     (NUM_FLOWS)
   ) u_discard_ram (
       .clk    (clk),
-      .rd_en  (!init_active && !discard_hit),
+      .rd_en  (!init_active && !discard_hit && !clean_hit),
       .rd_addr(visit_q),
       .rd_data(discard_ram),
       .wr_en  (discard_wr_en),
@@ -280,8 +303,8 @@ module ats_fi_reseq_sweep
       discard_bypass_data_q <= '0;
     end else begin
       if (!init_active) begin
-        discard_bypass_q      <= discard_hit;
-        discard_bypass_data_q <= discard_entry;
+        discard_bypass_q      <= discard_hit || clean_hit;
+        discard_bypass_data_q <= clean_hit ? clean_data_q : discard_entry;
       end
     end
   end
@@ -289,7 +312,7 @@ module ats_fi_reseq_sweep
   // A write in the visit's second cycle replaces what was read
   always_comb begin
     discards = discard_bypass_q ? discard_bypass_data_q : discard_ram;
-    if (discard_q && discard_flow_q == check_flow_q) discards = discard_entry;
+    if (entry_wr && discard_flow_q == check_flow_q) discards = discard_entry;
   end
 
   // A number the flow has passed is forgotten. One that lies TOTAL_LIMIT or

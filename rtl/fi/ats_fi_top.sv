@@ -6,7 +6,7 @@ module ats_fi_top
     parameter int NUM_FI       = 64,
     parameter int NUM_PLANES   = 8,
     parameter int VOQ_CELLS    = 32768,
-    parameter int EGRESS_CELLS = 2048
+    parameter int EGRESS_CELLS = 4096
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
@@ -96,7 +96,8 @@ module ats_fi_top
       .NUM_PLANES(NUM_PLANES),
       .NUM_LINKS (NUM_PLANES),
       .VOQ_CELLS (VOQ_CELLS),
-      .PE_CELLS  (64)
+      .PE_CELLS  (64),
+      .EGRESS_CELLS(EGRESS_CELLS)
   ) u_csr (
       .clk                (clk),
       .rst_n              (core_rst_n),

@@ -739,7 +739,7 @@ module ats_csr_tb;
       read_expect("VOQ_ALPHA", 16'h108, 1);
       for (int class_index = 0; class_index < 8; class_index++) begin
         read_expect("CLASS_THRESHOLD", 16'h110 + 16'(4 * class_index), VOQ_CELLS);
-        read_expect("CLASS_LIMIT", 16'h160 + 16'(4 * class_index), 512);
+        read_expect("CLASS_LIMIT", 16'h160 + 16'(4 * class_index), 2048);
       end
       for (int weight = 0; weight < 6; weight++) begin
         read_expect("SCHED_WEIGHT", 16'h130 + 16'(4 * weight), 1);
@@ -748,13 +748,13 @@ module ats_csr_tb;
       read_expect("REQUEST_WINDOW", 16'h148, 128);
       read_expect("GRANT_LIFETIME", 16'h14C, 2048);
       read_expect("CREDIT_POOL", 16'h150, 352);
-      read_expect("TOTAL_LIMIT", 16'h154, 512);
+      read_expect("TOTAL_LIMIT", 16'h154, 2048);
       read_expect("SOURCE_CAP", 16'h158, 176);
       read_expect("LOSS_TIMEOUT", 16'h180, 4096);
       read_expect("MCAST_TIMEOUT", 16'h184, 4096);
       read_expect("PORT_MAP", 16'h188, 32'hE4);
-      read_expect("MCAST_PAUSE", 16'h1A8, 384);
-      read_expect("MCAST_RESUME", 16'h1AC, 256);
+      read_expect("MCAST_PAUSE", 16'h1A8, 768);
+      read_expect("MCAST_RESUME", 16'h1AC, 640);
       read_expect("EPOCH_MIN", 16'h1B0, 1024);
       read_expect("QUIET_TIME", 16'h1B4, 8192);
       read_expect("PKT_DROP", 16'h300, 0);

@@ -104,6 +104,7 @@ module ats_fi_egress_tb;
     int len;
     bit discarded;
     bit complete;
+    bit optional;
   } expect_t;
 
   string               test_name;
@@ -161,6 +162,21 @@ module ats_fi_egress_tb;
   longint              class_delivered_cells = 0;
   int                  class_discards = 0;
 
+  // Limit and reserve runs: fixed packet lengths, packets that a room drop
+  // may take, cells paced at four per 33-cycle frame, and what the monitor saw
+  int                  forced_lengths[$];
+  bit                  mark_optional = 1'b0;
+  int                  optional_sent = 0;
+  int                  optional_received = 0;
+  int                  optional_missing = 0;
+  bit                  frame_rate = 1'b0;
+  int                  plane_cells            [    NUM_PLANES];
+  int                  cells_dropped = 0;
+  int                  room_drops = 0;
+  int                  class_room_drops = 0;
+  int                  max_mcast_held = 0;
+  int                  max_held = 0;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -215,8 +231,11 @@ module ats_fi_egress_tb;
   // Queue a cell on its plane, after the previous one and a skew delay
   task automatic queue_cell(int plane, tb_cell_t cell_in, int delay);
     longint at;
+    int spacing;
+    spacing = (frame_rate && plane_cells[plane] % 4 == 3) ? 9 : 8;
+    plane_cells[plane]++;
     at = cycle + delay;
-    if (at < plane_last_at[plane] + 8) at = plane_last_at[plane] + 8;
+    if (at < plane_last_at[plane] + spacing) at = plane_last_at[plane] + spacing;
     plane_last_at[plane] = at;
     cell_in.ready_at = at;
     plane_queue[plane].push_back(cell_in);
@@ -244,7 +263,7 @@ module ats_fi_egress_tb;
     // A segment closes at the first packet end at or past SEG_LEN cells
     total_chunks = 0;
     for (int index = 0; index < packets && total_chunks < SEG_LEN * PAYLOAD_CHUNKS; index++) begin
-      lengths.push_back(packet_size(mix));
+      lengths.push_back((forced_lengths.size() != 0) ? forced_lengths.pop_front() : packet_size(mix));
       ids.push_back(next_id);
       next_id++;
       total_chunks += (lengths[index] + 15) / 16;
@@ -329,6 +348,8 @@ module ats_fi_egress_tb;
       entry.discarded = lose >= 0 && ((first_cell[index] <= lose && last_cell[index] >= lose) ||
                                       (mcast && last_cell[index] >= lose));
       entry.complete = lose < 0 || last_cell[index] < lose;
+      entry.optional = mark_optional;
+      if (mark_optional) optional_sent++;
       // Packets of a closed source are dropped whole
       if (!source_open[src_fi] && !entry.discarded) begin
         entry.discarded = 1'b1;
@@ -474,10 +495,17 @@ module ats_fi_egress_tb;
         if (!source_open[credit_end.src_fi]) closed_credit_ends++;
       end
       if (events.loss_declared) losses_declared++;
+      if (events.cell_dropped) cells_dropped++;
+      if (events.mcast_room_drop) room_drops++;
+      if (int'(u_dut.u_account.mcast_held_q) > max_mcast_held) begin
+        max_mcast_held = int'(u_dut.u_account.mcast_held_q);
+      end
+      if (stress_cells_held() > max_held) max_held = stress_cells_held();
       if (events.quiet_drop) quiet_drops++;
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
         class_delivered_cells += longint'(class_events.cell_delivered[traffic_class]);
         class_discards += int'(class_events.packet_discarded[traffic_class]);
+        class_room_drops += int'(class_events.mcast_dropped[traffic_class]);
       end
       if (paused != '0 && sent_at_pause < 0) sent_at_pause = mcast_cells_sent;
     end
@@ -536,6 +564,11 @@ module ats_fi_egress_tb;
         return;
       end
       entry = expect_q[key].pop_front();
+      // A packet that a room drop may have taken is skipped if it is not this one
+      if (entry.optional && !entry.discarded && entry.id != id) begin
+        optional_missing++;
+        continue;
+      end
       if (!entry.discarded) break;
       if (entry.id == id) fail($sformatf("packet %0d delivered though a cell was lost", id));
       discarded_skipped++;
@@ -568,6 +601,7 @@ module ats_fi_egress_tb;
       end
     end
     received++;
+    if (entry.optional) optional_received++;
     class_bytes[port][user.traffic_class] += len;
     class_order[port].push_back(int'(user.traffic_class));
   endtask
@@ -579,7 +613,9 @@ module ats_fi_egress_tb;
     int count;
     count = 0;
     for (int key = 0; key < NUM_KEYS; key++) begin
-      foreach (expect_q[key][index]) if (!expect_q[key][index].discarded) count++;
+      foreach (expect_q[key][index]) begin
+        if (!expect_q[key][index].discarded && !expect_q[key][index].optional) count++;
+      end
     end
     return count;
   endfunction
@@ -601,7 +637,7 @@ module ats_fi_egress_tb;
     if (outstanding() != 0) begin
       for (int key = 0; key < NUM_KEYS; key++) begin
         foreach (expect_q[key][index]) begin
-          if (!expect_q[key][index].discarded) begin
+          if (!expect_q[key][index].discarded && !expect_q[key][index].optional) begin
             $display("  key %0d (multicast %0d, source %0d, port %0d, class %0d): packet %0d",
                      key, key / (MAX_FI * NUM_HOST_PORTS * NUM_CLASSES),
                      (key / (NUM_HOST_PORTS * NUM_CLASSES)) % MAX_FI,
@@ -825,6 +861,217 @@ module ats_fi_egress_tb;
     end
     return count + int'(u_dut.u_account.mcast_held_q);
   endfunction
+
+  function automatic int stress_cells_held();
+    int count;
+    count = int'(u_dut.u_account.mcast_held_q);
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      count += int'(held[traffic_class]);
+    end
+    return count;
+  endfunction
+
+  function automatic int unicast_held();
+    int count;
+    count = 0;
+    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
+      count += int'(held[traffic_class]);
+    end
+    return count;
+  endfunction
+
+  // Thresholds and limits at their reset values of the register chapter
+  task automatic set_reset_limits();
+    cfg.total_limit = CREDIT_COUNT_WIDTH'(2048);
+    cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(768);
+    cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(640);
+    cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(1024);
+    cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(896);
+  endtask
+
+  // Fill with unicast up to a number of cells sent, every port held
+  task automatic fill_unicast(int cells);
+    int index;
+    index = 0;
+    while (unicast_cells_sent < cells) begin
+      wait_planes(24);
+      send_segment(1'b0, index % NUM_FI, index % 4, index % NUM_CLASSES, 6, 2, -1, 0, 20);
+      index++;
+    end
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(500);
+  endtask
+
+  // Send a multicast segment on a given plane. The source and its port
+  // follow the plane, so every flow stays on one plane and keeps its order.
+  task automatic send_on_plane(int plane, int index, int packets, int mix);
+    int src_fi;
+    int src_port;
+    int traffic_class;
+    int hint;
+    src_fi = plane % NUM_FI;
+    src_port = (plane / NUM_FI) % NUM_HOST_PORTS;
+    traffic_class = index % NUM_CLASSES;
+    hint = ((plane - src_fi - src_port - traffic_class) % NUM_PLANES + NUM_PLANES) % NUM_PLANES;
+    send_segment(1'b1, src_fi, src_port, traffic_class, packets, mix, -1, hint, 0);
+  endtask
+
+  // The buffer takes unicast cells far past 2,048 without a drop, and
+  // multicast stops at EGRESS_CELLS minus TOTAL_LIMIT, dropping only what the
+  // cap refuses
+  task automatic run_capacity();
+    int target;
+    int held_now;
+    int cap;
+    int mcast_index;
+    int base_room;
+    int base_received;
+    $display("[%0d] capacity: unicast past 2,048 cells, every port held", cycle);
+    set_ready(100);
+    set_reset_limits();
+    cfg.mcast_pause_threshold = CELL_COUNT_WIDTH'(8000);
+    cfg.mcast_resume_threshold = CELL_COUNT_WIDTH'(7000);
+    cfg.mcast_total_pause_threshold = CELL_COUNT_WIDTH'(8000);
+    cfg.mcast_total_resume_threshold = CELL_COUNT_WIDTH'(7000);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b1;
+    target = EGRESS_CELLS - 128;
+    fill_unicast(target);
+    held_now = unicast_held();
+    $display("[%0d] capacity: %0d unicast cells sent, %0d held, most held %0d, %0d dropped",
+             cycle, unicast_cells_sent, held_now, max_held, cells_dropped);
+    // The four ports take at most a few dozen cells into their word buffers
+    if (held_now < unicast_cells_sent - 64 || held_now > unicast_cells_sent) begin
+      fail($sformatf("capacity: %0d unicast cells held of %0d sent", held_now, unicast_cells_sent));
+    end
+    if (held_now <= 2048) fail("capacity: the buffer held no more than 2,048 cells");
+    if (cells_dropped != 0) fail($sformatf("capacity: %0d cells dropped", cells_dropped));
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b0;
+    wait_drained(200000, "capacity unicast");
+
+    // Multicast cap: one 64-byte packet per single-cell segment, so a cell
+    // dropped for room takes exactly one packet
+    cfg.total_limit = CREDIT_COUNT_WIDTH'(3072);
+    cap = EGRESS_CELLS - 3072;
+    $display("[%0d] capacity: multicast against a cap of %0d cells", cycle, cap);
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b1;
+    max_mcast_held = 0;
+    base_room = room_drops;
+    base_received = optional_received;
+    mark_optional = 1'b1;
+    mcast_index = 0;
+    while (optional_sent < cap + 256) begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (plane_queue[plane].size() < 4) begin
+          send_on_plane(plane, mcast_index, 1, 0);
+          mcast_index++;
+        end
+      end
+      @(posedge clk);
+    end
+    mark_optional = 1'b0;
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(500);
+    $display("[%0d] capacity: %0d multicast cells sent, most held %0d, %0d dropped for room",
+             cycle, optional_sent, max_mcast_held, room_drops - base_room);
+    // Cells in flight when the count reached the cap, at most two per plane
+    if (max_mcast_held > cap + 2 * NUM_PLANES) begin
+      fail($sformatf("capacity: %0d multicast cells held, cap %0d and %0d in flight",
+                     max_mcast_held, cap, 2 * NUM_PLANES));
+    end
+    // The held ports still take a few dozen cells into their word buffers,
+    // which frees room for as many more
+    if (room_drops - base_room < optional_sent - cap - 64) begin
+      fail($sformatf("capacity: %0d drops for room, at least %0d expected", room_drops - base_room,
+                     optional_sent - cap - 64));
+    end
+    if (class_room_drops != room_drops) begin
+      fail($sformatf("capacity: %0d class drop events, %0d drop events", class_room_drops,
+                     room_drops));
+    end
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b0;
+    for (int waited = 0; waited < 200000 &&
+         optional_received - base_received + room_drops - base_room < optional_sent; waited += 50)
+      wait_cycles(50);
+    wait_cycles(2000);
+    // The packets left in the model are missing too
+    for (int key = 0; key < NUM_KEYS; key++) begin
+      while (expect_q[key].size() != 0 && expect_q[key][0].optional) begin
+        void'(expect_q[key].pop_front());
+        optional_missing++;
+      end
+    end
+    $display("[%0d] capacity: %0d multicast packets delivered, %0d missing, %0d drops for room",
+             cycle, optional_received - base_received, optional_missing, room_drops - base_room);
+    // Every multicast packet sent was either delivered or dropped for room
+    if (optional_received - base_received + optional_missing != optional_sent) begin
+      fail($sformatf("capacity: %0d delivered and %0d missing of %0d multicast packets",
+                     optional_received - base_received, optional_missing, optional_sent));
+    end
+    if (optional_missing != room_drops - base_room) begin
+      fail($sformatf("capacity: %0d multicast packets missing, %0d drops for room counted",
+                     optional_missing, room_drops - base_room));
+    end
+  endtask
+
+  // Multicast reserve at the reset values: unicast holds its TOTAL_LIMIT and
+  // every plane carries 54-cell segments. Once the pause rises, each plane
+  // goes on for the pause delay and a lost control beat (132 cycles), then
+  // ends its segment and sends one more whole. No multicast cell may be
+  // dropped for room.
+  task automatic run_reserve();
+    longint paused_at;
+    longint effect_at;
+    int mcast_index;
+    int held_at_pause;
+    $display("[%0d] reserve: unicast at its limit, 54-cell multicast segments on %0d planes",
+             cycle, NUM_PLANES);
+    set_ready(100);
+    set_reset_limits();
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b1;
+    fill_unicast(2048);
+    $display("[%0d] reserve: %0d unicast cells held", cycle, unicast_held());
+    frame_rate = 1'b1;
+    max_mcast_held = 0;
+    mcast_index = 0;
+    paused_at = -1;
+    effect_at = -1;
+    held_at_pause = 0;
+    while (effect_at < 0 || cycle < effect_at) begin
+      if (paused != '0 && paused_at < 0) begin
+        paused_at = cycle;
+        effect_at = cycle + 3 * FRAME_CYCLES + FRAME_CYCLES;
+        held_at_pause = int'(u_dut.u_account.mcast_held_q);
+        $display("[%0d] reserve: pause %b with %0d multicast cells held", cycle, paused,
+                 held_at_pause);
+      end
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (plane_queue[plane].size() == 0) begin
+          // 3,584 bytes of short packets and a 9,216-byte packet make 54 cells
+          forced_lengths = '{1792, 1792, 9216};
+          send_on_plane(plane, mcast_index, 3, 0);
+          mcast_index++;
+        end
+      end
+      @(posedge clk);
+    end
+    // Pause in effect: each plane ends its segment and starts one more
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      forced_lengths = '{1792, 1792, 9216};
+      send_on_plane(plane, mcast_index, 3, 0);
+      mcast_index++;
+    end
+    while (!planes_idle()) @(posedge clk);
+    wait_cycles(500);
+    $display("[%0d] reserve: %0d segments, most multicast held %0d of %0d, %0d dropped for room",
+             cycle, mcast_index, max_mcast_held, EGRESS_CELLS - 2048, room_drops);
+    if (paused_at < 0) fail("reserve: multicast never paused");
+    if (room_drops != 0) fail($sformatf("reserve: %0d multicast cells dropped for room", room_drops));
+    if (cells_dropped != 0) fail($sformatf("reserve: %0d cells dropped", cells_dropped));
+    if (max_mcast_held > EGRESS_CELLS - 2048) fail("reserve: multicast above its room");
+    frame_rate = 1'b0;
+    for (int port = 0; port < NUM_HOST_PORTS; port++) hold_port[port] = 1'b0;
+    wait_drained(300000, "reserve");
+  endtask
 
   // Every port held until long packets wait on all four, then all released at
   // once, so the reads of four ports at full rate meet
@@ -1148,6 +1395,8 @@ module ats_fi_egress_tb;
       "reset": run_reset();
       "stress": run_stress();
       "flush": run_flush();
+      "capacity": run_capacity();
+      "reserve": run_reserve();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
