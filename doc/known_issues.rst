@@ -201,8 +201,10 @@ Weaknesses
        segment, so the sending of cut notes is exercised by the fabric
        test alone.
    * - Resequencer release engine
-     - ``ats_fi_reseq_release.sv`` holds about 1,100 lines of logic, past
-       the 600 at which a module is split.
+     - ``ats_fi_reseq_release.sv`` holds 767 lines, 611 of them code, after
+       the expected numbers, the load stage and the write-back were split
+       off. The active flow and the loaded flow queue share the flow state
+       type, whose width follows ``NUM_PLANES``, and are still one module.
    * - Strict class wake
      - A strict flow parked on a static limit wakes on its next request, its
        own credit end or return, or after 1,024 cycles, so a flow whose limit

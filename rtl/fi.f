@@ -33,6 +33,9 @@ rtl/fi/ats_fi_packer_sweep.sv
 rtl/fi/ats_fi_reseq.sv
 rtl/fi/ats_fi_reseq_append.sv
 rtl/fi/ats_fi_reseq_mcast.sv
+rtl/fi/ats_fi_reseq_expect.sv
+rtl/fi/ats_fi_reseq_load.sv
+rtl/fi/ats_fi_reseq_writeback.sv
 rtl/fi/ats_fi_reseq_release.sv
 rtl/fi/ats_fi_reseq_store.sv
 rtl/fi/ats_fi_reseq_sweep.sv

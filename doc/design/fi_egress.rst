@@ -47,13 +47,24 @@ built.
    * - ``ats_fi_reseq_append``
      - The unicast append pipeline and its repair
    * - ``ats_fi_reseq_release``
-     - The release engine and the expected-number copies
+     - The release engine: the active flow, its pick and pops, the loaded
+       flow queue and the loss FIFO
+   * - ``ats_fi_reseq_expect``
+     - The expected-number copies
+   * - ``ats_fi_reseq_load``
+     - Wake requests, the skip FIFO, the candidate and the load stage of the
+       release engine
+   * - ``ats_fi_reseq_writeback``
+     - Write-back of a flow leaving the engine's active slot
    * - ``ats_fi_reseq_sweep``
      - The loss sweep, the block and report RAMs
    * - ``ats_fi_reseq_mcast``
      - Multicast contexts, epochs, timeouts and the multicast event FIFO
 
-Types private to the pair are in ``ats_fi_egress_pkg``. The shared package has
+Types private to the pair are in ``ats_fi_egress_pkg``, among them the
+structs that pass between the stages of the release engine (the flows it
+holds and those leaving it, the issued flow and its load, a merged skip and
+the expected-number writes). The shared package has
 a section for the source reports and discard notes that come from the credit
 scheduler and for the event pulses.
 

@@ -63,6 +63,61 @@ package ats_fi_egress_pkg;
     logic                     drop;
   } reseq_release_t;
 
+  // Release engine stages. Flow numbers are carried at full width, and a
+  // smaller build keeps the upper bits zero.
+  localparam int unsigned RESEQ_QUEUE_DEPTH = 3;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [FLOW_WIDTH-1:0] flow;
+  } reseq_flow_ref_t;
+
+  // Expected number of a flow, and whether cells are missing before it
+  typedef struct packed {
+    logic                 gap;
+    logic [SEQ_WIDTH-1:0] seq;
+  } reseq_expect_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [FLOW_WIDTH-1:0] flow;
+    reseq_expect_t         expected;
+  } reseq_expect_write_t;
+
+  // Flow issued for loading, in the request and the load stage
+  typedef struct packed {
+    logic                  valid;
+    logic [FLOW_WIDTH-1:0] flow;
+    logic                  skip;
+    logic                  flush;
+    logic [SEQ_WIDTH-1:0]  skip_seq;
+  } reseq_load_t;
+
+  // Skip merged into a flow the engine holds
+  typedef struct packed {
+    logic                  valid;
+    logic [FLOW_WIDTH-1:0] flow;
+    logic [SEQ_WIDTH-1:0]  skip_seq;
+  } reseq_skip_merge_t;
+
+  // Flows held by the active slot and the loaded flow queue
+  typedef struct packed {
+    logic                                         active_valid;
+    logic                                         active_exit;
+    logic [FLOW_WIDTH-1:0]                        active_flow;
+    logic [1:0]                                   queue_count;
+    logic [RESEQ_QUEUE_DEPTH-1:0][FLOW_WIDTH-1:0] queue_flow;
+  } reseq_held_t;
+
+  // Flows leaving the active slot: in their write-back stages, and woken
+  // again after giving up the slot
+  typedef struct packed {
+    reseq_flow_ref_t wb;
+    reseq_flow_ref_t pending2;
+    reseq_flow_ref_t pending3;
+    reseq_flow_ref_t yield_wake;
+  } reseq_leaving_t;
+
   // Header fields kept per cell for reassembly
   typedef struct packed {
     logic                              malformed;

@@ -92,8 +92,7 @@ module ats_fi_reseq_release
     output logic loss_declared
 );
 
-  localparam int QUEUE_DEPTH = 3;
-  localparam int EXPECT_WIDTH = SEQ_WIDTH + 1;
+  localparam int QUEUE_DEPTH = RESEQ_QUEUE_DEPTH;
   localparam int TURN_POPS = 4;
   localparam int TURN_WIDTH = $clog2(TURN_POPS + 1);
 
@@ -233,73 +232,24 @@ module ats_fi_reseq_release
 
   head_set_t   [                  1:0] sets;
 
-  // Expected number copies
-  logic                                expect_wr_en;
-  logic        [ FLOW_INDEX_WIDTH-1:0] expect_wr_flow;
-  logic        [     EXPECT_WIDTH-1:0] expect_wr_data;
+  // Stages ahead of the active flow
+  reseq_held_t                         held;
+  reseq_leaving_t                      leaving;
+  reseq_flow_ref_t                     request;
+  reseq_load_t                         load;
+  reseq_skip_merge_t                   merge;
+  reseq_expect_t                       load_expect;
+  reseq_expect_write_t                 expect_write;
+  reseq_expect_write_t                 sweep_write;
+  reseq_expect_write_t                 exit_flow;
+  reseq_flow_ref_t                     yield_wake;
   logic        [        SEQ_WIDTH-1:0] append_expect_rd_seq;
-  logic                                sweep_wr_en;
-  logic        [ FLOW_INDEX_WIDTH-1:0] sweep_wr_flow;
-  logic        [        SEQ_WIDTH-1:0] sweep_wr_seq;
-  logic                                append_rd_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] append_rd_flow_q;
-  logic                                append_hit_q;
-  logic        [     EXPECT_WIDTH-1:0] load_expect_rd;
-  logic        [        SEQ_WIDTH-1:0] append_expect_ram;
-  logic        [        SEQ_WIDTH-1:0] sweep_expect_ram;
-  logic                                append_bypass_q;
-  logic                                sweep_bypass_q;
-  logic        [        SEQ_WIDTH-1:0] bypass_append_seq_q;
-  logic        [        SEQ_WIDTH-1:0] bypass_sweep_seq_q;
-  logic                                append_hit;
-  logic                                sweep_hit;
-
-  // Wake requests
-  logic        [        NUM_FLOWS-1:0] wake_q;
-  logic        [        NUM_FLOWS-1:0] wake_set;
-  logic        [        NUM_FLOWS-1:0] wake_clear;
-  logic                                wake_gnt_valid;
-  logic        [ FLOW_INDEX_WIDTH-1:0] wake_gnt_index;
-  logic                                wake_take;
-  logic                                wake_advance;
-  logic                                wake_take_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] wake_taken_q;
-
-  // Skip requests
-  logic                                skip_fifo_valid;
-  logic                                skip_fifo_pop;
-  logic        [ FLOW_INDEX_WIDTH-1:0] skip_fifo_flow;
-  logic        [        SEQ_WIDTH-1:0] skip_fifo_seq;
-
-  // Load stage
-  logic                                offer_valid;
-  logic                                cand_done;
-  logic                                cand_preempt;
-  logic                                cand_open;
-  logic                                cand_blocked;
   logic                                blocked_q;
-  logic                                offer_skip;
-  logic                                cand_valid;
-  logic                                cand_skip;
-  logic                                cand_flush;
-  logic                                cand_dead;
-  logic                                offer_flush;
-  logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
-  logic        [        SEQ_WIDTH-1:0] cand_skip_seq;
-  logic                                cand_busy;
-  logic                                skip_merge;
-  logic                                skip_merge_hit;
-  logic                                issue;
-  logic                                request_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] request_flow_q;
-  logic                                request_skip_q;
-  logic                                request_flush_q;
-  logic                                load_flush_q;
-  logic        [        SEQ_WIDTH-1:0] request_skip_seq_q;
   logic                                loading_q;
   logic        [ FLOW_INDEX_WIDTH-1:0] load_flow_q;
-  logic                                load_skip_q;
-  logic        [        SEQ_WIDTH-1:0] load_skip_seq_q;
+  logic                                skip_merge;
+  logic        [ FLOW_INDEX_WIDTH-1:0] cand_flow;
+  logic        [        SEQ_WIDTH-1:0] cand_skip_seq;
   flow_state_t                         loaded;
   flow_state_t                         loaded_raw;
   logic                                loaded_eligible;
@@ -337,27 +287,6 @@ module ats_fi_reseq_release
   flow_state_t                         refilled;
   flow_state_t                         eff;
   logic                                pend_linked_q;
-  logic                                wb_valid_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] wb_flow_q;
-  logic        [     EXPECT_WIDTH-1:0] wb_expect_q;
-  logic        [       NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] wb_cell_q;
-  logic        [       NUM_PLANES-1:0][    SEQ_WIDTH-1:0] wb_seq_q;
-  logic                                wb2_valid_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] wb2_flow_q;
-  logic        [     EXPECT_WIDTH-1:0] wb2_expect_q;
-  logic        [       NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] wb2_cell_q;
-  logic        [       NUM_PLANES-1:0][    SEQ_WIDTH-1:0] wb2_seq_q;
-  logic        [       NUM_PLANES-1:0] wb2_keep_q;
-  logic                                wb3_valid_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] wb3_flow_q;
-  logic                                pending2_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] pending2_flow_q;
-  logic                                pending3_q;
-  logic        [ FLOW_INDEX_WIDTH-1:0] pending3_flow_q;
-  logic        [        SEQ_WIDTH-1:0] wb3_seq_q;
-  logic        [                  1:0] wake_req_q;
-  logic        [                  1:0][FLOW_INDEX_WIDTH-1:0] wake_req_flow_q;
-  logic                                cand_wb;
   pick_t                               act_pick;
   logic                                act_pop;
   logic                                act_skip;
@@ -386,9 +315,8 @@ module ats_fi_reseq_release
   logic                                loss_push;
   logic                                loss_room;
 
-  // FIFO fill levels are only watched by the bound checker
+  // The fill level is only watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [                  1:0] skip_count;
   logic        [                  1:0] loss_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -403,393 +331,123 @@ module ats_fi_reseq_release
   end
 
   // -------------------------------------------------------------------------
-  // Expected numbers: one copy per reader. The load and append copies are
-  // written two cycles after a flow leaves, the sweep copy three. Each write
-  // address comes from its own register, which spares the pick logic the load
-  // of the RAM pins.
+  // Expected numbers, one copy per reader
   // -------------------------------------------------------------------------
-  assign expect_wr_en   = init_active || wb2_valid_q;
-  assign expect_wr_flow = init_active ? init_flow : wb2_flow_q;
-  assign expect_wr_data = init_active ? '0 : wb2_expect_q;
-  assign sweep_wr_en    = init_active || wb3_valid_q;
-  assign sweep_wr_flow  = init_active ? init_flow : wb3_flow_q;
-  assign sweep_wr_seq   = init_active ? '0 : wb3_seq_q;
-
-  // Loads never read a flow being written back
-  ats_ram_1r1w #(
-      .DATA_WIDTH(EXPECT_WIDTH),
-      .DEPTH     (NUM_FLOWS)
-  ) u_expect_load_ram (
-      .clk    (clk),
-      .rd_en  (request_q),
-      .rd_addr(request_flow_q),
-      .rd_data(load_expect_rd),
-      .wr_en  (expect_wr_en),
-      .wr_addr(expect_wr_flow),
-      .wr_data(expect_wr_data)
+  ats_fi_reseq_expect #(
+      .NUM_FLOWS       (NUM_FLOWS),
+      .FLOW_INDEX_WIDTH(FLOW_INDEX_WIDTH)
+  ) u_expect (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_active          (init_active),
+      .init_flow            (init_flow),
+      .wb_flow              (leaving.wb),
+      .expect_write         (expect_write),
+      .sweep_write          (sweep_write),
+      .load_read            (request),
+      .load_expect          (load_expect),
+      .append_expect_rd_en  (append_expect_rd_en),
+      .append_expect_rd_flow(append_expect_rd_flow),
+      .append_expect_rd_seq (append_expect_rd_seq),
+      .sweep_expect_rd_en   (sweep_expect_rd_en),
+      .sweep_expect_rd_flow (sweep_expect_rd_flow),
+      .sweep_expect_rd_seq  (sweep_expect_rd_seq)
   );
 
-  // The append read is made a cycle after its request, and its match with
-  // the write of that cycle is known a cycle ahead
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      append_rd_q      <= 1'b0;
-      append_rd_flow_q <= '0;
-      append_hit_q     <= 1'b0;
-    end else begin
-      if (append_expect_rd_en || append_rd_q) append_rd_q <= append_expect_rd_en;
-      if (append_expect_rd_en) begin
-        append_rd_flow_q <= append_expect_rd_flow;
-        append_hit_q     <= wb_valid_q && wb_flow_q == append_expect_rd_flow;
-      end
-    end
-  end
-
-  assign append_hit = append_rd_q && append_hit_q;
-  assign sweep_hit  = sweep_expect_rd_en && sweep_wr_en && sweep_expect_rd_flow == sweep_wr_flow;
-
-  ats_ram_1r1w #(
-      .DATA_WIDTH(SEQ_WIDTH),
-      .DEPTH     (NUM_FLOWS)
-  ) u_expect_append_ram (
-      .clk    (clk),
-      .rd_en  (append_rd_q && !append_hit_q),
-      .rd_addr(append_rd_flow_q),
-      .rd_data(append_expect_ram),
-      .wr_en  (expect_wr_en),
-      .wr_addr(expect_wr_flow),
-      .wr_data(expect_wr_data[SEQ_WIDTH-1:0])
-  );
-
-  ats_ram_1r1w #(
-      .DATA_WIDTH(SEQ_WIDTH),
-      .DEPTH     (NUM_FLOWS)
-  ) u_expect_sweep_ram (
-      .clk    (clk),
-      .rd_en  (sweep_expect_rd_en && !sweep_hit),
-      .rd_addr(sweep_expect_rd_flow),
-      .rd_data(sweep_expect_ram),
-      .wr_en  (sweep_wr_en),
-      .wr_addr(sweep_wr_flow),
-      .wr_data(sweep_wr_seq)
-  );
-
-  // Bypass a write to the address read in the same cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      append_bypass_q     <= 1'b0;
-      sweep_bypass_q      <= 1'b0;
-      bypass_append_seq_q <= '0;
-      bypass_sweep_seq_q  <= '0;
-    end else begin
-      if (append_rd_q) begin
-        append_bypass_q     <= append_hit;
-        bypass_append_seq_q <= expect_wr_data[SEQ_WIDTH-1:0];
-      end
-      if (sweep_expect_rd_en) begin
-        sweep_bypass_q     <= sweep_hit;
-        bypass_sweep_seq_q <= sweep_wr_seq;
-      end
-    end
-  end
-
-  assign append_expect_rd_seq = append_bypass_q ? bypass_append_seq_q : append_expect_ram;
-  assign sweep_expect_rd_seq  = sweep_bypass_q ? bypass_sweep_seq_q : sweep_expect_ram;
-
-  // -------------------------------------------------------------------------
-  // Wake requests: a new head that may be released and that no loading or
-  // queued flow holds. They are decoded a cycle later. The active flow is
-  // woken too, because it may leave in this cycle.
-  // -------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_req_q      <= '0;
-      wake_req_flow_q <= '0;
-    end else begin
-      for (int port = 0; port < 2; port++) begin
-        logic taken;
-        logic worth;
-        taken = (loading_q && load_flow_q == head_set_flow[port]) ||
-            (request_q && request_flow_q == head_set_flow[port]);
-        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-          taken = taken || (2'(entry) < queue_count_q && queue_q[entry].flow == head_set_flow[port]);
-        end
-        // A repair always wakes, and so does a head whose expected number was
-        // read before a write-back of the flow had reached the RAM
-        worth = (port == 1) || (act_valid_q && act_q.flow == head_set_flow[port]) ||
-            (wb_valid_q && wb_flow_q == head_set_flow[port]) ||
-            (pending2_q && pending2_flow_q == head_set_flow[port]) ||
-            head_set_seq[port] == append_expect_rd_seq ||
-            seq_after(append_expect_rd_seq, head_set_seq[port]);
-        if (head_set_en[port] || wake_req_q[port]) begin
-          wake_req_q[port] <= head_set_en[port] && !taken && worth;
-        end
-        if (head_set_en[port]) wake_req_flow_q[port] <= head_set_flow[port];
-      end
-    end
-  end
-
+  // Write-back of a flow leaving the active slot
   always_comb begin
-    wake_set = '0;
-    for (int port = 0; port < 2; port++) begin
-      if (wake_req_q[port]) wake_set[wake_req_flow_q[port]] = 1'b1;
-    end
-    if (yield_wake_q) wake_set[yield_flow_q] = 1'b1;
+    exit_flow.valid    = act_exit;
+    exit_flow.flow     = FLOW_WIDTH'(act_q.flow);
+    exit_flow.expected = '{gap: eff.gap, seq: eff.expect_seq};
+    if (act_q.flush) exit_flow.expected = '0;
   end
 
-  // Write-back of a flow leaving the active slot: its state is held one
-  // cycle, written to the heads and to two expected-number copies in the next,
-  // and to the sweep copy and the fresh flags in the one after
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q   <= 1'b0;
-      wb_flow_q    <= '0;
-      wb_expect_q  <= '0;
-      wb_cell_q    <= '0;
-      wb_seq_q     <= '0;
-      wb2_valid_q  <= 1'b0;
-      wb2_flow_q   <= '0;
-      wb2_expect_q <= '0;
-      wb2_cell_q   <= '0;
-      wb2_seq_q    <= '0;
-      wb2_keep_q   <= '0;
-      wb3_valid_q  <= 1'b0;
-      wb3_flow_q   <= '0;
-      wb3_seq_q    <= '0;
-      pending2_q      <= 1'b0;
-      pending2_flow_q <= '0;
-      pending3_q      <= 1'b0;
-      pending3_flow_q <= '0;
-    end else begin
-      // Flows still being written back, for the compares. Unlike the write
-      // addresses they are zero when idle, which keeps them separate
-      // registers with a light load.
-      if (wb_valid_q || pending2_q) begin
-        pending2_q      <= wb_valid_q;
-        pending2_flow_q <= wb_valid_q ? wb_flow_q : '0;
-      end
-      if (pending2_q || pending3_q) begin
-        pending3_q      <= pending2_q;
-        pending3_flow_q <= pending2_flow_q;
-      end
-      if (act_exit || wb_valid_q) wb_valid_q <= act_exit;
-      if (act_exit) begin
-        wb_flow_q   <= act_q.flow;
-        wb_expect_q <= act_q.flush ? '0 : {eff.gap, eff.expect_seq};
-        wb_cell_q   <= eff.head_cell;
-        wb_seq_q    <= eff.head_seq;
-      end
-      if (wb_valid_q || wb2_valid_q) wb2_valid_q <= wb_valid_q;
-      if (wb_valid_q) begin
-        wb2_flow_q   <= wb_flow_q;
-        wb2_expect_q <= wb_expect_q;
-        wb2_cell_q   <= wb_cell_q;
-        wb2_seq_q    <= wb_seq_q;
-        wb2_keep_q   <= set_planes(sets, wb_flow_q);
-      end
-      if (wb2_valid_q || wb3_valid_q) wb3_valid_q <= wb2_valid_q;
-      if (wb2_valid_q) begin
-        wb3_flow_q <= wb2_flow_q;
-        wb3_seq_q  <= wb2_expect_q[SEQ_WIDTH-1:0];
-      end
-    end
-  end
+  assign yield_wake = '{valid: yield_wake_q, flow: FLOW_WIDTH'(yield_flow_q)};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_q <= '0;
-    end else begin
-      if ((wake_set | wake_clear) != '0) wake_q <= (wake_q & ~wake_clear) | wake_set;
-    end
-  end
-
-  ats_arb_rr_tree #(
-      .N    (NUM_FLOWS),
-      .GROUP(16)
-  ) u_wake_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (wake_q),
-      .advance  (wake_advance),
-      .stall    (1'b0),
-      .gnt_valid(wake_gnt_valid),
-      .gnt_index(wake_gnt_index)
-  );
-
-  ats_fifo_flop #(
-      .WIDTH(FLOW_INDEX_WIDTH + SEQ_WIDTH),
-      .DEPTH(2)
-  ) u_skip_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (skip_valid),
-      .in_ready (skip_ready),
-      .in_data  ({skip_flow, skip_seq}),
-      .out_valid(skip_fifo_valid),
-      .out_ready(skip_fifo_pop),
-      .out_data ({skip_fifo_flow, skip_fifo_seq}),
-      .count    (skip_count)
+  ats_fi_reseq_writeback #(
+      .NUM_FLOWS       (NUM_FLOWS),
+      .NUM_PLANES      (NUM_PLANES),
+      .FLOW_INDEX_WIDTH(FLOW_INDEX_WIDTH)
+  ) u_writeback (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .exit_flow      (exit_flow),
+      .exit_head_cell (eff.head_cell),
+      .exit_head_seq  (eff.head_seq),
+      .head_set_en    (head_set_en),
+      .head_set_flow  (head_set_flow),
+      .head_set_onehot(head_set_onehot),
+      .yield_wake     (yield_wake),
+      .head_wb_en     (head_wb_en),
+      .head_wb_flow   (head_wb_flow),
+      .head_wb_cell   (head_wb_cell),
+      .head_wb_seq    (head_wb_seq),
+      .head_wb_keep   (head_wb_keep),
+      .expect_write   (expect_write),
+      .sweep_write    (sweep_write),
+      .leaving        (leaving)
   );
 
   // -------------------------------------------------------------------------
-  // Load stage: flushes first, then skips, then wakes, offered into a
-  // candidate register and decided in the next cycle. A flow already held is
-  // not loaded again.
+  // Load stage: wakes, skips and flushes chosen and issued for loading
   // -------------------------------------------------------------------------
-  // The candidate is held until it is decided, so the arbiter moves on only
-  // from a wake that will be taken and every woken flow gets its turn. A wake
-  // held while a skip or a flush waits gives way to it and keeps its flag, so
-  // it comes round again. A skip or a flush stays in its FIFO until decided,
-  // so the head is not offered again while it is the candidate. A wake
-  // cleared after the arbiter saw it may still be offered once, and its load
-  // finds nothing to do. A skip of a flushed flow belongs to the old session
-  // and is dropped. A decided skip leaves the register empty for a cycle, so
-  // the merge of a skip into a held flow stays off the arbiter.
-  assign cand_done = flush_req_ready || wake_take;
-  assign cand_preempt = cand_valid && !cand_skip && !cand_flush &&
-      (skip_fifo_valid || flush_req_valid);
-  assign cand_open = !cand_valid || cand_done || cand_preempt;
-
-  assign offer_flush = flush_req_valid && !(cand_valid && cand_flush);
-  assign offer_skip  = !offer_flush && skip_fifo_valid && !(cand_valid && cand_skip);
-  assign offer_valid = !init_active && cand_open && (offer_flush || offer_skip || wake_gnt_valid);
-  assign flushed_rd_flow = skip_fifo_flow;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid    <= 1'b0;
-      cand_skip     <= 1'b0;
-      cand_flush    <= 1'b0;
-      cand_dead     <= 1'b0;
-      cand_flow     <= '0;
-      cand_skip_seq <= '0;
-    end else begin
-      if (cand_open || skip_fifo_pop) cand_valid <= cand_open && offer_valid;
-      if (offer_valid) begin
-        cand_skip     <= offer_skip;
-        cand_flush    <= offer_flush;
-        cand_dead     <= offer_skip && flushed_rd;
-        cand_flow     <= offer_flush ? flush_req_flow : offer_skip ? skip_fifo_flow : wake_gnt_index;
-        cand_skip_seq <= skip_fifo_seq;
-      end
-    end
-  end
-
-  // A flow is loaded again only once its write-back and its fresh flags are
-  // done
-  assign cand_wb = (wb_valid_q && wb_flow_q == cand_flow) ||
-      (pending2_q && pending2_flow_q == cand_flow) || (pending3_q && pending3_flow_q == cand_flow);
-
   always_comb begin
-    cand_busy = (act_valid_q && act_q.flow == cand_flow) || (loading_q && load_flow_q == cand_flow) ||
-        (request_q && request_flow_q == cand_flow) || cand_wb;
+    held.active_valid = act_valid_q;
+    held.active_exit  = act_exit;
+    held.active_flow  = FLOW_WIDTH'(act_q.flow);
+    held.queue_count  = queue_count_q;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      cand_busy = cand_busy || (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
+      held.queue_flow[entry] = FLOW_WIDTH'(queue_q[entry].flow);
     end
   end
-  // A wake takes no queue room while a skip or a flush waits, so a declared
-  // loss is applied at the first room and its flow's wait stays bounded
-  assign issue = cand_valid && !cand_busy && !cand_dead &&
-      !(!cand_skip && !cand_flush && (skip_fifo_valid || flush_req_valid)) &&
-      ({1'b0, queue_count_q} + {2'b0, loading_q} + {2'b0, request_q} < 3'(QUEUE_DEPTH));
+
+  ats_fi_reseq_load #(
+      .NUM_FLOWS       (NUM_FLOWS),
+      .FLOW_INDEX_WIDTH(FLOW_INDEX_WIDTH)
+  ) u_load (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_active         (init_active),
+      .head_set_en         (head_set_en),
+      .head_set_flow       (head_set_flow),
+      .head_set_seq        (head_set_seq),
+      .append_expect_rd_seq(append_expect_rd_seq),
+      .skip_valid          (skip_valid),
+      .skip_ready          (skip_ready),
+      .skip_flow           (skip_flow),
+      .skip_seq            (skip_seq),
+      .flush_req_valid     (flush_req_valid),
+      .flush_req_flow      (flush_req_flow),
+      .flush_req_ready     (flush_req_ready),
+      .flushed_rd_flow     (flushed_rd_flow),
+      .flushed_rd          (flushed_rd),
+      .held                (held),
+      .leaving             (leaving),
+      .request             (request),
+      .load                (load),
+      .skip_merge          (merge),
+      .blocked_q           (blocked_q)
+  );
+
+  assign loading_q     = load.valid;
+  assign load_flow_q   = FLOW_INDEX_WIDTH'(load.flow);
+  assign skip_merge    = merge.valid;
+  assign cand_flow     = FLOW_INDEX_WIDTH'(merge.flow);
+  assign cand_skip_seq = merge.skip_seq;
 
   // The heads of an issued flow are read in the next cycle, from registers
-  assign head_rd_en = request_q;
-  assign head_rd_flow = request_flow_q;
-
-  // A skip of the active flow, while it stays, or of a queued flow is merged
-  // into that flow's state, which applies it once the flow has no head to
-  // release. A skip of a flow that is being loaded or written back waits for
-  // it, because the sweep does not send a skip again before its next visit.
-  always_comb begin
-    skip_merge_hit = act_valid_q && !act_exit && act_q.flow == cand_flow;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      skip_merge_hit = skip_merge_hit ||
-          (2'(entry) < queue_count_q && queue_q[entry].flow == cand_flow);
-    end
-  end
-
-  assign skip_merge = cand_valid && cand_skip && !cand_dead && skip_merge_hit;
-
-  // A held flow already has every head, so its wake is dropped. A flush of a
-  // held flow waits until the flow has left. A wake of a flow being written
-  // back, or any request that finds the queue full, stays in the candidate
-  // register.
-  assign skip_fifo_pop = cand_valid && cand_skip && (issue || cand_dead || skip_merge);
-  assign flush_req_ready = cand_valid && cand_flush && issue;
-  assign wake_take = cand_valid && !cand_skip && !cand_flush && (issue || (cand_busy && !cand_wb));
-
-  assign wake_advance = offer_valid && !offer_skip && !offer_flush;
-
-  // A flush that could not be taken, or a skip that found the queue full,
-  // makes the active flow give up its slot from the next cycle
-  assign cand_blocked = cand_valid && !cand_dead && !issue &&
-      (cand_flush || (cand_skip && !skip_merge && !cand_busy));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blocked_q <= 1'b0;
-    end else begin
-      if (cand_blocked || blocked_q) blocked_q <= cand_blocked;
-    end
-  end
-
-  // A taken wake is cleared a cycle later. The arbiter has moved on by then,
-  // and a wake set in that cycle wins.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_take_q  <= 1'b0;
-      wake_taken_q <= '0;
-    end else begin
-      if (wake_take || wake_take_q) wake_take_q <= wake_take;
-      if (wake_take) wake_taken_q <= cand_flow;
-    end
-  end
-
-  always_comb begin
-    wake_clear = '0;
-    if (wake_take_q) wake_clear[wake_taken_q] = 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_q          <= 1'b0;
-      request_flow_q     <= '0;
-      request_skip_q     <= 1'b0;
-      request_flush_q    <= 1'b0;
-      request_skip_seq_q <= '0;
-      loading_q          <= 1'b0;
-      load_flow_q        <= '0;
-      load_skip_q        <= 1'b0;
-      load_flush_q       <= 1'b0;
-      load_skip_seq_q    <= '0;
-    end else begin
-      if (issue || request_q) request_q <= issue;
-      if (issue) begin
-        request_flow_q     <= cand_flow;
-        request_skip_q     <= cand_skip;
-        request_flush_q    <= cand_flush;
-        request_skip_seq_q <= cand_skip_seq;
-      end
-      if (request_q || loading_q) loading_q <= request_q;
-      if (request_q) begin
-        load_flow_q     <= request_flow_q;
-        load_skip_q     <= request_skip_q;
-        load_flush_q    <= request_flush_q;
-        load_skip_seq_q <= request_skip_seq_q;
-      end
-    end
-  end
+  assign head_rd_en = request.valid;
+  assign head_rd_flow = FLOW_INDEX_WIDTH'(request.flow);
 
   // Captured flow, kept only if it has something to do
   always_comb begin
     flow_state_t raw;
     raw.flow       = load_flow_q;
-    raw.flush      = load_flush_q;
-    raw.expect_seq = load_expect_rd[SEQ_WIDTH-1:0];
-    raw.gap        = load_expect_rd[SEQ_WIDTH];
-    raw.skip       = load_skip_q;
-    raw.skip_seq   = load_skip_seq_q;
+    raw.flush      = load.flush;
+    raw.expect_seq = load_expect.seq;
+    raw.gap        = load_expect.gap;
+    raw.skip       = load.skip;
+    raw.skip_seq   = load.skip_seq;
     raw.head_valid = head_rd_valid;
     raw.head_cell  = head_rd_cell;
     raw.head_seq   = head_rd_seq;
@@ -804,7 +462,7 @@ module ats_fi_reseq_release
   // queue control past the clock. A kept flow with nothing to do leaves at
   // once.
   assign loaded_eligible = loaded_raw.head_valid != '0 || skip_ready_now(loaded_raw) ||
-      set_planes(sets, load_flow_q) != '0 || load_flush_q;
+      set_planes(sets, load_flow_q) != '0 || load.flush;
   assign queue_push = loading_q && loaded_eligible;
 
   // -------------------------------------------------------------------------
@@ -1025,14 +683,6 @@ module ats_fi_reseq_release
       if (busy_clear_en) pop_last_cell_q <= pend_cell_q;
     end
   end
-
-  // Write back a flow that left the active slot. Lists that got a new head
-  // since it left keep their fresh flags.
-  assign head_wb_keep = wb2_keep_q | set_planes(sets, pending2_flow_q);
-  assign head_wb_en   = wb2_valid_q;
-  assign head_wb_flow = wb2_flow_q;
-  assign head_wb_cell = wb2_cell_q;
-  assign head_wb_seq  = wb2_seq_q;
 
   // -------------------------------------------------------------------------
   // Loaded flow queue. Each entry keeps its marks, so the pick of the head
