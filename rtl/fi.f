@@ -26,6 +26,7 @@ rtl/fi/ats_fi_packer.sv
 rtl/fi/ats_fi_packer_close_fifo.sv
 rtl/fi/ats_fi_packer_crc_close.sv
 rtl/fi/ats_fi_packer_crc_terms.sv
+rtl/fi/ats_fi_packer_write.sv
 rtl/fi/ats_fi_packer_lane.sv
 rtl/fi/ats_fi_packer_place.sv
 rtl/fi/ats_fi_packer_ring.sv
@@ -46,6 +47,9 @@ rtl/fi/ats_fi_voq_bm.sv
 rtl/fi/ats_fi_voq_bm_cellbuf.sv
 rtl/fi/ats_fi_voq_bm_column.sv
 rtl/fi/ats_fi_voq_bm_pool.sv
+rtl/fi/ats_fi_voq_bm_count.sv
+rtl/fi/ats_fi_voq_bm_table.sv
+rtl/fi/ats_fi_voq_bm_links.sv
 rtl/fi/ats_fi_voq_bm_queues.sv
 rtl/fi/ats_fi_voq_sched.sv
 rtl/fi/ats_fi_voq_sched_credit.sv

@@ -26,7 +26,7 @@ bind ats_fi_packer_lane ats_fi_packer_chk #(
     .entry_fill      (table_data.fill),
     .entry_ends      (table_data.num_ends),
     .close_push      (close_push),
-    .close_count     (u_close_fifo.count_q),
+    .close_count     (u_write.u_close_fifo.count_q),
     .ring_spare_head (u_ring.spare_head_q),
     .ring_packet_head(u_ring.packet_head_q),
     .ring_tail       (u_ring.tail_q)

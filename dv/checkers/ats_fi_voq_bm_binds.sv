@@ -68,18 +68,33 @@ bind ats_fi_voq_bm_column ats_fi_voq_bm_column_chk #(
 );
 
 bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(
-    .PTR_WIDTH(PTR_WIDTH)
+    .SUBLISTS(SUBLISTS),
+    .SUB_BITS(SUB_BITS)
 ) u_queues_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .d1_valid     (d1_valid_q),
-    .d1_in_segment(d1_in_segment),
-    .d1_head      (d1_state.head),
-    .lane_write   (lane_write),
-    .lane_index   (lane_write_index),
-    .slot_valid   (slot_valid),
-    .slot_index   (slot_index),
-    .d1_left      (d1_state.left)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .d1_valid          (d1_valid_q),
+    .d1_stale          (d1_stale_q),
+    .d1_turn           (d1_turn_q),
+    .d1_left           (d1_state.left),
+    .deq_valid         (deq_valid),
+    .restart_write     (restart_write),
+    .restart_same_queue(s1_queue_q == d0_queue),
+    .d0_turn           (d0_turn)
+);
+
+bind ats_fi_voq_bm_links ats_fi_voq_bm_links_chk #(
+    .VOQ_CELLS(VOQ_CELLS),
+    .PTR_WIDTH(PTR_WIDTH)
+) u_links_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_valid(read_valid),
+    .read_cell (read_cell),
+    .lane_write(lane_write),
+    .lane_index(lane_write_index),
+    .slot_valid(slot_valid),
+    .slot_index(slot_index)
 );
 
 bind ats_fi_voq_bm_cellbuf ats_fi_voq_bm_cellbuf_chk #(

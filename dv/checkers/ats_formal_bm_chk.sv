@@ -60,18 +60,24 @@ module ats_formal_bm_chk
   logic splice_chain_ok;
   logic splice_owned_ok;
 
+  // Cell k of a segment is its head k for the first BM_SUBLISTS cells, else
+  // the link of cell k - BM_SUBLISTS
+  function automatic logic [PTR_WIDTH-1:0] chain_cell(packer_bm_splice_t segment,
+                                                      logic [PTR_WIDTH-1:0] earlier[$], int index);
+    if (index < BM_SUBLISTS) return segment.head[index][PTR_WIDTH-1:0];
+    return next_q[earlier[index-BM_SUBLISTS]];
+  endfunction
+
   always_comb begin
-    logic [PTR_WIDTH-1:0] walk;
+    logic [PTR_WIDTH-1:0] cells[$];
     splice_chain_ok = 1'b1;
     splice_owned_ok = 1'b1;
-    walk = splice.head[PTR_WIDTH-1:0];
     for (int index = 0; index < int'(splice.cells); index++) begin
-      if (owner_q[walk] != OWNER_PACKER) splice_owned_ok = 1'b0;
-      if (index == int'(splice.cells) - 1) begin
-        if (walk != splice.tail[PTR_WIDTH-1:0]) splice_chain_ok = 1'b0;
-      end else begin
-        walk = next_q[walk];
-      end
+      cells.push_back(chain_cell(splice, cells, index));
+      if (owner_q[cells[index]] != OWNER_PACKER) splice_owned_ok = 1'b0;
+    end
+    for (int index = 0; index < BM_SUBLISTS && index < int'(splice.cells); index++) begin
+      if (cells[int'(splice.cells)-1-index] != splice.tail[index][PTR_WIDTH-1:0]) splice_chain_ok = 1'b0;
     end
   end
 
@@ -96,14 +102,14 @@ module ats_formal_bm_chk
 
       // Segment cells join the queue in chain order
       if (splice_valid) begin
-        logic [PTR_WIDTH-1:0] walk;
+        logic [PTR_WIDTH-1:0] cells[$];
         logic [QUEUE_WIDTH-1:0] queue;
         queue = queue_index(splice.voq);
-        walk  = splice.head[PTR_WIDTH-1:0];
         for (int index = 0; index < int'(splice.cells); index++) begin
-          owner_q[walk] <= OWNER_QUEUE;
-          queue_q[queue].push_back('{ptr: walk, first: index == 0, last: index == int'(splice.cells) - 1});
-          walk = next_q[walk];
+          cells.push_back(chain_cell(splice, cells, index));
+          owner_q[cells[index]] <= OWNER_QUEUE;
+          queue_q[queue].push_back('{ptr: cells[index], first: index == 0,
+                                     last: index == int'(splice.cells) - 1});
         end
       end
     end

@@ -33,6 +33,7 @@ dv/checkers/ats_fi_packer_binds.sv
 dv/checkers/ats_fi_voq_bm_chk.sv
 dv/checkers/ats_fi_voq_bm_column_chk.sv
 dv/checkers/ats_fi_voq_bm_queues_chk.sv
+dv/checkers/ats_fi_voq_bm_links_chk.sv
 dv/checkers/ats_fi_voq_bm_cellbuf_chk.sv
 dv/checkers/ats_fi_voq_bm_binds.sv
 dv/checkers/ats_fi_credit_sched_chk.sv

@@ -16,6 +16,7 @@ dv/checkers/ats_fi_voq_bm_cellbuf_chk.sv
 dv/checkers/ats_fi_voq_bm_chk.sv
 dv/checkers/ats_fi_voq_bm_column_chk.sv
 dv/checkers/ats_fi_voq_bm_queues_chk.sv
+dv/checkers/ats_fi_voq_bm_links_chk.sv
 dv/checkers/ats_fi_voq_sched_chk.sv
 dv/checkers/ats_link_chk.sv
 dv/checkers/ats_link_rx_chk.sv

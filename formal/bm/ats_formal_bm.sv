@@ -1,7 +1,7 @@
 // VOQ buffer manager cell ownership and queue order
 
 module ats_formal_bm #(
-    parameter int VOQ_CELLS = 16,
+    parameter int VOQ_CELLS = 8,
     parameter int NUM_QUEUES = 2
 ) (
     input logic                                    clk,
@@ -22,8 +22,10 @@ module ats_formal_bm #(
   localparam int PTR_WIDTH = $clog2(VOQ_CELLS);
   localparam int LANE_CELLS = VOQ_CELLS / LANES;
   localparam int POOL_COUNT_WIDTH = $clog2(LANE_CELLS + 1);
+  localparam int OPEN_WIDTH = $clog2(VOQ_CELLS + 1);
   localparam int QUEUE_WIDTH = $clog2(NUM_QUEUES);
   localparam int LIST_WIDTH = $clog2(VOQ_CELLS + 1);
+  localparam int SUBLISTS = BM_SUBLISTS;
 
   if (NUM_QUEUES < 2) begin : gen_queue_check
     $error("ats_formal_bm needs two queues or more");
@@ -120,8 +122,8 @@ module ats_formal_bm #(
 
   owner_e owner_q[VOQ_CELLS];
   logic [QUEUE_WIDTH-1:0] queue_of_q[VOQ_CELLS];
-  logic [PTR_WIDTH-1:0] open_cell_q[LANES][LANE_CELLS];
-  logic [POOL_COUNT_WIDTH-1:0] open_len_q[LANES];
+  logic [PTR_WIDTH-1:0] open_cell_q[LANES][VOQ_CELLS];
+  logic [OPEN_WIDTH-1:0] open_len_q[LANES];
   logic [LIST_WIDTH-1:0] announced_q[NUM_QUEUES];
   logic watch_start_q;
   logic watch_end_q;
@@ -144,40 +146,43 @@ module ats_formal_bm #(
 
   // Packer model: pops extend the open segment of the port, and a splice
   // hands it over two cycles after the port's last link at the earliest, as
-  // the packer's close queue and the manager's splice register do
+  // the packer's close queue and the manager's splice register do. A new
+  // cell is linked behind the cell SUBLISTS places back.
   logic [LANES-1:0] pop_taken;
   logic [LANES-1:0] pop_link_ok;
-  logic [PTR_WIDTH-1:0] splice_head;
-  logic [PTR_WIDTH-1:0] splice_tail;
+  logic [LANES-1:0] link_due;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_pop
-    assign pop_link_ok[lane] = (open_len_q[lane] == '0) ||
-        link_ready[lane][open_cell_q[lane][open_len_q[lane]-1][LANE_BITS-1:0]];
+    assign link_due[lane] = open_len_q[lane] >= OPEN_WIDTH'(SUBLISTS);
+    assign pop_link_ok[lane] = !link_due[lane] ||
+        link_ready[lane][open_cell_q[lane][open_len_q[lane]-SUBLISTS][LANE_BITS-1:0]];
   end
 
   assign pool_pop = rst_n ? (pop_request & pop_link_ok) : '0;
   assign pop_taken = pool_pop & pool_valid;
 
-  assign splice_head = open_cell_q[splice_lane][0];
-  assign splice_tail = open_cell_q[splice_lane][open_len_q[splice_lane]-1];
   assign splice_valid = rst_n && splice_request && open_len_q[splice_lane] != '0 &&
       link_age_q[splice_lane] != 2'd0 && !pop_taken[splice_lane];
 
   always_comb begin
     splice = '0;
     splice.voq.traffic_class = CLASS_WIDTH'(splice_queue);
-    splice.head = CELL_PTR_WIDTH'(splice_head);
-    splice.tail = CELL_PTR_WIDTH'(splice_tail);
+    for (int k = 0; k < SUBLISTS; k++) begin
+      if (k < int'(open_len_q[splice_lane])) begin
+        splice.head[k] = CELL_PTR_WIDTH'(open_cell_q[splice_lane][k]);
+        splice.tail[k] = CELL_PTR_WIDTH'(open_cell_q[splice_lane][int'(open_len_q[splice_lane])-1-k]);
+      end
+    end
     splice.cells = SEG_LEN_WIDTH'(open_len_q[splice_lane]);
   end
 
-  // Link the popped cell behind the open tail, unless that segment leaves now
+  // Link the popped cell, unless its segment leaves now
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_link
     logic leaving;
 
     assign leaving = splice_valid && splice_lane == LANE_BITS'(lane);
-    assign link_valid[lane] = pop_taken[lane] && open_len_q[lane] != '0 && !leaving;
-    assign link[lane].cell_ptr = CELL_PTR_WIDTH'(open_cell_q[lane][open_len_q[lane]-1]);
+    assign link_valid[lane] = pop_taken[lane] && link_due[lane] && !leaving;
+    assign link[lane].cell_ptr = CELL_PTR_WIDTH'(open_cell_q[lane][open_len_q[lane]-SUBLISTS]);
     assign link[lane].next_ptr = CELL_PTR_WIDTH'(pool_cell[lane]);
   end
 
@@ -209,7 +214,7 @@ module ats_formal_bm #(
     first_seen = owner_q[watch_first] == OWNER_QUEUE && queue_of_q[watch_first] == splice_queue &&
         !(rsp_valid && rsp.cell_ptr[PTR_WIDTH-1:0] == watch_first);
     splice_queue_holds_first = 1'b0;
-    for (int slot = 0; slot < LANE_CELLS; slot++) begin
+    for (int slot = 0; slot < VOQ_CELLS; slot++) begin
       if (slot < int'(open_len_q[splice_lane])) begin
         if (open_cell_q[splice_lane][slot] == watch_second) begin
           splice_holds_second = 1'b1;
@@ -229,7 +234,7 @@ module ats_formal_bm #(
         else if (link_age_q[lane] != 2'd2) link_age_q[lane] <= link_age_q[lane] + 1'b1;
         if (pop_taken[lane]) owner_q[pool_cell[lane]] <= OWNER_PACKER;
         if (splice_valid && splice_lane == LANE_BITS'(lane)) begin
-          open_len_q[lane] <= POOL_COUNT_WIDTH'(pop_taken[lane]);
+          open_len_q[lane] <= OPEN_WIDTH'(pop_taken[lane]);
           if (pop_taken[lane]) open_cell_q[lane][0] <= pool_cell[lane];
         end else if (pop_taken[lane]) begin
           open_cell_q[lane][open_len_q[lane]] <= pool_cell[lane];
@@ -245,7 +250,7 @@ module ats_formal_bm #(
 
       // Splice: the segment joins its queue in chain order
       if (splice_valid) begin
-        for (int slot = 0; slot < LANE_CELLS; slot++) begin
+        for (int slot = 0; slot < VOQ_CELLS; slot++) begin
           if (slot < int'(open_len_q[splice_lane])) begin
             owner_q[open_cell_q[splice_lane][slot]] <= OWNER_QUEUE;
             queue_of_q[open_cell_q[splice_lane][slot]] <= splice_queue;
@@ -290,6 +295,14 @@ module ats_formal_bm #(
       reach_target : assert (!(rsp_valid && rsp.cell_ptr[PTR_WIDTH-1:0] == watch_second &&
                 owner_q[watch_first] == OWNER_READ && queue_of_q[watch_first] == rsp_queue));
     end
+  end
+`endif
+
+`ifdef REACH_PREFETCH
+  // A dequeue whose head the next-cell read of the dequeue two ahead found
+  always @(posedge clk) begin
+    if (rst_n) reach_target : assert (!(u_queues.d1_valid_q && u_queues.d1_from_next &&
+                                            u_queues.d3_in_segment_q));
   end
 `endif
 

@@ -566,19 +566,24 @@ package ats_pkg;
     logic [CELL_COLUMNS-1:0][CHUNK_WIDTH-1:0]    data;
   } packer_bm_write_t;
 
-  // Next cell inside a pending segment
+  // Sub-lists of every queue and pending chain. Cell i of a chain sits on
+  // sub-list i mod BM_SUBLISTS, so each link skips BM_SUBLISTS - 1 cells.
+  localparam int unsigned BM_SUBLISTS = 2;
+
+  // Cell BM_SUBLISTS places further on in a pending segment
   typedef struct packed {
     logic [CELL_PTR_WIDTH-1:0] cell_ptr;
     logic [CELL_PTR_WIDTH-1:0] next_ptr;
   } packer_bm_link_t;
 
-  // Whole segment handed over for splicing
+  // Whole segment handed over for splicing: its first cells in order
+  // (head[0] first) and its last cells from the end (tail[0] last)
   typedef struct packed {
-    voq_id_t                   voq;
-    logic [CELL_PTR_WIDTH-1:0] head;
-    logic [CELL_PTR_WIDTH-1:0] tail;
-    logic [SEG_LEN_WIDTH-1:0]  cells;
-    logic [GROUP_WIDTH-1:0]    group;
+    voq_id_t                                    voq;
+    logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] head;
+    logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] tail;
+    logic [SEG_LEN_WIDTH-1:0]                   cells;
+    logic [GROUP_WIDTH-1:0]                     group;
   } packer_bm_splice_t;
 
   // Packer internals shared by its submodules
@@ -609,7 +614,9 @@ package ats_pkg;
     logic                              cont;
     logic                              seg_start;
     logic [SEG_LEN_WIDTH-1:0]          seg_count;
-    logic [CELL_PTR_WIDTH-1:0]         seg_head;
+    logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] seg_head;
+    // Cells of the segment before the open one, newest first
+    logic [BM_SUBLISTS-2:0][CELL_PTR_WIDTH-1:0] recent;
     logic [2:0]                        num_ends;
     packet_end_t [MAX_PACKET_ENDS-1:0] ends;
     logic [DEST_WIDTH-1:0]             dest;

@@ -57,7 +57,6 @@ module ats_fi_packer_lane #(
   localparam int RESERVE_MARGIN = 4;
   localparam int PORT_RESERVE = MAX_PACKET_CELLS + RESERVE_MARGIN;
   localparam int SHARED_RESERVE = NUM_HOST_PORTS * PORT_RESERVE;
-  localparam int LANE_BITS = $clog2(NUM_HOST_PORTS);
   localparam logic [QUEUE_WIDTH-1:0] LAST_QUEUE = QUEUE_WIDTH'(NUM_QUEUES - 1);
   localparam logic [FI_QUEUE_WIDTH-1:0] MCAST_BASE = FI_QUEUE_WIDTH'(NUM_FI * NUM_CLASSES);
 
@@ -519,13 +518,12 @@ module ats_fi_packer_lane #(
       .cancel            (cancel)
   );
 
-  logic w_valid_q;
-  logic w_fire;
+  logic w_clear;
   logic close_room;
 
   logic release_busy;
 
-  assign c_done = c_valid_q && (!w_valid_q || w_fire) && close_room &&
+  assign c_done = c_valid_q && w_clear && close_room &&
       (!alloc || spare_valid || pool_valid) && !(cancel && release_busy);
   assign pool_pop = c_done && alloc && !spare_valid;
 
@@ -637,108 +635,26 @@ module ats_fi_packer_lane #(
   );
 
   // ---------------------------------------------------------------------------
-  // Write headers into column 0, and splice once the chunks are out
+  // Write chunks, headers and links, and splice
   // ---------------------------------------------------------------------------
-  logic record_valid;
-  packer_close_t record;
-  logic record_pop;
-  logic w_clear;
-
-  ats_fi_packer_close_fifo #(
-      .DEPTH(8)
-  ) u_close_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (close_push),
-      .push_data(close_data),
-      .commit   (c_done),
-      .room     (close_room),
-      .out_valid(record_valid),
-      .out_data (record),
-      .pop      (record_pop)
+  ats_fi_packer_write u_write (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .close_push  (close_push),
+      .close_data  (close_data),
+      .c_done      (c_done),
+      .place       (place),
+      .c_data      (c_data_q),
+      .close_room  (close_room),
+      .w_clear     (w_clear),
+      .write       (write),
+      .write_ready (write_ready),
+      .link_valid  (link_valid),
+      .link        (link),
+      .link_ready  (link_ready),
+      .splice_valid(splice_valid),
+      .splice      (splice),
+      .splice_ready(splice_ready)
   );
-
-  // Finish the CRC of the header at the head of the queue
-  cell_header_t record_header;
-
-  ats_fi_packer_crc_close u_crc_close (
-      .header_in (record.header),
-      .header_out(record_header)
-  );
-
-  assign w_clear = !w_valid_q || w_fire;
-  assign splice_valid = record_valid && record.splice_valid && write_ready[0] && w_clear;
-  assign splice = record.splice;
-  assign record_pop = record_valid && write_ready[0] &&
-      (!record.splice_valid || (w_clear && splice_ready));
-
-  // ---------------------------------------------------------------------------
-  // Stage W: write all chunks of a beat in one cycle
-  // ---------------------------------------------------------------------------
-  packer_place_t w_place_q;
-  logic [HOST_DATA_WIDTH-1:0] w_data_q;
-  logic [CELL_COLUMNS-1:0] w_mask;
-  logic [CELL_COLUMNS-1:0][CELL_PTR_WIDTH-1:0] w_cell;
-  logic [CELL_COLUMNS-1:0][CHUNK_WIDTH-1:0] w_chunk;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_valid_q <= 1'b0;
-    end else if (c_done || w_fire) begin
-      w_valid_q <= c_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (c_done) begin
-      w_place_q <= place;
-      w_data_q  <= c_data_q;
-    end
-  end
-
-  always_comb begin
-    logic [CHUNK_INDEX_WIDTH-1:0] room;
-    logic [CHUNK_INDEX_WIDTH-1:0] chunks_x;
-    logic [CHUNK_INDEX_WIDTH-1:0] spill;
-    logic [CHUNK_INDEX_WIDTH-1:0] index;
-    room = CHUNK_INDEX_WIDTH'(PAYLOAD_CHUNKS) - w_place_q.fill_x;
-    chunks_x = (CHUNK_INDEX_WIDTH'(w_place_q.chunks) < room) ?
-        CHUNK_INDEX_WIDTH'(w_place_q.chunks) : room;
-    spill = CHUNK_INDEX_WIDTH'(w_place_q.chunks) - chunks_x;
-    w_mask = '0;
-    w_cell = '0;
-    w_chunk = '0;
-    for (int column = 1; column < CELL_COLUMNS; column++) begin
-      index = CHUNK_INDEX_WIDTH'(column - 1);
-      if (index >= w_place_q.fill_x && index < w_place_q.fill_x + chunks_x) begin
-        w_mask[column]  = 1'b1;
-        w_cell[column]  = w_place_q.cell_x;
-        w_chunk[column] = w_data_q[(2'(index-w_place_q.fill_x))*CHUNK_WIDTH+:CHUNK_WIDTH];
-      end else if (index < spill) begin
-        w_mask[column]  = 1'b1;
-        w_cell[column]  = w_place_q.cell_y;
-        w_chunk[column] = w_data_q[(2'(chunks_x+index))*CHUNK_WIDTH+:CHUNK_WIDTH];
-      end
-    end
-  end
-
-  // A new link needs its lane slot in the buffer manager
-  logic w_link_ok;
-
-  assign w_link_ok = !w_place_q.link_valid ||
-      link_ready[w_place_q.link.cell_ptr[LANE_BITS-1:0]];
-  assign w_fire = w_valid_q && ((w_mask & ~write_ready) == '0) && w_link_ok;
-
-  always_comb begin
-    write.valid = w_fire ? w_mask : '0;
-    write.cell_ptr = w_cell;
-    write.data = w_chunk;
-    write.valid[0] = record_pop;
-    write.cell_ptr[0] = record.cell_ptr;
-    write.data[0] = record_header;
-  end
-
-  assign link_valid = w_fire && w_place_q.link_valid;
-  assign link = w_place_q.link;
 
 endmodule

@@ -68,17 +68,39 @@ module ats_fi_packer_place #(
 
   function automatic packer_close_t make_close(
       logic [FI_QUEUE_WIDTH-1:0] target, logic [CELL_PTR_WIDTH-1:0] closed_cell,
-      cell_header_t header, logic [CELL_PTR_WIDTH-1:0] first_cell, logic [SEG_LEN_WIDTH-1:0] cells);
+      logic [BM_SUBLISTS-2:0][CELL_PTR_WIDTH-1:0] earlier, cell_header_t header,
+      logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] first_cells, logic [SEG_LEN_WIDTH-1:0] cells);
     packer_close_t record;
     record.cell_ptr = closed_cell;
     record.header = header;
     record.splice_valid = header.seg_end;
     record.splice.voq = queue_voq(target);
-    record.splice.head = first_cell;
-    record.splice.tail = closed_cell;
+    record.splice.head = first_cells;
+    record.splice.tail = {earlier, closed_cell};
     record.splice.cells = cells;
     record.splice.group = header.dest;
     return record;
+  endfunction
+
+  // Cells before a new cell, newest first, given the cell ahead of it and that cell's own
+  function automatic logic [BM_SUBLISTS-2:0][CELL_PTR_WIDTH-1:0] push_recent(
+      logic [CELL_PTR_WIDTH-1:0] ahead, logic [BM_SUBLISTS-2:0][CELL_PTR_WIDTH-1:0] earlier);
+    logic [BM_SUBLISTS-2:0][CELL_PTR_WIDTH-1:0] result;
+    result[0] = ahead;
+    for (int k = 1; k < BM_SUBLISTS - 1; k++) result[k] = earlier[k-1];
+    return result;
+  endfunction
+
+  // First cells of a segment after its cell number index is taken
+  function automatic logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] add_head(
+      logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] heads, logic [SEG_LEN_WIDTH-1:0] index,
+      logic [CELL_PTR_WIDTH-1:0] new_cell);
+    logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] result;
+    result = heads;
+    for (int k = 0; k < BM_SUBLISTS; k++) begin
+      if (index == SEG_LEN_WIDTH'(k)) result[k] = new_cell;
+    end
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -110,7 +132,8 @@ module ats_fi_packer_place #(
   logic cont_x;
   logic seg_start_x;
   logic [SEG_LEN_WIDTH-1:0] count_x;
-  logic [CELL_PTR_WIDTH-1:0] seg_head;
+  logic [BM_SUBLISTS-1:0][CELL_PTR_WIDTH-1:0] seg_head;
+  logic [BM_SUBLISTS-2:0][CELL_PTR_WIDTH-1:0] recent_x;
   logic [2:0] num_ends_x;
   packet_end_t [MAX_PACKET_ENDS-1:0] ends_x;
   logic [CHUNK_INDEX_WIDTH-1:0] room_x;
@@ -130,7 +153,9 @@ module ats_fi_packer_place #(
       cont_x = !op.first;
       seg_start_x = !start.active;
       count_x = start.active ? start.seg_count + 1'b1 : SEG_LEN_WIDTH'(1);
-      seg_head = start.active ? start.seg_head : free_cell;
+      seg_head = add_head(start.active ? start.seg_head : '0, start.active ? start.seg_count : '0,
+                          free_cell);
+      recent_x = push_recent(start.cell_ptr, start.recent);
       num_ends_x = '0;
       ends_x = '0;
     end else begin
@@ -140,6 +165,7 @@ module ats_fi_packer_place #(
       seg_start_x = start.seg_start;
       count_x = start.seg_count;
       seg_head = start.seg_head;
+      recent_x = start.recent;
       num_ends_x = start.num_ends;
       ends_x = start.ends;
     end
@@ -259,7 +285,8 @@ module ats_fi_packer_place #(
       after.cont = 1'b1;
       after.seg_start = 1'b0;
       after.seg_count = count_y;
-      after.seg_head = seg_head;
+      after.seg_head = add_head(seg_head, count_x, free_cell);
+      after.recent = push_recent(cell_x, recent_x);
       after.num_ends = 3'(end_y);
       after.ends = end_y ? ends_y : '0;
       after.crc = crc_y;
@@ -271,6 +298,7 @@ module ats_fi_packer_place #(
       after.seg_start = seg_start_x;
       after.seg_count = count_x;
       after.seg_head = seg_head;
+      after.recent = recent_x;
       after.num_ends = num_ends_x_out;
       after.ends = ends_x_out;
       after.crc = crc_x;
@@ -349,24 +377,27 @@ module ats_fi_packer_place #(
     close = '0;
     if (group_change && !op.cancel) begin
       close_valid[0] = 1'b1;
-      close[0] = make_close(beat_queue, base.cell_ptr, header_old, base.seg_head, base.seg_count);
+      close[0] = make_close(beat_queue, base.cell_ptr, base.recent, header_old, base.seg_head,
+                            base.seg_count);
       if (close_x) begin
         close_valid[1] = 1'b1;
-        close[1] = make_close(beat_queue, cell_x, header_x, seg_head, count_x);
+        close[1] = make_close(beat_queue, cell_x, recent_x, header_x, seg_head, count_x);
       end
     end else begin
       if (close_x) begin
         close_valid[0] = 1'b1;
-        close[0] = make_close(beat_queue, cell_x, header_x, seg_head, count_x);
+        close[0] = make_close(beat_queue, cell_x, recent_x, header_x, seg_head, count_x);
       end
       if (close_y) begin
         close_valid[1] = 1'b1;
-        close[1] = make_close(beat_queue, free_cell, header_y, seg_head, count_y);
+        close[1] = make_close(beat_queue, free_cell, push_recent(cell_x, recent_x), header_y,
+                              add_head(seg_head, count_x, free_cell), count_y);
       end else if (idle_close) begin
         close_valid[1] = 1'b1;
         close[1] = make_close(
           op.close_queue,
           table_entry.cell_ptr,
+          table_entry.recent,
           header_idle,
           table_entry.seg_head,
           table_entry.seg_count
@@ -375,7 +406,7 @@ module ats_fi_packer_place #(
     end
   end
 
-  // Write chunks and link a new cell
+  // Write chunks, and link a new cell behind the cell BM_SUBLISTS places back
   always_comb begin
     place = '0;
     if (beat_live) begin
@@ -384,12 +415,12 @@ module ats_fi_packer_place #(
       place.fill_x = fill_x;
       place.chunks = chunks;
       if (need_new && start.active) begin
-        place.link_valid = 1'b1;
-        place.link.cell_ptr = start.cell_ptr;
+        place.link_valid = (start.seg_count >= SEG_LEN_WIDTH'(BM_SUBLISTS));
+        place.link.cell_ptr = start.recent[BM_SUBLISTS-2];
         place.link.next_ptr = free_cell;
       end else if (spill != '0) begin
-        place.link_valid = 1'b1;
-        place.link.cell_ptr = cell_x;
+        place.link_valid = (count_x >= SEG_LEN_WIDTH'(BM_SUBLISTS));
+        place.link.cell_ptr = recent_x[BM_SUBLISTS-2];
         place.link.next_ptr = free_cell;
       end
     end

@@ -8,6 +8,7 @@ rtl/fi/ats_fi_packer_place.sv
 rtl/fi/ats_fi_packer_ring.sv
 rtl/fi/ats_fi_packer_close_fifo.sv
 rtl/fi/ats_fi_packer_sweep.sv
+rtl/fi/ats_fi_packer_write.sv
 rtl/fi/ats_fi_packer_lane.sv
 rtl/fi/ats_fi_packer.sv
 dv/unit/fi_packer/fi_ingress_tb_pkg.sv

@@ -9,6 +9,7 @@ module ats_fi_packer_tb;
   localparam int VOQ_CELLS = 1024;
   localparam int NUM_QUEUES = NUM_FI * NUM_CLASSES + NUM_CLASSES;
   localparam int LANE_CELLS = VOQ_CELLS / PORTS;
+  localparam int SUBLISTS = BM_SUBLISTS;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -398,15 +399,22 @@ module ats_fi_packer_tb;
           item.cells.delete();
           item.due = cycle + longint'(read_delay);
           item.queue = queue_of(splice[port].voq);
-          walk = splice[port].head;
+          // Cell k is head k for the first ones, else the link of cell k - SUBLISTS
           for (int k = 0; k < int'(splice[port].cells); k++) begin
+            if (k < SUBLISTS) walk = splice[port].head[k];
+            else walk = next_cell[int'(item.cells[k-SUBLISTS])];
             item.cells.push_back(walk);
-            if (k != int'(splice[port].cells) - 1) walk = next_cell[int'(walk)];
           end
-          if (walk != splice[port].tail) begin
-            $display("ERROR port %0d segment of %0d cells ends at %0d, not its tail %0d", port,
-                     splice[port].cells, walk, splice[port].tail);
-            errors++;
+          for (int k = 0; k < SUBLISTS && k < int'(splice[port].cells); k++) begin
+            int from_end;
+            logic [CELL_PTR_WIDTH-1:0] tail_cell;
+            from_end  = int'(splice[port].cells) - 1 - k;
+            tail_cell = splice[port].tail[k];
+            if (item.cells[from_end] != tail_cell) begin
+              $display("ERROR port %0d segment of %0d cells has %0d at %0d from its end, not %0d",
+                       port, splice[port].cells, item.cells[from_end], k, tail_cell);
+              errors++;
+            end
           end
           spliced_cells[item.queue] += int'(splice[port].cells);
           model.seg_notice(item.queue, cycle, int'(splice[port].cells),

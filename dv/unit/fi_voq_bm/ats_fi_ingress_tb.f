@@ -8,11 +8,15 @@ rtl/fi/ats_fi_packer_place.sv
 rtl/fi/ats_fi_packer_ring.sv
 rtl/fi/ats_fi_packer_close_fifo.sv
 rtl/fi/ats_fi_packer_sweep.sv
+rtl/fi/ats_fi_packer_write.sv
 rtl/fi/ats_fi_packer_lane.sv
 rtl/fi/ats_fi_packer.sv
 rtl/fi/ats_fi_voq_bm_column.sv
 rtl/fi/ats_fi_voq_bm_cellbuf.sv
 rtl/fi/ats_fi_voq_bm_pool.sv
+rtl/fi/ats_fi_voq_bm_count.sv
+rtl/fi/ats_fi_voq_bm_table.sv
+rtl/fi/ats_fi_voq_bm_links.sv
 rtl/fi/ats_fi_voq_bm_queues.sv
 rtl/fi/ats_fi_voq_bm.sv
 dv/unit/fi_packer/fi_ingress_tb_pkg.sv

@@ -663,9 +663,9 @@ module ats_fi_ingress_tb #(
     repeat (20) @(posedge clk);
     // Every queue and class count has come back to zero
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (u_bm.u_queues.occupancy_q[queue] != '0) begin
+      if (u_bm.u_queues.u_count.occupancy_q[queue] != '0) begin
         $display("ERROR queue %0d still counts %0d cells after the drain", queue,
-                 u_bm.u_queues.occupancy_q[queue]);
+                 u_bm.u_queues.u_count.occupancy_q[queue]);
         errors++;
       end
     end
@@ -826,7 +826,7 @@ module ats_fi_ingress_tb #(
     other_before = accepted_beats[1];
     repeat (2000) @(posedge clk);
     $display("[%0d] threshold: port 0 stalled %0d cycles, queue %0d holds %0d, over %0b", cycle,
-             stalled_cycles[0], blocked_queue, u_bm.u_queues.occupancy_q[blocked_queue],
+             stalled_cycles[0], blocked_queue, u_bm.u_queues.u_count.occupancy_q[blocked_queue],
              queue_over[blocked_queue]);
     if (!queue_over[blocked_queue] || host_tready[0]) begin
       $display("ERROR threshold: blocked queue not over its limit, or port 0 still ready");

@@ -4,6 +4,9 @@
 rtl/fi/ats_fi_voq_bm_column.sv
 rtl/fi/ats_fi_voq_bm_cellbuf.sv
 rtl/fi/ats_fi_voq_bm_pool.sv
+rtl/fi/ats_fi_voq_bm_count.sv
+rtl/fi/ats_fi_voq_bm_table.sv
+rtl/fi/ats_fi_voq_bm_links.sv
 rtl/fi/ats_fi_voq_bm_queues.sv
 rtl/fi/ats_fi_voq_bm.sv
 dv/unit/fi_voq_bm/ats_fi_voq_bm_tb.sv

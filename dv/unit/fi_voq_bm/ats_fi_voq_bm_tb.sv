@@ -1,15 +1,17 @@
 // VOQ buffer manager testbench, driving the packer port directly
 
-module ats_fi_voq_bm_tb;
+module ats_fi_voq_bm_tb #(
+    parameter int NUM_FI = 4,
+    parameter int VOQ_CELLS = 1024
+);
 
   import ats_pkg::*;
 
-  localparam int NUM_FI = 4;
-  localparam int VOQ_CELLS = 1024;
   localparam int NUM_PLANES = 8;
   localparam int PORTS = NUM_HOST_PORTS;
   localparam int NUM_QUEUES = NUM_FI * NUM_CLASSES + NUM_CLASSES;
   localparam int QUEUE_WIDTH = $clog2(NUM_QUEUES);
+  localparam int SUBLISTS = BM_SUBLISTS;
 
   logic   clk;
   // Checkers sample the reset synchronously in disable iff
@@ -136,6 +138,11 @@ module ats_fi_voq_bm_tb;
   bit traffic_on;
   int segments_to_send[PORTS];
   int max_cells;
+  int min_cells;
+  int mcast_percent;
+  bit rotate_queues;
+  bit cycle_queues;
+  int next_queue;
   int queue_span;
   int write_percent;
   int deq_percent;
@@ -148,6 +155,11 @@ module ats_fi_voq_bm_tb;
   int segments_spliced;
   int deq_back_to_back;
   int splice_deq_same;
+  int splice_read_same;
+  int link_forwards;
+  longint deq_cycles;
+  bit dequeued_queues[NUM_QUEUES];
+  int min_free;
   int conflicts;
 
   function automatic voq_id_t voq_of(int queue);
@@ -225,8 +237,12 @@ module ats_fi_voq_bm_tb;
         if (!building[port] && segments_sent[port] < segments_to_send[port]) begin
           building[port] = 1'b1;
           build_queue[port] = $urandom_range(queue_span - 1);
-          if ($urandom_range(9) == 0) build_queue[port] = NUM_FI * NUM_CLASSES + $urandom_range(7);
-          build_cells[port] = $urandom_range(max_cells, 1);
+          if ($urandom_range(99) < mcast_percent) build_queue[port] = NUM_FI * NUM_CLASSES + $urandom_range(7);
+          if (cycle_queues) begin
+            build_queue[port] = next_queue;
+            next_queue = (next_queue + 1) % NUM_QUEUES;
+          end
+          build_cells[port] = $urandom_range(max_cells, min_cells);
           links_done[port]  = 0;
         end
         // Take a cell
@@ -257,12 +273,12 @@ module ats_fi_voq_bm_tb;
             end
           end
         end
-        // Link cells in order, each when its lane slot has room
-        if (links_done[port] < build_list[port].size() - 1 &&
+        // Link each cell to the one SUBLISTS places on, when its lane slot has room
+        if (links_done[port] < build_list[port].size() - SUBLISTS &&
             link_ready[port][build_list[port][links_done[port]].cell_ptr[1:0]]) begin
           link_valid[port] = 1'b1;
           link[port].cell_ptr = build_list[port][links_done[port]].cell_ptr;
-          link[port].next_ptr = build_list[port][links_done[port]+1].cell_ptr;
+          link[port].next_ptr = build_list[port][links_done[port]+SUBLISTS].cell_ptr;
           links_done[port]++;
         end
       end
@@ -273,12 +289,14 @@ module ats_fi_voq_bm_tb;
   always @(negedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
       splice_valid[port] = rst_n && building[port] && segment_written(port) &&
-          links_done[port] == build_cells[port] - 1;
+          links_done[port] == ((build_cells[port] > SUBLISTS) ? build_cells[port] - SUBLISTS : 0);
       splice[port] = '0;
       if (splice_valid[port]) begin
-        splice[port].voq   = voq_of(build_queue[port]);
-        splice[port].head  = build_list[port][0].cell_ptr;
-        splice[port].tail  = build_list[port][build_cells[port]-1].cell_ptr;
+        splice[port].voq = voq_of(build_queue[port]);
+        for (int k = 0; k < SUBLISTS && k < build_cells[port]; k++) begin
+          splice[port].head[k] = build_list[port][k].cell_ptr;
+          splice[port].tail[k] = build_list[port][build_cells[port]-1-k].cell_ptr;
+        end
         splice[port].cells = 7'(build_cells[port]);
         splice[port].group = 12'(build_queue[port] * 3);
       end
@@ -334,6 +352,10 @@ module ats_fi_voq_bm_tb;
       end else if ($urandom_range(99) < deq_percent) begin
         if (last_queue >= 0 && avail[last_queue] > 0 && $urandom_range(99) < same_percent) begin
           choice = last_queue;
+        end else if (rotate_queues) begin
+          for (int i = 1; i <= NUM_QUEUES; i++) begin
+            if (choice < 0 && avail[(last_queue+i)%NUM_QUEUES] > 0) choice = (last_queue + i) % NUM_QUEUES;
+          end
         end else begin
           int start;
           start = $urandom_range(NUM_QUEUES - 1);
@@ -362,6 +384,42 @@ module ats_fi_voq_bm_tb;
     if (rst_n && u_bm.u_queues.d1_valid_q && u_bm.u_queues.s1_valid_q &&
         u_bm.u_queues.d1_queue_q == u_bm.u_queues.s1_queue_q) begin
       splice_deq_same++;
+    end
+    if (rst_n && u_bm.u_queues.d2_valid_q && u_bm.u_queues.s1_valid_q &&
+        u_bm.u_queues.d2_queue_q == u_bm.u_queues.s1_queue_q) begin
+      splice_read_same++;
+    end
+    if (rst_n && u_bm.u_queues.d3_valid_q && !u_bm.u_queues.d3_in_segment_q &&
+        u_bm.u_queues.d3_link_hit_q) begin
+      link_forwards++;
+    end
+    if (rst_n && deq_valid) begin
+      deq_cycles++;
+      dequeued_queues[queue_of(deq.voq)] = 1'b1;
+    end
+    if (rst_n && int'(stat_free_count) < min_free) min_free = int'(stat_free_count);
+  end
+
+  // Dequeue rate over a window: cycles, dequeues and answers inside it
+  bit rate_watch;
+  longint rate_start;
+  longint rate_last;
+  longint rate_deqs;
+  longint rate_rsps;
+  longint rate_gaps;
+  int rate_queue;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_watch) begin
+      bit counted;
+      counted = deq_valid && (rate_queue < 0 || queue_of(deq.voq) == rate_queue);
+      if (counted) begin
+        if (rate_deqs == 0) rate_start = cycle;
+        else rate_gaps += cycle - rate_last - 1;
+        rate_last = cycle;
+        rate_deqs++;
+      end
+      if (rsp_valid && rate_deqs != 0) rate_rsps++;
     end
   end
 
@@ -595,9 +653,9 @@ module ats_fi_voq_bm_tb;
       end
     end
     $display(
-        "[%0d] %s: %0d segments, %0d cells checked, back-to-back %0d, splice with dequeue %0d, parked writes %0d",
+        "[%0d] %s: %0d segments, %0d cells checked, back-to-back %0d, splice with dequeue %0d and %0d, links forwarded %0d, parked writes %0d",
         cycle, phase, segments_spliced, cells_checked, deq_back_to_back, splice_deq_same,
-        conflicts);
+        splice_read_same, link_forwards, conflicts);
   endtask
 
   task automatic run(int count, int cells, int span, int writes, string phase);
@@ -786,6 +844,85 @@ module ats_fi_voq_bm_tb;
     end
   end
 
+  // Count the dequeues of one queue, or of any with -1, from the next cycle on
+  task automatic rate_begin(int queue);
+    rate_queue = queue;
+    rate_deqs  = 0;
+    rate_rsps  = 0;
+    rate_gaps  = 0;
+    rate_watch = 1'b1;
+  endtask
+
+  // Close the window once the last answer is in, and require one dequeue
+  // in every cycle of it
+  task automatic rate_end(string phase, int minimum);
+    longint window;
+    repeat (6) @(posedge clk);
+    rate_watch = 1'b0;
+    window = rate_last - rate_start + 1;
+    $display("[%0d] %s: %0d dequeues in %0d cycles, rate %0.4f per cycle, %0d idle cycles, %0d answers",
+             cycle, phase, rate_deqs, window, real'(rate_deqs) / real'(window), rate_gaps,
+             rate_rsps);
+    if (rate_deqs < longint'(minimum) || rate_gaps != 0 || rate_deqs != window ||
+        rate_rsps != rate_deqs) begin
+      $display("ERROR %s: the dequeues did not run at one per cycle", phase);
+      errors++;
+    end
+  endtask
+
+  function automatic int avail_total();
+    int total;
+    total = 0;
+    foreach (avail[queue]) total += avail[queue];
+    return total;
+  endfunction
+
+  // Build segments with the scheduler off until the queues hold the cells
+  // wanted, then stop the ports where they are
+  task automatic fill(int cells, string phase);
+    longint start;
+    @(negedge clk);
+    sched_on = 1'b0;
+    for (int port = 0; port < PORTS; port++) segments_to_send[port] = segments_sent[port] + 1000000;
+    traffic_on = 1'b1;
+    start = cycle;
+    while (avail_total() < cells) begin
+      @(posedge clk);
+      if (cycle - start > 8 * VOQ_CELLS) begin
+        $display("ERROR %s: %0d of %0d cells queued", phase, avail_total(), cells);
+        errors++;
+        break;
+      end
+    end
+    @(negedge clk);
+    traffic_on = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      segments_to_send[port] = segments_sent[port] + (building[port] ? 1 : 0);
+    end
+    repeat (40) @(posedge clk);
+    $display("[%0d] %s: %0d cells queued", cycle, phase, avail_total());
+  endtask
+
+  // Dequeue every queued cell, with the ports stopped
+  task automatic empty_queues(string phase, int queue, int minimum);
+    longint start;
+    @(negedge clk);
+    rate_begin(queue);
+    sched_on = 1'b1;
+    start = cycle;
+    while (avail_total() != 0 && cycle - start < 4 * VOQ_CELLS) @(posedge clk);
+    @(negedge clk);
+    sched_on = 1'b0;
+    rate_end(phase, minimum);
+  endtask
+
+  task automatic resume_and_drain(string phase);
+    @(negedge clk);
+    traffic_on = 1'b1;
+    sched_on = 1'b1;
+    drain(phase);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -806,6 +943,16 @@ module ats_fi_voq_bm_tb;
     sched_on = 1'b0;
     chase_splices = 1'b0;
     manual_reads = 1'b0;
+    min_cells = 1;
+    mcast_percent = 10;
+    rotate_queues = 1'b0;
+    cycle_queues = 1'b0;
+    next_queue = 0;
+    rate_watch = 1'b0;
+    splice_read_same = 0;
+    link_forwards = 0;
+    deq_cycles = 0;
+    min_free = 1 << 30;
     deq_percent = 60;
     same_percent = 60;
     read_percent = 100;
@@ -842,9 +989,102 @@ module ats_fi_voq_bm_tb;
         same_percent  = 95;
         chase_splices = 1'b1;
         run(300, 6, 3, 100, "back to back");
-        if (deq_back_to_back < 100 || splice_deq_same < 20) begin
-          $display("ERROR back to back: %0d back-to-back dequeues, %0d splices meeting a dequeue",
-                   deq_back_to_back, splice_deq_same);
+        // Require the forward of a segment link into d2 only at 1,024
+        // cells, the one size where this run has been seen to reach it
+        if (deq_back_to_back < 100 || splice_deq_same < 20 || splice_read_same < 20 ||
+            (link_forwards == 0 && VOQ_CELLS <= 1024)) begin
+          $display("ERROR back to back: %0d back-to-back dequeues, %0d and %0d splices meeting a dequeue, %0d segment links forwarded",
+                   deq_back_to_back, splice_deq_same, splice_read_same, link_forwards);
+          errors++;
+        end
+      end
+      "stream": begin
+        // One queue filled, then dequeued at one cell per cycle
+        int per_round;
+        mcast_percent = 0;
+        queue_span = 1;
+        max_cells = 8;
+        write_percent = 100;
+        deq_percent = 100;
+        same_percent = 100;
+        per_round = VOQ_CELLS * 3 / 4;
+        for (int round = 0; round < ((VOQ_CELLS >= 8192) ? 1 : 3); round++) begin
+          fill(per_round, "stream fill");
+          last_queue = 0;
+          empty_queues("stream", 0, per_round);
+        end
+        resume_and_drain("stream");
+      end
+      "interleave": begin
+        // Every queue filled, then dequeued in turn, one cell per cycle
+        int missed;
+        queue_span = NUM_QUEUES - NUM_CLASSES;
+        max_cells = 4;
+        write_percent = 100;
+        deq_percent = 100;
+        same_percent = 0;
+        rotate_queues = 1'b1;
+        cycle_queues = 1'b1;
+        fill(VOQ_CELLS / 2, "interleave fill");
+        cycle_queues = 1'b0;
+        foreach (dequeued_queues[queue]) dequeued_queues[queue] = 1'b0;
+        empty_queues("interleave", -1, VOQ_CELLS / 2);
+        missed = 0;
+        foreach (dequeued_queues[queue]) if (!dequeued_queues[queue]) missed++;
+        $display("[%0d] interleave: %0d of %0d queues dequeued", cycle, NUM_QUEUES - missed,
+                 NUM_QUEUES);
+        if (missed != 0) begin
+          $display("ERROR interleave: %0d queues never dequeued", missed);
+          errors++;
+        end
+        resume_and_drain("interleave");
+      end
+      "freelist": begin
+        // Every cell taken with the scheduler off, then all returned
+        longint start;
+        queue_span = 8;
+        max_cells = 6;
+        write_percent = 100;
+        deq_percent = 100;
+        @(negedge clk);
+        sched_on = 1'b0;
+        for (int port = 0; port < PORTS; port++) segments_to_send[port] = 1000000;
+        traffic_on = 1'b1;
+        start = cycle;
+        while (stat_free_count != '0 && cycle - start < 4 * VOQ_CELLS) @(posedge clk);
+        repeat (20) begin
+          @(posedge clk);
+          if (stat_free_count != '0 || pool_valid != '0) begin
+            $display("ERROR free list: %0d cells free, pools %b with every cell taken",
+                     stat_free_count, pool_valid);
+            errors++;
+          end
+        end
+        $display("[%0d] free list: empty after %0d cycles, %0d cells queued", cycle,
+                 cycle - start, avail_total());
+        @(negedge clk);
+        for (int port = 0; port < PORTS; port++) segments_to_send[port] = segments_sent[port] + 40;
+        resume_and_drain("free list");
+        if (min_free != 0 || int'(stat_free_count) != VOQ_CELLS || int'(free_count) != VOQ_CELLS) begin
+          $display("ERROR free list: lowest %0d, now %0d of %0d", min_free, stat_free_count,
+                   VOQ_CELLS);
+          errors++;
+        end
+        $display("[%0d] free list: full again, %0d cells free", cycle, stat_free_count);
+      end
+      "linkslot": begin
+        // Three-cell segments, each read from its first cell as soon as it is
+        // spliced, so the link given last is read first
+        min_cells = 3;
+        deq_percent = 100;
+        same_percent = 95;
+        chase_splices = 1'b1;
+        run(300, 3, 3, 100, "link slot");
+        $display("[%0d] link slot: %0d link reads one cycle after landing, closest %0d",
+                 cycle, u_bm.u_queues.u_links.u_links_chk.close_reads,
+                 u_bm.u_queues.u_links.u_links_chk.closest_gap);
+        if (u_bm.u_queues.u_links.u_links_chk.close_reads == 0) begin
+          $display("ERROR link slot: no link was read one cycle after landing");
           errors++;
         end
       end
