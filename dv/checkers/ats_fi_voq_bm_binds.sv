@@ -7,6 +7,7 @@ bind ats_fi_voq_bm ats_fi_voq_bm_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .data_slot(frame.data_slot),
+    .data_slot_local(data_slot_q),
     .slot_phase(frame.data_slot_index[2:0]),
     .init_done(init_done),
     .write(packer_bm_write),
@@ -74,13 +75,12 @@ bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(
     .clk               (clk),
     .rst_n             (rst_n),
     .d1_valid          (d1_valid_q),
-    .d1_stale          (d1_stale_q),
-    .d1_turn           (d1_turn_q),
+    .d1_stale          (d1_stale),
+    .d1_turn           (d1_turn),
     .d1_left           (d1_state.left),
     .deq_valid         (deq_valid),
     .restart_write     (restart_write),
-    .restart_same_queue(s1_queue_q == d0_queue),
-    .d0_turn           (d0_turn)
+    .restart_same_queue(s1_queue_q == d0_queue)
 );
 
 bind ats_fi_voq_bm_links ats_fi_voq_bm_links_chk #(

@@ -8,6 +8,7 @@ module ats_fi_voq_bm_chk #(
     input logic clk,
     input logic rst_n,
     input logic data_slot,
+    input logic data_slot_local,
     input logic [2:0] slot_phase,
     input logic init_done,
     // The chunk data is checked by the testbench, not here
@@ -195,5 +196,10 @@ module ats_fi_voq_bm_chk #(
   a_free_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) !free_bad_q)
   else $error("voq_bm: freed a cell that was not dequeued");
+
+  // The manager's own data slot flag follows the frame timer's
+  a_data_slot_local :
+  assert property (@(posedge clk) disable iff (!rst_n) data_slot_local == data_slot)
+  else $error("voq_bm: own data slot flag %0b, frame %0b", data_slot_local, data_slot);
 
 endmodule

@@ -12,8 +12,7 @@ module ats_fi_voq_bm_queues_chk #(
     input logic [ats_pkg::SEG_LEN_WIDTH-1:0]    d1_left,
     input logic                                 deq_valid,
     input logic [               SUBLISTS-1:0]   restart_write,
-    input logic                                 restart_same_queue,
-    input logic [               SUB_BITS-1:0]   d0_turn
+    input logic                                 restart_same_queue
 );
 
   import ats_pkg::*;
@@ -23,12 +22,22 @@ module ats_fi_voq_bm_queues_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) d1_valid |-> d1_left != '0)
   else $error("voq_bm queues: head of a segment with no cells left");
 
-  // A restart entry is never written in the cycle its sub-list is read, so
-  // the read it skips is never the one used
+  // A restart entry is never written in the cycle a dequeue that takes it
+  // reads it, so the read it skips is never the one used
+  logic [SUBLISTS-1:0] restart_skipped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_skipped_q <= '0;
+    end else begin
+      restart_skipped_q <= (deq_valid && restart_same_queue) ? restart_write : '0;
+    end
+  end
+
   a_restart_not_skipped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid && restart_same_queue |-> !restart_write[d0_turn])
-  else $error("voq_bm queues: restart of sub-list %0d written as a dequeue reads it", d0_turn);
+      d1_valid && d1_stale |-> !restart_skipped_q[d1_turn])
+  else $error("voq_bm queues: restart of sub-list %0d written as a dequeue read it", d1_turn);
 
   // Count the dequeues that take a restart entry, for the tests
   int restarts_taken;

@@ -192,6 +192,22 @@ module ats_fi_voq_bm #(
   // ---------------------------------------------------------------------------
   // Store the cells
   // ---------------------------------------------------------------------------
+  // Set the data slot flag in a register of its own, the way the frame timer
+  // sets its control slot flag from the frame cycle. The flag gates every
+  // bank read, and taken from the frame input it missed the clock at 32,768
+  // cells, where each bank decodes sixteen macro rows.
+  localparam logic [5:0] LAST_DATA_CYCLE = 6'd31;
+
+  logic data_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_slot_q <= 1'b1;
+    end else begin
+      data_slot_q <= (frame.frame_cycle != LAST_DATA_CYCLE);
+    end
+  end
+
   ats_fi_voq_bm_cellbuf #(
       .VOQ_CELLS        (VOQ_CELLS),
       .NUM_PLANES       (NUM_PLANES),
@@ -200,7 +216,7 @@ module ats_fi_voq_bm #(
   ) u_cellbuf (
       .clk        (clk),
       .rst_n      (rst_n),
-      .data_slot  (frame.data_slot),
+      .data_slot  (data_slot_q),
       .write      (packer_bm_write),
       .write_ready(bm_packer_write_ready),
       .read_valid (spray_bm_read_valid),

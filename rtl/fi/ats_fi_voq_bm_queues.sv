@@ -239,13 +239,14 @@ module ats_fi_voq_bm_queues #(
   // one queue alternate sub-lists, so a sub-list's next dequeue comes two
   // cycles later at the earliest and takes the new head straight from d3.
   logic [QUEUE_WIDTH-1:0] d0_queue;
-  logic [SUB_BITS-1:0] d0_turn;
-  logic [SUBLISTS-1:0] d0_stale_flags;
   logic d1_valid_q;
   voq_id_t d1_voq_q;
   logic [QUEUE_WIDTH-1:0] d1_queue_q;
-  logic [SUB_BITS-1:0] d1_turn_q;
-  logic d1_stale_q;
+  logic d1_follow_q;
+  logic [SUB_BITS-1:0] d1_turn_flag_q;
+  logic [SUBLISTS-1:0] d1_stale_flags_q;
+  logic [SUB_BITS-1:0] d1_turn;
+  logic d1_stale;
   logic [SUB_BITS-1:0] d2_turn_q;
   logic [PTR_WIDTH-1:0] d2_cell_q;
   logic [SEG_LEN_WIDTH-1:0] d2_left_q;
@@ -255,19 +256,18 @@ module ats_fi_voq_bm_queues #(
   logic [SUB_BITS-1:0] d3_turn_q;
   logic [SEG_LEN_WIDTH-1:0] d3_left_q;
   logic d3_in_segment_q;
-  logic d3_link_hit_q;
+  logic d3_splice_hit_q;
+  logic d3_write_hit_q;
   head_state_t d3_next;
   logic last_valid_q;
   logic [QUEUE_WIDTH-1:0] last_queue_q;
   logic [SUB_BITS-1:0] last_turn_q;
   head_state_t last_head_q;
-  head_state_t last_link_q;
+  head_state_t splice_link_q;
+  head_state_t write_link_q;
 
   assign d0_queue = queue_index(deq.voq);
 
-  // The turn of the dequeue one ahead is not in its flag yet
-  assign d0_turn = (d1_valid_q && d1_queue_q == d0_queue) ? d1_turn_q + 1'b1 : deq_turn_slots[d0_queue];
-  assign d0_stale_flags = stale_slots[d0_queue];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,12 +285,19 @@ module ats_fi_voq_bm_queues #(
 
   always_ff @(posedge clk) begin
     if (deq_valid) begin
-      d1_voq_q   <= deq.voq;
-      d1_queue_q <= d0_queue;
-      d1_turn_q  <= d0_turn;
-      d1_stale_q <= d0_stale_flags[d0_turn];
+      d1_voq_q         <= deq.voq;
+      d1_queue_q       <= d0_queue;
+      d1_follow_q      <= d1_valid_q && d1_queue_q == d0_queue;
+      d1_turn_flag_q   <= deq_turn_slots[d0_queue];
+      d1_stale_flags_q <= stale_slots[d0_queue];
     end
   end
+
+  // The turn of a dequeue right behind one of the same queue follows that
+  // one's, which is not in the flag yet. Both stale flags are read at d0,
+  // and the dequeue ahead can only clear the other one.
+  assign d1_turn  = d1_follow_q ? d2_turn_q + 1'b1 : d1_turn_flag_q;
+  assign d1_stale = d1_stale_flags_q[d1_turn];
 
   // Heads and restart entries of every sub-list of the queue
   head_state_t head_rdata[SUBLISTS];
@@ -342,16 +349,16 @@ module ats_fi_voq_bm_queues #(
   logic d1_from_next;
   logic d1_from_last;
 
-  assign d1_from_next = !d1_stale_q && d3_valid_q && d3_queue_q == d1_queue_q && d3_turn_q == d1_turn_q;
-  assign d1_from_last = last_valid_q && last_queue_q == d1_queue_q && last_turn_q == d1_turn_q;
+  assign d1_from_next = !d1_stale && d3_valid_q && d3_queue_q == d1_queue_q && d3_turn_q == d1_turn;
+  assign d1_from_last = last_valid_q && last_queue_q == d1_queue_q && last_turn_q == d1_turn;
 
   always_comb begin
-    if (d1_stale_q) begin
-      d1_early = restart_rdata[d1_turn_q];
+    if (d1_stale) begin
+      d1_early = restart_rdata[d1_turn];
     end else if (d1_from_last) begin
       d1_early = last_head_q;
     end else begin
-      d1_early = head_rdata[d1_turn_q];
+      d1_early = head_rdata[d1_turn];
     end
   end
 
@@ -385,7 +392,7 @@ module ats_fi_voq_bm_queues #(
   always_ff @(posedge clk) begin
     if (d1_valid_q) begin
       d2_queue_q      <= d1_queue_q;
-      d2_turn_q       <= d1_turn_q;
+      d2_turn_q       <= d1_turn;
       d2_cell_q       <= d1_state.head;
       d2_left_q       <= d1_state.left;
       d2_in_segment_q <= d1_in_segment;
@@ -442,7 +449,7 @@ module ats_fi_voq_bm_queues #(
         .wr_en  (link_write[sub]),
         .wr_addr(s1_tails[sub]),
         .wr_data(s1_entry[sub]),
-        .rd_en  (d1_valid_q && !d1_in_segment && d1_turn_q == SUB_BITS'(sub)),
+        .rd_en  (d1_valid_q && !d1_in_segment && d1_turn == SUB_BITS'(sub)),
         .rd_addr(d1_state.head),
         .rd_data(seg_link_rdata[sub])
     );
@@ -454,17 +461,18 @@ module ats_fi_voq_bm_queues #(
       d3_turn_q <= d2_turn_q;
       d3_left_q <= d2_left_q;
       d3_in_segment_q <= d2_in_segment_q;
-      d3_link_hit_q   <= (link_write[d2_turn_q] && s1_tails[d2_turn_q] == d2_cell_q) ||
-          (s2_link_write_q[d2_turn_q] && s2_link_cell_q[d2_turn_q] == d2_cell_q);
-      last_link_q     <= (link_write[d2_turn_q] && s1_tails[d2_turn_q] == d2_cell_q) ?
-          s1_entry[d2_turn_q] : s2_link_entry_q[d2_turn_q];
+      d3_splice_hit_q <= link_write[d2_turn_q] && s1_tails[d2_turn_q] == d2_cell_q;
+      d3_write_hit_q  <= s2_link_write_q[d2_turn_q] && s2_link_cell_q[d2_turn_q] == d2_cell_q;
+      splice_link_q   <= s1_entry[d2_turn_q];
+      write_link_q    <= s2_link_entry_q[d2_turn_q];
     end
   end
 
   // Find the new head of the sub-list
   head_state_t d3_link;
 
-  assign d3_link = d3_link_hit_q ? last_link_q : seg_link_rdata[d3_turn_q];
+  assign d3_link = d3_splice_hit_q ? splice_link_q : d3_write_hit_q ? write_link_q :
+      seg_link_rdata[d3_turn_q];
 
   always_comb begin
     if (d3_in_segment_q) begin
@@ -537,7 +545,7 @@ module ats_fi_voq_bm_queues #(
       if (!rst_n) begin
         deq_turn_q[queue] <= '0;
       end else if (d1_hit_q[queue]) begin
-        deq_turn_q[queue] <= d1_turn_q + 1'b1;
+        deq_turn_q[queue] <= d1_turn + 1'b1;
       end
     end
 
@@ -548,7 +556,7 @@ module ats_fi_voq_bm_queues #(
           stale_q[queue][sub] <= 1'b0;
         end else if (s1_hit_q[queue] && restart_write[sub]) begin
           stale_q[queue][sub] <= 1'b1;
-        end else if (d1_hit_q[queue] && d1_turn_q == SUB_BITS'(sub)) begin
+        end else if (d1_hit_q[queue] && d1_turn == SUB_BITS'(sub)) begin
           stale_q[queue][sub] <= 1'b0;
         end
       end

@@ -390,7 +390,7 @@ module ats_fi_voq_bm_tb #(
       splice_read_same++;
     end
     if (rst_n && u_bm.u_queues.d3_valid_q && !u_bm.u_queues.d3_in_segment_q &&
-        u_bm.u_queues.d3_link_hit_q) begin
+        (u_bm.u_queues.d3_splice_hit_q || u_bm.u_queues.d3_write_hit_q)) begin
       link_forwards++;
     end
     if (rst_n && deq_valid) begin
