@@ -268,3 +268,20 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-8
+     - One VOQ offered 0.93 cells per cycle. With the next-cell table in
+       macros each pointer step takes a table read, so the queue runs at one
+       cell per read latency whatever is held in flops ahead of its head.
+     - major
+     - Each queue and each pending chain is two interleaved sub-lists (cell
+       ``i`` on sub-list ``i`` mod 2). Dequeues of one queue alternate
+       sub-lists, and a splice joins a segment's two sub-chains onto the
+       queue's, rotated by the queue's cell count. The next-cell and
+       segment-link tables are macros at 32,768 cells.
+     - Unit test ``fi_voq_bm_full_stream`` in Verilator, at 32,768 cells and
+       520 queues: one VOQ dequeued back to back for 24,576 cycles at one
+       cell per cycle. ``fi_voq_bm_full_interleave`` (every queue in turn),
+       ``fi_voq_bm_backtoback`` (splice and dequeue of one queue in one
+       cycle) and ``reach_prefetch`` of the ``bm`` proof. ``make synth`` of
+       ``ats_fi_voq_bm`` at 32,768 cells does not meet 450 MHz (see the known
+       issues).

@@ -67,6 +67,10 @@ Each is listed in its ``tests.txt`` with the same reason.
        full-buffer scenario finds 2,854 free rows instead of 4,096. Not
        yet traced whether the testbench does not scale to 64 links. The
        multicast scenarios pass.
+   * - ``fi_voq_bm_full_linkslot``
+     - At 32,768 cells no next-cell link is read one cycle after it lands
+       (the closest read came three cycles after), so that case is reached
+       only by ``fi_voq_bm_linkslot`` at 1,024 cells.
 
 Targets
 -------
@@ -159,19 +163,11 @@ Weaknesses
        ``9 * ceil(W/8)`` cycles.
    * - Cut cell at a link receiver
      - A cell whose start cuts the previous cell short is lost with it.
-   * - Buffer manager tables
-     - The next-cell and segment-link tables stay in flops of their own,
-       because the RAM wrapper form missed the dequeue loop by 189 ps.
-       Above 1,024 VOQ cells that loop runs through macros and has not been
-       synthesized.
-   * - Buffer manager link slots
-     - A next-cell link can be read one cycle after it lands. The queue
-       checker asserts that it has landed, and the bounded proof does not
-       reach that case.
    * - Free cell reserve
      - The packer admits a packet only while 176 free cells (four ports of
-       44) are left, or its port's own spares cover 44, which holds back 17%
-       of a 1,024-cell buffer.
+       44) are left, or its port's own spares cover 44. That is 0.5% of the
+       32,768-cell buffer, but 17% of the 1,024-cell buffer of the layout
+       size set and the unit tests, which those builds cannot use.
    * - Segment after a flush
      - A flush keeps the rest of a segment whose first cells were sent. It
        is sent in the next session and discarded at the destination,

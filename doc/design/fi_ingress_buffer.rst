@@ -22,8 +22,11 @@ with a small queue per port.
    * - ``ats_fi_packer``
      - Four ports, the cycle counter for idle stamps, the segment limit clamp
    * - ``ats_fi_packer_lane``
-     - Input slice, checks and admission (A), table read (B), placement (C),
-       chunk writes (W), the open-cell table and the close queue of one port
+     - Input slice, checks and admission (A), table read (B), placement (C)
+       and the open-cell table of one port
+   * - ``ats_fi_packer_write``
+     - The close queue, header writes, splices and the chunk writes and
+       links of stage W
    * - ``ats_fi_packer_place``
      - Placement of one beat, closes, headers and splices (stage C logic)
    * - ``ats_fi_packer_sweep``
@@ -44,8 +47,12 @@ with a small queue per port.
    * - ``ats_fi_voq_bm_pool``
      - Free cells in four lanes, rotated over the ports, and the build sweep
    * - ``ats_fi_voq_bm_queues``
-     - Splice and dequeue pipelines, link slots, next and segment links, queue
+     - Splice and dequeue pipelines over the sub-lists, segment links, list
        counts
+   * - ``ats_fi_voq_bm_links``
+     - Link slots and the next-cell lanes
+   * - ``ats_fi_voq_bm_count``
+     - Queue and class occupancy, limits and host stop
    * - ``ats_fi_voq_bm_cellbuf``
      - Plane read sequencing and beat assembly around sixteen columns
    * - ``ats_fi_voq_bm_column``
@@ -110,11 +117,16 @@ A dropped packet needs no undo of the table, because its entry is only
 written at the packet end. The cells it took stay in the port's ring as spares
 and serve its next allocations first. Headers written into a cell that the
 dropped packet had filled are rewritten when that cell really closes, and
-links written for it are overwritten by the next real link.
+links written for it are overwritten by the next real link. A link the
+dropped packet wrote from a cell that then ends its segment is never read,
+because the manager reads the segment link, not the next-cell link, of the
+last two cells of a segment.
 
-The table entry (139 bits) holds the open cell, its fill, ``cont``,
-``seg_start``, the segment's first cell and length, the ends so far, the
-destination or group, the time of the last packet end and the running CRC.
+A new cell is linked behind the cell two places back in its segment (see
+Queues). The table entry (169 bits) holds the open cell and the cell before
+it, its fill, ``cont``, ``seg_start``, the segment's first two cells and its
+length, the ends so far, the destination or group, the time of the last
+packet end and the running CRC.
 
 Cell CRC
 --------
@@ -207,24 +219,24 @@ parked and no column queue held more than two.
      - one free or build entry
    * - Next cell (4)
      - ``VOQ_CELLS / 4`` x pointer
-     - one dequeue inside a segment
+     - one d2 inside a segment
      - one link, from the slot of the lane's turn
-   * - Segment link
-     - ``VOQ_CELLS`` x (pointer + 7)
-     - one dequeue at a segment end
-     - one splice onto a non-empty queue
+   * - Segment link (2)
+     - ``VOQ_CELLS`` x (pointer + 8)
+     - one d2 of its sub-list near a segment end
+     - one splice onto a live sub-list
    * - Tail
-     - ``N_Q`` x pointer
+     - ``N_Q`` x 2 pointers
      - one splice
      - one splice
-   * - Restart
-     - ``N_Q`` x (pointer + 7)
-     - one dequeue
-     - one splice onto an empty queue
-   * - Head
+   * - Restart (2)
      - ``N_Q`` x (pointer + 8)
      - one dequeue
+     - one splice onto a sub-list with no cell
+   * - Head (2)
+     - ``N_Q`` x (pointer + 8)
      - one dequeue
+     - one d3 of its sub-list
 
 .. list-table:: RAMs of the packer (per port)
    :header-rows: 1
@@ -234,7 +246,7 @@ parked and no column queue held more than two.
      - Read
      - Write
    * - Open-cell table
-     - ``N_Q`` x 107
+     - ``N_Q`` x 169
      - one first transfer or idle close
      - one packet end, group change or idle close, or the clear
    * - Stamp copy
@@ -248,46 +260,114 @@ and the forwarding registers supply the data instead.
 Queues
 ------
 
-A queue is a list of segments. Inside a segment the cells are linked in the
-next-cell table of the cell's lane (its two low bits), written when the port
-takes the following cell. Each port holds its links in one slot per lane, and
+A queue is a list of segments, kept as two interleaved sub-lists
+(``BM_SUBLISTS``): cell ``i`` of the queue sits on sub-list ``i`` mod 2, so
+each link skips one cell. A pending chain is kept the same way. The packer
+links every new cell behind the cell two places back in its segment, and
+hands a segment over with its first two and its last two cells. Each
+sub-list's next cell is then needed only every second dequeue of its queue,
+and the table read that finds it may take two cycles, so one queue gives a
+cell per cycle with the next-cell and segment-link tables in macros.
+
+.. list-table:: List state
+   :header-rows: 1
+
+   * - State
+     - Per
+     - Contents
+   * - List count (flops)
+     - queue
+     - Cells spliced and not yet past d2, and the same count clamped at two
+   * - Turns (flops)
+     - queue
+     - Sub-list of the next dequeue, and sub-list of the next spliced cell
+   * - Stale (flops)
+     - queue and sub-list
+     - The sub-list's head waits in the restart table
+   * - Head RAM
+     - queue and sub-list
+     - Head cell, cells left in its segment, first cell of its segment
+   * - Restart RAM
+     - queue and sub-list
+     - Like a head, written by a splice onto a sub-list with no cell
+   * - Tail RAM
+     - queue
+     - Last cell of each sub-list
+   * - Next-cell RAM
+     - cell, in four lanes
+     - Cell two places on inside its segment
+   * - Segment-link RAM
+     - cell and sub-list
+     - Like a head: the first cell of a later segment on the same sub-list
+
+Sub-chain ``k`` of a segment joins sub-list (tail turn + ``k``) mod 2 of its
+queue, which rotates the segment by the queue's cell count. A sub-list is
+live while its last cell has not yet read its next cell, which is the case
+when the list count exceeds 1 - ``k``. The splice writes the sub-chain's
+first cell into the segment link of a live sub-list's last cell, and into the
+restart entry of any other sub-list, whose stale bit it sets. It also writes
+both new tails in one word and adds the segment to the count. A segment of
+one cell joins one sub-list only.
+
+A splice is registered from the arbiter, reads the tails in the next cycle
+(s0), and in the cycle after (s1) writes the segment links or restart
+entries, the tails and the counts, and registers the segment notice. A
+dequeue runs in four stages:
+
+.. list-table:: Dequeue stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - d0
+     - Request. Reads both heads and both restart entries of the queue, and
+       finds its turn and the stale bit of that sub-list
+   * - d1
+     - Takes the head of the sub-list and registers the response
+   * - d2
+     - Reads the next cell at a registered address: the next-cell link
+       while the cell has more than two cells left in its segment, else the
+       sub-list's segment link. Gives the cell back to the list count.
+   * - d3
+     - Writes the new head of the sub-list, with two fewer cells left, or
+       the segment link as it is
+
+The head at d1 is the restart entry when the sub-list is stale, else the new
+head from d3 (the dequeue two ahead on the same sub-list), else the head
+written in the last cycle, whose read d0 skipped, else the RAM. Dequeues of
+one queue alternate sub-lists, so the next dequeue of a sub-list comes two
+cycles after the last at the earliest and takes its head from d3. The loop
+through the tables is two cycles long: the registered address into the
+macros in one, and the macro output, its row multiplexer and the head
+selection into the d2 register in the other. A splice that writes the
+segment link that d2 reads in the same cycle is forwarded to d3.
+
+The list count gives a cell back at d2, so a splice sees exactly the
+sub-lists whose last cell has read its next cell as empty. When a sub-list
+runs dry, d2 reads a segment link that no splice wrote, and d3 writes that
+word as a head. It is never used: the splice that refills the sub-list comes
+after d2 and sets the stale bit, which wins at d1. A dequeue never reads the
+restart entry of its own sub-list in the cycle a splice writes it, because
+the scheduler hears of a segment only after its splice, and the queues
+checker asserts this.
+
+Inside a segment the cells are linked in the next-cell table of the cell's
+lane (its two low bits). Each port holds its links in one slot per lane, and
 in each cycle lane ``L`` is written from the slot of port ``L`` minus a
 rotating turn, so every lane takes one link per cycle and a link waits at
 most four cycles. A port whose slot for a lane is still full holds its next
-link to that lane in stage W. The first dequeue that reads a link comes at
-least five cycles after the port gave it, because the segment is spliced only
-after the beat that made the link has left stage W, and the splice takes four
-cycles to reach the dequeue's read. The queues checker asserts that no link
-of a cell being dequeued is still in a slot. A splice onto a non-empty queue writes the new segment's first
-cell and length into the segment-link RAM at the old tail. A splice onto an
-empty queue leaves them in the restart RAM and marks the queue stale, and the
-next dequeue starts from there. Only splices write the tail RAM and only
-dequeues write the head RAM, so each of these RAMs has one writer.
+link to that lane in stage W. The first read of a link comes at least six
+cycles after the port gave it, because the segment is spliced only after the
+beat that made the link has left stage W, and the splice takes four cycles to
+reach d0 and two more to reach d2. A link therefore lands at least two cycles
+before it is read. The links checker asserts that no link of a cell being
+read is still in a slot or being written, and counts the reads that come
+within two cycles of their link, which ``fi_voq_bm_linkslot`` requires.
 
-A splice is registered from the arbiter, reads the tail in the next cycle,
-and in the cycle after that writes the segment link or the restart entry, the
-new tail and the count, and registers the segment notice. A dequeue reads the
-head and restart entries in the cycle of its request, finds the current head
-and registers the response in the next cycle, where it also reads the
-next-cell or segment-link RAM, and writes the new head in the cycle after.
-
-The current head is the new head of the dequeue one cycle ahead, else the
-restart entry when the queue is stale, else the head written two cycles ahead,
-else the RAM. The stale bit and the matches with the writes ahead are found in
-the cycle of the request and registered, so at d1 the head is one multiplexer
-with registered selects. On dequeues of one queue in consecutive cycles, the
-next-cell read address comes from the previous read's data through the lane
-selection and that multiplexer: this is the one RAM-to-RAM path in the unit.
-Every next-cell RAM is read on every dequeue and d2 picks the lane, so the read
-enables wait on nothing late. A splice and a
-dequeue of the queue's last cell in the same cycle meet at the segment link,
-which is forwarded from the splice.
-
-Each queue has two 16-bit counts in flops, each with its own adder. The list
-count follows the splices and the dequeues and only sets the empty flag that
-a splice needs. The occupancy follows the cells the ports take for the queue,
-the cells a dropped packet gives back and the dequeues, so it includes open
-and pending cells. Each port reports at most one cell taken and one given back
+Each queue has the list count and an occupancy in flops, each with its own
+adder. The occupancy follows the cells the ports take for the queue, the
+cells a dropped packet gives back and the dequeues, so it includes open and
+pending cells. Each port reports at most one cell taken and one given back
 per cycle (``packer_bm_count``), and every event is decoded to its queue a
 cycle early, so a queue adds at most four and subtracts at most five in a
 cycle and no count passes a 520-way multiplexer. The registered over-limit
@@ -296,12 +376,10 @@ bit compares the occupancy with the dynamic limit (free cells shifted by
 over-limit bits follow the same events. Per-queue flags read by queue number
 are padded to a power of two, so each read is a balanced multiplexer.
 
-At ``VOQ_CELLS`` = 1,024 the next-cell and segment-link tables are flops per
-lane, read by a plain index, and every lane is read on every dequeue. The
-segment link keeps its head and its length in two tables, each within the
-4,096 bits that the flops may hold. Larger builds take ``ats_ram_1r1w`` for
-both, which puts a macro's output on the loop of back-to-back dequeues. That
-loop has not been synthesized at those sizes.
+Every table sits behind ``ats_ram_1r1w``, which maps it by size. At
+``VOQ_CELLS`` = 32,768 all of them are macros. At 1,024 the next-cell lanes
+(256 x 10 bits) are flops and the others macros. The design is the same at
+both sizes.
 
 Host stop
 ---------
@@ -337,7 +415,7 @@ The types are in the ``fi_packer`` section of ``ats_pkg``.
    * - ``packer_bm_link_valid``, ``packer_bm_link``
      - out
      - ``packer_bm_link_t`` per port
-     - Next cell of a cell the port holds
+     - The cell two places on from a cell the port holds, in its segment
    * - ``bm_packer_link_ready``
      - in
      - 4 bits per port
@@ -351,8 +429,8 @@ The types are in the ``fi_packer`` section of ``ats_pkg``.
        ``bm_packer_splice_ready``
      - out, out, in
      - ``packer_bm_splice_t`` per port
-     - Whole segment (queue, first and last cell, length, group). The ready
-       is the arbiter's grant, one port per cycle.
+     - Whole segment (queue, first two and last two cells, length, group).
+       The ready is the arbiter's grant, one port per cycle.
    * - ``bm_packer_pool_valid``, ``bm_packer_pool_cell``,
        ``packer_bm_pool_pop``
      - in, in, out
@@ -409,8 +487,12 @@ Checkers
      - write queue bounds, no write lost, a bank never read and written in one
        cycle, never written by two ports, one bank per read
    * - ``ats_fi_voq_bm_queues_chk``
-     - no link written to a cell being dequeued, no link of a cell being
-       dequeued still in its slot, heads with cells left
+     - heads with cells left, no restart entry written in the cycle a
+       dequeue reads it, a count of the dequeues that take a restart entry
+   * - ``ats_fi_voq_bm_links_chk``
+     - no link written in the cycle its cell asks for it, no link of such a
+       cell still in its slot, the closest gap between a link landing and
+       its read, and a count and cover of reads one cycle after landing
    * - ``ats_fi_voq_bm_cellbuf_chk``
      - one plane per column pair, a plane's reads eight slots apart, a
        one-hot pair select that matches the beat
@@ -450,7 +532,14 @@ against a Verilator optimization that had dropped the monitor's stores.
        back-to-back dequeues of one queue, a dequeue chasing every splice onto
        its queue, full-rate writes and reads, a read of a cell whose sixteen
        chunks all wait behind reads of their bank (``fi_voq_bm_forward``),
-       reset in mid-traffic
+       reset in mid-traffic, one queue filled and dequeued at one cell per
+       cycle (``fi_voq_bm_stream``), every queue dequeued in turn at one cell
+       per cycle (``fi_voq_bm_interleave``), the free list emptied and filled
+       again (``fi_voq_bm_freelist``), and three-cell segments whose last
+       link is read one cycle after it lands (``fi_voq_bm_linkslot``)
+   * - ``fi_voq_bm_full_*``
+     - The same tests at ``VOQ_CELLS`` = 32,768 and ``NUM_FI`` = 64 (520
+       queues), in Verilator only
    * - ``fi_ingress_*``
      - Packer and manager with a scheduler model and a plane model: directed,
        mixed, 64-byte packets packed up to four to a cell, 9,216-byte packets,
@@ -541,14 +630,15 @@ Limits and what is not built
   to the pool.
 * An idle close can take one cycle from a port sending only one- and
   two-transfer packets.
-* Both units meet 450 MHz in ``make synth`` at ``NUM_FI`` = 64
-  (``VOQ_CELLS`` = 1,024 for the manager) with little margin. The packer
-  (147,792 cells, 43,340 um2) has 64 ps of slack from stage B's close bit
-  into stage C's idle flag. The manager (504,793 cells, 429,631 um2) has
-  24 ps on the loop of back-to-back dequeues, and its layout estimate meets
-  the clock by 2 ps. The shared buffer added about 13,000 registers to the
-  manager, most of them in the second count per queue and the column
-  arbitration.
+* The manager meets 450 MHz in ``make synth`` at ``NUM_FI`` = 64 and
+  ``VOQ_CELLS`` = 1,024 (439,324 cells, 428,658 um2, 113 ps of slack from
+  the dequeue request into the stale flags, layout estimate 5 ps), with
+  196.6 ps on the two-cycle loop through the next-cell table. At 32,768
+  cells it misses the clock, in the cell buffer's bank arbitration and not
+  in the lists. The figures are in the timing design note.
+* The packer's figures in the timing design note were taken before the
+  links skipped a cell and the entry grew by two cell pointers.
 * The cell CRC raised the packer from about 29,000 to 43,000 um2, mostly in
   the chunk terms of stage C.
-* No formal proof has been written for either unit.
+* The manager's pools and lists have a bounded proof (see the formal
+  design note). The packer has none.

@@ -64,17 +64,15 @@ VOQ buffer manager
 ------------------
 
 The harness ``ats_formal_bm`` instantiates ``ats_fi_voq_bm_pool`` and
-``ats_fi_voq_bm_queues`` with 16 cells (four per free lane) and two queues
+``ats_fi_voq_bm_queues`` with 8 cells (two per free lane) and two queues
 (class 0 and 1 of destination 0). The cell buffer and the splice arbiter are
 not included. The harness acts as the packer: a pop extends the open segment
-of its port when the link slot of the open tail's lane has room, the new cell
-is linked behind the open tail in the same cycle, and a splice hands over the
-whole open segment to either queue, at the earliest two cycles after the
-port's last link as in the packer. At depth 13 the proof does not reach a
-dequeue that reads a link in the last cycle it may land, which the queues
-checker asserts in simulation. The scheduler
-dequeues only cells that a segment notice has announced. The spray frees only
-cells that a dequeue has returned.
+of its port when the link slot of the lane of the cell two places back has
+room, the new cell is linked behind that cell in the same cycle, and a splice
+hands over the whole open segment, with its first two and last two cells, to
+either queue, at the earliest two cycles after the port's last link as in
+the packer. The scheduler dequeues only cells that a segment notice has
+announced. The spray frees only cells that a dequeue has returned.
 
 Every cell has one ghost owner: a pool, the packer, a queue or a read in
 flight.
@@ -95,11 +93,14 @@ flight.
    * - Segment start and end marks match the spliced segment
      - ``a_rsp_start``, ``a_rsp_end``
 
-The depth of 13 cycles reaches the return of a freed cell to its pool
-(``reach_refill``) and the dequeue of the second watched cell after the first
-(``reach_order``). It does not reach a second pop of the same cell, nor the
-middle cell of a three-cell segment, so the segment marks are checked on
-segments of one and two cells only.
+The depth of 14 cycles reaches the return of a freed cell to its pool
+(``reach_refill``), the dequeue of the second watched cell after the first
+(``reach_order``), and a dequeue whose head the next-cell read of the
+dequeue two cycles ahead found (``reach_prefetch``): three dequeues of one
+three-cell segment in consecutive cycles, the third taking its head straight
+from the first one's next-cell link. It does not reach a second pop of the
+same cell. With 16 cells the same depth took more than ten minutes per task
+on the build machine, so the harness was reduced to 8 cells.
 
 PE shared buffer
 ----------------

@@ -62,11 +62,11 @@ was measured on its own branch of the work just before it was merged.
      - ``b_close_q`` to ``c_idle_expired_q``
    * - ``ats_fi_voq_bm``
      - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 504,793
-     - 100,430
-     - 429,631.1
-     - 24.3
-     - Back-to-back dequeues into the next-cell read
+     - 439,324
+     - 85,944
+     - 428,657.9
+     - 113.3
+     - The dequeue request's queue number into the stale flags read at d0
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64 VOQ_CELLS=1024``
      - 123,789

@@ -77,7 +77,9 @@ becomes free for every port. The free cells are the cells that no port and no
 queue holds. Spares are the cells of a dropped packet, which the port keeps
 and uses first for its next packets. The 176 free cells cover one packet of
 the longest kind in progress on each of the four ports, so a packet that has
-started never waits for a freed cell.
+started never waits for a freed cell. The reserve does not scale with the
+buffer: it holds back 176 of 32,768 cells (0.5%) at the full size, and 176 of
+1,024 (17.2%) in a 1,024-cell build.
 
 A queue holds every cell taken for it and not yet dequeued: its open cells,
 the closed cells of segments not yet spliced, and the spliced cells. A cell

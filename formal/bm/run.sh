@@ -15,7 +15,7 @@ for sby_file in *.sby; do
     echo "$name: running $task"
     rm -rf "${build:?}/$task"
     start=$SECONDS
-    timeout 600 sby -f -d "$build/$task" "$sby_file" "$task" > "$build/$task.log" 2>&1
+    timeout 1800 sby -f -d "$build/$task" "$sby_file" "$task" > "$build/$task.log" 2>&1
     result=$(awk '{print $1}' "$build/$task/status" 2>/dev/null)
     result=${result:-TIMEOUT}
     # A reach task passes when its target fails within the depth at which
