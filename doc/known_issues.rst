@@ -147,12 +147,16 @@ Weaknesses
        lane's group decode to a free count, with the class statistics
        next at 171.1 ps. The PE at 64 links has not been synthesized to
        the end: the run was stopped after 883 s in logic optimization
-       when the machine ran short of memory.
+       when the machine ran short of memory. ``ats_fi_voq_bm`` at 32,768
+       cells misses by 509.3 ps (best of three runs), from the cell
+       buffer's plane pair select through a column's bank arbitration into
+       the row decode of a bank, which at 4,096 rows spans sixteen macros.
+       Its layout estimate meets by 8 ps.
    * - Small layout margins
-     - The layout estimate of ``make synth`` meets the clock by only 2 ps
-       in the VOQ buffer manager and 3 ps in the resequencer alone, and
-       by 17 ps in the VOQ scheduler at 1,024 cells. The buffer manager
-       at the full 32,768 cells has not been synthesized.
+     - The layout estimate of ``make synth`` meets the clock by only 5 ps
+       in the VOQ buffer manager at 1,024 cells and 3 ps in the
+       resequencer alone, and by 17 ps in the VOQ scheduler at 1,024
+       cells.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by

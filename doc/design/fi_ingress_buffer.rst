@@ -634,8 +634,9 @@ Limits and what is not built
   ``VOQ_CELLS`` = 1,024 (439,324 cells, 428,658 um2, 113 ps of slack from
   the dequeue request into the stale flags, layout estimate 5 ps), with
   196.6 ps on the two-cycle loop through the next-cell table. At 32,768
-  cells it misses the clock, in the cell buffer's bank arbitration and not
-  in the lists. The figures are in the timing design note.
+  cells it misses the clock by 509.3 ps in the cell buffer's bank
+  arbitration, where a bank of 4,096 rows decodes sixteen macros. The
+  figures are in the timing design note.
 * The packer's figures in the timing design note were taken before the
   links skipped a cell and the entry grew by two cell pointers.
 * The cell CRC raised the packer from about 29,000 to 43,000 um2, mostly in

@@ -173,6 +173,14 @@ stages, and went from -107.0 ps to 32.7 ps.
      - Area
      - Worst slack
      - Worst path
+   * - ``ats_fi_voq_bm``
+     - ``NUM_FI=64 VOQ_CELLS=32768``
+     - 534,797
+     - 72,298
+     - 6,001,949.7
+     - -509.3
+     - A plane's pair select through a column's bank arbitration to the
+       row decode of a bank
    * - ``ats_fi_egress``
      - ``NUM_FI=64``
      - 592,815
@@ -187,6 +195,19 @@ stages, and went from -107.0 ps to 32.7 ps.
      - 851,503.8
      - -198.5
      - The write candidate through the lane's group decode to a free count
+
+The VOQ buffer manager at 1,024 cells keeps its next-cell lanes in flops
+and the other list tables in macros, and its layout estimate meets the
+clock by 5 ps. Its loop through the next-cell table, two cycles over two
+sub-lists, has 196.6 ps. At 32,768 cells every table is in macros and the
+estimate meets by 8 ps. The first run missed by 775.5 ps on the link slots'
+write address, which drove all 64 macros of a next-cell lane. Each large
+table is now banked by 2,048 cells with its pins driven from registers of
+the bank, and the next run missed by 756.1 ps from the frame input through
+the cell buffer's bank reads. The data slot flag then came from a register
+of the manager, which left -509.3 ps in the same bank arbitration, where a
+bank of 4,096 rows decodes sixteen macros. The list logic is not among the
+worst paths, but it has not been timed alone at that size.
 
 The egress met the clock by 13.8 ps before the multicast cut notes and the
 resequencer's release turns were merged into it, and missed by 81.7 ps after.
