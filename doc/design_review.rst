@@ -282,6 +282,6 @@ yet or does not pass.
        520 queues: one VOQ dequeued back to back for 24,576 cycles at one
        cell per cycle. ``fi_voq_bm_full_interleave`` (every queue in turn),
        ``fi_voq_bm_backtoback`` (splice and dequeue of one queue in one
-       cycle) and ``reach_prefetch`` of the ``bm`` proof. ``make synth`` of
-       ``ats_fi_voq_bm`` at 32,768 cells does not meet 450 MHz (see the known
-       issues).
+       cycle). ``make synth`` of ``ats_fi_voq_bm`` at 32,768 cells does not
+       meet 450 MHz, and ``reach_prefetch`` of the ``bm`` proof is
+       undecided (see the known issues).

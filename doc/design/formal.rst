@@ -93,14 +93,20 @@ flight.
    * - Segment start and end marks match the spliced segment
      - ``a_rsp_start``, ``a_rsp_end``
 
-The depth of 14 cycles reaches the return of a freed cell to its pool
-(``reach_refill``), the dequeue of the second watched cell after the first
-(``reach_order``), and a dequeue whose head the next-cell read of the
-dequeue two cycles ahead found (``reach_prefetch``): three dequeues of one
-three-cell segment in consecutive cycles, the third taking its head straight
-from the first one's next-cell link. It does not reach a second pop of the
-same cell. With 16 cells the same depth took more than ten minutes per task
-on the build machine, so the harness was reduced to 8 cells.
+The proof is set to a depth of 14 cycles, the shortest at which a
+dequeue can take its head from the prefetched pointers
+(``reach_prefetch``): three dequeues of one three-cell segment in
+consecutive cycles, the third taking its head straight from the first one's
+next-cell link, which needs the pools built, three pops, the splice and its
+notice first. ``reach_refill`` (a freed cell back in its pool) and
+``reach_order`` (the second watched cell dequeued after the first) are run
+at the same depth. On a heavily loaded build machine ``bmc`` proved every
+assertion to a depth of 13 in about two minutes of solver time, and the
+fourteenth cycle had not been decided after 15 minutes, so neither the
+proof at 14 nor ``reach_prefetch`` has a result yet. The harness was
+reduced from 16 to 8 cells, at which the thirteen cycles took under a
+minute, and its open segments were widened to hold every cell, where they
+had held only as many cells as a free lane.
 
 PE shared buffer
 ----------------
@@ -264,21 +270,27 @@ Results
    * - ``bm``
      - ``bmc``
      - ``abc bmc3``
-     - 13
-     - pass
-     - 11 s
+     - 14
+     - undecided (13 proven)
+     - over 900 s
    * - ``bm``
      - ``reach_refill``
      - ``abc bmc3``
-     - 13
-     - reached
-     - 12 s
+     - 14
+     - not run at 14
+     -
    * - ``bm``
      - ``reach_order``
      - ``abc bmc3``
-     - 13
-     - reached
-     - 15 s
+     - 14
+     - not run at 14
+     -
+   * - ``bm``
+     - ``reach_prefetch``
+     - ``abc bmc3``
+     - 14
+     - undecided (not reached in 13)
+     - over 900 s
    * - ``pe_buffer``
      - ``bmc``
      - ``abc bmc3``
