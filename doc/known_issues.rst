@@ -92,6 +92,10 @@ Each is listed in its ``tests.txt`` with the same reason.
        full-buffer scenario finds 2,854 free rows instead of 4,096. Not
        yet traced whether the testbench does not scale to 64 links. The
        multicast scenarios pass.
+   * - ``fi_voq_bm_full_linkslot``
+     - At 32,768 cells no next-cell link is read one cycle after it lands
+       (the closest read came three cycles after), so that case is reached
+       only by ``fi_voq_bm_linkslot`` at 1,024 cells.
 
 Targets
 -------
@@ -168,12 +172,22 @@ Weaknesses
        lane's group decode to a free count, with the class statistics
        next at 171.1 ps. The PE at 64 links has not been synthesized to
        the end: the run was stopped after 883 s in logic optimization
-       when the machine ran short of memory.
+       when the machine ran short of memory. ``ats_fi_voq_bm`` at 32,768
+       cells misses by 509.3 ps (best of three runs), from the cell
+       buffer's plane pair select through a column's bank arbitration into
+       the row decode of a bank, which at 4,096 rows spans sixteen macros.
+       Its layout estimate meets by 8 ps.
+   * - Buffer manager proof depth
+     - The ``bm`` proof at its depth of 14, which ``reach_prefetch`` needs
+       to reach a dequeue from the prefetched pointers, was not decided on
+       the build machine: every assertion holds to a depth of 13, where the
+       prefetched dequeue is not yet reached. The reach tasks have not been
+       run at 14.
    * - Small layout margins
-     - The layout estimate of ``make synth`` meets the clock by only 2 ps
-       in the VOQ buffer manager and 3 ps in the resequencer alone, and
-       by 17 ps in the VOQ scheduler at 1,024 cells. The buffer manager
-       at the full 32,768 cells has not been synthesized.
+     - The layout estimate of ``make synth`` meets the clock by only 5 ps
+       in the VOQ buffer manager at 1,024 cells and 3 ps in the
+       resequencer alone, and by 17 ps in the VOQ scheduler at 1,024
+       cells.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by
@@ -184,19 +198,11 @@ Weaknesses
        ``9 * ceil(W/8)`` cycles.
    * - Cut cell at a link receiver
      - A cell whose start cuts the previous cell short is lost with it.
-   * - Buffer manager tables
-     - The next-cell and segment-link tables stay in flops of their own,
-       because the RAM wrapper form missed the dequeue loop by 189 ps.
-       Above 1,024 VOQ cells that loop runs through macros and has not been
-       synthesized.
-   * - Buffer manager link slots
-     - A next-cell link can be read one cycle after it lands. The queue
-       checker asserts that it has landed, and the bounded proof does not
-       reach that case.
    * - Free cell reserve
      - The packer admits a packet only while 176 free cells (four ports of
-       44) are left, or its port's own spares cover 44, which holds back 17%
-       of a 1,024-cell buffer.
+       44) are left, or its port's own spares cover 44. That is 0.5% of the
+       32,768-cell buffer, but 17% of the 1,024-cell buffer of the layout
+       size set and the unit tests, which those builds cannot use.
    * - Segment after a flush
      - A flush keeps the rest of a segment whose first cells were sent. It
        is sent in the next session and discarded at the destination,

@@ -62,11 +62,11 @@ was measured on its own branch of the work just before it was merged.
      - ``b_close_q`` to ``c_idle_expired_q``
    * - ``ats_fi_voq_bm``
      - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 504,793
-     - 100,430
-     - 429,631.1
-     - 24.3
-     - Back-to-back dequeues into the next-cell read
+     - 439,324
+     - 85,944
+     - 428,657.9
+     - 113.3
+     - The dequeue request's queue number into the stale flags read at d0
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64 VOQ_CELLS=1024``
      - 123,789
@@ -180,6 +180,14 @@ check moved into stage 2.
      - Area
      - Worst slack
      - Worst path
+   * - ``ats_fi_voq_bm``
+     - ``NUM_FI=64 VOQ_CELLS=32768``
+     - 534,797
+     - 72,298
+     - 6,001,949.7
+     - -509.3
+     - A plane's pair select through a column's bank arbitration to the
+       row decode of a bank
    * - ``ats_fi_egress``
      - ``NUM_FI=64``, 4,096 cells
      - 709,807
@@ -210,6 +218,20 @@ each in the RTL and listed in the egress design note, took it to -344.8,
 data of the descriptor RAM, which still reaches all 64 macros from one
 register. The resequencer alone meets by 70.1 ps at 2,048 cells and has not
 been measured alone at 4,096.
+
+The VOQ buffer manager at 1,024 cells keeps its next-cell lanes in flops
+and the other list tables in macros, and its layout estimate meets the
+clock by 5 ps. Its loop through the next-cell table, two cycles over two
+sub-lists, has 196.6 ps. At 32,768 cells every table is in macros and the
+estimate meets by 8 ps. The first run missed by 775.5 ps on the link slots'
+write address, which drove all 64 macros of a next-cell lane. Each large
+table is now banked by 2,048 cells with its pins driven from registers of
+the bank, and the next run missed by 756.1 ps from the frame input through
+the cell buffer's bank reads. The data slot flag then came from a register
+of the manager, which left -509.3 ps in the same bank arbitration, where a
+bank of 4,096 rows decodes sixteen macros. The list logic is not among the
+worst paths, but it has not been timed alone at that size.
+
 
 The 32-link figure was taken with the multicast datapath and the staged read
 choice, before the class statistics' drain choice was registered, when the
