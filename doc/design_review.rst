@@ -268,3 +268,28 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-5
+     - With single-cell segments above eight links, replication at one
+       output per cycle fell behind and admitted segments were dropped as
+       room errors.
+     - critical
+     - A segment is enqueued on every member output in one cycle, so
+       replication takes one segment per cycle. The store of segments
+       waiting for replication is sized from the multicast cap, and no
+       admitted segment is dropped.
+     - Unit tests ``pe_replicate_4`` and ``pe_replicate_64``: single-cell
+       segments on every input at the cap, fan-out 1, 2, 8 and every
+       output, one segment per cycle measured over 2,000 cycles at 64 links,
+       every admitted segment replicated, and the checker's assertion that
+       the store never runs short of room.
+   * - L3-6
+     - A paused member held segments of its groups until the plane's cap was
+       reached, and other groups stopped for as long as it stayed paused.
+     - critical
+     - Replication applies the per-output, per-class multicast threshold. A
+       member over it is left out of the segment and the copy is counted as
+       refused, and a segment that every member refuses has its rows freed.
+     - Unit tests ``pe_replicate_4`` and ``pe_replicate_64``: a member held
+       paused loses copies counted as refused, every refusal is checked
+       against the queue's threshold, and the other members receive every
+       copy. The slow-member fabric test is a known issue.

@@ -220,10 +220,25 @@ Weaknesses
        topped up whether or not its FI sends multicast. A lost first cell
        costs its link the cells of its segment until the link leaves UP,
        because no entry carries the FI's count to the PE.
-   * - PE lane admission
-     - With single-cell segments on every input above eight links, the
-       replication engine, at one enqueue per cycle, falls behind and
-       segments are dropped as room errors.
+   * - PE replication order
+     - Segments of one write lane leave the store in the order their first
+       cells committed, so a long segment still arriving holds back the
+       shorter segments of the other inputs of its lane until it closes
+       (about 1,000 cycles for 127 cells).
+   * - PE multicast queue depth
+     - Each output and class holds eight multicast entries, which also
+       count as its threshold, so with short segments a member is refused
+       below the cells that ``ALPHA`` would give it.
+   * - PE segments with no stored cell
+     - A segment whose every cell fails its CRC check keeps its place in
+       the replication store after it returns its allowance, until
+       replication reaches it. Links that corrupt every cell of many
+       single-cell segments could fill a lane's store and have admitted
+       segments dropped for room (by reasoning, not tested).
+   * - ``MCAST_CAP`` upper limit
+     - The replication store holds ``PE_CELLS`` / 2 segments per lane, and
+       the allowance does not clamp a larger ``MCAST_CAP``. The
+       specification forbids the larger value, and nothing enforces it.
    * - PE read stages at 64 links
      - An earlier read stage always wins a group conflict, so at 64 links
        the outputs that choose in the last stage can idle past the 50

@@ -5,11 +5,11 @@ The plane element (PE) is an output-queued switch with one shared cell buffer.
 Every link delivers good cells into a small elastic buffer, a header check
 routes each unicast cell to an output link or opens and follows a multicast
 segment, and the cell is written into the shared buffer at the input's own
-phase. A multicast segment is held until it closes, and a replication engine
-then puts one entry for it on the multicast queue of every member. Each output
-link has one queue per class for unicast and one for multicast, a scheduler
-that chooses the next queue, and a two-cell prefetch buffer that feeds the
-link's transmitter.
+phase. A multicast segment is held until it closes, and replication then puts
+one entry for it on the multicast queue of every member in one cycle. Each
+output link has one queue per class for unicast and one for multicast, a
+scheduler that chooses the next queue, and a two-cell prefetch buffer that
+feeds the link's transmitter.
 The PE never changes a cell and never recomputes its CRC.
 Addressed control entries take a separate path through the control entry
 switch.
@@ -58,10 +58,10 @@ switch.
      - Pick intake, multicast segment cursor, read request, two-cell prefetch
        and unload of one output
    * - ``ats_pe_buffer_replicate``
-     - Segment slots, lookup and close queues per lane, group lookup at the
-       first cell, member mapping, threshold refusals, one enqueue per cycle,
-       and the walk that frees a segment with no member or one that never
-       completed
+     - Segment store per lane, group lookup at the first cell, member
+       mapping, threshold refusals, one segment enqueued on every member per
+       cycle, and the walk that frees a segment with no member or one that
+       never completed
    * - ``ats_pe_buffer_mcast_queues``
      - Segment entries per output and class (eight each) and their cell counts
    * - ``ats_pe_class_stat``
@@ -283,44 +283,87 @@ through the lane's next pointer port, which that lane's unicast link would
 otherwise use. A close marker and a multicast cell that found no row travel
 down the pipeline too, with no group start. The commit that carries
 ``seg_first`` opens the segment, and the commit that carries ``seg_last``
-closes it and hands head, cell count and class to the lane's close queue (24
-entries), marked whole unless a close marker closed it. The write pipeline
+closes it and hands head, cell count and class to replication, marked whole
+unless a close marker closed it. The write pipeline
 carries a bit beside each start that tells a close marker from a cell that
 found no row, because both travel as ``close_only``.
 
-A segment is counted in its lane (``used_q``) from the cycle its input admits
-it, with ``ingress_buffer_mcast_open``, until the engine takes its close. An
-input of a lane can hold three segments that are admitted but not yet closed
-in the queue (two cells in its elastic buffer and one in the write pipeline),
-so a count of the queue alone let a lane of eight inputs overflow it. An
-input admits a segment only while the count is at most ``24 - 8`` (24 less
-the inputs of the lane), so the admissions of one cycle always fit, and the
-close queue, the lookup queue and the segment slots never overflow.
+Replication
+~~~~~~~~~~~
 
-``ats_pe_buffer_replicate`` keeps 24 segment slots per lane, one for every
-segment the count allows. An opening commit takes the lowest free slot,
-records it as its input's open slot, and pushes the slot and group onto the
-lane's lookup queue. The lookup queues are served in round robin, one lookup per
-cycle, and the answer, one cycle later, is mapped to links through the route
-table, masked with the links that are UP and written into the slot. A close
-names its slot: the input's open slot, or the slot taken in the same commit
-by a segment of one cell.
+``ats_pe_buffer_replicate`` keeps a store of segments for each write lane,
+sized from the multicast cap. A segment holds at least one cell of the cap
+from its admission until its rows are freed, the cap is at most ``PE_CELLS`` /
+2, and so a lane never holds more than ``PE_CELLS`` / 2 segments. The store
+has ``PE_CELLS`` / 2 places per lane, plus two for each input of the lane (16
+at eight links or more). The extra places cover the allowance that a segment's
+last cell gives back at the input about ten cycles before its close reaches
+the store. An input still asks for room (``buffer_ingress_mcast_room``), and
+the checker asserts that the room is never short, so the allowance alone
+decides admission.
 
-The lane close queues are served in round robin among those whose head slot
-has its answer, so a close always waits for its own lookup, and the slot is
-given back only then. A late answer can therefore never land in a slot that a
-new segment has taken. The chosen segment and its members are registered.
-In the next stage the members are masked again with the links that are UP,
-and each member whose queue of the class is at its threshold or holds eight
-entries is refused. The engine's own enqueue in that cycle is counted against
-the queue's room, because the entry count does not show it yet. The members
-left and their count are registered, and the engine then puts one entry
-``{head, cells, copies}`` per cycle on the lowest member left. A segment with
-no member, or one that is not whole, is walked instead: the engine reads each
-row's next pointer through a read port of its own on the next pointer flops,
-and frees the row through its group's release port in a cycle with no bad
-cell released there, one row per cycle. A segment with no cell stored only
-gives its slot back.
+The store of a lane is a ring of tags in the order first cells commit. An
+opening commit takes the next tag, records it as its input's open tag and
+pushes the group onto the lane's lookup queue. The lookup queues are served in
+round robin, one lookup per cycle. The answer is registered, mapped to links
+through the route table, masked with the links that are UP and written into
+the lane's member RAM at the next tag to answer, because the answers of a lane
+come in tag order. A close writes head, cell count, class, the whole flag and
+the tag's lap bit into the lane's segment RAM at its tag. The tag is its
+input's open tag, or the one taken in the same commit by a segment of one
+cell.
+
+The lap bit flips each time the ring wraps, so an entry written in the ring's
+present pass can be told from one left by the pass before without a flag per
+tag. After reset a sweep writes every entry with the lap bit of the pass
+before, one entry of each bank per cycle, so it takes half as many cycles as a
+lane has places, and the lanes report no room until it ends. The PE top keeps
+its links down for longer than that while the group table is cleared.
+
+The segment and member RAMs are each split into an even and an odd bank. Each
+bank reads, in every cycle, the first tag of its parity from the oldest tag
+on, from address registers of its own. The oldest tag of the next cycle is
+therefore always being read, whether or not one leaves in this cycle, and no
+read address depends on this cycle's choice. A lane offers its oldest tag once
+the entry read there carries the present lap and the tag's lookup has been
+answered. An answer counts two cycles after its member RAM write, so the read
+of a chosen tag always returns its members. The banks keep reading the chosen
+tag in the next cycle, because their addresses move only at the end of the
+choice, and the read stage takes the entry from them then, by the registered
+lane and parity. The lanes take turns, and one tag leaves per cycle. Because
+the tags are given back in the order they were taken, a segment also waits for
+the older segments of its lane to close. The counts of a lane (admitted, in
+the ring, answered) are differences of running totals, so that a pop only
+enables one incrementer. Replication is a pipeline of four stages, so that the
+enqueue on every member does not reach back to the queue state:
+
+.. list-table:: Replication pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Pop
+     - Round robin among the lanes whose oldest tag is ready
+   * - Read
+     - The entry and members of the chosen tag from the banks, with the
+       members masked with the links that are UP, registered. A segment that
+       is not whole or has no cell gets no member.
+   * - Compare
+     - A member is refused when its queue of the class is at its multicast
+       threshold, or holds eight entries counting the entry of the stage
+       below. The members left, their count and the refusals are registered.
+   * - Enqueue
+     - One entry ``{head, cells, copies}`` is pushed onto the queue of the
+       class of every member left, and the refusals go to the class
+       statistics
+
+A segment with no member left goes to a walk queue of four entries. The walk
+reads each row's next pointer through a read port of its own on the next
+pointer flops, and frees the row through its group's release port in a cycle
+with no bad cell released there, one row per cycle. The pop stage takes a
+segment only while the walk queue has room for every segment in the pipeline,
+so the walk can slow replication but never loses a segment. A segment with no
+cell stored leaves the pipeline with nothing to do.
 
 Each output has one segment cursor. A multicast pick takes the cursor's next
 cell, or the first cell of its class's head entry when no segment is open. The

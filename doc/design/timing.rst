@@ -152,6 +152,14 @@ was measured on its own branch of the work just before it was merged.
      - 1,556.2
      - 32.7
      - Port to a lane's row register
+   * - ``ats_pe_buffer_replicate``
+     - ``NUM_LINKS=64 LANES=8 PTR_WIDTH=12 QUEUE_DEPTH=8 LANE_SEGMENTS=2064
+       OPENS_WIDTH=4``
+     - 36,289
+     - 2,924
+     - 121,419.0
+     - 115.4
+     - Table ready port to a lookup queue's count
 
 The PE top at 16 links meets the clock by 10 ps in the layout estimate. It
 went from -564.6 ps to 63.9 ps when each counter RAM bank of the CSR got its
@@ -215,6 +223,16 @@ tests of each unit were run after its fixes and all pass.
    * - Unit and file
      - Failing path
      - Fix
+   * - PE, ``ats_pe_buffer_replicate.sv``
+     - The oldest tag of a lane, through a 2,064-way read of the closed
+       flags, the lane choice and the counts, to the counts (-1,686 ps), then
+       the choice to the store read address and the members RAM pins
+     - The closed state is a lap bit in the segment RAM. The RAM is split
+       into even and odd banks whose registered addresses cover the oldest
+       tag and the one after it, so no read address waits for the choice,
+       and the chosen entry is taken from the banks in the next cycle. The
+       counts are differences of running totals, so a pop only enables an
+       incrementer.
    * - Link, ``ats_link_tx.sv``
      - ``frame`` to the planned control entries (``plan_entry_p1``), then
        to the addressed entry queue (``queue_q``)

@@ -85,7 +85,8 @@ Allowance is given in whole windows, topped up to the window, and only while
 the multicast cells held in the buffer plus the allowance outstanding on every
 link, plus the allowance held by open segments, stay within the multicast cap
 and within the free rows of the buffer. The cap is ``MCAST_CAP``, and must be
-at least one window (127). A smaller value acts as 127. With a cap below two
+at least one window (127) and at most ``PE_CELLS`` / 2. A smaller value acts
+as 127. With a cap below two
 windows only one link holds a window at a time, and the others wait for it to
 be taken back as described below. The links are visited in turn, one per
 cycle. A top-up and a charge on the same link in one cycle both count. A link
@@ -116,23 +117,19 @@ less the link's charges is zero again. A waiting link therefore
 gets its window within about three idle times.
 
 **Admission.** The first cell of a segment (``seg_start``) is taken when the
-link is UP, its ``seg_len`` is not zero, the allowance outstanding on the link
-covers ``seg_len``, and the link's write lane has room. Links ``p``, ``p + 8``,
-``p + 16`` and so on share write lane ``p``. A lane counts its segments from
-the arrival of their first cell until they are replicated or freed, and has
-room while that count is at most 24 less the number of links in the lane.
-Every later cell of the segment is taken while the segment is open. A segment
-is closed by a cell with ``seg_end`` or by its ``seg_len``-th cell, whichever
-comes first.
+link is UP, its ``seg_len`` is not zero and the allowance outstanding on the
+link covers ``seg_len``. Every later cell of the segment is taken while the
+segment is open. A segment is closed by a cell with ``seg_end`` or by its
+``seg_len``-th cell, whichever comes first. The PE holds every segment that
+the allowance admits, so no admitted segment is dropped for lack of room.
 
 A segment whose first cell finds too little allowance is dropped whole: none
 of its cells is stored, and it counts once in link field 11 (multicast
-segments dropped without allowance) and sets error bit 8. A segment that finds
-no room in its lane is dropped whole the same way, sets error
-bit 8 and counts in no link field. A first cell that arrives while a segment is
-open closes the open segment and is dropped with its own segment, counting in
-``HDR_DROP``, because a cell between the two was lost. A later cell with no
-open segment is dropped and counts in ``HDR_DROP``.
+segments dropped without allowance) and sets error bit 8. A first cell that
+arrives while a segment is open closes the open segment and is dropped with
+its own segment, counting in ``HDR_DROP``, because a cell between the two was
+lost. A later cell with no open segment is dropped and counts in
+``HDR_DROP``.
 
 **Hold and replication.** The cells of a segment are written into the buffer as
 they arrive and are held until the segment closes. A cell that fails its CRC
@@ -150,19 +147,30 @@ before beat 0 of the first cell arrives is seen by the segment, and one that
 completes after the segment closes is not. Between the two, the order is free.
 
 A segment that closes with its last cell (``seg_end`` or its ``seg_len``-th
-cell) is then replicated. A member whose link is no longer UP gets nothing. A
-member is refused, counting the segment's stored cells in ``OUT_REFUSED`` of
-its link and class, when that link's multicast queue of the class is at its
-dynamic threshold or already holds eight segments. Every other member gets one
-entry for the whole segment on its multicast queue of the class. Replication
-makes one entry per cycle, and a segment waits for its lookup answer before it
-is replicated.
+cell) is then replicated, once its lookup has been answered. Replication takes
+one segment per cycle, whatever the number of members, and puts one entry for
+the whole segment on the multicast queue of the class of every member in that
+cycle. Segments wait for replication in the order their first cells were
+written, for each group of links that share a write lane (links ``p``,
+``p + 8``, ``p + 16`` and so on share lane ``p``), and the lanes take turns.
+A segment therefore also waits for the segments of its lane whose first cells
+came earlier to close. A segment holds at least one cell of the multicast
+cap while it waits, so the cap bounds the segments waiting, and the PE holds
+as many as the largest cap allows.
+
+A member whose link is no longer UP gets nothing. A member is refused when
+its multicast queue of the class is at its threshold (see Dynamic thresholds)
+when the segment is replicated. The refused copy counts the segment's stored
+cells in ``OUT_REFUSED`` of the member's link and class, and the other members
+take their entries as usual. Multicast is lossless toward every receiver whose
+queue stays under its threshold: each segment admitted for it is queued for
+its link.
 
 A segment that never completes is freed whole and goes to no output. That is
 a segment closed because its link left UP, because a first cell arrived
 before its last cell, or because its last cell found no room in the input's
-elastic buffer. A segment with no member left, or with no cell stored, is
-freed as well.
+elastic buffer. A segment with no member left, every member refused included,
+is freed as well, and one with no cell stored is dropped.
 
 A multicast cell can be dropped for lack of a row like a unicast cell. It then
 sets error bit 8, and its segment goes on without it.
@@ -181,11 +189,9 @@ have no order between them.
 
 **Release.** A row is freed when the last entry that holds it has read it, in
 whatever order the outputs read it, and can take another cell from the third
-cycle after that read starts. A segment with no member has its rows freed one per cycle. When a
-read that frees a row of a segment and a replication entry for the same
-segment meet in one cycle, the entry was counted before the segment's first
-read could start, because an output reads a segment only after its entry is
-on its queue.
+cycle after that read starts. Every entry of a segment is made in the same
+cycle, before any output can read the segment. A segment with no member has
+its rows freed one per cycle.
 
 Dynamic thresholds
 ------------------
@@ -195,7 +201,10 @@ a queue is at its threshold while it holds at least the buffer's free rows
 shifted right by ``3c+2:3c`` of ``ALPHA`` (``c`` the class). A unicast queue
 counts its cells and a multicast queue the cells of its entries still to send.
 Both the queue count and the free rows are sampled two to three cycles before
-the decision. An ``ALPHA`` field of 0 lets a queue grow to the free rows.
+the decision, so a multicast queue can pass its threshold by the segments
+replicated in those cycles. A multicast queue is also at its threshold while
+it holds eight entries, counting the entry made in the cycle before the
+decision. An ``ALPHA`` field of 0 lets a queue grow to the free rows.
 
 Group table
 -----------

@@ -261,7 +261,7 @@ PE registers
      - ``PE_CELLS`` / 4
      - [15:0] multicast cells held plus allowance outstanding. The
        smallest value that takes effect is 127, one allowance window, and a
-       smaller value acts as 127.
+       smaller value acts as 127. It must not exceed ``PE_CELLS`` / 2.
 
 Every PE register in this table is RW.
 

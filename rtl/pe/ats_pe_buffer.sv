@@ -73,6 +73,9 @@ module ats_pe_buffer
   localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT);
   localparam int PER_LANE = (NUM_LINKS < PHASES) ? NUM_LINKS : PHASES;
   localparam int MC_QUEUE_DEPTH = 8;
+  // Every segment in a lane's store holds a cell of the multicast cap,
+  // which is at most half the buffer
+  localparam int MC_LANE_SEGMENTS = PE_CELLS / 2 + 2 * PER_LANE;
   localparam int OPENS_WIDTH = $clog2(PHASES + 1);
   localparam int MC_ENTRY_COUNT_WIDTH = $clog2(MC_QUEUE_DEPTH + 1);
   localparam int CELL_WIDTH = $clog2(PE_CELLS + 1);
@@ -160,8 +163,7 @@ module ats_pe_buffer
   pe_mcast_seg_t [LANES-1:0] commit_seg;
   logic [LANES-1:0] repl_lane_room;
   logic [LANES-1:0][OPENS_WIDTH-1:0] lane_opens;
-  logic repl_valid;
-  logic [OUTPUT_INDEX_WIDTH-1:0] repl_output;
+  logic [NUM_LINKS-1:0] repl_members;
   logic [CLASS_WIDTH-1:0] repl_class;
   pe_mcast_entry_t repl_entry;
   logic walk_valid;
@@ -592,8 +594,7 @@ module ats_pe_buffer
   ) u_mcast_queues (
       .clk               (clk),
       .rst_n             (rst_n),
-      .repl_queue_valid  (repl_valid),
-      .repl_queue_output (repl_output),
+      .repl_queue_members(repl_members),
       .repl_queue_class  (repl_class),
       .repl_queue_entry  (repl_entry),
       .output_queue_cell (mc_cell),
@@ -606,11 +607,12 @@ module ats_pe_buffer
   );
 
   ats_pe_buffer_replicate #(
-      .NUM_LINKS  (NUM_LINKS),
-      .LANES      (LANES),
-      .PTR_WIDTH  (PTR_WIDTH),
-      .QUEUE_DEPTH(MC_QUEUE_DEPTH),
-      .OPENS_WIDTH(OPENS_WIDTH)
+      .NUM_LINKS    (NUM_LINKS),
+      .LANES        (LANES),
+      .PTR_WIDTH    (PTR_WIDTH),
+      .QUEUE_DEPTH  (MC_QUEUE_DEPTH),
+      .LANE_SEGMENTS(MC_LANE_SEGMENTS),
+      .OPENS_WIDTH  (OPENS_WIDTH)
   ) u_replicate (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -631,8 +633,7 @@ module ats_pe_buffer
       .link_repl_up               (link_buffer_up),
       .queue_repl_mc_over         (mc_over_q),
       .queue_repl_mc_entries      (mc_entries),
-      .repl_queue_valid           (repl_valid),
-      .repl_queue_output          (repl_output),
+      .repl_queue_members         (repl_members),
       .repl_queue_class           (repl_class),
       .repl_queue_entry           (repl_entry),
       .repl_refused_valid         (buffer_refused_valid),

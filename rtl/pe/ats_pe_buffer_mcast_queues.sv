@@ -6,14 +6,12 @@ module ats_pe_buffer_mcast_queues
     parameter int NUM_OUTPUTS = 4,
     parameter int DEPTH = 4,
     parameter int COUNT_WIDTH = 9,
-    parameter int ENTRY_COUNT_WIDTH = $clog2(DEPTH + 1),
-    parameter int OUTPUT_INDEX_WIDTH = (NUM_OUTPUTS > 1) ? $clog2(NUM_OUTPUTS) : 1
+    parameter int ENTRY_COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
-    // segment entries from replication, one per cycle
-    input logic repl_queue_valid,
-    input logic [OUTPUT_INDEX_WIDTH-1:0] repl_queue_output,
+    // one segment entry from replication on every member output
+    input logic [NUM_OUTPUTS-1:0] repl_queue_members,
     input logic [CLASS_WIDTH-1:0] repl_queue_class,
     input pe_mcast_entry_t repl_queue_entry,
     // cells taken and whole entries finished, per output
@@ -44,8 +42,7 @@ module ats_pe_buffer_mcast_queues
       logic pop;
       logic take_cell;
 
-      assign push = repl_queue_valid && (int'(repl_queue_output) == out) &&
-          (int'(repl_queue_class) == class_index);
+      assign push = repl_queue_members[out] && (int'(repl_queue_class) == class_index);
       assign pop = output_queue_pop[out] && (int'(output_queue_class[out]) == class_index);
       assign take_cell = output_queue_cell[out] && (int'(output_queue_class[out]) == class_index);
 

@@ -1,4 +1,4 @@
-// PE multicast replication engine
+// PE multicast replication
 
 module ats_pe_buffer_replicate
   import ats_pkg::*;
@@ -8,7 +8,7 @@ module ats_pe_buffer_replicate
     parameter int PTR_WIDTH = 8,
     parameter int QUEUE_DEPTH = 4,
     parameter int ENTRY_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1),
-    parameter int PENDING_DEPTH = 24,
+    parameter int LANE_SEGMENTS = 136,
     parameter int OPENS_WIDTH = 4,
     parameter int OUTPUT_INDEX_WIDTH = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1
 ) (
@@ -35,12 +35,11 @@ module ats_pe_buffer_replicate
     input logic [NUM_LINKS-1:0] link_repl_up,
     input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] queue_repl_mc_over,
     input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][ENTRY_COUNT_WIDTH-1:0] queue_repl_mc_entries,
-    // segment entries onto the multicast queues, one per cycle
-    output logic repl_queue_valid,
-    output logic [OUTPUT_INDEX_WIDTH-1:0] repl_queue_output,
+    // one segment entry onto the multicast queue of every member, per cycle
+    output logic [NUM_LINKS-1:0] repl_queue_members,
     output logic [CLASS_WIDTH-1:0] repl_queue_class,
     output pe_mcast_entry_t repl_queue_entry,
-    // copies refused at a threshold or a full queue
+    // copies refused at a threshold
     output logic [NUM_LINKS-1:0] repl_refused_valid,
     output logic [CLASS_WIDTH-1:0] repl_refused_class,
     output logic [SEG_LEN_WIDTH-1:0] repl_refused_cells,
@@ -52,209 +51,360 @@ module ats_pe_buffer_replicate
 );
 
   localparam int LANE_INDEX_WIDTH = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int PENDING_COUNT_WIDTH = $clog2(PENDING_DEPTH + 1);
+  localparam int USED_WIDTH = $clog2(LANE_SEGMENTS + 1);
+  localparam int TAG_WIDTH = $clog2(LANE_SEGMENTS);
+  localparam logic [TAG_WIDTH-1:0] LAST_TAG = TAG_WIDTH'(LANE_SEGMENTS - 1);
+  localparam int BANK_DEPTH = LANE_SEGMENTS / 2;
+  localparam int BANK_WIDTH = $clog2(BANK_DEPTH);
+  localparam logic [BANK_WIDTH-1:0] LAST_BANK_INDEX = BANK_WIDTH'(BANK_DEPTH - 1);
   localparam int PER_LANE = (NUM_LINKS < 8) ? NUM_LINKS : 8;
-  localparam int SLOTS = PENDING_DEPTH;
-  localparam int SLOT_WIDTH = $clog2(SLOTS);
-  localparam int SEG_WIDTH = $bits(pe_mcast_seg_t);
-  localparam int CLOSE_WIDTH = SEG_WIDTH + 1 + SLOT_WIDTH;
-  localparam int LOOKUP_WIDTH = GROUP_WIDTH + SLOT_WIDTH;
+  localparam int SEG_ENTRY_WIDTH = PTR_WIDTH + SEG_LEN_WIDTH + CLASS_WIDTH + 2;
+  localparam int WALK_DEPTH = 4;
+  localparam int WALK_WIDTH = PTR_WIDTH + SEG_LEN_WIDTH;
+  localparam int WALK_COUNT_WIDTH = $clog2(WALK_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    ENGINE_IDLE    = 2'd0,
-    ENGINE_ENQUEUE = 2'd1,
-    ENGINE_WALK    = 2'd2
-  } engine_state_e;
+  // Store entry of a closed segment. The lap bit tells an entry closed in
+  // the ring's present pass from one left by the pass before.
+  typedef struct packed {
+    logic                     lap;
+    logic [PTR_WIDTH-1:0]     head;
+    logic [SEG_LEN_WIDTH-1:0] cells;
+    logic [CLASS_WIDTH-1:0]   traffic_class;
+    logic                     whole;
+  } seg_entry_t;
 
-  // Segments of each lane from admission to the engine
-  logic [LANES-1:0][PENDING_COUNT_WIDTH-1:0] used_q;
-  // Queue room at each push, for the checker
+  // Admission counts and the ring of every lane. A segment takes the next
+  // tag of its lane when its first cell commits and gives it back when it
+  // leaves the ring, so tags are given back in the order they were taken.
+  logic [LANES-1:0][USED_WIDTH-1:0] admitted_q;
+  logic [LANES-1:0][USED_WIDTH-1:0] opened_q;
+  logic [LANES-1:0][USED_WIDTH-1:0] answered_q;
+  logic [LANES-1:0][USED_WIDTH-1:0] popped_q;
+  logic [LANES-1:0][USED_WIDTH-1:0] used;
+  // The ring count is only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LANES-1:0] close_room;
-  logic [LANES-1:0] lookup_room;
+  logic [LANES-1:0][USED_WIDTH-1:0] ring_count;
+  logic [LANES-1:0][USED_WIDTH-1:0] unpopped_answers;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0][TAG_WIDTH-1:0] open_ptr_q;
+  logic [LANES-1:0][TAG_WIDTH-1:0] answer_ptr_q;
+  logic [LANES-1:0][TAG_WIDTH-1:0] head_ptr_q;
+  logic [LANES-1:0] open_lap_q;
+  logic [LANES-1:0] head_lap_q;
+  logic [TAG_WIDTH-1:0] open_tag_q[NUM_LINKS];
+  logic [NUM_LINKS-1:0] open_tag_lap_q;
+  logic [LANES-1:0] answer_written_q;
+  logic [LANES-1:0][TAG_WIDTH-1:0] head_next;
+  logic [LANES-1:0][BANK_WIDTH-1:0] even_read_q;
+  logic [LANES-1:0][BANK_WIDTH-1:0] odd_read_q;
+  logic [LANES-1:0] head_odd_q;
+  logic [LANES-1:0][BANK_WIDTH-1:0] even_read_next;
+  logic [LANES-1:0][BANK_WIDTH-1:0] odd_read_next;
+  logic [LANES-1:0][TAG_WIDTH-1:0] close_tag;
+  seg_entry_t [LANES-1:0] close_entry;
+  logic [LANES-1:0] seg_write;
+  logic [LANES-1:0][TAG_WIDTH-1:0] seg_write_tag;
+  seg_entry_t [LANES-1:0] seg_write_entry;
+  logic [LANES-1:0] head_ready;
+  logic sweep_active_q;
+  logic [BANK_WIDTH-1:0] sweep_index_q;
 
-  // Segment slots of each lane: taken at the first cell, given back when
-  // the segment leaves for the engine
-  logic [LANES-1:0][SLOTS-1:0] slot_used_q;
-  logic [LANES-1:0][SLOTS-1:0] slot_ready_q;
-  logic [NUM_LINKS-1:0] slot_members_q[LANES][SLOTS];
-  logic [NUM_LINKS-1:0] head_members;
-  logic [SLOT_WIDTH-1:0] open_slot_q[NUM_LINKS];
-  logic [LANES-1:0][SLOT_WIDTH-1:0] free_slot;
-  logic [LANES-1:0][SLOT_WIDTH-1:0] close_slot;
-
-  // Lookup queues, the lookup in the table and its answer
+  // Lookups
   logic [LANES-1:0] lookup_valid;
-  logic [LANES-1:0][LOOKUP_WIDTH-1:0] lookup_data;
+  logic [LANES-1:0][GROUP_WIDTH-1:0] lookup_group;
   logic [LANES-1:0] lookup_pop;
   logic [LANES-1:0] lookup_gnt;
+  // Room of the lookup queues is kept by the admission count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] lookup_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANE_INDEX_WIDTH-1:0] lookup_lane;
   logic lookup_any;
+  logic look_fill;
+  logic look_take;
   logic look_valid_q;
   logic [LANE_INDEX_WIDTH-1:0] look_lane_q;
-  logic [SLOT_WIDTH-1:0] look_slot_q;
   logic [GROUP_WIDTH-1:0] look_group_q;
-  logic look_take;
-  logic look_fill;
   logic rsp_wait_q;
   logic [LANE_INDEX_WIDTH-1:0] rsp_lane_q;
-  logic [SLOT_WIDTH-1:0] rsp_slot_q;
   logic rsp_take;
-  logic [NUM_LINKS-1:0] member_out;
+  logic answer_valid_q;
+  logic [LANE_INDEX_WIDTH-1:0] answer_lane_q;
+  logic [MAX_FI-1:0] answer_mask_q;
+  logic [NUM_LINKS-1:0] answer_members;
 
-  // Closed segments, the segment chosen for the engine and the engine
-  logic [LANES-1:0] close_valid;
-  logic [LANES-1:0][CLOSE_WIDTH-1:0] close_data;
-  pe_mcast_seg_t [LANES-1:0] close_seg;
-  logic [LANES-1:0] close_whole;
-  logic [LANES-1:0][SLOT_WIDTH-1:0] close_head_slot;
-  logic [LANES-1:0] close_ready;
-  logic [LANES-1:0] close_pop;
-  logic [LANES-1:0] close_gnt;
-  logic [LANE_INDEX_WIDTH-1:0] close_lane;
-  logic close_any;
-  logic next_valid_q;
-  pe_mcast_seg_t next_seg_q;
-  logic next_whole_q;
-  logic [NUM_LINKS-1:0] next_members_q;
-  logic next_fill;
-  logic next_take;
-  logic engine_last;
-
-  logic [NUM_LINKS-1:0] refused;
-  logic [NUM_LINKS-1:0] members;
-  logic [PE_COPIES_WIDTH-1:0] copies;
-  logic next_cells;
-
-  engine_state_e state_q;
-  // The group was looked up before the segment reached the engine
+  // Replication pipeline: pop, threshold compare, enqueue
+  logic [LANES-1:0] pop_gnt;
+  logic [LANES-1:0] pop;
+  logic [LANE_INDEX_WIDTH-1:0] pop_lane;
+  logic pop_any;
+  logic pop_room;
+  seg_entry_t [LANES-1:0] even_seg;
+  seg_entry_t [LANES-1:0] odd_seg;
+  logic [LANES-1:0] head_lap_ok;
+  logic [LANES-1:0][NUM_LINKS-1:0] even_members;
+  logic [LANES-1:0][NUM_LINKS-1:0] odd_members;
+  logic read_valid_q;
+  logic [LANE_INDEX_WIDTH-1:0] read_lane_q;
+  // The lap bit is used up at the pop
   /* verilator lint_off UNUSEDSIGNAL */
-  pe_mcast_seg_t seg_q;
+  seg_entry_t read_seg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_LINKS-1:0] remaining_q;
-  logic [PE_COPIES_WIDTH-1:0] copies_q;
+  logic [NUM_LINKS-1:0] read_members;
+  logic read_odd_q;
+  logic compare_valid_q;
+  // The lap bit is used up at the pop
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_entry_t compare_seg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0] compare_members_q;
+  logic [NUM_LINKS-1:0] compare_refused;
+  logic [NUM_LINKS-1:0] compare_keep;
+  logic [PE_COPIES_WIDTH-1:0] compare_copies;
+  logic enqueue_valid_q;
+  // The lap and whole bits are used up before the enqueue
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_entry_t enqueue_seg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0] enqueue_keep_q;
+  logic [NUM_LINKS-1:0] enqueue_refused_q;
+  logic [PE_COPIES_WIDTH-1:0] enqueue_copies_q;
+
+  // Walk of the rows of segments that no output takes
+  logic walk_push;
+  // The pipeline credit keeps the walk queue from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic walk_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic walk_out_valid;
+  logic walk_pop;
+  logic [WALK_WIDTH-1:0] walk_out_data;
+  logic [WALK_COUNT_WIDTH-1:0] walk_count;
+  logic walk_active_q;
   logic [PTR_WIDTH-1:0] walk_ptr_q;
   logic [SEG_LEN_WIDTH-1:0] walk_left_q;
-  logic [NUM_LINKS-1:0] first_member;
-  logic [OUTPUT_INDEX_WIDTH-1:0] first_index;
 
-  logic [NUM_LINKS-1:0] refused_q;
-  logic [CLASS_WIDTH-1:0] refused_class_q;
-  logic [SEG_LEN_WIDTH-1:0] refused_cells_q;
-
-  // Lowest free slot of each lane, and the slot a close names. A segment of
-  // one cell opens and closes in the same commit.
+  // Tag of each closing segment. A segment of one cell opens and closes in
+  // the same commit.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      free_slot[lane] = '0;
-      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        if (!slot_used_q[lane][slot]) free_slot[lane] = SLOT_WIDTH'(slot);
-      end
-      close_slot[lane] = commit_repl_open[lane] ? free_slot[lane] :
-          open_slot_q[commit_repl_input[lane]];
+      close_tag[lane] = commit_repl_open[lane] ? open_ptr_q[lane] :
+          open_tag_q[commit_repl_input[lane]];
+      close_entry[lane] = '{
+          lap: commit_repl_open[lane] ? open_lap_q[lane] : open_tag_lap_q[commit_repl_input[lane]],
+          head: commit_repl_seg[lane].head[PTR_WIDTH-1:0],
+          cells: commit_repl_seg[lane].cells,
+          traffic_class: commit_repl_seg[lane].traffic_class,
+          whole: commit_repl_whole[lane]
+      };
+      seg_write[lane] = sweep_active_q || commit_repl_valid[lane];
+      seg_write_tag[lane] = sweep_active_q ? {sweep_index_q, 1'b0} : close_tag[lane];
+      seg_write_entry[lane] = sweep_active_q ? '{lap: 1'b1, default: '0} : close_entry[lane];
+      head_next[lane] = (head_ptr_q[lane] == LAST_TAG) ? '0 : head_ptr_q[lane] + 1'b1;
     end
   end
 
-  // One lookup queue and one queue of closed segments per lane. A segment
-  // is counted from its admission at the input, which can come 20 cycles
-  // before its close reaches the queue, until the engine takes it. An input
-  // admits a segment only while the count leaves room for one segment of
-  // every input of the lane in that cycle, so a close always finds a place
-  // and a first cell always finds a slot.
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-    // Room is given by the used count, so the counts and readies are only
-    // watched by the checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PENDING_COUNT_WIDTH-1:0] count;
-    logic [$clog2(SLOTS+1)-1:0] lookup_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic close_in_ready;
-    logic lookup_in_ready;
+  // Each bank reads the first tag of its parity from the oldest on. Either
+  // the oldest tag or the one after it is the oldest in the next cycle, so
+  // the read address never waits for this cycle's choice. The addresses and
+  // the parity are registers of their own, apart from the oldest tag, to
+  // keep the RAM pins off its fan-out.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [BANK_WIDTH-1:0] index;
+      index = head_next[lane][TAG_WIDTH-1:1];
+      odd_read_next[lane] = index;
+      even_read_next[lane] = index;
+      if (head_next[lane][0]) begin
+        even_read_next[lane] = (index == LAST_BANK_INDEX) ? '0 : index + 1'b1;
+      end
+      head_lap_ok[lane] = head_odd_q[lane] ? (odd_seg[lane].lap == head_lap_q[lane]) :
+          (even_seg[lane].lap == head_lap_q[lane]);
+    end
+  end
 
-    ats_fifo_flop #(
-        .WIDTH(LOOKUP_WIDTH),
-        .DEPTH(SLOTS)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_read_q <= '0;
+      odd_read_q  <= '0;
+      head_odd_q  <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pop[lane]) begin
+          even_read_q[lane] <= even_read_next[lane];
+          odd_read_q[lane]  <= odd_read_next[lane];
+          head_odd_q[lane]  <= head_next[lane][0];
+        end
+      end
+    end
+  end
+
+  // Write the lap bit of every store entry after reset, as the opposite of
+  // the first pass, because the closed state of a tag is read from the RAM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active_q <= 1'b1;
+      sweep_index_q  <= '0;
+    end else begin
+      if (sweep_active_q) begin
+        sweep_index_q <= sweep_index_q + 1'b1;
+        if (sweep_index_q == LAST_BANK_INDEX) sweep_active_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    // The ring count covers the lookup queue too
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [USED_WIDTH-1:0] lookup_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Groups in the order first cells commit
+    ats_fifo_ram #(
+        .WIDTH(GROUP_WIDTH),
+        .DEPTH(LANE_SEGMENTS)
     ) u_lookup (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (commit_repl_open[lane]),
-        .in_ready (lookup_in_ready),
-        .in_data  ({commit_repl_group[lane], free_slot[lane]}),
+        .in_ready (lookup_room[lane]),
+        .in_data  (commit_repl_group[lane]),
         .out_valid(lookup_valid[lane]),
         .out_ready(lookup_pop[lane]),
-        .out_data (lookup_data[lane]),
+        .out_data (lookup_group[lane]),
         .count    (lookup_count)
     );
 
-    ats_fifo_flop #(
-        .WIDTH(CLOSE_WIDTH),
-        .DEPTH(PENDING_DEPTH)
-    ) u_pending (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (commit_repl_valid[lane]),
-        .in_ready (close_in_ready),
-        .in_data  ({commit_repl_seg[lane], commit_repl_whole[lane], close_slot[lane]}),
-        .out_valid(close_valid[lane]),
-        .out_ready(close_pop[lane]),
-        .out_data (close_data[lane]),
-        .count    (count)
+    // Closed segments by tag, even and odd tags in two banks
+    ats_ram_1r1w #(
+        .DATA_WIDTH(SEG_ENTRY_WIDTH),
+        .DEPTH     (BANK_DEPTH)
+    ) u_even (
+        .clk    (clk),
+        .rd_en  (1'b1),
+        .rd_addr(even_read_q[lane]),
+        .rd_data(even_seg[lane]),
+        .wr_en  (seg_write[lane] && (sweep_active_q || !seg_write_tag[lane][0])),
+        .wr_addr(seg_write_tag[lane][TAG_WIDTH-1:1]),
+        .wr_data(seg_write_entry[lane])
     );
 
-    assign close_room[lane] = close_in_ready;
-    assign lookup_room[lane] = lookup_in_ready;
-    assign close_seg[lane] = pe_mcast_seg_t'(close_data[lane][CLOSE_WIDTH-1-:SEG_WIDTH]);
-    assign close_whole[lane] = close_data[lane][SLOT_WIDTH];
-    assign close_head_slot[lane] = close_data[lane][SLOT_WIDTH-1:0];
-    assign repl_lane_room[lane] = (used_q[lane] <= PENDING_COUNT_WIDTH'(PENDING_DEPTH - PER_LANE));
+    ats_ram_1r1w #(
+        .DATA_WIDTH(SEG_ENTRY_WIDTH),
+        .DEPTH     (BANK_DEPTH)
+    ) u_odd (
+        .clk    (clk),
+        .rd_en  (1'b1),
+        .rd_addr(odd_read_q[lane]),
+        .rd_data(odd_seg[lane]),
+        .wr_en  (seg_write[lane] && (sweep_active_q || seg_write_tag[lane][0])),
+        .wr_addr(seg_write_tag[lane][TAG_WIDTH-1:1]),
+        .wr_data(seg_write_entry[lane])
+    );
+
+    // Members by tag, in the same two banks, written in tag order as the
+    // lookups are answered
+    ats_ram_1r1w #(
+        .DATA_WIDTH(NUM_LINKS),
+        .DEPTH     (BANK_DEPTH)
+    ) u_even_members (
+        .clk    (clk),
+        .rd_en  (1'b1),
+        .rd_addr(even_read_q[lane]),
+        .rd_data(even_members[lane]),
+        .wr_en  (answer_valid_q && int'(answer_lane_q) == lane && !answer_ptr_q[lane][0]),
+        .wr_addr(answer_ptr_q[lane][TAG_WIDTH-1:1]),
+        .wr_data(answer_members)
+    );
+
+    ats_ram_1r1w #(
+        .DATA_WIDTH(NUM_LINKS),
+        .DEPTH     (BANK_DEPTH)
+    ) u_odd_members (
+        .clk    (clk),
+        .rd_en  (1'b1),
+        .rd_addr(odd_read_q[lane]),
+        .rd_data(odd_members[lane]),
+        .wr_en  (answer_valid_q && int'(answer_lane_q) == lane && answer_ptr_q[lane][0]),
+        .wr_addr(answer_ptr_q[lane][TAG_WIDTH-1:1]),
+        .wr_data(answer_members)
+    );
+
+    // A segment leaves the ring in tag order once it has closed and its
+    // lookup has been answered. A RAM write is read back two cycles later,
+    // so an answer counts from then on, and a close is seen then.
+    assign head_ready[lane] = (answered_q[lane] != popped_q[lane]) && head_lap_ok[lane];
+    assign repl_lane_room[lane] = !sweep_active_q &&
+        (used[lane] <= USED_WIDTH'(LANE_SEGMENTS - PER_LANE));
   end
 
+  // Count segments from their admission at the input, which can come 20
+  // cycles before their first cell commits, until they leave the ring. Each
+  // event has a running total of its own, and the counts are differences of
+  // the totals, so a pop only enables one incrementer and stays off the
+  // adders.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '0;
+      admitted_q <= '0;
+      opened_q   <= '0;
+      answered_q <= '0;
+      popped_q   <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (ingress_repl_opens[lane] != '0 || close_pop[lane]) begin
-          used_q[lane] <= used_q[lane] + PENDING_COUNT_WIDTH'(ingress_repl_opens[lane]) -
-              PENDING_COUNT_WIDTH'(close_pop[lane]);
+        if (ingress_repl_opens[lane] != '0) begin
+          admitted_q[lane] <= admitted_q[lane] + USED_WIDTH'(ingress_repl_opens[lane]);
         end
+        if (commit_repl_open[lane]) opened_q[lane] <= opened_q[lane] + 1'b1;
+        if (answer_written_q[lane]) answered_q[lane] <= answered_q[lane] + 1'b1;
+        if (pop[lane]) popped_q[lane] <= popped_q[lane] + 1'b1;
       end
     end
   end
 
-  // Slots and the open slot of every input
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      used[lane] = admitted_q[lane] - popped_q[lane];
+      ring_count[lane] = opened_q[lane] - popped_q[lane];
+      unpopped_answers[lane] = answered_q[lane] - popped_q[lane];
+    end
+  end
+
+  // Ring pointers and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_used_q  <= '0;
-      slot_ready_q <= '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int slot = 0; slot < SLOTS; slot++) slot_members_q[lane][slot] <= '0;
-      end
+      answer_written_q <= '0;
+      open_ptr_q <= '0;
+      answer_ptr_q <= '0;
+      head_ptr_q <= '0;
+      open_lap_q <= '0;
+      head_lap_q <= '0;
+      open_tag_lap_q <= '0;
       for (int input_index = 0; input_index < NUM_LINKS; input_index++) begin
-        open_slot_q[input_index] <= '0;
+        open_tag_q[input_index] <= '0;
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          logic take;
-          logic give;
-          logic answer;
-          take   = commit_repl_open[lane] && (int'(free_slot[lane]) == slot);
-          give   = close_pop[lane] && (int'(close_head_slot[lane]) == slot);
-          answer = rsp_take && (int'(rsp_lane_q) == lane) && (int'(rsp_slot_q) == slot);
-          if (take || give) slot_used_q[lane][slot] <= take;
-          if (take || answer) slot_ready_q[lane][slot] <= answer;
-          if (answer) slot_members_q[lane][slot] <= member_out;
+        logic answer;
+        answer = answer_valid_q && int'(answer_lane_q) == lane;
+        if (commit_repl_open[lane]) begin
+          open_ptr_q[lane] <= (open_ptr_q[lane] == LAST_TAG) ? '0 : open_ptr_q[lane] + 1'b1;
+          if (open_ptr_q[lane] == LAST_TAG) open_lap_q[lane] <= !open_lap_q[lane];
+          open_tag_q[commit_repl_input[lane]] <= open_ptr_q[lane];
+          open_tag_lap_q[commit_repl_input[lane]] <= open_lap_q[lane];
         end
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (commit_repl_open[lane]) open_slot_q[commit_repl_input[lane]] <= free_slot[lane];
+        if (answer) begin
+          answer_ptr_q[lane] <= (answer_ptr_q[lane] == LAST_TAG) ? '0 : answer_ptr_q[lane] + 1'b1;
+        end
+        if (answer || answer_written_q[lane]) answer_written_q[lane] <= answer;
+        if (pop[lane]) begin
+          head_ptr_q[lane] <= head_next[lane];
+          if (head_ptr_q[lane] == LAST_TAG) head_lap_q[lane] <= !head_lap_q[lane];
+        end
       end
     end
   end
 
-  // Lookups in the order first cells commit, lanes in turn, one per cycle
+  // Lookups, lanes in turn, one per cycle
   ats_arb_rr #(
       .N(LANES)
   ) u_lookup_arb (
@@ -269,205 +419,195 @@ module ats_pe_buffer_replicate
 
   assign look_fill = lookup_any && (!look_valid_q || look_take);
   assign lookup_pop = look_fill ? lookup_gnt : '0;
-  assign repl_table_lookup_valid = look_valid_q;
-  assign repl_table_lookup_group = look_group_q;
   assign look_take = look_valid_q && table_repl_lookup_ready;
   assign rsp_take = table_repl_lookup_rsp_valid && rsp_wait_q;
+  assign repl_table_lookup_valid = look_valid_q;
+  assign repl_table_lookup_group = look_group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_valid_q <= 1'b0;
-      look_lane_q  <= '0;
-      look_slot_q  <= '0;
+      look_lane_q <= '0;
       look_group_q <= '0;
-      rsp_wait_q   <= 1'b0;
-      rsp_lane_q   <= '0;
-      rsp_slot_q   <= '0;
+      rsp_wait_q <= 1'b0;
+      rsp_lane_q <= '0;
+      answer_valid_q <= 1'b0;
+      answer_lane_q <= '0;
+      answer_mask_q <= '0;
     end else begin
       if (look_fill || look_take) look_valid_q <= look_fill;
       if (look_fill) begin
         look_lane_q  <= lookup_lane;
-        look_slot_q  <= lookup_data[lookup_lane][SLOT_WIDTH-1:0];
-        look_group_q <= lookup_data[lookup_lane][LOOKUP_WIDTH-1-:GROUP_WIDTH];
+        look_group_q <= lookup_group[lookup_lane];
       end
       if (look_take || rsp_wait_q) rsp_wait_q <= look_take;
-      if (look_take) begin
-        rsp_lane_q <= look_lane_q;
-        rsp_slot_q <= look_slot_q;
+      if (look_take) rsp_lane_q <= look_lane_q;
+      if (rsp_take || answer_valid_q) answer_valid_q <= rsp_take;
+      if (rsp_take) begin
+        answer_lane_q <= rsp_lane_q;
+        answer_mask_q <= table_repl_lookup_mask;
       end
     end
   end
 
   // Members: the FIs of the group mapped to their output links, on links
-  // that are UP when the answer comes
+  // that are UP when the answer is written
   always_comb begin
-    member_out = '0;
+    answer_members = '0;
     for (int fi = 0; fi < MAX_FI; fi++) begin
       for (int out = 0; out < NUM_LINKS; out++) begin
-        if (table_repl_lookup_mask[fi] && route_repl_table[fi].valid &&
+        if (answer_mask_q[fi] && route_repl_table[fi].valid &&
             int'(route_repl_table[fi].out_link) == out) begin
-          member_out[out] = 1'b1;
+          answer_members[out] = 1'b1;
         end
       end
     end
-    member_out = member_out & link_repl_up;
+    answer_members = answer_members & link_repl_up;
   end
 
-  // A closed segment goes to the engine once its members are known. Its
-  // slot is given back then, so a late answer never lands in a reused slot.
-  // Read the slots by compare, because SLOTS need not be a power of two
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic head_ready;
-      head_ready = 1'b0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (close_head_slot[lane] == SLOT_WIDTH'(slot)) head_ready = slot_ready_q[lane][slot];
-      end
-      close_ready[lane] = close_valid[lane] && head_ready;
-    end
-  end
-
-  always_comb begin
-    head_members = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (close_head_slot[close_lane] == SLOT_WIDTH'(slot)) begin
-        head_members = slot_members_q[close_lane][slot];
-      end
-    end
-  end
+  // Take one segment per cycle from the lanes in turn, while the walk has
+  // room for every segment in the pipeline
+  assign pop_room = (int'(walk_count) + int'(read_valid_q) + int'(compare_valid_q) +
+                     int'(enqueue_valid_q)) < WALK_DEPTH;
 
   ats_arb_rr #(
       .N(LANES)
-  ) u_close_arb (
+  ) u_pop_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (close_ready),
-      .advance  (next_fill),
-      .gnt      (close_gnt),
-      .gnt_index(close_lane),
-      .gnt_valid(close_any)
+      .req      (head_ready & {LANES{pop_room}}),
+      .advance  (pop_any),
+      .gnt      (pop_gnt),
+      .gnt_index(pop_lane),
+      .gnt_valid(pop_any)
   );
 
-  assign engine_last = (state_q == ENGINE_IDLE) ||
-      (state_q == ENGINE_ENQUEUE && remaining_q == first_member);
-  assign next_take = next_valid_q && engine_last;
-  assign next_fill = close_any && (!next_valid_q || next_take);
-  assign close_pop = next_fill ? close_gnt : '0;
+  assign pop = pop_gnt;
 
+  // The banks go on reading the chosen tag in the cycle after the choice,
+  // because their addresses move only at its end, so the chosen entry is
+  // taken from them then, by registered lane and parity.
+  assign read_seg = read_odd_q ? odd_seg[read_lane_q] : even_seg[read_lane_q];
+  assign read_members = read_odd_q ? odd_members[read_lane_q] : even_members[read_lane_q];
+
+  // The chosen segment and its members on links still UP. A segment that
+  // never completed, or has no cell, goes to no output.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_valid_q <= 1'b0;
-      next_seg_q <= '0;
-      next_whole_q <= 1'b0;
-      next_members_q <= '0;
+      read_valid_q <= 1'b0;
+      read_lane_q <= '0;
+      read_odd_q <= 1'b0;
+      compare_valid_q <= 1'b0;
+      compare_seg_q <= '0;
+      compare_members_q <= '0;
     end else begin
-      if (next_fill || next_take) next_valid_q <= next_fill;
-      if (next_fill) begin
-        next_seg_q <= close_seg[close_lane];
-        next_whole_q <= close_whole[close_lane];
-        next_members_q <= head_members;
+      if (pop_any || read_valid_q) read_valid_q <= pop_any;
+      if (pop_any) begin
+        read_lane_q <= pop_lane;
+        read_odd_q  <= head_odd_q[pop_lane];
+      end
+      if (read_valid_q || compare_valid_q) compare_valid_q <= read_valid_q;
+      if (read_valid_q) begin
+        compare_seg_q <= read_seg;
+        compare_members_q <= (read_seg.whole && read_seg.cells != '0) ?
+            (read_members & link_repl_up) : '0;
       end
     end
   end
 
-  // A copy goes to a member whose link is still UP, and is refused when its
-  // queue is at its threshold or has no room for another entry. A segment
-  // that never completed, or has no cell, goes to no output.
-  assign next_cells = (next_seg_q.cells != '0);
-
+  // Thresholds. A member is refused when its queue of the class is at its
+  // threshold, or is full counting the entry made in this cycle.
   always_comb begin
     for (int out = 0; out < NUM_LINKS; out++) begin
+      logic [ENTRY_COUNT_WIDTH-1:0] entries;
+      logic same;
       logic full;
-      logic last_entry;
-      // The engine's own enqueue in this cycle is not counted yet
-      last_entry = (state_q == ENGINE_ENQUEUE) && first_member[out] &&
-          (seg_q.traffic_class == next_seg_q.traffic_class);
-      full = (queue_repl_mc_entries[out][next_seg_q.traffic_class] ==
-              ENTRY_COUNT_WIDTH'(QUEUE_DEPTH)) ||
-          (last_entry && queue_repl_mc_entries[out][next_seg_q.traffic_class] ==
-           ENTRY_COUNT_WIDTH'(QUEUE_DEPTH - 1));
-      refused[out] = next_members_q[out] && link_repl_up[out] && next_whole_q && next_cells &&
-          (queue_repl_mc_over[out][next_seg_q.traffic_class] || full);
+      entries = queue_repl_mc_entries[out][compare_seg_q.traffic_class];
+      same = enqueue_keep_q[out] && (enqueue_seg_q.traffic_class == compare_seg_q.traffic_class);
+      full = (entries == ENTRY_COUNT_WIDTH'(QUEUE_DEPTH)) ||
+          (same && entries == ENTRY_COUNT_WIDTH'(QUEUE_DEPTH - 1));
+      compare_refused[out] = compare_members_q[out] &&
+          (queue_repl_mc_over[out][compare_seg_q.traffic_class] || full);
     end
-    members = (next_whole_q && next_cells) ? (next_members_q & link_repl_up & ~refused) : '0;
-    copies  = '0;
-    for (int out = 0; out < NUM_LINKS; out++) copies = copies + PE_COPIES_WIDTH'(members[out]);
-  end
-
-  // Lowest member left
-  always_comb begin
-    first_member = remaining_q & (~remaining_q + 1'b1);
-    first_index  = '0;
+    compare_keep   = compare_members_q & ~compare_refused;
+    compare_copies = '0;
     for (int out = 0; out < NUM_LINKS; out++) begin
-      if (first_member[out]) first_index = OUTPUT_INDEX_WIDTH'(out);
+      compare_copies = compare_copies + PE_COPIES_WIDTH'(compare_keep[out]);
     end
   end
 
-  // Engine: one enqueue per cycle, or one row freed per cycle when no
-  // output takes the segment
+  // Enqueue on every member left, and count the refused copies
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ENGINE_IDLE;
-      seg_q <= '0;
-      remaining_q <= '0;
-      copies_q <= '0;
+      enqueue_valid_q <= 1'b0;
+      enqueue_seg_q <= '0;
+      enqueue_keep_q <= '0;
+      enqueue_refused_q <= '0;
+      enqueue_copies_q <= '0;
+    end else begin
+      if (compare_valid_q || enqueue_valid_q) begin
+        enqueue_valid_q   <= compare_valid_q;
+        enqueue_keep_q    <= compare_valid_q ? compare_keep : '0;
+        enqueue_refused_q <= compare_valid_q ? compare_refused : '0;
+      end
+      if (compare_valid_q) begin
+        enqueue_seg_q <= compare_seg_q;
+        enqueue_copies_q <= compare_copies;
+      end
+    end
+  end
+
+  assign repl_queue_members = enqueue_keep_q;
+  assign repl_queue_class = enqueue_seg_q.traffic_class;
+  assign repl_queue_entry = '{
+          head: 12'(enqueue_seg_q.head),
+          cells: enqueue_seg_q.cells,
+          copies: enqueue_copies_q
+      };
+  assign repl_refused_valid = enqueue_refused_q;
+  assign repl_refused_class = enqueue_seg_q.traffic_class;
+  assign repl_refused_cells = enqueue_seg_q.cells;
+
+  // Segments that no output takes wait for the walk
+  assign walk_push = enqueue_valid_q && (enqueue_keep_q == '0) && (enqueue_seg_q.cells != '0);
+
+  ats_fifo_flop #(
+      .WIDTH(WALK_WIDTH),
+      .DEPTH(WALK_DEPTH)
+  ) u_walk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walk_push),
+      .in_ready (walk_in_ready),
+      .in_data  ({enqueue_seg_q.head, enqueue_seg_q.cells}),
+      .out_valid(walk_out_valid),
+      .out_ready(walk_pop),
+      .out_data (walk_out_data),
+      .count    (walk_count)
+  );
+
+  // Free one row per cycle, following the segment's chain
+  assign walk_pop = walk_out_valid && !walk_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
       walk_ptr_q <= '0;
       walk_left_q <= '0;
     end else begin
-      if (next_take) begin
-        seg_q <= next_seg_q;
-        remaining_q <= members;
-        copies_q <= copies;
-        walk_ptr_q <= next_seg_q.head[PTR_WIDTH-1:0];
-        walk_left_q <= next_seg_q.cells;
-        if (members != '0) state_q <= ENGINE_ENQUEUE;
-        else if (next_cells) state_q <= ENGINE_WALK;
-        else state_q <= ENGINE_IDLE;
-      end else begin
-        case (state_q)
-          ENGINE_ENQUEUE: begin
-            remaining_q <= remaining_q & ~first_member;
-            if (remaining_q == first_member) state_q <= ENGINE_IDLE;
-          end
-          ENGINE_WALK: begin
-            if (walk_repl_ready) begin
-              walk_ptr_q  <= walk_repl_next;
-              walk_left_q <= walk_left_q - 1'b1;
-              if (walk_left_q == SEG_LEN_WIDTH'(1)) state_q <= ENGINE_IDLE;
-            end
-          end
-          default: ;
-        endcase
+      if (walk_pop) begin
+        walk_active_q <= 1'b1;
+        walk_ptr_q <= walk_out_data[WALK_WIDTH-1-:PTR_WIDTH];
+        walk_left_q <= walk_out_data[SEG_LEN_WIDTH-1:0];
+      end else if (walk_active_q && walk_repl_ready) begin
+        walk_ptr_q  <= walk_repl_next;
+        walk_left_q <= walk_left_q - 1'b1;
+        if (walk_left_q == SEG_LEN_WIDTH'(1)) walk_active_q <= 1'b0;
       end
     end
   end
 
-  assign repl_queue_valid = (state_q == ENGINE_ENQUEUE);
-  assign repl_queue_output = first_index;
-  assign repl_queue_class = seg_q.traffic_class;
-  assign repl_queue_entry = '{head: seg_q.head, cells: seg_q.cells, copies: copies_q};
-  assign repl_walk_valid = (state_q == ENGINE_WALK);
-  assign repl_walk_ptr = walk_ptr_q;
-
-  // Refusals, one cycle after the segment reaches the engine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refused_q <= '0;
-      refused_class_q <= '0;
-      refused_cells_q <= '0;
-    end else begin
-      if (next_take) begin
-        refused_q <= refused;
-        refused_class_q <= next_seg_q.traffic_class;
-        refused_cells_q <= next_seg_q.cells;
-      end else if (refused_q != '0) begin
-        refused_q <= '0;
-      end
-    end
-  end
-
-  assign repl_refused_valid = refused_q;
-  assign repl_refused_class = refused_class_q;
-  assign repl_refused_cells = refused_cells_q;
+  assign repl_walk_valid = walk_active_q;
+  assign repl_walk_ptr   = walk_ptr_q;
 
 endmodule
