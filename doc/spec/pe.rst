@@ -141,7 +141,7 @@ entry read, mapped to their links by the unicast route table, on links that
 are UP when the lookup is answered. Lookups are answered one per cycle for the
 whole PE, in the order the first cells are written (lanes in turn at more than
 eight links), and a table command can take a cycle between them. With no other
-lookup and no table command waiting, the answer comes at most 24 cycles after
+lookup and no table command waiting, the answer comes at most 26 cycles after
 beat 0 of the first cell arrives. A write to the group's entry that completes
 before beat 0 of the first cell arrives is seen by the segment, and one that
 completes after the segment closes is not. Between the two, the order is free.
