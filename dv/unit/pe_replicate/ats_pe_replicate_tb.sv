@@ -131,6 +131,7 @@ module ats_pe_replicate_tb;
   // Whether each queue was at its threshold, in each of the last cycles
   localparam int HISTORY = 4;
   bit at_threshold[HISTORY][NUM_LINKS][NUM_CLASSES];
+  bit over_threshold[HISTORY][NUM_LINKS][NUM_CLASSES];
 
   ats_pe_buffer_replicate #(
       .NUM_LINKS    (NUM_LINKS),
@@ -313,6 +314,13 @@ module ats_pe_replicate_tb;
           if (measuring) enqueue_cycles++;
           for (int out = 0; out < NUM_LINKS; out++) begin
             if (queue_members[out]) begin
+              bit under;
+              under = 1'b0;
+              for (int age = 0; age < HISTORY; age++) under |= !over_threshold[age][out][queue_class];
+              if (!under) begin
+                fail($sformatf("output %0d took segment %0d of class %0d over its threshold", out,
+                               head, queue_class));
+              end
               out_q[out][queue_class].push_back(head);
               expected_copies[out]++;
             end
@@ -404,12 +412,18 @@ module ats_pe_replicate_tb;
       // Free rows for the thresholds, from the cells held, and the queues at
       // their threshold or full in this cycle
       free_cells = PE_CELLS - held_cells;
-      for (int age = HISTORY - 1; age > 0; age--) at_threshold[age] = at_threshold[age-1];
+      for (int age = HISTORY - 1; age > 0; age--) begin
+        at_threshold[age]   = at_threshold[age-1];
+        over_threshold[age] = over_threshold[age-1];
+      end
       for (int out = 0; out < NUM_LINKS; out++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           at_threshold[0][out][class_index] =
               int'(mc_cells[out][class_index]) >= (free_cells >> alpha_shift[class_index]) ||
               int'(mc_entries[out][class_index]) >= QUEUE_DEPTH - 1;
+          over_threshold[0][out][class_index] =
+              int'(mc_cells[out][class_index]) >= (free_cells >> alpha_shift[class_index]) ||
+              int'(mc_entries[out][class_index]) >= QUEUE_DEPTH;
         end
       end
 
