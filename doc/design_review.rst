@@ -290,6 +290,7 @@ yet or does not pass.
        member over it is left out of the segment and the copy is counted as
        refused, and a segment that every member refuses has its rows freed.
      - Unit tests ``pe_replicate_4`` and ``pe_replicate_64``: a member held
-       paused loses copies counted as refused, every refusal is checked
-       against the queue's threshold, and the other members receive every
-       copy. The slow-member fabric test is a known issue.
+       paused loses copies counted as refused (at its cell threshold at 64
+       links, at its eight entries at 4), no copy is refused under its
+       threshold or taken over it, and the other members receive every copy.
+       The slow-member fabric test is a known issue.

@@ -270,7 +270,9 @@ Weaknesses
        only, and does not reach a second read of one queue or the reuse
        of a freed row. Its simulation checker
        (``ats_formal_pe_buffer_chk``) has not been brought up to date for
-       multicast and fires on ``pe_buffer_4``, so no CI test runs it. A
+       multicast and fires on ``pe_buffer_4``, so no CI test runs it. The
+       PE buffer proof has not been run since the replication store moved
+       into RAMs, whose files its script now reads. A
        planted early splice is not caught by the buffer manager proof at
        its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
