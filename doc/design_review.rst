@@ -268,3 +268,46 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-3
+     - PE multicast allowance went to every UP link whether or not its FI
+       sent multicast: a 16-link source waited about 51,000 cycles for a
+       window, and a lost first cell cost its link allowance until the link
+       left UP.
+     - critical
+     - Allowance on demand: each FI link reports cumulative multicast cells
+       wanted and sent in its PAUSE entry, the PE grants up to 127 cells of
+       whole waiting segments in turn among the links that want, and takes
+       the FI's sent count as arrived two frames after it comes, so a lost
+       cell or entry only delays. The multicast cap resets to
+       ``PE_CELLS * 5 / 16 - NUM_LINKS - 16`` (1,200 at full size).
+     - Unit test ``pe_mcast`` (grants only to wanting links and in turn, a
+       lost first cell, lost counts, cells lost inside segments, no lane
+       room, a cap below 127, each with the allowance back at zero after)
+       and ``pe_mcast_wait_64`` (longest wait at 64 links against the PE
+       chapter's bound), spray tests ``fi_spray_mcast`` and
+       ``fi_spray8_mcast``, and the PE top multicast tests.
+   * - L3-4
+     - An FI resets after 30 cells of a 54-cell segment: the PE keeps the
+       partial segment and its allowance, and the new session's counts
+       start at zero against the old totals.
+     - critical
+     - The counts belong to the link session (link UP and the peer's HELLO
+       UP). Out of session the PE closes the link's open segment and takes
+       its allowance back, both ends hold every count at zero, and a
+       segment's first cell ends any partial segment on its link.
+     - Unit test ``pe_mcast`` (a link down inside a segment: close marker,
+       ALLOW total back to zero, allowance back at zero, grants again after
+       the link returns) and ``link_pause_beat`` (counts read zero while
+       DOWN, peer state from the HELLO). No test resets an FI or a PE in
+       the middle of a segment at the PE top or in the fabric.
+   * - L3-10
+     - A lost pause entry was resent only at the refresh interval
+       (thousands of cycles at full size), far beyond the egress's multicast
+       reserve.
+     - major
+     - An FI puts PAUSE into every control-slot beat while a class is
+       paused and into the three after a change, so a lost beat delays a
+       pause by one frame.
+     - Unit test ``link_pause_beat`` (the first beat after each of twelve
+       changes lost, arrival within two frames plus the link's delays, PAUSE
+       in every control-slot beat while paused).

@@ -452,7 +452,10 @@ each other, and this rule discards the stale ones.
    * - 2
      - PAUSE
      - link, FI to PE
-     - ``pause_body_t``: bit ``c`` set pauses multicast class ``c``
+     - ``pause_body_t``: bit ``c`` of bits 7:0 set pauses multicast class
+       ``c``, bits 21:8 carry the cumulative multicast cells the FI wants
+       on this link and bits 35:22 those it has sent, both counted in the
+       link session
    * - 3
      - REACH
      - link, PE to FI
@@ -462,7 +465,7 @@ each other, and this rule discards the stale ones.
      - ALLOW
      - link, PE to FI
      - ``allow_body_t``: cumulative multicast cells the FI may send on this
-       link
+       link, counted in the link session
    * - 8
      - REQUEST
      - addressed

@@ -194,10 +194,7 @@ Weaknesses
        after ``MCAST_TIMEOUT`` / 8 idle cycles, so whole packets are lost
        if the PE output holds the rest longer. A segment open at a member
        whose own link leaves UP is not named and waits for
-       ``MCAST_TIMEOUT``. An FI link that is DOWN for under 48 cycles
-       while the PE link stays UP takes the PE's outstanding allowance as
-       used, and the two counts can stay apart (by reasoning, not
-       tested). No spray unit test fails a link inside a multicast
+       ``MCAST_TIMEOUT``. No spray unit test fails a link inside a multicast
        segment, so the sending of cut notes is exercised by the fabric
        test alone.
    * - Resequencer release engine
@@ -212,14 +209,25 @@ Weaknesses
        open for up to 127 cycles without a weighted grant, once per grant
        it receives. A capped flow whose credit frees its next segment
        more slowly than that loses its extra share.
-   * - PE multicast allowance
-     - The allowance window is 127 cells, the longest segment an FI
-       forms, so below a ``MCAST_CAP`` of 254 only one input link holds a
-       window at a time. At 16 links with a cap of 256 a source can wait
-       about 51,000 cycles for its first window, because every UP link is
-       topped up whether or not its FI sends multicast. A lost first cell
-       costs its link the cells of its segment until the link leaves UP,
-       because no entry carries the FI's count to the PE.
+   * - Multicast grants
+     - A grant covers whole segments only because every FI keeps its wanted
+       count within 127 cells of its ALLOW total. The PE does not check
+       this, so an FI that asks further ahead can be given part of a
+       segment, and such parts held by several links could fill the pool
+       while each link waits for the rest (by reasoning, not tested). A
+       registration that an FI gives up, because the plane map moved its
+       segment, is reported as sent only after the multicast segments queued
+       on its plane have been read, so its allowance stays out while
+       multicast keeps that plane queue busy.
+   * - Pause in every beat
+     - While a class is paused, an FI's PAUSE entry takes one position of
+       every control-slot beat on every plane, so those beats carry three
+       addressed entries, the case in which ``fi_voq_sched_refresh_full_three``
+       misses its bound.
+   * - Allowance timing
+     - ``ats_pe_mcast_allow`` and the FI's multicast allowance were rebuilt
+       for grants on demand and have not been through ``make synth`` at 64
+       links since, so their timing at 450 MHz is not measured.
    * - PE lane admission
      - With single-cell segments on every input above eight links, the
        replication engine, at one enqueue per cycle, falls behind and
@@ -241,7 +249,7 @@ Weaknesses
    * - PE top testbench
      - Route table writes are tested only with no traffic in flight, no test
        resets a PE under traffic, and the allowance taken back at link down
-       is not tested.
+       is tested in the allowance unit test (``pe_mcast``) only.
    * - Fabric host model
      - A host sends one idle cycle after every packet unless
        ``+back_to_back=1`` is given, which caps 64-byte packets at about

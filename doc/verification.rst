@@ -859,8 +859,11 @@ reference model and the tests were written from the specification alone.
        lock loss or 48 silent cycles), HELLO and PAUSE in every
        control-slot beat after up to three addressed entries, extra control
        beats in idle data slots, and cells started only in its phase slots
-       while UP. Unicast and multicast cells take turns, and a multicast
-       segment starts only when the last ALLOW total covers it. Received
+       while UP. Unicast and multicast cells take turns. A multicast segment
+       is wanted once it is queued, its PAUSE entries carry the wanted count
+       and the cells sent with each segment's first cell, both restarted at
+       zero when its link leaves UP, and a segment starts only when the last
+       ALLOW total covers it. Received
        HELLO, REACH and ALLOW entries are checked and kept, and each of
        the PE's four link-local entries must arrive again within
        ``REFRESH`` plus 49 cycles while the link is UP.
@@ -1012,15 +1015,15 @@ room:
   for every dropped entry, so that bit is not judged when entries were
   dropped.
 * A multicast copy refused at a threshold is refused whole.
-* An FI may wait for its first allowance window while the links ahead of
-  it in the visit order are served, as many at a time as ``MCAST_CAP`` holds
-  windows, and each such turn takes up to three idle times of 2,048 cycles.
-  A window is 127 cells, and a cap below one window counts as one. The
-  multicast tests wait that long plus 2,000 cycles for a source's first
-  window (20,432 cycles at 4 links with a cap of 64, 51,152 at 16 links with
-  a cap of 256), the pause test waits as long for a segment to be open on the
+* An FI may wait for a grant while other links are granted first. The
+  multicast tests give each other link a turn of three times 2,048 cycles,
+  shared by as many links as ``MCAST_CAP`` holds longest segments (127
+  cells, a cap below 127 counting as 127), plus 2,000 cycles, for a source's
+  first grant, the pause test waits as long for a segment to be open on the
   output it pauses, the drains of both wait as long, and they require only
-  that every FI has sent its segments by the end of the drain.
+  that every FI has sent its segments by the end of the drain. These are
+  time limits, not the PE chapter's bound, which ``pe_mcast_wait_64``
+  measures.
 * A segment's copies are expected only once its last cell has reached the
   PE, and the PE holds a segment back until then, so the drain also waits
   until no segment is arriving on a link that is not lossy.

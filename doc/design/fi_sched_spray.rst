@@ -209,7 +209,8 @@ Spray structure
      - Read start after the plane's phase slot, stamp merge and CRC fold, beat
        delivery to the link, release, discard note
    * - ``ats_fi_spray_mcast``
-     - Multicast map, hash, epoch, allowance, open segments
+     - Multicast map, hash, epoch, registrations, session counts,
+       allowance, open segments
    * - ``ats_fi_spray``
      - Health and masks, allocation records, reservations, room
 
@@ -229,6 +230,21 @@ queue. A start sets the busy bit in the next cycle, before the scheduler can
 commit another start. The checker ``ats_fi_spray_mcast_chk`` asserts one open
 segment per plane and that a class starts a segment only when its last one is
 complete.
+
+For the allowance, each class registers its head segment on its plane once
+the plane is settled (a flag, the plane and the length per class). A plane's
+wanted count is its started count plus the lengths registered on it, summed
+over the eight classes and registered, so a start or a registration given up,
+which moves a length from the registrations to the started count, leaves it
+unchanged. At most one registration is given up per cycle, the lowest class
+first. The sent count is reported from the plane read path: each plane flags
+a multicast first cell that it reads for the link, with its length, and a
+per-plane count of started segments not yet read (up to 24, the plane queue
+and the allocation records) lets the sent count take the started count
+whenever that count is zero. A registration given up while segments of the
+plane are still queued therefore reaches the PE only once they have been
+read, and may wait as long as multicast keeps the plane queue busy. All
+counts of a plane are held at zero while it is out of session.
 
 Each plane read path remembers the first number of the last multicast segment
 it read and whether that read was sent. The first multicast cell it discards

@@ -86,7 +86,14 @@ changed entry back in its round. A changed entry then waits for at most
 ``n - 1`` urgent and ``n - 1`` changed entries, one control slot each, while
 ``REFRESH`` leaves room for that, and for its own refresh otherwise. The HELLO also stays
 urgent while the last HELLO received shows the far end not UP, so a peer that
-trains again gets a HELLO in every control slot.
+trains again gets a HELLO in every control slot. In an FI, PAUSE stays urgent
+while any class is paused and for three sends after the pause state changes
+(a two-bit counter), so every control slot carries it and a lost beat costs
+one frame. It takes one of the four positions while a class is paused, which
+leaves three for addressed entries in those control slots.
+
+The PAUSE entry of an FI also carries the multicast wanted and sent counts of
+the link session, and a change of either counts as a change of the entry.
 
 Receiver
 --------
@@ -286,6 +293,11 @@ errors that must be counted. Each test is chosen by ``+test``.
    * - ``entries``, ``entries_phase``
      - Three entries per frame under full cell load, extra control beats,
        changes of the link-local state within the bound of the specification
+   * - ``pause_beat``
+     - A pause change whose first control beat is lost arrives within two
+       frames plus the link's delays, PAUSE is in every control-slot beat
+       while a class is paused, and the multicast counts arrive, read zero
+       while the PE link is DOWN and come back after it retrains
    * - ``refresh``, ``refresh_short``, ``refresh_idle``
      - Longest gap between two sends of each link-local entry against the
        bound of the specification, at ``REFRESH`` of 300 and 40 under full
@@ -357,4 +369,6 @@ These are known and not built:
 * A cell whose sop cuts the cell before it is lost, because the fillers of the
   cut cell hold the output.
 * ``rx_local`` keeps the values of a peer that has gone away until new
-  entries arrive.
+  entries arrive, except the multicast counts, which read zero while the link
+  is DOWN. ``rx_local.peer_up`` follows the last HELLO, so it can show UP
+  until the peer's next HELLO after the peer has gone.

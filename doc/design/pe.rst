@@ -157,36 +157,57 @@ without a count while the link is not UP.
 
 Every link advertises the same reachability vector in ``tx_local``: bit ``d``
 is set while the route of FI ``d`` is valid and its link is UP. The vector is
-registered. ``tx_local.allow_total`` is the link's own allowance total and
+registered. ``tx_local.allow_total`` is the link's own granted count and
 ``tx_local.paused`` is zero, because a PE never pauses an FI.
 
 Multicast allowance
 -------------------
 
-``ats_pe_mcast_allow`` keeps, per link, the advertised total (14 bits,
-cumulative) and the allowance outstanding (7 bits), and one pool count of
-multicast cells held plus allowance outstanding. The window is the constant
-``PE_MCAST_WINDOW`` (127 cells), the full range of ``seg_len``. The cap is
-``MCAST_CAP`` raised to at least one window, registered. One link is visited
-per cycle. A visited link
-that is UP and holds less than a window is topped up when the pool plus the
-top-up stays within ``MCAST_CAP`` and within the free rows. Otherwise it
-becomes the waiting link, and no other link is topped up until it has been.
-A visited link that is not UP gives its allowance back. An idle one (no
-multicast cell for 2,048 cycles) while another link waits starts to drain:
-its total goes down by its allowance, which stays counted and usable, and when
-it has been idle for another 2,048 cycles the rest returns to the pool and the
-total goes up by the cells charged while draining. The visit is split in two
-stages: the top-up a link wants is registered, and the grant is decided in the
-next cycle.
+``ats_pe_mcast_allow`` keeps, per link, the granted and received counts (14
+bits, cumulative), a settle slot (a sent count, valid bit and timer), and an
+orphan count, and one pool count of multicast cells held plus allowance
+outstanding. A link's outstanding allowance is granted less received. The cap
+is ``MCAST_CAP`` raised to at least ``PE_MCAST_WINDOW`` (127 cells, the full
+range of ``seg_len``), registered.
+
+A link is in session while it is UP and ``rx_local.peer_up`` is set, which
+the link takes from the last HELLO. While out of session, the link's granted
+and received counts are held at zero, and what it held moves into its orphan
+count, which the pool gives up at the link's next visit. Keeping the return
+on the visit path means the pool takes one link's return per cycle, not a sum
+over every link. The unit needs at least two links, so that a link's visit
+and decision never fall in one cycle.
+
+One link is visited per cycle, in two stages. The first registers what the
+link asks for: the wanted count from ``rx_local.mcast_wanted`` less the
+granted count when it is ahead, up to 127 cells. The second grants it when
+the pool plus the grant stays within the cap and within the free rows, or
+makes the link the waiting link, and no other link is granted until the
+waiting link has been. The visit order bounds the wait: each other link is
+visited at most twice between a link starting to ask and its grant, and
+grants to the others can only come in the visits before the link's own.
+
+The same visit settles the FI's sent count. A link whose
+``rx_local.mcast_sent`` is ahead of its received count loads it into its
+settle slot with a timer of ``PE_ALLOW_SETTLE`` (66 cycles). When the timer
+has run out and the link has no charge in the visit cycle or the next one,
+the first stage registers the amount, the slot's value less the received
+count and no more than the allowance outstanding, and the second stage adds
+it to the received count and takes it from the pool. The orphan count is
+read at the first stage and taken at the second in the same way. Both stages
+keep the pool update to one registered amount of each kind, so the
+decision's path is the room check and the pool adder. A value that arrives
+while the slot is busy waits for the slot, which delays a settle by at most
+one more timer.
 
 The input charges its link's allowance with ``input_mcast_charge``: the
-``seg_len`` of a first cell, or one for a cell with no segment, and the unit
-takes the smaller of the charge and what the link holds. A charge marked with
+``seg_len`` of a first cell, and nothing for a later cell or a cell with no
+segment, whose loss the settle takes care of. The unit adds the smaller of
+the charge and what the link holds to the received count. A charge marked with
 ``input_mcast_reserve`` (an admitted segment) stays in the pool, and the
 segment's cells move from reserved to held as they are stored. Any other
 charge leaves the pool. When a segment closes, by its last cell or because
-its link left UP or a new first cell cut it, the input returns the cells it
+its link left its session or a new first cell cut it, the input returns the cells it
 reserved and did not keep with ``input_mcast_release``, counted with
 ``mc_kept_q``. The unit registers each link's charge and return on entry,
 because they come late in the cycle from the header check, and a link's next

@@ -82,7 +82,8 @@ positions left over are empty (type 0).
      - HELLO, REACH with bit 32 = 0, REACH with bit 32 = 1, ALLOW
 
 An entry has changed when its part of ``tx_local`` has changed since it was
-last placed in a beat, or, for the HELLO, when the link state has changed. An
+last placed in a beat, or, for the HELLO, when the link state has changed. The
+part of PAUSE is ``paused``, ``mcast_wanted`` and ``mcast_sent``. An
 entry is urgent once ``REFRESH - 33 * n`` cycles have passed since it was last
 placed in a beat, where ``n`` is the number of link-local entries of the build
 (2 in an FI, 4 in a PE) and a ``REFRESH`` of 0 counts as 65,536. When that
@@ -91,14 +92,24 @@ placed first and changed entries after them, each group in a rotating order
 that starts after the entry last placed. Entries that are neither urgent nor
 changed are not sent. The HELLO is also urgent while the last HELLO received
 shows the far end not UP, so a far end that trains again gets a HELLO in every
-control slot. While the link is not UP, every entry of the build goes into
-every control beat.
+control slot. In an FI, PAUSE is also urgent while any bit of ``paused`` is
+set, and for its next three sends after ``paused`` changes. While the link is
+not UP, every entry of the build goes into every control beat.
 
 While a link is UP and transmitting, every control-slot beat has a free
 position while a link-local entry is due. Each link-local entry is therefore
 sent again at most ``REFRESH`` cycles after its last send, or at most
 ``33 * n`` cycles after it (66 in an FI, 132 in a PE) when ``REFRESH`` is
-shorter than that. A change goes out ahead of the entries that are only
+shorter than that.
+
+An FI therefore carries its pause state in every control-slot beat while a
+class is paused and in the three after a change. A change of ``paused`` goes
+out in the next control slot, and when that beat is lost, in the one after
+it: the PE's ``rx_local.paused`` shows the change at most two frames (66
+cycles) plus the link's delays after the change, against a refresh interval
+when the entry were sent only as changed. The unit test ``link_pause_beat``
+loses that beat twelve times and measures the arrival (longest 73 cycles at a
+PCS latency of 5). A change goes out ahead of the entries that are only
 waiting for their refresh. While both ends are
 UP, and counted from the cycle after ``tx_local`` or the state changes, the
 changed entry is placed within
@@ -198,14 +209,18 @@ than one entry of a kind, the last one wins.
      - ``peer`` takes the PE flag, node, plane and link fields, and
        ``peer.valid`` is set until reset.
    * - PAUSE
-     - ``rx_local.paused`` takes bits 7:0.
+     - ``rx_local.paused`` takes bits 7:0, ``rx_local.mcast_wanted`` bits
+       21:8 and ``rx_local.mcast_sent`` bits 35:22.
    * - REACH
      - ``rx_local.reachable`` bits 31:0 or 63:32, by bit 32, take bits 31:0.
    * - ALLOW
      - ``rx_local.allow_total`` takes bits 13:0 as received.
 
-Entry types 0, 5, 6 and 7 are ignored. ``rx_local`` and ``peer`` keep their
-values when the link goes DOWN.
+Entry types 0, 5, 6 and 7 are ignored. ``rx_local.peer_up`` is set while the
+last HELLO received shows UP. ``rx_local`` and ``peer`` keep their values when
+the link goes DOWN, except ``allow_total``, ``mcast_wanted`` and
+``mcast_sent``, which read zero from the cycle after the state shows DOWN until
+the link leaves DOWN, because they belong to a link session.
 
 Link state
 ----------

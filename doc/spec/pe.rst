@@ -76,47 +76,54 @@ Multicast
 
 **Allowance.** An FI sends a multicast segment on a link only when the
 allowance that the link's ALLOW entry advertises covers the whole segment
-(VOQ scheduling and spraying, Multicast). The PE gives each input link a window
-of 127 cells of allowance. That is the longest segment an FI forms (a segment
-limit of at most 88 cells, passed by the cells of one packet), so every
-segment an FI can send fits in one window, and a segment that has started
-always completes. The ALLOW total of a link is cumulative and wraps at 14 bits.
-Allowance is given in whole windows, topped up to the window, and only while
-the multicast cells held in the buffer plus the allowance outstanding on every
-link, plus the allowance held by open segments, stay within the multicast cap
-and within the free rows of the buffer. The cap is ``MCAST_CAP``, and must be
-at least one window (127). A smaller value acts as 127. With a cap below two
-windows only one link holds a window at a time, and the others wait for it to
-be taken back as described below. The links are visited in turn, one per
-cycle. A top-up and a charge on the same link in one cycle both count. A link
-that finds no room waits, and no other link gets allowance until it has its
-window, so every link that asks is served within a bounded time.
+(VOQ scheduling and spraying, Multicast), so a segment that has started
+always completes. The allowance is given on demand. Each FI link reports in
+its PAUSE entry the multicast cells it wants on that link and the cells it has
+sent, both cumulative, and the PE advertises in ALLOW the cells it has
+granted. The counts are 14 bits wide and wrap, and a count is ahead of another
+when it leads by 1 to 8,191.
 
-Allowance is charged as the FI counts it. The first cell of a segment takes
-``seg_len`` cells of its link's allowance when it arrives, whether the segment
-is taken or not, and a link that holds less gives what it holds. Later cells
-of the segment take nothing, so a cell that the link loses inside a segment
-costs no allowance. A cell that arrives with no segment open or dropped on its
-link (its first cell was lost) takes one cell. The charge of a segment that is
-taken stays counted against the cap until the segment closes, and the part
-that its stored cells did not use is then returned. Note that a first cell
-lost on the link still costs allowance: its FI charged the whole segment, and
-the PE charges only the cells of it that arrive, so the window that the FI
-sees is smaller by the lost cells of that segment until the link next leaves
-UP. The PE cannot learn the FI's count, because no entry carries it.
+The counts belong to the link session. A link is in session while it is UP
+and the last HELLO of its FI shows UP. Out of session, its granted and
+received counts are zero, it is granted nothing, and the allowance it held
+goes back to the pool at its next visit, at most ``NUM_LINKS + 1`` cycles
+later. Both ends therefore start every count at zero when a session starts.
 
-A link's allowance is taken back at once when the link leaves UP (the FI then
-takes the advertised total as used). When a link has sent no multicast cell for
-2,048 cycles while another link waits, its ALLOW total is lowered by its
-allowance outstanding, but the allowance stays valid in the PE until the link
-has again been idle for 2,048 cycles, so a segment its FI started before the
-new total arrived is still taken. The allowance left then returns to the pool,
-and the total is raised by the cells charged in between, so that the total
-less the link's charges is zero again. A waiting link therefore
-gets its window within about three idle times.
+The links are visited in turn, one per cycle. A link in session whose wanted
+count is ahead of its granted count asks for the difference, up to 127 cells
+(the longest segment an FI forms, a segment limit of at most 88 cells passed
+by the cells of one packet). It is granted when the multicast cells held in
+the buffer plus the allowance outstanding on every link, plus the allowance
+held by open segments, plus the grant stay within the multicast cap and
+within the free rows of the buffer. The cap is ``MCAST_CAP``, and a value
+below 127 acts as 127. A link that finds no room waits, and no other link is
+granted until it has its grant. An FI keeps its wanted count within 127 cells
+of the ALLOW total it has received, so a grant covers whole waiting segments.
+A link that wants nothing is granted nothing and holds nothing.
+
+From the cycle in which a link's wanted count, as received, is ahead of its
+granted count, at most ``2 * (NUM_LINKS - 1)`` grants go to other links before
+the link's own grant, 126 at 64 links. When the pool has room throughout,
+the grant comes within ``2 * NUM_LINKS + 1`` cycles, 129 at 64 links. How long
+the pool lacks room depends on how fast the outputs send the cells held. The
+unit test ``pe_mcast_wait_64`` measures both at 64 links.
+
+The PE counts as received what the FI counts as sent. The first cell of a
+segment adds ``seg_len`` to the received count of its link when it arrives,
+whether the segment is taken or not, and no more than the allowance the link
+holds. Later cells add nothing, so a cell that the link loses inside a
+segment costs no allowance. When the FI's sent count is ahead of the received
+count, the PE takes the sent count as arrived 66 cycles later (two frames,
+longer than the time by which an FI's count leads its first cell on an
+in-order link), raises the received count to it, no further than the granted
+count, and returns the difference to the pool. A lost first cell therefore
+holds its segment's allowance for at most 132 cycles after the sent count
+arrives, and a lost PAUSE or ALLOW entry only delays the counts. The charge of
+a segment that is taken stays counted against the cap until the segment
+closes, and the part that its stored cells did not use is then returned.
 
 **Admission.** The first cell of a segment (``seg_start``) is taken when the
-link is UP, its ``seg_len`` is not zero, the allowance outstanding on the link
+link is in session, its ``seg_len`` is not zero, the allowance outstanding on the link
 covers ``seg_len``, and the link's write lane has room. Links ``p``, ``p + 8``,
 ``p + 16`` and so on share write lane ``p``. A lane counts its segments from
 the arrival of their first cell until they are replicated or freed, and has
@@ -159,7 +166,7 @@ makes one entry per cycle, and a segment waits for its lookup answer before it
 is replicated.
 
 A segment that never completes is freed whole and goes to no output. That is
-a segment closed because its link left UP, because a first cell arrived
+a segment closed because its link left its session, because a first cell arrived
 before its last cell, or because its last cell found no room in the input's
 elastic buffer. A segment with no member left, or with no cell stored, is
 freed as well.
@@ -222,7 +229,7 @@ link to one destination FI leave in the order they arrived.
 
 Every link sends the same reachability in its REACH entries: the bit of FI
 ``d`` is set while the route entry of ``d`` is valid and its link is UP. The
-ALLOW entry of each link carries that link's own allowance total (Multicast
+ALLOW entry of each link carries that link's own granted count (Multicast
 section).
 
 A PE link's HELLO entries carry node number 0, the plane number from

@@ -258,9 +258,12 @@ PE registers
        free cells shifted right by this amount
    * - 0x11C
      - ``MCAST_CAP``
-     - ``PE_CELLS`` / 4
-     - [15:0] multicast cells held plus allowance outstanding. The
-       smallest value that takes effect is 127, one allowance window, and a
+     - ``PE_CELLS * 5 / 16 - NUM_LINKS - 16``
+     - [15:0] multicast cells held plus allowance outstanding. The reset
+       value leaves unicast its average share at full load (11/16 of the
+       buffer, 2,816 of 4,096 rows) and the rows of the write pipeline free:
+       1,200 at 4,096 rows and 64 links, 288 at 1,024 rows and 16 links. The
+       smallest value that takes effect is 127, the longest segment, and a
        smaller value acts as 127.
 
 Every PE register in this table is RW.

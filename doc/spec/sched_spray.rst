@@ -184,19 +184,49 @@ started, and unicast cells with the current epoch.
 Each multicast queue has at most one open segment, and each plane carries at
 most one open segment, so segments of different classes can be open at once
 on different planes, and the cells of two segments never mix on one link. A
-segment starts only when its plane is healthy, carries no open segment, its
-plane multicast queue has room, and the plane's multicast allowance covers
-the whole segment. Two segment starts are at least three cycles apart. Once
-started, a segment always completes on its plane, also when the plane fails,
-in which case its cells are discarded.
+segment starts only when it is wanted on its plane, the plane is in session,
+carries no open segment, its plane multicast queue has room, and the plane's
+multicast allowance covers the whole segment. Two segment starts are at least
+three cycles apart. Once started, a segment always completes on its plane,
+also when the plane fails, in which case its cells are discarded.
 
-The allowance of a plane is the ``ALLOW`` total of its link less the cells the
-FI counts as used. Each segment start adds its length to the used count. While
-the link is DOWN, the used count follows the total, because the PE takes the
-allowance back when its own link leaves UP. While the link is TRAINING, a total
-that grows is kept as allowance, because the PE link may already be UP and
-have given a window, and a total that falls below the used count is taken as
-the used count, as a restarted PE advertises.
+A plane is in session while it is healthy and the last HELLO from its PE shows
+UP. The FI keeps three counts for each plane, all zero while the plane is out
+of session and restarted at zero when it enters a session:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Grows by
+   * - Wanted
+     - the length of each class's head segment when it is registered
+   * - Started
+     - the length of each segment that starts, and of each registration
+       given up
+   * - Sent
+     - the length of a segment when its first cell is read for the link, and
+       up to the started count whenever no started segment is left to read
+
+A class registers its head segment once the segment's plane is settled,
+when the plane is in session and the plane's wanted count plus the segment's
+length is at most 127 cells ahead of the plane's ``ALLOW`` total. Each class
+holds one registration at a time, and a plane takes one registration per
+cycle, the lowest class first. The PE grants up to the wanted count and at
+most 127 cells at a time, so every grant ends on a registration's end and
+covers whole segments. A segment is covered once the ``ALLOW`` total has
+reached the end of its registration (the wanted count just after it was
+registered). A registration is given up when the head segment leaves without
+starting or the map moves it to another plane, one per cycle, and the class
+then registers again on its new plane.
+
+The wanted and sent counts go to the PE in the link's PAUSE entry. Wanted is
+never behind started, so the PE never gives allowance for a segment that is
+not waiting. Sent lags started only by the segments still queued in the FI,
+so the PE never takes a segment as lost while it waits in a plane queue. A
+registration given up while segments of its plane are queued is reported
+once those have been read, so with multicast queued on the plane without a
+break its allowance stays out until the break.
 
 A multicast segment is cut when its first cell was read for the link and a
 later cell is discarded at the link's failure. The first discarded cell of a

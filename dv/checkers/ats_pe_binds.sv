@@ -139,7 +139,8 @@ bind ats_pe_mcast_allow ats_pe_mcast_allow_chk #(
     .cap              (cap_q),
     .free_cells       (buffer_allow_free_cells),
     .committed        (committed_q),
-    .visit_outstanding(visit_outstanding),
+    .visit_wanted     (link_allow_wanted[decide_q]),
+    .visit_granted    (granted_q[decide_q]),
     .want             (want_q)
 );
 

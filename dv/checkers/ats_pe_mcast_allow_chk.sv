@@ -13,9 +13,14 @@ module ats_pe_mcast_allow_chk
     input logic [     CELL_COUNT_WIDTH-1:0] cap,
     input logic [   $clog2(PE_CELLS+1)-1:0] free_cells,
     input logic [     CELL_COUNT_WIDTH-1:0] committed,
-    input logic [PE_MCAST_WINDOW_WIDTH-1:0] visit_outstanding,
-    input logic [PE_MCAST_WINDOW_WIDTH-1:0] want
+    input logic [   CREDIT_COUNT_WIDTH-1:0] visit_wanted,
+    input logic [   CREDIT_COUNT_WIDTH-1:0] visit_granted,
+    input logic [   CREDIT_COUNT_WIDTH-1:0] want
 );
+
+  logic [CREDIT_COUNT_WIDTH-1:0] ask;
+
+  assign ask = visit_wanted - visit_granted;
 
   // Allowance is never over-committed: a grant keeps the cells held plus
   // the allowance outstanding within the cap and within the free rows
@@ -35,11 +40,11 @@ module ats_pe_mcast_allow_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(committed) <= PE_CELLS + int'(cap))
   else $error("pe_mcast_allow: pool reads %0d", committed);
 
-  // A top-up never takes a link above one window, which the 7-bit count
-  // would wrap
-  a_window :
+  // A grant covers at most one longest segment and never passes the count
+  // the FI wants
+  a_grant_within_want :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant |-> int'(visit_outstanding) + int'(want) <= PE_MCAST_WINDOW)
-  else $error("pe_mcast_allow: top-up of %0d onto %0d cells", want, visit_outstanding);
+      grant |-> want <= CREDIT_COUNT_WIDTH'(PE_MCAST_WINDOW) && want <= ask && !ask[CREDIT_COUNT_WIDTH-1])
+  else $error("pe_mcast_allow: grant of %0d cells against %0d wanted", want, ask);
 
 endmodule

@@ -21,13 +21,12 @@ package ats_pe_top_env_pkg;
   localparam int CRC_LIMIT = 8;
   localparam int CRC_WINDOW = 1024;
 
-  // A link that holds an allowance window and sends no multicast for 2,048
-  // cycles loses it to a waiting link, which then has its window within
-  // three such idle times
+  // Time given to each turn when links wait for multicast allowance one
+  // after another
   localparam int IDLE_TIME = 2048;
 
-  // Allowance window of every link, the longest segment an FI forms. A
-  // smaller MCAST_CAP acts as one window.
+  // Longest segment an FI forms, and the most one grant covers. A smaller
+  // MCAST_CAP acts as this much.
   localparam int MCAST_WINDOW = 127;
 
   class ats_pe_top_env;
@@ -224,7 +223,7 @@ package ats_pe_top_env_pkg;
         item.segment_ref = segment;
         segment.cells.push_back(item);
         sb.register(item);
-        fi[source].mcast_q.push_back(item);
+        fi[source].add_mcast(item);
       end
       mcast_segments_sent++;
     endfunction
@@ -255,7 +254,7 @@ package ats_pe_top_env_pkg;
         item.forced = 1'b1;
         segment.cells.push_back(item);
         sb.register(item);
-        fi[source].mcast_q.push_back(item);
+        fi[source].add_mcast(item);
       end
       forced_segments++;
     endfunction
@@ -435,7 +434,7 @@ package ats_pe_top_env_pkg;
       apb.expect_read(REG_REFRESH, REFRESH_RESET);
       apb.expect_read(REG_LINK_CFG, 32'h0400_0800);
       apb.expect_read(REG_ALPHA, 32'h0024_9249);
-      apb.expect_read(REG_MCAST_CAP, 32'(pe_cells / 4));
+      apb.expect_read(REG_MCAST_CAP, 32'(pe_cells * 5 / 16 - num_links - 16));
       apb.poll(REG_STATUS, 32'h1, 32'h1, 4000, ok);
       if (!ok) fail("INIT_DONE never set");
       $display("[%0d] %s: initialized", now(), test_name);
@@ -475,9 +474,9 @@ package ats_pe_top_env_pkg;
       return 1'b1;
     endfunction
 
-    // Find the longest wait for a first window. The links ahead in the visit
-    // order are served first, as many at a time as the pool has windows, and
-    // each such turn takes up to three idle times.
+    // Time limit for a wait for allowance: the other links may be served
+    // first, as many at a time as the cap holds longest segments, and each
+    // turn is given up to three idle times.
     function int allow_wait(int cap);
       int windows;
       windows = (cap < MCAST_WINDOW) ? 1 : cap / MCAST_WINDOW;
@@ -489,10 +488,9 @@ package ats_pe_top_env_pkg;
       longint start;
       start = now();
       while (now() - start < limit &&
-             !(fi[link].allow_seen && fi[link].allowance_left() > 0 &&
-               fi[link].allowance_left() < COUNT_MOD / 2))
+             !(fi[link].allow_seen && fi[link].allow_total != 0))
         run(8);
-      if (!(fi[link].allow_seen && fi[link].allowance_left() > 0))
+      if (!(fi[link].allow_seen && fi[link].allow_total != 0))
         fail($sformatf(
              "FI %0d has no multicast allowance after %0d cycles (ALLOW total %0d)",
              link,
@@ -501,10 +499,10 @@ package ats_pe_top_env_pkg;
              ));
       else
         $display(
-            "[%0d] FI %0d holds %0d cells of allowance after %0d cycles",
+            "[%0d] FI %0d was granted %0d cells of allowance after %0d cycles",
             now(),
             link,
-            fi[link].allowance_left(),
+            fi[link].allow_total,
             now() - start
         );
     endtask

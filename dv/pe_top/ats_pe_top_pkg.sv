@@ -240,9 +240,12 @@ package ats_pe_top_pkg;
     int cells_started;
     int mcast_cells_started;
 
-    // Multicast allowance: cumulative cells allowed and sent
+    // Multicast allowance: cumulative cells wanted, allowed and sent in the
+    // link session. A segment is wanted once it is queued, and sent with its
+    // first cell.
     int allow_total;
     bit allow_seen;
+    int mcast_wanted;
     int mcast_sent;
     bit obey_allowance;
     ats_pe_segment recent[$];
@@ -292,10 +295,30 @@ package ats_pe_top_pkg;
       return unicast_q.size() == 0 && mcast_q.size() == 0 && tx_cell == null && entry_q.size() == 0;
     endfunction
 
+    // Queue a multicast cell, and want its segment at its first cell
+    function void add_mcast(ats_pe_cell item);
+      if (item.seg_start && !item.forced) mcast_wanted = wrap(mcast_wanted + item.seg_len, COUNT_MOD);
+      mcast_q.push_back(item);
+    endfunction
+
+    // The session counts restart at zero, and the segments still queued are
+    // wanted again
+    local function void restart_counts();
+      allow_total = 0;
+      allow_seen = 1'b0;
+      mcast_sent = 0;
+      mcast_wanted = 0;
+      foreach (mcast_q[k]) begin
+        if (mcast_q[k].seg_start && !mcast_q[k].forced)
+          mcast_wanted = wrap(mcast_wanted + mcast_q[k].seg_len, COUNT_MOD);
+      end
+    endfunction
+
     local function void go_down(longint cycle);
       if (state != STATE_DOWN) begin
         state = STATE_DOWN;
         down_since = cycle;
+        restart_counts();
       end
       hello_passes = 0;
     endfunction
@@ -414,6 +437,11 @@ package ats_pe_top_pkg;
       end
     endfunction
 
+    // PAUSE body: multicast cells sent and wanted above the pause bits
+    local function logic [51:0] pause_body();
+      return {16'b0, 14'(mcast_sent), 14'(mcast_wanted), pause};
+    endfunction
+
     local function logic [255:0] next_control(int addressed_slots, bit extra);
       logic [55:0] entries[4];
       int k;
@@ -425,9 +453,9 @@ package ats_pe_top_pkg;
       if (!extra) begin
         if (k <= 2) begin
           entries[k++] = make_entry(ENTRY_HELLO, hello_body(state, 1'b0, node, plane, plane));
-          entries[k++] = make_entry(ENTRY_PAUSE, 52'(pause));
+          entries[k++] = make_entry(ENTRY_PAUSE, pause_body());
         end else begin
-          entries[k++] = local_turn ? make_entry(ENTRY_PAUSE, 52'(pause)) :
+          entries[k++] = local_turn ? make_entry(ENTRY_PAUSE, pause_body()) :
               make_entry(ENTRY_HELLO, hello_body(state, 1'b0, node, plane, plane));
           local_turn = !local_turn;
         end
@@ -451,9 +479,9 @@ package ats_pe_top_pkg;
       if (mcast_ready && (mcast_turn || unicast_q.size() == 0)) begin
         ats_pe_cell item;
         mcast_turn = 1'b0;
-        mcast_sent = wrap(mcast_sent + 1, COUNT_MOD);
         mcast_cells_started++;
         item = mcast_q.pop_front();
+        if (item.seg_start && !item.forced) mcast_sent = wrap(mcast_sent + item.seg_len, COUNT_MOD);
         if (item.seg_start && item.segment_ref != null) begin
           item.segment_ref.started = top_vif.cycle;
           recent.push_back(item.segment_ref);

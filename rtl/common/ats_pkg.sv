@@ -258,9 +258,12 @@ package ats_pkg;
     logic [LINK_ID_WIDTH-1:0]  link_id;
   } hello_body_t;
 
+  // An FI's PAUSE entry also carries its multicast counts of the link session
   typedef struct packed {
-    logic [43:0]            reserved;
-    logic [NUM_CLASSES-1:0] paused;
+    logic [15:0]                   reserved;
+    logic [CREDIT_COUNT_WIDTH-1:0] mcast_sent;
+    logic [CREDIT_COUNT_WIDTH-1:0] mcast_wanted;
+    logic [NUM_CLASSES-1:0]        paused;
   } pause_body_t;
 
   typedef struct packed {
@@ -274,11 +277,15 @@ package ats_pkg;
     logic [CREDIT_COUNT_WIDTH-1:0] allow_total;
   } allow_body_t;
 
-  // Link-local state offered to, and learnt from, the far end
+  // Link-local state offered to, and learnt from, the far end. peer_up is
+  // learnt only, from the state in the last HELLO received.
   typedef struct packed {
     logic [NUM_CLASSES-1:0]        paused;
     logic [MAX_FI-1:0]             reachable;
     logic [CREDIT_COUNT_WIDTH-1:0] allow_total;
+    logic [CREDIT_COUNT_WIDTH-1:0] mcast_wanted;
+    logic [CREDIT_COUNT_WIDTH-1:0] mcast_sent;
+    logic                          peer_up;
   } link_local_t;
 
   typedef struct packed {
@@ -502,6 +509,10 @@ package ats_pkg;
   // 7-bit length field bounds at 127.
   localparam int unsigned PE_MCAST_WINDOW = 127;
   localparam int unsigned PE_MCAST_WINDOW_WIDTH = 7;
+
+  // Cycles after a sent count arrives by which every first cell it counts
+  // has arrived on an in-order link: two frames
+  localparam int unsigned PE_ALLOW_SETTLE = 2 * FRAME_CYCLES;
   localparam int unsigned PE_COPIES_WIDTH = LINK_ID_WIDTH + 1;
 
   // Held multicast segment, handed from the write side to replication

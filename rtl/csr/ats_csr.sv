@@ -57,6 +57,12 @@ module ats_csr
 );
 
   // Address map
+  // Multicast cap at reset: the rows that unicast leaves at full load on
+  // average (5/16 of the buffer) less one write in flight per link and 16
+  localparam int unsigned MCAST_CAP_HEADROOM = NUM_LINKS + 16;
+  localparam int unsigned MCAST_CAP_RESET = (PE_CELLS * 5 / 16 > MCAST_CAP_HEADROOM) ?
+      PE_CELLS * 5 / 16 - MCAST_CAP_HEADROOM : 0;
+
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_PARAMS = 16'h0004;
   localparam logic [15:0] ADDR_CTRL = 16'h0008;
@@ -141,7 +147,7 @@ module ats_csr
       unit_reg_reset[6]   = 32'h0024_9249;
       unit_reg_mask[6]    = 32'h00FF_FFFF;
       unit_reg_present[6] = 1'b1;
-      unit_reg_reset[7]   = 32'(PE_CELLS / 4);
+      unit_reg_reset[7]   = 32'(MCAST_CAP_RESET);
       unit_reg_mask[7]    = 32'h0000_FFFF;
       unit_reg_present[7] = 1'b1;
     end else begin

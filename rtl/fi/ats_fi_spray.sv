@@ -10,46 +10,48 @@ module ats_fi_spray
     parameter int READ_LATENCY = BM_READ_LATENCY,
     parameter int QUEUE_DEPTH = NUM_FI - (NUM_FI + NUM_PLANES - 1) / NUM_PLANES
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  frame_t                           frame,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  frame_t                                                   frame,
     // Only the epoch interval is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fi_cfg_t                          cfg,
+    input  fi_cfg_t                                                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // VOQ scheduler
-    input  logic                             sched_spray_alloc_valid,
-    input  spray_alloc_t                     sched_spray_alloc,
-    input  mcast_head_t   [ NUM_CLASSES-1:0] sched_spray_mcast_head,
-    output logic          [ NUM_CLASSES-1:0] spray_sched_mcast_ok,
-    input  logic                             sched_spray_desc_valid,
+    input  logic                                                     sched_spray_alloc_valid,
+    input  spray_alloc_t                                             sched_spray_alloc,
+    input  mcast_head_t   [ NUM_CLASSES-1:0]                         sched_spray_mcast_head,
+    output logic          [ NUM_CLASSES-1:0]                         spray_sched_mcast_ok,
+    input  logic                                                     sched_spray_desc_valid,
     // The plane, type and epoch come from the allocation record, so the
     // descriptor's own copies are only checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cell_desc_t                       sched_spray_desc,
+    input  cell_desc_t                                               sched_spray_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [      NUM_FI-1:0] spray_sched_room,
-    output logic          [PLANE_ID_WIDTH:0] spray_sched_planes_up,
-    output logic                             spray_sched_discard_valid,
-    output discard_note_t                    spray_sched_discard,
+    output logic          [      NUM_FI-1:0]                         spray_sched_room,
+    output logic          [PLANE_ID_WIDTH:0]                         spray_sched_planes_up,
+    output logic                                                     spray_sched_discard_valid,
+    output discard_note_t                                            spray_sched_discard,
     // Entry hub
-    output logic                             spray_hub_cut_valid,
-    output mcast_cut_t                       spray_hub_cut,
+    output logic                                                     spray_hub_cut_valid,
+    output mcast_cut_t                                               spray_hub_cut,
     // VOQ buffer manager
-    output logic          [  NUM_PLANES-1:0] spray_bm_read_valid,
-    output cell_read_t    [  NUM_PLANES-1:0] spray_bm_read,
-    input  logic          [  NUM_PLANES-1:0] bm_spray_beat_valid,
-    input  cell_beat_t    [  NUM_PLANES-1:0] bm_spray_beat,
-    output logic                             spray_bm_free_valid,
-    output cell_read_t                       spray_bm_free,
+    output logic          [  NUM_PLANES-1:0]                         spray_bm_read_valid,
+    output cell_read_t    [  NUM_PLANES-1:0]                         spray_bm_read,
+    input  logic          [  NUM_PLANES-1:0]                         bm_spray_beat_valid,
+    input  cell_beat_t    [  NUM_PLANES-1:0]                         bm_spray_beat,
+    output logic                                                     spray_bm_free_valid,
+    output cell_read_t                                               spray_bm_free,
     // Plane links
-    input  link_state_e   [  NUM_PLANES-1:0] link_spray_state,
-    input  logic          [  NUM_PLANES-1:0] link_spray_cell_ready,
-    input  link_local_t   [  NUM_PLANES-1:0] link_spray_local,
-    output logic          [  NUM_PLANES-1:0] spray_link_beat_valid,
-    output cell_beat_t    [  NUM_PLANES-1:0] spray_link_beat,
+    input  link_state_e   [  NUM_PLANES-1:0]                         link_spray_state,
+    input  logic          [  NUM_PLANES-1:0]                         link_spray_cell_ready,
+    input  link_local_t   [  NUM_PLANES-1:0]                         link_spray_local,
+    output logic          [  NUM_PLANES-1:0]                         spray_link_beat_valid,
+    output cell_beat_t    [  NUM_PLANES-1:0]                         spray_link_beat,
+    output logic          [  NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_wanted,
+    output logic          [  NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_sent,
     // Error status
-    output logic                             spray_csr_queue_over
+    output logic                                                     spray_csr_queue_over
 );
 
   localparam int PLANE_WIDTH = $clog2(NUM_PLANES);
@@ -78,9 +80,11 @@ module ats_fi_spray
   end
 
   logic          [           NUM_PLANES-1:0]                         link_up;
-  logic          [           NUM_PLANES-1:0]                         link_down;
   logic          [           NUM_PLANES-1:0]                         purge_q;
   logic          [           NUM_PLANES-1:0]                         healthy;
+  logic          [           NUM_PLANES-1:0]                         session;
+  logic          [           NUM_PLANES-1:0]                         first_sent;
+  logic          [           NUM_PLANES-1:0][     SEG_LEN_WIDTH-1:0] first_cells;
   logic          [           NUM_PLANES-1:0][            NUM_FI-1:0] reach;
   logic          [           NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total;
   logic          [               NUM_FI-1:0][        NUM_PLANES-1:0] mask_q;
@@ -144,10 +148,11 @@ module ats_fi_spray
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
       link_up[p]     = (link_spray_state[p] == LINK_UP);
-      link_down[p]   = (link_spray_state[p] == LINK_DOWN);
       reach[p]       = link_spray_local[p].reachable[NUM_FI-1:0];
       allow_total[p] = link_spray_local[p].allow_total;
       healthy[p]     = link_up[p] && !purge_q[p];
+      session[p]     = healthy[p] && link_spray_local[p].peer_up;
+      first_cells[p] = mcast_head[p].stamp.seg_len;
     end
   end
 
@@ -219,12 +224,15 @@ module ats_fi_spray
       .clk               (clk),
       .rst_n             (rst_n),
       .epoch_min_interval(cfg.epoch_min_interval),
-      .link_up           (link_up),
-      .link_down         (link_down),
       .healthy           (healthy),
+      .session           (session),
       .reach             (reach),
       .allow_total       (allow_total),
       .queue_room        (mcast_room),
+      .plane_first_sent  (first_sent),
+      .plane_first_cells (first_cells),
+      .mcast_wanted      (spray_link_mcast_wanted),
+      .mcast_sent        (spray_link_mcast_sent),
       .head              (sched_spray_mcast_head),
       .mcast_ok          (spray_sched_mcast_ok),
       .alloc_valid       (mcast_alloc),
@@ -359,7 +367,8 @@ module ats_fi_spray
         .discard_valid(discard_valid[p]),
         .discard      (discard[p]),
         .cut_valid    (cut_valid[p]),
-        .cut          (cut[p])
+        .cut          (cut[p]),
+        .first_sent   (first_sent[p])
     );
   end
 

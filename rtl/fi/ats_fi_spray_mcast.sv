@@ -10,12 +10,15 @@ module ats_fi_spray_mcast
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  logic        [  TIMER_WIDTH-1:0]                         epoch_min_interval,
-    input  logic        [   NUM_PLANES-1:0]                         link_up,
-    input  logic        [   NUM_PLANES-1:0]                         link_down,
     input  logic        [   NUM_PLANES-1:0]                         healthy,
+    input  logic        [   NUM_PLANES-1:0]                         session,
     input  logic        [   NUM_PLANES-1:0][            NUM_FI-1:0] reach,
     input  logic        [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total,
     input  logic        [   NUM_PLANES-1:0]                         queue_room,
+    input  logic        [   NUM_PLANES-1:0]                         plane_first_sent,
+    input  logic        [   NUM_PLANES-1:0][     SEG_LEN_WIDTH-1:0] plane_first_cells,
+    output logic        [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] mcast_wanted,
+    output logic        [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] mcast_sent,
     input  mcast_head_t [  NUM_CLASSES-1:0]                         head,
     output logic        [  NUM_CLASSES-1:0]                         mcast_ok,
     input  logic                                                    alloc_valid,
@@ -32,33 +35,50 @@ module ats_fi_spray_mcast
   localparam int HASH_VALUES = 1 << HASH_WIDTH;
   localparam int COUNT_VALUES = 1 << COUNT_WIDTH;
   localparam logic [1:0] START_GUARD = 2'd2;
+  localparam int QUEUED_WIDTH = 6;
+  localparam int CLASS_INDEX_WIDTH = $clog2(NUM_CLASSES);
 
-  logic [       NUM_FI-1:0]                         matters;
-  logic [   NUM_PLANES-1:0]                         usable;
-  logic [   NUM_PLANES-1:0]                         usable_q;
-  logic [   NUM_PLANES-1:0]                         map_q;
-  logic [   NUM_PLANES-1:0]                         map_prev_q;
-  logic [  COUNT_WIDTH-1:0]                         usable_count;
-  logic [   NUM_PLANES-1:0][       COUNT_WIDTH-1:0] usable_rank;
-  logic [  HASH_VALUES-1:0][       PLANE_WIDTH-1:0] usable_table;
-  logic [   NUM_PLANES-1:0]                         staged_q;
-  logic [  HASH_VALUES-1:0][       PLANE_WIDTH-1:0] staged_table_q;
-  logic [  HASH_VALUES-1:0][       PLANE_WIDTH-1:0] map_table_q;
-  logic [  EPOCH_WIDTH-1:0]                         epoch_q;
-  logic [  TIMER_WIDTH-1:0]                         timer_q;
-  logic                                             map_change;
-  logic [  NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] class_plane_q;
-  logic [  NUM_CLASSES-1:0][       GROUP_WIDTH-1:0] class_group_q;
-  logic [  NUM_CLASSES-1:0]                         open_q;
-  logic [  NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] open_plane_q;
-  logic [  NUM_CLASSES-1:0][       EPOCH_WIDTH-1:0] open_epoch_q;
-  logic [  NUM_CLASSES-1:0][     SEG_LEN_WIDTH-1:0] open_left_q;
-  logic [   NUM_PLANES-1:0]                         plane_busy;
-  logic [              1:0]                         guard_q;
-  logic [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] sent_q;
-  logic [   NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] avail_q;
-  logic [  PLANE_WIDTH-1:0]                         start_plane;
-  logic [SEG_LEN_WIDTH-1:0]                         left;
+  logic [           NUM_FI-1:0]                         matters;
+  logic [       NUM_PLANES-1:0]                         usable;
+  logic [       NUM_PLANES-1:0]                         usable_q;
+  logic [       NUM_PLANES-1:0]                         map_q;
+  logic [       NUM_PLANES-1:0]                         map_prev_q;
+  logic [      COUNT_WIDTH-1:0]                         usable_count;
+  logic [       NUM_PLANES-1:0][       COUNT_WIDTH-1:0] usable_rank;
+  logic [      HASH_VALUES-1:0][       PLANE_WIDTH-1:0] usable_table;
+  logic [       NUM_PLANES-1:0]                         staged_q;
+  logic [      HASH_VALUES-1:0][       PLANE_WIDTH-1:0] staged_table_q;
+  logic [      HASH_VALUES-1:0][       PLANE_WIDTH-1:0] map_table_q;
+  logic [      EPOCH_WIDTH-1:0]                         epoch_q;
+  logic [      TIMER_WIDTH-1:0]                         timer_q;
+  logic                                                 map_change;
+  logic [      NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] class_plane_q;
+  logic [      NUM_CLASSES-1:0][       GROUP_WIDTH-1:0] class_group_q;
+  logic [      NUM_CLASSES-1:0]                         open_q;
+  logic [      NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] open_plane_q;
+  logic [      NUM_CLASSES-1:0][       EPOCH_WIDTH-1:0] open_epoch_q;
+  logic [      NUM_CLASSES-1:0][     SEG_LEN_WIDTH-1:0] open_left_q;
+  logic [       NUM_PLANES-1:0]                         plane_busy;
+  logic [                  1:0]                         guard_q;
+  logic [       NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] started_q;
+  logic [       NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] report_q;
+  logic [       NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] wanted_q;
+  logic [       NUM_PLANES-1:0][      QUEUED_WIDTH-1:0] queued_q;
+  logic [      NUM_CLASSES-1:0]                         reg_q;
+  logic [      NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] reg_plane_q;
+  logic [      NUM_CLASSES-1:0][     SEG_LEN_WIDTH-1:0] reg_cells_q;
+  logic [      NUM_CLASSES-1:0][CREDIT_COUNT_WIDTH-1:0] reg_end_q;
+  logic [      NUM_CLASSES-1:0]                         reg_ready;
+  logic [      NUM_CLASSES-1:0]                         reg_take;
+  logic [       NUM_PLANES-1:0]                         plane_take;
+  logic [       NUM_PLANES-1:0][     SEG_LEN_WIDTH-1:0] plane_take_cells;
+  logic [      NUM_CLASSES-1:0]                         reg_stale;
+  logic                                                 drop_valid;
+  logic [CLASS_INDEX_WIDTH-1:0]                         drop_class;
+  logic [      PLANE_WIDTH-1:0]                         drop_plane;
+  logic                                                 map_settled;
+  logic [      PLANE_WIDTH-1:0]                         start_plane;
+  logic [    SEG_LEN_WIDTH-1:0]                         left;
 
   // Fold a group into three bits
   function automatic logic [HASH_WIDTH-1:0] group_hash(input logic [GROUP_WIDTH-1:0] group);
@@ -149,33 +169,118 @@ module ats_fi_spray_mcast
     end
   end
 
-  // Allowance left on each plane. A DOWN link takes the total it last
-  // advertised as used, because the PE takes the allowance back when its link
-  // leaves UP. A TRAINING link keeps a total that grows, since the PE link
-  // may already be UP and have given a window, and takes one that falls
-  // behind, which a restarted PE advertises.
+  // Register each class's head segment as wanted on its plane once its
+  // plane is settled, one class per plane and cycle, lowest class first. A
+  // plane takes a registration only while its wanted count stays within one
+  // longest segment of the ALLOW total, so every grant, which covers the
+  // wanted count up to that much, ends on a segment boundary. A registration
+  // ends when the segment starts, or is given up when the head leaves or the
+  // map moves it to another plane, one per cycle.
+  assign map_settled = (map_prev_q == map_q) && (map_q != '0);
+
+  always_comb begin
+    drop_valid = 1'b0;
+    drop_class = '0;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      logic [CREDIT_COUNT_WIDTH-1:0] ahead;
+      ahead = wanted_q[class_plane_q[c]] + CREDIT_COUNT_WIDTH'(head[c].cells) -
+          allow_total[class_plane_q[c]];
+      reg_ready[c] = head[c].valid && !open_q[c] && !reg_q[c] && (guard_q == '0) && map_settled &&
+          (class_group_q[c] == head[c].group) && session[class_plane_q[c]] &&
+          (ahead <= CREDIT_COUNT_WIDTH'(PE_MCAST_WINDOW));
+      reg_stale[c] = reg_q[c] && !open_q[c] && session[reg_plane_q[c]] && (!head[c].valid ||
+          (map_settled && class_group_q[c] == head[c].group &&
+           class_plane_q[c] != reg_plane_q[c]));
+      if (reg_stale[c]) begin
+        drop_valid = 1'b1;
+        drop_class = CLASS_INDEX_WIDTH'(c);
+      end
+    end
+    plane_take = '0;
+    plane_take_cells = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reg_take[c] = reg_ready[c] && !plane_take[class_plane_q[c]];
+      if (reg_take[c]) begin
+        plane_take[class_plane_q[c]] = 1'b1;
+        plane_take_cells[class_plane_q[c]] = head[c].cells;
+      end
+    end
+  end
+
+  assign drop_plane = reg_plane_q[drop_class];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_q  <= '0;
-      avail_q <= '0;
+      reg_q       <= '0;
+      reg_plane_q <= '0;
+      reg_cells_q <= '0;
+      reg_end_q   <= '0;
     end else begin
-      for (int p = 0; p < NUM_PLANES; p++) begin
-        logic [CREDIT_COUNT_WIDTH-1:0] diff;
-        diff = allow_total[p] - sent_q[p];
-        avail_q[p] <= diff[CREDIT_COUNT_WIDTH-1] ? '0 : diff;
-        if (link_down[p] || (!link_up[p] && diff[CREDIT_COUNT_WIDTH-1])) begin
-          sent_q[p] <= allow_total[p];
-        end else if (alloc_valid && alloc_start && start_plane == PLANE_WIDTH'(p)) begin
-          sent_q[p] <= sent_q[p] + CREDIT_COUNT_WIDTH'(alloc_cells);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (reg_take[c]) begin
+          reg_q[c]       <= 1'b1;
+          reg_plane_q[c] <= class_plane_q[c];
+          reg_cells_q[c] <= head[c].cells;
+          reg_end_q[c]   <= wanted_q[class_plane_q[c]] + CREDIT_COUNT_WIDTH'(head[c].cells);
+        end else if ((alloc_valid && alloc_start && alloc_class == CLASS_WIDTH'(c)) ||
+                     (drop_valid && drop_class == CLASS_INDEX_WIDTH'(c)) ||
+                     (reg_q[c] && !session[reg_plane_q[c]])) begin
+          reg_q[c] <= 1'b0;
         end
       end
     end
   end
 
+  // Counts of the link session on each plane, all zero out of session.
+  // Started counts every segment given the plane and every registration
+  // given up. Sent counts first cells as they leave for the link, and takes
+  // the started count whenever no started segment is left to leave, so a
+  // registration given up is reported only behind the segments started
+  // before it. The PE settles its count from the sent count, so a segment
+  // still queued here must not be in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      report_q  <= '0;
+      queued_q  <= '0;
+      wanted_q  <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        logic start;
+        logic given_up;
+        logic [QUEUED_WIDTH-1:0] queued_next;
+        logic [CREDIT_COUNT_WIDTH-1:0] started_next;
+        start = alloc_valid && alloc_start && start_plane == PLANE_WIDTH'(p);
+        given_up = drop_valid && drop_plane == PLANE_WIDTH'(p);
+        queued_next = queued_q[p] + QUEUED_WIDTH'(start) - QUEUED_WIDTH'(plane_first_sent[p]);
+        started_next = started_q[p] + (start ? CREDIT_COUNT_WIDTH'(alloc_cells) : '0) +
+            (given_up ? CREDIT_COUNT_WIDTH'(reg_cells_q[drop_class]) : '0);
+        if (!session[p]) begin
+          started_q[p] <= '0;
+          report_q[p]  <= '0;
+          queued_q[p]  <= '0;
+          wanted_q[p]  <= '0;
+        end else begin
+          started_q[p] <= started_next;
+          queued_q[p]  <= queued_next;
+          if (queued_next == '0) begin
+            report_q[p] <= started_next;
+          end else if (plane_first_sent[p]) begin
+            report_q[p] <= report_q[p] + CREDIT_COUNT_WIDTH'(plane_first_cells[p]);
+          end
+          if (plane_take[p]) wanted_q[p] <= wanted_q[p] + CREDIT_COUNT_WIDTH'(plane_take_cells[p]);
+        end
+      end
+    end
+  end
+
+  assign mcast_wanted = wanted_q;
+  assign mcast_sent   = report_q;
+
   // One open segment per multicast queue, and at most one per plane, so the
-  // cells of two segments never mix on a link. A start waits for the
-  // allowance to cover the whole segment, and the next start waits two cycles
-  // for the allowance to settle.
+  // cells of two segments never mix on a link. A start waits for its
+  // registration and for the ALLOW total to reach the registration's end,
+  // and the next start waits two cycles for the counts to settle.
   always_comb begin
     plane_busy = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -190,10 +295,10 @@ module ats_fi_spray_mcast
       if (open_q[c]) begin
         mcast_ok[c] = queue_room[open_plane_q[c]];
       end else begin
-        mcast_ok[c] = head[c].valid && (class_group_q[c] == head[c].group) &&
-            (map_prev_q == map_q) && (map_q != '0) && (guard_q == '0) && healthy[plane] &&
+        mcast_ok[c] = head[c].valid && (class_group_q[c] == head[c].group) && map_settled &&
+            (guard_q == '0) && session[plane] && reg_q[c] && (reg_plane_q[c] == plane) &&
             !plane_busy[plane] && queue_room[plane] &&
-            (avail_q[plane] >= CREDIT_COUNT_WIDTH'(head[c].cells));
+            !count_ahead(reg_end_q[c], allow_total[plane]);
       end
     end
   end

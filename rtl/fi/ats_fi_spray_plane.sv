@@ -34,7 +34,8 @@ module ats_fi_spray_plane
     output logic          discard_valid,
     output discard_note_t discard,
     output logic          cut_valid,
-    output mcast_cut_t    cut
+    output mcast_cut_t    cut,
+    output logic          first_sent
 );
 
   typedef struct packed {
@@ -101,6 +102,7 @@ module ats_fi_spray_plane
   logic [SEQ_WIDTH-1:0] mcast_first_seq_q;
 
   assign mcast_first = mcast_entry.stamp.seg_len != '0;
+  assign first_sent = mcast_pop && mcast_first && !purge;
   assign cut_valid = mcast_pop && purge && !mcast_first && mcast_live_q;
   assign cut.src_fi = '0;
   assign cut.traffic_class = mcast_entry.traffic_class;

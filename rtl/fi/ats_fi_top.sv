@@ -306,6 +306,8 @@ module ats_fi_top
   link_local_t [NUM_PLANES-1:0]              link_rx_local;
   logic [NUM_PLANES-1:0]                     spray_link_beat_valid;
   cell_beat_t [NUM_PLANES-1:0]               spray_link_beat;
+  logic [NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_wanted;
+  logic [NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_sent;
   logic                                      spray_queue_over;
 
   ats_fi_voq_sched #(
@@ -375,6 +377,8 @@ module ats_fi_top
       .link_spray_local         (link_rx_local),
       .spray_link_beat_valid    (spray_link_beat_valid),
       .spray_link_beat          (spray_link_beat),
+      .spray_link_mcast_wanted  (spray_link_mcast_wanted),
+      .spray_link_mcast_sent    (spray_link_mcast_sent),
       .spray_csr_queue_over     (spray_queue_over)
   );
 
@@ -393,10 +397,19 @@ module ats_fi_top
   peer_identity_t [NUM_PLANES-1:0]    link_peer;
   logic [NUM_PLANES-1:0][MAX_FI-1:0]  link_reachable;
   logic [NUM_CLASSES-1:0]             egress_link_paused;
-  link_local_t                        fi_tx_local;
+  link_local_t [NUM_PLANES-1:0]       fi_tx_local;
   logic                               session_link_hold;
 
-  assign fi_tx_local = '{paused: egress_link_paused, reachable: '0, allow_total: '0};
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_tx_local
+    assign fi_tx_local[plane] = '{
+            paused: egress_link_paused,
+            reachable: '0,
+            allow_total: '0,
+            mcast_wanted: spray_link_mcast_wanted[plane],
+            mcast_sent: spray_link_mcast_sent[plane],
+            peer_up: 1'b0
+        };
+  end
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link_up
     assign link_up[plane] = link_state[plane] == LINK_UP;
@@ -417,7 +430,7 @@ module ats_fi_top
         .tx_entry_valid(hub_link_entry_valid[plane]),
         .tx_entry      (hub_link_entry[plane]),
         .tx_entry_ready(link_entry_ready[plane]),
-        .tx_local      (fi_tx_local),
+        .tx_local      (fi_tx_local[plane]),
         .rx_beat_valid (link_rx_beat_valid[plane]),
         .rx_beat       (link_rx_beat[plane]),
         .rx_cell_good  (link_rx_cell_good[plane]),

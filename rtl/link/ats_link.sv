@@ -95,6 +95,7 @@ module ats_link
       .control_valid_r3(control_valid_r3),
       .control_body_r3 (control_body_r3),
       .rx_accept       (rx_accept),
+      .state           (state_q),
       .rx_hello_valid  (rx_hello_valid),
       .rx_hello        (rx_hello),
       .rx_entry_valid  (rx_entry_valid),

@@ -8,6 +8,7 @@ module ats_link_rx_control
     input  logic                                 control_valid_r3,
     input  logic           [CONTROL_CRC_LSB-1:0] control_body_r3,
     input  logic                                 rx_accept,
+    input  link_state_e                          state,
     output logic                                 rx_hello_valid,
     output hello_body_t                          rx_hello,
     output logic                                 rx_entry_valid,
@@ -66,7 +67,11 @@ module ats_link_rx_control
             hello_found = 1'b1;
             hello_seen  = hello_body_t'(entry[j].body[HELLO_WIDTH-1:0]);
           end
-          ENTRY_PAUSE: local_next.paused = pause.paused;
+          ENTRY_PAUSE: begin
+            local_next.paused = pause.paused;
+            local_next.mcast_wanted = pause.mcast_wanted;
+            local_next.mcast_sent = pause.mcast_sent;
+          end
           ENTRY_REACH: begin
             if (reach.half) begin
               local_next.reachable[63:32] = reach.reachable;
@@ -88,7 +93,18 @@ module ats_link_rx_control
       hello_valid_q <= 1'b0;
       hello_q <= '0;
     end else begin
-      if (control_valid_r3) local_q <= local_next;
+      // Multicast counts belong to a link session, so a DOWN link forgets them
+      if (state == LINK_DOWN) begin
+        local_q.allow_total  <= '0;
+        local_q.mcast_wanted <= '0;
+        local_q.mcast_sent   <= '0;
+        if (control_valid_r3) begin
+          local_q.paused    <= local_next.paused;
+          local_q.reachable <= local_next.reachable;
+        end
+      end else if (control_valid_r3) begin
+        local_q <= local_next;
+      end
       hello_valid_q <= hello_found;
       if (hello_found) begin
         hello_q <= hello_seen;
@@ -103,7 +119,10 @@ module ats_link_rx_control
     end
   end
 
-  assign rx_local = local_q;
+  always_comb begin
+    rx_local = local_q;
+    rx_local.peer_up = (hello_q.state == LINK_UP);
+  end
   assign peer = peer_q;
   assign rx_hello_valid = hello_valid_q;
   assign rx_hello = hello_q;

@@ -50,7 +50,9 @@ module ats_link_tx_local
       change[2] = (tx_local.reachable[63:32] != tx_local_q.reachable[63:32]);
       change[3] = (tx_local.allow_total != tx_local_q.allow_total);
     end else begin
-      change[1] = (tx_local.paused != tx_local_q.paused);
+      change[1] = (tx_local.paused != tx_local_q.paused) ||
+          (tx_local.mcast_wanted != tx_local_q.mcast_wanted) ||
+          (tx_local.mcast_sent != tx_local_q.mcast_sent);
     end
   end
 
@@ -81,6 +83,8 @@ module ats_link_tx_local
     hello.link_id = cfg.link_id;
     pause = '0;
     pause.paused = tx_local_q.paused;
+    pause.mcast_wanted = tx_local_q.mcast_wanted;
+    pause.mcast_sent = tx_local_q.mcast_sent;
     reach_low = '0;
     reach_low.half = 1'b0;
     reach_low.reachable = tx_local_q.reachable[31:0];
@@ -154,6 +158,28 @@ module ats_link_tx_local
     end
   end
 
+  // Keep the PAUSE entry in every control beat while a class is paused, and
+  // in the next three after the pause state changes, so that a lost beat
+  // delays a pause or a resume by one frame instead of a refresh interval
+  localparam logic [1:0] PAUSE_REPEAT = 2'd3;
+
+  logic [1:0] pause_repeat_q;
+  logic pause_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_repeat_q <= '0;
+    end else begin
+      if (tx_local.paused != tx_local_q.paused) begin
+        pause_repeat_q <= PAUSE_REPEAT;
+      end else if (local_sent[1] && pause_repeat_q != '0) begin
+        pause_repeat_q <= pause_repeat_q - 1'b1;
+      end
+    end
+  end
+
+  assign pause_due = !cfg.is_pe && ((tx_local_q.paused != '0) || (pause_repeat_q != '0));
+
   // Rotating starts, one per group, each moved past the last entry it sent
   logic [ENTRIES_PER_BEAT-1:0] ordered_valid_q;
   logic [ENTRIES_PER_BEAT-1:0] ordered_urgent_q;
@@ -205,7 +231,7 @@ module ats_link_tx_local
   logic [1:0] candidate_index[CANDIDATES];
   logic [2:0] candidate_rank[CANDIDATES];
 
-  assign urgent = present_q & (up ? (urgent_q | {3'b000, !peer_up}) : '1);
+  assign urgent = present_q & (up ? (urgent_q | {2'b00, pause_due, !peer_up}) : '1);
   assign changed_only = present_q & changed_q & ~urgent;
 
   always_comb begin

@@ -67,15 +67,18 @@ module ats_pe_ingress
   logic [NUM_LINKS-1:0] up;
   logic [MAX_LINKS-1:0] up_all;
   logic [MAX_FI-1:0] reachable_q;
-  logic [NUM_LINKS-1:0] mcast_arrival;
+  logic [NUM_LINKS-1:0] session;
+  logic [NUM_LINKS-1:0][CREDIT_COUNT_WIDTH-1:0] mcast_wanted;
+  logic [NUM_LINKS-1:0][CREDIT_COUNT_WIDTH-1:0] mcast_sent;
   logic [NUM_LINKS-1:0][SEG_LEN_WIDTH-1:0] mcast_charge;
   logic [NUM_LINKS-1:0] mcast_reserve;
   logic [NUM_LINKS-1:0][SEG_LEN_WIDTH-1:0] mcast_release;
   logic [NUM_LINKS-1:0][CREDIT_COUNT_WIDTH-1:0] allow_total;
-  logic [NUM_LINKS-1:0][PE_MCAST_WINDOW_WIDTH-1:0] allow_outstanding;
-  // The pool total is only watched by the bound checker
+  logic [NUM_LINKS-1:0][CREDIT_COUNT_WIDTH-1:0] allow_outstanding;
+  // The pool total and the grant pulses are only watched by checkers
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CELL_COUNT_WIDTH-1:0] allow_committed;
+  logic [NUM_LINKS-1:0] allow_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_LINKS-1:0] rx_beat_valid;
@@ -164,8 +167,9 @@ module ats_pe_ingress
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_mcast_cap          (cfg.mcast_cap),
-      .link_allow_up          (up),
-      .input_allow_arrival    (mcast_arrival),
+      .link_allow_session     (session),
+      .link_allow_wanted      (mcast_wanted),
+      .link_allow_sent        (mcast_sent),
       .input_allow_charge     (mcast_charge),
       .input_allow_reserve    (mcast_reserve),
       .input_allow_release    (mcast_release),
@@ -173,6 +177,7 @@ module ats_pe_ingress
       .buffer_allow_free_cells(buffer_allow_free_cells),
       .allow_total            (allow_total),
       .allow_outstanding      (allow_outstanding),
+      .allow_grant            (allow_grant),
       .allow_committed        (allow_committed)
   );
 
@@ -181,7 +186,8 @@ module ats_pe_ingress
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : gen_link
     link_cfg_t link_cfg;
-    // A PE takes only pause from its peers; the identity is checked inside the link
+    // A PE takes only pause, the multicast counts and the peer's state from
+    // its peers; the identity is checked inside the link
     /* verilator lint_off UNUSEDSIGNAL */
     peer_identity_t peer;
     link_local_t rx_local;
@@ -190,7 +196,14 @@ module ats_pe_ingress
     logic [NUM_CLASSES-1:0] paused_q;
 
     // Every link advertises the reachability and its own allowance
-    assign tx_local = '{paused: '0, reachable: reachable_q, allow_total: allow_total[link]};
+    assign tx_local = '{
+            paused: '0,
+            reachable: reachable_q,
+            allow_total: allow_total[link],
+            mcast_wanted: '0,
+            mcast_sent: '0,
+            peer_up: 1'b0
+        };
 
     // A PE link checks that its peer is FI number link on this plane
     assign link_cfg = '{
@@ -234,6 +247,11 @@ module ats_pe_ingress
     );
 
     assign up[link] = (link_state[link] == LINK_UP);
+
+    // Multicast counts belong to a session: this link UP and its FI UP
+    assign session[link] = up[link] && rx_local.peer_up;
+    assign mcast_wanted[link] = rx_local.mcast_wanted;
+    assign mcast_sent[link] = rx_local.mcast_sent;
     assign link_sched_paused[link] = rx_local.paused;
 
     // Count every change of the pause received
@@ -259,6 +277,7 @@ module ats_pe_ingress
         .link_input_cell_good    (link_rx_cell_good[link]),
         .route_input_table       (route_table),
         .link_input_up           (up),
+        .link_input_session      (session[link]),
         .buffer_input_uc_over    (buffer_ingress_uc_over),
         .allow_input_outstanding (allow_outstanding[link]),
         .buffer_input_mcast_room (buffer_ingress_mcast_room[link]),
@@ -272,7 +291,6 @@ module ats_pe_ingress
         .input_elastic_drop      (input_events[link].elastic_drop),
         .input_uc_refused        (input_refused[link]),
         .input_refused_desc      (input_refused_desc[link]),
-        .input_mcast_arrival     (mcast_arrival[link]),
         .input_mcast_charge      (mcast_charge[link]),
         .input_mcast_reserve     (mcast_reserve[link]),
         .input_mcast_release     (mcast_release[link]),

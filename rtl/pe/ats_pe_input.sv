@@ -6,43 +6,43 @@ module ats_pe_input
     parameter int NUM_LINKS  = 4,
     parameter int LINK_INDEX = 0
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
     // Only the slot flags and phase are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                                                     frame,
+    input  frame_t                                                  frame,
     /* verilator lint_on UNUSEDSIGNAL */
     // cell beats from the link receiver, with the CRC verdict on the last one
-    input  logic                                                       link_input_beat_valid,
+    input  logic                                                    link_input_beat_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cell_beat_t                                                 link_input_beat,
+    input  cell_beat_t                                              link_input_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                       link_input_cell_good,
+    input  logic                                                    link_input_cell_good,
     // route table and output link state
-    input  pe_route_t     [               MAX_FI-1:0]                  route_input_table,
-    input  logic          [            NUM_LINKS-1:0]                  link_input_up,
+    input  pe_route_t     [            MAX_FI-1:0]                  route_input_table,
+    input  logic          [         NUM_LINKS-1:0]                  link_input_up,
+    input  logic                                                    link_input_session,
     // unicast queues at their dynamic threshold, and this link's multicast allowance
-    input  logic          [            NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_input_uc_over,
-    input  logic          [PE_MCAST_WINDOW_WIDTH-1:0]                  allow_input_outstanding,
-    input  logic                                                       buffer_input_mcast_room,
+    input  logic          [         NUM_LINKS-1:0][NUM_CLASSES-1:0] buffer_input_uc_over,
+    input  logic          [CREDIT_COUNT_WIDTH-1:0]                  allow_input_outstanding,
+    input  logic                                                    buffer_input_mcast_room,
     // cell writes into the shared buffer
-    output logic                                                       input_buffer_start_valid,
-    output pe_cell_desc_t                                              input_buffer_start,
-    output logic          [           BEAT_WIDTH-1:0]                  input_buffer_beat,
-    output logic                                                       input_buffer_good,
+    output logic                                                    input_buffer_start_valid,
+    output pe_cell_desc_t                                           input_buffer_start,
+    output logic          [        BEAT_WIDTH-1:0]                  input_buffer_beat,
+    output logic                                                    input_buffer_good,
     // events
-    output logic                                                       input_cell_accepted,
-    output logic                                                       input_header_drop,
-    output logic                                                       input_down_drop,
-    output logic                                                       input_elastic_drop,
-    output logic                                                       input_uc_refused,
-    output pe_cell_desc_t                                              input_refused_desc,
-    output logic                                                       input_mcast_arrival,
-    output logic          [        SEG_LEN_WIDTH-1:0]                  input_mcast_charge,
-    output logic                                                       input_mcast_reserve,
-    output logic          [        SEG_LEN_WIDTH-1:0]                  input_mcast_release,
-    output logic                                                       input_mcast_no_allowance,
-    output logic                                                       input_mcast_room_drop
+    output logic                                                    input_cell_accepted,
+    output logic                                                    input_header_drop,
+    output logic                                                    input_down_drop,
+    output logic                                                    input_elastic_drop,
+    output logic                                                    input_uc_refused,
+    output pe_cell_desc_t                                           input_refused_desc,
+    output logic          [     SEG_LEN_WIDTH-1:0]                  input_mcast_charge,
+    output logic                                                    input_mcast_reserve,
+    output logic          [     SEG_LEN_WIDTH-1:0]                  input_mcast_release,
+    output logic                                                    input_mcast_no_allowance,
+    output logic                                                    input_mcast_room_drop
 );
 
   localparam int SLOTS = 2;
@@ -61,7 +61,7 @@ module ats_pe_input
   /* verilator lint_on UNUSEDSIGNAL */
   pe_route_t route;
   logic [MAX_LINKS-1:0] up_all;
-  logic own_up;
+  logic session;
   logic sop;
   logic dest_in_range;
   logic link_in_range;
@@ -132,7 +132,7 @@ module ats_pe_input
   assign uc_good = (header.cell_type == CELL_UNICAST) && dest_in_range && route.valid &&
       link_in_range;
   assign up_all = MAX_LINKS'(link_input_up);
-  assign own_up = up_all[LINK_INDEX];
+  assign session = link_input_session;
   assign out_up = link_in_range && up_all[route.out_link];
   assign slot_free = !slot_used_q[wr_slot_q] && !close_fill;
 
@@ -143,8 +143,8 @@ module ats_pe_input
   assign mc_cell = sop && (header.cell_type == CELL_MCAST);
   assign mc_start = mc_cell && header.seg_start;
   assign mc_cut = mc_start && (mc_open_q || close_pending_q);
-  assign mc_covered = mc_start && !mc_cut && own_up && (header.seg_len != '0) &&
-      (PE_MCAST_WINDOW_WIDTH'(header.seg_len) <= allow_input_outstanding);
+  assign mc_covered = mc_start && !mc_cut && session && (header.seg_len != '0) &&
+      (CREDIT_COUNT_WIDTH'(header.seg_len) <= allow_input_outstanding);
   assign mc_allowed = mc_covered && buffer_input_mcast_room;
   assign mc_admit = mc_allowed && slot_free;
   assign mc_continue = mc_cell && !header.seg_start && mc_open_q;
@@ -185,18 +185,17 @@ module ats_pe_input
       link_input_cell_good;
   assign input_elastic_drop = (sop && uc_good && out_up && !slot_free) ||
       ((mc_allowed || mc_continue) && !slot_free);
-  assign input_mcast_arrival = mc_cell;
 
   // Allowance is used as the FI counts it: a first cell takes its whole
-  // segment, so a later cell lost on the link costs nothing. A cell with no
-  // segment (its first cell was lost) takes one cell. The allowance of an
-  // admitted segment is held until it closes, and what its kept cells did
-  // not use then goes back.
+  // segment, so a later cell lost on the link costs nothing. A lost first
+  // cell is settled from the FI's sent count. The allowance of an admitted
+  // segment is held until it closes, and what its kept cells did not use
+  // then goes back.
   assign mc_close = (mc_admit || mc_continue) && mc_seg_last;
-  assign mc_abort = mc_open_q && ((!mc_cell && !own_up) || mc_cut);
+  assign mc_abort = mc_open_q && ((!mc_cell && !session) || mc_cut);
   assign mc_len_now = mc_admit ? header.seg_len : mc_len_q;
   assign mc_kept_now = (mc_admit ? '0 : mc_kept_q) + SEG_LEN_WIDTH'(mc_keep);
-  assign input_mcast_charge = mc_start ? header.seg_len : SEG_LEN_WIDTH'(mc_stray);
+  assign input_mcast_charge = mc_start ? header.seg_len : '0;
   assign input_mcast_reserve = mc_admit;
   assign input_mcast_release = mc_close ? mc_len_now - mc_kept_now :
       (mc_abort ? mc_len_q - mc_kept_q : '0);
@@ -235,11 +234,11 @@ module ats_pe_input
           mc_open_q <= 1'b0;
           mc_drop_q <= 1'b0;
         end
-      end else if (!own_up && (mc_open_q || mc_drop_q)) begin
+      end else if (!session && (mc_open_q || mc_drop_q)) begin
         mc_open_q <= 1'b0;
         mc_drop_q <= 1'b0;
       end
-      if ((mc_open_q && ((!mc_cell && !own_up) || mc_cut ||
+      if ((mc_open_q && ((!mc_cell && !session) || mc_cut ||
                          (mc_continue && !slot_free && mc_seg_last))) || close_fill) begin
         close_pending_q <= !close_fill;
       end

@@ -731,7 +731,7 @@ module ats_csr_tb;
       for (int weight = 0; weight < 6; weight++)
       read_expect("OUT_WEIGHT", 16'h100 + 16'(4 * weight), 1);
       read_expect("ALPHA", 16'h118, 32'h0024_9249);
-      read_expect("MCAST_CAP", 16'h11C, PE_CELLS / 4);
+      read_expect("MCAST_CAP", 16'h11C, PE_CELLS * 5 / 16 - NUM_LINKS - 16);
       read_expect("HDR_DROP", 16'h304, 0);
     end else begin
       read_expect("SEG_LEN", 16'h100, 16);

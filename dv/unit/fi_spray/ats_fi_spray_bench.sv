@@ -67,6 +67,8 @@ module ats_fi_spray_bench #(
   logic          [  NUM_PLANES-1:0] spray_link_beat_valid;
   logic                             spray_queue_over;
   cell_beat_t    [  NUM_PLANES-1:0] spray_link_beat;
+  logic          [  NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_wanted;
+  logic          [  NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_sent;
 
   ats_fi_spray #(
       .NUM_FI    (NUM_FI),
@@ -99,6 +101,8 @@ module ats_fi_spray_bench #(
       .link_spray_local         (link_spray_local),
       .spray_link_beat_valid    (spray_link_beat_valid),
       .spray_link_beat          (spray_link_beat),
+      .spray_link_mcast_wanted  (spray_link_mcast_wanted),
+      .spray_link_mcast_sent    (spray_link_mcast_sent),
       .spray_csr_queue_over     (spray_queue_over)
   );
 
@@ -532,9 +536,20 @@ module ats_fi_spray_bench #(
       if (!link_spray_cell_ready[p] || link_spray_state[p] != LINK_UP) last_not_ready[p] = cycle;
       link_spray_local[p].reachable <= MAX_FI'(reach_setting[p]);
       link_spray_local[p].paused <= '0;
-      if (rst_n && allow_step != 0 && rng.chance(allow_step)) begin
+      link_spray_local[p].peer_up <= 1'b1;
+      // The PE grants toward the wanted count, in cells, and its counts
+      // restart with the link session
+      if (link_spray_state[p] != LINK_UP) begin
+        link_spray_local[p].allow_total <= '0;
+        mcast_read_on[p] = 0;
+      end else if (rst_n && allow_step != 0 && rng.chance(allow_step) &&
+                   count_ahead(spray_link_mcast_wanted[p], link_spray_local[p].allow_total)) begin
         link_spray_local[p].allow_total <= link_spray_local[p].allow_total + 1'b1;
       end
+      if (rst_n && link_spray_state[p] == LINK_UP &&
+          count_ahead(spray_link_mcast_sent[p], spray_link_mcast_wanted[p]))
+        fail($sformatf("plane %0d reports %0d sent past %0d wanted", p, spray_link_mcast_sent[p],
+                       spray_link_mcast_wanted[p]));
     end
   end
 

@@ -1563,6 +1563,117 @@ module ats_link_tb;
     end
   endtask
 
+  // A pause change reaches the PE within one frame of the first control beat
+  // that could carry it, with that beat lost, because the FI sends PAUSE in
+  // every control beat while a class is paused and in three after a change.
+  // The multicast counts on the same entry are forgotten while the link is
+  // DOWN, and the peer's state follows its HELLO.
+  task automatic test_pause_beat();
+    localparam int PAUSE_BOUND = 2 * FRAME_CYCLES;
+    int longest;
+    cfg[0] = default_cfg(0);
+    cfg[1] = default_cfg(1);
+    cfg[0].refresh_interval = 16'd4096;
+    cfg[1].refresh_interval = 16'd4096;
+    // The lost beats are CRC errors, which must not take the link down here
+    cfg[0].crc_error_limit = 8'd0;
+    cfg[1].crc_error_limit = 8'd0;
+    reset_all(5);
+    wait_up(20 * FRAME_CYCLES, "pause");
+    start_traffic(0);
+    longest = 0;
+    for (int round = 0; round < 12; round++) begin
+      link_local_t fi_local;
+      int start;
+      int arrived;
+      int slots;
+      int carried;
+      // Let the PAUSE entry fall out of the beats, then change it in the
+      // cycle after a control slot of the FI and lose the next control beat
+      tx_local[SIDE_FI].paused = '0;
+      wait_cycles(8 * FRAME_CYCLES);
+      while (!frame[SIDE_FI].control_slot) wait_cycles(1);
+      wait_cycles(1);
+      fi_local = tx_local[SIDE_FI];
+      fi_local.paused = NUM_CLASSES'(rng.range(1, 255));
+      corrupt_control_arm[SIDE_PE] = 1'b1;
+      tx_local[SIDE_FI] = fi_local;
+      start = cycle;
+      wait_cycles(1);
+      corrupt_control_arm[SIDE_PE] = 1'b0;
+      arrived = -1;
+      while (cycle - start <= 4 * FRAME_CYCLES + latency) begin
+        if (arrived < 0 && rx_local[SIDE_PE].paused == fi_local.paused) arrived = cycle - start;
+        wait_cycles(1);
+      end
+      // Counted from the lost beat's slot, one frame plus the link's delays
+      if (arrived < 0 || arrived > PAUSE_BOUND + latency + 12) begin
+        fail($sformatf("pause with a lost beat arrived after %0d cycles, bound %0d", arrived,
+                       PAUSE_BOUND + latency + 12));
+      end
+      if (arrived > longest) longest = arrived;
+
+      // While paused, every control-slot beat of the FI carries PAUSE
+      slots = 0;
+      carried = 0;
+      repeat (8 * FRAME_CYCLES) begin
+        if (wire_tx[SIDE_FI].valid && wire_tx[SIDE_FI].control && frame[SIDE_FI].control_slot) begin
+          slots++;
+          for (int j = 0; j < ENTRIES_PER_BEAT; j++) begin
+            ctrl_entry_t e;
+            e = wire_tx[SIDE_FI].data[j*ENTRY_WIDTH+:ENTRY_WIDTH];
+            if (e.entry_type == ENTRY_PAUSE) begin
+              carried++;
+              break;
+            end
+          end
+        end
+        wait_cycles(1);
+      end
+      if (slots < 7 || carried != slots) begin
+        fail($sformatf("PAUSE in %0d of %0d control beats while paused", carried, slots));
+      end
+    end
+    $display("[%0d] pause: longest arrival with one beat lost %0d cycles (bound %0d)", cycle,
+             longest, PAUSE_BOUND + latency + 12);
+
+    // Multicast counts arrive with PAUSE, and go to zero while DOWN
+    begin
+      link_local_t fi_local;
+      int start;
+      fi_local = tx_local[SIDE_FI];
+      fi_local.mcast_wanted = CREDIT_COUNT_WIDTH'(rng.next());
+      fi_local.mcast_sent = CREDIT_COUNT_WIDTH'(rng.next());
+      tx_local[SIDE_FI] = fi_local;
+      start = cycle;
+      while (cycle - start < 8 * FRAME_CYCLES &&
+             !(rx_local[SIDE_PE].mcast_wanted == fi_local.mcast_wanted &&
+               rx_local[SIDE_PE].mcast_sent == fi_local.mcast_sent)) begin
+        wait_cycles(1);
+      end
+      if (rx_local[SIDE_PE].mcast_wanted != fi_local.mcast_wanted ||
+          rx_local[SIDE_PE].mcast_sent != fi_local.mcast_sent) begin
+        fail("multicast counts never reached the PE");
+      end
+      if (!rx_local[SIDE_PE].peer_up || !rx_local[SIDE_FI].peer_up)
+        fail("peer not UP while both links are UP");
+      force_unlock[SIDE_PE] = 1'b1;
+      wait_cycles(6);
+      if (state[SIDE_PE] != LINK_DOWN) fail("PE link not DOWN after loss of lock");
+      if (rx_local[SIDE_PE].mcast_wanted != '0 || rx_local[SIDE_PE].mcast_sent != '0)
+        fail("multicast counts kept while the link is DOWN");
+      force_unlock[SIDE_PE] = 1'b0;
+      start = cycle;
+      while (cycle - start < 8 * FRAME_CYCLES && rx_local[SIDE_FI].peer_up) wait_cycles(1);
+      if (rx_local[SIDE_FI].peer_up) fail("FI still sees its peer UP after the PE link went DOWN");
+      wait_up(40 * FRAME_CYCLES, "pause, after the PE link came back");
+      wait_cycles(4 * FRAME_CYCLES);
+      if (rx_local[SIDE_PE].mcast_wanted != fi_local.mcast_wanted)
+        fail("multicast counts not sent again after the link came back");
+    end
+    drain(400);
+  endtask
+
   int last_error_at;
 
   // Bad control beats toward the PE side at chosen times, with keepalives
@@ -1709,6 +1820,7 @@ module ats_link_tb;
       "refresh": test_refresh(refresh, 1'b1);
       "refresh_idle": test_refresh(refresh, 1'b0);
       "window": test_window();
+      "pause_beat": test_pause_beat();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
