@@ -283,9 +283,12 @@ yet or does not pass.
      - Unit test ``pe_mcast`` (grants only to wanting links and in turn, a
        lost first cell, lost counts, cells lost inside segments, no lane
        room, a cap below 127, each with the allowance back at zero after)
-       and ``pe_mcast_wait_64`` (longest wait at 64 links against the PE
-       chapter's bound), spray tests ``fi_spray_mcast`` and
-       ``fi_spray8_mcast``, and the PE top multicast tests.
+       and ``pe_mcast_wait_64`` (at 64 links with every link wanting
+       segments of up to 127 cells against a cap of 1,200: at most 63 grants
+       to other links before a link's own, against 126, and 63 cycles with
+       room, against 129; the longest wait was 8,274 cycles), spray tests
+       ``fi_spray_mcast`` and ``fi_spray8_mcast``, in Verilator. The PE top
+       multicast tests have not been run on this change.
    * - L3-4
      - An FI resets after 30 cells of a 54-cell segment: the PE keeps the
        partial segment and its allowance, and the new session's counts
@@ -309,5 +312,7 @@ yet or does not pass.
        paused and into the three after a change, so a lost beat delays a
        pause by one frame.
      - Unit test ``link_pause_beat`` (the first beat after each of twelve
-       changes lost, arrival within two frames plus the link's delays, PAUSE
-       in every control-slot beat while paused).
+       changes lost, arrival within 74 cycles against two frames plus the
+       link's delays, 83, and PAUSE in every control-slot beat while
+       paused), in Verilator. The fabric's multicast stall test with control
+       beats corrupted does not exist yet.

@@ -225,9 +225,23 @@ Weaknesses
        addressed entries, the case in which ``fi_voq_sched_refresh_full_three``
        misses its bound.
    * - Allowance timing
-     - ``ats_pe_mcast_allow`` and the FI's multicast allowance were rebuilt
-       for grants on demand and have not been through ``make synth`` at 64
-       links since, so their timing at 450 MHz is not measured.
+     - ``make synth`` of the units alone (``SYNTH_BUILDS`` set to the unit)
+       meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64
+       links by 76.8 ps, but by only 3 ps in the layout estimate, and
+       ``ats_fi_spray`` at 64 FIs and eight planes by 41.8 ps, 10 ps in the
+       layout estimate. ``ats_fi_top`` and ``ats_pe_top`` have not been
+       synthesized with the change.
+   * - Allowance change not fully run
+     - The PE top tests (``pe_top_*``) and the PE core tests
+       (``pe_core_*``) have not been run on the multicast allowance on
+       demand, though the FI model of the PE top testbench was changed for
+       it. Of the units' tests, ``pe_mcast``, ``fi_spray*`` and ``link_*``
+       ran in Verilator; the four-state simulator ran ``pe_mcast`` and
+       ``fi_spray*`` on an earlier form of the change, before the pool and
+       registration paths were pipelined for timing, and has not run the
+       link tests. ``pe_mcast_wait_64`` ran in Verilator before the same
+       pipelining. The mutant rows of the link, VOQ scheduler and PE
+       ingress have not been run again.
    * - PE lane admission
      - With single-cell segments on every input above eight links, the
        replication engine, at one enqueue per cycle, falls behind and

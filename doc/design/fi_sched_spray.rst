@@ -237,7 +237,15 @@ wanted count is its started count plus the lengths registered on it, summed
 over the eight classes and registered, so a start or a registration given up,
 which moves a length from the registrations to the started count, leaves it
 unchanged. At most one registration is given up per cycle, the lowest class
-first. The sent count is reported from the plane read path: each plane flags
+first. The room of each plane (127 cells less its wanted count's lead on the
+ALLOW total) and whether each class's registration is covered are
+registered, to keep the two subtractions off the start and registration
+paths. A registration reaches the wanted count a cycle after it is taken,
+so a plane takes no registration in the two cycles after one, and a segment
+can start from the second cycle of its registration. The registrations use
+a copy of each class's head registered beside its plane, and the plane's
+session a cycle late, because both come late in the cycle from the
+scheduler and the links. The sent count is reported from the plane read path: each plane flags
 a multicast first cell that it reads for the link, with its length, and a
 per-plane count of started segments not yet read (up to 24, the plane queue
 and the allocation records) lets the sent count take the started count

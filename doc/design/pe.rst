@@ -212,11 +212,13 @@ reserved and did not keep with ``input_mcast_release``, counted with
 ``mc_kept_q``. The unit registers each link's charge and return on entry,
 because they come late in the cycle from the header check, and a link's next
 first cell comes at least eight cycles later, so it always sees its own
-charge. The charges and returns of all links are then summed into one
-register and lower the pool, as do the rows given back by the buffer
-(``buffer_allow_freed``: last reads, walks, bad cells and cells with no row),
-a cycle after they reach the unit. Grants raise it at once, so the pool never
-reads below what is committed.
+charge. What each link's charge and return take from the pool is
+registered per link, then summed into one register, and lowers the pool two
+cycles after it reaches the unit, because the subtraction, the smaller-of
+and the 64-way sum did not fit one cycle at 64 links. The rows given back by
+the buffer (``buffer_allow_freed``: last reads, walks, bad cells and cells
+with no row) lower it a cycle after they arrive. Grants raise it at once, so
+the pool never reads below what is committed.
 
 Shared buffer
 -------------

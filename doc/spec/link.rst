@@ -108,8 +108,9 @@ out in the next control slot, and when that beat is lost, in the one after
 it: the PE's ``rx_local.paused`` shows the change at most two frames (66
 cycles) plus the link's delays after the change, against a refresh interval
 when the entry were sent only as changed. The unit test ``link_pause_beat``
-loses that beat twelve times and measures the arrival (longest 73 cycles at a
-PCS latency of 5). A change goes out ahead of the entries that are only
+loses that beat twelve times and measures the arrival: at most 74 cycles at a
+PCS latency of 5 cycles, against 66 plus the latency plus 12 for the
+transmitter and receiver pipelines. A change goes out ahead of the entries that are only
 waiting for their refresh. While both ends are
 UP, and counted from the cycle after ``tx_local`` or the state changes, the
 changed entry is placed within

@@ -116,15 +116,18 @@ segment costs no allowance. When the FI's sent count is ahead of the received
 count, the PE takes the sent count as arrived 66 cycles later (two frames,
 longer than the time by which an FI's count leads its first cell on an
 in-order link), raises the received count to it, no further than the granted
-count, and returns the difference to the pool. A lost first cell therefore
-holds its segment's allowance for at most 132 cycles after the sent count
-arrives, and a lost PAUSE or ALLOW entry only delays the counts. The charge of
+count, and returns the difference to the pool, at the link's next visit in
+which no first cell of the link arrives. A lost first cell therefore holds
+its segment's allowance for two settle times and a round of visits after the
+sent count arrives (``132 + 2 * NUM_LINKS`` cycles) unless first cells keep
+arriving at those visits, and a lost PAUSE or ALLOW entry only delays the
+counts. The charge of
 a segment that is taken stays counted against the cap until the segment
 closes, and the part that its stored cells did not use is then returned.
 
 **Admission.** The first cell of a segment (``seg_start``) is taken when the
-link is in session, its ``seg_len`` is not zero, the allowance outstanding on the link
-covers ``seg_len``, and the link's write lane has room. Links ``p``, ``p + 8``,
+link is in session, its ``seg_len`` is not zero, the allowance outstanding
+on the link covers ``seg_len``, and the link's write lane has room. Links ``p``, ``p + 8``,
 ``p + 16`` and so on share write lane ``p``. A lane counts its segments from
 the arrival of their first cell until they are replicated or freed, and has
 room while that count is at most 24 less the number of links in the lane.

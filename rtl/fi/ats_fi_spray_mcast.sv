@@ -36,6 +36,7 @@ module ats_fi_spray_mcast
   localparam int COUNT_VALUES = 1 << COUNT_WIDTH;
   localparam logic [1:0] START_GUARD = 2'd2;
   localparam int QUEUED_WIDTH = 6;
+  localparam int ROOM_WIDTH = SEG_LEN_WIDTH + 1;
   localparam int CLASS_INDEX_WIDTH = $clog2(NUM_CLASSES);
 
   logic [           NUM_FI-1:0]                         matters;
@@ -45,6 +46,9 @@ module ats_fi_spray_mcast
   logic [       NUM_PLANES-1:0]                         map_prev_q;
   logic [      COUNT_WIDTH-1:0]                         usable_count;
   logic [       NUM_PLANES-1:0][       COUNT_WIDTH-1:0] usable_rank;
+  logic [       NUM_PLANES-1:0]                         ranked_q;
+  logic [       NUM_PLANES-1:0][       COUNT_WIDTH-1:0] rank_q;
+  logic [      COUNT_WIDTH-1:0]                         ranked_count_q;
   logic [      HASH_VALUES-1:0][       PLANE_WIDTH-1:0] usable_table;
   logic [       NUM_PLANES-1:0]                         staged_q;
   logic [      HASH_VALUES-1:0][       PLANE_WIDTH-1:0] staged_table_q;
@@ -54,6 +58,10 @@ module ats_fi_spray_mcast
   logic                                                 map_change;
   logic [      NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] class_plane_q;
   logic [      NUM_CLASSES-1:0][       GROUP_WIDTH-1:0] class_group_q;
+  logic [      NUM_CLASSES-1:0]                         class_valid_q;
+  logic [      NUM_CLASSES-1:0]                         was_open_q;
+  logic [       NUM_PLANES-1:0]                         session_q;
+  logic [      NUM_CLASSES-1:0][     SEG_LEN_WIDTH-1:0] class_cells_q;
   logic [      NUM_CLASSES-1:0]                         open_q;
   logic [      NUM_CLASSES-1:0][       PLANE_WIDTH-1:0] open_plane_q;
   logic [      NUM_CLASSES-1:0][       EPOCH_WIDTH-1:0] open_epoch_q;
@@ -72,6 +80,14 @@ module ats_fi_spray_mcast
   logic [      NUM_CLASSES-1:0]                         reg_take;
   logic [       NUM_PLANES-1:0]                         plane_take;
   logic [       NUM_PLANES-1:0][     SEG_LEN_WIDTH-1:0] plane_take_cells;
+  logic [       NUM_PLANES-1:0]                         plane_take_q;
+  logic [       NUM_PLANES-1:0]                         plane_take_late_q;
+  logic                                                 drop_valid_q;
+  logic [      PLANE_WIDTH-1:0]                         drop_plane_q;
+  logic [    SEG_LEN_WIDTH-1:0]                         drop_cells_q;
+  logic [       NUM_PLANES-1:0][     SEG_LEN_WIDTH-1:0] plane_take_cells_q;
+  logic [       NUM_PLANES-1:0][        ROOM_WIDTH-1:0] room_q;
+  logic [      NUM_CLASSES-1:0]                         covered_q;
   logic [      NUM_CLASSES-1:0]                         reg_stale;
   logic                                                 drop_valid;
   logic [CLASS_INDEX_WIDTH-1:0]                         drop_class;
@@ -108,7 +124,8 @@ module ats_fi_spray_mcast
     end
   end
 
-  // Plane of every hash value under the usable set, staged a cycle
+  // Rank of every usable plane, then the plane of every hash value under
+  // the usable set, each registered
   always_comb begin
     usable_count = '0;
     for (int p = 0; p < NUM_PLANES; p++) begin
@@ -118,10 +135,22 @@ module ats_fi_spray_mcast
     for (int h = 0; h < HASH_VALUES; h++) begin
       usable_table[h] = '0;
       for (int p = 0; p < NUM_PLANES; p++) begin
-        if (usable_q[p] && usable_rank[p] == COUNT_WIDTH'(REMAINDER[usable_count][h])) begin
+        if (ranked_q[p] && rank_q[p] == COUNT_WIDTH'(REMAINDER[ranked_count_q][h])) begin
           usable_table[h] = PLANE_WIDTH'(p);
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ranked_q       <= '0;
+      rank_q         <= '0;
+      ranked_count_q <= '0;
+    end else begin
+      ranked_q       <= usable_q;
+      rank_q         <= usable_rank;
+      ranked_count_q <= usable_count;
     end
   end
 
@@ -140,7 +169,7 @@ module ats_fi_spray_mcast
       timer_q        <= '1;
     end else begin
       usable_q       <= usable;
-      staged_q       <= usable_q;
+      staged_q       <= ranked_q;
       staged_table_q <= usable_table;
       map_prev_q     <= map_q;
       if (map_change) begin
@@ -156,15 +185,28 @@ module ats_fi_spray_mcast
 
   assign epoch = epoch_q;
 
-  // Plane of each class's head segment, one cycle after its group shows
+  // Plane of each class's head segment, one cycle after its group shows. The
+  // registrations take the head as it was then, beside its plane, because
+  // the head comes late from the scheduler. The guard after a start and the
+  // cycle after a segment closes cover the cycle by which the copy lags. The
+  // counts follow the session a cycle late, for the same reason, and a start
+  // takes the session as it is.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_plane_q <= '0;
       class_group_q <= '0;
+      class_valid_q <= '0;
+      class_cells_q <= '0;
+      was_open_q    <= '0;
+      session_q     <= '0;
     end else begin
+      was_open_q <= open_q;
+      session_q  <= session;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         class_group_q[c] <= head[c].group;
         class_plane_q[c] <= map_table_q[group_hash(head[c].group)];
+        class_valid_q[c] <= head[c].valid;
+        class_cells_q[c] <= head[c].cells;
       end
     end
   end
@@ -182,32 +224,73 @@ module ats_fi_spray_mcast
     drop_valid = 1'b0;
     drop_class = '0;
     for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-      logic [CREDIT_COUNT_WIDTH-1:0] ahead;
-      ahead = wanted_q[class_plane_q[c]] + CREDIT_COUNT_WIDTH'(head[c].cells) -
-          allow_total[class_plane_q[c]];
-      reg_ready[c] = head[c].valid && !open_q[c] && !reg_q[c] && (guard_q == '0) && map_settled &&
-          (class_group_q[c] == head[c].group) && session[class_plane_q[c]] &&
-          (ahead <= CREDIT_COUNT_WIDTH'(PE_MCAST_WINDOW));
-      reg_stale[c] = reg_q[c] && !open_q[c] && session[reg_plane_q[c]] && (!head[c].valid ||
-          (map_settled && class_group_q[c] == head[c].group &&
+      reg_ready[c] = class_valid_q[c] && !open_q[c] && !was_open_q[c] && !reg_q[c] &&
+          (guard_q == '0) &&
+          map_settled && session_q[class_plane_q[c]] &&
+          !plane_take_q[class_plane_q[c]] && !plane_take_late_q[class_plane_q[c]] &&
+          ({1'b0, class_cells_q[c]} <= room_q[class_plane_q[c]]);
+      reg_stale[c] = reg_q[c] && !open_q[c] && session_q[reg_plane_q[c]] && (!class_valid_q[c] ||
+          (map_settled &&
            class_plane_q[c] != reg_plane_q[c]));
       if (reg_stale[c]) begin
         drop_valid = 1'b1;
         drop_class = CLASS_INDEX_WIDTH'(c);
       end
     end
-    plane_take = '0;
-    plane_take_cells = '0;
+    // Compare the classes pairwise, so the choice is flat
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      reg_take[c] = reg_ready[c] && !plane_take[class_plane_q[c]];
-      if (reg_take[c]) begin
-        plane_take[class_plane_q[c]] = 1'b1;
-        plane_take_cells[class_plane_q[c]] = head[c].cells;
+      reg_take[c] = reg_ready[c];
+      for (int lower = 0; lower < c; lower++) begin
+        if (reg_ready[lower] && class_plane_q[lower] == class_plane_q[c]) reg_take[c] = 1'b0;
+      end
+    end
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      plane_take[p] = 1'b0;
+      plane_take_cells[p] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (reg_take[c] && class_plane_q[c] == PLANE_WIDTH'(p)) begin
+          plane_take[p] = 1'b1;
+          plane_take_cells[p] = plane_take_cells[p] | class_cells_q[c];
+        end
       end
     end
   end
 
   assign drop_plane = reg_plane_q[drop_class];
+
+  // Registration room and coverage, registered. A registration reaches the
+  // wanted count a cycle later and the room a cycle after that, so a plane
+  // takes no registration in the two cycles after one. A class is covered
+  // from the second cycle of its registration, and a total only grows within
+  // a session, so a stale value only delays a start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q             <= '0;
+      drop_valid_q       <= 1'b0;
+      drop_plane_q       <= '0;
+      drop_cells_q       <= '0;
+      plane_take_q       <= '0;
+      plane_take_late_q  <= '0;
+      plane_take_cells_q <= '0;
+      covered_q          <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        logic [CREDIT_COUNT_WIDTH-1:0] ahead;
+        ahead = wanted_q[p] - allow_total[p];
+        room_q[p] <= (ahead > CREDIT_COUNT_WIDTH'(PE_MCAST_WINDOW)) ? '0 :
+            ROOM_WIDTH'(CREDIT_COUNT_WIDTH'(PE_MCAST_WINDOW) - ahead);
+      end
+      plane_take_q <= plane_take;
+      plane_take_late_q <= plane_take_q;
+      drop_valid_q <= drop_valid;
+      drop_plane_q <= drop_plane;
+      drop_cells_q <= reg_cells_q[drop_class];
+      plane_take_cells_q <= plane_take_cells;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        covered_q[c] <= reg_q[c] && !count_ahead(reg_end_q[c], allow_total[reg_plane_q[c]]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,11 +303,11 @@ module ats_fi_spray_mcast
         if (reg_take[c]) begin
           reg_q[c]       <= 1'b1;
           reg_plane_q[c] <= class_plane_q[c];
-          reg_cells_q[c] <= head[c].cells;
-          reg_end_q[c]   <= wanted_q[class_plane_q[c]] + CREDIT_COUNT_WIDTH'(head[c].cells);
+          reg_cells_q[c] <= class_cells_q[c];
+          reg_end_q[c]   <= wanted_q[class_plane_q[c]] + CREDIT_COUNT_WIDTH'(class_cells_q[c]);
         end else if ((alloc_valid && alloc_start && alloc_class == CLASS_WIDTH'(c)) ||
                      (drop_valid && drop_class == CLASS_INDEX_WIDTH'(c)) ||
-                     (reg_q[c] && !session[reg_plane_q[c]])) begin
+                     (reg_q[c] && !session_q[reg_plane_q[c]])) begin
           reg_q[c] <= 1'b0;
         end
       end
@@ -232,8 +315,8 @@ module ats_fi_spray_mcast
   end
 
   // Counts of the link session on each plane, all zero out of session.
-  // Started counts every segment given the plane and every registration
-  // given up. Sent counts first cells as they leave for the link, and takes
+  // Started counts every segment given the plane and, a cycle late, every
+  // registration given up. Sent counts first cells as they leave for the link, and takes
   // the started count whenever no started segment is left to leave, so a
   // registration given up is reported only behind the segments started
   // before it. The PE settles its count from the sent count, so a segment
@@ -251,11 +334,11 @@ module ats_fi_spray_mcast
         logic [QUEUED_WIDTH-1:0] queued_next;
         logic [CREDIT_COUNT_WIDTH-1:0] started_next;
         start = alloc_valid && alloc_start && start_plane == PLANE_WIDTH'(p);
-        given_up = drop_valid && drop_plane == PLANE_WIDTH'(p);
+        given_up = drop_valid_q && drop_plane_q == PLANE_WIDTH'(p);
         queued_next = queued_q[p] + QUEUED_WIDTH'(start) - QUEUED_WIDTH'(plane_first_sent[p]);
         started_next = started_q[p] + (start ? CREDIT_COUNT_WIDTH'(alloc_cells) : '0) +
-            (given_up ? CREDIT_COUNT_WIDTH'(reg_cells_q[drop_class]) : '0);
-        if (!session[p]) begin
+            (given_up ? CREDIT_COUNT_WIDTH'(drop_cells_q) : '0);
+        if (!session_q[p]) begin
           started_q[p] <= '0;
           report_q[p]  <= '0;
           queued_q[p]  <= '0;
@@ -268,7 +351,9 @@ module ats_fi_spray_mcast
           end else if (plane_first_sent[p]) begin
             report_q[p] <= report_q[p] + CREDIT_COUNT_WIDTH'(plane_first_cells[p]);
           end
-          if (plane_take[p]) wanted_q[p] <= wanted_q[p] + CREDIT_COUNT_WIDTH'(plane_take_cells[p]);
+          if (plane_take_q[p]) begin
+            wanted_q[p] <= wanted_q[p] + CREDIT_COUNT_WIDTH'(plane_take_cells_q[p]);
+          end
         end
       end
     end
@@ -298,7 +383,7 @@ module ats_fi_spray_mcast
         mcast_ok[c] = head[c].valid && (class_group_q[c] == head[c].group) && map_settled &&
             (guard_q == '0) && session[plane] && reg_q[c] && (reg_plane_q[c] == plane) &&
             !plane_busy[plane] && queue_room[plane] &&
-            !count_ahead(reg_end_q[c], allow_total[plane]);
+            covered_q[c];
       end
     end
   end

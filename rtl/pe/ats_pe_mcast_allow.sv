@@ -59,6 +59,7 @@ module ats_pe_mcast_allow
   logic [CREDIT_COUNT_WIDTH-1:0] outstanding[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] dec[NUM_LINKS];
   logic [PE_MCAST_WINDOW_WIDTH:0] dropped[NUM_LINKS];
+  logic [PE_MCAST_WINDOW_WIDTH:0] dropped_link_q[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] ask;
   logic [CREDIT_COUNT_WIDTH-1:0] want;
   logic [SUM_WIDTH-1:0] need;
@@ -218,15 +219,20 @@ module ats_pe_mcast_allow
   end
 
   // Pool of cells held plus allowance outstanding. Gains come at once and
-  // losses a cycle late, so the pool never reads below what it holds.
+  // the inputs' losses two cycles late, each link's registered before the
+  // sum, so the pool never reads below what it holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_q <= '0;
       dropped_q   <= '0;
+      for (int link = 0; link < NUM_LINKS; link++) dropped_link_q[link] <= '0;
     end else begin
       logic [DROP_WIDTH-1:0] count;
       count = '0;
-      for (int link = 0; link < NUM_LINKS; link++) count = count + DROP_WIDTH'(dropped[link]);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        dropped_link_q[link] <= dropped[link];
+        count = count + DROP_WIDTH'(dropped_link_q[link]);
+      end
       dropped_q <= count;
       committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want_q) : '0) -
           CELL_COUNT_WIDTH'(settle_amount_q) - CELL_COUNT_WIDTH'(orphan_amount_q) -

@@ -1657,6 +1657,9 @@ module ats_link_tb;
       end
       if (!rx_local[SIDE_PE].peer_up || !rx_local[SIDE_FI].peer_up)
         fail("peer not UP while both links are UP");
+      // Cells on the way are lost with the PE link
+      allow_loss[SIDE_FI] = 1'b1;
+      allow_loss[SIDE_PE] = 1'b1;
       force_unlock[SIDE_PE] = 1'b1;
       wait_cycles(6);
       if (state[SIDE_PE] != LINK_DOWN) fail("PE link not DOWN after loss of lock");
