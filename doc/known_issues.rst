@@ -225,10 +225,7 @@ Weaknesses
        after ``MCAST_TIMEOUT`` / 8 idle cycles, so whole packets are lost
        if the PE output holds the rest longer. A segment open at a member
        whose own link leaves UP is not named and waits for
-       ``MCAST_TIMEOUT``. An FI link that is DOWN for under 48 cycles
-       while the PE link stays UP takes the PE's outstanding allowance as
-       used, and the two counts can stay apart (by reasoning, not
-       tested). No spray unit test fails a link inside a multicast
+       ``MCAST_TIMEOUT``. No spray unit test fails a link inside a multicast
        segment, so the sending of cut notes is exercised by the fabric
        test alone.
    * - Resequencer release engine
@@ -249,14 +246,6 @@ Weaknesses
        (``fi_credit_dwrr_backlog_cap``). The fabric fairness run has not been
        repeated on this design. By the same reasoning its weight-4 source
        will fall short wherever the reset cap holds it.
-   * - PE multicast allowance
-     - The allowance window is 127 cells, the longest segment an FI
-       forms, so below a ``MCAST_CAP`` of 254 only one input link holds a
-       window at a time. At 16 links with a cap of 256 a source can wait
-       about 51,000 cycles for its first window, because every UP link is
-       topped up whether or not its FI sends multicast. A lost first cell
-       costs its link the cells of its segment until the link leaves UP,
-       because no entry carries the FI's count to the PE.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the
@@ -276,6 +265,39 @@ Weaknesses
      - The replication store holds ``PE_CELLS`` / 2 segments per lane, and
        the allowance does not clamp a larger ``MCAST_CAP``. The
        specification forbids the larger value, and nothing enforces it.
+   * - Multicast grants
+     - A grant covers whole segments only because every FI keeps its wanted
+       count within 127 cells of its ALLOW total. The PE does not check
+       this, so an FI that asks further ahead can be given part of a
+       segment, and such parts held by several links could fill the pool
+       while each link waits for the rest (by reasoning, not tested). A
+       registration that an FI gives up, because the plane map moved its
+       segment, is reported as sent only after the multicast segments queued
+       on its plane have been read, so its allowance stays out while
+       multicast keeps that plane queue busy.
+   * - Pause in every beat
+     - While a class is paused, an FI's PAUSE entry takes one position of
+       every control-slot beat on every plane, so those beats carry three
+       addressed entries, the case in which ``fi_voq_sched_refresh_full_three``
+       misses its bound.
+   * - Allowance timing
+     - ``make synth`` of the units alone (``SYNTH_BUILDS`` set to the unit)
+       meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64
+       links by 76.8 ps, but by only 3 ps in the layout estimate, and
+       ``ats_fi_spray`` at 64 FIs and eight planes by 41.8 ps, 10 ps in the
+       layout estimate. ``ats_fi_top`` and ``ats_pe_top`` have not been
+       synthesized with the change.
+   * - Allowance change not fully run
+     - The PE top tests (``pe_top_*``) and the PE core tests
+       (``pe_core_*``) have not been run on the multicast allowance on
+       demand, though the FI model of the PE top testbench was changed for
+       it. Of the units' tests, ``pe_mcast``, ``fi_spray*`` and ``link_*``
+       ran in Verilator; the four-state simulator ran ``pe_mcast`` and
+       ``fi_spray*`` on an earlier form of the change, before the pool and
+       registration paths were pipelined for timing, and has not run the
+       link tests. ``pe_mcast_wait_64`` ran in Verilator before the same
+       pipelining. The mutant rows of the link, VOQ scheduler and PE
+       ingress have not been run again.
    * - PE read stages at 64 links
      - An earlier read stage always wins a group conflict, so at 64 links
        the outputs that choose in the last stage can idle past the 50
@@ -293,7 +315,7 @@ Weaknesses
    * - PE top testbench
      - Route table writes are tested only with no traffic in flight, no test
        resets a PE under traffic, and the allowance taken back at link down
-       is not tested.
+       is tested in the allowance unit test (``pe_mcast``) only.
    * - Fabric host model
      - A host sends one idle cycle after every packet unless
        ``+back_to_back=1`` is given, which caps 64-byte packets at about
