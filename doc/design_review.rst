@@ -268,3 +268,77 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-1
+     - A hot flow waiting for class or total room held the credit
+       scheduler's weighted round, so every weighted class of its
+       destination stopped. Passing over every blocked flow instead starves
+       a 39-cell segment behind 16-cell ones.
+     - critical
+     - A flow blocked by its own cap is passed over and keeps a bounded
+       deficit. A flow blocked by a shared limit holds only the grants that
+       draw on that limit until its segment fits.
+     - Isolation runs ``fabric_isolation_mixed`` (eight planes, hot FI fed
+       by host ports that also send elsewhere) and ``fabric_isolation``
+       (``make long``), and fairness run ``fabric_fairness``. See the known
+       issues list for their results.
+   * - L3-2
+     - Unicast room in the egress was 512 cells of credit outstanding plus
+       cells held, so destinations stopped granting with about 200 of 352
+       credits out: throughput 0.8935.
+     - major
+     - A 4,096-cell egress with a unicast total limit of 2,048, and
+       multicast keeps its reserve.
+     - Throughput run ``fabric_throughput`` at eight planes (``make
+       long``). See the known issues list for its result.
+   * - L3-3
+     - The PE's multicast allowance went to every UP link whether or not
+       its FI sent multicast, and a lost first cell cost its link allowance
+       until the link left UP.
+     - critical
+     - Allowance on demand from cumulative wanted and sent counts per link,
+       in round robin among wanting links, reconciled after the transit
+       time.
+     - Fabric tests ``fabric_mcast_session_fi_reset``, ``_pe_reset`` and
+       ``_link_down`` (77-cell segments through every PE at the smallest
+       cap after the event). The allowance unit tests are not written here.
+   * - L3-4
+     - An FI reset inside a segment left the PE holding the partial segment
+       and its allowance, and the new session's counts started at zero
+       against the old totals.
+     - critical
+     - The counts belong to the link session. Leaving UP frees the partial
+       segment and the allowance, and both ends restart the counts on
+       entering UP.
+     - Fabric tests ``fabric_mcast_session_fi_reset``, ``_pe_reset`` and
+       ``_link_down``.
+   * - L3-5
+     - With single-cell segments above eight links, the replication engine
+       fell behind and admitted segments were dropped as room errors.
+     - critical
+     - A segment is enqueued on every member output in one cycle, and the
+       waiting store is sized from the allowance.
+     - No fabric test, because the fabric testbench has four links per PE.
+   * - L3-6
+     - A paused member held admitted segments until the plane's cap was
+       reached, which stopped other groups for as long as it stalled.
+     - critical
+     - Replication applies the per-output, per-class threshold and counts
+       a copy left out as refused.
+     - Fabric test ``fabric_mcast_slow_member`` (copies missing only at the
+       slow member and equal to the PEs' ``OUT_REFUSED``).
+   * - L3-7
+     - With one plane failed, each destination's 352 credits spread over
+       seven planes, and unicast plus the multicast cap passed the PE
+       buffer, so unicast cells were dropped.
+     - critical
+     - The pool is 44 cells per own plane link that is UP, and the
+       multicast cap leaves the write pipeline's rows.
+     - Fabric test ``fabric_mcast_cap_plane_fail`` (no ``OUT_FULL_DROP``
+       in any PE).
+   * - L3-10
+     - A lost pause entry was resent only at the refresh interval, far
+       beyond the egress's multicast reserve.
+     - major
+     - Every control beat carries the link's pause state, and the reserve
+       covers one lost beat.
+     - Fabric test ``fabric_mcast_stall_control_loss``.

@@ -514,3 +514,5 @@ every allocator within 64 cycles of its link leaving UP.
 .. include:: spec/registers.rst
 
 .. include:: spec/credit.rst
+
+.. include:: spec/targets.rst

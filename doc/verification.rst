@@ -43,7 +43,9 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        destination and class bit it sees set while later packets to other
        queues go ahead. For the target runs a source offers on a fixed
        schedule whether or not the port takes its packets, keeps them until
-       it does and then sends at up to one transfer a cycle. An AXI4-Stream
+       it does and then sends at up to one transfer a cycle. A packet can
+       carry idle schedule time ahead of it, which a pattern uses to leave
+       out packets it has drawn without moving the others. An AXI4-Stream
        sink per egress port drives ``tready`` always, never, at random or in
        an on-off pattern, and counts the bytes of every transfer by the
        source port in its ``tuser``.
@@ -80,9 +82,11 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        ``tuser``. The scoreboard checks every delivered packet's bytes,
        ``tkeep``, ``tuser``, egress port and order within its flow, and flags
        duplicates, unknown packets and packets at a wrong FI. A packet that
-       never arrives is an error unless a recorded fault allows its loss. It
-       also runs an ideal output-queued switch, which gives every packet a
-       baseline latency.
+       never arrives is an error unless a recorded fault allows its loss,
+       or, for a multicast copy, unless the test has given the scoreboard
+       the cells that the PEs counted as refused toward that FI and class
+       and the copy's cells still fit in them. It also runs an ideal
+       output-queued switch, which gives every packet a baseline latency.
    * - Port checkers
      - ``dv/checkers/ats_top_*.sv``
      - Bound to both tops in every fabric run (see below).
@@ -451,14 +455,17 @@ repeated with assertion failures counted but not stopping the run.
      - 39-cell and 54-cell segments at a full egress
      - Known issue. Multicast is not built.
    * - ``fabric_mcast_slow_member``
-     - Five host ports send six 9,216-byte multicast packets each in class 2
-       to groups that all include FI 3, whose host ports take one transfer
-       in five. FI 3 has its four multicast pause thresholds at 1. Unicast
-       probes in class 2 from FI 2 to FI 0 and from FI 0 to FI 1 must keep
-       99% of their offered bytes over 20,000 cycles, and every copy must
-       arrive.
-     - pause at a segment boundary
-     - Known issue. Multicast is not built.
+     - Review case L3-6. Five host ports send six 9,216-byte multicast
+       packets each in class 2 to groups that all include FI 3, whose host
+       ports take one transfer in five. FI 3 has its four multicast pause
+       thresholds at 1. Unicast probes in class 2 from FI 2 to FI 0 and
+       from FI 0 to FI 1 must keep 99% of their offered bytes over 20,000
+       cycles. Every copy to FIs 0 to 2 must arrive. Copies may be missing
+       at FI 3 alone, and the scoreboard allows them only while their cells
+       fit in the sum of every PE's ``OUT_REFUSED`` of output 3 and class 2.
+       The cells of the missing copies must equal that sum.
+     - pause at a segment boundary, copy refused at the threshold
+     - See the known issues list.
    * - ``fabric_mcast_plane_fail``
      - Random unicast and multicast to three groups. Once a plane link is
        seen inside a multicast segment, that whole plane is held down for
@@ -670,11 +677,67 @@ repeated with assertion failures counted but not stopping the run.
      - control beat loss under load
      - Passes in both simulators. In Verilator all 3,447 copies arrived.
 
+Third review cases
+------------------
+
+These tests cover the cases of the review of the changed plan (``L3`` in the
+review table). They are in ``dv/fabric/tests.txt``, run in Verilator, and
+check every packet through the scoreboard as the other fabric tests do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Test
+     - What it checks
+     - Cover points
+     - Status
+   * - ``fabric_mcast_cap_plane_fail``
+     - Review case L3-7. Ports 0 to 2 of every FI send unicast at full rate
+       in classes 0, 1 and 3 to 5 to FIs 0 and 1, and port 3 sends
+       9,216-byte multicast in class 2 at full rate to four groups of every
+       FI, so every PE holds multicast up to its cap. Each FI's class 2
+       threshold is 256 cells. After 5,000 cycles plane 1 is held down for
+       15,000 cycles. At the end of the outage and again after the drain,
+       every PE must read zero in ``OUT_FULL_DROP`` of every output and
+       class and in link field 10 of every link, and must not have error
+       bit 4 set. Losses are allowed only for packets around the two edges
+       of the outage. The multicast cells each PE held are estimated from
+       the link models and printed.
+     - unicast at the pool with a plane failed and multicast at its cap
+     - See the known issues list.
+   * - ``fabric_mcast_stall_control_loss``
+     - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
+       beat in three corrupted on every link in both directions, from the
+       start of traffic until 2,000 cycles after FI 0's ports are released,
+       and ``CRC_ERR_LIMIT`` at 255. Every copy must arrive, and no FI may
+       count a multicast cell dropped for lack of room (class field 5) or
+       set error bit 10.
+     - pause entry lost in a stall
+     - See the known issues list.
+   * - ``fabric_mcast_session_fi_reset``, ``_pe_reset``, ``_link_down``
+     - Review cases L3-3 and L3-4. FI 1 sends 9,216-byte multicast from
+       ports 0 and 1 to three groups with ``SEG_LEN`` 40, beside random
+       unicast on every other port. Once one of FI 1's links is seen three
+       cells into a segment, FI 1 is reset, the PE of that plane is reset,
+       or that link is held down for 3,000 cycles. Losses are allowed only
+       for packets from or to the chips involved, done up to 12,000 cycles
+       after the links are UP again, so every packet sent after that must
+       arrive, and multicast sent after it must be delivered. Then every
+       PE's ``MCAST_CAP`` is set to 127 and its error status cleared, and
+       every FI sends four 9,216-byte multicast packets, which make 77-cell
+       segments. Every copy must arrive, and no PE may count a segment
+       dropped without allowance (link field 11) or set error bit 8, which
+       a leak of 51 cells of allowance or held cells would cause.
+     - FI reset, PE reset and link loss inside a multicast segment
+     - See the known issues list.
+
 Targets
 -------
 
 The targets are measured by the long runs in ``dv/fabric/long_tests.list``
-(``make long``). Each test fails when its target is missed. In every one the
+(``make long``), as the interface specification states them (Performance
+targets). Each test fails when its target is missed. In every one the
 sources offer on a fixed schedule (see the host models), so traffic that the
 fabric holds back in a host counts as offered and not delivered, and the
 delivered bytes are counted per transfer at the egress ports by the source
@@ -702,11 +765,34 @@ port in ``tuser``.
      - FIs 0 to 3 send 9,216-byte packets from port 0 to FI 0 port 0 at 868
        per thousand, with source weights 1, 1, 2 and 4 in FI 0. After 5,000
        cycles, the egress port's bytes are summed by source, at transfer
-       granularity, until 20,000 cells' worth (240 payload bytes a cell)
-       have passed. Each source's share must be within 2% of its weight's
-       share, taken relative to that share.
+       granularity, in blocks of 4,000 cells' worth (240 payload bytes a
+       cell). The shares have settled at the end of the first block whose
+       shares each differ by at most 0.01 from those of the block before,
+       and the test fails if that takes more than ten blocks. The next
+       20,000 cells' worth are then counted. Each source's share must be
+       within 2% of its weight's share, taken relative to that share.
+       ``+settle_cells`` and ``+settle_blocks`` change the block size and
+       the limit.
    * - Isolation: other flows keep 99% of their throughput and their 99th
        percentile latency within 1.2 times
+     - ``fabric_isolation_mixed``
+     - Eight planes. The run is made twice from reset with the same seed.
+       Every host port offers 600 transfers per thousand cycles of packets
+       of 64 to 2,048 bytes in random classes 0 to 5, one in four of them to
+       the hot FI 0 and the rest evenly to FIs 1 to 3, each port from a
+       generator of its own. FI 0's ports take a transfer on 150 cycles in a
+       thousand, so FI 0 is offered four times what it drains. In the first
+       run the packets to FI 0 are drawn and left out, with their schedule
+       time kept idle (the ``idle_beats`` of the next packet), so every
+       other packet is offered at the same cycle in both runs. Every host
+       honours the stop vector with a reaction time of 32 cycles. For each
+       flow of one source port to one of FIs 1 to 3, the bytes it passed at
+       FI's egress ports in the window (30,000 cycles after 10,000 of
+       warm-up) must be at least 99% of the bytes it offered in the window,
+       and the 99th percentile latency from offer of all those packets may
+       grow at most 1.2 times. ``+rate``, ``+hot_permille``,
+       ``+min_length`` and ``+max_length`` change the load.
+   * - Isolation, second case
      - ``fabric_isolation``
      - The run is made twice from reset with the same seed. Ports 0, 2 and 3
        of every FI send random unicast in classes 0 and 2 to 5 at 500 per
@@ -777,8 +863,10 @@ The testbench takes these readings where the specification leaves room:
 * The bytes of a cell beyond its last data chunk have known values, because
   they are covered by the cell CRC.
 * In the fairness target, 2% is taken relative to each source's weight share.
-* In the isolation target, the hotspot is in a class of its own, since flows
-  of one class to one FI share that FI's egress.
+* In the second isolation case, the hotspot is in a class of its own, since
+  flows of one class to one FI share that FI's egress. In the main case every
+  flow to the hot FI counts as the hotspot, because its four host ports are
+  one destination and all of them drain slowly.
 
 Cases from the second review
 ----------------------------

@@ -47,6 +47,7 @@ package ats_fabric_bfm_pkg;
     local bit sent_last;
     longint offer_log_cycle[$];
     int offer_log_bytes[$];
+    local ats_fab_packet deferred;
 
     int packets_sent;
     int packets_aborted;
@@ -119,6 +120,7 @@ package ats_fabric_bfm_pkg;
 
     function void start_offers();
       offer_ahead = 1'b1;
+      deferred = null;
       offer_time  = real'(ctrl.cycle);
     endfunction
 
@@ -126,8 +128,22 @@ package ats_fabric_bfm_pkg;
     local function void offer_due();
       while (offer_time <= real'(ctrl.cycle)) begin
         ats_fab_packet pkt;
-        pkt = traffic.next(fi, port, ctrl.cycle);
-        if (pkt == null) return;
+        if (deferred != null) begin
+          pkt = deferred;
+          deferred = null;
+        end else begin
+          pkt = traffic.next(fi, port, ctrl.cycle);
+          if (pkt == null) return;
+
+          // Keep the idle time ahead of the packet, and hold it until its turn
+          if (pkt.idle_beats > 0) begin
+            offer_time += real'(pkt.idle_beats) * 1000.0 / real'(rate_permille);
+            if (offer_time > real'(ctrl.cycle)) begin
+              deferred = pkt;
+              return;
+            end
+          end
+        end
         pkt.offer_cycle = longint'(offer_time);
         offer_time += real'(pkt.beats()) * 1000.0 / real'(rate_permille);
         bytes_offered += pkt.length;

@@ -200,6 +200,28 @@ package ats_fabric_feature_tests_pkg;
       return real'(delivered) / real'(offered);
     endfunction
 
+    // Wait until one of an FI's links has carried a number of cells of one
+    // multicast segment, which is still open, and give that link's plane
+    task wait_mcast_cells(int fi, int count, output int plane, output bit found);
+      int cells;
+      found = 1'b0;
+      plane = -1;
+      cells = 0;
+      for (int i = 0; i < 40000 && !found; i++) begin
+        env.cycles(1);
+        for (int p = 0; p < env.num_planes && !found; p++) begin
+          ats_fab_lane lane;
+          lane = env.up[env.link_index(fi, p)];
+          if (plane == p && !lane.mcast_open) plane = -1;
+          else if (plane == p && lane.cells_in >= cells + count - 1) found = 1'b1;
+          else if (plane < 0 && lane.mcast_open) begin
+            plane = p;
+            cells = lane.cells_in;
+          end
+        end
+      end
+    endtask
+
     function bit mcast_senders_idle();
       for (int fi = 1; fi <= 2; fi++)
       for (int port = 1; port < PORTS; port++) if (!env.sources[fi*PORTS+port].idle()) return 1'b0;
@@ -421,9 +443,11 @@ package ats_fabric_feature_tests_pkg;
 
     // -------------------------------------------------------------------
     // FI 0's host ports stalled while unicast holds its limit, then every
-    // plane delivers 39-cell and 54-cell multicast segments back to back
+    // plane delivers 39-cell and 54-cell multicast segments back to back.
+    // With corrupt_every above zero, one control beat in that many is
+    // corrupted on every link until 2,000 cycles after the release.
     // -------------------------------------------------------------------
-    task mcast_egress_stall();
+    task mcast_egress_stall(int corrupt_every = 0);
       ats_fab_list_traffic traffic;
       int groups[8];
       bit seen39;
@@ -458,6 +482,16 @@ package ats_fabric_feature_tests_pkg;
       env.bring_up();
       env.fi_apb[1].write(REG_SEG_LEN, 1);
       env.fi_apb[2].write(REG_SEG_LEN, 40);
+      if (corrupt_every > 0) begin
+        for (int fi = 0; fi < env.num_fi; fi++) env.fi_apb[fi].write(REG_LINK_CFG, 32'h0400_FF00);
+        for (int plane = 0; plane < env.num_planes; plane++)
+          env.pe_apb[plane].write(REG_LINK_CFG, 32'h0400_FF00);
+        for (int i = 0; i < env.num_fi * env.num_planes; i++) begin
+          env.up[i].corrupt_control_every   = corrupt_every;
+          env.down[i].corrupt_control_every = corrupt_every;
+        end
+        env.note($sformatf("one control beat in %0d corrupted on every link", corrupt_every));
+      end
       env.note("FI 0's host ports stalled; unicast to its limit and long multicast segments");
       env.set_traffic(traffic);
       for (int i = 0; i < 40000 && !mcast_senders_idle(); i += 100) env.cycles(100);
@@ -466,6 +500,18 @@ package ats_fabric_feature_tests_pkg;
 
       env.note("FI 0's host ports released");
       for (int port = 0; port < PORTS; port++) env.sinks[port].set_ready(READY_ALWAYS);
+      if (corrupt_every > 0) begin
+        int corrupted;
+        env.cycles(2000);
+        corrupted = 0;
+        for (int i = 0; i < env.num_fi * env.num_planes; i++) begin
+          env.up[i].corrupt_control_every   = 0;
+          env.down[i].corrupt_control_every = 0;
+          corrupted += env.up[i].controls_corrupted + env.down[i].controls_corrupted;
+        end
+        env.note($sformatf("corruption stopped, %0d control beats corrupted", corrupted));
+        env.check(corrupted > 0, "no control beat was corrupted");
+      end
       env.drain(30000);
       expect_all_delivered();
 
@@ -493,6 +539,8 @@ package ats_fabric_feature_tests_pkg;
       int senders[5];
       longint start;
       longint stop;
+      longint refused;
+      longint missing;
       real ratio;
 
       env.model.group_members[30] = 64'h9;
@@ -536,7 +584,24 @@ package ats_fabric_feature_tests_pkg;
                                          ratio));
       probes.stop_all();
       env.drain(40000);
-      expect_all_delivered();
+
+      // Copies may be missing at slow FI 3 alone, as many as were refused
+      refused = 0;
+      for (int plane = 0; plane < env.num_planes; plane++)
+        for (int fi = 0; fi < env.num_fi; fi++) begin
+          longint value;
+          env.read_counter64(1'b1, plane, 16'(REG_PE_OUT_REFUSED + 64 * fi + 8 * 2), value);
+          if (value != 0)
+            env.note($sformatf("pe%0d: OUT_REFUSED of output %0d class 2 is %0d", plane, fi, value));
+          if (fi == 3) refused += value;
+        end
+      missing = env.sb.missing_mcast_cells(3, 2);
+      env.note($sformatf(
+               "fi3 misses multicast copies of %0d cells, the PEs refused %0d cells toward it",
+               missing, refused));
+      env.check(missing == refused, $sformatf(
+                "fi3 misses copies of %0d cells against %0d cells refused", missing, refused));
+      env.sb.allow_refused(3, 2, refused);
     endtask
 
     // -------------------------------------------------------------------
@@ -606,7 +671,6 @@ package ats_fabric_feature_tests_pkg;
       int base[3];
       int plane;
       int link;
-      int cells;
       longint from;
       longint deadline;
       bit found;
@@ -629,23 +693,7 @@ package ats_fabric_feature_tests_pkg;
       for (int fi = 0; fi < env.num_fi; fi++) env.fi_apb[fi].write(REG_MCAST_TIMEOUT, timeout);
       env.set_traffic(traffic);
 
-      // Wait for the second cell of a segment on one of FI 1's links
-      found = 1'b0;
-      plane = -1;
-      cells = 0;
-      for (int i = 0; i < 40000 && !found; i++) begin
-        env.cycles(1);
-        for (int p = 0; p < env.num_planes && !found; p++) begin
-          ats_fab_lane lane;
-          lane = env.up[env.link_index(1, p)];
-          if (plane == p && !lane.mcast_open) plane = -1;
-          else if (plane == p && lane.cells_in > cells) found = 1'b1;
-          else if (plane < 0 && lane.mcast_open) begin
-            plane = p;
-            cells = lane.cells_in;
-          end
-        end
-      end
+      wait_mcast_cells(1, 2, plane, found);
       env.check(found, "no multicast segment of two cells was seen on a link of fi1");
       link = env.link_index(1, plane);
       from = env.ctrl.cycle + 1;

@@ -74,6 +74,12 @@ package ats_fabric_pkg;
   localparam logic [15:0] REG_VOQ_DEQ = 16'hA000;
   localparam logic [15:0] REG_LINK_COUNTERS = 16'h1000;
   localparam logic [15:0] REG_PE_OUT_CELLS = 16'h4000;
+  localparam logic [15:0] REG_PE_OUT_REFUSED = 16'h5000;
+  localparam logic [15:0] REG_PE_OUT_FULL_DROP = 16'h6000;
+  localparam int LINK_FIELD_FULL_DROP = 10;
+  localparam int LINK_FIELD_NO_ALLOWANCE = 11;
+  localparam int ERR_PE_FULL_DROP = 4;
+  localparam int ERR_PE_MCAST_DROP = 8;
 
   // Tables and reset values
   localparam int TBL_ROUTE = 0;
@@ -288,6 +294,10 @@ package ats_fabric_pkg;
     int stream_index;
     bit exposed;
     string exposed_by;
+
+    // Transfers of schedule left idle ahead of the packet, for packets that
+    // a pattern drew and left out
+    int idle_beats;
 
     function new(int src_fi, int src_port, int traffic_class, bit mcast, int dest, int length,
                  packet_kind_e kind = PKT_GOOD);

@@ -385,6 +385,34 @@ package ats_fabric_sb_pkg;
       end
     endfunction
 
+    // Multicast cells that the PEs counted as refused toward an FI, keyed
+    // 8 x FI + class. A lost multicast copy there is allowed while the
+    // cells it fills alone fit in what is left.
+    longint refused_cells[int];
+
+    function void allow_refused(int fi, int traffic_class, longint cells);
+      refused_cells[8*fi+traffic_class] = cells;
+    endfunction
+
+    static function int lone_cells(int length);
+      return ((length + 15) / 16 + CELL_PAYLOAD_CHUNKS - 1) / CELL_PAYLOAD_CHUNKS;
+    endfunction
+
+    // Cells of the multicast copies of one class not delivered at an FI
+    function longint missing_mcast_cells(int fi, int traffic_class);
+      longint total;
+      total = 0;
+      foreach (missing[i])
+      if (missing[i].fi == fi && missing[i].pkt.mcast && missing[i].pkt.traffic_class == traffic_class)
+        total += lone_cells(missing[i].pkt.length);
+      foreach (flows[key])
+      for (int i = 0; i < flows[key].size(); i++)
+      if (flows[key][i].fi == fi && flows[key][i].pkt.mcast &&
+          flows[key][i].pkt.traffic_class == traffic_class)
+        total += lone_cells(flows[key][i].pkt.length);
+      return total;
+    endfunction
+
     function void expose_link(int fi, longint from, longint to_cycle);
       link_window_t window;
       window.fi = fi;
@@ -402,6 +430,15 @@ package ats_fabric_sb_pkg;
       if (pkt.exposed) begin
         why = pkt.exposed_by;
         return 1'b1;
+      end
+      if (pkt.mcast && refused_cells.exists(8 * copy.fi + pkt.traffic_class)) begin
+        int cells;
+        cells = lone_cells(pkt.length);
+        if (refused_cells[8*copy.fi+pkt.traffic_class] >= cells) begin
+          refused_cells[8*copy.fi+pkt.traffic_class] -= cells;
+          why = "a copy the PEs counted as refused";
+          return 1'b1;
+        end
       end
       model.targets(pkt, fis);
       foreach (windows[w]) begin

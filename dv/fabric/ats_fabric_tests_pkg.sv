@@ -70,6 +70,58 @@ package ats_fabric_tests_pkg;
     endfunction
   endclass
 
+  // Every port sends random unicast in classes 0 to 5, a share of it to one
+  // hot FI and the rest evenly to the others. Each port draws from its own
+  // generator. Without the hotspot the hot packets are still drawn, and left
+  // out with their time kept idle, so every other packet keeps its schedule.
+  class ats_fab_hotspot_traffic extends ats_fab_traffic;
+    ats_fab_random rngs[64];
+    int num_fi;
+    int hot_fi;
+    int hot_permille;
+    bit hot_on;
+    int length_lo;
+    int length_hi;
+    ats_fab_packet offered[$];
+
+    function new(longint unsigned seed, int num_fi, int hot_fi, int hot_permille, bit hot_on,
+                 int lo, int hi);
+      foreach (rngs[i]) rngs[i] = new(seed * 64 + i);
+      this.num_fi = num_fi;
+      this.hot_fi = hot_fi;
+      this.hot_permille = hot_permille;
+      this.hot_on = hot_on;
+      length_lo = lo;
+      length_hi = hi;
+    endfunction
+
+    virtual function ats_fab_packet next(int fi, int port, longint cycle);
+      ats_fab_random rng;
+      ats_fab_packet pkt;
+      int dest;
+      int traffic_class;
+      int length;
+      int idle;
+      rng  = rngs[fi*PORTS+port];
+      idle = 0;
+      while (1) begin
+        if (rng.chance(hot_permille)) dest = hot_fi;
+        else begin
+          dest = rng.range(0, num_fi - 2);
+          if (dest >= hot_fi) dest++;
+        end
+        traffic_class = rng.range(0, 5);
+        length = rng.range(length_lo, length_hi);
+        if (dest != hot_fi || hot_on) break;
+        idle += (length + PORT_BYTES - 1) / PORT_BYTES;
+      end
+      pkt = new(fi, port, traffic_class, 1'b0, dest, length);
+      pkt.idle_beats = idle;
+      offered.push_back(pkt);
+      return pkt;
+    endfunction
+  endclass
+
   // Control beats and addressed entries over a window, on one direction of
   // every plane link. Each link's control slot is the frame residue with the
   // most control beats.
@@ -189,6 +241,7 @@ package ats_fabric_tests_pkg;
         "mcast_failed_plane": mcast_failed_plane();
         "fairness": fairness();
         "isolation": isolation();
+        "isolation_mixed": isolation_mixed();
         "throughput": throughput();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
@@ -1059,21 +1112,52 @@ package ats_fabric_tests_pkg;
       foreach (bytes[k]) bytes[k] += env.sinks[i].bytes_by_source[k];
     endfunction
 
+    // Bytes each source has passed at FI 0 port 0 so far, and their sum
+    function longint fairness_bytes(ref longint bytes[4]);
+      longint now[256];
+      longint total;
+      egress_bytes(now);
+      total = 0;
+      foreach (bytes[s]) begin
+        bytes[s] = now[PORTS*s];
+        total += bytes[s];
+      end
+      return total;
+    endfunction
+
+    // Wait until the sources have passed a number of cells' payload since
+    // the base counts, and give each one's share
+    task fairness_block(longint cells, longint base[4], ref real shares[4], ref longint total);
+      longint bytes[4];
+      while (1) begin
+        env.cycles(100);
+        total = fairness_bytes(bytes) - (base[0] + base[1] + base[2] + base[3]);
+        if (total >= cells * CELL_PAYLOAD_CHUNKS * 16) break;
+      end
+      foreach (shares[s]) shares[s] = real'(bytes[s] - base[s]) / real'(total);
+    endtask
+
     // Four sources at full rate into one output, weights 1:1:2:4. Shares
-    // are counted in bytes per transfer at the egress port.
+    // are counted in bytes per transfer at the egress port, from the end of
+    // the first block of 4,000 cells whose shares each differ by at most
+    // 0.01 from those of the block before.
     task fairness();
       ats_fab_stream_traffic traffic;
       int weights[4];
-      longint bytes[4];
-      longint base[256];
-      longint now[256];
+      longint base[4];
+      real shares[4];
+      real previous[4];
       longint total;
       longint cells_target;
+      longint block;
       int weight_sum;
+      int blocks;
+      bit settled;
 
       weights = '{1, 1, 2, 4};
       weight_sum = 8;
       cells_target = plusarg_int("cells", 20000);
+      block = plusarg_int("settle_cells", 4000);
       traffic = new(env.seed, env.num_fi);
       for (int fi = 0; fi < env.num_fi; fi++) traffic.set(fi, 0, 0, 0, 9216, 9216);
       random_hosts(868, 868, 0, 1000);
@@ -1082,19 +1166,35 @@ package ats_fabric_tests_pkg;
         env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights[s]);
       env.set_traffic(traffic);
       env.cycles(plusarg_int("warmup", 5000));
-      egress_bytes(base);
-      start_control_use();
-      env.note($sformatf("measuring shares over %0d cells of payload", cells_target));
-      while (1) begin
-        env.cycles(100);
-        egress_bytes(now);
-        total = 0;
-        foreach (bytes[s]) begin
-          bytes[s] = now[PORTS*s] - base[PORTS*s];
-          total += bytes[s];
+
+      // Wait for two blocks in a row with the same shares
+      settled = 1'b0;
+      blocks = 0;
+      void'(fairness_bytes(base));
+      while (!settled && blocks < plusarg_int("settle_blocks", 10)) begin
+        fairness_block(block, base, shares, total);
+        env.note($sformatf(
+                 "fairness: block %0d of %0d cells, shares %.4f %.4f %.4f %.4f",
+                 blocks, block, shares[0], shares[1], shares[2], shares[3]));
+        if (blocks > 0) begin
+          settled = 1'b1;
+          foreach (shares[s])
+          if (shares[s] - previous[s] > 0.01 || previous[s] - shares[s] > 0.01) settled = 1'b0;
         end
-        if (total >= cells_target * CELL_PAYLOAD_CHUNKS * 16) break;
+        previous = shares;
+        blocks++;
+        void'(fairness_bytes(base));
       end
+      if (!settled) begin
+        env.fail($sformatf("fairness: the shares had not settled after %0d blocks", blocks));
+        env.stop_traffic();
+        env.drain(30000);
+        return;
+      end
+      env.note($sformatf("shares settled after %0d blocks; measuring over %0d cells of payload",
+                         blocks, cells_target));
+      start_control_use();
+      fairness_block(cells_target, base, shares, total);
       env.note($sformatf(
                "fairness: %0d bytes at fi0 port 0 over %0d cycles",
                total,
@@ -1102,19 +1202,17 @@ package ats_fabric_tests_pkg;
                ));
       report_control_use();
       for (int s = 0; s < env.num_fi; s++) begin
-        real share;
         real target;
-        share  = real'(bytes[s]) / real'(total);
         target = real'(weights[s]) / real'(weight_sum);
         env.note($sformatf(
                  "fairness: source fi%0d weight %0d share %.4f, target %.4f",
                  s,
                  weights[s],
-                 share,
+                 shares[s],
                  target
                  ));
-        env.check(share >= target * 0.98 && share <= target * 1.02, $sformatf(
-                  "fi%0d share %.4f is not within 2%% of %.4f", s, share, target));
+        env.check(shares[s] >= target * 0.98 && shares[s] <= target * 1.02, $sformatf(
+                  "fi%0d share %.4f is not within 2%% of %.4f", s, shares[s], target));
       end
       env.stop_traffic();
       env.drain(30000);
@@ -1231,15 +1329,173 @@ package ats_fabric_tests_pkg;
         if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
         for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].offer_ahead = 1'b0;
       end
-      env.check(
-          ratio_worst[1] >= 0.99, $sformatf(
-          "a flow kept %.4f of its offered throughput with the hotspot, target 0.99", ratio_worst[1]
-          ));
+      isolation_verdict(ratio_worst[1], p99);
+    endtask
+
+    // Throughput of the worst other flow with the hotspot, and the p99
+    // latency of the other flows without and with it
+    function void isolation_verdict(real ratio_worst, longint p99[2]);
+      env.check(ratio_worst >= 0.99, $sformatf(
+                "a flow kept %.4f of its offered throughput with the hotspot, target 0.99",
+                ratio_worst));
       env.check(real'(p99[1]) <= 1.2 * real'(p99[0]), $sformatf(
                 "p99 latency %0d with the hotspot against %0d without, target within 1.2 times",
                 p99[1],
                 p99[0]
                 ));
+    endfunction
+
+    // One destination FI oversubscribed fourfold by host ports that also
+    // send to the other FIs; the run is repeated without the hotspot. A
+    // flow is a source host port and a destination FI. The hot FI's host
+    // ports take a transfer on a share of cycles, and every host honours the
+    // stop vector.
+    task isolation_mixed();
+      longint p99[2];
+      real ratio_worst[2];
+      int hot_fi;
+      int hot_permille;
+      int rate;
+      int ready;
+      hot_fi = 0;
+      hot_permille = plusarg_int("hot_permille", 250);
+      rate = plusarg_int("rate", 600);
+
+      // Offered to the hot FI over what its ports take: 16 rate hot / 4 ready
+      ready = (PORTS * env.num_fi * rate * hot_permille) / (4 * PORTS * 1000);
+      for (int phase = 0; phase < 2; phase++) begin
+        ats_fab_hotspot_traffic traffic;
+        longint latencies[$];
+        longint base[4][256];
+        longint now[4][256];
+        longint offered[4][256];
+        longint start;
+        longint stop;
+        int window;
+        int worst;
+        int worst_dest;
+        traffic = new(env.seed, env.num_fi, hot_fi, hot_permille, phase == 1,
+                      plusarg_int("min_length", 64), plusarg_int("max_length", 2048));
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].rate_permille = rate;
+          env.sources[i].log_offers = 1'b1;
+          env.sources[i].honour_stop = plusarg_int("honour_stop", 1) != 0;
+          env.sources[i].stop_delay = plusarg_int("stop_delay", 32);
+          if (i / PORTS == hot_fi) env.sinks[i].set_ready(READY_RANDOM, ready);
+          else env.sinks[i].set_ready(READY_ALWAYS);
+        end
+        env.sb = new($sformatf("isolation %0d", phase), env.model);
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].listener = env.sb.ingress;
+          env.sinks[i].listener   = env.sb;
+          env.sources[i].offer_log_cycle.delete();
+          env.sources[i].offer_log_bytes.delete();
+        end
+        env.note($sformatf(
+                 "isolation run %0d %s the hotspot: every port offers %0d per thousand, %0d per thousand of it to fi%0d, whose ports take %0d per thousand",
+                 phase, phase ? "with" : "without", rate, hot_permille, hot_fi, ready));
+        ats_fab_lane::clear_flows();
+        env.bring_up();
+        limit_overrides();
+        env.set_traffic(traffic);
+        for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].start_offers();
+        window = plusarg_int("window", 30000);
+        env.cycles(plusarg_int("warmup", 10000));
+        start = env.ctrl.cycle;
+        for (int d = 0; d < env.num_fi; d++)
+          for (int k = 0; k < 256; k++) begin
+            base[d][k] = 0;
+            for (int port = 0; port < PORTS; port++)
+              base[d][k] += env.sinks[d*PORTS+port].bytes_by_source[k];
+          end
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].clear_stop_record();
+          env.sources[i].ready_wait_cycles = 0;
+        end
+        env.note("measuring");
+        credit_use(window);
+        stop = env.ctrl.cycle;
+        for (int d = 0; d < env.num_fi; d++)
+          for (int k = 0; k < 256; k++) begin
+            now[d][k] = 0;
+            for (int port = 0; port < PORTS; port++)
+              now[d][k] += env.sinks[d*PORTS+port].bytes_by_source[k];
+          end
+        env.cycles(3000);
+        env.stop_traffic();
+        for (int i = 0; i < env.num_fi * PORTS; i++)
+          if (i / PORTS == hot_fi) env.sinks[i].set_ready(READY_ALWAYS);
+        env.drain(40000);
+
+        // Bytes offered in the window by flow
+        for (int d = 0; d < env.num_fi; d++) for (int k = 0; k < 256; k++) offered[d][k] = 0;
+        foreach (traffic.offered[i]) begin
+          ats_fab_packet pkt;
+          pkt = traffic.offered[i];
+          if (pkt.offer_cycle >= start && pkt.offer_cycle < stop)
+            offered[pkt.dest][PORTS*pkt.src_fi+pkt.src_port] += pkt.length;
+        end
+
+        // Throughput of every flow to the other FIs
+        ratio_worst[phase] = 1.0;
+        worst = -1;
+        worst_dest = -1;
+        for (int d = 0; d < env.num_fi; d++) begin
+          longint hot_offered;
+          longint hot_delivered;
+          hot_offered = 0;
+          hot_delivered = 0;
+          for (int k = 0; k < env.num_fi * PORTS; k++) begin
+            real ratio;
+            if (d == hot_fi) begin
+              hot_offered += offered[d][k];
+              hot_delivered += now[d][k] - base[d][k];
+              continue;
+            end
+            if (offered[d][k] == 0) begin
+              env.fail($sformatf("fi%0d.p%0d offered nothing to fi%0d in the window", k / PORTS,
+                                 k % PORTS, d));
+              continue;
+            end
+            ratio = real'(now[d][k] - base[d][k]) / real'(offered[d][k]);
+            if (ratio < ratio_worst[phase]) begin
+              ratio_worst[phase] = ratio;
+              worst = k;
+              worst_dest = d;
+            end
+          end
+          if (d == hot_fi && phase == 1)
+            env.note($sformatf("isolation run 1: the hot fi%0d passed %.4f of the bytes offered to it",
+                               hot_fi, real'(hot_delivered) / real'(hot_offered)));
+        end
+
+        // Latency from the scheduled offer to the last transfer at the egress
+        foreach (env.sb.delivered_log[k]) begin
+          if (env.sb.delivered_log[k].pkt.dest == hot_fi) continue;
+          if (env.sb.delivered_log[k].pkt.offer_cycle < start ||
+              env.sb.delivered_log[k].pkt.offer_cycle >= stop)
+            continue;
+          latencies.push_back(
+              env.sb.delivered_log[k].deliver_cycle - env.sb.delivered_log[k].pkt.offer_cycle);
+        end
+        p99[phase] = percentile(latencies, 99);
+        env.note($sformatf(
+                 "isolation run %0d: worst flow (fi%0d port %0d to fi%0d) passed %.4f of its offered bytes; p50 latency %0d, p99 %0d cycles from offer over %0d packets",
+                 phase,
+                 worst / PORTS,
+                 worst % PORTS,
+                 worst_dest,
+                 ratio_worst[phase],
+                 percentile(
+                     latencies, 50
+                 ),
+                 p99[phase],
+                 latencies.size()
+                 ));
+        if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
+        for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].offer_ahead = 1'b0;
+      end
+      isolation_verdict(ratio_worst[1], p99);
     endtask
 
     // Latency and delivery of the other flows by destination, with the hot

@@ -4,7 +4,7 @@ module tb_fabric;
   import ats_pkg::*;
   import ats_fabric_pkg::*;
   import ats_fabric_env_pkg::*;
-  import ats_fabric_cex_tests_pkg::*;
+  import ats_fabric_review_tests_pkg::*;
 
   localparam int NUM_FI = TB_NUM_FI;
   localparam int NUM_PLANES = FABRIC_PLANES;
@@ -193,7 +193,7 @@ module tb_fabric;
 
   initial begin
     ats_fabric_env env;
-    ats_fabric_cex_tests tests;
+    ats_fabric_review_tests tests;
     int seed;
     int errors;
 
