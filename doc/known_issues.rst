@@ -51,11 +51,15 @@ Each is listed in its ``tests.txt`` with the same reason.
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
-   * - ``fabric_mcast_slow_member``
-     - Three of 954 copies of 9,216-byte packets, from FI 1 port 1 to the
-       slow FI 3, never arrive (951 delivered). Not yet traced. The PE
-       may refuse them at the dynamic threshold of the multicast queue
-       toward the paused FI 3, which the test does not allow.
+   * - ``fabric_mcast_cap_plane_fail``
+     - No PE dropped a unicast cell while plane 1 was down under full
+       unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
+       and error bit 4 zero in every PE), but at seed 1 the scoreboard
+       found four unicast packets to FIs 0 and 1 lost outside the loss
+       windows. The hosts were held by ``tready`` for thousands of cycles,
+       so a packet whose head was in a cell lost at the failure could end
+       after the window, which the loss rule then keyed on the last
+       transfer. Not yet confirmed.
    * - ``pe_buffer_64``
      - In the four-state simulator only, because the Verilator build has
        not been tried at this size. Outputs 56 and 62, which choose in
@@ -118,9 +122,15 @@ that count every transfer.
        scheduler: a hotspot flow that waits for total or class room holds
        every weighted class of that destination, so packets to the hot FI
        in other classes waited 7,848 cycles at the 99th percentile
-       against 1,586. No test yet sends other traffic from the hot host
-       port itself. A flow here is one source host port, all classes
-       together.
+       against 1,586. A flow here is one source host port, all classes
+       together. In the main case (``fabric_isolation_mixed``, eight
+       planes, the hot FI fed fourfold by host ports that also send to the
+       other FIs) the 99th-percentile latency of the other flows went from
+       1,773 to 1,962 cycles (1.11 times, met), the hot FI passed 0.2500 of
+       its offered bytes, and the worst other flow passed 0.9590 of its
+       offered bytes against 0.9598 for the same flow without the hotspot.
+       That check is therefore not decided by the run (see the
+       weaknesses).
 
 
 Weaknesses
@@ -242,6 +252,16 @@ Weaknesses
      - Route table writes are tested only with no traffic in flight, no test
        resets a PE under traffic, and the allowance taken back at link down
        is not tested.
+   * - Isolation throughput estimate
+     - ``fabric_isolation_mixed`` divides the bytes a flow of one source
+       port to one FI passed in its 30,000-cycle window by the bytes it
+       offered in the window. The packets offered in the last and first
+       latency's worth of cycles move that ratio by about 4%, so even the
+       run without the hotspot gives 0.9598 for one flow, and the 99%
+       check fails on noise. Both runs offer the same packets at the same
+       cycles, so the bytes the flow passed in the same window without the
+       hotspot (0.9598 here against 0.9590) would take the window's edges
+       out, as would a much longer window.
    * - Fabric host model
      - A host sends one idle cycle after every packet unless
        ``+back_to_back=1`` is given, which caps 64-byte packets at about

@@ -465,7 +465,9 @@ repeated with assertion failures counted but not stopping the run.
        fit in the sum of every PE's ``OUT_REFUSED`` of output 3 and class 2.
        The cells of the missing copies must equal that sum.
      - pause at a segment boundary, copy refused at the threshold
-     - See the known issues list.
+     - Passes in Verilator at seed 1. Three of 954 copies, all at FI 3,
+       were missing, 117 cells, and PEs 0 and 1 counted 39 and 78 cells
+       refused toward FI 3 in class 2.
    * - ``fabric_mcast_plane_fail``
      - Random unicast and multicast to three groups. Once a plane link is
        seen inside a multicast segment, that whole plane is held down for
@@ -696,16 +698,20 @@ check every packet through the scoreboard as the other fabric tests do.
      - Review case L3-7. Ports 0 to 2 of every FI send unicast at full rate
        in classes 0, 1 and 3 to 5 to FIs 0 and 1, and port 3 sends
        9,216-byte multicast in class 2 at full rate to four groups of every
-       FI, so every PE holds multicast up to its cap. Each FI's class 2
+       FI, which is meant to keep every PE at its multicast cap. Each FI's class 2
        threshold is 256 cells. After 5,000 cycles plane 1 is held down for
        15,000 cycles. At the end of the outage and again after the drain,
        every PE must read zero in ``OUT_FULL_DROP`` of every output and
        class and in link field 10 of every link, and must not have error
        bit 4 set. Losses are allowed only for packets around the two edges
-       of the outage. The multicast cells each PE held are estimated from
-       the link models and printed.
+       of the outage. The multicast cells each PE took in less a quarter
+       of the copies it sent are printed, which is the multicast it holds
+       while no copy is refused. The allowance outstanding, which also
+       counts against the cap, is not seen at the ports.
      - unicast at the pool with a plane failed and multicast at its cap
-     - See the known issues list.
+     - Known issue. No PE dropped a unicast cell, and the scoreboard
+       found four unicast packets lost outside the windows (see the
+       known issues list).
    * - ``fabric_mcast_stall_control_loss``
      - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
        beat in three corrupted on every link in both directions, from the
@@ -714,7 +720,9 @@ check every packet through the scoreboard as the other fabric tests do.
        count a multicast cell dropped for lack of room (class field 5) or
        set error bit 10.
      - pause entry lost in a stall
-     - See the known issues list.
+     - Passes in Verilator at seed 1, with 1,945 control beats corrupted.
+       Whether the present egress reserve or the pause state in every
+       beat carries it is not told apart by this run.
    * - ``fabric_mcast_session_fi_reset``, ``_pe_reset``, ``_link_down``
      - Review cases L3-3 and L3-4. FI 1 sends 9,216-byte multicast from
        ports 0 and 1 to three groups with ``SEG_LEN`` 40, beside random

@@ -99,7 +99,7 @@ package ats_fabric_review_tests_pkg;
     // -------------------------------------------------------------------
     // Plane 1 fails for 15,000 cycles while ports 0 to 2 of every FI send
     // unicast at full rate to FIs 0 and 1 and port 3 sends multicast at full
-    // rate to groups of every FI, so every PE holds multicast up to its cap
+    // rate to groups of every FI, to keep every PE at its multicast cap
     // -------------------------------------------------------------------
     task mcast_cap_plane_fail();
       ats_fab_cap_traffic traffic;
