@@ -51,6 +51,18 @@ Each is listed in its ``tests.txt`` with the same reason.
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
+   * - ``fabric_mcast_session_link_down``
+     - At seed 1 the PE input checker reports an elastic buffer overflow
+       on PE 2 input link 1 at cycle 32,025, about 150 cycles after FI 1's
+       link to plane 2 came back from 3,000 cycles down inside a multicast
+       segment. Not yet traced.
+   * - ``fabric_mcast_session_fi_reset``, ``_pe_reset``
+     - The first runs at seed 1 stopped at the cycle watchdog of 200,000
+       cycles, before their final check, while the 77-cell segments at
+       ``MCAST_CAP`` 127 were still arriving (51 and 41 of 54 copies after
+       25,000 cycles). Multicast sent after recovery did arrive (32 and 27
+       copies). The list now gives 400,000 cycles, and whether every
+       packet sent after recovery arrives has not been decided.
    * - ``fabric_mcast_cap_plane_fail``
      - No PE dropped a unicast cell while plane 1 was down under full
        unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
