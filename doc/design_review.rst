@@ -310,7 +310,7 @@ yet or does not pass.
        segment and the allowance, and both ends restart the counts on
        entering UP.
      - Fabric tests ``fabric_mcast_session_fi_reset``, ``_pe_reset`` and
-       ``_link_down``.
+       ``_link_down``, known issues.
    * - L3-5
      - With single-cell segments above eight links, the replication engine
        fell behind and admitted segments were dropped as room errors.
@@ -325,7 +325,8 @@ yet or does not pass.
      - Replication applies the per-output, per-class threshold and counts
        a copy left out as refused.
      - Fabric test ``fabric_mcast_slow_member`` (copies missing only at the
-       slow member and equal to the PEs' ``OUT_REFUSED``).
+       slow member and equal to the PEs' ``OUT_REFUSED``), passes in
+       Verilator.
    * - L3-7
      - With one plane failed, each destination's 352 credits spread over
        seven planes, and unicast plus the multicast cap passed the PE
@@ -334,11 +335,13 @@ yet or does not pass.
      - The pool is 44 cells per own plane link that is UP, and the
        multicast cap leaves the write pipeline's rows.
      - Fabric test ``fabric_mcast_cap_plane_fail`` (no ``OUT_FULL_DROP``
-       in any PE).
+       in any PE), a known issue for four packets its scoreboard finds
+       lost.
    * - L3-10
      - A lost pause entry was resent only at the refresh interval, far
        beyond the egress's multicast reserve.
      - major
      - Every control beat carries the link's pause state, and the reserve
        covers one lost beat.
-     - Fabric test ``fabric_mcast_stall_control_loss``.
+     - Fabric test ``fabric_mcast_stall_control_loss``, passes in
+       Verilator.

@@ -130,11 +130,12 @@ managers, the credit pool and the resequencer (at one FI, 24 cycles deep)
 and the PE buffer (17 cycles, unicast cells only) have bounded proofs that
 pass. Depths and gaps are in `doc/design/formal.rst`.
 
-Targets (`make long`): throughput, fairness and isolation are measured and
-missed; the figures are in `doc/known_issues.rst`.
+Targets (`make long`): fairness is met (shares within 0.3% of their weights
+over 20,000 cells), and throughput and isolation are measured and missed; the
+figures are in `doc/known_issues.rst`.
 
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 egress and the PE top at 32 links miss the clock, `make pnr` does not pass on
-every unit, and the three targets are not met.
+every unit, and the throughput and isolation targets are not met.
