@@ -797,7 +797,7 @@ port in ``tuser``.
        other packet is offered at the same cycle in both runs. Every host
        honours the stop vector with a reaction time of 32 cycles. For each
        flow of one source port to one of FIs 1 to 3, the bytes it passed at
-       FI's egress ports in the window (30,000 cycles after 10,000 of
+       that FI's egress ports in the window (30,000 cycles after 10,000 of
        warm-up) must be at least 99% of the bytes it offered in the window,
        and the 99th percentile latency from offer of all those packets may
        grow at most 1.2 times. ``+rate``, ``+hot_permille``,
