@@ -76,11 +76,27 @@ Each is listed in its ``tests.txt`` with the same reason.
        it holds: 0.3860 to 0.3899 of the cells over 20,000 and 80,000 cells
        in the two simulators, against 0.5. The other three share the rest by
        their weights.
-   * - ``fabric_mcast_slow_member``
-     - Three of 954 copies of 9,216-byte packets, from FI 1 port 1 to the
-       slow FI 3, never arrive (951 delivered). Not yet traced. The PE
-       may refuse them at the dynamic threshold of the multicast queue
-       toward the paused FI 3, which the test does not allow.
+   * - ``fabric_mcast_session_link_down``
+     - At seed 1 the PE input checker reports an elastic buffer overflow
+       on PE 2 input link 1 at cycle 32,025, about 150 cycles after FI 1's
+       link to plane 2 came back from 3,000 cycles down inside a multicast
+       segment. Not yet traced.
+   * - ``fabric_mcast_session_fi_reset``, ``_pe_reset``
+     - The first runs at seed 1 stopped at the cycle watchdog of 200,000
+       cycles, before their final check, while the 77-cell segments at
+       ``MCAST_CAP`` 127 were still arriving (51 and 41 of 54 copies after
+       25,000 cycles). Multicast sent after recovery did arrive (32 and 27
+       copies). The list now gives 400,000 cycles, and whether every
+       packet sent after recovery arrives has not been decided.
+   * - ``fabric_mcast_cap_plane_fail``
+     - No PE dropped a unicast cell while plane 1 was down under full
+       unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
+       and error bit 4 zero in every PE), but at seed 1 the scoreboard
+       found four unicast packets to FIs 0 and 1 lost outside the loss
+       windows. The hosts were held by ``tready`` for thousands of cycles,
+       so a packet whose head was in a cell lost at the failure could end
+       after the window, which the loss rule then keyed on the last
+       transfer. Not yet confirmed.
    * - ``pe_buffer_64``
      - In the four-state simulator only, because the Verilator build has
        not been tried at this size. Outputs 56 and 62, which choose in
@@ -129,13 +145,11 @@ that count every transfer.
        present RTL.
    * - Fairness
      - each share within 2% of its weight
-     - Missed: ``fabric_fairness`` shares 0.1266, 0.1266, 0.2398 and
-       0.5069 over 20,000 cells against 0.125, 0.125, 0.25 and 0.5, so
-       the weight-2 source is 4.1% low. A run of the same build over
-       80,000 cells gave 0.1257, 0.1256, 0.2472 and 0.5015. The credit
-       scheduler's unit tests at these weights now meet, and the weight-2
-       source is about 200 cells short in both windows, which points at
-       the state when counting starts. Not yet traced.
+     - Met: ``fabric_fairness`` shares 0.1252, 0.1247, 0.2494 and 0.5007
+       against 0.125, 0.125, 0.25 and 0.5 over 20,000 cells (4,803,712
+       bytes), counted from cycle 72,542, where the third 4,000-cell block
+       matched the one before within 0.01. The blocks before it gave the
+       weight-2 source 0.2290 to 0.2353.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
      - Missed: with a 4:1 hotspot into one host port in a class of its
@@ -147,9 +161,15 @@ that count every transfer.
        scheduler: a hotspot flow that waits for total or class room holds
        every weighted class of that destination, so packets to the hot FI
        in other classes waited 7,848 cycles at the 99th percentile
-       against 1,586. No test yet sends other traffic from the hot host
-       port itself. A flow here is one source host port, all classes
-       together.
+       against 1,586. A flow here is one source host port, all classes
+       together. In the main case (``fabric_isolation_mixed``, eight
+       planes, the hot FI fed fourfold by host ports that also send to the
+       other FIs) the 99th-percentile latency of the other flows went from
+       1,773 to 1,962 cycles (1.11 times, met), the hot FI passed 0.2500 of
+       its offered bytes, and the worst other flow passed 0.9590 of its
+       offered bytes against 0.9598 for the same flow without the hotspot.
+       That check is therefore not decided by the run (see the
+       weaknesses).
 
 
 Weaknesses
@@ -316,6 +336,16 @@ Weaknesses
      - Route table writes are tested only with no traffic in flight, no test
        resets a PE under traffic, and the allowance taken back at link down
        is tested in the allowance unit test (``pe_mcast``) only.
+   * - Isolation throughput estimate
+     - ``fabric_isolation_mixed`` divides the bytes a flow of one source
+       port to one FI passed in its 30,000-cycle window by the bytes it
+       offered in the window. The packets offered in the last and first
+       latency's worth of cycles move that ratio by about 4%, so even the
+       run without the hotspot gives 0.9598 for one flow, and the 99%
+       check fails on noise. Both runs offer the same packets at the same
+       cycles, so the bytes the flow passed in the same window without the
+       hotspot (0.9598 here against 0.9590) would take the window's edges
+       out, as would a much longer window.
    * - Fabric host model
      - A host sends one idle cycle after every packet unless
        ``+back_to_back=1`` is given, which caps 64-byte packets at about
