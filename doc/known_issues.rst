@@ -56,13 +56,20 @@ Each is listed in its ``tests.txt`` with the same reason.
        on PE 2 input link 1 at cycle 32,025, about 150 cycles after FI 1's
        link to plane 2 came back from 3,000 cycles down inside a multicast
        segment. Not yet traced.
-   * - ``fabric_mcast_session_fi_reset``, ``_pe_reset``
-     - The first runs at seed 1 stopped at the cycle watchdog of 200,000
-       cycles, before their final check, while the 77-cell segments at
-       ``MCAST_CAP`` 127 were still arriving (51 and 41 of 54 copies after
-       25,000 cycles). Multicast sent after recovery did arrive (32 and 27
-       copies). The list now gives 400,000 cycles, and whether every
-       packet sent after recovery arrives has not been decided.
+   * - ``fabric_mcast_session_fi_reset``
+     - Run by hand at 400,000 cycles (seed 1), all 54 copies sent at
+       ``MCAST_CAP`` 127 after recovery arrived and no PE dropped a segment
+       without allowance, but the scoreboard found 58 copies of FI 1's
+       first multicast packets lost outside the loss window. They were
+       finished more than the window lead (4,000 cycles) before the reset
+       and were most likely still queued in FI 1, whose reset discards
+       them, which the window rule does not allow. Not yet traced.
+   * - ``fabric_mcast_session_pe_reset``
+     - The first run at seed 1 stopped at the cycle watchdog of 200,000
+       cycles, before its final check, while the 77-cell segments at
+       ``MCAST_CAP`` 127 were still arriving (41 of 54 copies after 25,000
+       cycles). Multicast sent after recovery did arrive (27 copies). The
+       list now gives 400,000 cycles, and the run has not been repeated.
    * - ``fabric_mcast_cap_plane_fail``
      - No PE dropped a unicast cell while plane 1 was down under full
        unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
