@@ -1,10 +1,12 @@
 # Synthesis of one build
 #
-# gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR THREADS DEFINES LIBS [PARAMETERS [REFERENCE_DIR]]
+# gatesyn tools/synth.tcl TOP FILELIST SDC OUT_DIR THREADS DEFINES LIBS [PARAMETERS [REFERENCE_DIR [KEEP]]]
 # The first library sets the time unit, so the standard cells must come
-# before the macros, whose libraries are in ns.
+# before the macros, whose libraries are in ns. KEEP names modules that stay
+# whole with the ports of their text. Each is built once for all its places,
+# which keeps a large design within memory.
 
-lassign $argv top filelist sdc out_dir threads defines libs parameters reference_dir
+lassign $argv top filelist sdc out_dir threads defines libs parameters reference_dir keep
 
 # Expand a filelist
 proc read_filelist {path sources_var includes_var defines_var} {
@@ -48,6 +50,9 @@ read_filelist $filelist sources includes defines
 
 # Read libraries and design
 set_thread_count $threads
+if {$keep ne ""} {
+  set_keep_hierarchy -ports {*}$keep
+}
 foreach lib $libs {
   read_liberty $lib
 }

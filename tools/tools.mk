@@ -39,7 +39,9 @@ ELAB_FINDING_PATTERN := ^(Warning|ERROR):
 
 # Synthesis
 # $(call SYNTH_COMMAND,top,filelist,sdc,out folder,defines,libraries,parameters,reference folder)
-SYNTH_COMMAND = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) $(NPROC) "$(5)" "$(6)" "$(7)" "$(8)"
+# SYNTH_KEEP names modules that are built once and kept whole in the netlist.
+SYNTH_KEEP ?=
+SYNTH_COMMAND = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) $(NPROC) "$(5)" "$(6)" "$(7)" "$(8)" "$(SYNTH_KEEP)"
 
 # A constraint that could not be applied is only a warning, so it is caught here
 SYNTH_FAILURE_PATTERN := ^ERROR:|\[SDC-[0-9]+\]
