@@ -268,3 +268,16 @@ yet or does not pass.
        3,588 cycles at 64 FIs) and ``fi_credit_refresh_full_4096`` (3,595
        cycles). At three entries per beat ``fi_voq_sched_refresh_full_three``
        is a known issue.
+   * - L3-9
+     - The PE's earlier read stage always won a group conflict, so at 64
+       links outputs choosing last idled up to 96 cycles against the 50
+       allowed.
+     - major
+     - An output whose group was taken three cycles claims it, and the lanes
+       of earlier stages keep off a claimed group, so the winner moves to
+       the lane that waited. At 32 and 64 links the write groups are chosen
+       ``S + 1`` cycles ahead and the reads keep off them.
+     - Unit tests ``pe_buffer_32`` and ``pe_buffer_64`` (permutations by 1
+       and 9 at full rate with the idle-slot check, all inputs to one
+       output), in the four-state simulator. ``make synth`` of the PE at 32
+       and 64 links is listed in the known issues.

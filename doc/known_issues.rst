@@ -56,17 +56,10 @@ Each is listed in its ``tests.txt`` with the same reason.
        slow FI 3, never arrive (951 delivered). Not yet traced. The PE
        may refuse them at the dynamic threshold of the multicast queue
        toward the paused FI 3, which the test does not allow.
-   * - ``pe_buffer_64``
-     - In the four-state simulator only, because the Verilator build has
-       not been tried at this size. Outputs 56 and 62, which choose in
-       the last read stage, leave slots idle with cells waiting up to 96
-       cycles under the permutation by 9, against the 50 cycles the PE
-       chapter allows, and that permutation's latency reaches 139 cycles
-       against 80. The hot-output scenario leaves 1,245 of its 3,728
-       cells unsent at the end of its drain of 20,000 cycles, so the
-       full-buffer scenario finds 2,854 free rows instead of 4,096. Not
-       yet traced whether the testbench does not scale to 64 links. The
-       multicast scenarios pass.
+   * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
+       ``pe_top_link_down_64``
+     - Not yet run: the Verilator build of the PE top at 64 links has not
+       been completed.
 
 Targets
 -------
@@ -224,11 +217,14 @@ Weaknesses
      - With single-cell segments on every input above eight links, the
        replication engine, at one enqueue per cycle, falls behind and
        segments are dropped as room errors.
-   * - PE read stages at 64 links
-     - An earlier read stage always wins a group conflict, so at 64 links
-       the outputs that choose in the last stage can idle past the 50
-       cycles the PE chapter allows (``pe_buffer_64``). The stage order
-       must rotate between lane pairs.
+   * - PE full-buffer drop at 32 and 64 links
+     - At 32 and 64 links the write groups are chosen ``S + 1`` cycles
+       ahead (``S`` read stages), so a unicast cell near a full buffer can
+       be dropped while a row is free that was promised to another cycle or
+       freed in the last ``S + 2`` cycles. The PE chapter's drop rule names
+       only groups taken by a read or a lower input in the start cycle, as
+       the start-cycle choice kept up to 16 links does. The two are to be
+       aligned.
    * - Specification gaps
      - The credit chapter's double-restart case sets ``QUIET_TIME`` from
        a transit bound of the link models, which the specification does
@@ -259,8 +255,9 @@ Weaknesses
        planted early splice is not caught by the buffer manager proof at
        its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
-     - The rows of the PE buffer (28, 29) are not run in CI, because
-       ``pe_buffer_64`` fails. Rows 5, 16, 17 and 26 survive their tests
+     - The rows of the PE buffer (28, 29) are not run in CI and have not
+       been run since the write groups were chosen ahead; their filter
+       builds the buffer testbench at 4, 16, 32 and 64 links. Rows 5, 16, 17 and 26 survive their tests
        (``dv/mutants/survivors.tsv``). Rows 16, 17 and 26 are equivalent
        by reasoning, without a proof: 26 writes one place past the end of
        an array, 17 counts a two-bit guard the other way round through

@@ -217,18 +217,46 @@ Each lane carries eight beat buses, one per slice, and the beat bus of slice
 ``b`` is taken from the input whose phase started ``b + 1`` cycles earlier.
 The slice write data is then a multiplexer over lanes only.
 
-The allocator keeps ``3 x lanes`` candidate groups, registered: the first
-groups with a free row found from a pointer that steps by one group every
-cycle, so writes spread over all groups. The search reads registers only and
-counts the free groups with a log-depth prefix count, so it is off the write
-start path. In the start cycle a candidate is skipped when a read starts in it
-(its group is compared with the group of each read lane) or when it lost its
-last row to a write in the cycle of the search, and the requesting lanes take
-the rest in lane order. Reads, emptied candidates and
-earlier lanes exclude at most ``3 x lanes - 1`` candidates, so a write finds a
-group whenever more than that many groups had a free row. Otherwise a lane
-that finds none drops its cell with ``full_drop``, and the checker asserts
-that every group with a free row was then taken.
+Up to 16 links (one or two lanes) a write is given its group in its start
+cycle. The allocator keeps ``3 x lanes`` candidate groups, registered: the
+first groups with a free row found from a pointer that steps by one group
+every cycle, so writes spread over all groups. The search reads registers only
+and counts the free groups with a log-depth prefix count, so it is off the
+write start path. In the start cycle a candidate is skipped when a read starts
+in it (its group is compared with the group of each read lane) or when it lost
+its last row to a write in the cycle of the search, and the requesting lanes
+take the rest in lane order. Reads, emptied candidates and earlier lanes
+exclude at most ``3 x lanes - 1`` candidates, so a write finds a group
+whenever more than that many groups had a free row. Otherwise a lane that
+finds none drops its cell with ``full_drop``, and the checker asserts that
+every group with a free row was then taken.
+
+At 32 and 64 links that choice misses the clock, so the write groups are
+chosen ahead (``WRITE_AHEAD``). Every cycle the search finds ``lanes``
+groups, the first from a pointer that steps by ``lanes`` groups, and they
+become the write groups of the cycle ``S + 1`` later, where ``S`` is the
+number of read stages (2 at 32 links, 4 at 64). In between they are held in a
+register pipeline, and every read stage keeps off the groups held for the
+read cycle it chooses for, so writes come first and a write never meets a
+read. In the write cycle the ``k``-th requesting lane takes the ``k``-th held
+group. The valid groups come first, so lanes take them in lane order. The
+pointer step makes each group a write group in one cycle of every
+``groups / lanes`` (8 at both sizes).
+
+A held group promises one of its rows. The allocator keeps an open count
+per group, the free rows that no held group promises. The search offers only
+groups with an open row, and a group chosen in the cycle before only if it
+has two, because its count is lowered a cycle after the search. A held group
+that no lane takes gives its row back a cycle after its write cycle. A choice
+can therefore never be spoiled: a group takes at most one write per cycle,
+and each of them was counted when it was chosen. A lane that finds no valid
+held group drops its cell with ``full_drop``. This happens only when the lower
+requesting lanes took every group that had an open row ``S + 2`` cycles
+before, so near a full buffer a cell can be dropped while rows promised to
+other cycles, or freed in the last ``S + 2`` cycles, are free. The checker of
+the allocator asserts that the free rows of every group are its open rows
+plus those held, that the search leaves a group out only when fewer groups
+were open, and that the groups of one cycle differ.
 
 A write runs down an eight-stage pipeline beside its group's access pipeline.
 When beat 7 is written the verdict of the cell is there: a good cell is linked
@@ -244,30 +272,49 @@ group its read started ``b + 1`` cycles earlier. The read network is
 therefore ``lanes x 8 x groups`` 256-bit multiplexer inputs, the same as the
 write side, and each output's prefetch takes only its own lane's bus.
 
-Reads come before writes. The lanes choose in stages of two lanes, one stage
-per cycle, so the reads that start in one cycle are chosen over
-``lanes / 2`` cycles (one cycle up to 16 links, two at 32 and four at 64).
-Stage ``s`` holds lanes ``2s`` and ``2s + 1``, and every lane chooses in every
-cycle, each stage for a different read cycle. A lane takes one of its
-requesting outputs whose group no lane of an earlier stage, and no lane ahead
-of it in its own stage, took for the same read cycle: an output with both
-prefetch cells empty first, then the first from a pointer that steps by one
-output every cycle and wraps at the lane's outputs. The order of the two lanes
-of a stage swaps every cycle, and an earlier stage always goes first.
+The lanes choose in stages of two lanes, one stage per cycle, so the reads
+that start in one cycle are chosen over ``lanes / 2`` cycles (one cycle up to
+16 links, two at 32 and four at 64). Stage ``s`` holds lanes ``2s`` and
+``2s + 1``, and every lane chooses in every cycle, each stage for a different
+read cycle. Up to 16 links reads come before writes. At 32 and 64 links a
+stage also keeps off the groups held for the writes of its read cycle.
+
+A lane takes one of its requesting outputs whose group no lane of an earlier
+stage, and no lane ahead of it in its own stage, took for the same read cycle:
+a claimed output first, then an output with both prefetch cells empty, then
+the first from a pointer that steps by one output every cycle and wraps at the
+lane's outputs. The order of the two lanes of a stage swaps every cycle.
+
+An earlier stage would win every conflict with a later one, so a lane of the
+last stage could lose one group for many cycles in a row. Each output
+therefore counts the cycles its request found its group taken (by an earlier
+lane, a held write or a claim), and after three such cycles it claims its
+group. Each lane registers one claim, for its lowest output that has waited
+that long. A claim holds the group back from the lanes of all earlier stages,
+for every read cycle they choose, until the claimed output is chosen, so the
+winner of a conflict moves to the lane that has waited. The claim is
+registered a cycle after the count, and from ``S`` cycles after that no
+earlier stage has taken the group for a read cycle of the claimed lane. The
+claimed output can then lose its group only to a held write, to the other
+lane of its stage or to the claim of a later stage. Two claims on one group
+are served latest stage first.
 
 Each stage compares the groups of its outputs with the group that each lane of
-the earlier stages took, and with each other's groups. The earlier lanes
-arrive as registers, one group and a valid bit per lane, so a stage at 64
-links makes at most six compares per output and never looks a group up in a
-set of all groups. Both lane orders are chosen in parallel and the order of
-the cycle is kept, so a stage is two lane choices deep. The last stage's
-choice is registered as a group, a row and a valid bit per lane, and the read
-starts one cycle later. The group starts are decoded from these registers, and
-the write allocator compares its candidates with them, so no choice fans out
-to every group in the cycle it is made. An output chosen for a later read
-cycle is held out of every stage until its grant. A lane idles only while each
-of its requesting outputs wants a group that another lane took for the same
-read cycle, and the checker asserts this against the requests the lane saw.
+the earlier stages took, with the held write groups and with the claims of
+later stages, and with each other's groups. All of these arrive as registers,
+one group and a valid bit per lane, so a stage at 64 links makes at most 21
+compares per output and never looks a group up in a set of all groups. Both
+lane orders are chosen in parallel and the order of the cycle is kept, so a
+stage is two lane choices deep. The last stage's choice is registered as a
+group, a row and a valid bit per lane, and the read starts one cycle later.
+The group starts are decoded from these registers, and up to 16 links the
+write allocator compares its candidates with them, so no choice fans out to
+every group in the cycle it is made. An output chosen for a later read cycle
+is held out of every stage until its grant. A lane idles only while each of
+its requesting outputs wants a group that another lane took for the same read
+cycle, that is held for a write of that cycle, or that a later stage claimed,
+and the checker asserts this against the requests the lane saw. It also
+asserts that a read never starts in a group held for a write.
 
 At full load a lane needs 32 reads of its 33 cycles per frame. Under
 permutation traffic each output wants one group at a time, and a lane that
@@ -498,11 +545,17 @@ Timing
 
 These are the longer paths and how they are kept short:
 
-* The write start: the lane multiplexer, the candidates and the read lanes'
-  groups (both registered in the cycle before), the free count of each
-  candidate, the free ring head and the group start. The candidate search, a
-  rotation and a log-depth prefix count over the free counts, runs from
-  registers to registers beside it.
+* The write start: up to 16 links the lane multiplexer, the candidates and
+  the read lanes' groups (both registered in the cycle before), the free
+  count of each candidate, the free ring head and the group start. At 32 and
+  64 links the lane's held group, registered, through the free ring head to
+  the group start, and the held group's decode to the free count. The
+  candidate search, a rotation and a log-depth prefix count over the free or
+  open counts, runs from registers to registers beside it, and the open
+  counts take the last search's choice a cycle later.
+* The claims of the read choice: the wait counts, one compare per output and
+  a priority choice per lane, registered, so a claim adds one compare per
+  later lane to a stage.
 * The link of a finished write: the verdict and the lane's queue, tail and
   next pointer write, eight cycles after the start.
 * The read choice: two lanes per stage, each an eight-way rotating choice,
@@ -703,9 +756,12 @@ Tests
        ``PE_CELLS`` cells taken, and at 4 links no drop before that); one
        output down. Every cell's data is compared with a model, bad cells must
        never leave, and every row must be free after each drain.
-   * - ``pe_buffer_64``
-     - The same scenarios at 64 links, in the four-state simulator only. It
-       fails and is listed as a known issue.
+   * - ``pe_buffer_32``, ``pe_buffer_64``
+     - The same scenarios at 32 and 64 links, with the write groups chosen
+       ahead and the claims of the read choice in use. The drain waits 20,000
+       cycles plus nine cycles for every cell held, so that the hot-output
+       scenario at 64 links (about 3,700 cells toward one output) can
+       drain at the link rate.
    * - ``pe_buffer_4``, ``pe_buffer_16`` (multicast)
      - Multicast segments from every input to groups of one, two and every
        output, to no output and to an FI beyond the links, mixed with
@@ -758,19 +814,3 @@ Tests
        every cycle, each command answered within 64 cycles, every lookup
        answered with the entry as it stood, and a reset that clears the
        table.
-
-Not built yet
--------------
-
-* Fairness of the read stages at 64 links. An earlier stage always goes
-  first, so the lanes of the last stage lose every group conflict. In
-  ``pe_buffer_64`` under the permutation by 9, outputs 56 and 62 leave
-  slots idle with cells that waited up to 96 cycles, above the 50 cycles
-  the specification allows. The order of the stages must rotate between
-  the lane pairs, and the multiplexer this puts in front of every stage
-  needs the requests registered first.
-* Timing of the write start at 32 and 64 links. At 32 links ``make synth``
-  misses the clock by 198.5 ps from a candidate register, through the lane's
-  group and its decode, to a free count. The write start must be split over
-  two cycles without losing a group that has held a free row since the cycle
-  before. The PE at 64 links has not been synthesized to the end.

@@ -72,18 +72,44 @@ bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
     .last_count  (stage_last_q)
 );
 
+bind ats_pe_buffer_alloc ats_pe_buffer_alloc_chk #(
+    .CELL_GROUPS      (CELL_GROUPS),
+    .LANES            (LANES),
+    .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
+    .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH),
+    .STAGES           (STAGES),
+    .CANDIDATES       (CANDIDATES),
+    .AHEAD            (AHEAD)
+) u_alloc_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .avail       (avail),
+    .next_valid  (next_valid),
+    .hold_valid  (hold_valid),
+    .hold_group  (hold_group),
+    .return_valid(return_valid_q),
+    .return_group(return_group_q),
+    .open_count  (open_q),
+    .free_count  (alloc_free_count)
+);
+
 bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
     .NUM_OUTPUTS      (NUM_OUTPUTS),
     .LANES            (LANES),
     .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
-    .STAGE_LANES      (STAGE_LANES)
+    .STAGE_LANES      (STAGE_LANES),
+    .STAGES           (STAGES)
 ) u_read_arb_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .request   (request),
-    .group     (output_arb_group),
-    .lane_valid(arb_lane_valid),
-    .lane_group(arb_lane_group)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (request),
+    .group      (output_arb_group),
+    .write_valid(alloc_arb_write_valid),
+    .write_group(alloc_arb_write_group),
+    .claim_valid(claim_valid_q),
+    .claim_group(claim_group_q),
+    .lane_valid (arb_lane_valid),
+    .lane_group (arb_lane_group)
 );
 
 bind ats_pe_out_sched ats_pe_out_sched_chk #(

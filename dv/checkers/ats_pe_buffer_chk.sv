@@ -151,10 +151,13 @@ module ats_pe_buffer_chk
     );
 
   // A unicast cell is dropped only when every group with a row free since
-  // the cycle before is taken by a read or a write in its start cycle
-  a_drop_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_drop != '0 |-> spare == '0)
-  else $error("pe_buffer: cell dropped while groups %b had a free row", spare);
+  // the cycle before is taken by a read or a write in its start cycle. Where
+  // writes take groups chosen ahead, the allocator's checker holds the rule.
+  if (LANES <= 2) begin : gen_drop
+    a_drop_only_when_full :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_drop != '0 |-> spare == '0)
+    else $error("pe_buffer: cell dropped while groups %b had a free row", spare);
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     logic [PTR_WIDTH-1:0] ptr;

@@ -11,6 +11,7 @@ dv/checkers/ats_common_binds.sv
 dv/checkers/ats_pe_buffer_chk.sv
 dv/checkers/ats_pe_buffer_output_chk.sv
 dv/checkers/ats_pe_buffer_group_chk.sv
+dv/checkers/ats_pe_buffer_alloc_chk.sv
 dv/checkers/ats_pe_buffer_read_arb_chk.sv
 dv/checkers/ats_pe_out_sched_chk.sv
 dv/checkers/ats_pe_mcast_allow_chk.sv

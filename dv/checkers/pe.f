@@ -8,6 +8,7 @@ dv/checkers/ats_link_rx_control_chk.sv
 dv/checkers/ats_link_tx_chk.sv
 dv/checkers/ats_pe_buffer_chk.sv
 dv/checkers/ats_pe_buffer_group_chk.sv
+dv/checkers/ats_pe_buffer_alloc_chk.sv
 dv/checkers/ats_pe_buffer_read_arb_chk.sv
 dv/checkers/ats_pe_buffer_output_chk.sv
 dv/checkers/ats_pe_entry_switch_chk.sv

@@ -77,6 +77,11 @@ module ats_pe_buffer
   localparam int MC_ENTRY_COUNT_WIDTH = $clog2(MC_QUEUE_DEPTH + 1);
   localparam int CELL_WIDTH = $clog2(PE_CELLS + 1);
   localparam int FREED_WIDTH = $clog2(CELL_GROUPS + 2 * LANES + 2);
+  localparam int READ_STAGES = (LANES > 2) ? LANES / 2 : 1;
+  // Up to two lanes a write is given its group in its start cycle, after the
+  // reads. With more lanes that search misses the clock, so writes take
+  // groups chosen ahead and the reads keep off them.
+  localparam bit WRITE_AHEAD = (LANES > 2);
 
   if (PE_CELLS % ROWS != 0 || CELL_GROUPS < LANES || (1 << GROUP_INDEX_WIDTH) != CELL_GROUPS ||
       NUM_LINKS > MAX_LINKS || (1 << OUTPUT_INDEX_WIDTH) != NUM_LINKS) begin : gen_size_check
@@ -96,6 +101,8 @@ module ats_pe_buffer
   logic [LANES-1:0][ROW_WIDTH-1:0] lane_row;
   logic [LANES-1:0] lane_drop;
   logic [LANES-1:0][PTR_WIDTH-1:0] lane_ptr;
+  logic [READ_STAGES-1:0][LANES-1:0] held_write_valid;
+  logic [READ_STAGES-1:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] held_write_group;
   // Free counts, write and read flags and queue counts are only watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CELL_GROUPS-1:0] write_mask;
@@ -274,7 +281,9 @@ module ats_pe_buffer
       .ROWS             (ROWS),
       .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
       .ROW_WIDTH        (ROW_WIDTH),
-      .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH)
+      .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH),
+      .STAGES           (READ_STAGES),
+      .AHEAD            (WRITE_AHEAD)
   ) u_alloc (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -286,6 +295,8 @@ module ats_pe_buffer
       .alloc_write_mask          (write_mask),
       .arb_alloc_read_valid      (lane_read_valid),
       .arb_alloc_read_group      (lane_read_group),
+      .alloc_arb_write_valid     (held_write_valid),
+      .alloc_arb_write_group     (held_write_group),
       .group_alloc_free_valid    (group_free_valid),
       .group_alloc_free_row      (group_free_row),
       .commit_alloc_release_valid(group_release_valid),
@@ -471,8 +482,7 @@ module ats_pe_buffer
     end
   end
 
-  // Access starts: reads take their groups first, and writes are given
-  // groups that no read starts in
+  // Access starts; a read and a write never start in one group
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
       group_start_valid[group] = read_valid[group];
@@ -726,19 +736,22 @@ module ats_pe_buffer
       .LANES            (LANES),
       .CELL_GROUPS      (CELL_GROUPS),
       .ROW_WIDTH        (ROW_WIDTH),
-      .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH)
+      .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
+      .STAGES           (READ_STAGES)
   ) u_read_arb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .output_arb_req   (arb_req),
-      .output_arb_urgent(arb_urgent),
-      .output_arb_group (arb_group),
-      .output_arb_row   (arb_row),
-      .arb_output_grant (arb_grant),
-      .arb_group_valid  (read_valid),
-      .arb_group_row    (read_row),
-      .arb_lane_valid   (lane_read_valid),
-      .arb_lane_group   (lane_read_group)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .output_arb_req       (arb_req),
+      .output_arb_urgent    (arb_urgent),
+      .output_arb_group     (arb_group),
+      .output_arb_row       (arb_row),
+      .arb_output_grant     (arb_grant),
+      .alloc_arb_write_valid(held_write_valid),
+      .alloc_arb_write_group(held_write_group),
+      .arb_group_valid      (read_valid),
+      .arb_group_row        (read_row),
+      .arb_lane_valid       (lane_read_valid),
+      .arb_lane_group       (lane_read_group)
   );
 
   // Read lane history

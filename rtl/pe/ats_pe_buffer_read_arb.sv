@@ -6,20 +6,24 @@ module ats_pe_buffer_read_arb #(
     parameter int CELL_GROUPS = 4,
     parameter int ROW_WIDTH = 6,
     parameter int GROUP_INDEX_WIDTH = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1,
-    parameter int STAGE_LANES = 2
+    parameter int STAGE_LANES = 2,
+    parameter int STAGES = 1
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic [NUM_OUTPUTS-1:0]                        output_arb_req,
-    input  logic [NUM_OUTPUTS-1:0]                        output_arb_urgent,
-    input  logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0] output_arb_group,
-    input  logic [NUM_OUTPUTS-1:0][        ROW_WIDTH-1:0] output_arb_row,
-    output logic [NUM_OUTPUTS-1:0]                        arb_output_grant,
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_OUTPUTS-1:0] output_arb_req,
+    input logic [NUM_OUTPUTS-1:0] output_arb_urgent,
+    input logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0] output_arb_group,
+    input logic [NUM_OUTPUTS-1:0][ROW_WIDTH-1:0] output_arb_row,
+    output logic [NUM_OUTPUTS-1:0] arb_output_grant,
+    // groups held for writes in the read cycle that each stage chooses for
+    input logic [STAGES-1:0][LANES-1:0] alloc_arb_write_valid,
+    input logic [STAGES-1:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] alloc_arb_write_group,
     // read starts per group, and the group each read lane starts in
-    output logic [CELL_GROUPS-1:0]                        arb_group_valid,
-    output logic [CELL_GROUPS-1:0][        ROW_WIDTH-1:0] arb_group_row,
-    output logic [      LANES-1:0]                        arb_lane_valid,
-    output logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0] arb_lane_group
+    output logic [CELL_GROUPS-1:0] arb_group_valid,
+    output logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] arb_group_row,
+    output logic [LANES-1:0] arb_lane_valid,
+    output logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] arb_lane_group
 );
 
   localparam int PHASES = 8;
@@ -27,7 +31,8 @@ module ats_pe_buffer_read_arb #(
   localparam int POINTER_WIDTH = (PER_LANE > 1) ? $clog2(PER_LANE) : 1;
   localparam int ORDER_LANES = (LANES < STAGE_LANES) ? LANES : STAGE_LANES;
   localparam int ORDER_WIDTH = (ORDER_LANES > 1) ? $clog2(ORDER_LANES) : 1;
-  localparam int STAGES = LANES / ORDER_LANES;
+  localparam int CLAIM_WAIT = 3;
+  localparam int WAIT_WIDTH = $clog2(CLAIM_WAIT + 1);
   localparam int STAGE_OUTPUTS = ORDER_LANES * PER_LANE;
   localparam int BOUNDARIES = (STAGES > 1) ? STAGES - 1 : 1;
   localparam logic [POINTER_WIDTH-1:0] LAST_POINTER = POINTER_WIDTH'(PER_LANE - 1);
@@ -69,18 +74,17 @@ module ats_pe_buffer_read_arb #(
   // Output p + 8j reads through lane j, and each lane starts at most one read
   // per cycle, so the read data crosses a lane-wide network only. The lanes
   // choose in stages of STAGE_LANES lanes, one stage per cycle, and a stage
-  // skips the groups that the earlier stages took for the same read cycle.
-  // Within a stage the lane order rotates every cycle.
+  // skips the groups that the earlier stages took for the same read cycle and
+  // the groups held for its writes. Within a stage the lane order rotates
+  // every cycle.
   logic [POINTER_WIDTH-1:0] pointer_q;
   logic [PER_LANE-1:0] above_pointer_q;
   logic [POINTER_WIDTH-1:0] pointer_next;
   logic [ORDER_WIDTH-1:0] order_first_q;
   logic [NUM_OUTPUTS-1:0] request;
   logic [NUM_OUTPUTS-1:0] pending;
-  // Choices made in this cycle by every stage, kept for the testbenches
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Choices made in this cycle by every stage
   logic [NUM_OUTPUTS-1:0] grant;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Between two stages: the outputs chosen so far and the group that each
   // lane of the earlier stages took. A later stage compares its outputs'
@@ -95,6 +99,16 @@ module ats_pe_buffer_read_arb #(
 
   // Choice of the last stage, complete for the next read cycle
   logic [NUM_OUTPUTS-1:0] final_pick;
+
+  // Claims. An output that keeps finding its group taken by another lane
+  // claims it: the lanes that choose ahead of its own lane for a read cycle
+  // leave that group alone, and its own lane takes it first. An earlier
+  // stage would otherwise win every conflict.
+  logic [NUM_OUTPUTS-1:0] blocked_all;
+  logic [WAIT_WIDTH-1:0] wait_q[NUM_OUTPUTS];
+  logic [LANES-1:0] claim_valid_q;
+  logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] claim_group_q;
+  logic [LANES-1:0][PER_LANE-1:0] claim_pick_q;
 
   // Registered choice, and the read starts decoded from it
   logic [NUM_OUTPUTS-1:0] grant_q;
@@ -137,12 +151,23 @@ module ats_pe_buffer_read_arb #(
     end
 
     // Compare the groups of the stage's outputs with the lanes of the
-    // earlier stages and with each other
+    // earlier stages, the writes of the read cycle, the claims of the later
+    // stages and each other
     always_comb begin
       for (int out = 0; out < STAGE_OUTPUTS; out++) begin
         blocked[out] = 1'b0;
         for (int lane = 0; lane < FIRST_LANE; lane++) begin
           if (earlier_valid[lane] && earlier_group[lane] == output_arb_group[FIRST+out]) begin
+            blocked[out] = 1'b1;
+          end
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (alloc_arb_write_valid[stage][lane] &&
+              alloc_arb_write_group[stage][lane] == output_arb_group[FIRST+out]) begin
+            blocked[out] = 1'b1;
+          end
+          if (lane >= FIRST_LANE + ORDER_LANES && claim_valid_q[lane] &&
+              claim_group_q[lane] == output_arb_group[FIRST+out]) begin
             blocked[out] = 1'b1;
           end
         end
@@ -165,6 +190,8 @@ module ats_pe_buffer_read_arb #(
           available[step] = request[FIRST+lane*PER_LANE+step] && !blocked[lane*PER_LANE+step];
           urgent[step] = output_arb_urgent[FIRST+lane*PER_LANE+step];
         end
+        // A claimed output goes ahead of the outputs about to run dry
+        if (claim_valid_q[FIRST_LANE+lane]) urgent = claim_pick_q[FIRST_LANE+lane];
         alone_pick[lane] = lane_pick(available, urgent, above_pointer_q);
         for (int taken = 0; taken < PER_LANE; taken++) begin
           logic [PER_LANE-1:0] clear;
@@ -195,6 +222,7 @@ module ats_pe_buffer_read_arb #(
     end
 
     assign grant[FIRST+:STAGE_OUTPUTS] = stage_pick;
+    assign blocked_all[FIRST+:STAGE_OUTPUTS] = blocked;
 
     if (stage < STAGES - 1) begin : gen_boundary
       logic [NUM_OUTPUTS-1:0] pick_out;
@@ -261,12 +289,12 @@ module ats_pe_buffer_read_arb #(
     for (int lane = 0; lane < LANES; lane++) begin
       lane_valid[lane] = 1'b0;
       lane_group[lane] = '0;
-      lane_row[lane] = '0;
+      lane_row[lane]   = '0;
       for (int step = 0; step < PER_LANE; step++) begin
         if (final_pick[lane*PER_LANE+step]) begin
           lane_valid[lane] = 1'b1;
           lane_group[lane] = lane_group[lane] | output_arb_group[lane*PER_LANE+step];
-          lane_row[lane] = lane_row[lane] | output_arb_row[lane*PER_LANE+step];
+          lane_row[lane]   = lane_row[lane] | output_arb_row[lane*PER_LANE+step];
         end
       end
     end
@@ -284,7 +312,7 @@ module ats_pe_buffer_read_arb #(
       for (int lane = 0; lane < LANES; lane++) begin
         if (output_arb_req[lane*PER_LANE+:PER_LANE] != '0) begin
           lane_group_q[lane] <= lane_group[lane];
-          lane_row_q[lane] <= lane_row[lane];
+          lane_row_q[lane]   <= lane_row[lane];
         end
       end
     end
@@ -294,11 +322,11 @@ module ats_pe_buffer_read_arb #(
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
       group_valid[group] = 1'b0;
-      group_row[group] = '0;
+      group_row[group]   = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_valid_q[lane] && lane_group_q[lane] == GROUP_INDEX_WIDTH'(group)) begin
           group_valid[group] = 1'b1;
-          group_row[group] = group_row[group] | lane_row_q[lane];
+          group_row[group]   = group_row[group] | lane_row_q[lane];
         end
       end
     end
@@ -309,6 +337,53 @@ module ats_pe_buffer_read_arb #(
   assign arb_group_row = group_row;
   assign arb_lane_valid = lane_valid_q;
   assign arb_lane_group = lane_group_q;
+
+  // Count the cycles each request has found its group taken. The count
+  // restarts when the output is chosen or stops requesting.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int out = 0; out < NUM_OUTPUTS; out++) wait_q[out] <= '0;
+    end else begin
+      for (int out = 0; out < NUM_OUTPUTS; out++) begin
+        if (!request[out] || grant[out]) begin
+          wait_q[out] <= '0;
+        end else if (blocked_all[out] && wait_q[out] != WAIT_WIDTH'(CLAIM_WAIT)) begin
+          wait_q[out] <= wait_q[out] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register one claim per lane, its lowest output that has waited long enough
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q <= '0;
+      claim_group_q <= '0;
+      claim_pick_q  <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic found;
+        logic [GROUP_INDEX_WIDTH-1:0] group;
+        logic [PER_LANE-1:0] chosen;
+        found  = 1'b0;
+        group  = '0;
+        chosen = '0;
+        for (int step = PER_LANE - 1; step >= 0; step--) begin
+          if (request[lane*PER_LANE+step] && wait_q[lane*PER_LANE+step] == WAIT_WIDTH'(CLAIM_WAIT))
+          begin
+            found  = 1'b1;
+            group  = output_arb_group[lane*PER_LANE+step];
+            chosen = PER_LANE'(1) << step;
+          end
+        end
+        if (found || claim_valid_q[lane]) claim_valid_q[lane] <= found;
+        if (found) begin
+          claim_group_q[lane] <= group;
+          claim_pick_q[lane]  <= chosen;
+        end
+      end
+    end
+  end
 
   // Pointer and lane order move every cycle, wrapping at their counts. The
   // outputs at or after the pointer are kept as a mask beside it.

@@ -709,15 +709,18 @@ module ats_pe_buffer_tb;
     repeat (cycles) @(posedge clk);
   endtask
 
-  // Stop traffic and wait until every accepted cell has left
+  // Stop traffic and wait until every accepted cell has left. The wait
+  // allows for every cell held leaving through one output at the link rate.
   task automatic drain(string name);
     int waited;
+    int limit;
     traffic_on = 1'b0;
     picks_on = 1'b1;
     link_up = '1;
     waited = 0;
+    limit = 20000 + 9 * (outstanding() + mc_outstanding());
     while ((outstanding() != 0 || mc_outstanding() != 0 || drive_beat_busy() || segments_open() ||
-            free_rows() != PE_CELLS) && waited < 20000) begin
+            free_rows() != PE_CELLS) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
