@@ -131,12 +131,16 @@ Weaknesses
        data; it met by 13.8 ps before the multicast cut notes and the
        release turns were merged. ``ats_pe_top`` at 16 links meets 450
        MHz by 12.6 ps (the layout estimate by 10 ps) since the class
-       statistics' drain choice is registered. At 32 links it missed by
-       198.5 ps, before that change, in the write candidate through the
-       lane's group decode to a free count, with the class statistics
-       next at 171.1 ps. The PE at 64 links has not been synthesized to
-       the end: the run was stopped after 883 s in logic optimization
-       when the machine ran short of memory.
+       statistics' drain choice is registered. The write groups at 32 and
+       64 links are now chosen ahead, and the PE top with that change has
+       not been synthesized to the end at 32 or 64 links: a flat run at 32
+       links was stopped at 7.0 GB after 47 minutes, and a run with its
+       repeated units kept had not finished, on a machine loaded far
+       beyond its cores. The allocator alone at 64 links misses by
+       102.5 ps in its candidate search over 64 groups; a search over the
+       16 groups after the pointer reached -5.4 ps but failed
+       ``pe_buffer_32`` and was withdrawn. Cells, registers and area by
+       unit at 16 and 64 links have not been measured.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 2 ps
        in the VOQ buffer manager and 3 ps in the resequencer alone, and
@@ -217,6 +221,11 @@ Weaknesses
      - With single-cell segments on every input above eight links, the
        replication engine, at one enqueue per cycle, falls behind and
        segments are dropped as room errors.
+   * - ``pe_buffer_64`` in Verilator
+     - Listed for the four-state simulator only. Its Verilator build had
+       compiled 25 of the model's 148 files after 22 minutes on a
+       machine loaded far beyond its cores, and was not completed, so its
+       build time is not known.
    * - PE full-buffer drop at 32 and 64 links
      - At 32 and 64 links the write groups are chosen ``S + 1`` cycles
        ahead (``S`` read stages), so a unicast cell near a full buffer can

@@ -146,12 +146,21 @@ was measured on its own branch of the work just before it was merged.
      - Route register to the route register
 
    * - ``ats_pe_buffer_read_arb``
-     - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6``
-     - 14,567
-     - 357
-     - 1,556.2
-     - 32.7
-     - Port to a lane's row register
+     - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6 STAGES=4``
+     - 21,418
+     - 593
+     - 2,400.7
+     - 26.5
+     - A port's group to a lane's row register
+
+The read arbiter at 64 links gained the claims and the held write groups
+and still meets the clock, by 2 ps in the layout estimate. The allocator at
+64 links, with the write groups chosen ahead, misses in its candidate search,
+which looks at all 64 groups from the pointer in one cycle. Limiting the
+search to the 16 groups after the pointer took it to -5.4 ps, with the rest
+in the rank of the requesting lanes from the ports, but that version failed
+``pe_buffer_32`` (a gap inside a cell at output 0 while its link was down)
+and was withdrawn.
 
 The PE top at 16 links meets the clock by 10 ps in the layout estimate. It
 went from -564.6 ps to 63.9 ps when each counter RAM bank of the CSR got its
@@ -187,6 +196,14 @@ stages, and went from -107.0 ps to 32.7 ps.
      - 851,503.8
      - -198.5
      - The write candidate through the lane's group decode to a free count
+   * - ``ats_pe_buffer_alloc``
+     - ``CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1``
+     - 124,471
+     - 26,643
+     - 20,137.6
+     - -102.5
+     - The search pointer through the rotation and the prefix count over 64
+       groups to a candidate register
 
 The egress met the clock by 13.8 ps before the multicast cut notes and the
 resequencer's release turns were merged into it, and missed by 81.7 ps after.
@@ -199,9 +216,29 @@ layout estimate meets the clock by 13 ps.
 The 32-link figure was taken with the multicast datapath and the staged read
 choice, before the class statistics' drain choice was registered, when the
 class statistics missed by 171.1 ps. Its layout estimate meets the clock by
-6 ps. The PE top at 64 links has not been synthesized to the end: the run was
-stopped after 883 s in logic optimization, at 5.0 GB, when the machine ran
-short of memory.
+6 ps. Since then the write groups are chosen ahead at 32 and 64 links, which
+takes the candidate search, the group decode and the free count off the
+write start, and the read choice has claims. The PE top with these changes
+has not been synthesized to the end at 32 or 64 links, so the 32-link row
+above is not a figure of the present RTL. A flat run at 32 links was stopped
+after 47 minutes at 7.0 GB, and a run with its repeated units kept had not
+finished, both on a machine loaded well beyond its cores. The earlier flat
+run at 64 links was stopped after 883 s in logic optimization, at 5.0 GB,
+when the machine ran short of memory.
+
+Hierarchical synthesis
+----------------------
+
+A PE at 64 links is too large for one flat run within the memory you should
+give synthesis (about 10 GB). You then keep its repeated units whole with
+``SYNTH_KEEP``, so that each is built once for all its places and the top
+is timed with their borders, for example::
+
+   make synth SYNTH_BUILDS=rtl/pe.f:ats_pe_top SYNTH_PARAMETERS="NUM_LINKS=64 PE_CELLS=4096" SYNTH_KEEP="ats_link ats_pe_input ats_pe_buffer_group ats_pe_buffer_output"
+
+Each large unit can also be synthesized alone at its 64-link parameters
+through ``rtl/pe.f`` with its top named, which gives its cells, registers
+and area. Neither has been run to the end on the present RTL.
 
 Fixes
 -----
