@@ -6,6 +6,7 @@ rtl/pe/ats_pe_input.sv
 rtl/pe/ats_pe_mcast_allow.sv
 rtl/pe/ats_pe_entry_switch.sv
 rtl/pe/ats_pe_ingress.sv
+rtl/pe/ats_pe_buffer_write.sv
 rtl/pe/ats_pe_buffer_alloc.sv
 rtl/pe/ats_pe_buffer_group.sv
 rtl/pe/ats_pe_buffer_read_arb.sv

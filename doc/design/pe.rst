@@ -43,10 +43,14 @@ switch.
    * - ``ats_pe_entry_switch``
      - Input entry queues, one arbiter and one entry queue per output
    * - ``ats_pe_buffer``
-     - Write and read lanes, beat steering, the write pipeline that links or
-       releases each cell, and the group start multiplexers, around:
+     - Read lanes, the group start multiplexers, the walk of unused
+       segments, thresholds and freed rows, around:
+   * - ``ats_pe_buffer_write``
+     - Write lanes, beat steering, the write pipeline that links or
+       releases each cell, and the open multicast segment of every input
    * - ``ats_pe_buffer_alloc``
-     - Free rings, free counts and the write group choice
+     - Free rings, free and open counts, and the write group choice, in the
+       start cycle or ahead
    * - ``ats_pe_buffer_group``
      - Eight slice RAMs of one group, its access pipeline, reference counts
        and next pointers
@@ -54,6 +58,7 @@ switch.
      - Head, tail and count of every queue
    * - ``ats_pe_buffer_read_arb``
      - Choice of one read per read lane, with group conflicts between lanes
+       and claims
    * - ``ats_pe_buffer_output``
      - Pick intake, multicast segment cursor, read request, two-cell prefetch
        and unload of one output
@@ -552,7 +557,8 @@ These are the longer paths and how they are kept short:
   the group start, and the held group's decode to the free count. The
   candidate search, a rotation and a log-depth prefix count over the free or
   open counts, runs from registers to registers beside it, and the open
-  counts take the last search's choice a cycle later.
+  counts take the last search's choice a cycle later. Over 64 groups that
+  search still misses the clock (timing chapter, Results).
 * The claims of the read choice: the wait counts, one compare per output and
   a priority choice per lane, registered, so a claim adds one compare per
   later lane to a stage.

@@ -26,7 +26,7 @@ bind ats_pe_buffer ats_pe_buffer_chk #(
     .group_free_row  (group_free_row),
     .release_valid   (group_release_valid),
     .release_row     (group_release_row),
-    .write_valid     (write_valid_q),
+    .write_valid     (write_valid),
     .lane_drop       (lane_drop),
     .read_valid      (read_valid),
     .arb_req         (arb_req),
