@@ -494,3 +494,16 @@ yet or does not pass.
        covers one lost beat.
      - Fabric test ``fabric_mcast_stall_control_loss``, passes in
        Verilator.
+   * - L3-9
+     - The PE's earlier read stage always won a group conflict, so at 64
+       links outputs choosing last idled up to 96 cycles against the 50
+       allowed.
+     - major
+     - An output whose group was taken three cycles claims it, and the lanes
+       of earlier stages keep off a claimed group, so the winner moves to
+       the lane that waited. At 32 and 64 links the write groups are chosen
+       ``S + 1`` cycles ahead and the reads keep off them.
+     - Unit tests ``pe_buffer_32`` and ``pe_buffer_64`` (permutations by 1
+       and 9 at full rate with the idle-slot check, all inputs to one
+       output), in the four-state simulator. ``make synth`` of the PE at 32
+       and 64 links is listed in the known issues.

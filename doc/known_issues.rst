@@ -104,21 +104,14 @@ Each is listed in its ``tests.txt`` with the same reason.
        so a packet whose head was in a cell lost at the failure could end
        after the window, which the loss rule then keyed on the last
        transfer. Not yet confirmed.
-   * - ``pe_buffer_64``
-     - In the four-state simulator only, because the Verilator build has
-       not been tried at this size. Outputs 56 and 62, which choose in
-       the last read stage, leave slots idle with cells waiting up to 96
-       cycles under the permutation by 9, against the 50 cycles the PE
-       chapter allows, and that permutation's latency reaches 139 cycles
-       against 80. The hot-output scenario leaves 1,245 of its 3,728
-       cells unsent at the end of its drain of 20,000 cycles, so the
-       full-buffer scenario finds 2,854 free rows instead of 4,096. Not
-       yet traced whether the testbench does not scale to 64 links. The
-       multicast scenarios pass.
    * - ``fi_voq_bm_full_linkslot``
      - At 32,768 cells no next-cell link is read one cycle after it lands
        (the closest read came three cycles after), so that case is reached
        only by ``fi_voq_bm_linkslot`` at 1,024 cells.
+   * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
+       ``pe_top_link_down_64``
+     - Not yet run: the Verilator build of the PE top at 64 links has not
+       been completed.
 
 Targets
 -------
@@ -194,12 +187,16 @@ Weaknesses
        of all 64 descriptor RAM macros (the layout estimate meets by 8
        ps). ``ats_pe_top`` at 16 links meets 450
        MHz by 12.6 ps (the layout estimate by 10 ps) since the class
-       statistics' drain choice is registered. At 32 links it missed by
-       198.5 ps, before that change, in the write candidate through the
-       lane's group decode to a free count, with the class statistics
-       next at 171.1 ps. The PE at 64 links has not been synthesized to
-       the end: the run was stopped after 883 s in logic optimization
-       when the machine ran short of memory. ``ats_fi_voq_bm`` at 32,768
+       statistics' drain choice is registered. The write groups at 32 and
+       64 links are now chosen ahead, and the PE top with that change has
+       not been synthesized to the end at 32 or 64 links: a flat run at 32
+       links was stopped at 7.0 GB after 47 minutes, and a run with its
+       repeated units kept had not finished, on a machine loaded far
+       beyond its cores. The allocator alone at 64 links misses by
+       102.5 ps in its candidate search over 64 groups; a search over the
+       16 groups after the pointer reached -5.4 ps but failed
+       ``pe_buffer_32`` and was withdrawn. Cells, registers and area by
+       unit at 16 and 64 links have not been measured. ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
@@ -325,11 +322,19 @@ Weaknesses
        link tests. ``pe_mcast_wait_64`` ran in Verilator before the same
        pipelining. The mutant rows of the link, VOQ scheduler and PE
        ingress have not been run again.
-   * - PE read stages at 64 links
-     - An earlier read stage always wins a group conflict, so at 64 links
-       the outputs that choose in the last stage can idle past the 50
-       cycles the PE chapter allows (``pe_buffer_64``). The stage order
-       must rotate between lane pairs.
+   * - ``pe_buffer_64`` in Verilator
+     - Listed for the four-state simulator only. Its Verilator build had
+       compiled 25 of the model's 148 files after 22 minutes on a
+       machine loaded far beyond its cores, and was not completed, so its
+       build time is not known.
+   * - PE full-buffer drop at 32 and 64 links
+     - At 32 and 64 links the write groups are chosen ``S + 1`` cycles
+       ahead (``S`` read stages), so a unicast cell near a full buffer can
+       be dropped while a row is free that was promised to another cycle or
+       freed in the last ``S + 2`` cycles. The PE chapter's drop rule names
+       only groups taken by a read or a lower input in the start cycle, as
+       the start-cycle choice kept up to 16 links does. The two are to be
+       aligned.
    * - Specification gaps
      - The credit chapter's double-restart case sets ``QUIET_TIME`` from
        a transit bound of the link models, which the specification does
