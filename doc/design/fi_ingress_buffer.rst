@@ -637,8 +637,9 @@ Limits and what is not built
   cells it misses the clock by 509.3 ps in the cell buffer's bank
   arbitration, where a bank of 4,096 rows decodes sixteen macros. The
   figures are in the timing design note.
-* The packer's figures in the timing design note were taken before the
-  links skipped a cell and the entry grew by two cell pointers.
+* The packer meets 450 MHz in ``make synth`` at ``NUM_FI`` = 64 (155,987
+  cells, 44,544 um2) with 103.5 ps from stage B's close bit into stage C's
+  idle flag, and its layout estimate meets by 7 ps.
 * The cell CRC raised the packer from about 29,000 to 43,000 um2, mostly in
   the chunk terms of stage C.
 * The manager's pools and lists have a bounded proof (see the formal

@@ -55,10 +55,10 @@ was measured on its own branch of the work just before it was merged.
      - not recorded
    * - ``ats_fi_packer``
      - ``NUM_FI=64``
-     - 147,792
-     - 24,976
-     - 43,340.1
-     - 64.4
+     - 155,987
+     - 26,896
+     - 44,544.2
+     - 103.5
      - ``b_close_q`` to ``c_idle_expired_q``
    * - ``ats_fi_voq_bm``
      - ``NUM_FI=64 VOQ_CELLS=1024``
