@@ -565,6 +565,8 @@ simulator (``fabric_stop_honoured_sim``, ``fabric_voq_port_share_sim``).
 
 Hand-planted faults, each applied to a copy of one file and never to the
 product, were run against the listed test. These are deliberate test bugs.
+The faults of the manager's lists were run on the single-list design that
+the sub-lists replaced, and have not been run again on the sub-lists.
 
 .. list-table::
    :header-rows: 1
