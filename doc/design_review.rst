@@ -283,5 +283,5 @@ yet or does not pass.
        cell per cycle. ``fi_voq_bm_full_interleave`` (every queue in turn),
        ``fi_voq_bm_backtoback`` (splice and dequeue of one queue in one
        cycle). ``make synth`` of ``ats_fi_voq_bm`` at 32,768 cells does not
-       meet 450 MHz, and ``reach_prefetch`` of the ``bm`` proof is
-       undecided (see the known issues).
+       meet 450 MHz, and ``reach_prefetch`` of the ``bm`` proof is not
+       reached at its depth of 14 (see the known issues).

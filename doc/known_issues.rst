@@ -153,11 +153,10 @@ Weaknesses
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
        Its layout estimate meets by 8 ps.
    * - Buffer manager proof depth
-     - The ``bm`` proof at its depth of 14, which ``reach_prefetch`` needs
-       to reach a dequeue from the prefetched pointers, was not decided on
-       the build machine: every assertion holds to a depth of 13, where the
-       prefetched dequeue is not yet reached. The reach tasks have not been
-       run at 14.
+     - The ``bm`` proof holds to a depth of 14, but ``reach_prefetch`` is
+       not reached there, so no depth yet reaches a dequeue from the
+       prefetched pointers. The reach tasks of the pools and of queue order
+       have not been run on the sub-lists.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 5 ps
        in the VOQ buffer manager at 1,024 cells and 3 ps in the

@@ -93,17 +93,16 @@ flight.
    * - Segment start and end marks match the spliced segment
      - ``a_rsp_start``, ``a_rsp_end``
 
-The proof is set to a depth of 14 cycles, the shortest at which a
-dequeue can take its head from the prefetched pointers
-(``reach_prefetch``): three dequeues of one three-cell segment in
-consecutive cycles, the third taking its head straight from the first one's
-next-cell link, which needs the pools built, three pops, the splice and its
-notice first. ``reach_refill`` (a freed cell back in its pool) and
-``reach_order`` (the second watched cell dequeued after the first) are run
-at the same depth. On a heavily loaded build machine ``bmc`` proved every
-assertion to a depth of 13 in about two minutes of solver time, and the
-fourteenth cycle had not been decided after 15 minutes, so neither the
-proof at 14 nor ``reach_prefetch`` has a result yet. The harness was
+The proof runs to a depth of 14 cycles. ``bmc`` proves every assertion to
+that depth, in 1,551 s of solver time (sby run by hand on a heavily loaded
+build machine). ``reach_prefetch`` aims at a dequeue that takes its head
+from the prefetched pointers: three dequeues of one three-cell segment in
+consecutive cycles, the third taking its head straight from the first
+one's next-cell link. It is not reached within 14 cycles (1,581 s), so the
+depth that reaches it is not known yet. ``reach_refill`` (a freed cell back
+in its pool) and ``reach_order`` (the second watched cell dequeued after the
+first) were reached at 13 cycles on the single-list design and have not been
+run on the sub-lists. The harness was
 reduced from 16 to 8 cells, at which the thirteen cycles took under a
 minute, and its open segments were widened to hold every cell, where they
 had held only as many cells as a free lane.
@@ -271,26 +270,26 @@ Results
      - ``bmc``
      - ``abc bmc3``
      - 14
-     - undecided (13 proven)
-     - over 900 s
+     - pass
+     - 1,640 s
    * - ``bm``
      - ``reach_refill``
      - ``abc bmc3``
      - 14
-     - not run at 14
+     - not run
      -
    * - ``bm``
      - ``reach_order``
      - ``abc bmc3``
      - 14
-     - not run at 14
+     - not run
      -
    * - ``bm``
      - ``reach_prefetch``
      - ``abc bmc3``
      - 14
-     - undecided (not reached in 13)
-     - over 900 s
+     - not reached
+     - 1,677 s
    * - ``pe_buffer``
      - ``bmc``
      - ``abc bmc3``
