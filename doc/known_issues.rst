@@ -133,10 +133,10 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_fi_egress`` at 4,096 cells misses 450 MHz by 171.3 ps in
-       ``make synth``, from a registered descriptor to the write data pins
-       of all 64 descriptor RAM macros (the layout estimate meets by 8
-       ps). ``ats_pe_top`` at 16 links meets 450
+     - ``ats_fi_egress`` at 4,096 cells misses 450 MHz by 126.0 ps in
+       ``make synth``, in the release engine's link read loop: the node
+       RAM's read data through the bank choice and the refill pick to the
+       link read address (the layout estimate meets by 11 ps). ``ats_pe_top`` at 16 links meets 450
        MHz by 12.6 ps (the layout estimate by 10 ps) since the class
        statistics' drain choice is registered. At 32 links it missed by
        198.5 ps, before that change, in the write candidate through the

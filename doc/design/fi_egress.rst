@@ -585,7 +585,9 @@ below keeps the behaviour at the units' ports:
 * The descriptor and queue link RAMs are eight banks of 1,024 descriptors,
   each with write address registers of its own and a gated read address
   (175.5 ps), and then with write data registers of its own (171.3 ps,
-  the write data of the descriptor RAM into all its macros).
+  the write data of the descriptor RAM into all its macros). The egress
+  then missed by 126.0 ps in the release engine's link read loop, which the
+  bank choice of the node RAM data lengthens, and that path is open.
 * The loss sweep registers its cleaning write of the discard RAM, which
   lands a cycle after the check (the path of -20.4 ps at 2,048 cells).
 

@@ -175,12 +175,12 @@ stages, and went from -107.0 ps to 32.7 ps.
      - Worst path
    * - ``ats_fi_egress``
      - ``NUM_FI=64``, 4,096 cells
-     - 709,807
-     - 147,794
-     - 577,235.0
-     - -171.3
-     - A registered descriptor to the write data pins of every descriptor
-       RAM macro
+     - 711,162
+     - 148,304
+     - 577,511.6
+     - -126.0
+     - The node RAM's read data through the bank choice, the refill pick and
+       the link read address to a node RAM bank's row register
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -191,7 +191,7 @@ stages, and went from -107.0 ps to 32.7 ps.
 
 The egress is measured at 4,096 cells with
 ``make synth SYNTH_BUILDS=rtl/fi.f:ats_fi_egress SYNTH_PARAMETERS=NUM_FI=64``,
-and its layout estimate meets the clock by 8 ps. At 2,048 cells it missed by
+and its layout estimate meets the clock by 11 ps. At 2,048 cells it missed by
 20.4 ps (592,815 cells), from the sweep's discard RAM read through the note
 update to its write data, and that path now ends in a register. At 4,096
 cells the first run missed by 1,455.0 ps (700,704 cells), because nets that
@@ -199,9 +199,9 @@ met at 2,048 cells drove twice the loads: the tail RAM's data into 4,096 link
 flags and the release engine's compares, the link read address into 32 macros
 of the node RAM, and the queue's write addresses into 64 macros. The fixes,
 each in the RTL and listed in the egress design note, took it to -344.8,
--1,450.4, -419.9, -175.5 and -171.3 ps in turn. The last path is the write
-data of the descriptor RAM, which still reaches all 64 macros from one
-register. The resequencer alone meets by 70.1 ps at 2,048 cells and has not
+-1,450.4, -419.9, -175.5, -171.3 and -126.0 ps in turn. The last path is the
+release engine's link read loop, which the bank choice of the node RAM data
+lengthens. The resequencer alone meets by 70.1 ps at 2,048 cells and has not
 been measured alone at 4,096.
 
 The 32-link figure was taken with the multicast datapath and the staged read
