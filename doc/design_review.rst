@@ -287,8 +287,11 @@ yet or does not pass.
        segments of up to 127 cells against a cap of 1,200: at most 63 grants
        to other links before a link's own, against 126, and 63 cycles with
        room, against 129; the longest wait was 8,274 cycles), spray tests
-       ``fi_spray_mcast`` and ``fi_spray8_mcast``, in Verilator. The PE top
-       multicast tests have not been run on this change.
+       ``fi_spray_mcast`` and ``fi_spray8_mcast``, in both simulators. PE
+       top tests ``pe_top_mcast_4``, ``pe_top_mcast_no_allow_4`` and
+       ``pe_top_mcast_pause_4`` in the four-state simulator, and fabric test
+       ``fabric_mcast`` in Verilator. The 16-link PE top tests have not been
+       run on this change.
    * - L3-4
      - An FI resets after 30 cells of a 54-cell segment: the PE keeps the
        partial segment and its allowance, and the new session's counts
@@ -301,8 +304,9 @@ yet or does not pass.
      - Unit test ``pe_mcast`` (a link down inside a segment: close marker,
        ALLOW total back to zero, allowance back at zero, grants again after
        the link returns) and ``link_pause_beat`` (counts read zero while
-       DOWN, peer state from the HELLO). No test resets an FI or a PE in
-       the middle of a segment at the PE top or in the fabric.
+       DOWN, peer state from the HELLO), in both simulators. No test resets
+       an FI or a PE in the middle of a segment at the PE top or in the
+       fabric.
    * - L3-10
      - A lost pause entry was resent only at the refresh interval
        (thousands of cycles at full size), far beyond the egress's multicast
@@ -314,5 +318,5 @@ yet or does not pass.
      - Unit test ``link_pause_beat`` (the first beat after each of twelve
        changes lost, arrival within 74 cycles against two frames plus the
        link's delays, 83, and PAUSE in every control-slot beat while
-       paused), in Verilator. The fabric's multicast stall test with control
-       beats corrupted does not exist yet.
+       paused), in both simulators. The fabric's multicast stall test with
+       control beats corrupted does not exist yet.

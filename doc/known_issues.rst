@@ -232,16 +232,13 @@ Weaknesses
        layout estimate. ``ats_fi_top`` and ``ats_pe_top`` have not been
        synthesized with the change.
    * - Allowance change not fully run
-     - The PE top tests (``pe_top_*``) and the PE core tests
-       (``pe_core_*``) have not been run on the multicast allowance on
-       demand, though the FI model of the PE top testbench was changed for
-       it. Of the units' tests, ``pe_mcast``, ``fi_spray*`` and ``link_*``
-       ran in Verilator; the four-state simulator ran ``pe_mcast`` and
-       ``fi_spray*`` on an earlier form of the change, before the pool and
-       registration paths were pipelined for timing, and has not run the
-       link tests. ``pe_mcast_wait_64`` ran in Verilator before the same
-       pipelining. The mutant rows of the link, VOQ scheduler and PE
-       ingress have not been run again.
+     - With multicast allowance on demand, the 16-link PE top and PE core
+       tests (``pe_top_*_16``, ``pe_core_16``) have not been run, the 4-link
+       ones ran in the four-state simulator only, ``fi_voq_sched_*`` has not
+       been run again, the mutant rows of the link, spray, VOQ scheduler
+       and PE ingress have not been run again, and of the fabric's
+       multicast tests only ``fabric_mcast`` had run (Verilator) when this
+       list was written.
    * - PE lane admission
      - With single-cell segments on every input above eight links, the
        replication engine, at one enqueue per cycle, falls behind and
