@@ -283,22 +283,9 @@ yet or does not pass.
      - Unit tests ``fi_credit_cap_beside``, ``fi_credit_class_block``,
        ``fi_credit_total_mix``, ``fi_credit_dwrr_capped`` and
        ``fi_credit_limit_wake``. ``fi_credit_dwrr_backlog_cap`` fails, as
-       the known issues say. The isolation run at eight planes has not
-       been run on this design.
-   * - L3-7
-     - 2,816 unicast cells plus a 1,280-cell multicast cap fill 4,096
-       exactly, and with one plane failed each destination's 352 credits
-       spread over seven planes, so unicast cells are dropped.
-     - critical
-     - The pool is ``CREDIT_POOL`` (44) cells per own plane link that is UP,
-       352 with eight. Credit outstanding above a shrunken pool is not
-       reclaimed, and no grant is made until it falls below.
-     - Unit test ``fi_credit_pool_links`` (the pool down and up with the
-       links, and credit above a shrunken pool left to end) and
-       ``fi_credit_limit_wake`` (a link that comes UP). The multicast cap is
-       the PE buffer's part of the fix and is not covered here. The fabric
-       run with a failed plane under full unicast load and the multicast cap
-       has not been run on this design.
+       the known issues say. Isolation runs ``fabric_isolation_mixed`` and
+       ``fabric_isolation`` and fairness run ``fabric_fairness``
+       (``make long``), which have not been run on this design.
    * - L3-2
      - Unicast room in the egress was 512 cells of credit outstanding plus
        cells held, and destinations stopped granting with about 200 of 352
@@ -311,22 +298,84 @@ yet or does not pass.
      - Unit tests ``fi_egress_capacity`` (3,925 unicast cells held with no
        drop, and the multicast cap), ``fi_egress_reserve`` and
        ``fi_egress_reserve_wide``, with the egress checker's capacity
-       assertions. The throughput run at eight planes has not been repeated
-       with the new limits.
-   * - L3-10
-     - A lost pause entry was sent again only at the refresh interval,
-       thousands of cycles at full size, far beyond the egress's multicast
-       reserve.
-     - major
-     - Every control beat carries the link's pause state, the reserve covers
-       one lost beat (one frame), and ``SEG_LEN`` refuses a length whose
-       segments the reserve does not cover.
-     - Unit tests ``fi_egress_reserve_wide`` (eight planes of 54-cell
-       segments, 132 cycles of pause delay and lost beat, no drop for room)
-       and ``fi_egress_seglen`` (the refusal against the testbench's model
-       at four and eight planes). The pause state in every beat is built in
-       the link, and the multicast stall test with corrupted control beats
-       does not exist yet.
+       assertions. The throughput run ``fabric_throughput`` at eight planes
+       (``make long``) has not been repeated with the new limits.
+   * - L3-3
+     - PE multicast allowance went to every UP link whether or not its FI
+       sent multicast: a 16-link source waited about 51,000 cycles for a
+       window, and a lost first cell cost its link allowance until the link
+       left UP.
+     - critical
+     - Allowance on demand: each FI link reports cumulative multicast cells
+       wanted and sent in its PAUSE entry, the PE grants up to 127 cells of
+       whole waiting segments in turn among the links that want, and takes
+       the FI's sent count as arrived two frames after it comes, so a lost
+       cell or entry only delays. The multicast cap resets to
+       ``PE_CELLS * 5 / 16 - NUM_LINKS - 16`` (1,200 at full size).
+     - Unit test ``pe_mcast`` (grants only to wanting links and in turn, a
+       lost first cell, lost counts, cells lost inside segments, a cap below
+       127, each with the allowance back at zero after) and
+       ``pe_mcast_wait_64`` (at 64 links: at most 63 grants to other links
+       before a link's own, against 126, and 63 cycles with room, against
+       129), spray tests ``fi_spray_mcast`` and ``fi_spray8_mcast``. Fabric
+       tests ``fabric_mcast_session_fi_reset``, ``_pe_reset`` and
+       ``_link_down`` are known issues.
+   * - L3-4
+     - An FI resets after 30 cells of a 54-cell segment: the PE keeps the
+       partial segment and its allowance, and the new session's counts
+       start at zero against the old totals.
+     - critical
+     - The counts belong to the link session (link UP and the peer's HELLO
+       UP). Out of session the PE closes the link's open segment and takes
+       its allowance back, both ends hold every count at zero, and a
+       segment's first cell ends any partial segment on its link.
+     - Unit test ``pe_mcast`` (a link down inside a segment: close marker,
+       ALLOW total back to zero, allowance back at zero, grants again after
+       the link returns) and ``link_pause_beat`` (counts read zero while
+       DOWN). Fabric tests ``fabric_mcast_session_fi_reset``, ``_pe_reset``
+       and ``_link_down`` reset an FI, reset a PE and take a link down in
+       the middle of a segment, and are known issues.
+   * - L3-5
+     - With single-cell segments above eight links, replication at one
+       output per cycle fell behind and admitted segments were dropped as
+       room errors.
+     - critical
+     - A segment is enqueued on every member output in one cycle, so
+       replication takes one segment per cycle. The store of segments
+       waiting for replication is sized from the multicast cap, and no
+       admitted segment is dropped.
+     - Unit tests ``pe_replicate_4`` and ``pe_replicate_64``: single-cell
+       segments on every input at the cap, fan-out 1, 2, 8 and every
+       output, one segment per cycle measured over 2,000 cycles at 64 links,
+       every admitted segment replicated, and the checker's assertion that
+       the store never runs short of room. The fabric testbench has four
+       links per PE, so no fabric test covers this case.
+   * - L3-6
+     - A paused member held segments of its groups until the plane's cap was
+       reached, and other groups stopped for as long as it stayed paused.
+     - critical
+     - Replication applies the per-output, per-class multicast threshold. A
+       member over it is left out of the segment and the copy is counted as
+       refused, and a segment that every member refuses has its rows freed.
+     - Unit tests ``pe_replicate_4`` and ``pe_replicate_64`` (a member held
+       paused loses copies counted as refused, no copy is refused under its
+       threshold or taken over it, and the other members receive every
+       copy). Fabric test ``fabric_mcast_slow_member`` (copies missing only
+       at the slow member and equal to the PEs' ``OUT_REFUSED``).
+   * - L3-7
+     - 2,816 unicast cells plus a 1,280-cell multicast cap fill 4,096
+       exactly, and with one plane failed each destination's 352 credits
+       spread over seven planes, so unicast cells are dropped.
+     - critical
+     - The pool is ``CREDIT_POOL`` (44) cells per own plane link that is UP,
+       352 with eight. Credit outstanding above a shrunken pool is not
+       reclaimed, and no grant is made until it falls below. The multicast
+       cap leaves the write pipeline's rows.
+     - Unit test ``fi_credit_pool_links`` (the pool down and up with the
+       links, and credit above a shrunken pool left to end) and
+       ``fi_credit_limit_wake`` (a link that comes UP). Fabric test
+       ``fabric_mcast_cap_plane_fail`` (no ``OUT_FULL_DROP`` in any PE) is a
+       known issue for four packets its scoreboard finds lost.
    * - L3-8
      - One VOQ offered 0.93 cells per cycle. With the next-cell table in
        macros each pointer step takes a table read, so the queue runs at one
@@ -344,160 +393,6 @@ yet or does not pass.
        cycle). ``make synth`` of ``ats_fi_voq_bm`` at 32,768 cells does not
        meet 450 MHz, and ``reach_prefetch`` of the ``bm`` proof is not
        reached at its depth of 14 (see the known issues).
-   * - L3-5
-     - With single-cell segments above eight links, replication at one
-       output per cycle fell behind and admitted segments were dropped as
-       room errors.
-     - critical
-     - A segment is enqueued on every member output in one cycle, so
-       replication takes one segment per cycle. The store of segments
-       waiting for replication is sized from the multicast cap, and no
-       admitted segment is dropped.
-     - Unit tests ``pe_replicate_4`` and ``pe_replicate_64``: single-cell
-       segments on every input at the cap, fan-out 1, 2, 8 and every
-       output, one segment per cycle measured over 2,000 cycles at 64 links,
-       every admitted segment replicated, and the checker's assertion that
-       the store never runs short of room.
-   * - L3-6
-     - A paused member held segments of its groups until the plane's cap was
-       reached, and other groups stopped for as long as it stayed paused.
-     - critical
-     - Replication applies the per-output, per-class multicast threshold. A
-       member over it is left out of the segment and the copy is counted as
-       refused, and a segment that every member refuses has its rows freed.
-     - Unit tests ``pe_replicate_4`` and ``pe_replicate_64``: a member held
-       paused loses copies counted as refused (at its cell threshold at 64
-       links, at its eight entries at 4), no copy is refused under its
-       threshold or taken over it, and the other members receive every copy.
-       The slow-member fabric test is a known issue.
-   * - L3-3
-     - PE multicast allowance went to every UP link whether or not its FI
-       sent multicast: a 16-link source waited about 51,000 cycles for a
-       window, and a lost first cell cost its link allowance until the link
-       left UP.
-     - critical
-     - Allowance on demand: each FI link reports cumulative multicast cells
-       wanted and sent in its PAUSE entry, the PE grants up to 127 cells of
-       whole waiting segments in turn among the links that want, and takes
-       the FI's sent count as arrived two frames after it comes, so a lost
-       cell or entry only delays. The multicast cap resets to
-       ``PE_CELLS * 5 / 16 - NUM_LINKS - 16`` (1,200 at full size).
-     - Unit test ``pe_mcast`` (grants only to wanting links and in turn, a
-       lost first cell, lost counts, cells lost inside segments, no lane
-       room, a cap below 127, each with the allowance back at zero after)
-       and ``pe_mcast_wait_64`` (at 64 links with every link wanting
-       segments of up to 127 cells against a cap of 1,200: at most 63 grants
-       to other links before a link's own, against 126, and 63 cycles with
-       room, against 129; the longest wait was 8,274 cycles), spray tests
-       ``fi_spray_mcast`` and ``fi_spray8_mcast``, in both simulators. PE
-       top tests ``pe_top_mcast_4``, ``pe_top_mcast_no_allow_4`` and
-       ``pe_top_mcast_pause_4`` in the four-state simulator, and fabric test
-       ``fabric_mcast`` in Verilator. The 16-link PE top tests have not been
-       run on this change.
-   * - L3-4
-     - An FI resets after 30 cells of a 54-cell segment: the PE keeps the
-       partial segment and its allowance, and the new session's counts
-       start at zero against the old totals.
-     - critical
-     - The counts belong to the link session (link UP and the peer's HELLO
-       UP). Out of session the PE closes the link's open segment and takes
-       its allowance back, both ends hold every count at zero, and a
-       segment's first cell ends any partial segment on its link.
-     - Unit test ``pe_mcast`` (a link down inside a segment: close marker,
-       ALLOW total back to zero, allowance back at zero, grants again after
-       the link returns) and ``link_pause_beat`` (counts read zero while
-       DOWN, peer state from the HELLO), in both simulators. No test resets
-       an FI or a PE in the middle of a segment at the PE top or in the
-       fabric.
-   * - L3-10
-     - A lost pause entry was resent only at the refresh interval
-       (thousands of cycles at full size), far beyond the egress's multicast
-       reserve.
-     - major
-     - An FI puts PAUSE into every control-slot beat while a class is
-       paused and into the three after a change, so a lost beat delays a
-       pause by one frame.
-     - Unit test ``link_pause_beat`` (the first beat after each of twelve
-       changes lost, arrival within 74 cycles against two frames plus the
-       link's delays, 83, and PAUSE in every control-slot beat while
-       paused), in both simulators. The fabric's multicast stall test with
-       control beats corrupted does not exist yet.
-     - A hot flow waiting for class or total room held the credit
-       scheduler's weighted round, so every weighted class of its
-       destination stopped. Passing over every blocked flow instead starves
-       a 39-cell segment behind 16-cell ones.
-     - critical
-     - A flow blocked by its own cap is passed over and keeps a bounded
-       deficit. A flow blocked by a shared limit holds only the grants that
-       draw on that limit until its segment fits.
-     - Isolation runs ``fabric_isolation_mixed`` (eight planes, hot FI fed
-       by host ports that also send elsewhere) and ``fabric_isolation``
-       (``make long``), and fairness run ``fabric_fairness``. See the known
-       issues list for their results.
-   * - L3-2
-     - Unicast room in the egress was 512 cells of credit outstanding plus
-       cells held, so destinations stopped granting with about 200 of 352
-       credits out: throughput 0.8935.
-     - major
-     - A 4,096-cell egress with a unicast total limit of 2,048, and
-       multicast keeps its reserve.
-     - Throughput run ``fabric_throughput`` at eight planes (``make
-       long``). See the known issues list for its result.
-   * - L3-3
-     - The PE's multicast allowance went to every UP link whether or not
-       its FI sent multicast, and a lost first cell cost its link allowance
-       until the link left UP.
-     - critical
-     - Allowance on demand from cumulative wanted and sent counts per link,
-       in round robin among wanting links, reconciled after the transit
-       time.
-     - Fabric tests ``fabric_mcast_session_fi_reset``, ``_pe_reset`` and
-       ``_link_down`` (77-cell segments through every PE at the smallest
-       cap after the event). The allowance unit tests are not written here.
-   * - L3-4
-     - An FI reset inside a segment left the PE holding the partial segment
-       and its allowance, and the new session's counts started at zero
-       against the old totals.
-     - critical
-     - The counts belong to the link session. Leaving UP frees the partial
-       segment and the allowance, and both ends restart the counts on
-       entering UP.
-     - Fabric tests ``fabric_mcast_session_fi_reset``, ``_pe_reset`` and
-       ``_link_down``, known issues.
-   * - L3-5
-     - With single-cell segments above eight links, the replication engine
-       fell behind and admitted segments were dropped as room errors.
-     - critical
-     - A segment is enqueued on every member output in one cycle, and the
-       waiting store is sized from the allowance.
-     - No fabric test, because the fabric testbench has four links per PE.
-   * - L3-6
-     - A paused member held admitted segments until the plane's cap was
-       reached, which stopped other groups for as long as it stalled.
-     - critical
-     - Replication applies the per-output, per-class threshold and counts
-       a copy left out as refused.
-     - Fabric test ``fabric_mcast_slow_member`` (copies missing only at the
-       slow member and equal to the PEs' ``OUT_REFUSED``), passes in
-       Verilator.
-   * - L3-7
-     - With one plane failed, each destination's 352 credits spread over
-       seven planes, and unicast plus the multicast cap passed the PE
-       buffer, so unicast cells were dropped.
-     - critical
-     - The pool is 44 cells per own plane link that is UP, and the
-       multicast cap leaves the write pipeline's rows.
-     - Fabric test ``fabric_mcast_cap_plane_fail`` (no ``OUT_FULL_DROP``
-       in any PE), a known issue for four packets its scoreboard finds
-       lost.
-   * - L3-10
-     - A lost pause entry was resent only at the refresh interval, far
-       beyond the egress's multicast reserve.
-     - major
-     - Every control beat carries the link's pause state, and the reserve
-       covers one lost beat.
-     - Fabric test ``fabric_mcast_stall_control_loss``, passes in
-       Verilator.
    * - L3-9
      - The PE's earlier read stage always won a group conflict, so at 64
        links outputs choosing last idled up to 96 cycles against the 50
@@ -511,3 +406,20 @@ yet or does not pass.
        and 9 at full rate with the idle-slot check, all inputs to one
        output), in the four-state simulator. ``make synth`` of the PE at 32
        and 64 links is listed in the known issues.
+   * - L3-10
+     - A lost pause entry was sent again only at the refresh interval,
+       thousands of cycles at full size, far beyond the egress's multicast
+       reserve.
+     - major
+     - An FI puts PAUSE into every control-slot beat while a class is
+       paused and into the three after a change, so a lost beat delays a
+       pause by one frame. The egress reserve covers one lost beat, and
+       ``SEG_LEN`` refuses a length whose segments the reserve does not
+       cover.
+     - Unit tests ``link_pause_beat`` (the first beat after each of twelve
+       changes lost, arrival within 74 cycles against 83),
+       ``fi_egress_reserve_wide`` (eight planes of 54-cell segments, 132
+       cycles of pause delay and lost beat, no drop for room) and
+       ``fi_egress_seglen`` (the refusal against the testbench's model).
+       Fabric test ``fabric_mcast_stall_control_loss`` (1,945 control beats
+       corrupted, no multicast cell dropped at any egress).

@@ -15,9 +15,6 @@ Features not built
 
    * - Item
      - Reason or state
-   * - Statistics events not connected
-     - The host-side input counters of the FI are taken at the host pins,
-       not from the packer.
    * - ``make pnr``
      - Wired unit by unit at the layout size set. It lays out, times at
        both corners and proves equal to their RTL eight units: the FI

@@ -11,9 +11,9 @@ package ats_fabric_cex_tests_pkg;
   import ats_fabric_fault_tests_pkg::*;
 
   localparam int LOSS_TIMEOUT_RESET = 4096;
-  localparam int CREDIT_POOL_RESET = 352;
+  localparam int CREDIT_POOL_PER_LINK = 44;
   localparam int SOURCE_CAP_RESET = 176;
-  localparam int TOTAL_LIMIT_RESET = 512;
+  localparam int TOTAL_LIMIT_HELD = 512;
   localparam logic [15:0] REG_CLASS_COUNTERS = 16'h3000;
   localparam int CLASS_FIELD_DISCARDED = 3;
   localparam int CLASS_FIELD_LOST = 4;
@@ -374,6 +374,11 @@ package ats_fabric_cex_tests_pkg;
       traffic.set(0, 0, 1, 0, 1024, 9216);
       hosts_at_full_rate();
       env.bring_up();
+
+      // Keep fi1's limits well under the sequence window, so that a cell
+      // sent past them would show within the half window counted below
+      env.fi_apb[1].write(REG_TOTAL_LIMIT, TOTAL_LIMIT_HELD);
+      env.fi_apb[1].write(REG_CLASS_LIMIT0, TOTAL_LIMIT_HELD);
       env.set_traffic(traffic);
       env.cycles(3000);
 
@@ -429,13 +434,13 @@ package ats_fabric_cex_tests_pkg;
           ahead = (lane.logged_seq[i] - hold_rule.fired_seq + 4096) % 4096;
           if (ahead >= 2048) continue;
           if (ahead > deepest) deepest = ahead;
-          if (ahead >= TOTAL_LIMIT_RESET) beyond++;
+          if (ahead >= TOTAL_LIMIT_HELD) beyond++;
         end
       end
       env.note($sformatf(
                "while it was held, the other planes carried cells up to %0d ahead of it (TOTAL_LIMIT %0d, SOURCE_CAP %0d)",
                deepest,
-               TOTAL_LIMIT_RESET,
+               TOTAL_LIMIT_HELD,
                SOURCE_CAP_RESET
                ));
       env.check(deepest > SOURCE_CAP_RESET, $sformatf(
@@ -524,8 +529,8 @@ package ats_fabric_cex_tests_pkg;
       env.wait_chip_up(1'b0, 1, 40000, ok);
       env.check(ok, "fi1 links not UP after the second reset");
       up_again = env.ctrl.cycle;
-      watch_inflight(0, CREDIT_POOL_RESET);
-      watch_inflight(1, CREDIT_POOL_RESET);
+      watch_inflight(0, CREDIT_POOL_PER_LINK * env.num_planes);
+      watch_inflight(1, CREDIT_POOL_PER_LINK * env.num_planes);
       wait_session_up(1, 0, up_again, 3 * REFRESH_RESET, up_back);
       wait_session_up(0, 1, up_again, 3 * REFRESH_RESET, session_up);
       if (session_up > up_back) up_back = session_up;
@@ -599,7 +604,7 @@ package ats_fabric_cex_tests_pkg;
         env.fi_apb[fi].write(REG_SEG_LEN, 1);
         env.fi_apb[fi].write(REG_REQUEST_WINDOW, limit);
       end
-      env.fi_apb[0].write(REG_CREDIT_POOL, limit);
+      env.fi_apb[0].write(REG_CREDIT_POOL, limit / env.num_planes);
       env.fi_apb[0].write(REG_TOTAL_LIMIT, limit);
       env.fi_apb[0].write(REG_SOURCE_CAP, limit);
       env.note($sformatf(
@@ -673,7 +678,7 @@ package ats_fabric_cex_tests_pkg;
       env.configure_chip(1'b0, 0);
       env.wait_chip_up(1'b0, 0, 40000, ok);
       env.check(ok, "fi0 links not UP after its reset");
-      watch_inflight(0, CREDIT_POOL_RESET);
+      watch_inflight(0, CREDIT_POOL_PER_LINK * env.num_planes);
       up_cycle = env.ctrl.cycle;
 
       // Hold-down, seen in the HELLO entries fi0 sends
@@ -764,7 +769,7 @@ package ats_fabric_cex_tests_pkg;
       env.sb.window_lead = 64'h7FFF_FFFF;
       env.sb.expose_link(3, 0, NEVER);
       env.bring_up();
-      env.fi_apb[0].write(REG_SOURCE_CAP, CREDIT_POOL_RESET);
+      env.fi_apb[0].write(REG_SOURCE_CAP, CREDIT_POOL_PER_LINK * env.num_planes);
       env.fi_apb[0].write(REG_LOSS_TIMEOUT, 0);
       env.fi_apb[3].write(REG_GRANT_LIFETIME, 16'hFFFF);
       hold_rule = new(CELL_HOLD, 3, 0, 0, -1, 0, 1000000);
@@ -772,7 +777,7 @@ package ats_fabric_cex_tests_pkg;
         env.up[env.link_index(3, plane)].rules.push_back(hold_rule);
         env.up[env.link_index(3, plane)].drop_cells = 1000000;
       end
-      watch_inflight(0, CREDIT_POOL_RESET);
+      watch_inflight(0, CREDIT_POOL_PER_LINK * env.num_planes);
       env.set_traffic(traffic);
       env.cycles(3000);
       probes.set(1, 0, 0, -1, 1'b0, 0, 256, 1024, rate);

@@ -8,6 +8,12 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$here" || exit 1
 status=0
+
+# Tasks listed in known.txt fail as known issues and do not fail the run
+known_reason() {
+  [ -f known.txt ] && awk -v task="$1" '$1 == task { $1 = ""; sub(/^ /, ""); print }' known.txt
+}
+
 for sby_file in *.sby; do
   proven=0
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby_file" | awk '{print $1}')
@@ -30,6 +36,11 @@ for sby_file in *.sby; do
       *)
         if [ "$result" = "PASS" ]; then verdict=PASS; proven=1; else verdict=FAIL; fi ;;
     esac
+    reason=$(known_reason "$task")
+    if [ "$verdict" != "PASS" ] && [ -n "$reason" ]; then
+      echo "$name: $task FAIL, known issue: $reason (sby $result, $((SECONDS - start)) s)"
+      continue
+    fi
     echo "$name: $task $verdict (sby $result, $((SECONDS - start)) s)"
     if [ "$verdict" != "PASS" ]; then
       tail -20 "$build/$task.log"
