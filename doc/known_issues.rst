@@ -23,11 +23,16 @@ Features not built
        both corners and proves equal to their RTL eight units: the FI
        entry transmitter and receiver, session and spray, the link, and
        the PE output scheduler, entry switch and CSR
-       (``doc/design/timing.rst``). The credit scheduler does not route
-       (3,614 violations at the macro pin faces after seven router
-       passes, cause not found), and the FI CSR ends with 11 router DRC
-       violations. The packer, VOQ buffer manager, VOQ scheduler,
-       resequencer, egress, PE buffer and PE ingress, and both whole
+       (``doc/design/timing.rst``). The credit scheduler does not route:
+       3,111 violations were left after five router passes, 2,770 of them
+       M4 spacing at the pins of its ``fakeregfile_128x64`` macros, whose
+       power stripes start 24 nm behind the pins where ASAP7 asks 72 nm
+       from wide metal. The FI CSR holds the same macros and ends with 11
+       router DRC violations, so the macro placement, which closes most
+       pin faces of the credit scheduler within 10 to 14 um, is the other
+       suspect. Neither unit is fixed, and the 11 violations of the FI
+       CSR have not been traced. The packer, VOQ buffer manager, VOQ
+       scheduler, resequencer, egress, PE buffer and PE ingress, and both whole
        chips, have not been laid out, so ``make pnr`` with its default
        list fails. Its gate-level step runs a unit test of the link on
        the link's netlist, not a top-level test.

@@ -377,12 +377,60 @@ the slow library lacks. The conditional arcs still time those paths.
      - 900.7 / 30.8
      - 0
 
-Every unit in the table passed its equivalence proof. The credit scheduler
-(28 register-file macros) does not finish detailed routing, with 3,614
-violations left after seven passes, most of them spacing at the macro pin
-faces. The FI CSR (30 macros) ends with 11 router DRC violations, although
-its routed netlist passed equivalence. The other units and the whole chips
-have not been laid out, so ``make pnr`` with its default list fails.
+Every unit in the table passed its equivalence proof. The other units and
+the whole chips have not been laid out, so ``make pnr`` with its default list
+fails.
+
+Two units with register-file macros do not pass. The credit scheduler was
+measured by ``make pnr`` with its own entry of ``PNR_UNITS`` and
+``PNR_CORES=2``. The FI CSR has not been rerun since its figures below were
+taken.
+
+.. list-table:: Units that do not pass ``make pnr`` (area in um2)
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Core area
+     - Utilization
+     - Result
+   * - ``ats_fi_credit_sched`` (28 macros)
+     - ``NUM_FI=64``
+     - 52,186
+     - 38,234
+     - 40.1%
+     - 8,966 router violations after the first pass and 3,111 after the
+       fifth, when the run was stopped. No slack, hold or equivalence
+       figure, because the flow does not get past detailed routing.
+   * - ``ats_csr`` (FI, 30 macros)
+     - ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
+     - not recorded
+     - not recorded
+     - not recorded
+     - 11 router DRC violations. Its routed netlist passed equivalence.
+
+The cell count of the credit scheduler is that of its synthesis in ``make
+pnr``, which estimated 49 ps of setup slack. Its macros are all
+``fakeregfile_128x64``. Global routing ends with no overflow, so the
+violations are local. Of the 3,111 left after the fifth pass, 2,770 are M4
+spacing at the macro pins, between metal that the router puts on a pin and
+a fixed shape behind it. In this macro the M4 power stripes start 24 nm
+behind the 24 nm pins, and ASAP7 asks 72 nm between any wire and metal 25 nm
+or wider. The router centres its via on the pin, so the via pad reaches 11 nm
+past the pin, towards the stripe. ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` start their stripes 72 nm behind the pins.
+
+The macro alone does not explain the count, because by its parameters the FI
+CSR holds 30 of the same macros and ends with 11 violations. The macro
+placement of the credit scheduler differs: 11 of its 28 pin faces look into a
+gap of 10 to 11 um, little more than the halo, that ends at the back of the
+next macro, where M1 to M4 are blocked. Another 8 face the core edge at 10 to
+14 um. A trial run that also blocked M4 in the strip between the pins and
+the macro's own obstruction made the first router pass worse (17,925
+violations against 8,966), and the change was not kept. That run was
+stopped after its first pass, when the machine's free memory fell under
+3 GiB.
 
 Before ``make pnr`` was wired, the flow was started by hand on the whole PE
 netlist at 16 links with ``NUM_CORES=4`` and a limit of 20 minutes.
