@@ -63,6 +63,7 @@ module ats_pe_input
   logic [MAX_LINKS-1:0] up_all;
   logic session;
   logic sop;
+  logic uc_take;
   logic dest_in_range;
   logic link_in_range;
   logic uc_good;
@@ -134,6 +135,7 @@ module ats_pe_input
   assign up_all = MAX_LINKS'(link_input_up);
   assign session = link_input_session;
   assign out_up = link_in_range && up_all[route.out_link];
+  assign uc_take = sop && uc_good && out_up;
   assign slot_free = !slot_used_q[wr_slot_q] && !close_fill;
 
   // Multicast: a segment opens at its first cell only when the allowance
@@ -153,11 +155,14 @@ module ats_pe_input
   assign mc_count_next = mc_start ? SEG_LEN_WIDTH'(1) : mc_count_q + 1'b1;
   assign mc_seg_last = header.seg_end || (mc_count_next == (mc_start ? header.seg_len : mc_len_q));
 
-  assign keep_sop = (sop && uc_good && out_up && slot_free) || mc_keep;
+  assign keep_sop = (uc_take && slot_free) || mc_keep;
   assign write_beat = keep_sop || (link_input_beat_valid && !link_input_beat.sop && arrive_keep_q);
 
-  // Close an open segment when its link leaves UP, or when a new segment cuts it
-  assign close_fill = close_pending_q && !slot_used_q[wr_slot_q];
+  // Close an open segment when its link leaves its session, or when a new
+  // segment cuts it. A unicast cell arriving in the same cycle takes the slot
+  // first, because the link can stay UP after its session ends and its
+  // unicast cells keep coming. The marker then takes the next free slot.
+  assign close_fill = close_pending_q && !slot_used_q[wr_slot_q] && !uc_take;
 
   always_comb begin
     cell_desc = '0;
@@ -183,7 +188,7 @@ module ats_pe_input
   // good cells
   assign input_down_drop = link_input_beat_valid && link_input_beat.eop && arrive_down_q &&
       link_input_cell_good;
-  assign input_elastic_drop = (sop && uc_good && out_up && !slot_free) ||
+  assign input_elastic_drop = (uc_take && !slot_free) ||
       ((mc_allowed || mc_continue) && !slot_free);
 
   // Allowance is used as the FI counts it: a first cell takes its whole
