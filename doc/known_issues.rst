@@ -151,7 +151,11 @@ that count every transfer.
        against 0.125, 0.125, 0.25 and 0.5 over 20,000 cells (4,803,712
        bytes), counted from cycle 72,542, where the third 4,000-cell block
        matched the one before within 0.01. The blocks before it gave the
-       weight-2 source 0.2290 to 0.2353.
+       weight-2 source 0.2290 to 0.2353. This was measured on the credit
+       scheduler before a flow held by a limit stopped holding the round
+       (review case L3-1), and has not been repeated on the present one,
+       whose weight-4 source the reset ``SOURCE_CAP`` may hold below its
+       share (see the capped source share weakness).
    * - Isolation
      - 99% of throughput and 1.2 times the latency
      - Missed: with a 4:1 hotspot into one host port in a class of its
@@ -187,9 +191,11 @@ Weaknesses
      - ``ats_fi_egress`` at 4,096 cells misses 450 MHz by 126.0 ps in
        ``make synth``, in the release engine's link read loop: the node
        RAM's read data through the bank choice and the refill pick to the
-       link read address (the layout estimate meets by 11 ps). ``ats_pe_top`` at 16 links meets 450
-       MHz by 12.6 ps (the layout estimate by 10 ps) since the class
-       statistics' drain choice is registered. The write groups at 32 and
+       link read address (the layout estimate meets by 11 ps). ``ats_pe_top`` at 16 links met 450
+       MHz by 12.6 ps (the layout estimate by 10 ps) once the class
+       statistics' drain choice was registered, measured before the
+       multicast allowance on demand, the one-cycle replication and the
+       fair read lanes, and it has not been synthesized whole since. The write groups at 32 and
        64 links are now chosen ahead, and the PE top with that change has
        not been synthesized to the end at 32 or 64 links: a flat run at 32
        links was stopped at 7.0 GB after 47 minutes, and a run with its

@@ -67,20 +67,28 @@ Built and tested at unit level:
   store; receivers write beats as they arrive and link a cell only after its
   check
 * plane link layer (framing, control beats with four addressed entries,
-  link state, link-local entries refreshed by the refresh interval) and the
-  FI entry hub
-* PE ingress, shared buffer with bounded read lanes and a two-cell prefetch
-  per output, multicast (group lookup, allowance per input link, segment
-  hold, replication, rows freed by their last copy's read), dynamic
-  thresholds per output and class, output scheduler, control entry switch,
-  PE top
-* FI packer and a VOQ buffer shared by the four host ports, with a
-  per-queue stop vector toward the hosts (`fi_host_stop`), VOQ scheduler
-  and credit requester, spray allocator and plane queues, resequencer with
-  loss by timeout, discard and plane passage, 2,048-cell egress with
-  multicast pause thresholds, egress credit scheduler with grants bounded by
-  each flow's deficit, and multicast segments cut at a failed plane named to
-  every FI so that members break them at once
+  link state, link-local entries refreshed by the refresh interval, the
+  FI's pause state in every control-slot beat while a class is paused) and
+  the FI entry hub
+* PE ingress with multicast allowance on demand (cumulative wanted and sent
+  counts per link session, grants in turn among the links that want,
+  reconciliation after two frames), shared buffer with read lanes whose
+  winner rotates on a group conflict and a two-cell prefetch per output,
+  write groups chosen ahead at 32 and 64 links, replication of a whole
+  segment onto every member output in one cycle, dynamic thresholds per
+  output and class applied at replication, output scheduler, control entry
+  switch, PE top
+* FI packer and a VOQ buffer shared by the four host ports, each queue kept
+  as two interleaved sub-lists so that one queue dequeues at one cell per
+  cycle with its tables in macros at 32,768 cells, with a per-queue stop
+  vector toward the hosts (`fi_host_stop`), VOQ scheduler and credit
+  requester, spray allocator and plane queues, resequencer with loss by
+  timeout, discard and plane passage, 4,096-cell egress with a unicast total
+  limit of 2,048 and a multicast reserve that covers one lost control beat,
+  egress credit scheduler in which a flow blocked by a limit holds only the
+  grants that draw on that limit, with a pool of 44 cells per UP plane link,
+  and multicast segments cut at a failed plane named to every FI so that
+  members break them at once
 * new session per peer FI (quiet time, handshake, flush of both schedulers
   and the egress, reclaim of a peer unreachable for the quiet time, plane
   links held DOWN for 16,384 cycles after an FI reset), and control refresh
@@ -89,57 +97,71 @@ Built and tested at unit level:
   interrupt, and the C register header
 
 The PE top is also tested alone at 4 and 16 links (`dv/pe_top`) against a
-model of the PE written from the specification.
+model of the PE written from the specification. The buffer is tested alone
+at 4 to 64 links, and replication at 4 and 64 links.
 
-Fabric tests (`make regress`, four FIs and four PEs at four planes) that pass in
-Verilator and in the four-state simulator: one packet end to end, random
-unicast of 64 to 9,216 bytes with random `tready`, host drops, reset of the
-fabric in mid-traffic, reset of a PE alone, allocators synchronized onto one
-plane, cell drop and corruption, plane down, plane drop mid-packet and a
-plane lost while a flow's first packets are sprayed, sequence wrap, a weight
-change with credit outstanding, the host stop honoured by the host, one host
-port using more than a quarter of the VOQ buffer, granted cells held behind
-strict traffic, a destination with every link down past the loss timeout,
-control beats corrupted under full load, multicast with and without a
-failed plane, an FI reset alone, and the credit protocol's seven
-counterexamples (`doc/spec/credit.rst`). Random unicast also passes at eight
-planes. In Verilator, an FI reset twice, powered off, and a PE reset during
-an FI's restart recover through the new session, and multicast to groups of
-every size, with one FI held in reset and with every egress port stalled
-under 39-cell and 54-cell segments pass, as do the statistics of both chips
-read over APB after random unicast and multicast. `doc/known_issues.rst` lists the fabric tests that run in
-Verilator only and those that fail.
+Fabric tests (`make test`, four FIs and four PEs at four planes, in
+Verilator): one packet end to end, random unicast of 64 to 9,216 bytes with
+random `tready`, host drops, reset of the fabric in mid-traffic, reset of a
+PE alone, allocators synchronized onto one plane, cell drop and corruption,
+plane down, plane drop mid-packet and a plane lost while a flow's first
+packets are sprayed, sequence wrap, a weight change with credit outstanding,
+the host stop honoured by the host, one host port using more than a quarter
+of the VOQ buffer, granted cells held behind strict traffic, a destination
+with every link down past the loss timeout, control beats corrupted under
+full load, multicast with and without a failed plane, multicast to groups
+of every size, with one FI held in reset, with every egress port stalled
+under 39-cell and 54-cell segments, with one slow member and with control
+beats corrupted, an FI reset alone, reset twice and powered off, a PE reset
+during an FI's restart, the credit protocol's seven counterexamples
+(`doc/spec/credit.rst`) and the statistics of both chips read over APB.
+Random unicast also runs at eight planes. The reset, loss and link-fault
+tests named in `doc/verification.rst` also run in the four-state simulator
+in CI, and `make regress` runs the rest there. `doc/known_issues.rst` lists
+the tests that fail.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
 counts and what they leave out.
 
 Synthesis at the slow corner (`make synth`, results in
-`doc/design/timing.rst`): every FI unit but the egress, the CSR and the PE
-top at 16 links meet 450 MHz. The egress misses by 20.4 ps since the
-resequencer's newest changes joined it, the PE top at 32 links does not meet
-yet, and at 64 links it has not been synthesized to the end.
+`doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
+cells, the VOQ scheduler, the spray, the credit scheduler (by 1.9 ps), the
+resequencer, the link, the CSR, the PE allowance and replication units at
+64 links and the PE read arbiter at 64 links meet 450 MHz, each measured
+on the branch of its last change (the CSR before its newest reset values
+and segment length check). The egress at
+4,096 cells misses by 126.0 ps, the VOQ buffer manager at 32,768 cells by
+509.3 ps and the PE write allocator at 64 links by 102.5 ps. The PE top
+met 450 MHz at 16 links before its multicast allowance, replication and
+read lanes changed, has not been synthesized whole since, and has not been
+synthesized to the end at 32 or 64 links.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session and
 spray, the link, and the PE output scheduler, entry switch and CSR are
 placed and routed with no DRC violation, meet setup and hold at both
-corners and are proved equal to their RTL. The credit scheduler and the FI
-CSR do not pass yet, and the other units and the whole chips are not laid
-out, so `make pnr` with its default list fails.
+corners and are proved equal to their RTL. The credit scheduler (M4
+spacing at the pins of its register file macros) and the FI CSR do not pass
+yet, and the other units and the whole chips are not laid out, so `make
+pnr` with its default list fails.
 
-Proofs (`make formal`): the spray's round robin and the plane queue bound
-N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The buffer
-managers, the credit pool and the resequencer (at one FI, 24 cycles deep)
-and the PE buffer (17 cycles, unicast cells only) have bounded proofs that
-pass. Depths and gaps are in `doc/design/formal.rst`.
+Proofs (`make formal`, in CI): the spray's round robin and the plane queue
+bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The
+buffer managers (the VOQ buffer manager at 14 cycles with its sub-lists),
+the credit pool, the resequencer (at one FI, 24 cycles deep) and the PE
+buffer (17 cycles, unicast cells only) have bounded proofs that pass. Depths
+and gaps are in `doc/design/formal.rst`.
 
-Targets (`make long`): fairness is met (shares within 0.3% of their weights
-over 20,000 cells), and throughput and isolation are measured and missed; the
-figures are in `doc/known_issues.rst`.
+Targets (`make long`): throughput, fairness and isolation are measured; the
+figures and their causes are in `doc/known_issues.rst`. Fairness met its
+target on the credit scheduler before the blocking rule above and has not
+been run since; throughput and isolation are missed.
 
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
-egress and the PE top at 32 links miss the clock, `make pnr` does not pass on
-every unit, and the throughput and isolation targets are not met.
+egress, the VOQ buffer manager at 32,768 cells and the PE write allocator
+at 64 links miss the clock, `make pnr` does not pass on every unit, the
+throughput and isolation targets are not met, and coverage has not been
+measured over the whole suite.
