@@ -388,10 +388,13 @@ Weaknesses
        to 36 were drawn in their place. Row 33 of the output scheduler
        survives ``pe_out_sched`` and ``pe_core_4``, because no test holds
        the buffer back at an output's phase slot and checks its rate, and
-       its run on ``pe_core_16`` has not been completed. Only rows 28, 29,
-       33 and 34 have been run since these changes, and rows 35 and 36 of
-       the link have not been run.
-       Rows 5, 16, 17, 26 and 33 survive their tests
+       its run on ``pe_core_16`` has not been completed. Rows 35 to 40 (the
+       link's control path, the VOQ buffer manager's sub-lists and the
+       packer's links) were run once on the merged RTL: all are killed but
+       row 35, which leaves a link-local entry put into a data slot's
+       control beat unmarked, so it is sent again with the same values and
+       no test counts the extra send.
+       Rows 5, 16, 17, 26, 33 and 35 survive their tests
        (``dv/mutants/survivors.tsv``). Rows 16, 17 and 26 are equivalent
        by reasoning, without a proof: 26 writes one place past the end of
        an array, 17 counts a two-bit guard the other way round through
