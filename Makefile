@@ -203,9 +203,9 @@ long:
 
 # Line and branch coverage of the RTL over the unit and fabric tests in
 # Verilator, merged and summed by unit. A unit under the target fails make
-# coverage. CI takes its figures from the coverage build of make test and
-# fails only where they cannot be read, until every unit meets the target
-# (COVERAGE_REQUIRED).
+# coverage. A CI run with CI_COVERAGE=1 takes its figures from the coverage
+# build of make test and fails only where they cannot be read, until every
+# unit meets the target (COVERAGE_REQUIRED).
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 COVERAGE_REQUIRED ?= 0
 coverage:
@@ -218,10 +218,14 @@ coverage:
 
 # Continuous integration
 # Every step runs, so that one failure does not hide another, except the
-# mutants, which need the tests to pass. The Verilator build of the tests is
-# the coverage build. The proofs take one core each, so they run beside the
-# other steps and their log is shown in their turn. The closing line of the
-# tests is printed again at the end, so that it is the last line of the run.
+# mutants, which need the tests to pass. The proofs take one core each, so
+# they run beside the other steps and their log is shown in their turn. The
+# closing line of the tests is printed again at the end, so that it is the
+# last line of the run. With CI_COVERAGE=1 the Verilator build of the tests
+# is the coverage build and the figures are read after the tests. It is off
+# by default, because the instrumented builds and runs take the run past the
+# CI time limit.
+CI_COVERAGE ?= 0
 ci:
 	@cd $(ROOT)
 	status=0
@@ -247,10 +251,14 @@ ci:
 	}
 	step lint $(MAKE) --no-print-directory lint || true
 	tests=0
-	step test $(MAKE) --no-print-directory test COVERAGE=1 || tests=1
+	step test $(MAKE) --no-print-directory test COVERAGE=$(CI_COVERAGE) || tests=1
 	step elab $(MAKE) --no-print-directory elab || true
-	step coverage python3 scripts/coverage.py --out $(TEST_OUT) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  $(if $(filter 1,$(COVERAGE_REQUIRED)),--require-target) || true
+	if [ "$(CI_COVERAGE)" = 1 ]; then
+	  step coverage python3 scripts/coverage.py --out $(TEST_OUT) --exclusions $(COVERAGE_EXCLUSIONS) \
+	    $(if $(filter 1,$(COVERAGE_REQUIRED)),--require-target) || true
+	else
+	  echo "== coverage not measured in this run (CI_COVERAGE=0); make coverage measures it"
+	fi
 	step formal show_formal || true
 	if [ $$tests -eq 0 ]; then
 	  step mutants $(MAKE) --no-print-directory mutants MUTANT_ARGS="--no-baseline" || true

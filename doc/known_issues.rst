@@ -34,11 +34,13 @@ Features not built
        list fails. Its gate-level step runs a unit test of the link on
        the link's netlist, not a top-level test.
    * - Coverage figures
-     - ``make ci`` measures line and branch coverage on the Verilator build
-       of its tests, but the whole suite has not yet been run with
-       coverage, so no unit has a figure over the suite and none is known
-       to meet 90%. The CI step therefore fails only when the figures
-       cannot be read, until every unit meets the target. Measured so far:
+     - ``make ci`` leaves coverage out by default, because a clean-clone
+       run with coverage on every Verilator build but the fabric's was on
+       its way past an hour and a half on eight cores. ``make coverage``
+       and ``make ci CI_COVERAGE=1`` measure it. The whole suite has not
+       yet been run with coverage, so no unit has a figure over the suite
+       and none is known to meet 90%. The coverage step fails only when
+       the figures cannot be read, until every unit meets the target. Measured so far:
        the CSR tests alone (95.2% of lines and 89.7% of branches in
        ``ats_csr``). The cover points of the fabric tests table have no
        cover statements, so the database does not count them.

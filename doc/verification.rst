@@ -1154,18 +1154,21 @@ earlier one has failed, except the mutants, which need the tests to pass.
      - ``make lint``
      - Verilator ``-Wall`` and slang on every shipped build.
    * - Tests
-     - ``make test COVERAGE=1``
-     - Every test of ``dv/**/tests.txt`` in Verilator, on a build with line
-       and branch coverage except the fabric's, and the tests of `Four-state runs`_ in the
-       simulator as well.
+     - ``make test``
+     - Every test of ``dv/**/tests.txt`` in Verilator, and the tests of
+       `Four-state runs`_ in the simulator as well. With
+       ``CI_COVERAGE=1`` the Verilator builds have line and branch
+       coverage, except the fabric's.
    * - Elaboration
      - ``make elab``
      - The synthesis tool's check of every shipped build for latches,
        combinational loops and undriven or multiply driven nets.
    * - Coverage
      - ``scripts/coverage.py``
-     - The line and branch figures of every unit from the data of the
-       tests (see `Coverage`_).
+     - Only with ``CI_COVERAGE=1``: the line and branch figures of every
+       unit from the data of the tests (see `Coverage`_). The default CI
+       run leaves it out, because the coverage builds and runs took the
+       run toward the CI limit (see `Run time`_).
    * - Proofs
      - ``make formal``
      - Every proof folder under ``formal``. A proof has 600 s
@@ -1414,8 +1417,9 @@ files only the fabric testbench reads (``fi_top``, the FI top level) is
 reported as not measured and does not fail the step. A unit is a set of RTL files, given in
 ``scripts/coverage.py``. Each arm of an ``if``, ``case`` or conditional
 operator counts as a branch. ``make coverage`` runs the tests of CI on a
-coverage build and fails when a unit is under the target, and in CI the
-figures come from the coverage build of the tests. CI fails the coverage
+coverage build and fails when a unit is under the target. A CI run with
+``CI_COVERAGE=1`` takes the figures from the coverage build of its tests
+and fails the coverage
 step when the figures cannot be read (no data from a run, a database line
 not understood, a file of no unit or a unit with no data), and fails it on
 a unit under the target once ``COVERAGE_REQUIRED`` is set to 1, which is to

@@ -41,14 +41,16 @@ this source tree and run one clock at 450 MHz in ASAP7.
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang on each shipped build, waivers with reasons in `rtl/lint/`),
 `make test` (every test listed in a `dv/**/tests.txt` in Verilator, with
-assertions on and line and branch coverage, and the reset, loss and
-link-fault tests in the four-state simulator as well), `make elab` (the
-synthesis tool's elaboration check for latches, loops, undriven and
-multiply driven nets), the coverage figures per unit, `make formal` (the
+assertions on, and the reset, loss and link-fault tests in the four-state
+simulator as well), `make elab` (the synthesis tool's elaboration check for
+latches, loops, undriven and multiply driven nets), `make formal` (the
 bounded proofs, each with a time limit) and `make mutants` (every row of
 `dv/mutants/mutants.tsv`, deliberate test bugs planted in copies of the
-RTL). `make regress` runs every test in both simulators, and `make model`,
-`make long` and `make synth` run outside CI. The steps, their run times and
+RTL). `make regress` runs every test in both simulators, and `make
+coverage` (line and branch coverage per unit), `make model`, `make long`
+and `make synth` run outside CI. `make ci CI_COVERAGE=1` takes the
+coverage figures from its own test build, which makes the run longer than
+the CI limit allows. The steps, their run times and
 the tests that run in both simulators are described in
 `doc/verification.rst`, and `tools/README.rst` says which tool runs each
 step.
