@@ -224,13 +224,17 @@ def baseline(test_filter):
 
 
 def tests_of(test_filter):
-    """Names of the Verilator tests that a row's filter selects, in list order."""
+    """Names of the Verilator tests that a row's filter selects, in list order.
+
+    A test listed as a known failure is left out, because it fails on the
+    unchanged RTL and so cannot tell whether a mutant is caught.
+    """
     command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--list", "--filter", test_filter]
     result = subprocess.run(command, capture_output=True, text=True, cwd=REPO)
     names = []
     for line in result.stdout.splitlines():
         match = re.match(r"^(\S+)\s.*?\[([a-z,]+)\]", line)
-        if match and "verilator" in match.group(2).split(","):
+        if match and "verilator" in match.group(2).split(",") and " known: " not in line:
             names.append(match.group(1))
     return names
 
