@@ -35,8 +35,8 @@ Features not built
        the link's netlist, not a top-level test.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because a clean-clone
-       run with coverage on every Verilator build but the fabric's was on
-       its way past an hour and a half on eight cores. ``make coverage``
+       run with coverage on every Verilator build but the fabric's took over
+       an hour for less than half of its tests (see CI run time). ``make coverage``
        and ``make ci CI_COVERAGE=1`` measure it. The whole suite has not
        yet been run with coverage, so no unit has a figure over the suite
        and none is known to meet 90%. The coverage step fails only when
@@ -56,7 +56,12 @@ Features not built
        builds and runs (``doc/verification.rst``, Run time) is about 36
        minutes on eight cores and two hours and twenty minutes on two, over the
        limits of 30 and 120 minutes, with processor times measured on a
-       loaded machine.
+       loaded machine. A clean-clone ``.ci/run`` with coverage on, on eight
+       cores that it shared with a mutant run of three jobs, finished lint
+       in 232 s and had run 130 of the 298 tests of its test step after 63
+       minutes, most of them spent on the first builds, so the whole run is
+       well over half an hour on eight cores and over the limit on two.
+       Coverage is now left out of ``make ci`` by default for that reason.
 
 Failing tests kept as known issues
 ----------------------------------
