@@ -256,6 +256,7 @@ def run_one(row, kills):
     for number, name in enumerate(candidates):
         log = work / f"run_{number}.log"
         _, output = run_tests(work, work / "build" / "test", f"^{re.escape(name)}$", log, True)
+        shutil.rmtree(work / "build", ignore_errors=True)
         result = verdict(output)
         if result == "killed":
             return row, result, name

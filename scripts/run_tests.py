@@ -216,6 +216,22 @@ def flatten_filelist(path, root, seen=()):
 
 
 @functools.cache
+def prune_build(folder, keep):
+    """Delete a finished build's generated sources and objects, keeping the binary.
+
+    A fabric build leaves close to a gigabyte of objects, and a clean-clone
+    run with the mutants' copies once filled the disk. The compiler cache
+    keeps what a later build reuses.
+    """
+    for path in sorted(folder.iterdir()):
+        if path == keep:
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
+
+
 def hierarchical_filelist(root, filelist):
     try:
         lines = flatten_filelist(root / filelist, root)
@@ -471,6 +487,7 @@ class Runner:
             error = "build failed: " + (first_match(VERILATOR_FAIL, text) or f"exit code {exit_code}")
         else:
             error = ""
+            prune_build(directory / "obj", binary)
         self.say(f"       built {test.top} for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time)"
                  + (f": {error}" if error else ""))
         self.record("build", "verilator", test.top, test.filelist, seconds, cpu, "FAIL" if error else "PASS")
