@@ -279,13 +279,18 @@ yet or does not pass.
        its class, and one short of the pool or total room holds the
        destination, until its segment fits. A parked flow is woken by the
        event that frees it or by a change of the limits, and the round no
-       longer waits for a capped flow.
+       longer waits for a capped flow. Because a capped flow's rate is bound
+       by its credits outstanding, ``SOURCE_CAP`` resets to 264, which
+       covers a flow's share of the pool plus its longest segment for shares
+       up to 0.59 (credit protocol chapter, Grants).
      - Unit tests ``fi_credit_cap_beside``, ``fi_credit_class_block``,
-       ``fi_credit_total_mix``, ``fi_credit_dwrr_capped`` and
-       ``fi_credit_limit_wake``. ``fi_credit_dwrr_backlog_cap`` fails, as
-       the known issues say. Isolation runs ``fabric_isolation_mixed`` and
-       ``fabric_isolation`` and fairness run ``fabric_fairness``
-       (``make long``), which have not been run on this design.
+       ``fi_credit_total_mix``, ``fi_credit_dwrr_capped``,
+       ``fi_credit_limit_wake``, ``fi_credit_cap_hold`` and
+       ``fi_credit_dwrr_backlog_cap`` (1:1:2:4 with 39-cell segments at the
+       reset pool and cap, in both simulators). Isolation runs
+       ``fabric_isolation_mixed`` and ``fabric_isolation`` and fairness run
+       ``fabric_fairness`` (``make long``), which have not been run on this
+       design.
    * - L3-2
      - Unicast room in the egress was 512 cells of credit outstanding plus
        cells held, and destinations stopped granting with about 200 of 352
@@ -370,12 +375,15 @@ yet or does not pass.
      - The pool is ``CREDIT_POOL`` (44) cells per own plane link that is UP,
        352 with eight. Credit outstanding above a shrunken pool is not
        reclaimed, and no grant is made until it falls below. The multicast
-       cap leaves the write pipeline's rows.
+       cap leaves the write pipeline's rows. ``SOURCE_CAP`` is fixed, and a
+       flow's need shrinks with the pool, so the reset cap covers the same
+       shares with fewer links UP.
      - Unit test ``fi_credit_pool_links`` (the pool down and up with the
        links, and credit above a shrunken pool left to end) and
        ``fi_credit_limit_wake`` (a link that comes UP). Fabric test
        ``fabric_mcast_cap_plane_fail`` (no ``OUT_FULL_DROP`` in any PE) is a
-       known issue for four packets its scoreboard finds lost.
+       known issue for four packets its scoreboard finds lost. No test
+       measures the shares under the reset cap with fewer links UP.
    * - L3-8
      - One VOQ offered 0.93 cells per cycle. With the next-cell table in
        macros each pointer step takes a table read, so the queue runs at one

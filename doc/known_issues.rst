@@ -82,13 +82,6 @@ Each is listed in its ``tests.txt`` with the same reason.
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waited 2,758
        cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
-   * - ``fi_credit_dwrr_backlog_cap``
-     - A source held by its own ``SOURCE_CAP`` is passed over, and no round
-       waits for it. The weight-4 source holds at most 156 credits of 39-cell
-       segments under the reset cap of 176, and its share follows the credits
-       it holds: 0.3860 to 0.3899 of the cells over 20,000 and 80,000 cells
-       in the two simulators, against 0.5. The other three share the rest by
-       their weights.
    * - ``fabric_mcast_plane_fail``
      - Passed before the multicast allowance moved to the link session, and
        fails on the merged RTL: at seed 1 the PE input checker reports an
@@ -181,9 +174,9 @@ that count every transfer.
        matched the one before within 0.01. The blocks before it gave the
        weight-2 source 0.2290 to 0.2353. This was measured on the credit
        scheduler before a flow held by a limit stopped holding the round
-       (review case L3-1), and has not been repeated on the present one,
-       whose weight-4 source the reset ``SOURCE_CAP`` may hold below its
-       share (see the capped source share weakness).
+       (review case L3-1), and has not been repeated on the present one.
+       At four planes the pool of 176 credits is below the reset
+       ``SOURCE_CAP`` of 264, so the cap holds no source in this run.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
      - Missed: with a 4:1 hotspot into one host port in a class of its
@@ -296,15 +289,17 @@ Weaknesses
      - ``ats_fi_credit_sched_grant.sv`` holds about 690 lines of logic, past
        the 600 at which a module is split. The holds on shared room are the
        part to move out.
-   * - Capped source share
-     - A weighted source held by its own ``SOURCE_CAP`` is passed over, so
-       its share of the egress follows the credits its cap lets it hold, not
-       its weight. At the reset ``SOURCE_CAP`` of 176 (half the pool) a
-       weight-4 source among weights 1:1:2:4 with 39-cell segments holds at
-       most 156 credits and receives about 0.39 of the cells instead of 0.5
-       (``fi_credit_dwrr_backlog_cap``). The fabric fairness run has not been
-       repeated on this design. By the same reasoning its weight-4 source
-       will fall short wherever the reset cap holds it.
+   * - Source cap and shares
+     - A weighted flow held by its own ``SOURCE_CAP`` is passed over, so its
+       share of the egress follows the credits its cap lets it hold. The
+       reset cap of 264 covers a share of up to 0.59 of a destination with
+       54-cell segments, and the weight-4 source of 1:1:2:4 receives its
+       half (``fi_credit_dwrr_backlog_cap``). A flow configured for a larger
+       share falls short while the pool is the limit that binds, unless
+       ``SOURCE_CAP`` is raised as the credit protocol chapter gives. A flow
+       whose source keeps its credit unsent holds up to 264 credits until
+       ``GRANT_LIFETIME`` returns them, and the other flows of its
+       destination share the 88 left in that time.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the

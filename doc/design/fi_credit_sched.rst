@@ -141,11 +141,13 @@ A weighted round ends when no flow with a request is left in it, not counting
 parked flows or the flows of a class under a class hold. No round starts
 while the destination hold is taken. A parked flow keeps its deficit and the
 quantum bit of its round, and a new round only sets that bit again, so a flow
-that has been passed over for many rounds comes back with one quantum. At the
-reset ``SOURCE_CAP`` of half the pool, a weight-4 source among weights 1:1:2:4
-with 39-cell segments can hold at most 156 credits, and its share of the
-egress follows the credits it holds. It receives about 0.39 of the cells, not
-0.5 (see the known issues).
+that has been passed over for many rounds comes back with one quantum. A
+flow held by its cap for good receives only what its credits outstanding
+carry, whatever its deficit, so the reset ``SOURCE_CAP`` of 264 is set to
+cover a flow's share of the pool plus its longest segment (the credit
+protocol chapter gives the rule). With 39-cell segments a cap of 176, half
+the pool, lets a weight-4 source among weights 1:1:2:4 hold at most 156
+credits, and it then receives about 0.39 of the cells instead of 0.5.
 
 Pipeline
 --------
@@ -420,7 +422,7 @@ which shows that no credit was lost.
        and a source cap equal to the pool, each source sending as soon as it
        holds credit: shares within 2% over 20,000 and 80,000 cells
    * - ``fi_credit_dwrr_backlog_cap``
-     - As above with the reset ``SOURCE_CAP`` of 176
+     - As above with the reset ``SOURCE_CAP`` of 264
    * - ``fi_credit_cap_hold``
      - As above, but the weight-4 source never sends, so it stays at its cap:
        the other three share the egress's one write a cycle by their weights
@@ -469,19 +471,19 @@ The shares follow the weights over the 20,000 cells of the fairness target.
    * - ``fi_credit_dwrr_backlog``
      - 352
      - 0.1248, 0.1248, 0.2495, 0.5010
-     - 0.1251, 0.1251, 0.2498, 0.5000
+     - 0.1252, 0.1252, 0.2495, 0.5000
    * - ``fi_credit_dwrr_backlog_cap``
-     - 176
-     - 0.1540, 0.1540, 0.3060, 0.3860
-     - 0.1525, 0.1525, 0.3051, 0.3899
+     - 264
+     - 0.1248, 0.1248, 0.2495, 0.5010
+     - 0.1252, 0.1252, 0.2500, 0.4995
 
-The figures are Verilator's. The four-state simulator gives the same for
-``fi_credit_dwrr_backlog``, and 0.3899 and 0.3884 for the weight-4 source of
-``fi_credit_dwrr_backlog_cap``. At the cap of 176 that source is passed over
-whenever its cap holds it, so its share follows the 156 credits it can hold,
-and ``fi_credit_dwrr_backlog_cap`` is a known failure.
-In ``fi_credit_cap_hold`` the three sources that send are granted one cell a
-cycle, with shares of 0.2495, 0.2515 and 0.4990.
+The figures are Verilator's. The four-state simulator gives the same, except
+0.2495 and 0.5000 for the last two sources of ``fi_credit_dwrr_backlog_cap``
+over 80,000 cells. The weight-4 source needs 176 credits of the pool for its
+half, and with one 39-cell segment more this fits under the reset cap.
+In ``fi_credit_cap_hold`` the weight-4 source holds 234 credits unsent at the
+cap of 264, and the three sources that send are granted one cell a cycle,
+with shares of 0.2495, 0.2495 and 0.5010 in both simulators.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the

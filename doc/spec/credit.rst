@@ -150,6 +150,30 @@ within 3 cycles. Credit outstanding above a pool that has shrunk is not
 reclaimed. It ends as usual, and no grant is made until the credits
 outstanding plus the grant fit the smaller pool.
 
+``SOURCE_CAP`` bounds the credit that one flow can hold, so that a flow whose
+source keeps its credit unsent (behind its own strict-priority traffic, for
+example) leaves part of the pool to the other flows until ``GRANT_LIFETIME``
+returns it. The cap must not hold a flow below its share. A flow's rate is
+its credits outstanding over the credit lifetime, and the pool is sized to
+cover the lifetime at the destination's full drain rate (352 credits for 382
+cycles at 0.92 cells a cycle), so a flow that is to receive a share ``s`` of
+its destination needs ``s`` times the pool in credits outstanding. A grant
+covers a whole segment and is made only when it fits under the cap, so a
+capped flow's credits outstanding stay up to one segment below the cap. The
+cap must therefore be at least ``s`` times the pool plus the longest segment
+(``SEG_LEN`` + 38 cells, 54 at the reset ``SEG_LEN``). No order of grants can
+make up for a smaller cap, because the cap, not the scheduler, then bounds
+the flow's rate.
+
+The weight-4 source of the fairness target is to receive half of its
+destination, 176 of the 352 credits, and needs a cap of at least 230. The
+reset value is 264, three quarters of the pool with eight links UP. It covers
+a share of up to 0.59 and keeps 88 credits out of the reach of any one flow.
+With fewer links UP the pool and every flow's need shrink together, so the
+reset cap covers the same shares at every link count. If you give one flow a
+larger share, or raise ``CREDIT_POOL``, raise ``SOURCE_CAP`` to ``s`` times
+the pool plus the longest segment, at most the pool.
+
 Blocking
 ^^^^^^^^
 
@@ -217,9 +241,9 @@ for, and no round ends while a flow holds the destination. A parked flow keeps
 its deficit and the one quantum of the round it was parked in, and takes no
 further quantum until it is checked, so its deficit stays below its largest
 request plus one quantum. The shares therefore follow the weights among the
-flows that are not held by their own cap. A flow held by its cap gets what
-its cap carries (for example, with 39-cell segments a ``SOURCE_CAP`` of 176
-lets a source hold at most 156 of the 352 credits).
+flows that are not held by their own cap. A flow held by its cap receives
+what its credits outstanding carry, which falls short of its share only when
+``SOURCE_CAP`` is below the need given under `Grants`_.
 
 Sending and the grant lifetime
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

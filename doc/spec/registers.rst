@@ -177,8 +177,10 @@ FI registers
      - [13:0] credits outstanding plus unicast cells in the egress buffer
    * - 0x158
      - ``SOURCE_CAP``
-     - 176
-     - [13:0] credits outstanding per source and class
+     - 264
+     - [13:0] credits outstanding per source and class, at least a flow's
+       share of the pool plus its longest segment (Grants in the credit
+       protocol chapter)
    * - 0x160 to 0x17C
      - ``CLASS_LIMIT0`` to ``7``
      - 2,048

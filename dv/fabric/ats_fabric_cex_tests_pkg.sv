@@ -12,7 +12,7 @@ package ats_fabric_cex_tests_pkg;
 
   localparam int LOSS_TIMEOUT_RESET = 4096;
   localparam int CREDIT_POOL_PER_LINK = 44;
-  localparam int SOURCE_CAP_RESET = 176;
+  localparam int SOURCE_CAP_RESET = 264;
   localparam int TOTAL_LIMIT_HELD = 512;
   localparam logic [15:0] REG_CLASS_COUNTERS = 16'h3000;
   localparam int CLASS_FIELD_DISCARDED = 3;

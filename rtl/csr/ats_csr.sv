@@ -181,7 +181,7 @@ module ats_csr
       unit_reg_mask[20]       = 32'h0000_3FFF;
       unit_reg_reset[21]      = 32'd2048;
       unit_reg_mask[21]       = 32'h0000_3FFF;
-      unit_reg_reset[22]      = 32'd176;
+      unit_reg_reset[22]      = 32'd264;
       unit_reg_mask[22]       = 32'h0000_3FFF;
       unit_reg_present[22:18] = '1;
       // CLASS_LIMIT0 to 7 at 0x160

@@ -749,7 +749,7 @@ module ats_csr_tb;
       read_expect("GRANT_LIFETIME", 16'h14C, 2048);
       read_expect("CREDIT_POOL", 16'h150, 44);
       read_expect("TOTAL_LIMIT", 16'h154, 2048);
-      read_expect("SOURCE_CAP", 16'h158, 176);
+      read_expect("SOURCE_CAP", 16'h158, 264);
       read_expect("LOSS_TIMEOUT", 16'h180, 4096);
       read_expect("MCAST_TIMEOUT", 16'h184, 4096);
       read_expect("PORT_MAP", 16'h188, 32'hE4);

@@ -164,7 +164,7 @@ module ats_fi_credit_sched_tb;
     link_up = '1;
     cfg.credit_pool = 14'd44;
     cfg.total_limit = 14'd512;
-    cfg.source_cap = 14'd176;
+    cfg.source_cap = 14'd264;
     for (int c = 0; c < NUM_CLASSES; c++) cfg.class_limit[c] = 14'd512;
   endfunction
 
