@@ -285,10 +285,6 @@ Weaknesses
        the expected numbers, the load stage and the write-back were split
        off. The active flow and the loaded flow queue share the flow state
        type, whose width follows ``NUM_PLANES``, and are still one module.
-   * - Credit scheduler grant module
-     - ``ats_fi_credit_sched_grant.sv`` holds about 690 lines of logic, past
-       the 600 at which a module is split. The holds on shared room are the
-       part to move out.
    * - Source cap and shares
      - A weighted flow held by its own ``SOURCE_CAP`` is passed over, so its
        share of the egress follows the credits its cap lets it hold. The

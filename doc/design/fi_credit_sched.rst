@@ -172,6 +172,13 @@ Pipeline
      - Compare with the rooms, decide, write the grant state, update the
        counts, the rooms, the flow bits and the holds.
 
+The pipeline is ``ats_fi_credit_sched_grant``. The decision at P3 drives two
+modules of its own. ``ats_fi_credit_sched_room`` keeps the pool and class
+counts, the rooms, the pool of the UP links, the static limits and the wake
+on a limit change. ``ats_fi_credit_sched_hold`` keeps the destination and
+class holds, the class wakes and the holder granted last. Both give the
+pipeline registers only.
+
 The flow bits (request pending, in the round, quantum due and parked) are
 flops, read at P1 and P3. A registered mask of the flows the holds allow is
 ANDed into the pick, one cycle behind the holds. Whether stage 3 is held off
@@ -205,7 +212,8 @@ decision, and the change of each room that the decision selects. Three
 things keep it within the clock. The class of the flow is decoded one stage
 early, so the class room and the class counts are selected by a registered
 one-hot class. The change is summed once for the decided class and written
-into that class alone. The static limits are reduced to the lowest one per
+into that class alone, and the class count after a grant to either target or
+a flush is summed alongside the decision, which selects one. The static limits are reduced to the lowest one per
 class in two registered steps, and the smallest target is compared with it
 in stage 3 from registered amounts. The deficit after either target, with
 and without a new quantum, is formed in stage 2, and the decision only selects
@@ -225,7 +233,9 @@ GRANT entries
 -------------
 
 Every grant writes its flow into a changed set: a FIFO of flow numbers with one
-bit per flow, so a flow is queued once however often it changes. A refresh
+bit per flow, so a flow is queued once however often it changes. The bit of
+the flow that reaches the decision next is looked up a cycle early, as it
+will stand after that cycle, so the decision only gates the write. A refresh
 sweep visits every flow at a paced rate, one pass in seven eighths of
 ``REFRESH``, and sends an entry for every flow that has been granted since its
 last flush. It steps through the sources fastest, starting after this FI's own
@@ -257,25 +267,25 @@ slot full it takes 32 GRANT entries in 99 cycles, of which the sweep needs 15.
      - 32 entries in 99 cycles
      - 1 cell
      - 3,595 cycles
-     - 151 cycles
+     - 337 cycles
    * - ``fi_credit_refresh_full_4096_three``
      - 4,096
      - 24 entries in 99 cycles
      - up to 16 cells
      - 3,622 cycles
-     - 123 cycles
+     - 395 cycles
    * - ``fi_credit_refresh_full_1024``
      - 1,024
      - every cycle
      - 1 cell
      - 902 cycles
-     - 41 cycles
+     - 85 cycles
    * - ``fi_credit_refresh_full_seg16``
      - 1,024
      - every cycle
      - up to 16 cells
-     - 900 cycles
-     - 15 cycles
+     - 899 cycles
+     - 23 cycles
 
 In these runs every one of the 512 flows has been granted once and one
 weighted flow of every source keeps changing. Each figure is the larger of

@@ -97,11 +97,11 @@ was measured on its own branch of the work just before it was merged.
      - Active flow state through the pop choice to the released cell
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
-     - 56,915
-     - 10,784
-     - 15,840.6
-     - 1.9
-     - Stage 3 class through the decision to the pool room
+     - 56,978
+     - 10,785
+     - 15,850.5
+     - 20.6
+     - Stage 3 class through the decision to the total room
    * - ``ats_fi_session``
      - ``NUM_FI=64 NUM_PLANES=8``
      - 7,315
@@ -180,12 +180,16 @@ choice is now registered and taken off a cycle later. The read choice at 64
 links keeps only the picks and one group per earlier lane between its
 stages, and went from -107.0 ps to 32.7 ps.
 
-The credit scheduler's layout estimate meets the clock by 9 ps. Its worst
+The credit scheduler's layout estimate meets the clock by 4 ps. Its worst
 slack moved between 1.9 ps and 70.5 ps over the last small changes to the
-holds, with the same path, so its margin is thin. The holds
-on shared room first took it to -100.2 ps, on a path from the stage 3 class
-through the class hold select to the report's changed set, until the hold
-check moved into stage 2.
+holds, so its margin is thin. The holds on shared room first took it to
+-100.2 ps, on a path from the stage 3 class through the class hold select to
+the report's changed set, until the hold check moved into stage 2. Splitting
+the counts, rooms and holds out of the grant pipeline changed no logic, but
+the new draw of the netlist missed by 2.0 ps, from the stage 3 flow through
+the decision to the count of the report's changed set. With the changed
+set's queued bit looked up a cycle early and the class count after a grant
+summed alongside the decision, the unit meets the clock by 20.6 ps.
 
 .. list-table:: Units that miss 450 MHz
    :header-rows: 1
@@ -336,7 +340,7 @@ tests of each unit were run after its fixes and all pass.
        command ahead of a pick. A killed check reads the weight too, and
        never uses it.
    * - Credit scheduler, ``ats_fi_credit_sched_end.sv``,
-       ``ats_fi_credit_sched_grant.sv`` and
+       ``ats_fi_credit_sched_grant.sv``, ``ats_fi_credit_sched_room.sv`` and
        ``ats_fi_credit_sched_select.sv``
      - Stage 3 flow, through the end write match and the fresh flag lookup,
        to the pool, total and class rooms
@@ -344,12 +348,24 @@ tests of each unit were run after its fixes and all pass.
        both known a cycle early, and are matched and registered in stage 2.
        The rooms add a negated change that is chosen, not computed, after
        the decision, in a prefix adder.
-   * - Credit scheduler, ``ats_fi_credit_sched_grant.sv``
+   * - Credit scheduler, ``ats_fi_credit_sched_grant.sv`` and
+       ``ats_fi_credit_sched_hold.sv``
      - Stage 3 class, through the class hold select and the flow compare,
        the decision and the report's changed set (100 ps short)
      - Whether a hold keeps the flow off is decided in stage 2, from the
        holds and the hold that stage 3 sets in the same cycle, and
        registered.
+   * - Credit scheduler, ``ats_fi_credit_sched_report.sv``
+     - Stage 3 flow, through the lookup of its queued bit and the decision,
+       to the write enables and count of the changed set (2.0 ps short)
+     - The queued bit of the flow that reaches the decision next is looked
+       up a cycle early, as it will stand after that cycle, and registered,
+       so the decision only gates the write.
+   * - Credit scheduler, ``ats_fi_credit_sched_room.sv``
+     - Stage 3 class, through the class count select and its sum with the
+       decided amount, to the class count (2.6 ps to spare after the split)
+     - The class count after a grant to either target and after a flush is
+       summed alongside the decision, which selects one.
 
 The compare tree was proved equal to the package functions ``count_ahead``
 and ``seq_after``, and the prefix adder to the plain sum, each by a SAT proof

@@ -62,8 +62,8 @@ bind ats_fi_credit_sched ats_formal_credit_chk #(
     .return_valid (return_valid),
     .return_flow  (return_flow),
     .return_amount(return_amount),
-    .pool_used    (u_grant.pool_used_q),
-    .class_out    (u_grant.class_out_q)
+    .pool_used    (u_grant.u_room.pool_used_q),
+    .class_out    (u_grant.u_room.class_out_q)
 );
 
 bind ats_fi_reseq ats_formal_reseq_chk #(

@@ -154,16 +154,16 @@ module ats_formal_credit
   always @(posedge clk) begin
     if (rst_n) begin
       // The pool never runs below the credits outstanding, and meets them once settled
-      a_pool_floor : assert (SUM_WIDTH'(u_sched.u_grant.pool_used_q) >= outstanding_sum);
+      a_pool_floor : assert (SUM_WIDTH'(u_sched.u_grant.u_room.pool_used_q) >= outstanding_sum);
       if (quiet_q == 4'(SETTLE)) begin
-        a_pool_exact : assert (SUM_WIDTH'(u_sched.u_grant.pool_used_q) == outstanding_sum);
+        a_pool_exact : assert (SUM_WIDTH'(u_sched.u_grant.u_room.pool_used_q) == outstanding_sum);
       end
-      a_pool_limit : assert (u_sched.u_grant.pool_used_q <= (CNT + 2)'(cfg.credit_pool));
-      a_class_sum : assert (u_sched.u_grant.pool_used_q ==
-          u_sched.u_grant.class_out_q[0] + u_sched.u_grant.class_out_q[1] +
-          u_sched.u_grant.class_out_q[2] + u_sched.u_grant.class_out_q[3] +
-          u_sched.u_grant.class_out_q[4] + u_sched.u_grant.class_out_q[5] +
-          u_sched.u_grant.class_out_q[6] + u_sched.u_grant.class_out_q[7]);
+      a_pool_limit : assert (u_sched.u_grant.u_room.pool_used_q <= (CNT + 2)'(cfg.credit_pool));
+      a_class_sum : assert (u_sched.u_grant.u_room.pool_used_q ==
+          u_sched.u_grant.u_room.class_out_q[0] + u_sched.u_grant.u_room.class_out_q[1] +
+          u_sched.u_grant.u_room.class_out_q[2] + u_sched.u_grant.u_room.class_out_q[3] +
+          u_sched.u_grant.u_room.class_out_q[4] + u_sched.u_grant.u_room.class_out_q[5] +
+          u_sched.u_grant.u_room.class_out_q[6] + u_sched.u_grant.u_room.class_out_q[7]);
     end
   end
 

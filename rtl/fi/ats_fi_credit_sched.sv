@@ -439,6 +439,8 @@ module ats_fi_credit_sched
       .enable                (enable),
       .init_valid            (init_active_q),
       .init_flow             (init_flow_q),
+      .decide_next_valid     (decide_next_valid),
+      .decide_next_flow      (decide_next_flow),
       .grant_wr_valid        (grant_wr_valid),
       .grant_wr_flush        (grant_wr_flush),
       .grant_wr_flow         (grant_wr_flow),

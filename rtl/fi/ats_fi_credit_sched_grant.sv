@@ -82,9 +82,6 @@ module ats_fi_credit_sched_grant
     output logic                                                   count_underflow
 );
 
-  localparam int USED_WIDTH = CNT + 2;
-  localparam int ROOM_WIDTH = CELL_COUNT_WIDTH + 3;
-
   typedef enum logic [1:0] {
     OP_NONE  = 2'd0,
     OP_CHECK = 2'd1,
@@ -131,32 +128,13 @@ module ats_fi_credit_sched_grant
   credit_taken_t taken_last_data_q;
   logic [CNT-1:0] ended_last_data_q;
 
-  // Accounting
-  logic [USED_WIDTH-1:0] pool_used_q;
-  logic [NUM_CLASSES-1:0][USED_WIDTH-1:0] class_out_q;
-  logic signed [ROOM_WIDTH-1:0] pool_room_q;
-  logic signed [ROOM_WIDTH-1:0] total_room_q;
-  logic signed [ROOM_WIDTH-1:0] class_room_q[NUM_CLASSES];
-  logic [NUM_CLASSES-1:0][CELL_COUNT_WIDTH-1:0] occupancy_q;
-  logic [CELL_COUNT_WIDTH+2:0] occupancy_sum_q;
-  logic release_pool_valid_q;
-  logic [CNT:0] release_pool_q;
-  logic [NUM_CLASSES-1:0][CNT:0] release_class_q;
-
-  // Holds on shared room
-  logic dest_hold_valid_q;
-  logic [FLOW_WIDTH-1:0] dest_hold_flow_q;
-  logic [NUM_CLASSES-1:0] class_hold_valid_q;
-  logic [NUM_CLASSES-1:0][FLOW_WIDTH-1:0] class_hold_flow_q;
-  logic [NUM_CLASSES-1:0][CNT-1:0] class_hold_amount_q;
-  logic [NUM_CLASSES-1:0] class_wake_q;
-  logic [FLOW_WIDTH-1:0] recent_holder_flow_q;
-  logic [3:0] recent_holder_count_q;
-
-  // Pool of the UP plane links
-  localparam int POOL_WIDTH = CNT + $clog2(NUM_PLANES + 1);
-  logic [$clog2(NUM_PLANES+1)-1:0] links_up_q;
-  logic [POOL_WIDTH-1:0] pool_limit_q;
+  // Rooms, limits and holds
+  logic [ROOM_WIDTH-1:0] pool_room;
+  logic [ROOM_WIDTH-1:0] total_room;
+  logic [NUM_CLASSES-1:0][ROOM_WIDTH-1:0] class_room;
+  logic [NUM_CLASSES-1:0][CNT-1:0] static_limit;
+  logic recent_holder_valid;
+  logic [FLOW_WIDTH-1:0] recent_holder_flow;
 
   credit_grant_state_t grant_rd_data;
   credit_grant_state_t grant_wr_data;
@@ -240,82 +218,6 @@ module ats_fi_credit_sched_grant
     if (ended_wr_valid) ended_last_data_q <= ended_wr_data;
   end
 
-  // Count the UP plane links and scale the pool by them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      links_up_q   <= '0;
-      pool_limit_q <= '0;
-    end else begin
-      logic [$clog2(NUM_PLANES+1)-1:0] count;
-      count = '0;
-      for (int plane = 0; plane < NUM_PLANES; plane++) count = count + link_up[plane];
-      links_up_q   <= count;
-      pool_limit_q <= POOL_WIDTH'(cfg.credit_pool) * POOL_WIDTH'(links_up_q);
-    end
-  end
-
-  // Wake every parked flow for a while after a limit or the pool changes.
-  // The wake outlasts the two steps of the static limits and the checks
-  // already past them, so a check that read the old limit cannot park a
-  // flow after its wake.
-  localparam int LIMIT_WAKE_CYCLES = 8;
-  typedef struct packed {
-    logic [POOL_WIDTH-1:0]           pool;
-    logic [CNT-1:0]                  total;
-    logic [CNT-1:0]                  cap;
-    logic [NUM_CLASSES-1:0][CNT-1:0] class_limit;
-  } limit_set_t;
-
-  limit_set_t limit_now;
-  limit_set_t limit_seen_q;
-  logic [3:0] limit_wake_count_q;
-
-  assign limit_now = '{
-          pool: pool_limit_q,
-          total: cfg.total_limit,
-          cap: cfg.source_cap,
-          class_limit: cfg.class_limit
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit_seen_q       <= '0;
-      limit_wake_count_q <= '0;
-    end else begin
-      if (limit_now != limit_seen_q) begin
-        limit_seen_q       <= limit_now;
-        limit_wake_count_q <= 4'(LIMIT_WAKE_CYCLES);
-      end else if (limit_wake_count_q != '0) begin
-        limit_wake_count_q <= limit_wake_count_q - 1'b1;
-      end
-    end
-  end
-
-  assign limit_wake = limit_wake_count_q != '0;
-
-  // Lowest of the pool, the total limit, the source cap and the class limit,
-  // per class, taken from the configuration in two steps
-  logic [CNT-1:0] shared_limit_q;
-  logic [NUM_CLASSES-1:0][CNT-1:0] own_limit_q;
-  logic [NUM_CLASSES-1:0][CNT-1:0] static_limit_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shared_limit_q <= '0;
-      own_limit_q    <= '0;
-      static_limit_q <= '0;
-    end else begin
-      shared_limit_q <= (POOL_WIDTH'(cfg.total_limit) < pool_limit_q) ? cfg.total_limit :
-          CNT'(pool_limit_q);
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        own_limit_q[traffic_class] <= (cfg.class_limit[traffic_class] < cfg.source_cap) ?
-            cfg.class_limit[traffic_class] : cfg.source_cap;
-        static_limit_q[traffic_class] <= (own_limit_q[traffic_class] < shared_limit_q) ?
-            own_limit_q[traffic_class] : shared_limit_q;
-      end
-    end
-  end
-
   // Stage 2: amounts, outstanding credit and the deficit with a new quantum
   credit_grant_state_t                     p2_grant;
   // The copy carries the next sequence number too, which is not used here
@@ -355,8 +257,8 @@ module ats_fi_credit_sched_grant
   always_comb begin
     logic [CLASS_WIDTH-1:0] p2_class;
     p2_class = p2_flow_q[CLASS_WIDTH-1:0];
-    p2_held_off = (dest_hold_valid_q && dest_hold_flow_q != p2_flow_q) ||
-        (class_hold_valid_q[p2_class] && class_hold_flow_q[p2_class] != p2_flow_q) ||
+    p2_held_off = (dest_hold_valid && dest_hold_flow != p2_flow_q) ||
+        (class_hold_valid[p2_class] && class_hold_flow[p2_class] != p2_flow_q) ||
         p3_sets_dest_hold || (p3_sets_class_hold && p3_flow_q[CLASS_WIDTH-1:0] == p2_class);
   end
 
@@ -398,9 +300,9 @@ module ats_fi_credit_sched_grant
       p3_end_amount_q <= p2_end_amount;
       p3_outstanding_q <= p2_outstanding;
       p3_cap_room_q <= USED_WIDTH'(cfg.source_cap) - USED_WIDTH'(p2_outstanding);
-      p3_static_limit_q <= static_limit_q[p2_flow_q[CLASS_WIDTH-1:0]];
+      p3_static_limit_q <= static_limit[p2_flow_q[CLASS_WIDTH-1:0]];
       p3_held_off_q <= p2_held_off;
-      p3_recent_holder_q <= recent_holder_count_q != '0 && recent_holder_flow_q == p2_flow_q;
+      p3_recent_holder_q <= recent_holder_valid && recent_holder_flow == p2_flow_q;
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
         p3_class_hot_q[traffic_class] <= (p2_flow_q[CLASS_WIDTH-1:0] == CLASS_WIDTH'(traffic_class));
       end
@@ -440,11 +342,6 @@ module ats_fi_credit_sched_grant
   logic                            p3_end_leaves_pending;
   logic                            p3_deficit_used;
 
-  function automatic logic fits_room(input logic [CNT-1:0] amount,
-                                     input logic signed [ROOM_WIDTH-1:0] room);
-    return $signed({3'b000, CELL_COUNT_WIDTH'(amount)}) <= room;
-  endfunction
-
   assign p3_check = (p3_op_q == OP_CHECK);
   assign p3_flush = (p3_op_q == OP_FLUSH);
   assign p3_class = p3_flow_q[CLASS_WIDTH-1:0];
@@ -454,48 +351,34 @@ module ats_fi_credit_sched_grant
   assign p3_deficit_now = decide_fresh ? p3_deficit_fresh_q : p3_deficit_q;
   assign p3_allowed = !p3_weighted || (p3_deficit_now > 0);
 
-  // The class room and class hold are selected by a class decoded a stage
-  // early, which keeps the decode of the flow number off the decision
-  logic signed [ROOM_WIDTH-1:0] p3_class_room;
-  logic                         p3_class_hold_valid;
-  logic        [FLOW_WIDTH-1:0] p3_class_hold_flow;
+  // The class room is selected by a class decoded a stage early, which keeps
+  // the decode of the flow number off the decision
+  logic [ROOM_WIDTH-1:0] p3_class_room;
 
   always_comb begin
     p3_class_room = '0;
-    p3_class_hold_valid = 1'b0;
-    p3_class_hold_flow = '0;
     for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-      if (p3_class_hot_q[traffic_class]) begin
-        p3_class_room = p3_class_room | class_room_q[traffic_class];
-        p3_class_hold_valid = p3_class_hold_valid | class_hold_valid_q[traffic_class];
-        p3_class_hold_flow = p3_class_hold_flow | class_hold_flow_q[traffic_class];
-      end
+      if (p3_class_hot_q[traffic_class]) p3_class_room = p3_class_room | class_room[traffic_class];
     end
   end
 
-  // Holders, for the release of their holds
-  logic p3_dest_holder;
-  logic p3_class_holder;
-
-  assign p3_dest_holder = dest_hold_valid_q && dest_hold_flow_q == p3_flow_q;
-  assign p3_class_holder = p3_class_hold_valid && p3_class_hold_flow == p3_flow_q;
   assign p3_held_off = p3_held_off_q;
 
   assign p3_req_fits = p3_req_ahead_q && $signed(
       {2'b00, p3_req_amount_q}
   ) <= p3_cap_room_q && fits_room(
-      p3_req_amount_q, pool_room_q
+      p3_req_amount_q, pool_room
   ) && fits_room(
-      p3_req_amount_q, total_room_q
+      p3_req_amount_q, total_room
   ) && fits_room(
       p3_req_amount_q, p3_class_room
   );
   assign p3_end_fits = p3_end_ahead_q && $signed(
       {2'b00, p3_end_amount_q}
   ) <= p3_cap_room_q && fits_room(
-      p3_end_amount_q, pool_room_q
+      p3_end_amount_q, pool_room
   ) && fits_room(
-      p3_end_amount_q, total_room_q
+      p3_end_amount_q, total_room
   ) && fits_room(
       p3_end_amount_q, p3_class_room
   );
@@ -610,233 +493,67 @@ module ats_fi_credit_sched_grant
 
   // Hold the shared room for a flow that waits on it. A flow short of the
   // pool or the total limit holds the destination, one short of its class
-  // room holds its class. The amount it waits for wakes it once it fits.
+  // room holds its class.
   logic p3_dest_short;
 
   assign p3_dest_short = !fits_room(
-      p3_min_amount, pool_room_q
+      p3_min_amount, pool_room
   ) || !fits_room(
-      p3_min_amount, total_room_q
+      p3_min_amount, total_room
   );
   assign p3_sets_dest_hold = p3_shared_wait && p3_dest_short;
   assign p3_sets_class_hold = p3_shared_wait && !p3_dest_short;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dest_hold_valid_q   <= 1'b0;
-      dest_hold_flow_q    <= '0;
-      class_hold_valid_q  <= '0;
-      class_hold_flow_q   <= '0;
-      class_hold_amount_q <= '0;
-    end else begin
-      if (p3_sets_dest_hold) begin
-        dest_hold_valid_q <= 1'b1;
-        dest_hold_flow_q  <= p3_flow_q;
-      end else if (p3_dest_holder && (p3_flush || (p3_check && !p3_held_off))) begin
-        dest_hold_valid_q <= 1'b0;
-      end
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        if (p3_class_hot_q[traffic_class]) begin
-          if (p3_sets_class_hold) begin
-            class_hold_valid_q[traffic_class]  <= 1'b1;
-            class_hold_flow_q[traffic_class]   <= p3_flow_q;
-            class_hold_amount_q[traffic_class] <= p3_min_amount;
-          end else if (p3_class_holder && (p3_flush || (p3_check && !p3_held_off))) begin
-            class_hold_valid_q[traffic_class] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  ats_fi_credit_sched_hold #(
+      .NUM_FI(NUM_FI)
+  ) u_hold (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .decide_set_dest    (p3_sets_dest_hold),
+      .decide_set_class   (p3_sets_class_hold),
+      .decide_drop        (p3_flush || (p3_check && !p3_held_off)),
+      .decide_grant       (p3_grant),
+      .decide_flow        (p3_flow_q),
+      .decide_class       (p3_class_hot_q),
+      .decide_amount      (p3_min_amount),
+      .class_room         (class_room),
+      .dest_hold_valid    (dest_hold_valid),
+      .dest_hold_flow     (dest_hold_flow),
+      .class_hold_valid   (class_hold_valid),
+      .class_hold_flow    (class_hold_flow),
+      .class_wake         (class_wake),
+      .recent_holder_valid(recent_holder_valid),
+      .recent_holder_flow (recent_holder_flow)
+  );
 
-  // Keep a holder that has just been granted from taking a hold again for a
-  // few cycles. Its own checks picked before the grant reach the decision
-  // ahead of the other flows, which the holds kept out of the pick, and
-  // would otherwise take every hold in turn.
-  localparam int RECENT_HOLDER_CYCLES = 8;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recent_holder_flow_q  <= '0;
-      recent_holder_count_q <= '0;
-    end else begin
-      if (p3_grant && (p3_dest_holder || p3_class_holder)) begin
-        recent_holder_flow_q  <= p3_flow_q;
-        recent_holder_count_q <= 4'(RECENT_HOLDER_CYCLES);
-      end else if (recent_holder_count_q != '0) begin
-        recent_holder_count_q <= recent_holder_count_q - 1'b1;
-      end
-    end
-  end
-
-  // Wake the holder of a class once its amount fits the class room
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_wake_q <= '0;
-    end else begin
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        class_wake_q[traffic_class] <= class_hold_valid_q[traffic_class] &&
-            fits_room(class_hold_amount_q[traffic_class], class_room_q[traffic_class]);
-      end
-    end
-  end
-
-  assign dest_hold_valid = dest_hold_valid_q;
-  assign dest_hold_flow = dest_hold_flow_q;
-  assign class_hold_valid = class_hold_valid_q;
-  assign class_hold_flow = class_hold_flow_q;
-  assign class_wake = class_wake_q;
-
-  // Releases and occupancy, registered
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_pool_valid_q <= 1'b0;
-      release_pool_q       <= '0;
-      release_class_q      <= '0;
-      occupancy_q          <= '0;
-      occupancy_sum_q      <= '0;
-    end else begin
-      logic [CELL_COUNT_WIDTH+2:0] sum;
-      release_pool_valid_q <= return_valid || release_valid;
-      if (return_valid || release_valid || release_pool_valid_q) begin
-        release_pool_q <= (return_valid ? (CNT + 1)'(return_amount) : '0) +
-            (CNT + 1)'(release_valid);
-        for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-          release_class_q[traffic_class] <=
-              ((return_valid && return_class == CLASS_WIDTH'(traffic_class)) ?
-               (CNT + 1)'(return_amount) : '0) +
-              (CNT + 1)'(release_valid && release_class == CLASS_WIDTH'(traffic_class));
-        end
-      end
-      if (occupancy_q != egress_credit_occupancy) occupancy_q <= egress_credit_occupancy;
-      sum = '0;
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        sum = sum + (CELL_COUNT_WIDTH + 3)'(occupancy_q[traffic_class]);
-      end
-      if (sum != occupancy_sum_q) occupancy_sum_q <= sum;
-    end
-  end
-
-  // Counts and rooms. The part of each room that does not depend on the
-  // decision is summed alongside it, and the decision only subtracts.
-  logic        [ USED_WIDTH-1:0]                 delta;
-  logic        [ ROOM_WIDTH-1:0]                 room_change;
-  logic signed [ ROOM_WIDTH-1:0]                 pool_room_base;
-  logic signed [ ROOM_WIDTH-1:0]                 total_room_base;
-  logic signed [ ROOM_WIDTH-1:0]                 class_room_base [NUM_CLASSES];
-  logic        [ USED_WIDTH-1:0]                 pool_used_base;
-  logic        [NUM_CLASSES-1:0][USED_WIDTH-1:0] class_out_base;
-
-  always_comb begin
-    delta = '0;
-    if (p3_grant) delta = USED_WIDTH'(p3_amount);
-    else if (p3_flush) delta = -USED_WIDTH'(p3_release);
-  end
-
-  // The rooms add the negated delta, chosen from values negated ahead of the
-  // decision, in a prefix adder. A plain subtract after the decision became a
-  // ripple chain and missed the clock.
-  function automatic logic [ROOM_WIDTH-1:0] sum_tree(input logic [ROOM_WIDTH-1:0] a,
-                                                     input logic [ROOM_WIDTH-1:0] b);
-    logic [ROOM_WIDTH-1:0] carry_generate;
-    logic [ROOM_WIDTH-1:0] carry_propagate;
-    carry_generate  = a & b;
-    carry_propagate = a ^ b;
-    for (int step = 1; step < ROOM_WIDTH; step *= 2) begin
-      for (int i = ROOM_WIDTH - 1; i >= step; i--) begin
-        carry_generate[i]  = carry_generate[i] || (carry_propagate[i] && carry_generate[i-step]);
-        carry_propagate[i] = carry_propagate[i] && carry_propagate[i-step];
-      end
-    end
-    return (a ^ b) ^ {carry_generate[ROOM_WIDTH-2:0], 1'b0};
-  endfunction
-
-  always_comb begin
-    logic [ROOM_WIDTH-1:0] req_taken;
-    logic [ROOM_WIDTH-1:0] end_taken;
-    req_taken   = -ROOM_WIDTH'(p3_req_amount_q);
-    end_taken   = -ROOM_WIDTH'(p3_end_amount_q);
-    room_change = '0;
-    if (p3_grant) room_change = p3_take_req ? req_taken : end_taken;
-    else if (p3_flush) room_change = ROOM_WIDTH'(p3_release);
-  end
-
-  always_comb begin
-    logic [USED_WIDTH-1:0] release_pool;
-    release_pool = release_pool_valid_q ? USED_WIDTH'(release_pool_q) : '0;
-    pool_used_base = pool_used_q - release_pool;
-    pool_room_base = $signed(ROOM_WIDTH'(pool_limit_q)) - $signed(ROOM_WIDTH'(pool_used_q)) +
-        $signed(ROOM_WIDTH'(release_pool));
-    total_room_base = $signed(ROOM_WIDTH'(cfg.total_limit)) - $signed(ROOM_WIDTH'(pool_used_q)) -
-        $signed(ROOM_WIDTH'(occupancy_sum_q)) + $signed(ROOM_WIDTH'(release_pool));
-    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-      logic [USED_WIDTH-1:0] class_release;
-      class_release = release_pool_valid_q ? USED_WIDTH'(release_class_q[traffic_class]) : '0;
-      class_out_base[traffic_class] = class_out_q[traffic_class] - class_release;
-      class_room_base[traffic_class] = $signed(ROOM_WIDTH'(cfg.class_limit[traffic_class])) -
-          $signed(ROOM_WIDTH'(class_out_q[traffic_class])) -
-          $signed(ROOM_WIDTH'(occupancy_q[traffic_class])) + $signed(ROOM_WIDTH'(class_release));
-    end
-  end
-
-  // Only the class of the decided flow takes the change, so it is summed once
-  // for that class, which keeps the decision's fan-out small
-  logic        [USED_WIDTH-1:0] decided_out;
-  logic signed [ROOM_WIDTH-1:0] decided_room;
-
-  always_comb begin
-    logic        [USED_WIDTH-1:0] out_base;
-    logic signed [ROOM_WIDTH-1:0] room_base;
-    out_base  = '0;
-    room_base = '0;
-    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-      if (p3_class_hot_q[traffic_class]) begin
-        out_base  = out_base | class_out_base[traffic_class];
-        room_base = room_base | class_room_base[traffic_class];
-      end
-    end
-    decided_out  = out_base + delta;
-    decided_room = sum_tree(room_base, room_change);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_used_q  <= '0;
-      class_out_q  <= '0;
-      pool_room_q  <= '0;
-      total_room_q <= '0;
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        class_room_q[traffic_class] <= '0;
-      end
-    end else begin
-      pool_used_q  <= pool_used_base + delta;
-      pool_room_q  <= sum_tree(pool_room_base, room_change);
-      total_room_q <= sum_tree(total_room_base, room_change);
-      for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-        if (p3_class_hot_q[traffic_class]) begin
-          class_out_q[traffic_class]  <= decided_out;
-          class_room_q[traffic_class] <= decided_room;
-        end else begin
-          class_out_q[traffic_class]  <= class_out_base[traffic_class];
-          class_room_q[traffic_class] <= class_room_base[traffic_class];
-        end
-      end
-    end
-  end
-
-  // Flag a pool or class count below zero, which only lost conservation causes
-  logic class_below_zero;
-
-  always_comb begin
-    class_below_zero = 1'b0;
-    for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
-      class_below_zero |= class_out_q[traffic_class][USED_WIDTH-1];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) count_underflow <= 1'b0;
-    else count_underflow <= pool_used_q[USED_WIDTH-1] || class_below_zero;
-  end
+  // Counts and rooms, changed by the decision
+  ats_fi_credit_sched_room #(
+      .NUM_PLANES(NUM_PLANES)
+  ) u_room (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .link_up                (link_up),
+      .return_valid           (return_valid),
+      .return_class           (return_class),
+      .return_amount          (return_amount),
+      .release_valid          (release_valid),
+      .release_class          (release_class),
+      .egress_credit_occupancy(egress_credit_occupancy),
+      .decide_grant           (p3_grant),
+      .decide_flush           (p3_flush),
+      .decide_take_req        (p3_take_req),
+      .decide_amount          (p3_amount),
+      .decide_req_amount      (p3_req_amount_q),
+      .decide_end_amount      (p3_end_amount_q),
+      .decide_release         (p3_release),
+      .decide_class           (p3_class_hot_q),
+      .pool_room              (pool_room),
+      .total_room             (total_room),
+      .class_room             (class_room),
+      .static_limit           (static_limit),
+      .limit_wake             (limit_wake),
+      .count_underflow        (count_underflow)
+  );
 
 endmodule

@@ -17,6 +17,9 @@ module ats_fi_credit_sched_report
     input  logic                         enable,
     input  logic                         init_valid,
     input  logic        [FLOW_WIDTH-1:0] init_flow,
+    // flow that reaches the decision next
+    input  logic                         decide_next_valid,
+    input  logic        [FLOW_WIDTH-1:0] decide_next_flow,
     // new grant totals
     input  logic                         grant_wr_valid,
     input  logic                         grant_wr_flush,
@@ -91,8 +94,23 @@ module ats_fi_credit_sched_report
     end
   end
 
-  // A flow is queued once however often it changes before it is sent
-  assign changed_push = grant_wr_valid && !queued_q[grant_wr_flow];
+  // A flow is queued once however often it changes before it is sent. Whether
+  // the flow that reaches the decision next is queued is looked up a cycle
+  // early, as its bit will stand after this cycle, because a lookup by the
+  // decided flow sat ahead of the set's write and missed the clock.
+  logic decide_queued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_queued_q <= 1'b0;
+    end else if (decide_next_valid) begin
+      decide_queued_q <= (queued_q[decide_next_flow] &&
+          !(changed_pop && changed_flow == decide_next_flow)) ||
+          (changed_push && grant_wr_flow == decide_next_flow);
+    end
+  end
+
+  assign changed_push = grant_wr_valid && !decide_queued_q;
 
   ats_fifo_ram #(
       .WIDTH(FLOW_WIDTH),

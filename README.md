@@ -129,7 +129,7 @@ counts and what they leave out.
 
 Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
-cells, the VOQ scheduler, the spray, the credit scheduler (by 1.9 ps), the
+cells, the VOQ scheduler, the spray, the credit scheduler (by 20.6 ps), the
 resequencer, the link, the CSR, the PE allowance and replication units at
 64 links and the PE read arbiter at 64 links meet 450 MHz, each measured
 on the branch of its last change (the CSR before its newest reset values
