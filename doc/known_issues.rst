@@ -295,7 +295,8 @@ Weaknesses
        ``SOURCE_CAP`` is raised as the credit protocol chapter gives. A flow
        whose source keeps its credit unsent holds up to 264 credits until
        ``GRANT_LIFETIME`` returns them, and the other flows of its
-       destination share the 88 left in that time.
+       destination share the 88 left in that time, or nothing with six
+       links or fewer UP, where the pool is no larger than the cap.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the

@@ -170,7 +170,9 @@ destination, 176 of the 352 credits, and needs a cap of at least 230. The
 reset value is 264, three quarters of the pool with eight links UP. It covers
 a share of up to 0.59 and keeps 88 credits out of the reach of any one flow.
 With fewer links UP the pool and every flow's need shrink together, so the
-reset cap covers the same shares at every link count. If you give one flow a
+reset cap covers the same shares at every link count. With six links or fewer
+UP the pool is no larger than the reset cap, and a flow that keeps its
+credit unsent can then hold the whole pool until it is returned. If you give one flow a
 larger share, or raise ``CREDIT_POOL``, raise ``SOURCE_CAP`` to ``s`` times
 the pool plus the longest segment, at most the pool.
 
