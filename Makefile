@@ -220,18 +220,40 @@ coverage:
 # Every step runs, so that one failure does not hide another, except the
 # mutants, which need the tests to pass. The proofs take one core each, so
 # they run beside the other steps and their log is shown in their turn. The
-# closing line of the tests is printed again at the end, so that it is the
-# last line of the run. With CI_COVERAGE=1 the Verilator build of the tests
-# is the coverage build and the figures are read after the tests. It is off
-# by default, because the instrumented builds and runs take the run past the
-# CI time limit.
+# closing line of the tests is printed again at the end, even when the
+# recipe stops early, so that it is the last line of the run. With
+# CI_COVERAGE=1 the Verilator build of the tests is the coverage build and
+# the figures are read after the tests. It is off by default, because the
+# instrumented builds and runs take the run past the CI time limit.
+# A run needs CI_MIN_FREE_GB of free disk: the compiler cache's 5 GB, the
+# objects of the largest Verilator builds at once and the compiled fabric
+# of the four-state simulator.
 CI_COVERAGE ?= 0
+CI_MIN_FREE_GB ?= 15
 ci:
 	@cd $(ROOT)
 	status=0
 	start=$$SECONDS
-	rm -f $(TEST_OUT)/result.txt
 	mkdir -p $(BUILD)
+	rm -f $(TEST_OUT)/result.txt
+	free_space() {
+	  df -Pk $(BUILD) | awk 'NR == 2 { printf "%.1f", $$4 / 1048576 }'
+	}
+	close_run() {
+	  echo "== ci ended with status $$status after $$((SECONDS - start)) s, $$(free_space) GB free"
+	  if [ -s $(TEST_OUT)/result.txt ]; then
+	    cat $(TEST_OUT)/result.txt
+	  else
+	    echo "ci: the tests left no result"
+	    echo "0 passed, 1 failed"
+	  fi
+	}
+	trap 'code=$$?; [ $$code -eq 0 ] || status=1; close_run; exit $$status' EXIT
+	if awk -v free="$$(free_space)" -v need=$(CI_MIN_FREE_GB) 'BEGIN { exit !(free < need) }'; then
+	  echo "ci: FAIL  $$(free_space) GB free in $(BUILD), and a run needs $(CI_MIN_FREE_GB) GB"
+	  status=1
+	  exit 1
+	fi
 	$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 &
 	formal=$$!
 	show_formal() {
@@ -245,7 +267,7 @@ ci:
 	  shift
 	  echo "== $$name"
 	  "$$@" || result=$$?
-	  echo "== $$name ended with status $$result after $$((SECONDS - begin)) s"
+	  echo "== $$name ended with status $$result after $$((SECONDS - begin)) s, $$(free_space) GB free"
 	  [ $$result -eq 0 ] || status=1
 	  return $$result
 	}
@@ -264,13 +286,6 @@ ci:
 	  step mutants $(MAKE) --no-print-directory mutants MUTANT_ARGS="--no-baseline" || true
 	else
 	  echo "== mutants not run, because the tests failed"
-	fi
-	echo "== ci ended with status $$status after $$((SECONDS - start)) s"
-	if [ -f $(TEST_OUT)/result.txt ]; then
-	  cat $(TEST_OUT)/result.txt
-	else
-	  echo "ci: the tests left no result"
-	  echo "0 passed, 0 failed"
 	fi
 	exit $$status
 

@@ -2,10 +2,10 @@
 """Testbench runner"""
 
 import argparse
-import concurrent.futures
 import contextlib
 import functools
 import hashlib
+import heapq
 import os
 import re
 import shlex
@@ -28,8 +28,14 @@ SIM_COMPILE_ALLOWANCE = 120
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
+NO_SPACE = re.compile(r"No space left on device")
 HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
 HIER_OUTPUT_GROUPS = 8
+ESTIMATES = REPO / "dv" / "run_times.tsv"
+TIMES_HEADER = (
+    "# Wall and processor seconds of every build and run, written by scripts/run_tests.py\n"
+    "kind\tsim\tname\tbuild\twall_s\tcpu_s\tstatus\tdisk_mb\n"
+)
 
 # Verilator build options. Lint is a target of its own, so warnings are not
 # fatal here. Random initial state stands in for X, which Verilator lacks.
@@ -38,6 +44,10 @@ VERILATOR_OPTIONS = [
     "--x-assign", "unique", "--x-initial", "unique",
 ]
 VERILATOR_OPT_LEVELS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# Large builds whose tests run briefly are compiled without optimization,
+# because the compile saves more than the slower runs cost
+UNOPTIMIZED_BUILDS = set()
+UNOPTIMIZED_LEVELS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # Verilator is given no -j, because that also joins the model's files into
 # one compile unit per job: the fabric model became one or two units of about
 # 90 MB, each left to a single compiler. Its 210 files are now compiled one by
@@ -62,6 +72,7 @@ class Test:
     known: str = ""
     timeout: int = DEFAULT_TIMEOUT
     ci_sims: tuple = ()
+    regress_only: bool = False
 
     @property
     def seed(self):
@@ -92,7 +103,9 @@ def parse_test_line(words, source):
         key, sep, value = word.partition("=")
         if not sep or key not in TEST_KEYS:
             raise ListError(f"{source}: unknown field '{word}'")
-        if key in ("sims", "ci_sims"):
+        if key == "ci_sims" and value == "none":
+            test.regress_only = True
+        elif key in ("sims", "ci_sims"):
             sims = tuple(s for s in value.split(",") if s)
             bad = [s for s in sims if s not in SIMULATORS]
             if bad or not sims:
@@ -119,8 +132,10 @@ def ci_simulators(test, tests):
     Without ci_sims, a test listed for Verilator runs there alone. A test
     listed for the four-state simulator alone runs there, unless its top,
     filelist and plusargs repeat a test listed for Verilator, which then
-    stands for it in CI.
+    stands for it in CI. A test with ci_sims=none runs in make regress only.
     """
+    if test.regress_only:
+        return ()
     if test.ci_sims:
         return test.ci_sims
     if "verilator" in test.sims:
@@ -215,14 +230,25 @@ def flatten_filelist(path, root, seen=()):
     return lines
 
 
+def folder_megabytes(folder):
+    total = 0
+    for path in Path(folder).rglob("*"):
+        with contextlib.suppress(OSError):
+            if path.is_file() and not path.is_symlink():
+                total += path.stat().st_size
+    return total / 1e6
+
+
 @functools.cache
-def prune_build(folder, keep):
+def prune_build(folder, keep=None):
     """Delete a finished build's generated sources and objects, keeping the binary.
 
     A fabric build leaves close to a gigabyte of objects, and a clean-clone
     run with the mutants' copies once filled the disk. The compiler cache
-    keeps what a later build reuses.
+    keeps what a later build reuses. A failed build keeps its log alone.
     """
+    if not folder.is_dir():
+        return
     for path in sorted(folder.iterdir()):
         if path == keep:
             continue
@@ -230,6 +256,16 @@ def prune_build(folder, keep):
             shutil.rmtree(path, ignore_errors=True)
         else:
             path.unlink(missing_ok=True)
+
+
+def opt_levels(test):
+    if (test.top, test.filelist) in UNOPTIMIZED_BUILDS:
+        return UNOPTIMIZED_LEVELS
+    return VERILATOR_OPT_LEVELS
+
+
+def sim_key(test):
+    return test.filelist + test.top
 
 
 def hierarchical_filelist(root, filelist):
@@ -240,13 +276,18 @@ def hierarchical_filelist(root, filelist):
     return any(HIER_BLOCK.search(Path(line).read_text()) for line in lines if line.endswith(".vlt"))
 
 
-def source_bytes(test, root):
-    """Size of a test's sources, which orders the builds."""
+@functools.cache
+def source_bytes_of(root, filelist):
     try:
-        lines = flatten_filelist(root / test.filelist, root)
+        lines = flatten_filelist(root / filelist, root)
     except ListError:
         return 0
     return sum(os.path.getsize(line) for line in set(lines) if os.path.isfile(line))
+
+
+def source_bytes(test, root):
+    """Size of a test's sources, which stands in for an unlisted build's time."""
+    return source_bytes_of(root, test.filelist)
 
 
 def write_filelist(test, root, directory, sim="verilator"):
@@ -346,8 +387,10 @@ class Runner:
         self.sim_fail_pattern = self.read_sim_fail_pattern()
         self.sim_cache_pattern = self.read_tools_value("sim-cache-pattern")
         self.sim_compiled = {}
+        self.sim_remaining = {}
+        self.released = lambda key: None
         self.times_path = out_dir / "times.tsv"
-        self.times_path.write_text("kind\tsim\tname\tbuild\twall_s\tcpu_s\tstatus\n")
+        self.times_path.write_text(TIMES_HEADER)
 
     def start_jobserver(self):
         """Give every build's make and every test run one pool of job slots."""
@@ -377,10 +420,15 @@ class Runner:
         finally:
             os.write(self.jobserver[1], token)
 
-    def record(self, kind, sim, name, build, wall, cpu, status):
+    def record(self, kind, sim, name, build, wall, cpu, status, disk=None):
+        # A full disk must not stop the run, which still has to report
+        megabytes = "-" if disk is None else f"{disk:.0f}"
         with self.print_lock:
-            with self.times_path.open("a") as handle:
-                handle.write(f"{kind}\t{sim}\t{name}\t{build}\t{wall:.1f}\t{cpu:.1f}\t{status}\n")
+            try:
+                with self.times_path.open("a") as handle:
+                    handle.write(f"{kind}\t{sim}\t{name}\t{build}\t{wall:.1f}\t{cpu:.1f}\t{status}\t{megabytes}\n")
+            except OSError as error:
+                print(f"warning: times.tsv not written: {error}", flush=True)
 
     def make_environment(self):
         if not self.jobserver:
@@ -434,7 +482,7 @@ class Runner:
         try:
             filelist = write_filelist(test, self.root, directory)
         except ListError as error:
-            self.build_results[key] = (None, str(error), None)
+            self.build_results[key] = (None, f"build failed: {error}", None)
             return self.build_results[key]
         command = ["verilator", *VERILATOR_OPTIONS]
         if self.covered(test):
@@ -458,7 +506,7 @@ class Runner:
 
         # Compile under the shared job pool
         if exit_code == 0 and not timed_out:
-            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *VERILATOR_OPT_LEVELS]
+            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *opt_levels(test)]
             env = dict(os.environ, **self.make_environment())
             # Share compiled objects between builds, the coverage builds and
             # the mutants, and between runs where CCACHE_DIR is set
@@ -484,13 +532,15 @@ class Runner:
             error = f"build timed out after {self.build_timeout} s"
         elif exit_code != 0 or not binary.exists():
             text = log_path.read_text(errors="replace")
-            error = "build failed: " + (first_match(VERILATOR_FAIL, text) or f"exit code {exit_code}")
+            error = "build failed: " + (first_match(VERILATOR_FAIL, text) or first_match(NO_SPACE, text)
+                                        or f"exit code {exit_code}")
         else:
             error = ""
-            prune_build(directory / "obj", binary)
-        self.say(f"       built {test.top} for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time)"
-                 + (f": {error}" if error else ""))
-        self.record("build", "verilator", test.top, test.filelist, seconds, cpu, "FAIL" if error else "PASS")
+        disk = folder_megabytes(directory / "obj")
+        prune_build(directory / "obj", None if error else binary)
+        self.say(f"       built {test.top} for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time, "
+                 f"{disk:.0f} MB before pruning)" + (f": {error}" if error else ""))
+        self.record("build", "verilator", test.top, test.filelist, seconds, cpu, "FAIL" if error else "PASS", disk)
         self.build_results[key] = (None if error else binary, error, log_path)
         return self.build_results[key]
 
@@ -530,9 +580,10 @@ class Runner:
         # Compile each testbench once. The first run of a testbench compiles
         # it into the cache, and the others start once the compiled design is
         # there, or once that run has ended.
+        key = sim_key(test)
         with self.lock:
-            first = test.filelist + test.top not in self.sim_compiled
-            compiled = self.sim_compiled.setdefault(test.filelist + test.top, threading.Event())
+            first = key not in self.sim_compiled
+            compiled = self.sim_compiled.setdefault(key, threading.Event())
         if not first:
             compiled.wait()
 
@@ -541,20 +592,42 @@ class Runner:
         with self.slot():
             watcher = None
             if first:
-                watcher = threading.Thread(target=self.watch_cache, args=(cache, compiled), daemon=True)
+                watcher = threading.Thread(target=self.watch_cache, args=(cache, compiled, key), daemon=True)
                 watcher.start()
             try:
                 exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, limit)
             finally:
-                compiled.set()
+                self.compile_done(compiled, key)
+                self.free_cache(test, key, cache)
         return judge(exit_code, timed_out, limit, log_path, self.sim_fail_pattern), log_path, cpu, seconds
 
-    def watch_cache(self, cache, compiled):
+    def compile_done(self, compiled, key):
+        with self.lock:
+            if compiled.is_set():
+                return
+            compiled.set()
+        self.released(("sim", key))
+
+    def watch_cache(self, cache, compiled, key):
         while not compiled.is_set():
             if any(cache.glob(self.sim_cache_pattern)):
-                compiled.set()
+                self.compile_done(compiled, key)
                 return
             time.sleep(0.5)
+
+    def free_cache(self, test, key, cache):
+        """Delete a compiled design once the last run of its testbench has ended.
+
+        The compiled fabric takes about a gigabyte, and every configuration
+        of a CI run kept its own until the end.
+        """
+        with self.lock:
+            self.sim_remaining[key] = self.sim_remaining.get(key, 1) - 1
+            if self.sim_remaining[key] > 0:
+                return
+        disk = folder_megabytes(cache)
+        shutil.rmtree(cache, ignore_errors=True)
+        self.record("cache", "sim", test.top, test.filelist, 0.0, 0.0, "FREED", disk)
 
     def run(self, test, sim):
         # Runs start in the root, because testbenches open their data files
@@ -580,6 +653,167 @@ class Runner:
         self.record("run", sim, test.name, test.filelist, running, cpu, status)
         log = str(Path(log_path).relative_to(REPO)) if log_path and Path(log_path).is_relative_to(REPO) else str(log_path or "")
         return Result(test, sim, status, seconds, reason, log)
+
+
+# Scheduling
+
+def read_estimates(path):
+    """Processor seconds of each build and run in an earlier full run."""
+    estimates = {}
+    if not path or not Path(path).is_file():
+        return estimates
+    for line in Path(path).read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 6 or fields[0] == "kind":
+            continue
+        kind, sim, name, build = fields[:4]
+        with contextlib.suppress(ValueError):
+            key = (kind, sim, name, build) if kind == "build" else (kind, sim, name)
+            estimates[key] = float(fields[5])
+    return estimates
+
+
+class Scheduler:
+    """Hand builds and runs to the workers, longest first.
+
+    Verilator builds go first, ordered by the work that each one unlocks
+    (its own time and that of its runs), then the runs, longest first, so
+    that the short ones fill the cores at the end. A run waits in a hold
+    until its build is done, or, in the four-state simulator, until the
+    first run of its testbench has compiled it, so no worker sits idle on
+    a run that cannot start. Times come from an earlier run's times.tsv.
+    A run missing from it counts as a tenth of its time limit, and a build
+    by the size of its sources.
+    """
+
+    def __init__(self, runner, runs, estimates, listed_order=False):
+        self.cond = threading.Condition()
+        self.queue = []
+        self.held = {}
+        self.busy = 0
+        self.stopped = False
+        self.count = 0
+        self.listed_order = listed_order
+        runner.released = self.release
+        verilator = {}
+        simulator = {}
+        for test, sim in runs:
+            if sim == "verilator":
+                verilator.setdefault(runner.build_key(test), []).append(test)
+            else:
+                simulator.setdefault(sim_key(test), []).append(test)
+
+        def run_time(test, sim):
+            return estimates.get(("run", sim, test.name), test.timeout / 10)
+
+        # Seconds a source byte, the median of the listed builds
+        rates = sorted(seconds / max(1, source_bytes_of(runner.root, key[3]))
+                       for key, seconds in estimates.items() if key[0] == "build")
+        rate = rates[len(rates) // 2] if rates else 1e-4
+
+        def build_time(test):
+            known = estimates.get(("build", "verilator", test.top, test.filelist))
+            return known if known is not None else rate * source_bytes(test, runner.root)
+
+        position = {(test.name, sim): index for index, (test, sim) in enumerate(runs)}
+        for key, tests in verilator.items():
+            work = build_time(tests[0]) + sum(run_time(test, "verilator") for test in tests)
+            self.push((0, work, position[(tests[0].name, "verilator")], ("build", tests[0], "verilator")))
+            for test in tests:
+                self.hold(("verilator", key),
+                          (1, run_time(test, "verilator"), position[(test.name, "verilator")], ("run", test, "verilator")))
+        for key, tests in simulator.items():
+            runner.sim_remaining[key] = len(tests)
+            tests = sorted(tests, key=lambda test: -run_time(test, "sim"))
+            work = sum(run_time(test, "sim") for test in tests)
+            self.push((0, work, position[(tests[0].name, "sim")], ("run", tests[0], "sim")))
+            for test in tests[1:]:
+                self.hold(("sim", key), (1, run_time(test, "sim"), position[(test.name, "sim")], ("run", test, "sim")))
+
+    def push(self, entry):
+        group, seconds, index, task = entry
+        order = (group, index) if self.listed_order else (group, -seconds, index)
+        self.count += 1
+        heapq.heappush(self.queue, (order, self.count, task))
+
+    def hold(self, key, entry):
+        self.held.setdefault(key, []).append(entry)
+
+    def release(self, key):
+        with self.cond:
+            for entry in self.held.pop(key, []):
+                self.push(entry)
+            self.cond.notify_all()
+
+    def stop(self):
+        with self.cond:
+            self.stopped = True
+            self.cond.notify_all()
+
+    def take(self):
+        """Return the next task, or None once every task is done or the run is stopped."""
+        with self.cond:
+            while True:
+                if self.stopped:
+                    return None
+                if self.queue:
+                    self.busy += 1
+                    return heapq.heappop(self.queue)[2]
+                if self.busy == 0:
+                    # Nothing left can release a hold, so start what it keeps
+                    if not self.held:
+                        return None
+                    for entries in self.held.values():
+                        for entry in entries:
+                            self.push(entry)
+                    self.held.clear()
+                    continue
+                self.cond.wait()
+
+    def done(self):
+        with self.cond:
+            self.busy -= 1
+            self.cond.notify_all()
+
+
+def plan(runs, estimates, jobs, root):
+    """Play the schedule of a run on recorded times; return (processor seconds, wall seconds, tail).
+
+    Each build and run takes one slot for its processor time. A build's make
+    can take idle slots, which this leaves out, so the wall time is an upper
+    figure for the tests alone.
+    """
+    class Stand:
+        pass
+
+    runner = Stand()
+    runner.root = root
+    runner.sim_remaining = {}
+    runner.build_key = lambda test: f"{test.top}\n{test.filelist}"
+    scheduler = Scheduler(runner, runs, estimates)
+
+    def seconds(task):
+        kind, test, sim = task
+        if kind == "build":
+            known = estimates.get(("build", sim, test.top, test.filelist))
+            return known if known is not None else 60.0
+        return estimates.get(("run", sim, test.name), test.timeout / 10)
+
+    clock, total, running, tail = 0.0, 0.0, [], []
+    while scheduler.queue or running:
+        while scheduler.queue and len(running) < jobs:
+            task = heapq.heappop(scheduler.queue)[2]
+            length = seconds(task)
+            total += length
+            heapq.heappush(running, (clock + length, id(task), task))
+        clock, _, task = heapq.heappop(running)
+        kind, test, sim = task
+        tail.append((clock, kind, test, sim))
+        if kind == "build":
+            scheduler.release(("verilator", runner.build_key(test)))
+        elif sim != "verilator":
+            scheduler.release(("sim", sim_key(test)))
+    return total, clock, tail[-3:]
 
 
 # Reports
@@ -624,6 +858,12 @@ def main():
                         help=f"limit of one Verilator build (default {DEFAULT_BUILD_TIMEOUT})")
     parser.add_argument("--first-fail", action="store_true",
                         help="start no further test once one has failed")
+    parser.add_argument("--names", default="",
+                        help="run these tests, comma-separated, in this order (in place of --filter)")
+    parser.add_argument("--estimates", default=str(ESTIMATES), metavar="TIMES",
+                        help="times.tsv of an earlier run, which orders the builds and runs longest first")
+    parser.add_argument("--plan", action="store_true",
+                        help="run nothing, and give the processor and wall time of the run from --estimates")
     args = parser.parse_args()
     signal.signal(signal.SIGINT, stop_all)
     signal.signal(signal.SIGTERM, stop_all)
@@ -641,13 +881,21 @@ def main():
 
     def close(passed, failed):
         line = f"{passed} passed, {failed} failed"
-        result_file.write_text(line + "\n")
         print(line, flush=True)
+        try:
+            result_file.write_text(line + "\n")
+        except OSError as error:
+            print(f"warning: {result_file} not written: {error}", flush=True)
 
     tests, list_errors = read_test_lists(root, args.tests)
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [t for t in tests if pattern.search(t.name)]
+    if args.names:
+        named = {t.name: t for t in tests}
+        wanted = [name for name in args.names.split(",") if name]
+        list_errors += [f"no test named {name}" for name in wanted if name not in named]
+        tests = [named[name] for name in wanted if name in named]
     chosen = SIMULATORS if args.sim == "both" else (args.sim,)
 
     if args.list:
@@ -678,57 +926,90 @@ def main():
         close(0, len(list_errors))
         return 1
 
+    if args.plan:
+        estimates = read_estimates(args.estimates)
+        unlisted = [f"{test.name} ({sim})" for test, sim in runs if ("run", sim, test.name) not in estimates]
+        total, wall, tail = plan(runs, estimates, max(1, args.jobs), root)
+        print(f"{len(runs)} runs: {total:.0f} s of processor time, {wall:.0f} s on {args.jobs} jobs")
+        for end, kind, test, sim in tail:
+            print(f"  {kind} {test.name if kind == 'run' else test.top} ({sim}) ends at {end:.0f} s")
+        if unlisted:
+            print(f"  {len(unlisted)} runs without a recorded time, counted at a tenth of their limit: "
+                  + ", ".join(unlisted))
+        return 0
+
     try:
         runner = Runner(root, out_dir, max(1, args.jobs), coverage, args.build_timeout)
     except ListError as error:
         print(f"error: {error}")
         close(0, len(runs))
         return 1
-    # Start every Verilator build first, largest design first, so that no
-    # worker waits on a build while another could start
-    keys, first, rest = set(), [], []
-    for test, sim in runs:
-        key = runner.build_key(test) if sim == "verilator" else None
-        if key and key not in keys:
-            keys.add(key)
-            first.append((test, sim))
-        else:
-            rest.append((test, sim))
-    first.sort(key=lambda run: -source_bytes(run[0], root))
-    # Longer tests first, by their time limit, so that none starts last
-    runs = first + sorted(rest, key=lambda run: (run[1] == "verilator", -run[0].timeout))
+    scheduler = Scheduler(runner, runs, read_estimates(args.estimates), listed_order=bool(args.names))
     runner.start_jobserver()
     print(f"Running {len(runs)} tests ({len(tests)} testbenches, {'/'.join(chosen)}) "
           f"on {runner.jobs} jobs{', with coverage' if coverage else ''}", flush=True)
 
+    # One worker a job slot. A build's make takes further compile jobs from
+    # the pool, so slots that no run holds still work.
     results = []
-    # Twice as many workers as job slots, because a worker that waits for a
-    # build holds no slot
-    workers = runner.jobs * 2 if runner.jobserver else runner.jobs
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(runner.run, t, s) for t, s in runs]
-        for future in concurrent.futures.as_completed(futures):
-            if future.cancelled():
-                continue
-            result = future.result()
-            if args.first_fail and result.status == "FAIL":
-                for other in futures:
-                    other.cancel()
+
+    def work():
+        while (task := scheduler.take()) is not None:
+            kind, test, sim = task
+            try:
+                if kind == "build":
+                    build(test)
+                else:
+                    try:
+                        result = runner.run(test, sim)
+                    except Exception as error:  # a crash of the runner fails the test
+                        result = Result(test, sim, "FAIL", 0.0, f"runner error: {error!r}")
+                    report(result)
+            finally:
+                scheduler.done()
+
+    def build(test):
+        key = runner.build_key(test)
+        try:
+            runner.verilator_build(test)
+        except Exception as error:  # a crash of the runner fails the build
+            runner.build_results[key] = (None, f"build failed: runner error: {error!r}", None)
+            runner.say(f"       build of {test.top} stopped: {error!r}")
+        finally:
+            runner.released(("verilator", key))
+
+    def report(result):
+        with runner.print_lock:
             results.append(result)
-            extra = ""
-            if result.status == "KNOWN":
-                extra = f" known issue: {result.test.known}"
-            elif result.status == "FAIL":
-                extra = f": {result.reason}"
-            elif result.test.known:
-                extra = " known issue now passes"
-            runner.say(f"[{len(results)}/{len(runs)}] {result.status} {result.sim} "
-                       f"{result.test.name} ({result.seconds:.1f} s){extra}")
+            count = len(results)
+        if args.first_fail and result.status == "FAIL":
+            scheduler.stop()
+        extra = ""
+        if result.status == "KNOWN":
+            extra = f" known issue: {result.test.known}"
+        elif result.status == "FAIL":
+            extra = f": {result.reason}"
+        elif result.test.known:
+            extra = " known issue now passes"
+        runner.say(f"[{count}/{len(runs)}] {result.status} {result.sim} "
+                   f"{result.test.name} ({result.seconds:.1f} s){extra}")
+
+    workers = [threading.Thread(target=work, daemon=True) for _ in range(runner.jobs)]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
 
     results.sort(key=lambda r: (r.test.name, r.sim))
-    if len(results) < len(runs):
-        skipped.append(f"{len(runs) - len(results)} tests after the first failure")
+    missing = len(runs) - len(results)
+    if missing:
+        ran = {(result.test.name, result.sim) for result in results}
+        names = ", ".join(f"{test.name} ({sim})" for test, sim in runs if (test.name, sim) not in ran)
+        reason = "after the first failure" if args.first_fail else "by a fault of the runner, counted as failed"
+        skipped.append(f"{missing} tests {reason}: {names}")
     passed, failed = print_summary(results, list_errors, skipped)
+    if not args.first_fail:
+        failed += missing
     close(passed, failed)
     return 1 if failed else 0
 
