@@ -9,9 +9,13 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+import traceback
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(REPO / "scripts"))
+import run_tests as runner  # noqa: E402
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 KILLS = REPO / "dv" / "mutants" / "kills.tsv"
 HEADER = (
@@ -25,8 +29,8 @@ LAST_ID = re.compile(r"^# Last id used: (\d+)$", re.M)
 COLUMNS = ("id", "unit", "kind", "file", "line", "old", "new", "test")
 KILLS_HEADER = (
     "# Written by scripts/mutants.py run: for each mutant id, the test that\n"
-    "# killed it last. A run tries that test alone first, and the other tests\n"
-    "# of the row's filter one at a time only when it does not kill.\n"
+    "# killed it last. A run tries that test first, and the other tests of\n"
+    "# the row's filter, one build at a time, only when it does not kill.\n"
 )
 
 # Fault operators, tried in this order from a rotating start
@@ -178,12 +182,13 @@ def prepare_copy(row, work):
 
 RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL|KNOWN) \S+ (\S+) \([0-9.]+ s\)(?:: (.*))?$", re.M)
 CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed$", re.M)
-NO_KILL = re.compile(r"^(build failed|build timed out|timed out after \d+ s)")
+NO_KILL = re.compile(r"^(build failed|build timed out|timed out after \d+ s|runner error)")
 
 
-def run_tests(root, out, test_filter, log_path, first_fail):
+def run_tests(root, out, test_filter, log_path, first_fail, names=()):
     command = [sys.executable, str(root / "scripts" / "run_tests.py"), "--root", str(root),
-               "--out", str(out), "--sim", "verilator", "-j", "1", "--filter", test_filter]
+               "--out", str(out), "--sim", "verilator", "-j", "1"]
+    command += ["--names", ",".join(names)] if names else ["--filter", test_filter]
     if first_fail:
         command.append("--first-fail")
     # Builds of every copy share the compiler cache of the tests. Coverage
@@ -197,18 +202,41 @@ def run_tests(root, out, test_filter, log_path, first_fail):
 
 
 def verdict(output):
-    """Judge a mutant's run from the runner's result lines."""
-    failures = [reason or "" for status, _, reason in RESULT_LINE.findall(output) if status == "FAIL"]
-    if any(not NO_KILL.match(reason) for reason in failures):
-        return "killed"
-    if any(reason.startswith("build") for reason in failures):
-        return "does not build"
+    """Judge a mutant's run from the runner's result lines; return (verdict, killing test)."""
+    failures = [(name, reason or "") for status, name, reason in RESULT_LINE.findall(output) if status == "FAIL"]
+    killers = [name for name, reason in failures if not NO_KILL.match(reason)]
+    if killers:
+        return "killed", killers[0]
+    if any(reason.startswith("build") for _, reason in failures):
+        return "does not build", ""
+    if any(reason.startswith("runner error") for _, reason in failures):
+        return "runner error", ""
     if failures:
-        return "wall-clock time-out (no kill)"
+        return "wall-clock time-out (no kill)", ""
     closing = CLOSING_LINE.search(output)
     if closing and int(closing.group(1)) > 0:
-        return "survived"
-    return "runner error"
+        return "survived", ""
+    return "runner error", ""
+
+
+def ran_tests(output):
+    return {name for _, name, _ in RESULT_LINE.findall(output)}
+
+
+def spent(out):
+    """Processor seconds of the builds and runs that a runner's times.tsv records."""
+    path = out / "times.tsv"
+    if not path.is_file():
+        return 0.0
+    total = 0.0
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) >= 6 and fields[0] in ("build", "run"):
+            try:
+                total += float(fields[5])
+            except ValueError:
+                pass
+    return total
 
 
 def baseline(test_filter):
@@ -224,45 +252,96 @@ def baseline(test_filter):
 
 
 def tests_of(test_filter):
-    """Names of the Verilator tests that a row's filter selects, in list order.
+    """Verilator tests that a row's filter selects, in list order.
 
     A test listed as a known failure is left out, because it fails on the
     unchanged RTL and so cannot tell whether a mutant is caught.
     """
-    command = [sys.executable, str(REPO / "scripts" / "run_tests.py"), "--list", "--filter", test_filter]
-    result = subprocess.run(command, capture_output=True, text=True, cwd=REPO)
-    names = []
-    for line in result.stdout.splitlines():
-        match = re.match(r"^(\S+)\s.*?\[([a-z,]+)\]", line)
-        if match and "verilator" in match.group(2).split(",") and " known: " not in line:
-            names.append(match.group(1))
-    return names
+    tests, errors = runner.read_test_lists(REPO)
+    if errors:
+        raise RuntimeError("test lists: " + "; ".join(errors))
+    pattern = re.compile(test_filter)
+    return [test for test in tests if pattern.search(test.name) and "verilator" in test.sims and not test.known]
 
 
-def run_one(row, kills):
-    """Run a row's recorded test alone, then its filter's tests one at a time until one kills."""
-    work = REPO / "build" / "mutants" / f"m{row['id']}"
-    if not prepare_copy(row, work):
-        return row, "line gone", ""
-    # Try the unit's own tests first, then the recorded killer before all
-    candidates = sorted(tests_of(row["test"]), key=lambda name: not name.startswith(row["unit"]))
+def candidate_groups(row, kills, estimates):
+    """A row's candidate tests, grouped by testbench build, in the order they are tried.
+
+    The recorded killer goes first, then the unit's own tests, and within a
+    build the shortest runs first. The tests of one build run on one build
+    of the copy, each until the first that fails.
+    """
+    candidates = sorted(tests_of(row["test"]), key=lambda test: not test.name.startswith(row["unit"]))
     recorded = kills.get(row["id"])
-    if recorded in candidates:
-        candidates.remove(recorded)
-        candidates.insert(0, recorded)
-    if not candidates:
-        return row, "no test matches", ""
-    outcome = "survived"
-    for number, name in enumerate(candidates):
-        log = work / f"run_{number}.log"
-        _, output = run_tests(work, work / "build" / "test", f"^{re.escape(name)}$", log, True)
+    candidates.sort(key=lambda test: test.name != recorded)
+    groups = {}
+    for test in candidates:
+        groups.setdefault((test.top, test.filelist), []).append(test)
+    ordered = []
+    for tests in groups.values():
+        first = tests[0] if tests[0].name == recorded else None
+        rest = sorted((test for test in tests if test is not first),
+                      key=lambda test: estimates.get(("run", "verilator", test.name), test.timeout / 10))
+        ordered.append(([first] if first else []) + rest)
+    return ordered
+
+
+def row_estimate(row, kills, survivors, estimates):
+    """Processor seconds a row is expected to take, which orders the rows."""
+    total = 0.0
+    for tests in candidate_groups(row, kills, estimates):
+        build = tests[0]
+        total += estimates.get(("build", "verilator", build.top, build.filelist), 300.0)
+        for test in tests:
+            total += estimates.get(("run", "verilator", test.name), test.timeout / 10)
+            if test.name == kills.get(row["id"]) and row["id"] not in survivors:
+                return total
+    return total
+
+
+def run_one(row, kills, estimates):
+    """Run a row's candidate tests, one build at a time, until one kills; return (row, outcome, killer, cost)."""
+    start = time.monotonic()
+    cpu = 0.0
+    work = REPO / "build" / "mutants" / f"m{row['id']}"
+    try:
+        if not prepare_copy(row, work):
+            return row, "line gone", "", (time.monotonic() - start, cpu)
+        groups = candidate_groups(row, kills, estimates)
+        if not groups:
+            return row, "no test matches", "", (time.monotonic() - start, cpu)
+        outcome = "survived"
+        number = 0
+        for tests in groups:
+            names = [test.name for test in tests]
+            while names:
+                log = work / f"run_{number}.log"
+                number += 1
+                out = work / "build" / "test"
+                _, output = run_tests(work, out, "", log, True, names)
+                cpu += spent(out)
+                # Keep the copy small, since every row of the run has one
+                shutil.rmtree(work / "build", ignore_errors=True)
+                result, killer = verdict(output)
+                if result == "killed":
+                    return row, result, killer, (time.monotonic() - start, cpu)
+                if result == "runner error":
+                    detail = runner.first_match(re.compile(r"FAIL|[Ee]rror"), output) or "no result line"
+                    return row, f"{result}: {detail} (log {log.relative_to(REPO)})", "", (time.monotonic() - start, cpu)
+                if result != "survived":
+                    outcome = result
+                # Try the tests that a wall-clock time-out left unrun
+                done = ran_tests(output)
+                if not done:
+                    return row, f"runner error: no result line (log {log.relative_to(REPO)})", "", \
+                        (time.monotonic() - start, cpu)
+                names = [name for name in names if name not in done]
+        return row, outcome, "", (time.monotonic() - start, cpu)
+    except Exception as error:  # a crash of one row fails that row, not the run
+        detail = traceback.format_exception_only(error)[-1].strip()
+        return row, f"runner error: {detail}", "", (time.monotonic() - start, cpu)
+    finally:
         shutil.rmtree(work / "build", ignore_errors=True)
-        result = verdict(output)
-        if result == "killed":
-            return row, result, name
-        if result != "survived":
-            outcome = result
-    return row, outcome, ""
 
 
 def read_kills():
@@ -321,16 +400,24 @@ def run(args):
             if problem:
                 broken[test_filter] = problem
 
-    # Apply each fault and run its tests
+    # Apply each fault and run its tests, the costliest rows first
     results = []
+    costs = []
     kills = read_kills()
+    estimates = runner.read_estimates(runner.ESTIMATES)
     runnable = [row for row in chosen if row["test"] not in broken]
+    runnable.sort(key=lambda row: -row_estimate(row, kills, survivors, estimates))
     results += [(row, "tests fail unchanged") for row in chosen if row["test"] in broken]
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, kills) for row in runnable]
+        futures = {pool.submit(run_one, row, kills, estimates): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, killer = future.result()
+            try:
+                row, outcome, killer, (wall, cpu) = future.result()
+            except Exception as error:
+                row, outcome, killer, (wall, cpu) = futures[future], f"runner error: {error!r}", "", (0.0, 0.0)
             results.append((row, outcome))
+            costs.append(cpu)
             if killer:
                 kills[row["id"]] = killer
                 if args.record:
@@ -338,14 +425,19 @@ def run(args):
             state, reason = survivors.get(row["id"], ("", ""))
             note = f" ({state}: {reason})" if outcome == "survived" and state else ""
             note += f" by {killer}" if killer else ""
-            print(f"mutant {row['id']:>3} {row['unit']:<14} {outcome:<30} {row['file']}:{row['line']}{note}",
-                  flush=True)
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {outcome:<30} {row['file']}:{row['line']} "
+                  f"[{wall:.0f} s, {cpu:.0f} s of processor time]{note}", flush=True)
 
     # Summary
     counts = {}
     for _, outcome in results:
-        counts[outcome] = counts.get(outcome, 0) + 1
+        kind = outcome.split(":")[0]
+        counts[kind] = counts.get(kind, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    if costs:
+        print(f"mutants: {len(costs)} rows in {time.monotonic() - start:.0f} s on {args.jobs} jobs, "
+              f"{sum(costs):.0f} s of processor time, {sum(costs) / len(costs):.0f} s a row "
+              f"(from {min(costs):.0f} to {max(costs):.0f} s)")
     failed = [(row, outcome) for row, outcome in results
               if outcome != "killed" and not (outcome == "survived" and row["id"] in survivors)]
     for row, outcome in sorted(results, key=lambda item: int(item[0]["id"])):
@@ -381,7 +473,14 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    # Report a crash as a failure with its reason, so that a CI log still ends
+    # with the steps that follow
+    try:
+        return run(args)
+    except Exception as error:
+        detail = traceback.format_exception_only(error)[-1].strip()
+        print(f"mutants: FAIL  the run stopped: {detail}", flush=True)
+        return 1
 
 
 if __name__ == "__main__":
