@@ -44,9 +44,46 @@ VERILATOR_OPTIONS = [
     "--x-assign", "unique", "--x-initial", "unique",
 ]
 VERILATOR_OPT_LEVELS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-# Large builds whose tests run briefly are compiled without optimization,
-# because the compile saves more than the slower runs cost
-UNOPTIMIZED_BUILDS = set()
+# Builds compiled without optimization, as top and filelist. At -O0 the
+# PE core at 16 links compiled in 48% of the processor time of -O1 and ran
+# six times as long, so these are the configurations whose runs took under
+# 5% of their build, where no run comes within a third of its time limit
+# at six times its length.
+UNOPTIMIZED_BUILDS = {
+    "tb_fabric_selftest dv/fabric/fabric_selftest.f",
+    "ats_fifo_tb dv/unit/common/ats_fifo_tb.f",
+    "ats_fifo_tb dv/unit/common/ats_fifo_macro_tb.f",
+    "ats_crc_tb dv/unit/common/ats_crc_tb.f",
+    "ats_ram_tb dv/unit/common/ats_ram_tb.f",
+    "ats_frame_timer_tb dv/unit/common/ats_frame_timer_tb.f",
+    "ats_reset_sync_tb dv/unit/common/ats_reset_sync_tb.f",
+    "ats_csr_tb dv/unit/csr/ats_csr_tb.f",
+    "ats_csr_tb dv/unit/csr/ats_csr_tb_pe.f",
+    "ats_fi_credit_sched_tb dv/unit/fi_credit_sched/ats_fi_credit_sched_tb_full.f",
+    "ats_fi_egress_tb_wide dv/unit/fi_egress/ats_fi_egress_tb_wide.f",
+    "ats_fi_egress_seglen_tb dv/unit/fi_egress/ats_fi_egress_seglen_tb.f",
+    "ats_fi_entry_tb dv/unit/fi_entry/ats_fi_entry_tb.f",
+    "ats_fi_entry_tb8 dv/unit/fi_entry/ats_fi_entry_tb.f",
+    "ats_formal_reseq_tb dv/unit/fi_reseq/ats_formal_reseq_tb.f",
+    "ats_fi_session_tb dv/unit/fi_session/ats_fi_session_tb.f",
+    "ats_fi_spray_tb dv/unit/fi_spray/ats_fi_spray_tb.f",
+    "ats_fi_spray_tb8 dv/unit/fi_spray/ats_fi_spray_tb.f",
+    "ats_fi_ingress_rate_tb dv/unit/fi_voq_bm/ats_fi_ingress_rate_tb.f",
+    "ats_fi_ingress_fi64_tb dv/unit/fi_voq_bm/ats_fi_ingress_fi64_tb.f",
+    "ats_fi_voq_sched_tb dv/unit/fi_voq_sched/ats_fi_voq_sched_tb.f",
+    "ats_link_tb dv/unit/link/ats_link_tb.f",
+    "ats_pe_buffer_tb dv/unit/pe_buffer/ats_pe_buffer_tb.f",
+    "ats_pe_buffer_tb dv/unit/pe_buffer/ats_pe_buffer_tb16.f",
+    "ats_pe_core_tb dv/unit/pe_core/ats_pe_core_tb.f",
+    "ats_pe_core_tb dv/unit/pe_core/ats_pe_core_tb16.f",
+    "ats_pe_entry_switch_tb dv/unit/pe_entry_switch/ats_pe_entry_switch_tb.f",
+    "ats_pe_entry_switch_tb dv/unit/pe_entry_switch/ats_pe_entry_switch_tb16.f",
+    "ats_pe_mcast_tb dv/unit/pe_mcast/ats_pe_mcast_tb.f",
+    "ats_pe_mcast_tb64 dv/unit/pe_mcast/ats_pe_mcast_tb.f",
+    "ats_pe_out_sched_tb dv/unit/pe_out_sched/ats_pe_out_sched_tb.f",
+    "ats_pe_replicate_tb dv/unit/pe_replicate/ats_pe_replicate_tb.f",
+    "ats_pe_replicate_tb dv/unit/pe_replicate/ats_pe_replicate_tb64.f",
+}
 UNOPTIMIZED_LEVELS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # Verilator is given no -j, because that also joins the model's files into
 # one compile unit per job: the fabric model became one or two units of about
@@ -259,7 +296,7 @@ def prune_build(folder, keep=None):
 
 
 def opt_levels(test):
-    if (test.top, test.filelist) in UNOPTIMIZED_BUILDS:
+    if f"{test.top} {test.filelist}" in UNOPTIMIZED_BUILDS:
         return UNOPTIMIZED_LEVELS
     return VERILATOR_OPT_LEVELS
 
