@@ -80,8 +80,12 @@ Each is listed in its ``tests.txt`` with the same reason.
      - Reason
    * - ``fi_voq_sched_refresh_full_three``
      - At three addressed entries per control beat, the refresh takes most
-       of the scheduler's entry slots, and a changed request waited 2,758
-       cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
+       of the scheduler's entry slots, and a changed request waits longer
+       than ``REFRESH`` / 2. At seed 2, the seed of its line, it waited
+       2,758 cycles in the four-state simulator, and Verilator passes. At
+       seed 5 it waited 4,241 cycles in Verilator, and the four-state
+       simulator passes. Seed 3 passes in both. CI runs it in Verilator
+       alone, so it passes there.
    * - ``fi_credit_dwrr_backlog_cap``
      - A source held by its own ``SOURCE_CAP`` is passed over, and no round
        waits for it. The weight-4 source holds at most 156 credits of 39-cell
@@ -106,19 +110,12 @@ Each is listed in its ``tests.txt`` with the same reason.
        link to plane 2 came back from 3,000 cycles down inside a multicast
        segment. Not yet traced.
    * - ``fabric_mcast_session_fi_reset``
-     - Run by hand at 400,000 cycles (seed 1), all 54 copies sent at
-       ``MCAST_CAP`` 127 after recovery arrived and no PE dropped a segment
-       without allowance, but the scoreboard found 58 copies of FI 1's
-       first multicast packets lost outside the loss window. They were
-       finished more than the window lead (4,000 cycles) before the reset
-       and were most likely still queued in FI 1, whose reset discards
-       them, which the window rule does not allow. Not yet traced.
-   * - ``fabric_mcast_session_pe_reset``
-     - The first run at seed 1 stopped at the cycle watchdog of 200,000
-       cycles, before its final check, while the 77-cell segments at
-       ``MCAST_CAP`` 127 were still arriving (41 of 54 copies after 25,000
-       cycles). Multicast sent after recovery did arrive (27 copies). The
-       list now gives 400,000 cycles, and the run has not been repeated.
+     - Passes at seed 1, the seed of its line, in both simulators. At
+       seed 2 both simulators fail the same way: the scoreboard found 36
+       unicast packets lost outside the loss windows, 34 of them between
+       FIs other than FI 1, the FI that is reset, and 26 copies stayed
+       outstanding from cycle 71,150 to the end of both drains. Not yet
+       traced.
    * - ``fabric_mcast_cap_plane_fail``
      - No PE dropped a unicast cell while plane 1 was down under full
        unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
