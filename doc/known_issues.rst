@@ -34,10 +34,10 @@ Features not built
        list fails. Its gate-level step runs a unit test of the link on
        the link's netlist, not a top-level test.
    * - Coverage figures
-     - ``make ci`` leaves coverage out by default, because a clean-clone
-       run with coverage on every Verilator build but the fabric's took over
-       an hour for less than half of its tests (see CI run time). ``make coverage``
-       and ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
+     - ``make ci`` leaves coverage out by default, because the test step
+       of a clean-clone CI run with coverage on every Verilator build but
+       the fabric's took 4,373 s on eight cores (Verification, Run time).
+       ``make coverage`` and ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
        coverage on gave every unit 90% or more of its lines and branches
        over the unit and PE top tests (all units 99.5% of lines, 98.7% of
        branches; the lowest, the spray, 97.6% and 94.8%), but the fabric
@@ -56,16 +56,25 @@ Features not built
        top level, which only the fabric testbench reads, has no figure.
        Not yet traced further than the coverage write.
    * - CI run time
-     - ``make ci`` has not been timed as a whole. The estimate from single
-       builds and runs (``doc/verification.rst``, Run time) is about 36
-       minutes on eight cores and two hours and twenty minutes on two, over the
-       limits of 30 and 120 minutes, with processor times measured on a
-       loaded machine. A clean-clone ``.ci/run`` with coverage on, on eight
-       cores that it shared with a mutant run of three jobs, finished lint
-       in 232 s and had run 130 of the 298 tests of its test step after 63
-       minutes, most of them spent on the first builds, so the whole run is
-       well over half an hour on eight cores and over the limit on two.
-       Coverage is now left out of ``make ci`` by default for that reason.
+     - ``make ci`` has not been timed as a whole since the changes to the
+       runner and the mutants. Computed from the measured parts
+       (Verification, Run time), it takes about 24,000 s of processor
+       time, about 50 minutes on eight cores and 3 hours 20 minutes on
+       two, over the limits of 30 and 120 minutes. The largest shares
+       are the 47 Verilator runs of the fabric, the ten runs of the VOQ
+       buffer manager at 32,768 cells and the unit testbench builds. The
+       last clean-clone ``.ci/run`` stopped in the mutant step after
+       4,094 s on eight cores, when the builds of the mutant copies filled
+       the disk. A finished build now keeps its binary alone, and a
+       mutant copy's build is deleted after each run.
+   * - PE top tests at 64 links in CI
+     - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
+       ``pe_top_link_down_64`` run in ``make regress`` only
+       (``ci_sims=none``), because their Verilator build does not finish:
+       in the clean-clone CI run it was stopped at its limit of 1,800 s
+       after 1,589 s of processor time, the longest single path of the
+       test step, and the three tests did not run. They return to CI once
+       the build completes within the limit.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -430,8 +439,8 @@ Weaknesses
        without a proof. Rows 7 and 27 now land on other reset lines of
        their files, whose text matches the row.
    * - Fabric build time
-     - The fabric is built hierarchically, one library per chip, in 624 s
-       of processor time at four planes (``doc/verification.rst``, Run
-       time). Splitting Verilator's functions did not shorten it. Each
-       library still compiles its own copy of the testbench packages, and
-       the ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.
+     - The fabric is built hierarchically, one library per chip, in 624 to
+       788 s of processor time at four planes (Verification, Run time).
+       Splitting Verilator's functions did not shorten it. Each library
+       still compiles its own copy of the testbench packages, and the
+       ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.

@@ -1182,6 +1182,15 @@ earlier one has failed, except the mutants, which need the tests to pass.
 ``make regress`` runs every test in every simulator that its line allows,
 and is not part of CI.
 
+``make ci`` stops at the start when its build folder has less than
+``CI_MIN_FREE_GB`` (15 GB) free. That holds the compiler cache, which
+``.ci/run`` bounds at 5 GB (``CCACHE_MAXSIZE``), the objects of the
+Verilator builds in progress, the compiled designs of the four-state
+simulator and the builds of the mutant copies. Each step's closing line
+gives the free space left. The closing line of the tests (``N passed, M
+failed``) is the last line of the run, also when a step stops the recipe,
+and a run whose tests left no result ends with ``0 passed, 1 failed``.
+
 Test lists
 ~~~~~~~~~~
 
@@ -1201,7 +1210,7 @@ then takes these optional keys:
    * - ``ci_sims``
      - see below
      - Simulators that ``make test`` and CI run the test in, a subset of
-       ``sims``.
+       ``sims``, or ``none`` for a test that only ``make regress`` runs.
    * - ``plusargs``
      - none
      - Arguments of the run, quoted.
@@ -1217,31 +1226,53 @@ then takes these optional keys:
 Without ``ci_sims``, CI runs a test in Verilator when ``sims`` allows it. A
 test listed for the four-state simulator alone runs there in CI, unless a
 test listed for Verilator has the same top, filelist and plusargs, which
-then stands for it. ``python3 scripts/run_tests.py --list`` shows both sets
-for every test.
+then stands for it. A known failure whose build or run is long may be left
+to ``make regress`` with ``ci_sims=none``, when the known issues say so with
+the reason. ``python3 scripts/run_tests.py --list`` shows both sets for
+every test.
 
 Builds
 ~~~~~~
 
 A testbench configuration is a top and a filelist, and the filelist holds
 the defines. The runner builds each configuration once per simulator and
-runs all of its tests on that build. Verilator builds start first, largest
-first. The four-state runs, which need no Verilator build, start next, and
-then the Verilator runs, each in order of their time limit, longest first.
-The four-state simulator compiles a configuration in the first test that
-needs it and keeps the compiled design for the other tests (``SIM_CACHE``).
+runs all of its tests on that build. The four-state simulator compiles a
+configuration in the first test that needs it and keeps the compiled design
+for the other tests (``SIM_CACHE``).
 
 Builds and runs share one pool of job slots, as many as ``-j`` (every core
 by default). A Verilator build holds one slot, and its make takes further
 compile jobs from the pool, so a build that is the last one left uses
-every slot that no test holds. Every model is compiled at ``-O1``, and at
-``-O0`` for the code that runs once at start (``OPT_SLOW``). The fabric
-chips are built as hierarchical blocks (see `Running the tests`_). The
-compiler cache (``CCACHE_DIR``, or ``build/ccache``) is shared by the
+every slot that no test holds.
+
+The runner orders its work by the processor times of an earlier run, kept
+in ``dv/run_times.tsv``. Verilator builds start first, ordered by the work
+that each one unlocks (its own time and that of its tests). The runs follow,
+longest first, so that the short ones fill the cores at the end. A run is
+handed to a job slot only once its build is done, and a four-state run once
+the first run of its testbench has compiled the design, so no slot waits on
+a build. A test missing from the table counts as a tenth of its time limit,
+and a build by the size of its sources. To refresh the table, copy the
+``times.tsv`` of a full ``make test`` over it.
+``python3 scripts/run_tests.py --ci --plan -j N`` runs nothing and plays
+the schedule of ``make test`` on the table, for its processor time and its
+wall time on N cores.
+
+Every model is compiled at ``-O1``, and at ``-O0`` for the code that runs
+once at start (``OPT_SLOW``). The configurations named in
+``UNOPTIMIZED_BUILDS`` of the runner are compiled at ``-O0`` throughout,
+because their tests run briefly against their build (see `Run time`_). The
+fabric chips are built as hierarchical blocks (see `Running the tests`_).
+The compiler cache (``CCACHE_DIR``, or ``build/ccache``) is shared by the
 tests, the coverage builds and the mutants.
 
 The runner writes ``times.tsv`` to its output folder, with the wall and
-processor seconds of every build and every run.
+processor seconds of every build and every run and the disk space that a
+build took. A finished Verilator build keeps its binary and log alone, a
+failed one its log, and the four-state simulator's compiled design is
+deleted once the last run of its testbench has ended. A fabric build takes
+about 0.8 GB before that, and the compiled fabric of the four-state
+simulator about 1 GB.
 
 Mutants
 ~~~~~~~
@@ -1250,8 +1281,13 @@ Each row of ``dv/mutants/mutants.tsv`` is a deliberate test bug, planted in
 a copy of the RTL. A run tries the test that killed the row last
 (``dv/mutants/kills.tsv``, written by ``make mutants
 MUTANT_ARGS=--record``) and, if that test does not kill it, the other tests
-of the row's filter one at a time, the unit's own tests first, until one
-does. A build failure or a wall-clock time-out is no kill. Survivors are
+of the row's filter, the unit's own tests first, until one does. The tests
+of one testbench configuration run on one build of the copy, shortest
+first, and the copy's build is deleted after each. A build failure, a
+wall-clock time-out or a fault of the runner is no kill, and a row whose
+run fails for such a reason fails the step with it. Rows start costliest
+first, by the times of ``dv/run_times.tsv``. Each row's line gives its wall
+and processor time, and the last line the step's total. Survivors are
 listed with their reasons in ``dv/mutants/survivors.tsv``, and at most two
 are waived. Rows are only added and an id is never used again.
 ``python3 scripts/mutants.py draw --kind control`` draws rows of one kind
@@ -1264,11 +1300,10 @@ CI must finish within 30 minutes on eight cores and within 120 minutes on
 two, from a clean clone with an empty home folder and a cold compiler
 cache.
 
-The figures below were measured one part at a time on a shared machine of
-eight cores whose load average stayed between 27 and 47, so the wall times
+The figures below were measured on a shared machine of eight cores whose
+load average stayed between 25 and 47, so the wall times of single runs
 are several times what an idle machine gives. The processor times are
-steadier and are the ones to compare. Builds ran with ``-j 2`` unless a
-row says otherwise, with the compiler cache off.
+steadier and are the ones to compare.
 
 .. list-table::
    :header-rows: 1
@@ -1277,80 +1312,109 @@ row says otherwise, with the compiler cache off.
    * - Part
      - Measured by
      - Result
+   * - Test step of a clean-clone CI run with coverage on
+     - ``make ci CI_COVERAGE=1`` (``dv/run_times.tsv``)
+     - 4,373 s on eight cores. Verilator builds 14,198 s of processor
+       time, Verilator runs 9,550 s, four-state runs 961 s. The PE top
+       build at 64 links used 1,589 s of it and was stopped at its limit
+       of 1,800 s.
+   * - Lint, elaboration and proofs in the same run
+     - ``make ci CI_COVERAGE=1``
+     - Lint 232 s on eight cores, elaboration 14 s. The proofs took
+       1,103 s of one core beside the other steps.
+   * - Lint alone
+     - ``make lint NPROC=2``
+     - 962 s of processor time for its 42 runs, 1,979 s wall.
    * - Fabric build, four planes
-     - ``run_tests.py --filter '^fabric_one_packet$' --sim verilator``
-     - 832 s wall. A second build at ``-j 1`` used 624 s of processor
-       time.
-   * - Fabric build with Verilator's functions split at 2,000 statements
-     - the same
-     - 1,362 s wall and 674 s of processor time, so the split was
-       dropped.
+     - ``run_tests.py --tests LIST --sim both -j 2``
+     - 788 s of processor time, the same as in the coverage run, since
+       the fabric is built without coverage. An earlier build at
+       ``-j 1`` used 624 s, and one with Verilator's functions split at
+       2,000 statements 674 s, so the split was dropped.
    * - Fabric coverage build
-     - the same with ``COVERAGE=1``, ``-j 1``
+     - ``run_tests.py --filter '^fabric_one_packet$'`` with
+       ``COVERAGE=1``, ``-j 1``
      - 851 s of processor time, 36% more than without coverage. Its run of
        ``fabric_one_packet`` passed and then crashed with a segmentation
        fault while it wrote the coverage file, so the fabric is built
-       without coverage.
-   * - ``fabric_one_packet`` in Verilator
-     - the test's binary
-     - 58 s of processor time without coverage, 89 s with coverage (until
-       the crash, after the test had ended).
-   * - ``fabric_one_packet`` in the four-state simulator
-     - ``make -f tools/tools.mk sim-run``
-     - 208 s of processor time with the compile, 136 s with the compiled
-       design taken from the cache.
-   * - Unit testbench builds
-     - ``run_tests.py`` with coverage, and the mutant copies
-     - 31 to 62 s of processor time for the common library testbenches,
-       143 to 154 s for ``ats_pe_buffer_tb`` at four links and 193 s for
-       ``ats_pe_core_tb``.
+       without coverage. Coverage cost 53% more in the run.
+   * - ``ats_pe_core_tb`` at 16 links without coverage, compiler cache
+       off
+     - ``verilator`` and the build's make at ``-j 1``, then
+       ``pe_core_16``
+     - Verilator 59 s of processor time. The compile took 591 s at
+       ``-O1`` and 285 s at ``-O0``, and ``pe_core_16`` ran 8.8 s at
+       ``-O1`` and 53 s at ``-O0``.
+   * - Builds at ``-O0`` without coverage
+     - ``run_tests.py --filter`` with ``pe_mcast_wait_64``,
+       ``pe_buffer_16``, ``pe_entry_switch_64`` and every ``link_``
+       test, ``-j 1``
+     - ``ats_pe_mcast_tb64`` 89 s of processor time, ``ats_pe_buffer_tb``
+       at 16 links 156 s, ``ats_link_tb`` 82 s and
+       ``ats_pe_entry_switch_tb`` 155 s, 482 s in all against 2,344 s for
+       their coverage builds at ``-O1`` in the CI run. Their 30 tests
+       passed in 135 s, against 52 s.
+   * - Mutant rows
+     - ``scripts/mutants.py run --id N -j 1 --no-baseline``
+     - Row 31, killed by the first test, 18 s of processor time. Row 17,
+       a survivor, ran its 12 tests on two builds at ``-O1`` in 127 s,
+       where it had needed a build for each test. Row 18 was killed by its recorded
+       test in 27 s on a build whose unchanged objects were in the
+       compiler cache, against 32 s for the same build with none.
+
+The whole of ``make ci`` below is computed from these figures, and has not
+been run since the changes it describes. The test step comes from
+``python3 scripts/run_tests.py --ci --plan -j N`` on the times of the
+coverage run, with the unit builds and runs scaled to coverage off by the
+fabric's ratios, the builds of ``UNOPTIMIZED_BUILDS`` at the ratios of
+``ats_pe_core_tb`` above, and the five configurations measured at ``-O0``
+as measured. The four builds of the ``-O0`` row came out at about half of
+what the ratios give (482 s against 917 s), so the figures are more likely
+high than low. The mutants take each row's build and its recorded killing
+test, and every test of its filter for a survivor, from the same times:
+141 s a row on average, from 9 s (row 31) to 557 s (row 26, a survivor of
+the egress tests).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Step
+     - Processor time
+     - Eight cores
+     - Two cores
+   * - Lint
+     - 962 s
+     - 232 s, measured
+     - 480 s
+   * - Tests
+     - 16,600 s
+     - 2,080 s
+     - 8,310 s
+   * - Elaboration
+     - at most 112 s
+     - 14 s, measured
+     - at most 56 s
    * - Proofs
-     - ``make formal``
-     - 1,371 s on one core, every proof passed (``bm`` 81 s, ``credit``
-       178 s, ``pe_buffer`` 433 s, ``reseq`` 413 s, ``spray`` 266 s).
-   * - Mutants of the PE buffer and the PE output scheduler
-     - ``scripts/mutants.py run -j 2 --units pe_buffer,pe_out_sched``
-     - Rows 28 and 29 were killed by ``pe_buffer_4`` within 7 minutes,
-       on builds of 143 and 154 s of processor time. Row 34 survived
-       ``pe_out_sched`` and was killed by ``pe_core_4`` after 10 minutes.
-       Row 33 survived ``pe_out_sched`` and ``pe_core_4``, and its run of
-       ``pe_core_16`` had not ended after 35 minutes, so the run as a
-       whole was not timed to its end.
+     - 1,100 s
+     - beside the tests
+     - 550 s
+   * - Mutants
+     - 5,200 s
+     - 660 s
+     - 2,610 s
+   * - ``make ci``
+     - 24,000 s
+     - 2,990 s (50 minutes)
+     - 12,000 s (3 hours 20 minutes)
 
-One coverage build serves both the verdict and the coverage, which is
-cheaper than a plain build beside a coverage build by a whole plain build
-and a second run of every Verilator test. On the fabric, coverage costs 36%
-more processor time in the build and 53% more in the run.
-
-The last full run of ``make ci`` before these changes took 4,148 s on eight
-cores, with every test in both simulators and the mutants of 13 units. The
-whole of the new CI has not been run, and the per-test times of the full
-suite are recorded only from this release on (``times.tsv``), so the
-totals below are estimates from the parts above:
-
-* The Verilator builds take about 45 builds of 30 to 650 s of processor
-  time, about 7,000 s in all with coverage on every build but the
-  fabric's. On eight cores the fabric build, which starts first, is the
-  longest path of the step before its tests.
-* The Verilator runs of the 67 fabric tests take at least the 58 s of
-  ``fabric_one_packet`` each, about 3,900 s, and most run longer.
-* The four-state step drops 24 fabric runs, each of which compiled the
-  fabric (70 s of processor time) and ran for minutes up to a quarter of
-  an hour, and four fabric runs remain.
-* The mutants take one build and one test per row once ``kills.tsv``
-  names the killing test: about 33 builds of 150 to 200 s of processor
-  time, about 5,800 s. A row without a recorded test, or a survivor, runs
-  more.
-* The proofs take 600 to 1,400 s of one core and run beside the other
-  steps.
-
-These add up to at least 17,000 s of processor time, about 36 minutes on
-eight cores and two hours and twenty minutes on two, over both limits. The
-processor times were measured under a heavy load, which overstates them
-for a machine of its own, so the full timed run decides, and it is listed
-as open in the known issues. The largest shares left are the unit
-testbench builds and the mutants, which build a whole testbench for every
-row.
+The run stays over both limits. With every build at ``-O1`` the test step
+would take about 19,000 s of processor time, and the PE top build at 64
+links, now left to ``make regress``, 1,589 s or more on top. The
+largest shares left are the 47 Verilator runs of the fabric (5,950 s in
+the coverage run, whose fabric was built without coverage), the ten runs
+of the VOQ buffer manager at 32,768 cells (2,976 s with coverage) and the
+Verilator builds of the unit testbenches.
 
 Four-state runs
 ---------------
@@ -1403,6 +1467,9 @@ in ``make regress``.
    * - ``fabric_loss_cell_drop_sim``
      - Dropped and corrupted cells, with the CRC error counts and error
        bits that they set.
+
+``pe_buffer_64`` is listed for the four-state simulator alone, because its
+Verilator build has not been completed, so CI runs it there too.
 
 Coverage
 --------

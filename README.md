@@ -42,7 +42,8 @@ The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang on each shipped build, waivers with reasons in `rtl/lint/`),
 `make test` (every test listed in a `dv/**/tests.txt` in Verilator, with
 assertions on, and the reset, loss and link-fault tests in the four-state
-simulator as well), `make elab` (the synthesis tool's elaboration check for
+simulator as well, except the known failures that the known issues leave to
+`make regress`), `make elab` (the synthesis tool's elaboration check for
 latches, loops, undriven and multiply driven nets), `make formal` (the
 bounded proofs, each with a time limit) and `make mutants` (every row of
 `dv/mutants/mutants.tsv`, deliberate test bugs planted in copies of the
@@ -166,5 +167,6 @@ been run since; throughput and isolation are missed.
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 egress, the VOQ buffer manager at 32,768 cells and the PE write allocator
 at 64 links miss the clock, `make pnr` does not pass on every unit, the
-throughput and isolation targets are not met, and coverage has not been
-measured over the whole suite.
+throughput and isolation targets are not met, coverage has not been
+measured over the whole suite, and `make ci`, computed from its parts, takes
+longer than its limits on eight and on two cores.
