@@ -330,6 +330,8 @@ def run_one(row, kills, estimates):
                     return row, f"{result}: {detail} (log {log.relative_to(REPO)})", "", (time.monotonic() - start, cpu)
                 if result != "survived":
                     outcome = result
+                if result == "does not build":
+                    break
                 # Try the tests that a wall-clock time-out left unrun
                 done = ran_tests(output)
                 if not done:
