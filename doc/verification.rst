@@ -1186,8 +1186,11 @@ and is not part of CI.
 ``CI_MIN_FREE_GB`` (15 GB) free. That holds the compiler cache, which
 ``.ci/run`` bounds at 5 GB (``CCACHE_MAXSIZE``), the objects of the
 Verilator builds in progress, the compiled designs of the four-state
-simulator and the builds of the mutant copies. Each step's closing line
-gives the free space left. The closing line of the tests (``N passed, M
+simulator and the builds of the mutant copies. In the clean-clone CI run
+the compiled designs of the four-state simulator took 2.4 GB together (the
+fabric's 1 GB), which the runner now deletes as it goes, and the proofs'
+folders 81 MB, since each proof clears its own before it starts. Each
+step's closing line gives the free space left. The closing line of the tests (``N passed, M
 failed``) is the last line of the run, also when a step stops the recipe,
 and a run whose tests left no result ends with ``0 passed, 1 failed``.
 
