@@ -420,9 +420,9 @@ Weaknesses
        ``pe_buffer_4``. Rows 1, 2 and 30, of the link's control path and
        the PE output scheduler, were dropped with their lines, and rows 33
        to 36 were drawn in their place. Row 33 of the output scheduler
-       survives ``pe_out_sched`` and ``pe_core_4``, because no test holds
-       the buffer back at an output's phase slot and checks its rate, and
-       its run on ``pe_core_16`` has not been completed. Rows 35 to 40 (the
+       survives ``pe_out_sched``, ``pe_core_4`` and ``pe_core_16``, because
+       no test holds the buffer back at an output's phase slot and checks
+       its rate. Rows 35 to 40 (the
        link's control path, the VOQ buffer manager's sub-lists and the
        packer's links) were run once on the merged RTL: all are killed but
        row 35, which leaves a link-local entry put into a data slot's

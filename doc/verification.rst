@@ -1363,7 +1363,9 @@ steadier and are the ones to compare.
        a survivor, ran its 12 tests on two builds at ``-O1`` in 127 s,
        where it had needed a build for each test. Row 18 was killed by its recorded
        test in 27 s on a build whose unchanged objects were in the
-       compiler cache, against 32 s for the same build with none.
+       compiler cache, against 32 s for the same build with none. Row 35,
+       a survivor, ran its 32 tests on three builds in 148 s, and row 33,
+       a survivor, its three tests on three builds in 524 s.
 
 The whole of ``make ci`` below is computed from these figures, and has not
 been run since the changes it describes. The test step comes from
