@@ -34,10 +34,10 @@ Features not built
        list fails. Its gate-level step runs a unit test of the link on
        the link's netlist, not a top-level test.
    * - Coverage figures
-     - ``make ci`` leaves coverage out by default, because a clean-clone
-       run with coverage on every Verilator build but the fabric's took over
-       an hour for less than half of its tests (see CI run time). ``make coverage``
-       and ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
+     - ``make ci`` leaves coverage out by default, because the test step
+       of a clean-clone CI run with coverage on every Verilator build but
+       the fabric's took 4,373 s on eight cores (Verification, Run time).
+       ``make coverage`` and ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
        coverage on gave every unit 90% or more of its lines and branches
        over the unit and PE top tests (all units 99.5% of lines, 98.7% of
        branches; the lowest, the spray, 97.6% and 94.8%), but the fabric
@@ -56,16 +56,25 @@ Features not built
        top level, which only the fabric testbench reads, has no figure.
        Not yet traced further than the coverage write.
    * - CI run time
-     - ``make ci`` has not been timed as a whole. The estimate from single
-       builds and runs (``doc/verification.rst``, Run time) is about 36
-       minutes on eight cores and two hours and twenty minutes on two, over the
-       limits of 30 and 120 minutes, with processor times measured on a
-       loaded machine. A clean-clone ``.ci/run`` with coverage on, on eight
-       cores that it shared with a mutant run of three jobs, finished lint
-       in 232 s and had run 130 of the 298 tests of its test step after 63
-       minutes, most of them spent on the first builds, so the whole run is
-       well over half an hour on eight cores and over the limit on two.
-       Coverage is now left out of ``make ci`` by default for that reason.
+     - ``make ci`` has not been timed as a whole since the changes to the
+       runner and the mutants. Computed from the measured parts
+       (Verification, Run time), it takes about 24,000 s of processor
+       time, about 50 minutes on eight cores and 3 hours 20 minutes on
+       two, over the limits of 30 and 120 minutes. The largest shares
+       are the 47 Verilator runs of the fabric, the ten runs of the VOQ
+       buffer manager at 32,768 cells and the unit testbench builds. The
+       last clean-clone ``.ci/run`` stopped in the mutant step after
+       4,094 s on eight cores, when the builds of the mutant copies filled
+       the disk. A finished build now keeps its binary alone, and a
+       mutant copy's build is deleted after each run.
+   * - PE top tests at 64 links in CI
+     - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
+       ``pe_top_link_down_64`` run in ``make regress`` only
+       (``ci_sims=none``), because their Verilator build does not finish:
+       in the clean-clone CI run it was stopped at its limit of 1,800 s
+       after 1,589 s of processor time, the longest single path of the
+       test step, and the three tests did not run. They return to CI once
+       the build completes within the limit.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -80,8 +89,19 @@ Each is listed in its ``tests.txt`` with the same reason.
      - Reason
    * - ``fi_voq_sched_refresh_full_three``
      - At three addressed entries per control beat, the refresh takes most
-       of the scheduler's entry slots, and a changed request waited 2,758
-       cycles in the four-state simulator against a bound of ``REFRESH`` / 2.
+       of the scheduler's entry slots, and a changed request waits longer
+       than ``REFRESH`` / 2. At seed 2, the seed of its line, it waited
+       2,758 cycles in the four-state simulator, and Verilator passes. At
+       seed 5 it waited 4,241 cycles in Verilator, and the four-state
+       simulator passes. Seed 3 passes in both. CI runs it in Verilator
+       alone, so it passes there.
+   * - ``fi_credit_dwrr_backlog_cap``
+     - A source held by its own ``SOURCE_CAP`` is passed over, and no round
+       waits for it. The weight-4 source holds at most 156 credits of 39-cell
+       segments under the reset cap of 176, and its share follows the credits
+       it holds: 0.3860 to 0.3899 of the cells over 20,000 and 80,000 cells
+       in the two simulators, against 0.5. The other three share the rest by
+       their weights.
    * - ``fabric_mcast_plane_fail``
      - Passed before the multicast allowance moved to the link session, and
        fails on the merged RTL: at seed 1 the PE input checker reports an
@@ -99,19 +119,12 @@ Each is listed in its ``tests.txt`` with the same reason.
        link to plane 2 came back from 3,000 cycles down inside a multicast
        segment. Not yet traced.
    * - ``fabric_mcast_session_fi_reset``
-     - Run by hand at 400,000 cycles (seed 1), all 54 copies sent at
-       ``MCAST_CAP`` 127 after recovery arrived and no PE dropped a segment
-       without allowance, but the scoreboard found 58 copies of FI 1's
-       first multicast packets lost outside the loss window. They were
-       finished more than the window lead (4,000 cycles) before the reset
-       and were most likely still queued in FI 1, whose reset discards
-       them, which the window rule does not allow. Not yet traced.
-   * - ``fabric_mcast_session_pe_reset``
-     - The first run at seed 1 stopped at the cycle watchdog of 200,000
-       cycles, before its final check, while the 77-cell segments at
-       ``MCAST_CAP`` 127 were still arriving (41 of 54 copies after 25,000
-       cycles). Multicast sent after recovery did arrive (27 copies). The
-       list now gives 400,000 cycles, and the run has not been repeated.
+     - Passes at seed 1, the seed of its line, in both simulators. At
+       seed 2 both simulators fail the same way: the scoreboard found 36
+       unicast packets lost outside the loss windows, 34 of them between
+       FIs other than FI 1, the FI that is reset, and 26 copies stayed
+       outstanding from cycle 71,150 to the end of both drains. Not yet
+       traced.
    * - ``fabric_mcast_cap_plane_fail``
      - No PE dropped a unicast cell while plane 1 was down under full
        unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
@@ -406,9 +419,9 @@ Weaknesses
        ``pe_buffer_4``. Rows 1, 2 and 30, of the link's control path and
        the PE output scheduler, were dropped with their lines, and rows 33
        to 36 were drawn in their place. Row 33 of the output scheduler
-       survives ``pe_out_sched`` and ``pe_core_4``, because no test holds
-       the buffer back at an output's phase slot and checks its rate, and
-       its run on ``pe_core_16`` has not been completed. Rows 35 to 40 (the
+       survives ``pe_out_sched``, ``pe_core_4`` and ``pe_core_16``, because
+       no test holds the buffer back at an output's phase slot and checks
+       its rate. Rows 35 to 40 (the
        link's control path, the VOQ buffer manager's sub-lists and the
        packer's links) were run once on the merged RTL: all are killed but
        row 35, which leaves a link-local entry put into a data slot's
@@ -425,8 +438,8 @@ Weaknesses
        without a proof. Rows 7 and 27 now land on other reset lines of
        their files, whose text matches the row.
    * - Fabric build time
-     - The fabric is built hierarchically, one library per chip, in 624 s
-       of processor time at four planes (``doc/verification.rst``, Run
-       time). Splitting Verilator's functions did not shorten it. Each
-       library still compiles its own copy of the testbench packages, and
-       the ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.
+     - The fabric is built hierarchically, one library per chip, in 624 to
+       788 s of processor time at four planes (Verification, Run time).
+       Splitting Verilator's functions did not shorten it. Each library
+       still compiles its own copy of the testbench packages, and the
+       ``pe_buffer_32`` unit testbench takes 1,072 to 1,176 s to build.
