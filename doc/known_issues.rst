@@ -95,13 +95,6 @@ Each is listed in its ``tests.txt`` with the same reason.
        seed 5 it waited 4,241 cycles in Verilator, and the four-state
        simulator passes. Seed 3 passes in both. CI runs it in Verilator
        alone, so it passes there.
-   * - ``fi_credit_dwrr_backlog_cap``
-     - A source held by its own ``SOURCE_CAP`` is passed over, and no round
-       waits for it. The weight-4 source holds at most 156 credits of 39-cell
-       segments under the reset cap of 176, and its share follows the credits
-       it holds: 0.3860 to 0.3899 of the cells over 20,000 and 80,000 cells
-       in the two simulators, against 0.5. The other three share the rest by
-       their weights.
    * - ``fabric_mcast_plane_fail``
      - Passed before the multicast allowance moved to the link session, and
        fails on the merged RTL: at seed 1 the PE input checker reports an
