@@ -99,7 +99,7 @@ bind ats_fi_reseq ats_formal_reseq_chk #(
     .flush_close     (u_release.flush_close_valid),
     .flush_flow      (FLOW_WIDTH'(u_release.flush_close_flow)),
     .skip_valid      (u_release.loss_push),
-    .skip_flow       (FLOW_WIDTH'(u_release.act_q.flow)),
-    .skip_seq        (u_release.eff.expect_seq),
+    .skip_flow       (u_release.act_flow),
+    .skip_seq        (u_release.exit_state.expect_seq),
     .engine_free     (u_release.release_allow && u_release.loss_room)
 );

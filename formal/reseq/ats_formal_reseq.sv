@@ -40,7 +40,6 @@ module ats_formal_reseq
   localparam int BOUND = LOSS_TIMEOUT + 2 * SWEEP_PERIOD + SLACK;
   localparam int WAIT_WIDTH = $clog2(BOUND + 2);
   localparam int CELL_INDEX_WIDTH = $clog2(MODEL_CELLS);
-  localparam int FLOW_INDEX_WIDTH = $clog2(NUM_FI * NUM_CLASSES);
 
   // Reset for the first cycle
   logic init_q = 1'b1;
@@ -243,8 +242,8 @@ module ats_formal_reseq
   assign pop_seq = u_reseq.u_release.release_seq;
   assign pop_index = u_reseq.u_release.release_cell.cell_id[CELL_INDEX_WIDTH-1:0];
   assign skip_now = rst_n && u_reseq.u_release.loss_push;
-  assign skip_flow = u_reseq.u_release.act_q.flow[0];
-  assign skip_seq = u_reseq.u_release.eff.expect_seq;
+  assign skip_flow = u_reseq.u_release.act_flow[0];
+  assign skip_seq = u_reseq.u_release.exit_state.expect_seq;
 
   // Ghost expected number per flow, and the last number seen at the port
   logic [SEQ_WIDTH-1:0] expect_q[MODEL_FLOWS];
@@ -349,7 +348,7 @@ module ats_formal_reseq
       end
       if (skip_now) begin
         a_skip_order : assert (skip_seq == expect_q[skip_flow] &&
-            u_reseq.u_release.act_q.flow == FLOW_INDEX_WIDTH'(flow_index(skip_flow)));
+            u_reseq.u_release.act_flow == flow_index(skip_flow));
         a_skip_reported : assert (report_valid_q[skip_flow] &&
             seq_after(report_seq_q[skip_flow], skip_seq));
       end

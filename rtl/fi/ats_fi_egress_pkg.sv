@@ -118,6 +118,45 @@ package ats_fi_egress_pkg;
     reseq_flow_ref_t yield_wake;
   } reseq_leaving_t;
 
+  // State of a flow held by the release engine, active or queued. Heads are
+  // kept for every plane of the largest build, and a smaller build keeps the
+  // upper heads invalid.
+  typedef struct packed {
+    logic [FLOW_WIDTH-1:0]                    flow;
+    logic                                     flush;
+    logic [SEQ_WIDTH-1:0]                     expect_seq;
+    logic                                     gap;
+    logic                                     skip;
+    logic [SEQ_WIDTH-1:0]                     skip_seq;
+    logic [MAX_PLANES-1:0]                    head_valid;
+    logic [MAX_PLANES-1:0][CELL_ID_WIDTH-1:0] head_cell;
+    logic [MAX_PLANES-1:0][SEQ_WIDTH-1:0]     head_seq;
+    logic [MAX_PLANES-1:0]                    head_linked;
+  } reseq_flow_state_t;
+
+  // New list head from the append pipeline
+  typedef struct packed {
+    logic                     en;
+    logic [FLOW_WIDTH-1:0]    flow;
+    logic [MAX_PLANES-1:0]    onehot;
+    logic [CELL_ID_WIDTH-1:0] cell_id;
+    logic [SEQ_WIDTH-1:0]     seq;
+  } reseq_head_set_t;
+
+  // Head chosen for a pop
+  typedef struct packed {
+    logic                      valid;
+    logic                      stale;
+    logic [MAX_PLANES-1:0]     onehot;
+    logic [PLANE_ID_WIDTH-1:0] plane;
+  } reseq_pick_t;
+
+  // Heads of a queued flow that hold its expected number and that lie behind it
+  typedef struct packed {
+    logic [MAX_PLANES-1:0] due;
+    logic [MAX_PLANES-1:0] behind;
+  } reseq_marks_t;
+
   // Header fields kept per cell for reassembly
   typedef struct packed {
     logic                              malformed;
@@ -199,5 +238,106 @@ package ats_fi_egress_pkg;
       input logic [CHUNK_COUNT_WIDTH-1:0] chunks);
     return WORD_COUNT_WIDTH'((32'(chunks) + 3) >> 2);
   endfunction
+
+  // Merge new heads of the flow into a state
+  function automatic reseq_flow_state_t reseq_merge_heads(input reseq_flow_state_t state,
+                                                          input reseq_head_set_t [1:0] head_sets);
+    reseq_flow_state_t result;
+    result = state;
+    for (int port = 0; port < 2; port++) begin
+      for (int plane = 0; plane < MAX_PLANES; plane++) begin
+        if (head_sets[port].en && head_sets[port].onehot[plane] &&
+            head_sets[port].flow == state.flow) begin
+          result.head_valid[plane]  = 1'b1;
+          result.head_cell[plane]   = head_sets[port].cell_id;
+          result.head_seq[plane]    = head_sets[port].seq;
+          result.head_linked[plane] = 1'b0;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Planes of a flow that get a new head in this cycle
+  function automatic logic [MAX_PLANES-1:0] reseq_set_planes(
+      input reseq_head_set_t [1:0] head_sets, input logic [FLOW_WIDTH-1:0] flow);
+    logic [MAX_PLANES-1:0] planes;
+    planes = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (head_sets[port].en && head_sets[port].flow == flow) planes = planes | head_sets[port].onehot;
+    end
+    return planes;
+  endfunction
+
+  // Note a link made behind a head in this cycle
+  function automatic reseq_flow_state_t reseq_note_link(input reseq_flow_state_t state,
+                                                        input logic link_en,
+                                                        input logic [CELL_ID_WIDTH-1:0] link_tail);
+    reseq_flow_state_t result;
+    result = state;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (link_en && state.head_valid[plane] && state.head_cell[plane] == link_tail) begin
+        result.head_linked[plane] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // Head to pop from the heads that hold the expected number and those behind
+  // it: the expected number first, the lowest plane first
+  function automatic reseq_pick_t reseq_pick_of(input logic [MAX_PLANES-1:0] due,
+                                                input logic [MAX_PLANES-1:0] behind);
+    reseq_pick_t result;
+    logic [MAX_PLANES-1:0] candidates;
+    result = '0;
+    candidates = (due != '0) ? due : behind;
+    result.valid = candidates != '0;
+    result.stale = due == '0;
+    result.onehot = candidates & (~candidates + 1'b1);
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (result.onehot[plane]) result.plane = PLANE_ID_WIDTH'(plane);
+    end
+    return result;
+  endfunction
+
+  // The helpers below take a whole flow state and use part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic reseq_marks_t reseq_marks_of(input reseq_flow_state_t state);
+    reseq_marks_t result;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      result.due[plane] = !state.flush && state.head_valid[plane] &&
+          state.head_seq[plane] == state.expect_seq;
+      result.behind[plane] = state.head_valid[plane] &&
+          (state.flush || seq_after(state.expect_seq, state.head_seq[plane]));
+    end
+    return result;
+  endfunction
+
+  // Marks of a queued flow after the new heads of this cycle
+  function automatic reseq_marks_t reseq_merge_marks(input reseq_marks_t marks,
+                                                     input reseq_flow_state_t state,
+                                                     input reseq_head_set_t [1:0] head_sets);
+    reseq_marks_t result;
+    result = marks;
+    for (int port = 0; port < 2; port++) begin
+      logic due;
+      logic behind;
+      due = !state.flush && head_sets[port].seq == state.expect_seq;
+      behind = state.flush || seq_after(state.expect_seq, head_sets[port].seq);
+      for (int plane = 0; plane < MAX_PLANES; plane++) begin
+        if (head_sets[port].en && head_sets[port].onehot[plane] &&
+            head_sets[port].flow == state.flow) begin
+          result.due[plane]    = due;
+          result.behind[plane] = behind;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic reseq_skip_ready(input reseq_flow_state_t state);
+    return state.skip && state.skip_seq == state.expect_seq;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

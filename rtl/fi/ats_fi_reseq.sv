@@ -205,13 +205,17 @@ module ats_fi_reseq
   logic           [FLOW_INDEX_WIDTH-1:0]                        head_wb_flow;
   logic           [      NUM_PLANES-1:0][    CELL_ID_WIDTH-1:0] head_wb_cell;
   logic           [      NUM_PLANES-1:0][        SEQ_WIDTH-1:0] head_wb_seq;
-  logic                                                         node_rd_en;
-  logic           [   CELL_ID_WIDTH-1:0]                        node_rd_cell;
+  logic                                                         chain_rd_en;
+  logic                                                         chain_pop;
+  logic                                                         pick_rd_en;
+  logic           [   CELL_ID_WIDTH-1:0]                        pick_rd_cell;
   logic           [   CELL_ID_WIDTH-1:0]                        node_rd_next;
   logic           [       SEQ_WIDTH-1:0]                        node_rd_seq;
-  logic           [      NUM_PLANES-1:0]                        head_rd_linked;
+  logic           [      NUM_PLANES-1:0]                        head_late_linked;
   logic           [   CELL_ID_WIDTH-1:0]                        refill_cell;
   logic                                                         refill_linked;
+  logic                                                         refill_keep;
+  logic                                                         refill_late_linked;
   logic                                                         busy_clear_en;
   logic           [      LIST_WIDTH-1:0]                        busy_clear_list;
   logic                                                         pop_last_q;
@@ -272,18 +276,22 @@ module ats_fi_reseq
       .head_rd_valid  (head_rd_valid),
       .head_rd_cell   (head_rd_cell),
       .head_rd_seq    (head_rd_seq),
-      .head_rd_linked (head_rd_linked),
+      .head_late_linked(head_late_linked),
       .head_wb_en     (head_wb_en),
       .head_wb_flow   (head_wb_flow),
       .head_wb_cell   (head_wb_cell),
       .head_wb_seq    (head_wb_seq),
       .head_wb_keep   (head_wb_keep),
-      .node_rd_en     (node_rd_en),
-      .node_rd_cell   (node_rd_cell),
+      .chain_rd_en    (chain_rd_en),
+      .chain_pop      (chain_pop),
+      .pick_rd_en     (pick_rd_en),
+      .pick_rd_cell   (pick_rd_cell),
       .node_rd_next   (node_rd_next),
       .node_rd_seq    (node_rd_seq),
       .refill_cell    (refill_cell),
       .refill_linked  (refill_linked),
+      .refill_keep    (refill_keep),
+      .refill_late_linked(refill_late_linked),
       .busy_clear_en  (busy_clear_en),
       .busy_clear_list(busy_clear_list)
   );
@@ -348,13 +356,17 @@ module ats_fi_reseq
       .head_wb_cell         (head_wb_cell),
       .head_wb_seq          (head_wb_seq),
       .head_wb_keep         (head_wb_keep),
-      .node_rd_en           (node_rd_en),
-      .node_rd_cell         (node_rd_cell),
+      .chain_rd_en          (chain_rd_en),
+      .chain_pop            (chain_pop),
+      .pick_rd_en           (pick_rd_en),
+      .pick_rd_cell         (pick_rd_cell),
       .node_rd_next         (node_rd_next),
       .node_rd_seq          (node_rd_seq),
-      .head_rd_linked       (head_rd_linked),
+      .head_late_linked     (head_late_linked),
       .refill_cell          (refill_cell),
       .refill_linked        (refill_linked),
+      .refill_keep          (refill_keep),
+      .refill_late_linked   (refill_late_linked),
       .busy_clear_en        (busy_clear_en),
       .busy_clear_list      (busy_clear_list),
       .link_now_en          (node_wr_en),

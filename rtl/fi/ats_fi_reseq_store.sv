@@ -45,13 +45,14 @@ module ats_fi_reseq_store
     input  logic [FLOW_INDEX_WIDTH-1:0] sweep_flow,
     output logic [      NUM_PLANES-1:0] sweep_busy,
 
-    // Head load for the release engine, data one cycle after the request
+    // Head load for the release engine, data one cycle after the request and
+    // the link flags of those heads one cycle after the data
     input  logic                                           head_rd_en,
     input  logic [FLOW_INDEX_WIDTH-1:0]                    head_rd_flow,
     output logic [      NUM_PLANES-1:0]                    head_rd_valid,
     output logic [      NUM_PLANES-1:0][CELL_ID_WIDTH-1:0] head_rd_cell,
     output logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_rd_seq,
-    output logic [      NUM_PLANES-1:0]                    head_rd_linked,
+    output logic [      NUM_PLANES-1:0]                    head_late_linked,
 
     // Head write-back of a flow leaving the release engine
     input logic                                           head_wb_en,
@@ -60,11 +61,14 @@ module ats_fi_reseq_store
     input logic [      NUM_PLANES-1:0][    SEQ_WIDTH-1:0] head_wb_seq,
     input logic [      NUM_PLANES-1:0]                    head_wb_keep,
 
-    // Pops by the release engine. Cell numbers are sized for eight banks, so
-    // their top bits can be unused.
-    input  logic                     node_rd_en,
+    // Pops by the release engine. The chain read follows the list popped last
+    // cycle at its new head, the pick read any other head. Cell numbers are
+    // sized for eight banks, so their top bits can be unused.
+    input  logic                     chain_rd_en,
+    input  logic                     chain_pop,
+    input  logic                     pick_rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [CELL_ID_WIDTH-1:0] node_rd_cell,
+    input  logic [CELL_ID_WIDTH-1:0] pick_rd_cell,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [CELL_ID_WIDTH-1:0] node_rd_next,
     output logic [    SEQ_WIDTH-1:0] node_rd_seq,
@@ -72,6 +76,8 @@ module ats_fi_reseq_store
     input  logic [CELL_ID_WIDTH-1:0] refill_cell,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                     refill_linked,
+    input  logic                     refill_keep,
+    output logic                     refill_late_linked,
     input  logic                     busy_clear_en,
     input  logic [   LIST_WIDTH-1:0] busy_clear_list
 );
@@ -133,52 +139,96 @@ module ats_fi_reseq_store
       .wr_data(tail_wr_cell)
   );
 
-  // Links, in banks. The read address comes late from the release engine's
-  // pick, so each bank gets its own copy, held at zero while another bank is
-  // read, which keeps the load of the macro address pins on one net small.
-  logic [NODE_BANKS-1:0][HEAD_WIDTH-1:0] node_bank_rd;
-  logic [NODE_BANK_WIDTH-1:0]            node_rd_bank;
-  logic [NODE_BANK_WIDTH-1:0]            node_wr_bank;
-  logic [NODE_BANK_WIDTH-1:0]            node_rd_bank_q;
+  // Links, in two copies of four banks. The chain copy is read at the new
+  // head that the last pop's link gave, straight from the read data, and the
+  // pick copy at a head held in registers. The chain read is made whenever a
+  // new head may be popped, before its number and its link flag are known,
+  // which keeps the compares and the link flag lookup out of the loop from
+  // the read data to the read address. Each bank has its own read address,
+  // held at zero while another bank is read, which keeps the load of the
+  // macro address pins on one net small.
+  localparam int NODE_COPIES = 2;
+  localparam int CHAIN_COPY = 0;
+  localparam int PICK_COPY = 1;
+
+  logic [NODE_COPIES-1:0][NODE_BANKS-1:0][HEAD_WIDTH-1:0] node_bank_rd;
+  logic [NODE_COPIES-1:0][CELL_ID_WIDTH-1:0]              node_copy_cell;
+  logic [NODE_COPIES-1:0]                                 node_copy_en;
+  logic [NODE_COPIES-1:0][NODE_BANKS-1:0]                 node_rd_sel_q;
+  logic [NODE_BANK_WIDTH-1:0]                             node_wr_bank;
+  logic                                                   chain_collide;
 
   if (NODE_BANKS > 1) begin : gen_node_bank_sel
-    assign node_rd_bank = node_rd_cell[CELL_INDEX_WIDTH-1-:NODE_BANK_WIDTH];
     assign node_wr_bank = node_wr_cell[CELL_INDEX_WIDTH-1-:NODE_BANK_WIDTH];
   end else begin : gen_node_bank_one
-    assign node_rd_bank = '0;
     assign node_wr_bank = '0;
   end
 
-  for (genvar bank = 0; bank < NODE_BANKS; bank++) begin : gen_node_bank
-    logic                      rd_sel;
-    logic [NODE_ROW_WIDTH-1:0] rd_row;
+  // Skip a chain read of the cell whose link is written in this cycle. That
+  // head has no link yet, so its data is never used.
+  assign chain_collide = node_wr_en &&
+      node_wr_cell[CELL_INDEX_WIDTH-1:0] == node_rd_next[CELL_INDEX_WIDTH-1:0];
 
-    assign rd_sel = node_rd_bank == NODE_BANK_WIDTH'(bank);
-    assign rd_row = rd_sel ? node_rd_cell[NODE_ROW_WIDTH-1:0] : '0;
+  assign node_copy_cell[CHAIN_COPY] = node_rd_next;
+  assign node_copy_en[CHAIN_COPY] = chain_rd_en && !chain_collide;
+  assign node_copy_cell[PICK_COPY] = pick_rd_cell;
+  assign node_copy_en[PICK_COPY] = pick_rd_en;
 
-    ats_ram_1r1w #(
-        .DATA_WIDTH(HEAD_WIDTH),
-        .DEPTH     (NODE_BANK_CELLS)
-    ) u_node_ram (
-        .clk    (clk),
-        .rd_en  (node_rd_en && rd_sel),
-        .rd_addr(rd_row),
-        .rd_data(node_bank_rd[bank]),
-        .wr_en  (node_wr_en && node_wr_bank == NODE_BANK_WIDTH'(bank)),
-        .wr_addr(node_wr_cell[NODE_ROW_WIDTH-1:0]),
-        .wr_data({node_wr_next, node_wr_seq})
-    );
-  end
+  for (genvar copy = 0; copy < NODE_COPIES; copy++) begin : gen_node_copy
+    logic [NODE_BANK_WIDTH-1:0] rd_bank;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      node_rd_bank_q <= '0;
-    end else begin
-      if (node_rd_en) node_rd_bank_q <= node_rd_bank;
+    if (NODE_BANKS > 1) begin : gen_rd_bank
+      assign rd_bank = node_copy_cell[copy][CELL_INDEX_WIDTH-1-:NODE_BANK_WIDTH];
+    end else begin : gen_rd_bank_one
+      assign rd_bank = '0;
+    end
+
+    for (genvar bank = 0; bank < NODE_BANKS; bank++) begin : gen_node_bank
+      logic                      rd_sel;
+      logic [NODE_ROW_WIDTH-1:0] rd_row;
+
+      assign rd_sel = rd_bank == NODE_BANK_WIDTH'(bank);
+      assign rd_row = rd_sel ? node_copy_cell[copy][NODE_ROW_WIDTH-1:0] : '0;
+
+      ats_ram_1r1w #(
+          .DATA_WIDTH(HEAD_WIDTH),
+          .DEPTH     (NODE_BANK_CELLS)
+      ) u_node_ram (
+          .clk    (clk),
+          .rd_en  (node_copy_en[copy] && rd_sel),
+          .rd_addr(rd_row),
+          .rd_data(node_bank_rd[copy][bank]),
+          .wr_en  (node_wr_en && node_wr_bank == NODE_BANK_WIDTH'(bank)),
+          .wr_addr(node_wr_cell[NODE_ROW_WIDTH-1:0]),
+          .wr_data({node_wr_next, node_wr_seq})
+      );
+
+      // Choose the copy and bank of the next cycle's data: the chain copy
+      // when the pop took the chained head, else the pick copy
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          node_rd_sel_q[copy][bank] <= 1'b0;
+        end else begin
+          if (chain_rd_en || pick_rd_en) begin
+            node_rd_sel_q[copy][bank] <= rd_sel &&
+                (chain_pop == (copy == CHAIN_COPY));
+          end
+        end
+      end
     end
   end
 
-  assign {node_rd_next, node_rd_seq} = node_bank_rd[node_rd_bank_q];
+  // Take the chosen bank's data as an AND-OR of registered selects
+  always_comb begin
+    logic [HEAD_WIDTH-1:0] word;
+    word = '0;
+    for (int copy = 0; copy < NODE_COPIES; copy++) begin
+      for (int bank = 0; bank < NODE_BANKS; bank++) begin
+        word = word | (node_bank_rd[copy][bank] & {HEAD_WIDTH{node_rd_sel_q[copy][bank]}});
+      end
+    end
+    {node_rd_next, node_rd_seq} = word;
+  end
 
   // Set a link from the old tail, and clear the new tail's own link, each in
   // the cycle after its request from a decode registered in two parts. The
@@ -234,14 +284,48 @@ module ats_fi_reseq_store
     end
   end
 
-  // Links behind the loaded heads and behind a popped list's next head
+  // Links behind a popped list's next head, at once and from a register a
+  // cycle later
+  logic [CELL_INDEX_WIDTH-1:0] refill_cell_q;
+
   assign refill_linked = link_q[refill_cell[CELL_INDEX_WIDTH-1:0]] ||
       (link_set_q && link_set_cell_q == refill_cell[CELL_INDEX_WIDTH-1:0]);
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_cell_q <= '0;
+    end else begin
+      if (refill_keep) refill_cell_q <= refill_cell[CELL_INDEX_WIDTH-1:0];
+    end
+  end
+
+  assign refill_late_linked = link_q[refill_cell_q] ||
+      (link_set_q && link_set_cell_q == refill_cell_q);
+
+  // Look up the loaded heads' link flags a cycle after their read, from
+  // registers, because the lookup behind the head RAM data does not meet the
+  // clock. A link made in the cycle of the read is noted by the engine.
+  logic                                             head_rd_en_q;
+  logic [NUM_PLANES-1:0][CELL_INDEX_WIDTH-1:0]      late_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_rd_en_q <= 1'b0;
+      late_cell_q  <= '0;
+    end else begin
+      if (head_rd_en || head_rd_en_q) head_rd_en_q <= head_rd_en;
+      if (head_rd_en_q) begin
+        for (int plane = 0; plane < NUM_PLANES; plane++) begin
+          late_cell_q[plane] <= head_rd_cell[plane][CELL_INDEX_WIDTH-1:0];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      head_rd_linked[plane] = link_q[head_rd_cell[plane][CELL_INDEX_WIDTH-1:0]] ||
-          (link_set_q && link_set_cell_q == head_rd_cell[plane][CELL_INDEX_WIDTH-1:0]);
+      head_late_linked[plane] = link_q[late_cell_q[plane]] ||
+          (link_set_q && link_set_cell_q == late_cell_q[plane]);
     end
   end
 
