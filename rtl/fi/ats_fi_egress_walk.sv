@@ -65,7 +65,6 @@ module ats_fi_egress_walk
   logic         [CELL_ID_WIDTH-1:0] look_head;
   logic         [CELL_ID_WIDTH-1:0] look_tail;
   logic signed  [DEFICIT_WIDTH-1:0] current_deficit;
-  logic         [ WEIGHT_WIDTH-1:0] advance_weight;
   logic                             chain_asked_q;
   logic                             last;
   logic                             load_walk;
@@ -84,15 +83,33 @@ module ats_fi_egress_walk
     return DEFICIT_WIDTH'({scaled, DRR_QUANTUM_SHIFT'(0)});
   endfunction
 
+  // Add in a prefix network, because the chunk count of a response comes
+  // late from the descriptor RAM and a ripple carry does not meet the clock
+  function automatic logic [DEFICIT_WIDTH-1:0] prefix_sum(input logic [DEFICIT_WIDTH-1:0] a,
+                                                          input logic [DEFICIT_WIDTH-1:0] b,
+                                                          input logic carry_in);
+    logic [DEFICIT_WIDTH-1:0] carry_generate;
+    logic [DEFICIT_WIDTH-1:0] carry_propagate;
+    carry_generate     = a & b;
+    carry_propagate    = a ^ b;
+    carry_generate[0]  = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int step = 1; step < DEFICIT_WIDTH; step *= 2) begin
+      for (int index = DEFICIT_WIDTH - 1; index >= step; index--) begin
+        carry_generate[index] = carry_generate[index] |
+            (carry_propagate[index] & carry_generate[index-step]);
+        carry_propagate[index] = carry_propagate[index] & carry_propagate[index-step];
+      end
+    end
+    return (a ^ b) ^ {carry_generate[DEFICIT_WIDTH-2:0], carry_in};
+  endfunction
+
   assign want = !next_valid_q && !asked_q;
 
-  // Deficit and weight of a weighted class, read without an index past the six
+  // Deficit of the current class, read without an index past the six
   always_comb begin
     current_deficit = '0;
-    advance_weight  = '0;
     for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
       if (current_q == CLASS_WIDTH'(index)) current_deficit = deficit_q[index];
-      if (advance_class == CLASS_WIDTH'(index)) advance_weight = egress_weight[index];
     end
   end
 
@@ -151,13 +168,15 @@ module ats_fi_egress_walk
       for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
         if (want && !choose_valid && advance) begin
           if (!nonempty[current_q] && current_q == CLASS_WIDTH'(index)) deficit_q[index] <= '0;
+          // Add each class's own quantum, so the sum does not wait for the choice
           if (advance_class == CLASS_WIDTH'(index)) begin
-            deficit_q[index] <= deficit_q[index] + quantum(advance_weight);
+            deficit_q[index] <= deficit_q[index] + quantum(egress_weight[index]);
           end
         end
         if (response_valid && !response_desc.discard &&
             response_desc.user.traffic_class == CLASS_WIDTH'(index)) begin
-          deficit_q[index] <= deficit_q[index] - DEFICIT_WIDTH'(response_desc.chunks);
+          deficit_q[index] <= prefix_sum(deficit_q[index], ~DEFICIT_WIDTH'(response_desc.chunks),
+                                         1'b1);
         end
       end
       if (want && !choose_valid && advance) current_q <= advance_class;

@@ -316,9 +316,12 @@ module ats_fi_egress_write
       mcast_room_class <= '0;
     end else begin
       if (last.valid || written_valid) written_valid <= last.valid && last.write && last_taken;
-      if (last.valid && last.write && last_taken) begin
-        written_cell <= last.info;
-        written_meta <= last.meta;
+      if (last.valid && last.write && last_taken) written_cell <= last.info;
+      // Clear the header store's copy between cells, so that synthesis keeps
+      // its flops apart from the cell's. The store's write data pins are a
+      // heavy load, and the cell's multicast flag also starts the tail read.
+      if (last.valid || written_valid) begin
+        written_meta <= (last.valid && last.write && last_taken) ? last.meta : '0;
       end
       if (last.valid || credit_end_valid) begin
         credit_end_valid <= last.valid && last.unicast_end && last_taken;
