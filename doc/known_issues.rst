@@ -216,10 +216,7 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_fi_egress`` at 4,096 cells misses 450 MHz by 126.0 ps in
-       ``make synth``, in the release engine's link read loop: the node
-       RAM's read data through the bank choice and the refill pick to the
-       link read address (the layout estimate meets by 11 ps). ``ats_pe_top`` at 16 links met 450
+     - ``ats_pe_top`` at 16 links met 450
        MHz by 12.6 ps (the layout estimate by 10 ps) once the class
        statistics' drain choice was registered, measured before the
        multicast allowance on demand, the one-cycle replication and the
@@ -245,8 +242,10 @@ Weaknesses
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 5 ps
        in the VOQ buffer manager at 1,024 cells and 3 ps in the
-       resequencer alone, and by 17 ps in the VOQ scheduler at 1,024
-       cells.
+       resequencer alone, by 7 ps in the egress at 4,096 cells and by 17 ps
+       in the VOQ scheduler at 1,024 cells. The egress meets by 25.6 ps in
+       worst slack, but two runs of one design differed by about 100 ps
+       there, so a later run can miss.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by
@@ -287,11 +286,6 @@ Weaknesses
        ``MCAST_TIMEOUT``. No spray unit test fails a link inside a multicast
        segment, so the sending of cut notes is exercised by the fabric
        test alone.
-   * - Resequencer release engine
-     - ``ats_fi_reseq_release.sv`` holds 767 lines, 611 of them code, after
-       the expected numbers, the load stage and the write-back were split
-       off. The active flow and the loaded flow queue share the flow state
-       type, whose width follows ``NUM_PLANES``, and are still one module.
    * - Credit scheduler grant module
      - ``ats_fi_credit_sched_grant.sv`` holds about 690 lines of logic, past
        the 600 at which a module is split. The holds on shared room are the
@@ -431,7 +425,11 @@ Weaknesses
        killed by the spray tests' check of the plane queue bound, so that
        reasoning was wrong. Row 13 is waived as equivalent by reasoning,
        without a proof. Rows 7 and 27 now land on other reset lines of
-       their files, whose text matches the row.
+       their files, whose text matches the row. Row 19 now lands on the
+       reset of the node RAM's registered copy and bank choice, which
+       replaced the bank register it named, and row 41 forces the choice of
+       the pick copy's data. Rows 19 to 21 and 41 were run on the split
+       release engine and all are killed by ``fi_reseq_unicast``.
    * - Fabric build time
      - The fabric is built hierarchically, one library per chip, in 624 s
        of processor time at four planes (``doc/verification.rst``, Run

@@ -47,8 +47,12 @@ built.
    * - ``ats_fi_reseq_append``
      - The unicast append pipeline and its repair
    * - ``ats_fi_reseq_release``
-     - The release engine: the active flow, its pick and pops, the loaded
-       flow queue and the loss FIFO
+     - The release engine: its stages wired together, the capture of a loaded
+       flow and the loss FIFO
+   * - ``ats_fi_reseq_queue``
+     - The loaded flow queue and the pick of its head entry
+   * - ``ats_fi_reseq_active``
+     - The active flow, its pick and pops, its turns and the link reads
    * - ``ats_fi_reseq_expect``
      - The expected-number copies
    * - ``ats_fi_reseq_load``
@@ -64,7 +68,11 @@ built.
 Types private to the pair are in ``ats_fi_egress_pkg``, among them the
 structs that pass between the stages of the release engine (the flows it
 holds and those leaving it, the issued flow and its load, a merged skip and
-the expected-number writes). The shared package has
+the expected-number writes). The state of a flow in the engine, with its
+heads, and the functions that merge new heads and links into it are there
+too, because the queue and the active flow share them. That state keeps a
+head for each of eight planes, and a build with four planes keeps the upper
+four invalid. The shared package has
 a section for the source reports and discard notes that come from the credit
 scheduler and for the event pulses.
 
@@ -244,27 +252,43 @@ plane starts at most one cell per eight cycles, so the late tail write is never
 read early.
 
 Release engine. Each head in the engine carries whether a cell has been
-linked behind it. Heads that are loaded look up the link flags, and heads that
-are held note every link made behind them. A new head that may be released
-wakes its flow a cycle later, unless a stage loading the flow holds it already.
-A registered round-robin tree over the wake flags and a small FIFO of loss
-declarations offer one candidate a cycle into a register. Flush requests come
-first, then skips, and a wake takes no room while a skip or flush waits. The
-next cycle decides the candidate, and the cycle after reads the expected
-number and the eight heads. A loaded flow with no head, no skip it can apply
-and no flush is dropped, and the others wait in a three-entry queue. A queued
-flow whose heads are all ahead of its expected number leaves as soon as it is
-active. The active flow's state is in registers. Each cycle it
-releases the head whose number is the expected one (or drops a head behind it),
-and the popped cell's link is read if it has one. The link RAM's read address
-has a multiplexer of its own, chosen by the refill compare alone, because the
-address pins of its sixteen macros are a heavy load. In the next cycle the link's
-data gives that list's new head. Only one head can hold the expected number,
-so the new head wins when it holds it, and the other heads are picked from
-registers alone. One list can therefore release in consecutive cycles, and the
-engine releases one cell a cycle, back to back from one flow and from one
-list. A new head joins the active flow after its pick, so it is picked from
-the next cycle. A flow that has nothing left is written back to the head and
+linked behind it. Heads that are loaded look up the link flags a cycle after
+their read, from registers, and heads that are held note every link made
+behind them. A queued flow takes those flags in the cycle after it was
+pushed, which is also the first cycle in which it can be taken. A new head
+that may be released wakes its flow a cycle later, unless a stage loading
+the flow holds it already. A registered round-robin tree over the wake flags
+and a small FIFO of loss declarations offer one candidate a cycle into a
+register. Flush requests come first, then skips, and a wake takes no room
+while a skip or flush waits. The next cycle decides the candidate, and the
+cycle after reads the expected number and the eight heads. A loaded flow
+with no head, no skip it can apply and no flush is dropped, and the others
+wait in a three-entry queue. A queued flow whose heads are all ahead of its
+expected number leaves as soon as it is active.
+
+The active flow's state is in registers. Each cycle it releases the head
+whose number is the expected one (or drops a head behind it), and the popped
+cell's link is read. In the next cycle the link's data gives that list's
+next head. Only one head can hold the expected number, so the next head wins
+when it holds it, and the other heads are picked from registers alone. One
+list can therefore release in consecutive cycles, and the engine releases
+one cell a cycle, back to back from one flow and from one list. A new head
+joins the active flow after its pick, so it is picked from the next cycle.
+
+The node RAM is kept in two copies with the same writes. The chain copy is
+read at the next head, straight from the link data, in every cycle in which
+that head may be popped, before its number is compared and its link flag
+looked up. The pick copy is read at a held or queued head that has a link,
+from registers. The pop then chooses which copy's data gives the following
+next head. The loop from the node RAM data back to its read address
+therefore holds only the choice of copy and bank and the bank decode. A
+chain read of a cell whose link is written in the same cycle is skipped,
+because that head has no link yet and its data is never used. A next head
+that is popped in its first cycle takes its link flag from a lookup on the
+link data. One that stays held takes the flag a cycle later from a lookup of
+its registered cell, like a loaded head.
+
+A flow that has nothing left is written back to the head and
 expected-number RAMs two cycles after it left, and its fresh flags are cleared
 in the cycle after that. It is not loaded again until then. Releases go
 through a register into a four-entry output FIFO, and a pop is made only while
@@ -459,9 +483,9 @@ RAMs
    * - Tail RAM
      - 4,096 x 12
      - One read (A0), one write (A2)
-   * - Node RAM
-     - 4,096 x 24
-     - One write (A1), one read (pop)
+   * - Node RAM, two copies
+     - 4,096 x 24 each
+     - One write each (A1), one read each (chain and pick reads of a pop)
    * - Head RAMs, two banks of eight
      - 512 x 24 each
      - Set bank: one write (new head), one read (load). Write-back bank: one
@@ -570,8 +594,12 @@ the specification now says otherwise:
 * The frees are registered before they reach the free bitmaps.
 
 At 4,096 cells the egress first missed the clock by 1,455.0 ps (700,704
-cells), where paths that met at 2,048 cells drove twice the loads. Each fix
-below keeps the behaviour at the units' ports:
+cells), where paths that met at 2,048 cells drove twice the loads. It now
+meets by 25.6 ps in ``make synth`` (720,758 cells, 148,574 registers, area
+586,951.3), and its layout estimate by 7 ps, with the worst path from the
+loss sweep's discard RAM through the note update to the registered cleaning
+write. Each fix below keeps the behaviour at the units' ports, and the
+figure after each is the miss it was made against:
 
 * The link flag of an old tail is set a cycle after the node write, from a
   registered decode, with a compare on the flag reads for the set in flight
@@ -587,7 +615,21 @@ below keeps the behaviour at the units' ports:
   (175.5 ps), and then with write data registers of its own (171.3 ps,
   the write data of the descriptor RAM into all its macros). The egress
   then missed by 126.0 ps in the release engine's link read loop, which the
-  bank choice of the node RAM data lengthens, and that path is open.
+  bank choice of the node RAM data lengthens.
+* The node RAM is kept in a chain copy and a pick copy, and the chain copy
+  is read at the next head straight from the link data, before its compare
+  and its link flag lookup (126.0 ps, and 24.7 ps in a later run of the same
+  design, whose worst path was the loaded heads' link flags).
+* The link flags of loaded heads, and of a next head from the link read that
+  stays held, are looked up a cycle after the head is read, from registers
+  (11.4 ps, the next head's flag into the active flow's state). The header
+  store's copy of the written cell is cleared between cells, so that
+  synthesis keeps it apart from the copy whose multicast flag starts the
+  tail read (8.2 ps).
+* The walker adds each class's own quantum to its deficit, so the sum does
+  not wait for the class choice (19.1 ps). The charge of a response's chunks
+  is then a prefix subtract, because the chunk count comes late from the
+  descriptor RAM (109.7 ps in the next run).
 * The loss sweep registers its cleaning write of the discard RAM, which
   lands a cycle after the check (the path of -20.4 ps at 2,048 cells).
 

@@ -95,6 +95,14 @@ was measured on its own branch of the work just before it was merged.
      - 56,829.2
      - 70.1
      - Active flow state through the pop choice to the released cell
+   * - ``ats_fi_egress``
+     - ``NUM_FI=64``, 4,096 cells
+     - 720,758
+     - 148,574
+     - 586,951.3
+     - 25.6
+     - The loss sweep's discard RAM read through the note update to the
+       registered cleaning write
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
      - 56,915
@@ -205,14 +213,6 @@ check moved into stage 2.
      - -509.3
      - A plane's pair select through a column's bank arbitration to the
        row decode of a bank
-   * - ``ats_fi_egress``
-     - ``NUM_FI=64``, 4,096 cells
-     - 711,162
-     - 148,304
-     - 577,511.6
-     - -126.0
-     - The node RAM's read data through the bank choice, the refill pick and
-       the link read address to a node RAM bank's row register
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -231,7 +231,7 @@ check moved into stage 2.
 
 The egress is measured at 4,096 cells with
 ``make synth SYNTH_BUILDS=rtl/fi.f:ats_fi_egress SYNTH_PARAMETERS=NUM_FI=64``,
-and its layout estimate meets the clock by 11 ps. At 2,048 cells it missed by
+and its layout estimate meets the clock by 7 ps. At 2,048 cells it missed by
 20.4 ps (592,815 cells), from the sweep's discard RAM read through the note
 update to its write data, and that path now ends in a register. At 4,096
 cells the first run missed by 1,455.0 ps (700,704 cells), because nets that
@@ -239,10 +239,23 @@ met at 2,048 cells drove twice the loads: the tail RAM's data into 4,096 link
 flags and the release engine's compares, the link read address into 32 macros
 of the node RAM, and the queue's write addresses into 64 macros. The fixes,
 each in the RTL and listed in the egress design note, took it to -344.8,
--1,450.4, -419.9, -175.5, -171.3 and -126.0 ps in turn. The last path is the
-release engine's link read loop, which the bank choice of the node RAM data
-lengthens. The resequencer alone meets by 70.1 ps at 2,048 cells and has not
-been measured alone at 4,096.
+-1,450.4, -419.9, -175.5, -171.3 and -126.0 ps in turn, the last in the
+release engine's link read loop.
+
+A later run of that same design gave -24.7 ps (712,275 cells), with the
+loaded heads' link flag lookup into the loaded flow queue first and the link
+read loop at -11.1 ps, so a run can move the worst slack by about 100 ps.
+The node RAM then got a second copy of 32 macros, so that the read of the
+next head's link waits for no compare, and the area grew from 577,724.6 to
+586,622.6 (-11.4 ps, the next head's link flag into the active flow). The link flags of loaded and held next heads were then looked
+up a cycle late and the header store's write data got flops of their own
+(-19.1 ps, the walker's deficit sum after its class choice). The walker then
+added each class's quantum ahead of the choice (-109.7 ps, its charge of a
+response's chunks as a ripple subtract), and the charge became a prefix
+subtract, which met the clock by 25.6 ps. That margin is smaller than the
+spread between runs, and the layout estimate meets by 7 ps only. The
+resequencer alone meets by 70.1 ps at 2,048 cells and has not been measured
+alone at 4,096.
 
 The VOQ buffer manager at 1,024 cells keeps its next-cell lanes in flops
 and the other list tables in macros, and its layout estimate meets the

@@ -130,12 +130,11 @@ counts and what they leave out.
 Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
 cells, the VOQ scheduler, the spray, the credit scheduler (by 1.9 ps), the
-resequencer, the link, the CSR, the PE allowance and replication units at
+resequencer, the egress at 4,096 cells (by 25.6 ps), the link, the CSR, the PE allowance and replication units at
 64 links and the PE read arbiter at 64 links meet 450 MHz, each measured
 on the branch of its last change (the CSR before its newest reset values
-and segment length check). The egress at
-4,096 cells misses by 126.0 ps, the VOQ buffer manager at 32,768 cells by
-509.3 ps and the PE write allocator at 64 links by 102.5 ps. The PE top
+and segment length check). The VOQ buffer manager at 32,768 cells misses
+by 509.3 ps and the PE write allocator at 64 links by 102.5 ps. The PE top
 met 450 MHz at 16 links before its multicast allowance, replication and
 read lanes changed, has not been synthesized whole since, and has not been
 synthesized to the end at 32 or 64 links.
