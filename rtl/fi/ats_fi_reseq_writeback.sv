@@ -59,11 +59,13 @@ module ats_fi_reseq_writeback
   logic [FLOW_INDEX_WIDTH-1:0]                    pending3_flow_q;
 
   // Planes of a flow that get a new head in this cycle
-  function automatic logic [NUM_PLANES-1:0] set_planes(input logic [FLOW_INDEX_WIDTH-1:0] flow);
+  function automatic logic [NUM_PLANES-1:0] set_planes(
+      input logic [1:0] set_en, input logic [1:0][FLOW_INDEX_WIDTH-1:0] set_flow,
+      input logic [1:0][NUM_PLANES-1:0] set_onehot, input logic [FLOW_INDEX_WIDTH-1:0] flow);
     logic [NUM_PLANES-1:0] planes;
     planes = '0;
     for (int port = 0; port < 2; port++) begin
-      if (head_set_en[port] && head_set_flow[port] == flow) planes = planes | head_set_onehot[port];
+      if (set_en[port] && set_flow[port] == flow) planes = planes | set_onehot[port];
     end
     return planes;
   endfunction
@@ -116,7 +118,7 @@ module ats_fi_reseq_writeback
         wb2_expect_q <= wb_expect_q;
         wb2_cell_q   <= wb_cell_q;
         wb2_seq_q    <= wb_seq_q;
-        wb2_keep_q   <= set_planes(wb_flow_q);
+        wb2_keep_q   <= set_planes(head_set_en, head_set_flow, head_set_onehot, wb_flow_q);
       end
       if (wb2_valid_q || wb3_valid_q) wb3_valid_q <= wb2_valid_q;
       if (wb2_valid_q) begin
@@ -127,7 +129,8 @@ module ats_fi_reseq_writeback
   end
 
   // Lists that got a new head since the flow left keep their fresh flags
-  assign head_wb_keep = wb2_keep_q | set_planes(pending2_flow_q);
+  assign head_wb_keep = wb2_keep_q |
+      set_planes(head_set_en, head_set_flow, head_set_onehot, pending2_flow_q);
   assign head_wb_en   = wb2_valid_q;
   assign head_wb_flow = wb2_flow_q;
   assign head_wb_cell = wb2_cell_q;
