@@ -244,8 +244,9 @@ Weaknesses
        in the VOQ buffer manager at 1,024 cells and 3 ps in the
        resequencer alone, by 7 ps in the egress at 4,096 cells and by 17 ps
        in the VOQ scheduler at 1,024 cells. The egress meets by 25.6 ps in
-       worst slack, but two runs of one design differed by about 100 ps
-       there, so a later run can miss.
+       worst slack, but two runs of the egress sources before its last fixes
+       gave -126.0 ps and -24.7 ps, for a reason not found, so a change
+       elsewhere can take it past the clock again.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by

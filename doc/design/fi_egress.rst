@@ -619,7 +619,7 @@ figure after each is the miss it was made against:
 * The node RAM is kept in a chain copy and a pick copy, and the chain copy
   is read at the next head straight from the link data, before its compare
   and its link flag lookup (126.0 ps, and 24.7 ps in a later run of the same
-  design, whose worst path was the loaded heads' link flags).
+  sources, whose worst path was the loaded heads' link flags).
 * The link flags of loaded heads, and of a next head from the link read that
   stays held, are looked up a cycle after the head is read, from registers
   (11.4 ps, the next head's flag into the active flow's state). The header

@@ -242,9 +242,10 @@ each in the RTL and listed in the egress design note, took it to -344.8,
 -1,450.4, -419.9, -175.5, -171.3 and -126.0 ps in turn, the last in the
 release engine's link read loop.
 
-A later run of that same design gave -24.7 ps (712,275 cells), with the
-loaded heads' link flag lookup into the loaded flow queue first and the link
-read loop at -11.1 ps, so a run can move the worst slack by about 100 ps.
+A later run gave -24.7 ps (712,275 cells), with the loaded heads' link flag
+lookup into the loaded flow queue first and the link read loop at -11.1 ps.
+The egress and resequencer sources were the same as in the run of -126.0 ps,
+and the cause of the difference has not been found.
 The node RAM then got a second copy of 32 macros, so that the read of the
 next head's link waits for no compare, and the area grew from 577,724.6 to
 586,622.6 (-11.4 ps, the next head's link flag into the active flow). The link flags of loaded and held next heads were then looked
@@ -252,10 +253,11 @@ up a cycle late and the header store's write data got flops of their own
 (-19.1 ps, the walker's deficit sum after its class choice). The walker then
 added each class's quantum ahead of the choice (-109.7 ps, its charge of a
 response's chunks as a ripple subtract), and the charge became a prefix
-subtract, which met the clock by 25.6 ps. That margin is smaller than the
-spread between runs, and the layout estimate meets by 7 ps only. The
-resequencer alone meets by 70.1 ps at 2,048 cells and has not been measured
-alone at 4,096.
+subtract, which met the clock by 25.6 ps. Runs of the final design with four
+and with eight threads (``NPROC=4`` and the default) gave the same figures
+to the picosecond. The margin is still smaller than the difference above,
+and the layout estimate meets by 7 ps only. The resequencer alone meets by
+70.1 ps at 2,048 cells and has not been measured alone at 4,096.
 
 The VOQ buffer manager at 1,024 cells keeps its next-cell lanes in flops
 and the other list tables in macros, and its layout estimate meets the
