@@ -241,8 +241,8 @@ Weaknesses
        have not been run on the sub-lists.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 5 ps
-       in the VOQ buffer manager at 1,024 cells and 3 ps in the
-       resequencer alone, by 7 ps in the egress at 4,096 cells and by 17 ps
+       in the VOQ buffer manager at 1,024 cells, by 6 ps in the resequencer
+       alone and 7 ps in the egress, both at 4,096 cells, and by 17 ps
        in the VOQ scheduler at 1,024 cells. The egress meets by 25.6 ps in
        worst slack, but two runs of the egress sources before its last fixes
        gave -126.0 ps and -24.7 ps, for a reason not found, so a change

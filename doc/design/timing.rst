@@ -25,8 +25,8 @@ Results
 Every figure below was measured by ``make synth`` with the filelist and the
 parameters given. Area is in um2 and slack in ps. Units other than the tops
 are read through ``rtl/fi.f`` or one of ``syn/synth_*.f`` with the top named.
-The PE top at 16 links, the spray and the resequencer were measured on the
-merged RTL, and the VOQ scheduler on the merged scheduler. Every other unit
+The PE top at 16 links and the spray were measured on the merged RTL, and
+the VOQ scheduler on the merged scheduler. Every other unit
 was measured on its own branch of the work just before it was merged.
 
 .. list-table:: Units that meet 450 MHz
@@ -89,12 +89,13 @@ was measured on its own branch of the work just before it was merged.
      - 36.8
      - A plane link's local entry to the multicast sent count
    * - ``ats_fi_reseq``
-     - ``NUM_FI=64`` (``syn/synth_fi_reseq.f``)
-     - 97,503
-     - 16,628
-     - 56,829.2
-     - 70.1
-     - Active flow state through the pop choice to the released cell
+     - ``NUM_FI=64``, 4,096 cells (``syn/synth_fi_reseq.f``)
+     - 123,890
+     - 19,340
+     - 78,120.6
+     - 76.7
+     - A loaded head's registered cell through its link flag lookup and the
+       pick read enable to a node RAM macro
    * - ``ats_fi_egress``
      - ``NUM_FI=64``, 4,096 cells
      - 720,758
@@ -256,8 +257,9 @@ response's chunks as a ripple subtract), and the charge became a prefix
 subtract, which met the clock by 25.6 ps. Runs of the final design with four
 and with eight threads (``NPROC=4`` and the default) gave the same figures
 to the picosecond. The margin is still smaller than the difference above,
-and the layout estimate meets by 7 ps only. The resequencer alone meets by
-70.1 ps at 2,048 cells and has not been measured alone at 4,096.
+and the layout estimate meets by 7 ps only. The resequencer alone met by
+70.1 ps at 2,048 cells (97,503 cells), and with the same fixes at 4,096 cells
+it meets by 76.7 ps, its layout estimate by 6 ps.
 
 The VOQ buffer manager at 1,024 cells keeps its next-cell lanes in flops
 and the other list tables in macros, and its layout estimate meets the
