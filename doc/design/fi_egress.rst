@@ -598,7 +598,8 @@ cells), where paths that met at 2,048 cells drove twice the loads. It now
 meets by 25.6 ps in ``make synth`` (720,758 cells, 148,574 registers, area
 586,951.3), and its layout estimate by 7 ps, with the worst path from the
 loss sweep's discard RAM through the note update to the registered cleaning
-write. Each fix below keeps the behaviour at the units' ports, and the
+write. The resequencer alone at 4,096 cells meets by 76.7 ps (123,890 cells),
+and its layout estimate by 6 ps. Each fix below keeps the behaviour at the units' ports, and the
 figure after each is the miss it was made against:
 
 * The link flag of an old tail is set a cycle after the node write, from a
