@@ -56,6 +56,7 @@ rtl/fi/ats_fi_voq_bm_links.sv
 rtl/fi/ats_fi_voq_bm_queues.sv
 rtl/fi/ats_fi_voq_sched.sv
 rtl/fi/ats_fi_voq_sched_credit.sv
+rtl/fi/ats_fi_voq_sched_intake.sv
 rtl/fi/ats_fi_voq_sched_engine.sv
 rtl/fi/ats_fi_voq_sched_entry.sv
 rtl/fi/ats_fi_voq_sched_issue.sv

@@ -22,6 +22,9 @@ Scheduler structure
    * - ``ats_fi_voq_sched_seg``
      - Takes segment events, merges them into open steps, closes full steps
        into the step lists
+   * - ``ats_fi_voq_sched_intake``
+     - Grant queue with the flush operations behind it, the choice of the
+       engine's next operation, and the returns in flight
    * - ``ats_fi_voq_sched_engine``
      - One operation per cycle on one queue: takes grants, pops used steps,
        requests the next step, returns credit, loads multicast heads

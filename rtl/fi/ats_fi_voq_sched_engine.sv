@@ -96,11 +96,6 @@ module ats_fi_voq_sched_engine
 
   localparam int CNT = CREDIT_COUNT_WIDTH;
   localparam int SLOT_WIDTH = $clog2(STEP_SLOTS + 1);
-  localparam int GRANT_WIDTH = 1 + UNICAST_WIDTH + CNT;
-  // Cycles from taking a flush to queueing its operations, so every grant
-  // entry of the destination that passed the hub's session filter is queued
-  // ahead of them
-  localparam logic [1:0] FLUSH_DELAY = 2'd2;
 
   typedef enum logic [1:0] {
     OP_SERVICE = 2'd0,
@@ -140,137 +135,68 @@ module ats_fi_voq_sched_engine
   // ---------------------------------------------------------------------------
   // Operation choice (E0)
   // ---------------------------------------------------------------------------
-  logic                             grant_in_ready;
-  logic                             grant_out_valid;
-  logic [          GRANT_WIDTH-1:0] grant_out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(GRANT_DEPTH+1)-1:0] grant_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [        UNICAST_WIDTH-1:0] grant_head_voq;
-  logic [                  CNT-1:0] grant_head_total;
-  logic                             grant_head_flush;
-  logic                             grant_push;
-  logic [          GRANT_WIDTH-1:0] grant_push_data;
-  logic                             flush_active_q;
-  logic [          FI_ID_WIDTH-1:0] flush_dest_q;
-  logic [          CLASS_WIDTH-1:0] flush_class_q;
-  logic [                      1:0] flush_delay_q;
-  logic                             flush_push;
-  op_t                              op0;
-  op_t                              op0_q;
-  op_t                              op1_q;
-  op_t                              op2_q;
-  op_t                              op3_q;
+  op_t                                     op0;
+  op_t                                     op0_q;
+  op_t                                     op1_q;
+  op_t                                     op2_q;
+  op_t                                     op3_q;
   // The grant total is used before commit
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                              op4_q;
+  op_t                                     op4_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             grant_pop;
+  logic [            4:0]                  pipe_valid;
+  logic [            4:0][QUEUE_WIDTH-1:0] pipe_voq;
+  logic                                    choice_valid;
+  logic                                    choice_grant;
+  logic                                    choice_flush;
+  logic                                    choice_return;
+  logic [QUEUE_WIDTH-1:0]                  choice_voq;
+  logic [        CNT-1:0]                  choice_total;
 
-  // Queue the flush operations of a destination behind its last grants. A
-  // flush operation takes the slot of a grant arriving in the same cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_active_q <= 1'b0;
-      flush_class_q  <= '0;
-      flush_delay_q  <= '0;
-    end else begin
-      if (flush_valid && flush_ready) begin
-        flush_active_q <= 1'b1;
-        flush_class_q  <= '0;
-        flush_delay_q  <= '0;
-      end else if (flush_active_q && flush_delay_q != FLUSH_DELAY) begin
-        flush_delay_q <= flush_delay_q + 1'b1;
-      end else if (flush_push) begin
-        flush_class_q <= flush_class_q + 1'b1;
-        if (flush_class_q == CLASS_WIDTH'(NUM_CLASSES - 1)) flush_active_q <= 1'b0;
-      end
-    end
-  end
+  assign pipe_valid = {op4_q.valid, op3_q.valid, op2_q.valid, op1_q.valid, op0_q.valid};
+  assign pipe_voq   = {op4_q.voq, op3_q.voq, op2_q.voq, op1_q.voq, op0_q.voq};
 
-  always_ff @(posedge clk) begin
-    if (flush_valid && flush_ready) flush_dest_q <= flush_dest;
-  end
-
-  assign flush_ready = !flush_active_q;
-  assign flush_push = flush_active_q && flush_delay_q == FLUSH_DELAY && grant_in_ready;
-  assign grant_push = flush_push || grant_valid;
-  assign grant_push_data = flush_push ? {1'b1, UNICAST_WIDTH'({flush_dest_q, flush_class_q}), CNT'(0)}
-                                      : {1'b0, grant_voq, grant_total};
-
-  ats_fifo_flop #(
-      .WIDTH(GRANT_WIDTH),
-      .DEPTH(GRANT_DEPTH)
-  ) u_grants (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (grant_push),
-      .in_ready (grant_in_ready),
-      .in_data  (grant_push_data),
-      .out_valid(grant_out_valid),
-      .out_ready(grant_pop),
-      .out_data (grant_out_data),
-      .count    (grant_count)
+  ats_fi_voq_sched_intake #(
+      .NUM_FI       (NUM_FI),
+      .GRANT_DEPTH  (GRANT_DEPTH),
+      .NUM_UNICAST  (NUM_UNICAST),
+      .QUEUE_WIDTH  (QUEUE_WIDTH),
+      .UNICAST_WIDTH(UNICAST_WIDTH),
+      .PIPE_STAGES  (5)
+  ) u_intake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .grant_valid    (grant_valid),
+      .grant_voq      (grant_voq),
+      .grant_total    (grant_total),
+      .grant_dropped  (grant_dropped),
+      .flush_valid    (flush_valid),
+      .flush_dest     (flush_dest),
+      .flush_ready    (flush_ready),
+      .return_valid   (return_valid),
+      .return_voq     (return_voq),
+      .return_take    (return_take),
+      .want_pick_valid(want_pick_valid),
+      .want_pick_voq  (want_pick_voq),
+      .want_pick_take (want_pick_take),
+      .pipe_valid     (pipe_valid),
+      .pipe_voq       (pipe_voq),
+      .choice_valid   (choice_valid),
+      .choice_grant   (choice_grant),
+      .choice_flush   (choice_flush),
+      .choice_return  (choice_return),
+      .choice_voq     (choice_voq),
+      .choice_total   (choice_total),
+      .hold_valid     (hold_valid),
+      .hold_voq       (hold_voq)
   );
-
-  // A grant entry lost to a full queue is harmless, because the grant total
-  // comes again with the next refresh
-  assign grant_dropped = grant_valid && (!grant_in_ready || flush_push);
-  assign {grant_head_flush, grant_head_voq, grant_head_total} = grant_out_data;
-
-  // Compare a VOQ against every operation in the pipeline
-  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq, input op_t [4:0] ops);
-    logic hit;
-    hit = 1'b0;
-    for (int i = 0; i < 5; i++) hit = hit || (ops[i].valid && ops[i].voq == voq);
-    return hit;
-  endfunction
-
-  // One operation per cycle, never on a VOQ already in the pipeline. Grants
-  // and service take turns when both wait, so refreshed grant entries cannot
-  // starve the requests.
-  logic grant_ready;
-  logic return_ready;
-  logic want_ready;
-  logic service_turn_q;
-  op_t [4:0] in_pipe;
-
-  assign in_pipe      = {op4_q, op3_q, op2_q, op1_q, op0_q};
-  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq), in_pipe);
-  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq), in_pipe);
-  assign want_ready   = want_pick_valid && !busy(want_pick_voq, in_pipe);
-
-  // A grant goes first unless it is the service turn and something else
-  // waits. The return take is written without the service pick, which comes
-  // late from the want set and does not change it.
-  logic grant_first;
-
-  assign grant_first = grant_ready && !service_turn_q;
-  assign grant_pop = grant_ready && (!service_turn_q || (!return_ready && !want_ready));
-  assign return_take = return_ready && !grant_first;
-  assign want_pick_take = want_ready && !return_ready && !grant_first;
 
   always_comb begin
     op0 = '0;
-    if (grant_pop) begin
-      op0.valid = 1'b1;
-      op0.kind  = grant_head_flush ? OP_FLUSH : OP_GRANT;
-      op0.voq   = QUEUE_WIDTH'(grant_head_voq);
-      op0.grant = grant_head_total;
-    end else if (return_ready) begin
-      op0.valid = 1'b1;
-      op0.kind  = OP_RETURN;
-      op0.voq   = QUEUE_WIDTH'(return_voq);
-    end else if (want_ready) begin
-      op0.valid = 1'b1;
-      op0.kind  = OP_SERVICE;
-      op0.voq   = want_pick_voq;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) service_turn_q <= 1'b0;
-    else if (grant_ready && (return_ready || want_ready)) service_turn_q <= !service_turn_q;
+    op0.valid = choice_valid;
+    op0.kind = choice_flush ? OP_FLUSH : choice_grant ? OP_GRANT : choice_return ? OP_RETURN : OP_SERVICE;
+    op0.voq = choice_voq;
+    op0.grant = choice_total;
   end
 
   // State and tail reads
@@ -776,33 +702,5 @@ module ats_fi_voq_sched_engine
     if (!rst_n) state_valid_q <= '0;
     else if (commit_valid_q) state_valid_q[commit_voq_q] <= 1'b1;
   end
-
-  // Returns in flight
-  // Keep the returns in a pipeline of their own, so the issue's compare does
-  // not load the operation registers, which fan out widely
-  logic [4:0]                    return_valid_q;
-  logic [4:0][UNICAST_WIDTH-1:0] return_voq_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_valid_q <= '0;
-    end else begin
-      return_valid_q <= {
-        return_valid_q[3:0], op0.valid && (op0.kind == OP_RETURN || op0.kind == OP_FLUSH)
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op0.valid && (op0.kind == OP_RETURN || op0.kind == OP_FLUSH)) begin
-      return_voq_q[0] <= op0.voq[UNICAST_WIDTH-1:0];
-    end
-    for (int i = 1; i < 5; i++) begin
-      if (return_valid_q[i-1]) return_voq_q[i] <= return_voq_q[i-1];
-    end
-  end
-
-  assign hold_valid = return_valid_q;
-  assign hold_voq   = return_voq_q;
 
 endmodule

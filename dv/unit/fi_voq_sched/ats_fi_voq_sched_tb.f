@@ -5,6 +5,7 @@ rtl/fi/ats_fi_egress_pkg.sv
 rtl/fi/ats_fi_voq_sched_set.sv
 rtl/fi/ats_fi_voq_sched_credit.sv
 rtl/fi/ats_fi_voq_sched_seg.sv
+rtl/fi/ats_fi_voq_sched_intake.sv
 rtl/fi/ats_fi_voq_sched_engine.sv
 rtl/fi/ats_fi_voq_sched_select.sv
 rtl/fi/ats_fi_voq_sched_issue.sv
