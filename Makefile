@@ -43,7 +43,7 @@ include $(ROOT)/tools/tools.mk
 .PHONY: help lint elab test regress long ci model formal mutants coverage synth pnr versions clean
 
 help:
-	@echo "Targets: lint elab test regress long ci synth model formal mutants coverage pnr versions clean"
+	@echo "Targets: lint elab test regress long ci synth synth-fi model formal mutants coverage pnr versions clean"
 
 # Shell helpers
 # modules_of FILELIST lists the modules of the files that a filelist names
@@ -310,6 +310,16 @@ synth:
 	done
 	echo "synth: $$failures failure(s)"
 	[ $$failures -eq 0 ]
+
+# Whole FI chip, each unit built once and kept whole, so the top is timed
+# across their ports. Set FI_VOQ_CELLS for the buffer size.
+FI_VOQ_CELLS ?= 1024
+FI_SYNTH_UNITS := ats_csr ats_fi_packer ats_fi_voq_bm ats_fi_voq_sched ats_fi_spray ats_link \
+  ats_fi_entry_rx ats_fi_entry_tx ats_fi_session ats_fi_egress ats_fi_credit_sched
+.PHONY: synth-fi
+synth-fi:
+	@$(MAKE) --no-print-directory synth SYNTH_BUILDS=rtl/fi.f:ats_fi_top \
+	  SYNTH_PARAMETERS="VOQ_CELLS=$(FI_VOQ_CELLS)" SYNTH_KEEP="$(FI_SYNTH_UNITS)"
 
 # Model checking and formal proofs
 model formal:
