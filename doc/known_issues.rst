@@ -128,16 +128,6 @@ Each is listed in its ``tests.txt`` with the same reason.
        so a packet whose head was in a cell lost at the failure could end
        after the window, which the loss rule then keyed on the last
        transfer. Not yet confirmed.
-   * - ``fi_voq_bm_linkslot``
-     - Every cell it reads checks, but the case it must reach, a next-cell
-       link read one cycle after the link lands, came once at seed 1 in a
-       plain build and not at all in the coverage build of a clean-clone CI
-       run (closest two cycles), whose random initial state differs. The
-       stimulus does not reach the case reliably.
-   * - ``fi_voq_bm_full_linkslot``
-     - At 32,768 cells no next-cell link is read one cycle after it lands
-       (the closest read came three cycles after), so that case is reached
-       only by ``fi_voq_bm_linkslot`` at 1,024 cells.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
      - Not yet run: the Verilator build of the PE top at 64 links has not

@@ -359,10 +359,12 @@ most four cycles. A port whose slot for a lane is still full holds its next
 link to that lane in stage W. The first read of a link comes at least six
 cycles after the port gave it, because the segment is spliced only after the
 beat that made the link has left stage W, and the splice takes four cycles to
-reach d0 and two more to reach d2. A link therefore lands at least two cycles
-before it is read. The links checker asserts that no link of a cell being
-read is still in a slot or being written, and counts the reads that come
-within two cycles of their link, which ``fi_voq_bm_linkslot`` requires.
+reach d0 and two more to reach d2. A link therefore lands before it is read.
+The links checker asserts that no link of a cell being read is still in a
+slot or being written, and counts the reads asked for one cycle after their
+link lands, the closest the pipeline allows. That case needs a link that
+waits the full four cycles in its slot, a splice in the next cycle, and a
+dequeue as soon as the scheduler hears of the segment.
 
 Each queue has the list count and an occupancy in flops, each with its own
 adder. The occupancy follows the cells the ports take for the queue, the
@@ -535,8 +537,12 @@ against a Verilator optimization that had dropped the monitor's stores.
        reset in mid-traffic, one queue filled and dequeued at one cell per
        cycle (``fi_voq_bm_stream``), every queue dequeued in turn at one cell
        per cycle (``fi_voq_bm_interleave``), the free list emptied and filled
-       again (``fi_voq_bm_freelist``), and three-cell segments whose last
-       link is read one cycle after it lands (``fi_voq_bm_linkslot``)
+       again (``fi_voq_bm_freelist``), and a link read one cycle after it
+       lands (``fi_voq_bm_linkslot``), driven directly: one three-cell
+       segment at a time goes to an empty queue, with its link given when
+       its slot wait is one to four cycles and the splice one to three
+       cycles after it, so every pairing comes up whatever the seed and the
+       starting state
    * - ``fi_voq_bm_full_*``
      - The same tests at ``VOQ_CELLS`` = 32,768 and ``NUM_FI`` = 64 (520
        queues), in Verilator only

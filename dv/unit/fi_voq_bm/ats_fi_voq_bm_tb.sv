@@ -150,6 +150,9 @@ module ats_fi_voq_bm_tb #(
   int read_percent;
   bit sched_on;
   bit chase_splices;
+  int link_wait;
+  int splice_delay;
+  longint last_link_cycle[PORTS];
   bit manual_reads;
   int cells_checked;
   int segments_spliced;
@@ -215,6 +218,15 @@ module ats_fi_voq_bm_tb #(
   int segments_sent[PORTS];
   int model_count[NUM_QUEUES];
 
+  // Cycles from a link given now to the write of its lane slot into the
+  // table. Lane L takes port L - turn, and a slot filled in its own turn
+  // waits for the next one.
+  function automatic int slot_wait(int port, logic [CELL_PTR_WIDTH-1:0] cell_ptr);
+    int wait_cycles;
+    wait_cycles = (int'(cell_ptr[1:0]) - port - int'(u_bm.u_queues.u_links.link_turn_q)) & (PORTS - 1);
+    return (wait_cycles == 0) ? PORTS : wait_cycles;
+  endfunction
+
   function automatic bit segment_written(int port);
     if (build_list[port].size() != build_cells[port]) return 1'b0;
     foreach (build_written[port][k]) if (build_written[port][k] != '1) return 1'b0;
@@ -273,13 +285,18 @@ module ats_fi_voq_bm_tb #(
             end
           end
         end
-        // Link each cell to the one SUBLISTS places on, when its lane slot has room
+        // Link each cell to the one SUBLISTS places on, when its lane slot has
+        // room. With a set wait, the link goes out once the cells are written
+        // and only in a cycle where its slot holds it that many cycles.
         if (links_done[port] < build_list[port].size() - SUBLISTS &&
-            link_ready[port][build_list[port][links_done[port]].cell_ptr[1:0]]) begin
+            link_ready[port][build_list[port][links_done[port]].cell_ptr[1:0]] &&
+            (link_wait == 0 || (segment_written(port) &&
+             slot_wait(port, build_list[port][links_done[port]].cell_ptr) == link_wait))) begin
           link_valid[port] = 1'b1;
           link[port].cell_ptr = build_list[port][links_done[port]].cell_ptr;
           link[port].next_ptr = build_list[port][links_done[port]+SUBLISTS].cell_ptr;
           links_done[port]++;
+          last_link_cycle[port] = cycle;
         end
       end
     end
@@ -289,7 +306,8 @@ module ats_fi_voq_bm_tb #(
   always @(negedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
       splice_valid[port] = rst_n && building[port] && segment_written(port) &&
-          links_done[port] == ((build_cells[port] > SUBLISTS) ? build_cells[port] - SUBLISTS : 0);
+          links_done[port] == ((build_cells[port] > SUBLISTS) ? build_cells[port] - SUBLISTS : 0) &&
+          (splice_delay == 0 || cycle - last_link_cycle[port] >= longint'(splice_delay));
       splice[port] = '0;
       if (splice_valid[port]) begin
         splice[port].voq = voq_of(build_queue[port]);
@@ -671,6 +689,47 @@ module ats_fi_voq_bm_tb #(
     drain(phase);
   endtask
 
+  // A next-cell link read one cycle after it lands in the table. One
+  // three-cell segment at a time goes to an empty queue and is dequeued at
+  // once, for every wait of its link in the lane slot and every splice delay
+  // after the link, so the closest pairing comes up whatever the seed.
+  task automatic test_linkslot();
+    int reads_before;
+    min_cells = 3;
+    max_cells = 3;
+    queue_span = 4;
+    mcast_percent = 0;
+    write_percent = 100;
+    deq_percent = 100;
+    same_percent = 100;
+    for (int wait_cycles = 1; wait_cycles <= PORTS; wait_cycles++) begin
+      for (int delay = 1; delay <= 3; delay++) begin
+        int port;
+        port = (wait_cycles + delay) % PORTS;
+        reads_before = u_bm.u_queues.u_links.u_links_chk.close_reads;
+        @(negedge clk);
+        link_wait = wait_cycles;
+        splice_delay = delay;
+        segments_to_send[port] = segments_sent[port] + 1;
+        traffic_on = 1'b1;
+        sched_on = 1'b1;
+        drain("link slot");
+        $display("[%0d] link slot: port %0d, slot wait %0d, splice %0d after the link: %0d close reads",
+                 cycle, port, wait_cycles, delay,
+                 u_bm.u_queues.u_links.u_links_chk.close_reads - reads_before);
+      end
+    end
+    link_wait = 0;
+    splice_delay = 0;
+    $display("[%0d] link slot: %0d link reads one cycle after landing, closest %0d", cycle,
+             u_bm.u_queues.u_links.u_links_chk.close_reads,
+             u_bm.u_queues.u_links.u_links_chk.closest_gap);
+    if (u_bm.u_queues.u_links.u_links_chk.close_reads == 0) begin
+      $display("ERROR link slot: no link was read one cycle after landing");
+      errors++;
+    end
+  endtask
+
   // A read of a cell whose chunks all wait behind reads of the same bank must
   // see them. Every plane reads cell 0 while port 0 writes cell 8, both in
   // bank 0, then plane 0 reads cell 8 in the same frame. The cells stay in
@@ -942,6 +1001,8 @@ module ats_fi_voq_bm_tb #(
     traffic_on = 1'b0;
     sched_on = 1'b0;
     chase_splices = 1'b0;
+    link_wait = 0;
+    splice_delay = 0;
     manual_reads = 1'b0;
     min_cells = 1;
     mcast_percent = 10;
@@ -1072,22 +1133,7 @@ module ats_fi_voq_bm_tb #(
         end
         $display("[%0d] free list: full again, %0d cells free", cycle, stat_free_count);
       end
-      "linkslot": begin
-        // Three-cell segments, each read from its first cell as soon as it is
-        // spliced, so the link given last is read first
-        min_cells = 3;
-        deq_percent = 100;
-        same_percent = 95;
-        chase_splices = 1'b1;
-        run(300, 3, 3, 100, "link slot");
-        $display("[%0d] link slot: %0d link reads one cycle after landing, closest %0d",
-                 cycle, u_bm.u_queues.u_links.u_links_chk.close_reads,
-                 u_bm.u_queues.u_links.u_links_chk.closest_gap);
-        if (u_bm.u_queues.u_links.u_links_chk.close_reads == 0) begin
-          $display("ERROR link slot: no link was read one cycle after landing");
-          errors++;
-        end
-      end
+      "linkslot": test_linkslot();
       "fullrate": begin
         deq_percent = 100;
         run(400, 8, NUM_QUEUES - NUM_CLASSES, 100, "full rate");
