@@ -82,6 +82,7 @@ module ats_fi_top
   logic                             chip_init_done;
   logic                             csr_init_done;
   link_state_e  [NUM_PLANES-1:0]    link_state;
+  link_state_e  [NUM_PLANES-1:0]    link_own_state;
   link_events_t [NUM_PLANES-1:0]    link_events;
   fi_voq_stat_t                     voq_stat;
   fi_host_stat_t [NUM_HOST_PORTS-1:0] host_stat;
@@ -171,6 +172,8 @@ module ats_fi_top
   seg_enqueue_t                                          bm_sched_seg;
   logic                                                  sched_bm_deq_valid;
   dequeue_req_t                                          sched_bm_deq;
+  logic                                                  sched_deq_valid;
+  dequeue_req_t                                          sched_deq;
   logic                                                  bm_sched_deq_valid;
   dequeue_rsp_t                                          bm_sched_deq;
   logic [NUM_PLANES-1:0]                                 spray_bm_read_valid;
@@ -311,6 +314,22 @@ module ats_fi_top
   logic [NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_sent;
   logic                                      spray_queue_over;
 
+  // Register the dequeue request between the scheduler and the buffer
+  // manager, because the scheduler forms it from its pick in the same cycle
+  // and the manager decodes its queue number at d0. The answer comes a cycle
+  // later, which the scheduler's descriptor queue absorbs.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sched_bm_deq_valid <= 1'b0;
+    end else begin
+      sched_bm_deq_valid <= sched_deq_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_deq_valid) sched_bm_deq <= sched_deq;
+  end
+
   ats_fi_voq_sched #(
       .NUM_FI    (NUM_FI),
       .NUM_PLANES(NUM_PLANES),
@@ -322,8 +341,8 @@ module ats_fi_top
       .cfg                      (cfg),
       .bm_sched_seg_valid       (bm_sched_seg_valid),
       .bm_sched_seg             (bm_sched_seg),
-      .sched_bm_deq_valid       (sched_bm_deq_valid),
-      .sched_bm_deq             (sched_bm_deq),
+      .sched_bm_deq_valid       (sched_deq_valid),
+      .sched_bm_deq             (sched_deq),
       .bm_sched_deq_valid       (bm_sched_deq_valid),
       .bm_sched_deq             (bm_sched_deq),
       .sched_spray_alloc_valid  (sched_spray_alloc_valid),
@@ -412,6 +431,17 @@ module ats_fi_top
         };
   end
 
+  // Register the link states at the links' border, because a state read
+  // straight from the link loads its state register with every unit of the
+  // chip. The other units see a change one cycle later.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) link_state[plane] <= LINK_DOWN;
+    end else begin
+      link_state <= link_own_state;
+    end
+  end
+
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_link_up
     assign link_up[plane] = link_state[plane] == LINK_UP;
   end
@@ -439,7 +469,7 @@ module ats_fi_top
         .rx_entry      (link_rx_entry[plane]),
         .rx_local      (link_rx_local[plane]),
         .peer          (link_peer[plane]),
-        .state         (link_state[plane]),
+        .state         (link_own_state[plane]),
         .events        (link_events[plane])
     );
 
