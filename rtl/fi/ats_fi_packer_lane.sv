@@ -114,7 +114,7 @@ module ats_fi_packer_lane #(
     host_bytes = host_bytes + BYTE_COUNT_WIDTH'(host_tkeep[i]);
   end
 
-  assign host_keep_ok = (host_tkeep != '0) && ((host_tkeep & (host_tkeep + 1'b1)) == '0) &&
+  assign host_keep_ok = (host_tkeep != '0) && (((host_tkeep >> 1) & ~host_tkeep) == '0) &&
       (host_tlast || &host_tkeep);
 
   // Clear the bytes outside tkeep, so every stored byte and the cell CRC are defined
