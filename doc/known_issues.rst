@@ -226,7 +226,22 @@ Weaknesses
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
-       Its layout estimate meets by 8 ps.
+       Its layout estimate meets by 8 ps. ``ats_fi_top`` at 1,024 cells
+       misses by 169.7 ps in ``make synth-fi`` (the layout estimate by
+       32 ps), inside the CSR's VOQ statistics (-169.7 ps), from
+       ``host_fi_tkeep`` into the packer (-39.5 ps), inside the credit
+       scheduler (-26.9 ps) and inside the egress (-1.4 ps). The packer's
+       keep check has been rewritten since without a carry chain and has
+       not been measured in the whole chip, and the figures inside kept
+       units move by up to 160 ps from run to run. At 32,768 cells the
+       whole FI misses by 858.5 ps inside the buffer manager, and the
+       packer's column writes into the cell buffer macros miss by
+       514.8 ps. That path between the units has no boundary register
+       yet, and no other pair of units was reached in that run's report.
+   * - FI top past the split size
+     - ``ats_fi_top.sv`` holds about 710 lines of logic, nearly all of
+       them the ports of its units, past the split size of about 600. It
+       has not been split.
    * - Buffer manager proof depth
      - The ``bm`` proof holds to a depth of 14, but ``reach_prefetch`` is
        not reached there, so no depth yet reaches a dequeue from the
@@ -334,8 +349,9 @@ Weaknesses
        meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64
        links by 76.8 ps, but by only 3 ps in the layout estimate, and
        ``ats_fi_spray`` at 64 FIs and eight planes by 41.8 ps, 10 ps in the
-       layout estimate. ``ats_fi_top`` and ``ats_pe_top`` have not been
-       synthesized with the change.
+       layout estimate. ``ats_fi_top`` has been synthesized with the
+       change only as a whole (see Timing), and ``ats_pe_top`` has not been
+       synthesized with it.
    * - Allowance change not fully run
      - With multicast allowance on demand, the 16-link PE top and PE core
        tests (``pe_top_*_16``, ``pe_core_16``) have not been run, the 4-link

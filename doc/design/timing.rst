@@ -205,6 +205,22 @@ check moved into stage 2.
      - -509.3
      - A plane's pair select through a column's bank arbitration to the
        row decode of a bank
+   * - ``ats_fi_top`` (``make synth-fi``)
+     - ``VOQ_CELLS=1024``
+     - 1,849,584
+     - 382,752
+     - 1,168,335.3
+     - -169.7
+     - A CSR VOQ statistics bank's valid flag through its sum to the sum
+       register
+   * - ``ats_fi_top`` (``make synth-fi``)
+     - ``VOQ_CELLS=32768``
+     - 1,939,147
+     - 369,282
+     - 6,878,138.5
+     - -858.5
+     - A column's write queue head in the buffer manager through the bank
+       choice to a cell buffer bank's row register
    * - ``ats_fi_egress``
      - ``NUM_FI=64``, 4,096 cells
      - 711,162
@@ -285,10 +301,156 @@ Each large unit can also be synthesized alone at its 64-link parameters
 through ``rtl/pe.f`` with its top named, which gives its cells, registers
 and area. Neither has been run to the end on the present RTL.
 
+Whole FI chip
+~~~~~~~~~~~~~
+
+You synthesize the whole FI with ``make synth-fi``. It keeps every unit of
+``ats_fi_top`` whole (``FI_SYNTH_UNITS`` in the ``Makefile``), so each is
+built once at its chip parameters and the top is timed across their ports,
+and it takes the buffer size from ``FI_VOQ_CELLS`` (1,024 by default)::
+
+   make synth-fi
+   make synth-fi FI_VOQ_CELLS=32768
+
+With units kept, the run also files every endpoint under 200 ps of slack by
+the units that hold the start and the end of its worst path. You find the
+worst slack and the endpoint count of each pair in
+``build/synth/ats_fi_top/units.txt`` and the worst path of each pair in
+``unit_paths.txt`` beside it. The name ``top`` stands for the chip's ports
+and the top's own registers. An endpoint is filed by its worst path only, so
+a path between units into an endpoint with a worse path inside its unit is
+not seen there. The figures below were measured before the egress,
+resequencer and credit scheduler changes made at the same time were
+merged, each run with four threads in 1,400 to 1,620 s. The first run went
+through ``make synth`` with the same units kept and the same parameters,
+before the target existed.
+
+.. list-table:: ``make synth-fi`` (area in um2, slack in ps)
+   :header-rows: 1
+
+   * - RTL
+     - ``FI_VOQ_CELLS``
+     - Cells
+     - Registers
+     - Area
+     - Worst slack
+     - Total negative slack
+     - Layout estimate
+     - Peak memory
+   * - No boundary registers
+     - 1,024
+     - 1,849,015
+     - 382,725
+     - 1,168,298.4
+     - -263.8
+     - -35,713.9
+     - met by 2
+     - 2.9 GB
+   * - Link state registered
+     - 1,024
+     - 1,849,468
+     - 382,741
+     - 1,168,320.5
+     - -114.5
+     - -7,470.5
+     - met by 2
+     - 3.0 GB
+   * - Dequeue request registered too
+     - 1,024
+     - 1,849,584
+     - 382,752
+     - 1,168,335.3
+     - -169.7
+     - -1,633.4
+     - missed by 32
+     - 2.8 GB
+   * - Dequeue request registered too
+     - 32,768
+     - 1,939,147
+     - 369,282
+     - 6,878,138.5
+     - -858.5
+     - -113,632,910.7
+     - met by 14
+     - 4.4 GB
+
+The first run missed by 263.8 ps inside the links, from the link state
+register to the receive control's queue. The state register drove the
+link's ``state`` port, which fed the CSR, the spray, the entry transmitter,
+the session, the egress and the credit scheduler: 126 loads on one net,
+with 397 ps in its driver. The top now registers the link states at the
+links' border, and the other units see a change a cycle later. The links'
+own worst path then met by 107.4 ps, and the worst path between units ran
+from the VOQ scheduler's pick through the dequeue request into the buffer
+manager's d0 decode (-81.0 ps). The top now registers the dequeue request
+as well, and the buffer manager answers a cycle later, which the
+scheduler's descriptor queue absorbs. The paths from the top's registers
+into the buffer manager then met by 91.4 ps.
+
+In the last run at 1,024 cells the paths under 0 ps are these. Every
+other pair of units, and every path from one unit to another, has more
+than 0 ps. The worst path from one unit to another is from the packer to
+the buffer manager (37.3 ps).
+
+.. list-table:: Paths under 0 ps in ``make synth-fi`` at 1,024 cells
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack
+     - Worst path
+   * - CSR
+     - CSR
+     - 450 under 200 ps
+     - -169.7
+     - A VOQ statistics bank's valid flag through its sum to the sum register
+   * - Chip port
+     - Packer
+     - 8 under 200 ps
+     - -39.5
+     - ``host_fi_tkeep`` through the contiguous keep check, built as a
+       carry chain, to a lane's input slice
+   * - Credit scheduler
+     - Credit scheduler
+     - 464 under 200 ps
+     - -26.9
+     - Stage 3 class to the grant's class output register
+   * - Egress
+     - Egress
+     - 603 under 200 ps
+     - -1.4
+     - A node RAM bank's read flag through the row choice to another bank's
+       row register
+
+The figures inside a unit move from run to run, because each kept unit is
+built against estimated times at its borders, and these change when the
+logic around it changes. Between the second and third runs, whose RTL
+differed only in the dequeue register of the top, the CSR went from -57.8
+to -169.7 ps, the spray from -108.2 to 52.5 ps and the egress from -114.5 to
+-1.4 ps. Alone, each of these units was last measured with a positive slack
+(table above), except the egress.
+
+The contiguous keep check of the packer is now written as a compare of the
+keep with itself shifted by one bit, with no carry chain. That change was
+made after the last run at 1,024 cells and has not been measured in the
+whole chip.
+
+At 32,768 cells the run took 1,620 s. The worst path lies inside the buffer
+manager, from a column's write queue head through the bank choice to a
+cell buffer bank's row register (-858.5 ps, against -509.3 ps for the
+manager alone), and the next from the packer's write stage through the
+column steering into the write data pins of a cell buffer macro
+(-514.8 ps). The 50,000 worst endpoints that the report holds all lie in
+the buffer manager or on this path into it, so no other pair of units was
+reached at this size. The run was started 21 s before the packer's keep
+check change was saved, so it may hold either form of that check.
+
 Fixes
 -----
 
-Every fix keeps the function at the unit's ports and its latency. The unit
+Every fix keeps the function at the unit's ports and its latency, except
+the two boundary registers of the FI top, which add a cycle between units. The unit
 tests of each unit were run after its fixes and all pass.
 
 .. list-table:: Paths fixed in the RTL
@@ -350,6 +512,23 @@ tests of each unit were run after its fixes and all pass.
      - Whether a hold keeps the flow off is decided in stage 2, from the
        holds and the hold that stage 3 sets in the same cycle, and
        registered.
+   * - FI top, ``ats_fi_top.sv``
+     - A link's state register through its ``state`` port, loaded by six
+       units, to the link's receive control (-263.8 ps)
+     - The top registers the link states before they reach the other
+       units, which see a change one cycle later. The links keep their own
+       timing.
+   * - FI top, ``ats_fi_top.sv``
+     - The VOQ scheduler's pick through the dequeue request to the buffer
+       manager's d0 decode (-81.0 ps)
+     - The top registers the dequeue request, so the answer comes three
+       cycles after the scheduler's request instead of two. The scheduler's
+       descriptor queue takes the extra cycle.
+   * - Packer, ``ats_fi_packer_lane.sv``
+     - ``host_fi_tkeep`` through the contiguous keep check to a lane's
+       input slice (-39.5 ps in the whole chip)
+     - The check compares the keep with itself shifted by one bit instead
+       of adding one to it, so it has no carry chain.
 
 The compare tree was proved equal to the package functions ``count_ahead``
 and ``seq_after``, and the prefix adder to the plain sum, each by a SAT proof

@@ -135,7 +135,9 @@ resequencer, the link, the CSR, the PE allowance and replication units at
 on the branch of its last change (the CSR before its newest reset values
 and segment length check). The egress at
 4,096 cells misses by 126.0 ps, the VOQ buffer manager at 32,768 cells by
-509.3 ps and the PE write allocator at 64 links by 102.5 ps. The PE top
+509.3 ps and the PE write allocator at 64 links by 102.5 ps. The whole FI
+at 1,024 cells, synthesized with its units kept (`make synth-fi`), misses
+by 169.7 ps, and at 32,768 cells by 858.5 ps, inside the buffer manager. The PE top
 met 450 MHz at 16 links before its multicast allowance, replication and
 read lanes changed, has not been synthesized whole since, and has not been
 synthesized to the end at 32 or 64 links.
