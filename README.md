@@ -136,7 +136,10 @@ the PE allowance and replication units at
 64 links and the PE read arbiter at 64 links meet 450 MHz, each measured
 on the branch of its last change (the CSR before its newest reset values
 and segment length check). The VOQ buffer manager at 32,768 cells misses
-by 509.3 ps and the PE write allocator at 64 links by 102.5 ps. The PE top
+by 509.3 ps and the PE write allocator at 64 links by 102.5 ps. The whole FI
+at 1,024 cells, synthesized with its units kept (`make synth-fi`), misses
+by 169.7 ps, and at 32,768 cells by 858.5 ps, inside the buffer manager,
+both measured before the egress and credit scheduler changes above. The PE top
 met 450 MHz at 16 links before its multicast allowance, replication and
 read lanes changed, has not been synthesized whole since, and has not been
 synthesized to the end at 32 or 64 links.
