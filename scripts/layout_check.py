@@ -7,7 +7,7 @@ import re
 import sys
 from pathlib import Path
 
-SIGNOFF_LINE = re.compile(r"^(setup_slack|hold_slack) (\S+) (-?[0-9]+\.[0-9]+)$|^(constraint_findings|signal_nets|unrouted_nets) ([0-9]+)$")
+SIGNOFF_LINE = re.compile(r"^(setup_slack|hold_slack|setup_tns|hold_tns) (\S+) (-?[0-9]+\.[0-9]+)$|^(constraint_findings|signal_nets|unrouted_nets) ([0-9]+)$")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
 
@@ -43,7 +43,7 @@ def read_signoff(path, corners, problems):
         else:
             values[match.group(4)] = int(match.group(5))
     for corner in corners:
-        for kind in ("setup_slack", "hold_slack"):
+        for kind in ("setup_slack", "hold_slack", "setup_tns", "hold_tns"):
             if (kind, corner) not in values:
                 problems.append(f"no {kind} at corner {corner} in {path.name}")
     for key in ("constraint_findings", "signal_nets", "unrouted_nets"):
@@ -125,7 +125,7 @@ def main():
             failures.append(f"{kind.replace('_', ' ')} {value} ps at {corner}")
 
     slack_text = " ".join(
-        f"{corner} setup {signoff.get(('setup_slack', corner))} hold {signoff.get(('hold_slack', corner))}"
+        f"{corner} setup {signoff.get(('setup_slack', corner))} (TNS {signoff.get(('setup_tns', corner))}) hold {signoff.get(('hold_slack', corner))} (TNS {signoff.get(('hold_tns', corner))})"
         for corner in args.corners
     )
     summary = {
@@ -135,7 +135,7 @@ def main():
         "seconds": seconds,
         "memory_mb": None if memory_kb is None else round(memory_kb / 1024),
         "drc": drc,
-        **{f"{kind}_{corner}": signoff.get((kind, corner)) for corner in args.corners for kind in ("setup_slack", "hold_slack")},
+        **{f"{kind}_{corner}": signoff.get((kind, corner)) for corner in args.corners for kind in ("setup_slack", "hold_slack", "setup_tns", "hold_tns")},
         "unrouted_nets": signoff.get("unrouted_nets"),
         "passed": not problems and not failures,
     }

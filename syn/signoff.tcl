@@ -13,6 +13,8 @@ set handle [open $report_file w]
 foreach corner $::env(CORNERS) {
   puts $handle "setup_slack $corner [format %.1f [worst_slack -max -corner $corner]]"
   puts $handle "hold_slack $corner [format %.1f [worst_slack -min -corner $corner]]"
+  puts $handle "setup_tns $corner [format %.1f [total_negative_slack -max -corner $corner]]"
+  puts $handle "hold_tns $corner [format %.1f [total_negative_slack -min -corner $corner]]"
 }
 
 # Ports without delays, unclocked registers, untimed ends and loops
