@@ -1,11 +1,9 @@
-# Macro pins on the routing tracks
+# Macro pin access
 
-# Move each macro by less than one track so that its pins meet the tracks.
-# The ASAP7 SRAM macros have 24 nm square pins on their edge, 24 nm from the
-# ends of their own power stripes. A via from the layer above lands on a track,
-# and its pad reaches the stripe unless that track lies on the macro edge, so
-# the outer edge of the pins is put on a track of the layer above and their
-# middle on a track of their own layer.
+# Move each macro by less than one track so that its pins meet the tracks of
+# their own layer, and keep the layer above off the pin edge. The ASAP7 SRAM
+# macros have 24 nm square pins on their edge, and the power stripes of
+# fakeregfile_128x64 on the same layer start 24 nm behind them.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 
@@ -25,6 +23,7 @@ proc ats_snap {value origin step} {
 }
 
 set moved 0
+set blocked 0
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -83,5 +82,35 @@ foreach inst [$block getInsts] {
     $inst setPlacementStatus $status
     incr moved
   }
+
+  # Block the layer above along the pin edge
+  # A via dropped from the layer above onto the middle of a pin has a pad
+  # that comes within the wide-metal spacing (72 nm) of the macro's power
+  # stripes. With the tracks on the edge and on either side blocked, every
+  # pin is entered on its own layer from outside the macro.
+  set inst_box [$inst getBBox]
+  set pin_box [$pin_iterm getBBox]
+  set reach [expr {[$upper_layer getPitch] + [$upper_layer getWidth] / 2}]
+  if {[$pin_layer getDirection] eq "HORIZONTAL"} {
+    set edges [list [$inst_box xMin] [$pin_box xMin] [$inst_box xMax] [$pin_box xMax]]
+  } else {
+    set edges [list [$inst_box yMin] [$pin_box yMin] [$inst_box yMax] [$pin_box yMax]]
+  }
+  lassign $edges low pin_low high pin_high
+  if {$pin_low == $low} {
+    set edge $low
+  } elseif {$pin_high == $high} {
+    set edge $high
+  } else {
+    continue
+  }
+  if {[$pin_layer getDirection] eq "HORIZONTAL"} {
+    odb::dbObstruction_create $block $upper_layer [expr {$edge - $reach}] [$inst_box yMin] \
+      [expr {$edge + $reach}] [$inst_box yMax]
+  } else {
+    odb::dbObstruction_create $block $upper_layer [$inst_box xMin] [expr {$edge - $reach}] \
+      [$inst_box xMax] [expr {$edge + $reach}]
+  }
+  incr blocked
 }
-puts "macro_snap: moved $moved macros onto the tracks"
+puts "macro_snap: moved $moved macros onto the tracks and blocked the layer above along $blocked pin edges"
