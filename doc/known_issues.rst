@@ -16,23 +16,22 @@ Features not built
    * - Item
      - Reason or state
    * - ``make pnr``
-     - Wired unit by unit at the layout size set. It lays out, times at
-       both corners and proves equal to their RTL eight units: the FI
-       entry transmitter and receiver, session and spray, the link, and
-       the PE output scheduler, entry switch and CSR
-       (``doc/design/timing.rst``). The credit scheduler does not route:
-       3,111 violations were left after five router passes, 2,770 of them
-       M4 spacing at the pins of its ``fakeregfile_128x64`` macros, whose
-       power stripes start 24 nm behind the pins where ASAP7 asks 72 nm
-       from wide metal. The FI CSR holds the same macros and ends with 11
-       router DRC violations, so the macro placement, which closes most
-       pin faces of the credit scheduler within 10 to 14 um, is the other
-       suspect. Neither unit is fixed, and the 11 violations of the FI
-       CSR have not been traced. The packer, VOQ buffer manager, VOQ
-       scheduler, resequencer, egress, PE buffer and PE ingress, and both whole
-       chips, have not been laid out, so ``make pnr`` with its default
-       list fails. Its gate-level step runs a unit test of the link on
-       the link's netlist, not a top-level test.
+     - Wired unit by unit at the layout size set. Its default list lays
+       out, times at both corners and proves equal to their RTL ten units:
+       the FI entry transmitter and receiver, session, spray, credit
+       scheduler and CSR, the link, and the PE output scheduler, entry
+       switch and CSR (timing closure note, section Layout). The credit
+       scheduler and the FI CSR route since M5 is blocked along the pin
+       edges of the SRAM macros. The PE CSR, which also holds macros, has
+       not been laid out again since that change. The packer, VOQ buffer
+       manager, VOQ scheduler, resequencer, egress, PE buffer and PE
+       ingress, and both whole chips, have not been laid out. They are
+       listed in ``PNR_OPEN_UNITS``, outside the default list. Of these,
+       the resequencer, VOQ scheduler, packer and PE ingress have
+       synthesis figures at the layout size set, and every FI unit among
+       them holds ``fakeregfile_128x64`` macros (69 to 185). The
+       gate-level step runs a unit test of the link on the link's netlist,
+       not a top-level test on the synthesized netlist of a chip.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because a clean-clone
        run with coverage on every Verilator build but the fabric's took over
@@ -346,6 +345,11 @@ Weaknesses
        ``ats_fi_spray`` at 64 FIs and eight planes by 41.8 ps, 10 ps in the
        layout estimate. ``ats_fi_top`` and ``ats_pe_top`` have not been
        synthesized with the change.
+   * - PE ingress timing
+     - The synthesis command of ``make pnr`` gives ``ats_pe_ingress`` at 16
+       links a worst slack of -64.1 ps, from the multicast allowance's
+       wanted set to its committed set, while its layout estimate meets by
+       13 ps. It has not been laid out.
    * - Allowance change not fully run
      - With multicast allowance on demand, the 16-link PE top and PE core
        tests (``pe_top_*_16``, ``pe_core_16``) have not been run, the 4-link

@@ -383,8 +383,10 @@ minimum and a maximum delay, and the routed netlist must be proved equal to
 its RTL from reset. Inputs, ``rst_n`` included, have delays of 444 ps
 maximum and 111 ps minimum, and outputs 444 ps and 0 ps. ``rst_n`` is timed
 because every unit takes it from its chip's reset synchronizer. After macro
-placement, each SRAM macro is moved by less than one track, so that the outer
-edge of its pins lies on a track of the layer above. The link also runs
+placement, each SRAM macro is moved by less than one track so that its pins
+lie on the M4 tracks, and M5 is blocked over a strip of 120 nm centred on its
+pin edge, so that the router enters every macro pin on M4 from outside the
+macro (see Macro pin access below). The link also runs
 ``link_cells`` on its synthesized netlist from X in the four-state simulator,
 and every control output must be known after reset. At the fast corner the
 flow drops one unconditional A-to-Y arc of the XOR2 and XNOR2 cells, which
@@ -474,61 +476,124 @@ the slow library lacks. The conditional arcs still time those paths.
      - 412.5 / 51.3
      - 900.7 / 30.8
      - 0
+   * - ``ats_fi_credit_sched`` (28 macros)
+     - ``NUM_FI=64``
+     - 77,792
+     - 39,952
+     - 43.3%
+     - 886 s
+     - 361.4 / 27.0
+     - 1,142.6 / 17.2
+     - 0
+   * - ``ats_csr`` (FI, 30 macros)
+     - ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
+     - 92,762
+     - 48,220
+     - 43.0%
+     - 1,074 s
+     - 543.9 / 57.4
+     - 956.2 / 13.9
+     - 0
 
-Every unit in the table passed its equivalence proof. The other units and
-the whole chips have not been laid out, so ``make pnr`` with its default list
-fails.
+Every unit in the table passed its equivalence proof. The credit scheduler
+and the FI CSR were measured on the RTL of main at commit ``40227c5``, each
+with its own entry of ``PNR_UNITS`` and ``PNR_CORES=2`` on a machine shared
+with other runs, so their times are long. Their total negative slack is 0
+at both corners, for setup and for hold. The PE CSR, the other unit with
+macros, was measured before the macro pin edges were blocked. The other
+units have not been laid out (see Units not laid out below), so the default
+list of ``make pnr`` holds only the units in the table.
 
-Two units with register-file macros do not pass. The credit scheduler was
-measured by ``make pnr`` with its own entry of ``PNR_UNITS`` and
-``PNR_CORES=2``. The FI CSR has not been rerun since its figures below were
-taken.
+Macro pin access
+~~~~~~~~~~~~~~~~
 
-.. list-table:: Units that do not pass ``make pnr`` (area in um2)
+The credit scheduler and the FI CSR, the two units laid out with
+``fakeregfile_128x64`` macros, failed in the router until M5 was blocked
+along the pin edges. The M4 power stripes of this macro start
+24 nm behind its 24 nm pins, and ASAP7 asks 72 nm between any wire and metal
+25 nm or wider. The router enters a pin either on M4 from outside the macro
+or by a via from M5. A via on the outer edge of the pin is clean, but the
+router mostly put it on the middle of the pin, and then the M4 pad of the
+via, 46 nm long, reaches 11 nm past the pin towards the stripe. On the
+credit scheduler the router left 3,571 violations after its third pass, and
+2,804 of them were M4 spacing to a fixed shape at the pin edges. They were
+spread over 26 of the 28 macros (72 to 156 each) and over all four
+orientations. The two macros without any had their
+pin edge under an M5 stripe of the core grid, which kept the router's vias
+off their pins.
+
+The macro script now blocks M5 over a strip of 120 nm centred on the pin
+edge of every macro, the edge track and one track on each side. From the
+same global route, the first three passes then left 314 violations in
+place of 3,571, and 2 of the 135 left after the fourth were at the pins.
+The full run routes the credit scheduler with no violation. A trial that
+blocked M4 between the pins and the macro's obstruction instead had made
+the first pass worse (17,925 violations against 8,966), because it took
+away the only clean way in.
+
+The FI CSR holds 30 of the same macros and failed the same way. Its
+earlier figure of 11 violations did not hold when it was run again with the
+settings that the credit scheduler failed with: 4,120 violations were left
+after the fifth pass, 3,542 of them M4 spacing at the pin edges. With the
+blocked pin edges it routes with no violation.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The units below have entries in ``PNR_OPEN_UNITS`` and have not been laid
+out. You run them with ``make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'``, or one
+entry at a time. The figures were measured by the synthesis command of
+``make pnr`` on the RTL of main at commit ``40227c5``. Every FI unit here
+holds ``fakeregfile_128x64`` macros, so each relies on the blocked pin
+edges described above.
+
+.. list-table:: Synthesis of the units not laid out (area in um2, slack in ps)
    :header-rows: 1
 
    * - Unit
      - Parameters
      - Cells
-     - Core area
-     - Utilization
-     - Result
-   * - ``ats_fi_credit_sched`` (28 macros)
+     - Registers
+     - Area
+     - Worst slack
+     - Macros
+   * - ``ats_fi_reseq``
+     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
+     - 117,157
+     - 19,082
+     - 68,649.0
+     - 121.6
+     - 185 ``fakeregfile_128x64``
+   * - ``ats_fi_voq_sched``
+     - ``NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
+     - 123,789
+     - 23,825
+     - 37,680.9
+     - 51.8
+     - 69 ``fakeregfile_128x64``
+   * - ``ats_fi_packer``
      - ``NUM_FI=64``
-     - 52,186
-     - 38,234
-     - 40.1%
-     - 8,966 router violations after the first pass and 3,111 after the
-       fifth, when the run was stopped. No slack, hold or equivalence
-       figure, because the flow does not get past detailed routing.
-   * - ``ats_csr`` (FI, 30 macros)
-     - ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
-     - not recorded
-     - not recorded
-     - not recorded
-     - 11 router DRC violations. Its routed netlist passed equivalence.
+     - 155,987
+     - 26,896
+     - 44,544.2
+     - 103.5
+     - 80 ``fakeregfile_128x64``
+   * - ``ats_pe_ingress``
+     - ``NUM_LINKS=16 PE_CELLS=1024``
+     - 597,788
+     - 144,553
+     - 103,115.1
+     - -64.1
+     - 4 ``fakeram7_2048x39``
 
-The cell count of the credit scheduler is that of its synthesis in ``make
-pnr``, which estimated 49 ps of setup slack. Its macros are all
-``fakeregfile_128x64``. Global routing ends with no overflow, so the
-violations are local. Of the 3,111 left after the fifth pass, 2,770 are M4
-spacing at the macro pins, between metal that the router puts on a pin and
-a fixed shape behind it. In this macro the M4 power stripes start 24 nm
-behind the 24 nm pins, and ASAP7 asks 72 nm between any wire and metal 25 nm
-or wider. The router centres its via on the pin, so the via pad reaches 11 nm
-past the pin, towards the stripe. ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` start their stripes 72 nm behind the pins.
-
-The macro alone does not explain the count, because by its parameters the FI
-CSR holds 30 of the same macros and ends with 11 violations. The macro
-placement of the credit scheduler differs: 11 of its 28 pin faces look into a
-gap of 10 to 11 um, little more than the halo, that ends at the back of the
-next macro, where M1 to M4 are blocked. Another 8 face the core edge at 10 to
-14 um. A trial run that also blocked M4 in the strip between the pins and
-the macro's own obstruction made the first router pass worse (17,925
-violations against 8,966), and the change was not kept. That run was
-stopped after its first pass, when the machine's free memory fell under
-3 GiB.
+The layout estimate of synthesis meets the clock in each of them, by 1 ps
+in the resequencer, 17 ps in the VOQ scheduler, 7 ps in the packer and
+13 ps in the PE ingress. The PE ingress misses in the worst slack, from
+the multicast allowance's wanted set to its committed set
+(``u_mcast_allow``). The VOQ
+buffer manager, the egress and the PE buffer were not synthesized at these
+sizes in this round. The resequencer's floorplan gives a core of
+174,127 um2 at 40% utilization.
 
 Before ``make pnr`` was wired, the flow was started by hand on the whole PE
 netlist at 16 links with ``NUM_CORES=4`` and a limit of 20 minutes.
