@@ -141,13 +141,12 @@ read lanes changed, has not been synthesized whole since, and has not been
 synthesized to the end at 32 or 64 links.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
-`doc/design/timing.rst`): the FI entry transmitter and receiver, session and
-spray, the link, and the PE output scheduler, entry switch and CSR are
-placed and routed with no DRC violation, meet setup and hold at both
-corners and are proved equal to their RTL. The credit scheduler (M4
-spacing at the pins of its register file macros) and the FI CSR do not pass
-yet, and the other units and the whole chips are not laid out, so `make
-pnr` with its default list fails.
+`doc/design/timing.rst`): the FI entry transmitter and receiver, session,
+spray, credit scheduler and CSR, the link, and the PE output scheduler, entry
+switch and CSR are placed and routed with no DRC violation, meet setup and
+hold at both corners and are proved equal to their RTL. The packer, VOQ
+buffer manager, VOQ scheduler, resequencer, egress, PE buffer and PE ingress,
+and the whole chips, are not laid out and are left out of the default list.
 
 Proofs (`make formal`, in CI): the spray's round robin and the plane queue
 bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The
