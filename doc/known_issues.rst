@@ -22,8 +22,10 @@ Features not built
        scheduler and CSR, the link, and the PE output scheduler, entry
        switch and CSR (timing closure note, section Layout). The credit
        scheduler and the FI CSR route since M5 is blocked along the pin
-       edges of the SRAM macros. The PE CSR, which also holds macros, has
-       not been laid out again since that change. The packer, VOQ buffer
+       edges of the SRAM macros, and the PE CSR still passes with it. The
+       other units of the list, which hold no macros, have not been laid
+       out again since the sign-off also reports total negative slack. The
+       packer, VOQ buffer
        manager, VOQ scheduler, resequencer, egress, PE buffer and PE
        ingress, and both whole chips, have not been laid out. They are
        listed in ``PNR_OPEN_UNITS``, outside the default list. Of these,

@@ -460,12 +460,12 @@ the slow library lacks. The conditional arcs still time those paths.
      - 0
    * - ``ats_csr`` (PE, 55 macros)
      - ``IS_PE=1 NUM_LINKS=16 PE_CELLS=1024``
-     - 91,054
+     - 92,069
      - 38,998
-     - 44.1%
-     - 541 s
-     - 435.0 / 66.3
-     - 939.7 / 12.3
+     - 44.0%
+     - 828 s
+     - 412.7 / 60.8
+     - 933.6 / 8.3
      - 0
    * - ``ats_fi_spray``
      - ``NUM_FI=64``
@@ -496,11 +496,11 @@ the slow library lacks. The conditional arcs still time those paths.
      - 0
 
 Every unit in the table passed its equivalence proof. The credit scheduler
-and the FI CSR were measured on the RTL of main at commit ``40227c5``, each
-with its own entry of ``PNR_UNITS`` and ``PNR_CORES=2`` on a machine shared
-with other runs, so their times are long. Their total negative slack is 0
-at both corners, for setup and for hold. The PE CSR, the other unit with
-macros, was measured before the macro pin edges were blocked. The other
+and both CSRs were measured with the blocked macro pin edges, on the RTL of
+main at commit ``40227c5``, each with its own entry of ``PNR_UNITS`` and
+``PNR_CORES=2`` on a machine shared with other runs, so their times are
+long. Their total negative slack is 0 at both corners, for setup and for
+hold. The PE CSR's macros are ``fakeregfile_32x46``. The other
 units have not been laid out (see Units not laid out below), so the default
 list of ``make pnr`` holds only the units in the table.
 
