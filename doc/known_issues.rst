@@ -23,8 +23,9 @@ Features not built
        switch and CSR (timing closure note, section Layout). The credit
        scheduler and the FI CSR route since M5 is blocked along the pin
        edges of the SRAM macros, and the PE CSR still passes with it. The
-       other units of the list, which hold no macros, have not been laid
-       out again since the sign-off also reports total negative slack. The
+       FI entry transmitter passes again with the sign-off that also
+       reports total negative slack, and the other units of the list, which
+       hold no macros, have not been laid out again since. The
        packer, VOQ buffer
        manager, VOQ scheduler, resequencer, egress, PE buffer and PE
        ingress, and both whole chips, have not been laid out. They are

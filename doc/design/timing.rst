@@ -406,12 +406,12 @@ the slow library lacks. The conditional arcs still time those paths.
      - DRC
    * - ``ats_fi_entry_tx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 3,424
-     - 722
-     - 51.5%
-     - 120 s
-     - 560.3 / 56.5
-     - 963.6 / 39.5
+     - 5,134
+     - 1,291
+     - 47.6%
+     - 70 s
+     - 579.2 / 50.0
+     - 970.8 / 29.2
      - 0
    * - ``ats_pe_out_sched``
      - ``NUM_LINKS=16``
@@ -500,7 +500,9 @@ and both CSRs were measured with the blocked macro pin edges, on the RTL of
 main at commit ``40227c5``, each with its own entry of ``PNR_UNITS`` and
 ``PNR_CORES=2`` on a machine shared with other runs, so their times are
 long. Their total negative slack is 0 at both corners, for setup and for
-hold. The PE CSR's macros are ``fakeregfile_32x46``. The other
+hold. The PE CSR's macros are ``fakeregfile_32x46``. The FI entry
+transmitter was laid out again on the same commit with the new sign-off. The
+other
 units have not been laid out (see Units not laid out below), so the default
 list of ``make pnr`` holds only the units in the table.
 
