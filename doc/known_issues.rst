@@ -142,13 +142,23 @@ Each is listed in its ``tests.txt`` with the same reason.
        ``pe_top_link_down_64``
      - Not yet run: the Verilator build of the PE top at 64 links has not
        been completed.
+   * - ``fabric_shared_room``
+     - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
+       but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
+       times, target 1.2) beside class-1 traffic that feeds FI 0 port 1
+       threefold. FI 0's egress held 1,696 unicast cells on average (at
+       most 1,992), and with the credits outstanding they reached 2,047 of
+       the ``TOTAL_LIMIT`` of 2,048, so the class-0 flow waited for the
+       total room that only port 1 frees. The reset ``CLASS_LIMIT`` of class
+       1 equals ``TOTAL_LIMIT``, so class 1 alone can fill that room. The
+       test has not been run with a lower class limit.
 
 Targets
 -------
 
 Each figure was measured by ``make long`` (``dv/fabric/long_tests.list``) at
 seed 1 in Verilator, with sources that offer on a fixed schedule and sinks
-that count every transfer.
+that count every transfer. The fairness target is met (see the README).
 
 .. list-table::
    :header-rows: 1
@@ -161,49 +171,60 @@ that count every transfer.
      - at least 97% of offered traffic
      - Missed: ``fabric_throughput`` at eight planes, every port at 86.8%
        of its rate with packets of 64 to 9,216 bytes to random
-       destinations, delivered 78,885,377 of 88,288,310 offered bytes
-       (0.8935). Every packet arrived in the end. The cause found is the
-       destination's limits: ``TOTAL_LIMIT`` and ``CLASS_LIMIT`` (512
-       cells) count credit outstanding and unicast cells queued in the
-       egress buffer together, so destinations stop granting while about
-       200 of 352 credits are out. A 20,000-cycle probe gave 0.9099 at
-       the reset limits and 0.9849 with both limits at 2,048. The egress
-       now holds 4,096 cells and both limits reset to 2,048 (review case
-       L3-2), and the throughput run has not been repeated since. The 1,500-byte run gave 0.9762 and the 64-byte run
-       0.6475 (hosts sending back to back), both measured with a VOQ
-       scheduler change that was withdrawn, so neither is a figure of the
-       present RTL.
-   * - Fairness
-     - each share within 2% of its weight
-     - Met: ``fabric_fairness`` shares 0.1252, 0.1247, 0.2494 and 0.5007
-       against 0.125, 0.125, 0.25 and 0.5 over 20,000 cells (4,803,712
-       bytes), counted from cycle 72,542, where the third 4,000-cell block
-       matched the one before within 0.01. The blocks before it gave the
-       weight-2 source 0.2290 to 0.2353. This was measured on the credit
-       scheduler before a flow held by a limit stopped holding the round
-       (review case L3-1), and has not been repeated on the present one,
-       whose weight-4 source the reset ``SOURCE_CAP`` may hold below its
-       share (see the capped source share weakness).
+       destinations, delivered 83,486,616 of 88,288,310 offered bytes
+       (0.9456). Every packet arrived in the end. The up links carried
+       0.9025 to 0.9236 of their cell slots, and 97% of the offered bytes
+       needs about 0.942 at the 0.983 of chunks that the cells fill. The
+       shortfall shows at the sources' sending. In a shorter run of the
+       same load (a window of 20,008 cycles, 0.9533) every FI held 54 or
+       more granted cells that it had not sent in 94% to 99% of the
+       100-cycle intervals, and its up links then carried only 0.905 to
+       0.966 of their cell slots. No destination limit held grants back.
+       The pool had less than 54 cells of room in at most 2.5% of samples,
+       the egress held at most 456 unicast cells (720 with the credits
+       outstanding, against a ``TOTAL_LIMIT`` of 2,048), and every PE held
+       about 5 cells per output. More credit still lifts the sending. With
+       ``CREDIT_POOL`` at 88 (704 cells) a 10,008-cycle window after 15,000
+       cycles of warm-up passed 1.0113 of its offered bytes, warm-up
+       backlog included, with the up links at 0.9380 to 0.9824. With FI 0
+       sending alone (``fabric_throughput_one_source``, 20,008 cycles) at
+       the reset pool its up links carried 0.9685 and it delivered all it
+       offered. An FI therefore keeps its links full only with more granted
+       cells than a pool of 352 shared by four sources leaves it. This
+       points to the VOQ scheduler and the spray (how they choose among the
+       destinations that hold credit) or to the pool size. The 1,500-byte
+       and 64-byte runs have not been repeated on the present RTL.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
-     - Missed: with a 4:1 hotspot into one host port in a class of its
-       own and hosts that honour the stop vector after 32 cycles, the
-       worst other flow kept 0.9693 of its offered bytes (0.9986 without
-       the hotspot), and the 99th-percentile latency from offer rose from
-       1,872 to 6,985 cycles, 3.7 times. These were measured with the
-       withdrawn VOQ scheduler change. The cause found is the credit
-       scheduler: a hotspot flow that waits for total or class room holds
-       every weighted class of that destination, so packets to the hot FI
-       in other classes waited 7,848 cycles at the 99th percentile
-       against 1,586. A flow here is one source host port, all classes
-       together. In the main case (``fabric_isolation_mixed``, eight
-       planes, the hot FI fed fourfold by host ports that also send to the
-       other FIs) the 99th-percentile latency of the other flows went from
-       1,773 to 1,962 cycles (1.11 times, met), the hot FI passed 0.2500 of
-       its offered bytes, and the worst other flow passed 0.9590 of its
-       offered bytes against 0.9598 for the same flow without the hotspot.
-       That check is therefore not decided by the run (see the
-       weaknesses).
+     - Missed in both cases. In the second case (``fabric_isolation``, four
+       planes) the worst other flow (FI 0 port 0) passed 0.9613 of the
+       bytes it offered in the window, where the worst flow without the
+       hotspot passed 0.9962, and the 99th-percentile latency from offer
+       rose from 1,893 to 8,564 cycles, 4.5 times. Packets to the other FIs
+       kept their latency (p99 1,486 to 1,858 cycles), and packets to the
+       hot FI 0 in the other classes reached p99 10,906 cycles against
+       1,537. With every ``CLASS_LIMIT`` at 1,024 the run gave 0.9600 and
+       p99 8,572, so the class room is not the cause.
+       In an instrumented repeat of the run, whose windows ran up to 276
+       cycles long, FI 0's four down links carried
+       0.9910 of their cell slots with the hotspot (0.8602 without it), its
+       pool had less than 54 cells of room in 81% of samples, and its
+       egress held at most 163 unicast cells. Class 1 took 2,737 of the
+       14,314 cells FI 0 granted (0.19), close to the share of its four
+       flows among the 24 that request FI 0. The other flows to FI 0 offer
+       about 96 bytes a cycle, 83% of the about 116 bytes of payload a
+       cycle that four plane links carry, so at four planes FI 0's links
+       and pool, not its port 1, are the bottleneck, and the credit
+       scheduler's round robin over flows gives the hot class more of them
+       than the other classes leave free.
+       In the main case (``fabric_isolation_mixed``, eight planes) the
+       99th-percentile latency of the other flows went from 1,777 to 1,925
+       cycles (1.08 times, met) and the hot FI 0 passed 0.2501 of its
+       offered bytes, but the worst other flow (FI 3 port 1 to FI 3) passed
+       0.9532 of its offered bytes, where the worst flow without the
+       hotspot (FI 0 port 1 to FI 1) passed 0.9598. That check is
+       therefore not decided by the run (see Isolation throughput
+       estimate).
 
 
 Weaknesses
@@ -302,9 +323,11 @@ Weaknesses
        its weight. At the reset ``SOURCE_CAP`` of 176 (half the pool) a
        weight-4 source among weights 1:1:2:4 with 39-cell segments holds at
        most 156 credits and receives about 0.39 of the cells instead of 0.5
-       (``fi_credit_dwrr_backlog_cap``). The fabric fairness run has not been
-       repeated on this design. By the same reasoning its weight-4 source
-       will fall short wherever the reset cap holds it.
+       (``fi_credit_dwrr_backlog_cap``). The fabric fairness run, at four
+       planes, meets its target because its pool of 176 cells equals the
+       reset cap, so the cap never holds a source there. By the same
+       reasoning the weight-4 source will fall short wherever the pool is
+       larger than the cap, as at eight planes.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the
@@ -388,8 +411,9 @@ Weaknesses
        run without the hotspot gives 0.9598 for one flow, and the 99%
        check fails on noise. Both runs offer the same packets at the same
        cycles, so the bytes the flow passed in the same window without the
-       hotspot (0.9598 here against 0.9590) would take the window's edges
-       out, as would a much longer window.
+       hotspot would take the window's edges out, as would a much longer
+       window. The run now also prints each run's worst flow as it fared in
+       the other run, and has not been repeated since.
    * - Fabric host model
      - A host sends one idle cycle after every packet unless
        ``+back_to_back=1`` is given, which caps 64-byte packets at about

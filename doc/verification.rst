@@ -407,10 +407,22 @@ repeated with assertion failures counted but not stopping the run.
        a row. After the drain every packet has arrived in order and every
        stop bit is low.
      - stop raised, packet held back, packet overtaking a held one
-     - Known issue. The port's quarter of the split VOQ buffer fills before
-       the hot queue's count of spliced cells reaches its raise level, so the
-       stop bit never rose, ``tready`` was low for up to 732 cycles and the
-       idle flow kept 0.43 of its rate.
+     - Passes. At seed 1 the flow to FI 2 kept 0.9962 of its offered rate,
+       the host met ``tready`` low on 6 cycles (at most one in a row), and
+       the stop was raised on 9,410 cycles.
+   * - ``fabric_shared_room``
+     - FI 1 port 0 sends 64 to 9,216-byte packets in class 0 to FI 0 at 300
+       transfers per thousand cycles, which leave on FI 0's otherwise idle
+       port 0. The run is made twice from reset. In the second, port 1 of
+       FIs 1 to 3 also sends 1,000 to 9,216-byte packets in class 1 to FI 0
+       at full rate, three times what FI 0's port 1 drains. Every host
+       honours the stop vector after 32 cycles. Over a 20,000-cycle window
+       after 5,000 of warm-up the class-0 flow must pass 99% of the bytes it
+       offered in the window, and the 99th-percentile latency from offer of
+       its packets may grow at most 1.2 times. The run prints the credit,
+       egress and PE state listed under Targets.
+     - isolation of a class from another class's egress room
+     - Known issue (see the known issues).
    * - ``fabric_stop_ignored``
      - The same traffic with a host that ignores the stop vector. The host
        must meet ``tready`` low for more than 16 cycles in a row, the last
@@ -825,7 +837,18 @@ the cycles their hosts met ``tready`` low, and the cells of each class of FI
 share of cell slots its plane links used in each direction, the share of
 chunks those cells filled, the host transfers and ``tready`` waits, and the
 credit state read from the entries on the links (cells requested and not
-granted, granted and not sent, and credits outstanding). Both runs take
+granted, granted and not sent, and credits outstanding). Both also print,
+sampled over the window, each destination's largest credits outstanding
+against its pool and how often its room was below a 54-cell segment, the
+cells it granted to each source, the unicast cells its egress held (cells
+that arrived on its down links less the class field 0 counters, read every
+1,000 cycles) and those plus the credits outstanding, the cells each PE
+held for each output, the share of cell slots of each FI's down links, and
+the share of its up links' cell slots that an FI used while it held 54 or
+more granted cells not yet sent. The fairness run prints the cells FI 0
+granted each source and the credits each held against ``SOURCE_CAP``.
+``+sending_fi=1`` lets only FI 0 offer the throughput load
+(``fabric_throughput_one_source``). These runs take
 ``+fi_credit_pool``, ``+fi_total_limit``, ``+fi_class_limit`` and
 ``+fi_source_cap`` to write those registers in every FI after bring-up.
 

@@ -203,6 +203,9 @@ package ats_fabric_tests_pkg;
     endfunction
   endclass
 
+  // Class field 0 of class 0, the cells delivered to the host ports
+  localparam logic [15:0] REG_CLASS_CELLS_DELIVERED = 16'h3000;
+
   class ats_fabric_tests;
     ats_fabric_env env;
     ats_fab_random rng;
@@ -242,6 +245,7 @@ package ats_fabric_tests_pkg;
         "fairness": fairness();
         "isolation": isolation();
         "isolation_mixed": isolation_mixed();
+        "shared_room": shared_room();
         "throughput": throughput();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
@@ -967,9 +971,13 @@ package ats_fabric_tests_pkg;
       env.note($sformatf("control entries dropped in the PEs (ENTRY_DROP): %0d", dropped));
     endtask
 
-    // Credit limits given on the command line, written into every FI
+    // Credit limits given on the command line, written into every FI, and
+    // the pool setting of every FI read back for the credit reports
+    int credit_pool[8];
+
     task limit_overrides();
       int value;
+      logic [31:0] setting;
       for (int fi = 0; fi < env.num_fi; fi++) begin
         if ($value$plusargs("fi_credit_pool=%d", value)) env.fi_apb[fi].write(REG_CREDIT_POOL, value);
         if ($value$plusargs("fi_total_limit=%d", value)) env.fi_apb[fi].write(REG_TOTAL_LIMIT, value);
@@ -977,64 +985,247 @@ package ats_fabric_tests_pkg;
         if ($value$plusargs("fi_class_limit=%d", value))
           for (int c = 0; c < NUM_CLASSES; c++)
             env.fi_apb[fi].write(REG_CLASS_LIMIT0 + 16'(4 * c), value);
+        env.fi_apb[fi].read(REG_CREDIT_POOL, setting);
+        credit_pool[fi] = int'(setting);
       end
     endtask
 
+    // Credits outstanding at a destination: granted, not arrived and not
+    // returned, over every source, for one class or all of them
+    function int outstanding_at(int dest, int traffic_class = -1);
+      int total;
+      total = 0;
+      for (int s = 0; s < env.num_fi; s++)
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int key;
+        int granted;
+        int returned;
+        int arrived;
+        key = 512 * dest + 8 * s + c;
+        if (traffic_class >= 0 && c != traffic_class) continue;
+        if (!ats_fab_lane::flow_req_total.exists(key)) continue;
+        granted = ats_fab_lane::flow_grant_total.exists(key) ? ats_fab_lane::flow_grant_total[key] : 0;
+        returned = ats_fab_lane::flow_ret_total.exists(key) ? ats_fab_lane::flow_ret_total[key] : 0;
+        arrived = ats_fab_lane::flow_cells_arrived.exists(key) ?
+            int'(ats_fab_lane::flow_cells_arrived[key]) : 0;
+        total += (granted - returned - arrived) & 16'h3FFF;
+      end
+      return total;
+    endfunction
+
+    // Unicast cells of one class that have arrived at a destination
+    function longint arrived_at(int dest, int traffic_class);
+      longint total;
+      total = 0;
+      for (int s = 0; s < env.num_fi; s++)
+      if (ats_fab_lane::flow_cells_arrived.exists(512 * dest + 8 * s + traffic_class))
+        total += ats_fab_lane::flow_cells_arrived[512*dest+8*s+traffic_class];
+      return total;
+    endfunction
+
+    // Unicast cells held in each FI's egress, sampled every 1,000 cycles
+    // over a window: cells that arrived on its down links less the cells
+    // freed by its host ports (class field 0), read class by class with the
+    // arrivals of the same class taken at the read. Each sample also adds
+    // the credits outstanding, which is the count TOTAL_LIMIT bounds.
+    real egress_held_sum[8];
+    int egress_held_max[8];
+    real limit_count_sum[8];
+    int limit_count_max[8];
+    int egress_samples;
+
+    task egress_use(int window);
+      longint stop;
+      foreach (egress_held_sum[d]) begin
+        egress_held_sum[d] = 0.0;
+        egress_held_max[d] = 0;
+        limit_count_sum[d] = 0.0;
+        limit_count_max[d] = 0;
+      end
+      egress_samples = 0;
+      stop = env.ctrl.cycle + window;
+
+      // Leave room for the 32 reads of a sample, about 160 cycles, so that
+      // the sampling never runs past the measuring window
+      while (env.ctrl.cycle + 1400 <= stop) begin
+        env.cycles(1000);
+        egress_samples++;
+        for (int d = 0; d < env.num_fi; d++) begin
+          int held;
+          int count;
+          held = 0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            logic [31:0] freed;
+            env.read_counter(1'b0, d, REG_CLASS_CELLS_DELIVERED + 16'(64 * c), freed);
+            held += int'(32'(arrived_at(d, c)) - freed);
+          end
+          count = held + outstanding_at(d);
+          egress_held_sum[d] += real'(held);
+          limit_count_sum[d] += real'(count);
+          if (held > egress_held_max[d]) egress_held_max[d] = held;
+          if (count > limit_count_max[d]) limit_count_max[d] = count;
+        end
+      end
+    endtask
+
+    // Data cells an FI has sent on its up links
+    function longint up_cells(int fi);
+      longint total;
+      total = 0;
+      for (int plane = 0; plane < env.num_planes; plane++) total += env.up[env.link_index(fi, plane)].cells_in;
+      return total;
+    endfunction
+
     // Sample the credit state of every unicast flow every 100 cycles over a
     // window: cells requested and not granted, granted and not sent (less
-    // returns), and credits outstanding at each destination (granted, not
-    // arrived and not returned)
+    // returns), credits outstanding at each destination (granted, not
+    // arrived and not returned) and cells granted by each destination to
+    // each source. Alongside, the unicast cells queued in each PE for each
+    // output (passed on by the up links, not yet sent on the output's down
+    // link) and the egress use above.
     task credit_use(int window, bit hot_classes = 1'b0);
       real waiting[64];
       real unsent[64];
       real outstanding[64];
       real class_waiting[8];
       real class_outstanding[8];
+      longint class_granted[8];
+      longint down_before[8];
+      real pair_outstanding[64];
+      longint pair_granted[64];
+      int last_grant[int];
+      real queued_sum[8][8];
+      int queued_max[8][8];
+      int pool_short[8];
+      int pool[8];
+      int outstanding_max[8];
+      int outstanding_samples[$];
+      int unsent_before[8];
+      longint sent_before[8];
+      longint backlog_slots[8];
+      longint backlog_cells[8];
       int samples;
       samples = 0;
       foreach (waiting[k]) begin
         waiting[k] = 0.0;
         unsent[k] = 0.0;
         outstanding[k] = 0.0;
+        pair_outstanding[k] = 0.0;
+        pair_granted[k] = 0;
       end
       foreach (class_waiting[c]) begin
         class_waiting[c] = 0.0;
         class_outstanding[c] = 0.0;
+        class_granted[c] = 0;
       end
-      for (int elapsed = 0; elapsed < window; elapsed += 100) begin
-        env.cycles(100);
-        samples++;
-        for (int d = 0; d < env.num_fi; d++)
-        for (int s = 0; s < env.num_fi; s++)
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          int key;
-          int requested;
-          int granted;
-          int returned;
-          int sent;
-          int arrived;
-          key = 512 * d + 8 * s + c;
-          if (!ats_fab_lane::flow_req_total.exists(key)) continue;
-          requested = ats_fab_lane::flow_req_total[key];
-          granted = ats_fab_lane::flow_grant_total.exists(key) ? ats_fab_lane::flow_grant_total[key] : 0;
-          returned = ats_fab_lane::flow_ret_total.exists(key) ? ats_fab_lane::flow_ret_total[key] : 0;
-          sent = ats_fab_lane::flow_cells_sent.exists(key) ? int'(ats_fab_lane::flow_cells_sent[key]) : 0;
-          arrived = ats_fab_lane::flow_cells_arrived.exists(key) ?
-              int'(ats_fab_lane::flow_cells_arrived[key]) : 0;
-          waiting[s] += real'((requested - granted) & 16'h3FFF);
-          unsent[s] += real'((granted - returned - sent) & 16'h3FFF);
-          outstanding[d] += real'((granted - returned - arrived) & 16'h3FFF);
-          if (d == 0) begin
-            class_waiting[c] += real'((requested - granted) & 16'h3FFF);
-            class_outstanding[c] += real'((granted - returned - arrived) & 16'h3FFF);
+      foreach (queued_sum[p, o]) begin
+        queued_sum[p][o] = 0.0;
+        queued_max[p][o] = 0;
+      end
+      last_grant = ats_fab_lane::flow_grant_total;
+
+      for (int d = 0; d < env.num_fi; d++) begin
+        pool_short[d] = 0;
+        outstanding_max[d] = 0;
+        unsent_before[d] = 0;
+        sent_before[d] = up_cells(d);
+        backlog_slots[d] = 0;
+        backlog_cells[d] = 0;
+        down_before[d] = 0;
+        for (int p = 0; p < env.num_planes; p++) down_before[d] += env.down[env.link_index(d, p)].cells_in;
+      end
+
+      fork
+        egress_use(window);
+        for (int elapsed = 0; elapsed < window; elapsed += 100) begin
+          int at_dest[8];
+          int unsent_now[8];
+          env.cycles(100);
+          samples++;
+          foreach (at_dest[d]) at_dest[d] = 0;
+          foreach (unsent_now[d]) unsent_now[d] = 0;
+          for (int d = 0; d < env.num_fi; d++)
+          for (int s = 0; s < env.num_fi; s++)
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            int key;
+            int requested;
+            int granted;
+            int returned;
+            int sent;
+            int arrived;
+            key = 512 * d + 8 * s + c;
+            if (!ats_fab_lane::flow_req_total.exists(key)) continue;
+            requested = ats_fab_lane::flow_req_total[key];
+            granted = ats_fab_lane::flow_grant_total.exists(key) ? ats_fab_lane::flow_grant_total[key] : 0;
+            returned = ats_fab_lane::flow_ret_total.exists(key) ? ats_fab_lane::flow_ret_total[key] : 0;
+            sent = ats_fab_lane::flow_cells_sent.exists(key) ? int'(ats_fab_lane::flow_cells_sent[key]) : 0;
+            arrived = ats_fab_lane::flow_cells_arrived.exists(key) ?
+                int'(ats_fab_lane::flow_cells_arrived[key]) : 0;
+            waiting[s] += real'((requested - granted) & 16'h3FFF);
+            unsent[s] += real'((granted - returned - sent) & 16'h3FFF);
+            unsent_now[s] += (granted - returned - sent) & 16'h3FFF;
+            outstanding[d] += real'((granted - returned - arrived) & 16'h3FFF);
+            pair_outstanding[8*d+s] += real'((granted - returned - arrived) & 16'h3FFF);
+            at_dest[d] += (granted - returned - arrived) & 16'h3FFF;
+            pair_granted[8*d+s] += (granted - (last_grant.exists(key) ? last_grant[key] : 0)) & 16'h3FFF;
+            if (d == 0) class_granted[c] += (granted - (last_grant.exists(key) ? last_grant[key] : 0)) & 16'h3FFF;
+            last_grant[key] = granted;
+            if (d == 0) begin
+              class_waiting[c] += real'((requested - granted) & 16'h3FFF);
+              class_outstanding[c] += real'((granted - returned - arrived) & 16'h3FFF);
+            end
+          end
+
+          // Cell slots a source used while it held a segment's worth of
+          // granted cells at the start of the interval
+          for (int fi = 0; fi < env.num_fi; fi++) begin
+            longint sent_now;
+            sent_now = up_cells(fi);
+            if (unsent_before[fi] >= 54) begin
+              backlog_slots[fi] += 100;
+              backlog_cells[fi] += sent_now - sent_before[fi];
+            end
+            sent_before[fi] = sent_now;
+            unsent_before[fi] = unsent_now[fi];
+          end
+
+          for (int d = 0; d < env.num_fi; d++) outstanding_samples.push_back(at_dest[d]);
+
+          // Cells queued in each PE for each output
+          for (int p = 0; p < env.num_planes; p++)
+          for (int o = 0; o < env.num_fi; o++) begin
+            int queued;
+            queued = -env.down[env.link_index(o, p)].cells_in;
+            for (int fi = 0; fi < env.num_fi; fi++)
+              queued += env.up[env.link_index(fi, p)].cells_passed_to[o];
+            queued_sum[p][o] += real'(queued);
+            if (queued > queued_max[p][o]) queued_max[p][o] = queued;
           end
         end
+      join
+
+      // Room in the pool below the longest segment, SEG_LEN + 38 cells
+      for (int d = 0; d < env.num_fi; d++) pool[d] = credit_pool[d] * env.num_planes;
+      foreach (outstanding_samples[k]) begin
+        int d;
+        d = k % env.num_fi;
+        if (pool[d] - outstanding_samples[k] < 54) pool_short[d]++;
+        if (outstanding_samples[k] > outstanding_max[d]) outstanding_max[d] = outstanding_samples[k];
       end
       if (hot_classes)
         for (int c = 0; c < 6; c++)
           env.note($sformatf(
-                   "  fi0 class %0d: on average %.1f cells requested and not granted, %.1f credits outstanding",
-                   c, class_waiting[c] / real'(samples), class_outstanding[c] / real'(samples)));
+                   "  fi0 class %0d: on average %.1f cells requested and not granted, %.1f credits outstanding; %0d cells granted",
+                   c, class_waiting[c] / real'(samples), class_outstanding[c] / real'(samples),
+                   class_granted[c]));
+      for (int d = 0; d < env.num_fi; d++) begin
+        longint down_now;
+        down_now = 0;
+        for (int p = 0; p < env.num_planes; p++) down_now += env.down[env.link_index(d, p)].cells_in;
+        env.note($sformatf("fi%0d: down links carried %.4f of their cell slots", d,
+                           real'(down_now - down_before[d]) * 33.0 /
+                           (4.0 * real'(env.num_planes) * real'(100 * samples))));
+      end
       for (int fi = 0; fi < env.num_fi; fi++)
         env.note($sformatf(
                  "fi%0d: on average %.1f cells requested and not granted and %.1f granted and not sent as a source, %.1f credits outstanding as a destination",
@@ -1042,6 +1233,120 @@ package ats_fabric_tests_pkg;
                  waiting[fi] / real'(samples),
                  unsent[fi] / real'(samples),
                  outstanding[fi] / real'(samples)
+                 ));
+      for (int fi = 0; fi < env.num_fi; fi++)
+        env.note($sformatf(
+                 "fi%0d: held 54 or more granted cells not sent in %.1f%% of intervals, and its up links then carried %.4f of their cell slots",
+                 fi,
+                 100.0 * real'(backlog_slots[fi]) / real'(100 * samples),
+                 real'(backlog_cells[fi]) * 33.0 / (4.0 * real'(env.num_planes) * real'(backlog_slots[fi] > 0 ? backlog_slots[fi] : 1))
+                 ));
+      for (int d = 0; d < env.num_fi; d++) begin
+        string granted_text;
+        string held_text;
+        granted_text = "";
+        held_text = "";
+        for (int s = 0; s < env.num_fi; s++) begin
+          granted_text = {granted_text, $sformatf(" %0d", pair_granted[8*d+s])};
+          held_text = {held_text, $sformatf(" %.1f", pair_outstanding[8*d+s] / real'(samples))};
+        end
+        env.note($sformatf(
+                 "fi%0d as a destination: credits outstanding at most %0d of a pool of %0d, pool room under 54 cells in %.1f%% of samples; granted to fi0 to fi%0d%s cells, outstanding on average%s",
+                 d,
+                 outstanding_max[d],
+                 pool[d],
+                 100.0 * real'(pool_short[d]) / real'(samples),
+                 env.num_fi - 1,
+                 granted_text,
+                 held_text
+                 ));
+        if (egress_samples > 0)
+          env.note($sformatf(
+                   "fi%0d egress: %.1f unicast cells held on average, at most %0d; held plus credits outstanding %.1f on average, at most %0d, over %0d samples",
+                   d,
+                   egress_held_sum[d] / real'(egress_samples),
+                   egress_held_max[d],
+                   limit_count_sum[d] / real'(egress_samples),
+                   limit_count_max[d],
+                   egress_samples
+                   ));
+      end
+      for (int p = 0; p < env.num_planes; p++) begin
+        string text;
+        text = "";
+        for (int o = 0; o < env.num_fi; o++)
+          text = {text, $sformatf(" %.1f (%0d)", queued_sum[p][o] / real'(samples), queued_max[p][o])};
+        env.note($sformatf("pe%0d: unicast cells queued for output fi0 to fi%0d on average (at most)%s",
+                           p, env.num_fi - 1, text));
+      end
+    endtask
+
+    // Cells one destination grants each source, the credits each holds
+    // there and the cells each waits for, every 100 cycles while sampling
+    // is set
+    bit sampling;
+
+    task source_use(int dest);
+      real held[8];
+      real waiting[8];
+      int held_max[8];
+      longint granted[8];
+      int last_grant[int];
+      longint granted_all;
+      logic [31:0] cap;
+      int samples;
+      samples = 0;
+      granted_all = 0;
+      foreach (held[s]) begin
+        held[s] = 0.0;
+        waiting[s] = 0.0;
+        held_max[s] = 0;
+        granted[s] = 0;
+      end
+      last_grant = ats_fab_lane::flow_grant_total;
+      env.fi_apb[dest].read(REG_SOURCE_CAP, cap);
+      while (sampling) begin
+        env.cycles(100);
+        samples++;
+        for (int s = 0; s < env.num_fi; s++) begin
+          int outstanding;
+          outstanding = 0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            int key;
+            int requested;
+            int grant;
+            int returned;
+            int arrived;
+            key = 512 * dest + 8 * s + c;
+            if (!ats_fab_lane::flow_req_total.exists(key)) continue;
+            requested = ats_fab_lane::flow_req_total[key];
+            grant = ats_fab_lane::flow_grant_total.exists(key) ? ats_fab_lane::flow_grant_total[key] : 0;
+            returned = ats_fab_lane::flow_ret_total.exists(key) ? ats_fab_lane::flow_ret_total[key] : 0;
+            arrived = ats_fab_lane::flow_cells_arrived.exists(key) ?
+                int'(ats_fab_lane::flow_cells_arrived[key]) : 0;
+            outstanding += (grant - returned - arrived) & 16'h3FFF;
+            waiting[s] += real'((requested - grant) & 16'h3FFF);
+            granted[s] += (grant - (last_grant.exists(key) ? last_grant[key] : 0)) & 16'h3FFF;
+            granted_all += (grant - (last_grant.exists(key) ? last_grant[key] : 0)) & 16'h3FFF;
+            last_grant[key] = grant;
+          end
+          held[s] += real'(outstanding);
+          if (outstanding > held_max[s]) held_max[s] = outstanding;
+        end
+      end
+      for (int s = 0; s < env.num_fi; s++)
+        env.note($sformatf(
+                 "fi%0d granted fi%0d %0d cells (%.4f of its grants) over %0d samples; fi%0d held %.1f credits on average, at most %0d (SOURCE_CAP %0d), and waited for %.1f cells",
+                 dest,
+                 s,
+                 granted[s],
+                 real'(granted[s]) / real'(granted_all > 0 ? granted_all : 1),
+                 samples,
+                 s,
+                 held[s] / real'(samples > 0 ? samples : 1),
+                 held_max[s],
+                 cap,
+                 waiting[s] / real'(samples > 0 ? samples : 1)
                  ));
     endtask
 
@@ -1194,7 +1499,14 @@ package ats_fabric_tests_pkg;
       env.note($sformatf("shares settled after %0d blocks; measuring over %0d cells of payload",
                          blocks, cells_target));
       start_control_use();
-      fairness_block(cells_target, base, shares, total);
+      sampling = 1'b1;
+      fork
+        begin
+          fairness_block(cells_target, base, shares, total);
+          sampling = 1'b0;
+        end
+        source_use(0);
+      join
       env.note($sformatf(
                "fairness: %0d bytes at fi0 port 0 over %0d cycles",
                total,
@@ -1353,6 +1665,8 @@ package ats_fabric_tests_pkg;
     task isolation_mixed();
       longint p99[2];
       real ratio_worst[2];
+      real ratios[2][4][256];
+      int worst_flow[2];
       int hot_fi;
       int hot_permille;
       int rate;
@@ -1458,6 +1772,7 @@ package ats_fabric_tests_pkg;
               continue;
             end
             ratio = real'(now[d][k] - base[d][k]) / real'(offered[d][k]);
+            ratios[phase][d][k] = ratio;
             if (ratio < ratio_worst[phase]) begin
               ratio_worst[phase] = ratio;
               worst = k;
@@ -1492,10 +1807,101 @@ package ats_fabric_tests_pkg;
                  p99[phase],
                  latencies.size()
                  ));
+        worst_flow[phase] = 256 * worst_dest + worst;
         if (env.sb.final_check() != 0) env.fail($sformatf("isolation run %0d mismatches", phase));
         for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].offer_ahead = 1'b0;
       end
+
+      // Each run's worst flow in the other run, which offers the same packets
+      for (int phase = 0; phase < 2; phase++) begin
+        int d;
+        int k;
+        d = worst_flow[phase] / 256;
+        k = worst_flow[phase] % 256;
+        if (d >= 0 && d < 4 && k >= 0)
+          env.note($sformatf(
+                   "fi%0d port %0d to fi%0d passed %.4f of its offered bytes without the hotspot and %.4f with it",
+                   k / PORTS, k % PORTS, d, ratios[0][d][k], ratios[1][d][k]));
+      end
       isolation_verdict(ratio_worst[1], p99);
+    endtask
+
+    // One class-0 flow from FI 1 port 0 to FI 0, whose egress port 0 is
+    // otherwise idle, beside class-1 traffic from port 1 of FIs 1 to 3 that
+    // feeds FI 0's port 1 threefold. The run is repeated without the class-1
+    // traffic, and the flow must keep the isolation target. The class-1
+    // cells that wait in FI 0's egress count against the total limit that
+    // the class-0 flow shares, so its grants wait for port 1 to drain.
+    task shared_room();
+      longint p99[2];
+      real ratio[2];
+      int flow;
+      flow = PORTS * 1 + 0;
+      for (int phase = 0; phase < 2; phase++) begin
+        ats_fab_stream_traffic traffic;
+        longint latencies[$];
+        longint base[256];
+        longint now[256];
+        longint start;
+        longint stop;
+        traffic = new(env.seed, env.num_fi);
+        traffic.set(1, 0, 0, 0, 64, 9216);
+        if (phase == 1) for (int fi = 1; fi < env.num_fi; fi++) traffic.set(fi, 1, 0, 1, 1000, 9216);
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].rate_permille = (i % PORTS == 1) ? 1000 : plusarg_int("rate", 300);
+          env.sources[i].log_offers = 1'b1;
+          env.sources[i].honour_stop = 1'b1;
+          env.sources[i].stop_delay = plusarg_int("stop_delay", 32);
+          env.sinks[i].set_ready(READY_ALWAYS);
+        end
+        env.sb = new($sformatf("shared room %0d", phase), env.model);
+        for (int i = 0; i < env.num_fi * PORTS; i++) begin
+          env.sources[i].listener = env.sb.ingress;
+          env.sinks[i].listener   = env.sb;
+          env.sources[i].offer_log_cycle.delete();
+          env.sources[i].offer_log_bytes.delete();
+        end
+        env.note($sformatf("shared room run %0d %s the class-1 traffic to fi0 port 1", phase,
+                           phase ? "with" : "without"));
+        ats_fab_lane::clear_flows();
+        env.bring_up();
+        limit_overrides();
+        env.set_traffic(traffic);
+        for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].start_offers();
+        env.cycles(plusarg_int("warmup", 5000));
+        start = env.ctrl.cycle;
+        egress_bytes(base);
+        credit_use(plusarg_int("window", 20000), 1'b1);
+        stop = env.ctrl.cycle;
+        egress_bytes(now);
+        env.cycles(3000);
+        env.stop_traffic();
+        env.drain(20000);
+
+        // Bytes and latency of the class-0 flow
+        ratio[phase] = real'(now[flow] - base[flow]) / real'(env.sources[flow].offered_between(start, stop));
+        foreach (env.sb.delivered_log[k]) begin
+          ats_fab_packet pkt;
+          pkt = env.sb.delivered_log[k].pkt;
+          if (PORTS * pkt.src_fi + pkt.src_port != flow) continue;
+          if (pkt.offer_cycle < start || pkt.offer_cycle >= stop) continue;
+          latencies.push_back(env.sb.delivered_log[k].deliver_cycle - pkt.offer_cycle);
+        end
+        p99[phase] = percentile(latencies, 99);
+        env.note($sformatf(
+                 "shared room run %0d: fi1 port 0 to fi0 passed %.4f of its offered bytes; p50 latency %0d, p99 %0d cycles from offer over %0d packets",
+                 phase,
+                 ratio[phase],
+                 percentile(
+                     latencies, 50
+                 ),
+                 p99[phase],
+                 latencies.size()
+                 ));
+        if (env.sb.final_check() != 0) env.fail($sformatf("shared room run %0d mismatches", phase));
+        for (int i = 0; i < env.num_fi * PORTS; i++) env.sources[i].offer_ahead = 1'b0;
+      end
+      isolation_verdict(ratio[1], p99);
     endtask
 
     // Latency and delivery of the other flows by destination, with the hot
@@ -1558,7 +1964,10 @@ package ats_fabric_tests_pkg;
       longint delivered;
       real ratio;
       traffic = new(env.seed, env.num_fi);
-      for (int i = 0; i < env.num_fi * PORTS; i++)
+
+      // Only the ports of the first sending_fi FIs offer, so that +sending_fi=1
+      // loads one source against destinations that grant it alone
+      for (int i = 0; i < plusarg_int("sending_fi", env.num_fi) * PORTS; i++)
         traffic.set(i / PORTS, i % PORTS, -1, 0, plusarg_int("min_length", 64), plusarg_int(
                     "max_length", 9216));
       for (int i = 0; i < env.num_fi * PORTS; i++) begin

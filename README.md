@@ -156,10 +156,13 @@ the credit pool, the resequencer (at one FI, 24 cycles deep) and the PE
 buffer (17 cycles, unicast cells only) have bounded proofs that pass. Depths
 and gaps are in `doc/design/formal.rst`.
 
-Targets (`make long`): throughput, fairness and isolation are measured; the
-figures and their causes are in `doc/known_issues.rst`. Fairness met its
-target on the credit scheduler before the blocking rule above and has not
-been run since; throughput and isolation are missed.
+Targets (`make long`, seed 1, in Verilator): fairness is met. In
+`fabric_fairness` the shares of the weights 1, 1, 2 and 4 were 0.1258,
+0.1266, 0.2507 and 0.4969 over 20,000 cells (4,803,712 bytes) counted from
+cycle 72,542, after the third 4,000-cell block. Throughput is missed at
+0.9456 (`fabric_throughput`), and isolation is missed in both cases
+(`fabric_isolation` and `fabric_isolation_mixed`). Their figures and causes
+are in `doc/known_issues.rst`.
 
 ## Known issues
 
