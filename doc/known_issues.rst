@@ -151,14 +151,22 @@ Each is listed in its ``tests.txt`` with the same reason.
        the ``TOTAL_LIMIT`` of 2,048, so the class-0 flow waited for the
        total room that only port 1 frees. The reset ``CLASS_LIMIT`` of class
        1 equals ``TOTAL_LIMIT``, so class 1 alone can fill that room. The
-       test has not been run with a lower class limit.
+       test has not been run with a lower class limit. It was measured with
+       a build whose egress sampling could run up to a few hundred cycles
+       past the window. The sampling now stops inside the window, and that
+       build has not been run yet.
 
 Targets
 -------
 
-Each figure was measured by ``make long`` (``dv/fabric/long_tests.list``) at
-seed 1 in Verilator, with sources that offer on a fixed schedule and sinks
-that count every transfer. The fairness target is met (see the README).
+Each target figure was measured by ``make long``
+(``dv/fabric/long_tests.list``) at seed 1 in Verilator, with sources that
+offer on a fixed schedule and sinks that count every transfer. The shorter
+runs that trace a cause were made on the same RTL at seed 1 with the
+plusargs named. Their testbench read the pool inside the window and could
+sample the egress past its end, which stretched those windows by 8 to 276
+cycles. Both now happen outside the window, which has not been run yet. The
+fairness target is met (see the README).
 
 .. list-table::
    :header-rows: 1
