@@ -331,11 +331,11 @@ Weaknesses
        its weight. At the reset ``SOURCE_CAP`` of 176 (half the pool) a
        weight-4 source among weights 1:1:2:4 with 39-cell segments holds at
        most 156 credits and receives about 0.39 of the cells instead of 0.5
-       (``fi_credit_dwrr_backlog_cap``). The fabric fairness run, at four
-       planes, meets its target because its pool of 176 cells equals the
-       reset cap, so the cap never holds a source there. By the same
-       reasoning the weight-4 source will fall short wherever the pool is
-       larger than the cap, as at eight planes.
+       (``fi_credit_dwrr_backlog_cap``). The fabric fairness run meets its
+       target because the cap never holds a source there. FI 0's one port
+       drains far less than its pool carries, and no source held more than
+       66 credits against the cap of 176. By the same reasoning the
+       weight-4 source will fall short wherever its cap holds it.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the
