@@ -361,9 +361,10 @@ Weaknesses
        build time is not known.
    * - PE full-buffer drop at 32 and 64 links
      - At 32 and 64 links the write groups are chosen ``S + 1`` cycles
-       ahead (``S`` read stages), so a unicast cell near a full buffer can
-       be dropped while a row is free that was promised to another cycle or
-       freed in the last ``S + 2`` cycles. The PE chapter's drop rule names
+       ahead (``S`` read stages) by a search that reads open counts a cycle
+       older still, so a unicast cell near a full buffer can be dropped
+       while a row is free that was promised to another cycle or freed in
+       the last ``S + 3`` cycles. The PE chapter's drop rule names
        only groups taken by a read or a lower input in the start cycle, as
        the start-cycle choice kept up to 16 links does. The two are to be
        aligned.

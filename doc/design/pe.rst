@@ -271,17 +271,32 @@ group. The valid groups come first, so lanes take them in lane order. The
 pointer step makes each group a write group in one cycle of every
 ``groups / lanes`` (8 at both sizes).
 
+The held groups of the write cycle are decoded into one-hot masks a cycle
+ahead, and the row each one will take is read from its ring then, together
+with the row after it. A group that is also written in the cycle before takes
+that second row, which is in the ring already because the group had two open
+rows when it was chosen twice. The write cycle itself only ranks the
+requesting lanes, so the group starts, the ring heads and the free counts
+follow the requests through a few gates, and no group number is compared in
+it.
+
 A held group promises one of its rows. The allocator keeps an open count
-per group, the free rows that no held group promises. The search offers only
-groups with an open row, and a group chosen in the cycle before only if it
-has two, because its count is lowered a cycle after the search. A held group
-that no lane takes gives its row back a cycle after its write cycle. A choice
-can therefore never be spoiled: a group takes at most one write per cycle,
-and each of them was counted when it was chosen. A lane that finds no valid
-held group drops its cell with ``full_drop``. This happens only when the lower
-requesting lanes took every group that had an open row ``S + 2`` cycles
-before, so near a full buffer a cell can be dropped while rows promised to
-other cycles, or freed in the last ``S + 2`` cycles, are free. The checker of
+per group, the free rows that no held group promises, and lowers it a cycle
+after the search that chose the group. The search takes two cycles. In the
+first, each group's open count, less the choice of the last search (decoded
+from the candidate registers), is compared with one and with two, and both
+flags are registered in the order of the next pointer. In the second, the
+search offers a group with two such rows, or with one if the search in
+between did not take it. That search's choices are kept in its own order,
+which is one pointer step from the next. No search path starts at a count or
+the pointer. A held group that no lane takes gives its row back a cycle after
+its write cycle. A choice can therefore never be spoiled: a group takes at
+most one write per cycle, and each of them was counted when it was chosen. A
+lane that finds no valid held group drops its cell with ``full_drop``. This
+happens only when the lower requesting lanes took every group that had an
+open row ``S + 3`` cycles before, so near a full buffer a cell can be dropped
+while rows promised to other cycles, or freed in the last ``S + 3`` cycles,
+are free. The checker of
 the allocator asserts that the free rows of every group are its open rows
 plus those held, that the search leaves a group out only when fewer groups
 were open, and that the groups of one cycle differ.

@@ -39,13 +39,6 @@ was measured on its own branch of the work just before it was merged.
      - Area
      - Worst slack
      - Worst path
-   * - ``ats_pe_top``
-     - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 1,335,202
-     - 320,092
-     - 418,314.8
-     - 12.6
-     - A CSR link counter's flush amount to its write word
    * - ``ats_link``
      - none
      - 17,806
@@ -152,6 +145,14 @@ was measured on its own branch of the work just before it was merged.
      - 2,400.7
      - 26.5
      - A port's group to a lane's row register
+   * - ``ats_pe_buffer_alloc``
+     - ``CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1``
+     - 136,211
+     - 27,387
+     - 21,687.2
+     - 22.7
+     - A lane's write request through the lane ranks and the group decode to
+       a free count
    * - ``ats_pe_buffer_replicate``
      - ``NUM_LINKS=64 LANES=8 PTR_WIDTH=12 QUEUE_DEPTH=8 LANE_SEGMENTS=2064
        OPENS_WIDTH=4``
@@ -163,15 +164,19 @@ was measured on its own branch of the work just before it was merged.
 
 The read arbiter at 64 links gained the claims and the held write groups
 and still meets the clock, by 2 ps in the layout estimate. The allocator at
-64 links, with the write groups chosen ahead, misses in its candidate search,
-which looks at all 64 groups from the pointer in one cycle. Limiting the
-search to the 16 groups after the pointer took it to -5.4 ps, with the rest
-in the rank of the requesting lanes from the ports, but that version failed
-``pe_buffer_32`` (a gap inside a cell at output 0 while its link was down)
-and was withdrawn.
+64 links is measured with
+``make synth SYNTH_BUILDS=rtl/pe.f:ats_pe_buffer_alloc SYNTH_PARAMETERS="CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1"``,
+and its layout estimate meets the clock by 17 ps. It missed by 102.5 ps in
+its candidate search, which looked at all 64 groups from the pointer in one
+cycle, and by 140.9 ps once the open flags were registered, because the
+search itself, six levels of saturating adders and the choice, took 2.2 ns.
+The fixes are listed below. The worst path now starts at the write requests,
+which reach the unit through its ports with 444 ps of input delay.
 
-The PE top at 16 links meets the clock by 10 ps in the layout estimate. It
-went from -564.6 ps to 63.9 ps when each counter RAM bank of the CSR got its
+The PE top at 16 links, synthesized flat on the RTL before the multicast
+allowance on demand, the one-cycle replication and the fair read lanes, met
+the clock by 12.6 ps (1,335,202 cells) and by 10 ps in the layout estimate.
+It went from -564.6 ps to 63.9 ps when each counter RAM bank of the CSR got its
 own read address register, loaded in the APB setup phase, and the read
 choice was split into stages of two read lanes. The class statistics of the
 multicast work then took it to -131.9 ps, in a count that added the
@@ -213,6 +218,15 @@ check moved into stage 2.
      - -126.0
      - The node RAM's read data through the bank choice, the refill pick and
        the link read address to a node RAM bank's row register
+   * - ``ats_pe_top``, units kept
+     - ``NUM_LINKS=16 PE_CELLS=1024``
+     - 1,404,866
+     - 329,728
+     - 434,439.6
+     - -537.2
+     - A write lane's input through the next-pointer write select of the
+       write unit, unbuffered to all 16 row groups, to a group's next
+       pointer register
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -220,14 +234,6 @@ check moved into stage 2.
      - 851,503.8
      - -198.5
      - The write candidate through the lane's group decode to a free count
-   * - ``ats_pe_buffer_alloc``
-     - ``CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1``
-     - 124,471
-     - 26,643
-     - 20,137.6
-     - -102.5
-     - The search pointer through the rotation and the prefix count over 64
-       groups to a candidate register
 
 The egress is measured at 4,096 cells with
 ``make synth SYNTH_BUILDS=rtl/fi.f:ats_fi_egress SYNTH_PARAMETERS=NUM_FI=64``,
@@ -307,6 +313,18 @@ tests of each unit were run after its fixes and all pass.
        and the chosen entry is taken from the banks in the next cycle. The
        counts are differences of running totals, so a pop only enables an
        incrementer.
+   * - PE, ``ats_pe_buffer_alloc.sv`` and ``ats_pe_buffer.sv``
+     - At 64 links, the search pointer through the rotation, the prefix
+       count over 64 groups and the choice to a candidate register
+       (-102.5 ps), and at 32 links in the PE top the write candidate through
+       the lane's group decode to a free count (-198.5 ps)
+     - The open flags of every group are registered a cycle before the
+       search, in the order of its pointer, and the search's own choices are
+       taken off them by a mask that is one pointer step apart. The prefix
+       count is a thermometer code, one AND-OR per level. The groups held for
+       the next write cycle are decoded and their rows read a cycle ahead,
+       and the writes reach the row groups decoded by group, so the write
+       cycle only ranks the requests.
    * - Link, ``ats_link_tx.sv``
      - ``frame`` to the planned control entries (``plan_entry_p1``), then
        to the addressed entry queue (``queue_q``)

@@ -77,20 +77,26 @@ bind ats_pe_buffer_alloc ats_pe_buffer_alloc_chk #(
     .LANES            (LANES),
     .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
     .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH),
+    .ROW_WIDTH        (ROW_WIDTH),
     .STAGES           (STAGES),
     .CANDIDATES       (CANDIDATES),
     .AHEAD            (AHEAD)
 ) u_alloc_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .avail       (avail),
+    .avail       (rotated),
     .next_valid  (next_valid),
     .hold_valid  (hold_valid),
     .hold_group  (hold_group),
     .return_valid(return_valid_q),
     .return_group(return_group_q),
     .open_count  (open_q),
-    .free_count  (alloc_free_count)
+    .free_count  (alloc_free_count),
+    .lane_grant  (alloc_lane_grant),
+    .lane_group  (alloc_lane_group),
+    .lane_row    (alloc_lane_row),
+    .write_mask  (alloc_write_mask),
+    .group_row   (alloc_group_row)
 );
 
 bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(

@@ -5,6 +5,7 @@ module ats_pe_buffer_alloc_chk #(
     parameter int LANES = 1,
     parameter int GROUP_INDEX_WIDTH = 2,
     parameter int FREE_COUNT_WIDTH = 7,
+    parameter int ROW_WIDTH = 6,
     parameter int STAGES = 1,
     parameter int CANDIDATES = 3,
     parameter bit AHEAD = 1'b0
@@ -18,8 +19,43 @@ module ats_pe_buffer_alloc_chk #(
     input logic [      LANES-1:0]                                               return_valid,
     input logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0]                        return_group,
     input logic [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0]                        open_count,
-    input logic [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0]                        free_count
+    input logic [CELL_GROUPS-1:0][ FREE_COUNT_WIDTH-1:0]                        free_count,
+    input logic [      LANES-1:0]                                               lane_grant,
+    input logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0]                        lane_group,
+    input logic [      LANES-1:0][        ROW_WIDTH-1:0]                        lane_row,
+    input logic [CELL_GROUPS-1:0]                                               write_mask,
+    input logic [CELL_GROUPS-1:0][        ROW_WIDTH-1:0]                        group_row
 );
+
+  // Writes decoded by group, counted against the grants
+  int granted;
+
+  always_comb begin
+    granted = 0;
+    for (int lane = 0; lane < LANES; lane++) granted += int'(lane_grant[lane]);
+  end
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(write_mask) == granted)
+  else
+    $error(
+        "pe_buffer_alloc: %0d lanes granted and %0d groups written", granted, $countones(write_mask)
+    );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_write
+    // A granted lane writes the head row of its group, and its group is decoded
+    a_lane_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_grant[lane] |-> write_mask[lane_group[lane]] && lane_row[lane] == group_row[lane_group[lane]])
+    else
+      $error(
+          "pe_buffer_alloc: lane %0d took row %0d of group %0d, whose head row is %0d",
+          lane,
+          lane_row[lane],
+          lane_group[lane],
+          group_row[lane_group[lane]]
+      );
+  end
 
   if (AHEAD) begin : gen_ahead
     // Rows held by choices and returns, per group

@@ -101,9 +101,11 @@ module ats_pe_buffer
   logic [LANES-1:0] lane_drop;
   logic [READ_STAGES-1:0][LANES-1:0] held_write_valid;
   logic [READ_STAGES-1:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] held_write_group;
-  // Free counts, write and read flags and queue counts are only watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [CELL_GROUPS-1:0] write_mask;
+  logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] write_port;
+  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] write_row;
+  // Free counts, read flags and queue counts are only watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] free_count;
   logic [CELL_GROUPS-1:0] group_read_valid;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count;
@@ -266,7 +268,8 @@ module ats_pe_buffer
       .ROW_WIDTH        (ROW_WIDTH),
       .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH),
       .STAGES           (READ_STAGES),
-      .AHEAD            (WRITE_AHEAD)
+      .AHEAD            (WRITE_AHEAD),
+      .PORT_WIDTH       (PORT_WIDTH)
   ) u_alloc (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -276,6 +279,8 @@ module ats_pe_buffer
       .alloc_lane_row            (lane_row),
       .alloc_lane_drop           (lane_drop),
       .alloc_write_mask          (write_mask),
+      .alloc_group_lane          (write_port),
+      .alloc_group_row           (write_row),
       .arb_alloc_read_valid      (lane_read_valid),
       .arb_alloc_read_group      (lane_read_group),
       .alloc_arb_write_valid     (held_write_valid),
@@ -316,20 +321,17 @@ module ats_pe_buffer
           group_start_mcast[group]  = lane_read_mcast[lane];
         end
       end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_grant[lane] && int'(lane_group[lane]) == group) begin
-          group_start_valid[group] = 1'b1;
-          group_start_write[group] = 1'b1;
-          group_start_row[group]   = lane_row[lane];
-          group_start_port[group]  = PORT_WIDTH'(lane);
-        end
+      if (write_mask[group]) begin
+        group_start_valid[group] = 1'b1;
+        group_start_write[group] = 1'b1;
+        group_start_row[group]   = write_row[group];
+        group_start_port[group]  = write_port[group];
       end
     end
   end
 
   for (genvar group = 0; group < CELL_GROUPS; group++) begin : gen_group
     ats_pe_buffer_group #(
-        .GROUP_INDEX      (group),
         .LANES            (LANES),
         .PORT_WIDTH       (PORT_WIDTH),
         .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
@@ -339,6 +341,7 @@ module ats_pe_buffer
     ) u_group (
         .clk              (clk),
         .rst_n            (rst_n),
+        .group_index      (GROUP_INDEX_WIDTH'(group)),
         .start_valid      (group_start_valid[group]),
         .start_write      (group_start_write[group]),
         .start_row        (group_start_row[group]),

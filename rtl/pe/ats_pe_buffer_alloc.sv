@@ -8,7 +8,8 @@ module ats_pe_buffer_alloc #(
     parameter int ROW_WIDTH = $clog2(ROWS),
     parameter int FREE_COUNT_WIDTH = $clog2(ROWS + 1),
     parameter int STAGES = 1,
-    parameter bit AHEAD = 1'b0
+    parameter bit AHEAD = 1'b0,
+    parameter int PORT_WIDTH = (LANES > 1) ? $clog2(LANES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,9 @@ module ats_pe_buffer_alloc #(
     output logic [LANES-1:0][ROW_WIDTH-1:0] alloc_lane_row,
     output logic [LANES-1:0] alloc_lane_drop,
     output logic [CELL_GROUPS-1:0] alloc_write_mask,
+    // write starts decoded by group
+    output logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] alloc_group_lane,
+    output logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] alloc_group_row,
     // group in which each read lane starts a read this cycle, used when
     // writes are given their groups in the start cycle
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,14 +47,18 @@ module ats_pe_buffer_alloc #(
   // ahead, every lane has its own candidate.
   localparam int CANDIDATES = AHEAD ? LANES : (3 * LANES < CELL_GROUPS) ? 3 * LANES : CELL_GROUPS;
   localparam logic [GROUP_INDEX_WIDTH-1:0] POINTER_STEP = GROUP_INDEX_WIDTH'(AHEAD ? LANES : 1);
+  localparam logic [GROUP_INDEX_WIDTH-1:0] POINTER_MASK = ~GROUP_INDEX_WIDTH'(AHEAD ? LANES - 1 : 0);
   localparam int RANK_WIDTH = $clog2(CANDIDATES + 2);
+  localparam int LIMIT = CANDIDATES + 1;
   localparam int LEVELS = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1;
   localparam int LANE_RANK_WIDTH = $clog2(LANES + 1);
   localparam logic [FREE_COUNT_WIDTH-1:0] FULL_COUNT = FREE_COUNT_WIDTH'(ROWS);
 
-  if ((1 << ROW_WIDTH) != ROWS || (1 << GROUP_INDEX_WIDTH) != CELL_GROUPS || CELL_GROUPS < LANES)
-  begin : gen_size_check
-    $error("ats_pe_buffer_alloc: groups and rows must be powers of two, one group per lane");
+  if ((1 << ROW_WIDTH) != ROWS || (1 << GROUP_INDEX_WIDTH) != CELL_GROUPS || CELL_GROUPS < LANES ||
+      (AHEAD && (LANES & (LANES - 1)) != 0)) begin : gen_size_check
+    $error(
+        "ats_pe_buffer_alloc: groups, rows and lanes ahead must be powers of two, one group per lane"
+    );
   end
 
   // Free rings, one per group
@@ -63,12 +71,16 @@ module ats_pe_buffer_alloc #(
   logic [CANDIDATES-1:0] cand_valid_q;
   logic [GROUP_INDEX_WIDTH-1:0] cand_group_q[CANDIDATES];
   logic [GROUP_INDEX_WIDTH-1:0] pointer_q;
+  logic [GROUP_INDEX_WIDTH-1:0] search_pointer;
 
   logic [CELL_GROUPS-1:0] group_pop;
   logic [ROW_WIDTH-1:0] head_row[CELL_GROUPS];
-  logic [CELL_GROUPS-1:0] avail;
+  // Only the writes chosen ahead take the row after the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ROW_WIDTH-1:0] second_row[CELL_GROUPS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CELL_GROUPS-1:0] rotated;
-  logic [RANK_WIDTH-1:0] prefix[LEVELS+1][CELL_GROUPS];
+  logic [LIMIT:1] reach[LEVELS+1][CELL_GROUPS];
   logic [CANDIDATES-1:0] next_valid;
   logic [GROUP_INDEX_WIDTH-1:0] next_group[CANDIDATES];
 
@@ -79,18 +91,29 @@ module ats_pe_buffer_alloc #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [STAGES:0][LANES-1:0] hold_valid;
   logic [STAGES:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] hold_group;
-  logic [CELL_GROUPS-1:0] chosen_q;
   logic [LANES-1:0] return_valid_q;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] return_group_q;
   logic [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] open_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Head row of every ring
+  // Head row of every ring and the row after it. The two always lie in
+  // rows of the ring of opposite parity, so each takes half of a read.
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
-      head_row[group] = ring_q[group][ring_head_q[group]];
+      logic [ROW_WIDTH-1:0] even_row;
+      logic [ROW_WIDTH-1:0] odd_row;
+      logic [ROW_WIDTH-2:0] even_index;
+      even_index = ring_head_q[group][ROW_WIDTH-1:1] + (ROW_WIDTH - 1)'(ring_head_q[group][0]);
+      even_row = ring_q[group][{even_index, 1'b0}];
+      odd_row = ring_q[group][{ring_head_q[group][ROW_WIDTH-1:1], 1'b1}];
+      head_row[group] = ring_head_q[group][0] ? odd_row : even_row;
+      second_row[group] = ring_head_q[group][0] ? even_row : odd_row;
+      alloc_group_row[group] = head_row[group];
     end
   end
+
+  // Chosen ahead, the pointer stays on a multiple of the lanes
+  assign search_pointer = pointer_q & POINTER_MASK;
 
   if (AHEAD) begin : gen_ahead
     // Leave reset with a group held for every lane and coming cycle, so
@@ -108,7 +131,14 @@ module ats_pe_buffer_alloc #(
     // gives its row back a cycle after its start cycle.
     logic [STAGES:1][LANES-1:0] hold_valid_q;
     logic [STAGES:1][LANES-1:0][GROUP_INDEX_WIDTH-1:0] hold_group_q;
+    logic [CELL_GROUPS-1:0] chosen;
     logic [CELL_GROUPS-1:0] chosen_rotated;
+    logic [CELL_GROUPS-1:0] open_one;
+    logic [CELL_GROUPS-1:0] open_two;
+    logic [CELL_GROUPS-1:0] open_one_q;
+    logic [CELL_GROUPS-1:0] open_two_q;
+    logic [CELL_GROUPS-1:0] last_rotated_q;
+    logic [GROUP_INDEX_WIDTH-1:0] next_pointer;
 
     // The candidates are the first held groups
     always_comb begin
@@ -145,27 +175,65 @@ module ats_pe_buffer_alloc #(
       end
     end
 
-    // Mark the groups of this search, back in group order
+    // Decode the groups of the last search from the candidates
     always_comb begin
-      for (int step = 0; step < CELL_GROUPS; step++) begin
-        chosen_rotated[step] = rotated[step] && int'(prefix[LEVELS][step]) <= CANDIDATES;
+      chosen = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (cand_valid_q[lane]) chosen[cand_group_q[lane]] = 1'b1;
       end
     end
 
+    // The search runs a cycle after the open counts it reads, so it uses
+    // two flags per group: an open row after the last search's choice, and
+    // two of them. A group with only one is left out if the search between
+    // took it. The flags are rotated to the next pointer when registered.
+    always_comb begin
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        open_one[group] = open_q[group] > FREE_COUNT_WIDTH'(chosen[group]);
+        open_two[group] = open_q[group] > FREE_COUNT_WIDTH'(chosen[group]) + 1'b1;
+      end
+    end
+
+    assign next_pointer = search_pointer + POINTER_STEP;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        chosen_q <= CELL_GROUPS'((1 << LANES) - 1);
+        open_one_q <= '1;
+        open_two_q <= '1;
+        last_rotated_q <= CELL_GROUPS'(((1 << LANES) - 1) << LANES);
       end else begin
-        for (int group = 0; group < CELL_GROUPS; group++) begin
-          logic [GROUP_INDEX_WIDTH-1:0] step;
-          step = GROUP_INDEX_WIDTH'(group) - pointer_q;
-          chosen_q[group] <= chosen_rotated[step];
+        for (int step = 0; step < CELL_GROUPS; step++) begin
+          open_one_q[step] <= open_one[GROUP_INDEX_WIDTH'(next_pointer+GROUP_INDEX_WIDTH'(step))];
+          open_two_q[step] <= open_two[GROUP_INDEX_WIDTH'(next_pointer+GROUP_INDEX_WIDTH'(step))];
         end
+        last_rotated_q <= chosen_rotated;
+      end
+    end
+
+    // Offer the groups from the pointer; the last search's pointer was one
+    // step of the lanes behind
+    always_comb begin
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        rotated[step] = open_two_q[step] ||
+            (open_one_q[step] && !last_rotated_q[(step+LANES)%CELL_GROUPS]);
+      end
+    end
+
+    // Mark the groups of this search
+    always_comb begin
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        chosen_rotated[step] = rotated[step] && !reach[LEVELS][step][LIMIT];
       end
     end
 
     logic [LANE_RANK_WIDTH-1:0] lane_rank[LANES];
     logic [LANE_RANK_WIDTH-1:0] requests;
+    logic [LANES-1:0] rank_taken;
+    logic [PORT_WIDTH-1:0] rank_lane[LANES];
+    logic [LANES-1:0][CELL_GROUPS-1:0] hold_onehot_q;
+    logic [LANES-1:0] repeat_q;
+    logic [ROW_WIDTH-1:0] rank_row_q[LANES];
+    logic [ROW_WIDTH-1:0] rank_next_row_q[LANES];
 
     // Rank of every requesting lane. Every read keeps off all the groups of
     // the cycle, so the k-th requesting lane can take the k-th group, and
@@ -176,27 +244,74 @@ module ats_pe_buffer_alloc #(
         lane_rank[lane] = requests;
         requests = requests + LANE_RANK_WIDTH'(lane_alloc_req[lane]);
       end
+      for (int rank = 0; rank < LANES; rank++) begin
+        rank_taken[rank] = int'(requests) > rank;
+        rank_lane[rank]  = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_alloc_req[lane] && int'(lane_rank[lane]) == rank)
+            rank_lane[rank] = PORT_WIDTH'(lane);
+        end
+      end
     end
 
-    // Writes of this cycle
+    // Decode the groups of the next write cycle, and take the rows they
+    // will start with. A group held in two cycles in a row had two open
+    // rows, so its second row is already in the ring when the first is
+    // taken.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int rank = 0; rank < LANES; rank++) begin
+          hold_onehot_q[rank] <= CELL_GROUPS'(1) << (STAGES * LANES + rank);
+          repeat_q[rank] <= 1'b0;
+          rank_row_q[rank] <= '0;
+          rank_next_row_q[rank] <= ROW_WIDTH'(1);
+        end
+      end else begin
+        for (int rank = 0; rank < LANES; rank++) begin
+          logic [GROUP_INDEX_WIDTH-1:0] group;
+          group = hold_group[STAGES-1][rank];
+          hold_onehot_q[rank] <= hold_valid[STAGES-1][rank] ? CELL_GROUPS'(1) << group : '0;
+          repeat_q[rank] <= group_pop[group];
+          rank_row_q[rank] <= head_row[group];
+          rank_next_row_q[rank] <= second_row[group];
+        end
+      end
+    end
+
+    // Writes of this cycle, decoded by group from the registered groups
     always_comb begin
-      alloc_write_mask = '0;
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        alloc_write_mask[group] = 1'b0;
+        alloc_group_lane[group] = '0;
+        for (int rank = 0; rank < LANES; rank++) begin
+          if (hold_onehot_q[rank][group] && rank_taken[rank]) begin
+            alloc_write_mask[group] = 1'b1;
+            alloc_group_lane[group] = rank_lane[rank];
+          end
+        end
+      end
+    end
+
+    // Writes of this cycle, by lane
+    always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
         logic [GROUP_INDEX_WIDTH-1:0] group;
+        logic [ROW_WIDTH-1:0] row;
         logic valid;
         group = '0;
+        row   = '0;
         valid = 1'b0;
         for (int rank = 0; rank < LANES; rank++) begin
           if (int'(lane_rank[lane]) == rank) begin
             group = hold_group[STAGES][rank];
             valid = hold_valid[STAGES][rank];
+            row   = repeat_q[rank] ? rank_next_row_q[rank] : rank_row_q[rank];
           end
         end
         alloc_lane_grant[lane] = lane_alloc_req[lane] && valid;
         alloc_lane_drop[lane]  = lane_alloc_req[lane] && !valid;
         alloc_lane_group[lane] = group;
-        alloc_lane_row[lane]   = head_row[group];
-        if (alloc_lane_grant[lane]) alloc_write_mask[group] = 1'b1;
+        alloc_lane_row[lane]   = row;
       end
     end
 
@@ -208,7 +323,7 @@ module ats_pe_buffer_alloc #(
       end else begin
         for (int rank = 0; rank < LANES; rank++) begin
           logic unused;
-          unused = hold_valid[STAGES][rank] && int'(requests) <= rank;
+          unused = hold_valid[STAGES][rank] && !rank_taken[rank];
           if (unused || return_valid_q[rank]) return_valid_q[rank] <= unused;
           if (unused) return_group_q[rank] <= hold_group[STAGES][rank];
         end
@@ -230,24 +345,18 @@ module ats_pe_buffer_alloc #(
           for (int lane = 0; lane < LANES; lane++) begin
             if (return_valid_q[lane] && int'(return_group_q[lane]) == group) returned = 1'b1;
           end
-          if (pushes != '0 || returned || chosen_q[group]) begin
+          if (pushes != '0 || returned || chosen[group]) begin
             open_q[group] <= open_q[group] + FREE_COUNT_WIDTH'(pushes) +
-                FREE_COUNT_WIDTH'(returned) - FREE_COUNT_WIDTH'(chosen_q[group]);
+                FREE_COUNT_WIDTH'(returned) - FREE_COUNT_WIDTH'(chosen[group]);
           end
         end
-      end
-    end
-
-    // A group chosen in the last search has one row fewer than its count shows
-    always_comb begin
-      for (int group = 0; group < CELL_GROUPS; group++) begin
-        avail[group] = open_q[group] > FREE_COUNT_WIDTH'(chosen_q[group]);
       end
     end
   end else begin : gen_same_cycle
     logic [CANDIDATES-1:0] usable;
     logic [RANK_WIDTH-1:0] usable_rank[CANDIDATES];
     logic [LANE_RANK_WIDTH-1:0] lane_rank[LANES];
+    logic [CELL_GROUPS-1:0] avail;
 
     // Candidates that still have a row and that no read takes, ranked in order
     always_comb begin
@@ -280,6 +389,7 @@ module ats_pe_buffer_alloc #(
     // Lane k among the requesters takes usable candidate k
     always_comb begin
       alloc_write_mask = '0;
+      alloc_group_lane = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         logic [GROUP_INDEX_WIDTH-1:0] group;
         logic valid;
@@ -295,7 +405,10 @@ module ats_pe_buffer_alloc #(
         alloc_lane_drop[lane]  = lane_alloc_req[lane] && !valid;
         alloc_lane_group[lane] = group;
         alloc_lane_row[lane]   = head_row[group];
-        if (alloc_lane_grant[lane]) alloc_write_mask[group] = 1'b1;
+        if (alloc_lane_grant[lane]) begin
+          alloc_write_mask[group] = 1'b1;
+          alloc_group_lane[group] = PORT_WIDTH'(lane);
+        end
       end
     end
 
@@ -303,39 +416,44 @@ module ats_pe_buffer_alloc #(
     assign alloc_arb_write_group = '0;
     assign hold_valid = '0;
     assign hold_group = '0;
-    assign chosen_q = '0;
     assign return_valid_q = '0;
     assign return_group_q = '0;
     assign open_q = '0;
 
-    // Groups with a free row
+    // Groups with a free row, rotated to the search pointer
     always_comb begin
       for (int group = 0; group < CELL_GROUPS; group++) avail[group] = (count_q[group] != '0);
+      for (int step = 0; step < CELL_GROUPS; step++) begin
+        rotated[step] = avail[GROUP_INDEX_WIDTH'(search_pointer+GROUP_INDEX_WIDTH'(step))];
+      end
     end
   end
 
   assign group_pop = alloc_write_mask;
 
-  // Rotate to the search pointer
+  // Inclusive prefix counts in log depth, each held as a thermometer code
+  // (bit k set for a count of at least k), so that a level is one AND-OR
+  // rather than an adder. They saturate one above the candidate count, so
+  // that only the k-th available group matches rank k.
   always_comb begin
+    logic sum;
+    sum = 1'b0;
     for (int step = 0; step < CELL_GROUPS; step++) begin
-      rotated[step] = avail[GROUP_INDEX_WIDTH'(pointer_q+GROUP_INDEX_WIDTH'(step))];
+      reach[0][step] = '0;
+      reach[0][step][1] = rotated[step];
     end
-  end
-
-  // Inclusive prefix counts in log depth. They saturate one above the
-  // candidate count, so that only the k-th available group matches rank k.
-  always_comb begin
-    for (int step = 0; step < CELL_GROUPS; step++) prefix[0][step] = RANK_WIDTH'(rotated[step]);
     for (int level = 0; level < LEVELS; level++) begin
       for (int step = 0; step < CELL_GROUPS; step++) begin
         if (step >= (1 << level)) begin
-          logic [RANK_WIDTH:0] sum;
-          sum = {1'b0, prefix[level][step]} + {1'b0, prefix[level][step-(1<<level)]};
-          prefix[level+1][step] = (sum > (RANK_WIDTH + 1)'(CANDIDATES + 1)) ?
-              RANK_WIDTH'(CANDIDATES + 1) : sum[RANK_WIDTH-1:0];
+          for (int count = 1; count <= LIMIT; count++) begin
+            sum = reach[level][step][count] || reach[level][step-(1<<level)][count];
+            for (int low = 1; low < count; low++) begin
+              sum = sum || (reach[level][step][low] && reach[level][step-(1<<level)][count-low]);
+            end
+            reach[level+1][step][count] = sum;
+          end
         end else begin
-          prefix[level+1][step] = prefix[level][step];
+          reach[level+1][step] = reach[level][step];
         end
       end
     end
@@ -347,9 +465,10 @@ module ats_pe_buffer_alloc #(
       next_valid[cand] = 1'b0;
       next_group[cand] = '0;
       for (int step = 0; step < CELL_GROUPS; step++) begin
-        if (rotated[step] && int'(prefix[LEVELS][step]) == cand + 1) begin
+        if (rotated[step] && reach[LEVELS][step][cand+1] && !reach[LEVELS][step][cand+2]) begin
           next_valid[cand] = 1'b1;
-          next_group[cand] = next_group[cand] | GROUP_INDEX_WIDTH'(pointer_q + GROUP_INDEX_WIDTH'(step));
+          next_group[cand] = next_group[cand] |
+              GROUP_INDEX_WIDTH'(search_pointer + GROUP_INDEX_WIDTH'(step));
         end
       end
     end

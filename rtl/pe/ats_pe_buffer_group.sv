@@ -3,7 +3,6 @@
 module ats_pe_buffer_group
   import ats_pkg::*;
 #(
-    parameter int GROUP_INDEX = 0,
     parameter int LANES = 1,
     parameter int PORT_WIDTH = 2,
     parameter int GROUP_INDEX_WIDTH = 2,
@@ -12,36 +11,39 @@ module ats_pe_buffer_group
     parameter int PTR_WIDTH = GROUP_INDEX_WIDTH + ROW_WIDTH,
     parameter int REFCOUNT_WIDTH = PE_COPIES_WIDTH
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    // Tied to a constant. A port rather than a parameter, so that every
+    // group is the same module and simulators build it once.
+    input  logic [GROUP_INDEX_WIDTH-1:0]                                 group_index,
     // access start, slice 0 runs next cycle
-    input  logic                                                      start_valid,
-    input  logic                                                      start_write,
-    input  logic [     ROW_WIDTH-1:0]                                 start_row,
-    input  logic [    PORT_WIDTH-1:0]                                 start_port,
+    input  logic                                                         start_valid,
+    input  logic                                                         start_write,
+    input  logic [        ROW_WIDTH-1:0]                                 start_row,
+    input  logic [       PORT_WIDTH-1:0]                                 start_port,
     // copies a read belongs to, and whether its row holds a multicast cell
-    input  logic [REFCOUNT_WIDTH-1:0]                                 start_copies,
-    input  logic                                                      start_mcast,
+    input  logic [   REFCOUNT_WIDTH-1:0]                                 start_copies,
+    input  logic                                                         start_mcast,
     // write beats per slice and lane
-    input  logic [BEATS_PER_CELL-1:0][     LANES-1:0][BEAT_WIDTH-1:0] lane_group_beat,
+    input  logic [   BEATS_PER_CELL-1:0][     LANES-1:0][BEAT_WIDTH-1:0] lane_group_beat,
     // row of a cell that failed its CRC, released after its write
-    input  logic                                                      release_valid,
-    input  logic [     ROW_WIDTH-1:0]                                 release_row,
+    input  logic                                                         release_valid,
+    input  logic [        ROW_WIDTH-1:0]                                 release_row,
     // link writes from the queues
-    input  logic [         LANES-1:0]                                 queue_link_valid,
-    input  logic [         LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_ptr,
-    input  logic [         LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_next,
+    input  logic [            LANES-1:0]                                 queue_link_valid,
+    input  logic [            LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_ptr,
+    input  logic [            LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_next,
     // slice read data, one cycle after each slice access
-    output logic [BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0]                 group_slice_rdata,
+    output logic [   BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0]                 group_slice_rdata,
     // slice 0 results of a read
-    output logic                                                      group_read_valid,
-    output logic [     PTR_WIDTH-1:0]                                 group_read_next,
-    output logic                                                      group_free_valid,
-    output logic                                                      group_free_mcast,
-    output logic [     ROW_WIDTH-1:0]                                 group_free_row,
+    output logic                                                         group_read_valid,
+    output logic [        PTR_WIDTH-1:0]                                 group_read_next,
+    output logic                                                         group_free_valid,
+    output logic                                                         group_free_mcast,
+    output logic [        ROW_WIDTH-1:0]                                 group_free_row,
     // next pointer of any row, for freeing a segment that no output takes
-    input  logic [     ROW_WIDTH-1:0]                                 walk_row,
-    output logic [     PTR_WIDTH-1:0]                                 walk_next
+    input  logic [        ROW_WIDTH-1:0]                                 walk_row,
+    output logic [        PTR_WIDTH-1:0]                                 walk_next
 );
 
   // Access pipeline, stage b drives slice b
@@ -169,7 +171,7 @@ module ats_pe_buffer_group
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (queue_link_valid[lane] &&
-          (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == GROUP_INDEX_WIDTH'(GROUP_INDEX))) begin
+          (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == group_index)) begin
         link_q[queue_link_ptr[lane][ROW_WIDTH-1:0]] <= queue_link_next[lane];
       end
     end
