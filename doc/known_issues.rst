@@ -140,8 +140,18 @@ Each is listed in its ``tests.txt`` with the same reason.
        only by ``fi_voq_bm_linkslot`` at 1,024 cells.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
-     - Not yet run: the Verilator build of the PE top at 64 links has not
-       been completed.
+     - Not yet run, because their Verilator build has not been completed.
+       Verilated flat, the PE top at 64 links is 450 MB of C++ (592 s and
+       2.7 GB to Verilate on a machine with a load average of 27). With the
+       row groups, outputs and inputs kept out of the top it is 382 MB in
+       635 files. Hierarchical blocks do not help, because this Verilator
+       version builds a block with parameters again into the top. A 1.1 MB
+       file of the top took 31 s of processor time to compile at ``-O1``
+       and 8 s at ``-O0`` (2.7 s with the precompiled header), so the
+       build now compiles at ``-O0`` (``opt=-O0`` in the test list). That
+       compile was stopped after 113 of the 635 files in 11 minutes on two
+       jobs of the same loaded machine, so its build time and the tests'
+       run times are not known, and no four-state run has been made.
 
 Targets
 -------

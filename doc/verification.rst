@@ -1213,6 +1213,11 @@ then takes these optional keys:
      - 300
      - Wall-clock limit of one run in seconds. A four-state run has 120 s
        more for its compile.
+   * - ``opt``
+     - ``-O1``, with ``-O0`` for code run once
+     - C++ optimization level of the test's Verilator build, for a build
+       too large to compile at the default (the PE top at 64 links). Every
+       test of one build must give the same level.
 
 Without ``ci_sims``, CI runs a test in Verilator when ``sims`` allows it. A
 test listed for the four-state simulator alone runs there in CI, unless a

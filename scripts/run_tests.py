@@ -21,7 +21,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
 SIMULATORS = ("verilator", "sim")
-TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout"}
+TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout", "opt"}
 DEFAULT_TIMEOUT = 300
 DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
@@ -62,6 +62,7 @@ class Test:
     known: str = ""
     timeout: int = DEFAULT_TIMEOUT
     ci_sims: tuple = ()
+    opt: str = ""
 
     @property
     def seed(self):
@@ -100,6 +101,9 @@ def parse_test_line(words, source):
             setattr(test, key, sims)
         elif key == "plusargs":
             test.plusargs = value.split()
+        elif key == "opt":
+            # C++ optimization level of a Verilator build too large to compile at the default
+            test.opt = value
         elif key == "known":
             if not value.strip():
                 raise ListError(f"{source}: known= needs a reason")
@@ -403,7 +407,7 @@ class Runner:
         return re.compile(self.read_tools_value("sim-fail-pattern"))
 
     def build_key(self, test):
-        text = f"{test.top}\n{test.filelist}\n{self.covered(test)}"
+        text = f"{test.top}\n{test.filelist}\n{self.covered(test)}{test.opt}"
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
     def hierarchical(self, test):
@@ -458,7 +462,8 @@ class Runner:
 
         # Compile under the shared job pool
         if exit_code == 0 and not timed_out:
-            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *VERILATOR_OPT_LEVELS]
+            levels = [f"OPT_{kind}={test.opt}" for kind in ("FAST", "SLOW", "GLOBAL")] if test.opt else VERILATOR_OPT_LEVELS
+            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *levels]
             env = dict(os.environ, **self.make_environment())
             # Share compiled objects between builds, the coverage builds and
             # the mutants, and between runs where CCACHE_DIR is set
