@@ -32,6 +32,12 @@ MACROS := $(sort $(shell sed -n -E 's/^\s*module\s+(fake(ram|regfile)[A-Za-z0-9_
 
 # Synthesis inputs
 SYNTH_BUILDS ?= $(SHIPPED_BUILDS)
+# Units of the PE top that its hierarchical synthesis keeps whole, for
+# SYNTH_KEEP='$(PE_SYNTH_UNITS)'
+PE_SYNTH_UNITS := ats_link ats_pe_input ats_pe_route_table ats_pe_group_table ats_pe_mcast_allow \
+  ats_pe_entry_switch ats_pe_buffer_write ats_pe_buffer_alloc ats_pe_buffer_group ats_pe_buffer_queues \
+  ats_pe_buffer_mcast_queues ats_pe_buffer_replicate ats_pe_buffer_read_arb ats_pe_buffer_output \
+  ats_pe_class_stat ats_pe_out_sched ats_csr
 SYNTH_PARAMETERS ?=
 SYNTH_SDC := syn/constraints.sdc
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7

@@ -229,20 +229,15 @@ Weaknesses
      - ``ats_fi_egress`` at 4,096 cells misses 450 MHz by 126.0 ps in
        ``make synth``, in the release engine's link read loop: the node
        RAM's read data through the bank choice and the refill pick to the
-       link read address (the layout estimate meets by 11 ps). ``ats_pe_top`` at 16 links met 450
-       MHz by 12.6 ps (the layout estimate by 10 ps) once the class
-       statistics' drain choice was registered, measured before the
-       multicast allowance on demand, the one-cycle replication and the
-       fair read lanes, and it has not been synthesized whole since. The write groups at 32 and
-       64 links are now chosen ahead, and the PE top with that change has
-       not been synthesized to the end at 32 or 64 links: a flat run at 32
-       links was stopped at 7.0 GB after 47 minutes, and a run with its
-       repeated units kept had not finished, on a machine loaded far
-       beyond its cores. The allocator alone at 64 links misses by
-       102.5 ps in its candidate search over 64 groups; a search over the
-       16 groups after the pointer reached -5.4 ps but failed
-       ``pe_buffer_32`` and was withdrawn. Cells, registers and area by
-       unit at 16 and 64 links have not been measured. ``ats_fi_voq_bm`` at 32,768
+       link read address (the layout estimate meets by 11 ps). ``ats_pe_top``, synthesized with its units
+       kept (``SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by
+       537.2 ps at 16 links and by 1,085.8 ps at 64 links, on the
+       next-pointer write that drives every row group unbuffered from the
+       link select; its layout estimate meets by 105 ps at 16 links and
+       misses by 43 ps at 64 links, in the CSR block. The path is not yet
+       pipelined. The 32-link top has not been synthesized on the present
+       RTL. The allocator alone at 64 links now meets by 22.7 ps.
+       ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
@@ -354,8 +349,8 @@ Weaknesses
        meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64
        links by 76.8 ps, but by only 3 ps in the layout estimate, and
        ``ats_fi_spray`` at 64 FIs and eight planes by 41.8 ps, 10 ps in the
-       layout estimate. ``ats_fi_top`` and ``ats_pe_top`` have not been
-       synthesized with the change.
+       layout estimate. ``ats_fi_top`` has not been synthesized with the
+       change, and ``ats_pe_top`` only with its units kept (see Timing).
    * - Allowance change not fully run
      - With multicast allowance on demand, the 16-link PE top and PE core
        tests (``pe_top_*_16``, ``pe_core_16``) have not been run, the 4-link

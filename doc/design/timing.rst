@@ -227,6 +227,14 @@ check moved into stage 2.
      - A write lane's input through the next-pointer write select of the
        write unit, unbuffered to all 16 row groups, to a group's next
        pointer register
+   * - ``ats_pe_top``, units kept
+     - ``NUM_LINKS=64 PE_CELLS=4096``
+     - 7,124,971
+     - 1,326,803
+     - 1,969,997.0
+     - -1,085.8
+     - The same path through the queue unit's link choice, to all 64 row
+       groups
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -270,27 +278,272 @@ class statistics missed by 171.1 ps. Its layout estimate meets the clock by
 6 ps. Since then the write groups are chosen ahead at 32 and 64 links, which
 takes the candidate search, the group decode and the free count off the
 write start, and the read choice has claims. The PE top with these changes
-has not been synthesized to the end at 32 or 64 links, so the 32-link row
-above is not a figure of the present RTL. A flat run at 32 links was stopped
-after 47 minutes at 7.0 GB, and a run with its repeated units kept had not
-finished, both on a machine loaded well beyond its cores. The earlier flat
-run at 64 links was stopped after 883 s in logic optimization, at 5.0 GB,
-when the machine ran short of memory.
+has not been synthesized at 32 links, so the 32-link row above is not a
+figure of the present RTL. A flat run at 32 links was stopped after 47
+minutes at 7.0 GB, and a flat run at 64 links after 883 s at 5.0 GB, when
+the machine ran short of memory. The 16-link and 64-link rows with units
+kept are described below.
 
 Hierarchical synthesis
 ----------------------
 
-A PE at 64 links is too large for one flat run within the memory you should
-give synthesis (about 10 GB). You then keep its repeated units whole with
-``SYNTH_KEEP``, so that each is built once for all its places and the top
-is timed with their borders, for example::
+The PE top is synthesized with its units kept whole. Each unit is then
+built once for all its places, with the ports of its text, and the top is
+timed as one netlist with the units' borders in it. ``PE_SYNTH_UNITS`` in
+the ``Makefile`` names the units, and you pass it as ``SYNTH_KEEP``::
 
-   make synth SYNTH_BUILDS=rtl/pe.f:ats_pe_top SYNTH_PARAMETERS="NUM_LINKS=64 PE_CELLS=4096" SYNTH_KEEP="ats_link ats_pe_input ats_pe_buffer_group ats_pe_buffer_output"
+   make synth NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top SYNTH_PARAMETERS="NUM_LINKS=64 PE_CELLS=4096" SYNTH_KEEP='$(PE_SYNTH_UNITS)'
 
-Each large unit can also be synthesized alone at its 64-link parameters
-through ``rtl/pe.f`` with its top named, which gives its cells, registers
-and area. Neither has been run to the end on the present RTL.
+Run one such synthesis at a time. Nothing is optimized across a kept
+border, and a net that fans out from one unit into many kept instances is
+timed unbuffered at its full fan-out, so the worst slack of a run with kept
+units can be well below that of a flat run, while the layout estimate,
+which buffers such nets, can still meet the clock (it does at 16 links). The row groups are one module
+because their group number is a port, not a parameter. The figures by unit
+below are taken from the cell report of the same run (``cells.txt``), with
+each repeated unit counted at all its places. The units were not
+synthesized alone in these runs, except the allocator (see the results
+above). The ``ats_pe_top`` row holds the logic outside the kept units: the
+core, ingress and buffer glue, the read network and the reset and frame
+logic.
 
+.. list-table:: Runs of the PE top with its units kept
+   :header-rows: 1
+
+   * - Parameters
+     - Time
+     - Peak memory
+     - Cells
+     - Registers
+     - Area
+     - Worst slack
+     - Layout estimate
+   * - ``NUM_LINKS=16 PE_CELLS=1024``
+     - 448 s
+     - 1.4 GB
+     - 1,404,866
+     - 329,728
+     - 434,439.6
+     - -537.2
+     - meets by 105 ps
+   * - ``NUM_LINKS=64 PE_CELLS=4096``
+     - 2,583 s
+     - 6.1 GB
+     - 7,124,971
+     - 1,326,803
+     - 1,969,997.0
+     - -1,085.8
+     - misses by 43 ps, in the CSR block; paths across kept borders not
+       estimated
+
+Both runs were made with ``NPROC=4`` on a machine with a load average of
+20 to 27, and their times and memory are those that ``make synth`` and the
+system reported. The 32-link top has not been run this way. At both sizes
+the worst path is the next-pointer write: the select between a queue's
+unicast link and a segment's multicast link, made from the write unit's
+lane input, drives every row group unbuffered (fan-out 112 at 16 links and
+64 at 64), where each group decodes its own group number and row. It misses
+by 537.2 ps at 16 links and by 1,085.8 ps at 64 links. The path has not been
+pipelined yet, because a link write a cycle later must still reach a row
+that a read starts on in that cycle.
+
+.. list-table:: Cells, registers and area by unit at 16 links
+   :header-rows: 1
+
+   * - Unit
+     - Places
+     - Cells
+     - Registers
+     - Area
+   * - ``ats_pe_buffer_group``
+     - 16
+     - 207,520
+     - 51,712
+     - 225,600.3
+   * - ``ats_link``
+     - 16
+     - 292,560
+     - 62,032
+     - 44,760.8
+   * - ``ats_pe_input``
+     - 16
+     - 255,561
+     - 71,680
+     - 38,042.4
+   * - ``ats_pe_buffer_output``
+     - 16
+     - 240,032
+     - 66,960
+     - 35,462.3
+   * - ``ats_pe_buffer_mcast_queues``
+     - 1
+     - 108,819
+     - 29,312
+     - 18,467.3
+   * - ``ats_csr``
+     - 1
+     - 66,188
+     - 13,356
+     - 14,570.4
+   * - ``ats_pe_group_table``
+     - 1
+     - 625
+     - 149
+     - 13,510.6
+   * - ``ats_pe_buffer_replicate``
+     - 1
+     - 5,939
+     - 877
+     - 10,179.7
+   * - ``ats_pe_entry_switch``
+     - 1
+     - 54,182
+     - 11,728
+     - 7,891.7
+   * - ``ats_pe_buffer_queues``
+     - 1
+     - 43,327
+     - 7,936
+     - 6,751.7
+   * - ``ats_pe_top``
+     - 1
+     - 37,967
+     - 614
+     - 5,580.3
+   * - ``ats_pe_buffer_alloc``
+     - 1
+     - 29,135
+     - 6,482
+     - 4,791.6
+   * - ``ats_pe_class_stat``
+     - 1
+     - 22,439
+     - 3,398
+     - 3,304.0
+   * - ``ats_pe_buffer_write``
+     - 1
+     - 21,188
+     - 1,103
+     - 2,922.6
+   * - ``ats_pe_mcast_allow``
+     - 1
+     - 10,185
+     - 1,484
+     - 1,486.9
+   * - ``ats_pe_out_sched``
+     - 1
+     - 5,394
+     - 688
+     - 704.1
+   * - ``ats_pe_buffer_read_arb``
+     - 1
+     - 2,942
+     - 97
+     - 305.4
+   * - ``ats_pe_route_table``
+     - 1
+     - 863
+     - 120
+     - 107.3
+
+.. list-table:: Cells, registers and area by unit at 64 links
+   :header-rows: 1
+
+   * - Unit
+     - Places
+     - Cells
+     - Registers
+     - Area
+   * - ``ats_pe_buffer_group``
+     - 64
+     - 1,513,024
+     - 216,064
+     - 991,825.0
+   * - ``ats_link``
+     - 64
+     - 1,154,816
+     - 248,128
+     - 178,197.0
+   * - ``ats_pe_input``
+     - 64
+     - 1,040,061
+     - 287,104
+     - 154,784.1
+   * - ``ats_pe_buffer_output``
+     - 64
+     - 963,200
+     - 268,224
+     - 142,474.4
+   * - ``ats_pe_buffer_replicate``
+     - 1
+     - 38,026
+     - 2,925
+     - 121,545.6
+   * - ``ats_pe_top``
+     - 1
+     - 533,230
+     - 2,334
+     - 78,978.1
+   * - ``ats_pe_buffer_mcast_queues``
+     - 1
+     - 438,735
+     - 118,272
+     - 74,581.2
+   * - ``ats_pe_buffer_queues``
+     - 1
+     - 465,332
+     - 37,888
+     - 63,472.6
+   * - ``ats_pe_entry_switch``
+     - 1
+     - 368,249
+     - 55,168
+     - 53,021.9
+   * - ``ats_csr``
+     - 1
+     - 197,511
+     - 35,376
+     - 37,290.1
+   * - ``ats_pe_buffer_alloc``
+     - 1
+     - 135,633
+     - 27,387
+     - 21,634.5
+   * - ``ats_pe_class_stat``
+     - 1
+     - 106,853
+     - 13,562
+     - 15,259.3
+   * - ``ats_pe_group_table``
+     - 1
+     - 625
+     - 149
+     - 13,510.6
+   * - ``ats_pe_buffer_write``
+     - 1
+     - 87,239
+     - 4,753
+     - 12,252.7
+   * - ``ats_pe_mcast_allow``
+     - 1
+     - 37,461
+     - 5,668
+     - 5,625.4
+   * - ``ats_pe_out_sched``
+     - 1
+     - 21,507
+     - 2,752
+     - 2,816.7
+   * - ``ats_pe_buffer_read_arb``
+     - 1
+     - 21,548
+     - 593
+     - 2,417.8
+   * - ``ats_pe_route_table``
+     - 1
+     - 1,921
+     - 456
+     - 309.9
 Fixes
 -----
 
