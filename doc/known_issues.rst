@@ -141,17 +141,22 @@ Each is listed in its ``tests.txt`` with the same reason.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
      - Not yet run, because their Verilator build has not been completed.
-       Verilated flat, the PE top at 64 links is 450 MB of C++ (592 s and
-       2.7 GB to Verilate on a machine with a load average of 27). With the
-       row groups, outputs and inputs kept out of the top it is 382 MB in
-       635 files. Hierarchical blocks do not help, because this Verilator
-       version builds a block with parameters again into the top. A 1.1 MB
-       file of the top took 31 s of processor time to compile at ``-O1``
-       and 8 s at ``-O0`` (2.7 s with the precompiled header), so the
-       build now compiles at ``-O0`` (``opt=-O0`` in the test list). That
-       compile was stopped after 113 of the 635 files in 11 minutes on two
-       jobs of the same loaded machine, so its build time and the tests'
-       run times are not known, and no four-state run has been made.
+       Verilated flat with the test runner's options, the PE top at 64
+       links is 450 MB of C++ (592 s and 2.7 GB to Verilate on a machine
+       with a load average of 27). With the row groups, outputs and inputs
+       kept out of the top it is 382 MB in 635 files. Hierarchical blocks do
+       not help, because this Verilator version builds a block with
+       parameters again into the top. A 1.1 MB file of the top took 31 s of
+       processor time to compile at ``-O1`` and 8 s at ``-O0`` (2.7 s with
+       the precompiled header), so the build now compiles at ``-O0``
+       (``opt=-O0`` in the test list). ``run_tests.py --filter
+       '^pe_top_unicast_all_64$' --sim verilator -j 2`` then stopped the
+       build at its limit of 1,800 s, after 1,715 s of processor time and
+       2.8 GB, with 545 of the 635 files compiled, on a machine with a load
+       average of 20 to 27. By that rate the whole build needs about
+       2,000 s of processor time, which fits the limit on two free cores
+       and not on two loaded ones. The compiler cache did not serve a
+       second build in another folder. No four-state run has been made.
 
 Targets
 -------
