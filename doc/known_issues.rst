@@ -140,8 +140,14 @@ Each is listed in its ``tests.txt`` with the same reason.
        only by ``fi_voq_bm_linkslot`` at 1,024 cells.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
-     - Not yet run, because their Verilator build has not been completed.
-       Verilated flat with the test runner's options, the PE top at 64
+     - The build passed in a second run, of ``run_tests.py --filter
+       '^pe_top_(mcast|link_down)_64$' --sim verilator -j 2`` (1,060 s and
+       1,474 s of processor time, on a less loaded machine), and ``pe_top_mcast_64`` and
+       ``pe_top_link_down_64`` then failed in training at seed 22 and 23:
+       links 48 to 63 never came UP, because the HELLO the PE sends on link
+       ``L`` names node ``L - 48`` (body ``18140`` on link 48), which the FI
+       model refuses. Not yet traced. ``pe_top_unicast_all_64`` has not been
+       run. Verilated flat with the test runner's options, the PE top at 64
        links is 450 MB of C++ (592 s and 2.7 GB to Verilate on a machine
        with a load average of 27). With the row groups, outputs and inputs
        kept out of the top it is 382 MB in 635 files. Hierarchical blocks do
