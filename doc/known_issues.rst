@@ -131,8 +131,29 @@ Each is listed in its ``tests.txt`` with the same reason.
        transfer. Not yet confirmed.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
-     - Not yet run: the Verilator build of the PE top at 64 links has not
-       been completed.
+     - The build passed in a second run, of ``run_tests.py --filter
+       '^pe_top_(mcast|link_down)_64$' --sim verilator -j 2`` (1,060 s and
+       1,474 s of processor time, on a less loaded machine), and ``pe_top_mcast_64`` and
+       ``pe_top_link_down_64`` then failed in training at seed 22 and 23:
+       links 48 to 63 never came UP, because the HELLO the PE sends on link
+       ``L`` names node ``L - 48`` (body ``18140`` on link 48), which the FI
+       model refuses. Not yet traced. ``pe_top_unicast_all_64`` has not been
+       run. Verilated flat with the test runner's options, the PE top at 64
+       links is 450 MB of C++ (592 s and 2.7 GB to Verilate on a machine
+       with a load average of 27). With the row groups, outputs and inputs
+       kept out of the top it is 382 MB in 635 files. Hierarchical blocks do
+       not help, because this Verilator version builds a block with
+       parameters again into the top. A 1.1 MB file of the top took 31 s of
+       processor time to compile at ``-O1`` and 8 s at ``-O0`` (2.7 s with
+       the precompiled header), so the build now compiles at ``-O0``
+       (``opt=-O0`` in the test list). ``run_tests.py --filter
+       '^pe_top_unicast_all_64$' --sim verilator -j 2`` then stopped the
+       build at its limit of 1,800 s, after 1,715 s of processor time and
+       2.8 GB, with 545 of the 635 files compiled, on a machine with a load
+       average of 20 to 27. By that rate the whole build needs about
+       2,000 s of processor time, which fits the limit on two free cores
+       and not on two loaded ones. The compiler cache did not serve a
+       second build in another folder. No four-state run has been made.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
@@ -236,20 +257,15 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_pe_top`` at 16 links met 450
-       MHz by 12.6 ps (the layout estimate by 10 ps) once the class
-       statistics' drain choice was registered, measured before the
-       multicast allowance on demand, the one-cycle replication and the
-       fair read lanes, and it has not been synthesized whole since. The write groups at 32 and
-       64 links are now chosen ahead, and the PE top with that change has
-       not been synthesized to the end at 32 or 64 links: a flat run at 32
-       links was stopped at 7.0 GB after 47 minutes, and a run with its
-       repeated units kept had not finished, on a machine loaded far
-       beyond its cores. The allocator alone at 64 links misses by
-       102.5 ps in its candidate search over 64 groups; a search over the
-       16 groups after the pointer reached -5.4 ps but failed
-       ``pe_buffer_32`` and was withdrawn. Cells, registers and area by
-       unit at 16 and 64 links have not been measured. ``ats_fi_voq_bm`` at 32,768
+     - ``ats_pe_top``, synthesized with its units
+       kept (``SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by
+       537.2 ps at 16 links and by 1,085.8 ps at 64 links, on the
+       next-pointer write that drives every row group unbuffered from the
+       link select; its layout estimate meets by 105 ps at 16 links and
+       misses by 43 ps at 64 links, in the CSR block. The path is not yet
+       pipelined. The 32-link top has not been synthesized on the present
+       RTL. The allocator alone at 64 links now meets by 22.7 ps.
+       ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
@@ -374,8 +390,8 @@ Weaknesses
        links by 76.8 ps, but by only 3 ps in the layout estimate, and
        ``ats_fi_spray`` at 64 FIs and eight planes by 41.8 ps, 10 ps in the
        layout estimate. ``ats_fi_top`` has been synthesized with the
-       change only as a whole (see Timing), and ``ats_pe_top`` has not been
-       synthesized with it.
+       change only as a whole (see Timing), and ``ats_pe_top`` only with its units
+       kept (see Timing).
    * - PE ingress timing
      - The synthesis command of ``make pnr`` gives ``ats_pe_ingress`` at 16
        links a worst slack of -64.1 ps, from the multicast allowance's
@@ -396,9 +412,10 @@ Weaknesses
        build time is not known.
    * - PE full-buffer drop at 32 and 64 links
      - At 32 and 64 links the write groups are chosen ``S + 1`` cycles
-       ahead (``S`` read stages), so a unicast cell near a full buffer can
-       be dropped while a row is free that was promised to another cycle or
-       freed in the last ``S + 2`` cycles. The PE chapter's drop rule names
+       ahead (``S`` read stages) by a search that reads open counts a cycle
+       older still, so a unicast cell near a full buffer can be dropped
+       while a row is free that was promised to another cycle or freed in
+       the last ``S + 3`` cycles. The PE chapter's drop rule names
        only groups taken by a read or a lower input in the start cycle, as
        the start-cycle choice kept up to 16 links does. The two are to be
        aligned.

@@ -21,7 +21,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
 SIMULATORS = ("verilator", "sim")
-TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout"}
+TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout", "opt"}
 DEFAULT_TIMEOUT = 300
 DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
@@ -110,6 +110,7 @@ class Test:
     timeout: int = DEFAULT_TIMEOUT
     ci_sims: tuple = ()
     regress_only: bool = False
+    opt: str = ""
 
     @property
     def seed(self):
@@ -150,6 +151,9 @@ def parse_test_line(words, source):
             setattr(test, key, sims)
         elif key == "plusargs":
             test.plusargs = value.split()
+        elif key == "opt":
+            # C++ optimization level of a Verilator build too large to compile at the default
+            test.opt = value
         elif key == "known":
             if not value.strip():
                 raise ListError(f"{source}: known= needs a reason")
@@ -296,6 +300,8 @@ def prune_build(folder, keep=None):
 
 
 def opt_levels(test):
+    if test.opt:
+        return [f"OPT_{kind}={test.opt}" for kind in ("FAST", "SLOW", "GLOBAL")]
     if f"{test.top} {test.filelist}" in UNOPTIMIZED_BUILDS:
         return UNOPTIMIZED_LEVELS
     return VERILATOR_OPT_LEVELS
@@ -488,7 +494,7 @@ class Runner:
         return re.compile(self.read_tools_value("sim-fail-pattern"))
 
     def build_key(self, test):
-        text = f"{test.top}\n{test.filelist}\n{self.covered(test)}"
+        text = f"{test.top}\n{test.filelist}\n{self.covered(test)}{test.opt}"
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
     def hierarchical(self, test):
