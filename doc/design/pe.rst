@@ -94,10 +94,30 @@ The input then keeps the segment's group and class, counts its cells, and
 marks the cell that closes it (``seg_end`` or the ``seg_len``-th cell) with
 ``seg_last``. Every multicast cell carries ``mcast``, its input link in
 ``out_link``, its group and class to the buffer. When a segment must close
-without a cell (the link left UP, a new first cell cut it, or its last cell
-found the elastic buffer full) the input puts a close marker into the next
-free elastic slot: a start with ``close_only`` set and no row. Every arrival
-and whether it was kept go to the allowance unit.
+without a cell (the link left its session, a new first cell cut it, or its
+last cell found the elastic buffer full) the input sends a close marker: a
+start with ``close_only`` set, no row and no beats, carrying the segment's
+group and class as they stood at the close. Every arrival and whether it was
+kept go to the allowance unit.
+
+The marker is held in its own register (``close_pending_q``) and not in an
+elastic slot. It starts in a phase slot of the input in which no stored cell
+starts, so it never delays a cell. A cell whose beat 0 arrives in that cycle
+could not start there anyway. While the marker waits, a first cell on the link
+is dropped as a cut (``header_drop``), because the buffer closes one segment
+of an input before it opens the next.
+
+The marker comes quickly in every case the FI can produce. An FI sends no
+cell while its link is not UP, so its cells stop before its HELLO shows the
+session's end, and the marker follows the cells stored. A cut first cell
+frees its own phase slot once the link's cells no longer lag the phase
+slots, which their spacings bring about once per frame. The unit test
+``pe_input`` checks that a marker starts within one frame and one phase slot
+(42 cycles) of its close. At its listed seed it measures 17 cycles after a
+session end and 9 after a cut, and over seeds 1 to 60, run by hand, the
+longest were 19 and 34 cycles. A peer that sent cells in every phase slot
+after its session ended would hold the marker back until it paused, and the
+first cell of its next segment would be dropped as a cut.
 
 A unicast cell is refused at its start when its output and class is at its
 dynamic threshold (``buffer_input_uc_over``, registered in the buffer). The
@@ -111,12 +131,29 @@ beat 0 is stored, and reads beat ``b`` from the elastic buffer so that it
 reaches the buffer one cycle after the start plus ``b``. The start comes at
 least two cycles after beat 0, so beat ``b`` is always stored before it is
 read, also after a gap. The verdict is stored with the cell's slot at its last
-beat and handed to the buffer beside beat 7 (``input_buffer_good``). The link
-delivers at most one cell per eight data slots of the peer, and phase slots
-come every eight or nine cycles, so a cell waits at most nine cycles and two
-slots are enough. A cell that finds both slots in use is dropped with
-``elastic_drop``, and a bound assertion says this never happens with a peer
-that keeps its phase.
+beat and handed to the buffer beside beat 7 (``input_buffer_good``).
+
+The slots form a ring with a write and a read pointer. A slot is taken at
+beat 0 and given back when the cell's read starts, which can be before the
+cell's last beat has arrived. The write pointer therefore moves only at a
+kept cell's last beat, and nothing else is written into the ring.
+
+Two slots are enough for the following reason. The peer sends a cell only in
+its own phase slot, so cells arrive four to a 33-cycle frame, eight, eight,
+eight and nine cycles apart, and the input's phase slots follow the same
+pattern at another offset. Each cell therefore starts in a phase slot at most
+ten cycles after its beat 0 arrives, and its slot is free again one cycle
+after the start, at most eleven cycles after beat 0. The cell after the next
+one arrives at least sixteen cycles after beat 0 and finds that slot free.
+This holds only while every phase slot that a stored cell can take goes to
+that cell, which is why close markers take none of them. A link that comes
+back UP at another offset, or after a reset of its FI, keeps the same
+pattern, and a cell cut by a link failure is filled up by the link to eight
+beats, so the ring stays in step. A cell that finds both slots in use is
+dropped with ``elastic_drop``, and a bound assertion says this never happens
+with a peer that keeps its phase. The unit test ``pe_input`` measures a
+longest wait of ten cycles from beat 0 to the start, with at most two cells
+stored.
 
 The link passes every cell through as it arrives and gives its CRC verdict
 (``rx_cell_good``) with the last beat, and the ingress hands it on unchanged.
@@ -796,6 +833,8 @@ The bound checkers hold these properties as concurrent assertions:
 * A cell from the link is eight beats with at most one gap cycle.
 * A read start finds a reference and a write start finds none.
 * The link delivers whole cells, and the elastic buffer never overflows.
+* A close marker starts only in a phase slot that no cell starts in, and a
+  segment closes only after the marker of the one before has been sent.
 * An output takes at most one pick per eight data slots and saves at most one,
   strict classes come
   first, a paused multicast class starts no segment, and multicast segments do
@@ -858,6 +897,17 @@ Tests
        cells inside its segments still sees the allowance the PE holds; a cap
        of 40 acts as one window, held by one link at a time, and segments of
        up to 127 cells are kept whole.
+   * - ``pe_input``
+     - Four inputs with peer models that send in their own phase slot at
+       random frame offsets, at full rate. Sessions end inside a segment while
+       the peer sends on at full rate and while it stops, links fail inside a
+       segment with the cell on the line cut and filled and come back at
+       another offset, first cells cut open segments, and outputs go down
+       and unicast queues reach their threshold. Every unicast cell for an UP
+       output must be kept, every kept cell must start in order within ten
+       cycles of its beat 0 with its beats, verdict and descriptor intact,
+       every segment must close exactly once with markers that carry its
+       group and class, and no cell may find both elastic slots in use.
    * - ``pe_out_sched``
      - Weighted shares against the weights (within 1%), weight zero, an idle
        class, pacing of four picks per frame with one saved pick at most, strict classes over

@@ -128,16 +128,19 @@ bind ats_pe_out_sched ats_pe_out_sched_chk #(
 );
 
 bind ats_pe_input ats_pe_input_chk u_input_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .beat_valid  (link_input_beat_valid),
-    .beat        (link_input_beat),
-    .arrive_keep (arrive_keep_q),
-    .arrive_beat (arrive_beat_q),
-    .start_now   (start_now),
-    .read_active (read_active_q),
-    .read_beat   (read_beat_q),
-    .elastic_drop(input_elastic_drop)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .beat_valid   (link_input_beat_valid),
+    .beat         (link_input_beat),
+    .arrive_keep  (arrive_keep_q),
+    .arrive_beat  (arrive_beat_q),
+    .start_now    (start_now),
+    .read_active  (read_active_q),
+    .read_beat    (read_beat_q),
+    .elastic_drop (input_elastic_drop),
+    .close_now    (close_now),
+    .close_pending(close_pending_q),
+    .marker_now   (marker_now)
 );
 
 bind ats_pe_entry_switch ats_pe_entry_switch_chk #(

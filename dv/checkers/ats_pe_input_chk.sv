@@ -15,7 +15,10 @@ module ats_pe_input_chk
     input logic                              start_now,
     input logic                              read_active,
     input logic       [BEAT_INDEX_WIDTH-1:0] read_beat,
-    input logic                              elastic_drop
+    input logic                              elastic_drop,
+    input logic                              close_now,
+    input logic                              close_pending,
+    input logic                              marker_now
 );
 
   logic in_cell_q;
@@ -61,6 +64,16 @@ module ats_pe_input_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       start_now |-> !read_active || read_beat == BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1))
   else $error("pe_input: start during a read");
+
+  // A segment closes only once its input has sent the marker of the one before
+  a_one_close :
+  assert property (@(posedge clk) disable iff (!rst_n) close_now |-> !close_pending)
+  else $error("pe_input: segment closed while a close marker waits");
+
+  // A close marker takes only a phase slot that no stored cell takes
+  a_marker_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_now |-> !start_now)
+  else $error("pe_input: close marker beside a cell start");
 
   // Two cells of elastic storage cover a peer that keeps its own phase
   a_no_elastic_drop :

@@ -84,6 +84,9 @@ module ats_pe_input
   logic [GROUP_WIDTH-1:0] mc_group_q;
   logic [CLASS_WIDTH-1:0] mc_class_q;
   logic close_pending_q;
+  logic close_now;
+  logic [GROUP_WIDTH-1:0] close_group_q;
+  logic [CLASS_WIDTH-1:0] close_class_q;
   logic mc_start;
   logic mc_cut;
   logic mc_covered;
@@ -94,7 +97,6 @@ module ats_pe_input
   logic mc_seg_last;
   logic mc_keep;
   logic [SEG_LEN_WIDTH-1:0] mc_count_next;
-  logic close_fill;
   pe_cell_desc_t cell_desc;
 
   // Arrival side
@@ -116,6 +118,7 @@ module ats_pe_input
   logic [BEAT_INDEX_WIDTH-1:0] read_beat_q;
   logic phase_next;
   logic start_now;
+  logic marker_now;
   logic refuse_now;
   logic take_q;
   logic start_valid_q;
@@ -136,7 +139,7 @@ module ats_pe_input
   assign session = link_input_session;
   assign out_up = link_in_range && up_all[route.out_link];
   assign uc_take = sop && uc_good && out_up;
-  assign slot_free = !slot_used_q[wr_slot_q] && !close_fill;
+  assign slot_free = !slot_used_q[wr_slot_q];
 
   // Multicast: a segment opens at its first cell only when the allowance
   // covers it whole, and every later cell follows the open segment. A first
@@ -158,11 +161,10 @@ module ats_pe_input
   assign keep_sop = (uc_take && slot_free) || mc_keep;
   assign write_beat = keep_sop || (link_input_beat_valid && !link_input_beat.sop && arrive_keep_q);
 
-  // Close an open segment when its link leaves its session, or when a new
-  // segment cuts it. A unicast cell arriving in the same cycle takes the slot
-  // first, because the link can stay UP after its session ends and its
-  // unicast cells keep coming. The marker then takes the next free slot.
-  assign close_fill = close_pending_q && !slot_used_q[wr_slot_q] && !uc_take;
+  // Close an open segment when its link leaves its session, when a new
+  // segment cuts it, or when its last cell finds no slot
+  assign close_now = mc_open_q && ((!mc_cell && !session) || mc_cut ||
+                                   (mc_continue && !slot_free && mc_seg_last));
 
   always_comb begin
     cell_desc = '0;
@@ -218,6 +220,8 @@ module ats_pe_input
       mc_group_q <= '0;
       mc_class_q <= '0;
       close_pending_q <= 1'b0;
+      close_group_q <= '0;
+      close_class_q <= '0;
     end else begin
       if (mc_admit || mc_continue || mc_abort) begin
         mc_kept_q <= (mc_close || mc_abort) ? '0 : mc_kept_now;
@@ -243,9 +247,10 @@ module ats_pe_input
         mc_open_q <= 1'b0;
         mc_drop_q <= 1'b0;
       end
-      if ((mc_open_q && ((!mc_cell && !session) || mc_cut ||
-                         (mc_continue && !slot_free && mc_seg_last))) || close_fill) begin
-        close_pending_q <= !close_fill;
+      if (close_now || marker_now) close_pending_q <= close_now;
+      if (close_now) begin
+        close_group_q <= mc_group_q;
+        close_class_q <= mc_class_q;
       end
     end
   end
@@ -263,7 +268,7 @@ module ats_pe_input
         arrive_down_q <= link_input_beat.sop ? (uc_good && !out_up) : arrive_down_q;
         arrive_beat_q <= link_input_beat.sop ? BEAT_INDEX_WIDTH'(1) : arrive_beat_q + 1'b1;
       end
-      if ((write_beat && (keep_sop ? '0 : arrive_beat_q) == LAST_BEAT) || close_fill) begin
+      if (write_beat && (keep_sop ? '0 : arrive_beat_q) == LAST_BEAT) begin
         wr_slot_q <= wr_slot_q + 1'b1;
       end
     end
@@ -276,6 +281,11 @@ module ats_pe_input
       (frame.data_slot_index != LAST_DATA_SLOT &&
        (frame.data_slot_index[PHASE_WIDTH-1:0] + 1'b1) == PHASE);
   assign start_now = phase_next && slot_used_q[rd_slot_q];
+
+  // A close marker holds no slot and starts only in a phase slot that no
+  // stored cell can take. A cell stored in the same cycle could not start
+  // there either, because its beat 0 is read one cycle after the start.
+  assign marker_now = phase_next && !slot_used_q[rd_slot_q] && close_pending_q;
 
   // A unicast cell whose queue is at its dynamic threshold is refused at its start
   assign refuse_now = !slot_desc_q[rd_slot_q].mcast &&
@@ -295,25 +305,12 @@ module ats_pe_input
         logic fill;
         logic drain;
         logic verdict;
-        logic marker;
         fill = keep_sop && (int'(wr_slot_q) == slot);
-        marker = close_fill && (int'(wr_slot_q) == slot);
         drain = take_q && (int'(read_slot_q) == slot);
         verdict = write_beat && link_input_beat.eop && (int'(wr_slot_q) == slot);
-        if (fill || marker || drain) slot_used_q[slot] <= fill || marker;
+        if (fill || drain) slot_used_q[slot] <= fill;
         if (verdict) slot_good_q[slot] <= link_input_cell_good;
         if (fill) slot_desc_q[slot] <= cell_desc;
-        if (marker) begin
-          slot_desc_q[slot] <= '{
-              mcast: 1'b1,
-              traffic_class: mc_class_q,
-              out_link: LINK_ID_WIDTH'(LINK_INDEX),
-              seg_first: 1'b0,
-              seg_last: 1'b1,
-              close_only: 1'b1,
-              group: mc_group_q
-          };
-        end
       end
     end
   end
@@ -333,15 +330,25 @@ module ats_pe_input
       read_active_q <= 1'b0;
       read_beat_q <= '0;
     end else begin
-      if (start_now || take_q) begin
-        take_q <= start_now;
-        start_valid_q <= start_now && !refuse_now;
+      if (start_now || take_q) take_q <= start_now;
+      if (start_now || marker_now || start_valid_q || refused_q) begin
+        start_valid_q <= (start_now && !refuse_now) || marker_now;
         refused_q <= start_now && refuse_now;
       end
       if (start_now) begin
         start_desc_q <= slot_desc_q[rd_slot_q];
         read_slot_q  <= rd_slot_q;
         rd_slot_q    <= rd_slot_q + 1'b1;
+      end else if (marker_now) begin
+        start_desc_q <= '{
+            mcast: 1'b1,
+            traffic_class: close_class_q,
+            out_link: LINK_ID_WIDTH'(LINK_INDEX),
+            seg_first: 1'b0,
+            seg_last: 1'b1,
+            close_only: 1'b1,
+            group: close_group_q
+        };
       end
       if (read_beat) begin
         read_active_q <= (read_index != LAST_BEAT);
