@@ -89,17 +89,6 @@ Each is listed in its ``tests.txt`` with the same reason.
        it holds: 0.3860 to 0.3899 of the cells over 20,000 and 80,000 cells
        in the two simulators, against 0.5. The other three share the rest by
        their weights.
-   * - ``fabric_mcast_plane_fail``
-     - Passed before the multicast allowance moved to the link session, and
-       fails on the merged RTL: at seed 1 the PE input checker reports an
-       elastic buffer overflow on PE 3 input link 1 at cycle 272,585
-       (``a_no_elastic_drop``), the check that also stops
-       ``fabric_mcast_session_link_down``. The likely cause, not yet
-       confirmed, is the segment-close marker that the PE input writes when
-       a link leaves its session while it stays UP. The marker holds one of
-       the input's two elastic slots until its phase while the FI's cells
-       keep arriving. Letting an arriving unicast cell take the slot first
-       in the marker's cycle did not change the failure.
    * - ``fabric_mcast_session_link_down``
      - At seed 1 the PE input checker reports an elastic buffer overflow
        on PE 2 input link 1 at cycle 32,025, about 150 cycles after FI 1's

@@ -111,7 +111,7 @@ packets are sprayed, sequence wrap, a weight change with credit outstanding,
 the host stop honoured by the host, one host port using more than a quarter
 of the VOQ buffer, granted cells held behind strict traffic, a destination
 with every link down past the loss timeout, control beats corrupted under
-full load, multicast, multicast to groups
+full load, multicast with and without a failed plane, multicast to groups
 of every size, with one FI held in reset, with every egress port stalled
 under 39-cell and 54-cell segments, with one slow member and with control
 beats corrupted, an FI reset alone, reset twice and powered off, a PE reset
@@ -119,9 +119,8 @@ during an FI's restart, the credit protocol's seven counterexamples
 (`doc/spec/credit.rst`) and the statistics of both chips read over APB.
 Random unicast also runs at eight planes. The reset, loss and link-fault
 tests named in `doc/verification.rst` also run in the four-state simulator
-in CI, and `make regress` runs the rest there. Multicast with a failed plane fails on
-the present RTL and is listed. `doc/known_issues.rst` lists the tests that
-fail.
+in CI, and `make regress` runs the rest there. `doc/known_issues.rst` lists
+the tests that fail.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
