@@ -501,10 +501,12 @@ package ats_fabric_sb_pkg;
         end else begin
           losses_unallowed++;
           mismatch("lost", $sformatf(
-                   "%s never delivered at fi%0d port %0d",
+                   "%s never delivered at fi%0d port %0d (transfers from cycle %0d to %0d)",
                    lost[i].pkt.describe(),
                    lost[i].fi,
-                   lost[i].port
+                   lost[i].port,
+                   lost[i].pkt.first_cycle,
+                   lost[i].pkt.done_cycle
                    ));
         end
       end
