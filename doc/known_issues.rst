@@ -90,10 +90,15 @@ Each is listed in its ``tests.txt`` with the same reason.
        in the two simulators, against 0.5. The other three share the rest by
        their weights.
    * - ``fabric_mcast_session_link_down``
-     - At seed 1 the PE input checker reports an elastic buffer overflow
-       on PE 2 input link 1 at cycle 32,025, about 150 cycles after FI 1's
-       link to plane 2 came back from 3,000 cycles down inside a multicast
-       segment. Not yet traced.
+     - The elastic buffer no longer overflows, but at seed 1 the scoreboard
+       finds ten unicast packets from FIs 0, 2 and 3 to FIs 0 and 3 lost.
+       Their hosts sent them 2,400 to 6,400 cycles after FI 1's link to
+       plane 0 came back from 3,000 cycles down, and no fault touched
+       them. PE 2 refused 34 unicast cells at its dynamic thresholds
+       (``OUT_REFUSED`` of outputs 0, 1 and 3), and per class these equal
+       the cells that FIs 0 and 3 declared lost (class field 4), read over
+       the register port at the end of the run. Why PE 2's unicast queues
+       reached their thresholds is not yet traced.
    * - ``fabric_mcast_session_fi_reset``
      - Run by hand at 400,000 cycles (seed 1), all 54 copies sent at
        ``MCAST_CAP`` 127 after recovery arrived and no PE dropped a segment
@@ -236,6 +241,14 @@ Weaknesses
        in the VOQ buffer manager at 1,024 cells and 3 ps in the
        resequencer alone, and by 17 ps in the VOQ scheduler at 1,024
        cells.
+   * - Close marker behind a full-rate link
+     - The PE input sends a segment's close marker only in a phase slot
+       that no stored cell takes, and drops a first cell as a cut while
+       the marker waits. A peer that went on sending a cell in every phase
+       slot after its session ended would therefore hold the marker back
+       and lose its next segment. An FI sends no cell while its link is
+       not UP, so this needs a peer that breaks the link rules, and
+       ``pe_input`` drives one only to show that no cell is lost.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by

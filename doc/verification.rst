@@ -739,9 +739,11 @@ check every packet through the scoreboard as the other fabric tests do.
        dropped without allowance (link field 11) or set error bit 8, which
        a leak of 51 cells of allowance or held cells would cause.
      - FI reset, PE reset and link loss inside a multicast segment
-     - Known issues. The link loss makes the PE input checker fire, and
-       the two resets ran into the cycle watchdog before their final
-       check (see the known issues list).
+     - Known issues. The link loss no longer makes the PE input checker
+       fire, and every copy of the 77-cell segments arrives, but ten
+       unicast packets of other FIs are lost to PE 2's unicast thresholds.
+       The two resets ran into the cycle watchdog before their final check
+       (see the known issues list).
 
 Targets
 -------
