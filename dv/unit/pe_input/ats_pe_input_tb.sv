@@ -428,9 +428,11 @@ module ats_pe_input_tb #(
     peer_phase[link]  = int'(rng.range(0, 7));
   endtask
 
-  // Wait until a link's input holds a segment open with more to come
-  task automatic wait_open(int link);
+  // Pick a link and wait until its input holds a segment open with more to come
+  task automatic open_segment(output int link);
     int waited;
+    link = int'(rng.range(0, NUM_LINKS - 1));
+    mcast_percent[link] = 60;
     waited = 0;
     while (!(in_open[link] && seg_left[link] > 1) && waited < 20000) begin
       run(1);
@@ -495,9 +497,7 @@ module ats_pe_input_tb #(
     resume();
     for (int round = 0; round < 40; round++) begin
       int link;
-      link = int'(rng.range(0, NUM_LINKS - 1));
-      mcast_percent[link] = 60;
-      wait_open(link);
+      open_segment(link);
       session[link] = 1'b0;
       seg_left[link] = 0;
       run(int'(rng.range(20, 400)));
@@ -517,9 +517,7 @@ module ats_pe_input_tb #(
     resume();
     for (int round = 0; round < 40; round++) begin
       int link;
-      link = int'(rng.range(0, NUM_LINKS - 1));
-      mcast_percent[link] = 60;
-      wait_open(link);
+      open_segment(link);
       peer_state[link] = PEER_QUIET;
       seg_left[link] = 0;
       run(int'(rng.range(0, 60)));
@@ -542,9 +540,7 @@ module ats_pe_input_tb #(
     resume();
     for (int round = 0; round < 40; round++) begin
       int link;
-      link = int'(rng.range(0, NUM_LINKS - 1));
-      mcast_percent[link] = 60;
-      wait_open(link);
+      open_segment(link);
       run(int'(rng.range(0, 8)));
       peer_state[link] = PEER_DOWN;
       if (line_beat[link] > 0) begin
@@ -570,9 +566,7 @@ module ats_pe_input_tb #(
     resume();
     for (int round = 0; round < 40; round++) begin
       int link;
-      link = int'(rng.range(0, NUM_LINKS - 1));
-      mcast_percent[link] = 60;
-      wait_open(link);
+      open_segment(link);
       cut_next[link] = 1'b1;
       run(int'(rng.range(200, 800)));
     end
