@@ -100,25 +100,6 @@ start with ``close_only`` set, no row and no beats, carrying the segment's
 group and class as they stood at the close. Every arrival and whether it was
 kept go to the allowance unit.
 
-The marker is held in its own register (``close_pending_q``) and not in an
-elastic slot. It starts in a phase slot of the input in which no stored cell
-starts, so it never delays a cell. A cell whose beat 0 arrives in that cycle
-could not start there anyway. While the marker waits, a first cell on the link
-is dropped as a cut (``header_drop``), because the buffer closes one segment
-of an input before it opens the next.
-
-The marker comes quickly in every case the FI can produce. An FI sends no
-cell while its link is not UP, so its cells stop before its HELLO shows the
-session's end, and the marker follows the cells stored. A cut first cell
-frees its own phase slot once the link's cells no longer lag the phase
-slots, which their spacings bring about once per frame. The unit test
-``pe_input`` checks that a marker starts within one frame and one phase slot
-(42 cycles) of its close. At its listed seed it measures 17 cycles after a
-session end and 9 after a cut, and over seeds 1 to 60, run by hand, the
-longest were 19 and 34 cycles. A peer that sent cells in every phase slot
-after its session ended would hold the marker back until it paused, and the
-first cell of its next segment would be dropped as a cut.
-
 A unicast cell is refused at its start when its output and class is at its
 dynamic threshold (``buffer_input_uc_over``, registered in the buffer). The
 slot is freed as if it had started, and ``input_uc_refused`` carries the
@@ -154,6 +135,25 @@ dropped with ``elastic_drop``, and a bound assertion says this never happens
 with a peer that keeps its phase. The unit test ``pe_input`` measures a
 longest wait of ten cycles from beat 0 to the start, with at most two cells
 stored.
+
+A close marker is held in its own register (``close_pending_q``) and not in an
+elastic slot. It starts in a phase slot of the input in which no stored cell
+starts, so it never delays a cell. A cell whose beat 0 arrives in that cycle
+could not start there anyway. While the marker waits, a first cell on the link
+is dropped as a cut (``header_drop``), because the buffer closes one segment
+of an input before it opens the next.
+
+The marker comes quickly in every case the FI can produce. An FI sends no
+cell while its link is not UP, so its cells stop before its HELLO shows the
+session's end, and the marker follows the cells stored. A cut first cell
+frees its own phase slot once the link's cells no longer lag the phase
+slots, which their spacings bring about once per frame. The unit test
+``pe_input`` checks that a marker starts within one frame and one phase slot
+(42 cycles) of its close. At its listed seed it measures 17 cycles after a
+session end and 9 after a cut, and over seeds 1 to 60, run by hand, the
+longest were 19 and 34 cycles. A peer that sent cells in every phase slot
+after its session ended would hold the marker back until it paused, and the
+first cell of its next segment would be dropped as a cut.
 
 The link passes every cell through as it arrives and gives its CRC verdict
 (``rx_cell_good``) with the last beat, and the ingress hands it on unchanged.
