@@ -113,15 +113,6 @@ Each is listed in its ``tests.txt`` with the same reason.
        ``MCAST_CAP`` 127 were still arriving (41 of 54 copies after 25,000
        cycles). Multicast sent after recovery did arrive (27 copies). The
        list now gives 400,000 cycles, and the run has not been repeated.
-   * - ``fabric_mcast_cap_plane_fail``
-     - No PE dropped a unicast cell while plane 1 was down under full
-       unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
-       and error bit 4 zero in every PE), but at seed 1 the scoreboard
-       found four unicast packets to FIs 0 and 1 lost outside the loss
-       windows. The hosts were held by ``tready`` for thousands of cycles,
-       so a packet whose head was in a cell lost at the failure could end
-       after the window, which the loss rule then keyed on the last
-       transfer. Not yet confirmed.
    * - ``fi_voq_bm_linkslot``
      - Every cell it reads checks, but the case it must reach, a next-cell
        link read one cycle after the link lands, came once at seed 1 in a

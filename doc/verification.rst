@@ -705,14 +705,24 @@ check every packet through the scoreboard as the other fabric tests do.
        every PE must read zero in ``OUT_FULL_DROP`` of every output and
        class and in link field 10 of every link, and must not have error
        bit 4 set. Losses are allowed only for packets around the two edges
-       of the outage. The multicast cells each PE took in less a quarter
-       of the copies it sent are printed, which is the multicast it holds
-       while no copy is refused. The allowance outstanding, which also
-       counts against the cap, is not seen at the ports.
+       of the outage, and for multicast copies that the PEs refused at a
+       member's threshold: the class 2 cells of ``OUT_REFUSED`` toward each
+       FI, summed over the PEs, are given to the scoreboard, which spends
+       them only on copies that no window covers. The multicast cells each
+       PE took in less a quarter of the copies it sent are printed, which
+       is the multicast it holds while no copy is refused. The allowance
+       outstanding, which also counts against the cap, is not seen at the
+       ports.
      - unicast at the pool with a plane failed and multicast at its cap
-     - Known issue. No PE dropped a unicast cell, and the scoreboard
-       found four unicast packets lost outside the windows (see the
-       known issues list).
+     - Passes in Verilator at seed 1. No unicast cell was refused or
+       dropped. The PEs refused 975 multicast cells toward FI 0 and 858
+       toward FI 1, and 71 copies were lost as allowed, 8 of them only by
+       the refusals: copies of packets whose hosts finished 3,800 to 5,700
+       cycles after plane 1 came back, of which FIs 0 and 1 discarded five
+       class 2 packets each at reassembly. Before the refusals were counted
+       the test failed on those 8 copies. The four unicast packets it lost
+       while the PE input put its close marker into an elastic slot were
+       lost in no run of the present RTL.
    * - ``fabric_mcast_stall_control_loss``
      - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
        beat in three corrupted on every link in both directions, from the

@@ -165,6 +165,20 @@ package ats_fabric_review_tests_pkg;
       env.stop_traffic();
       env.drain(40000);
       check_no_full_drop();
+
+      // Copies refused at a member's multicast threshold may be lost
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        longint refused;
+        refused = 0;
+        for (int p = 0; p < env.num_planes; p++) begin
+          longint value;
+          env.read_counter64(1'b1, p,
+                             16'(REG_PE_OUT_REFUSED + 64 * fi + 8 * traffic.mcast_class), value);
+          refused += value;
+        end
+        env.note($sformatf("fi%0d: the PEs refused %0d multicast cells toward it", fi, refused));
+        env.sb.allow_refused(fi, traffic.mcast_class, refused);
+      end
     endtask
 
     // -------------------------------------------------------------------

@@ -431,15 +431,6 @@ package ats_fabric_sb_pkg;
         why = pkt.exposed_by;
         return 1'b1;
       end
-      if (pkt.mcast && refused_cells.exists(8 * copy.fi + pkt.traffic_class)) begin
-        int cells;
-        cells = lone_cells(pkt.length);
-        if (refused_cells[8*copy.fi+pkt.traffic_class] >= cells) begin
-          refused_cells[8*copy.fi+pkt.traffic_class] -= cells;
-          why = "a copy the PEs counted as refused";
-          return 1'b1;
-        end
-      end
       model.targets(pkt, fis);
       foreach (windows[w]) begin
         bit touches;
@@ -453,6 +444,16 @@ package ats_fabric_sb_pkg;
               windows[w].from,
               windows[w].to_cycle
           );
+          return 1'b1;
+        end
+      end
+      // Refused cells are spent only on copies that no window covers
+      if (pkt.mcast && refused_cells.exists(8 * copy.fi + pkt.traffic_class)) begin
+        int cells;
+        cells = lone_cells(pkt.length);
+        if (refused_cells[8*copy.fi+pkt.traffic_class] >= cells) begin
+          refused_cells[8*copy.fi+pkt.traffic_class] -= cells;
+          why = "a copy the PEs counted as refused";
           return 1'b1;
         end
       end
