@@ -97,22 +97,16 @@ Each is listed in its ``tests.txt`` with the same reason.
        seed 5 it waited 4,241 cycles in Verilator, and the four-state
        simulator passes. Seed 3 passes in both. CI runs it in Verilator
        alone, so it passes there.
-   * - ``fabric_mcast_plane_fail``
-     - Passed before the multicast allowance moved to the link session, and
-       fails on the merged RTL: at seed 1 the PE input checker reports an
-       elastic buffer overflow on PE 3 input link 1 at cycle 272,585
-       (``a_no_elastic_drop``), the check that also stops
-       ``fabric_mcast_session_link_down``. The likely cause, not yet
-       confirmed, is the segment-close marker that the PE input writes when
-       a link leaves its session while it stays UP. The marker holds one of
-       the input's two elastic slots until its phase while the FI's cells
-       keep arriving. Letting an arriving unicast cell take the slot first
-       in the marker's cycle did not change the failure.
    * - ``fabric_mcast_session_link_down``
-     - At seed 1 the PE input checker reports an elastic buffer overflow
-       on PE 2 input link 1 at cycle 32,025, about 150 cycles after FI 1's
-       link to plane 2 came back from 3,000 cycles down inside a multicast
-       segment. Not yet traced.
+     - The elastic buffer no longer overflows, but at seed 1 the scoreboard
+       finds ten unicast packets from FIs 0, 2 and 3 to FIs 0 and 3 lost.
+       Their hosts sent them 2,400 to 6,400 cycles after FI 1's link to
+       plane 0 came back from 3,000 cycles down, and no fault touched
+       them. PE 2 refused 34 unicast cells at its dynamic thresholds
+       (``OUT_REFUSED`` of outputs 0, 1 and 3), and per class these equal
+       the cells that FIs 0 and 3 declared lost (class field 4), read over
+       the register port at the end of the run. Why PE 2's unicast queues
+       reached their thresholds is not yet traced.
    * - ``fabric_mcast_session_fi_reset``
      - Passes at seed 1, the seed of its line, in both simulators. At
        seed 2 both simulators fail the same way: the scoreboard found 36
@@ -120,15 +114,6 @@ Each is listed in its ``tests.txt`` with the same reason.
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
-   * - ``fabric_mcast_cap_plane_fail``
-     - No PE dropped a unicast cell while plane 1 was down under full
-       unicast with multicast at its cap (``OUT_FULL_DROP``, link field 10
-       and error bit 4 zero in every PE), but at seed 1 the scoreboard
-       found four unicast packets to FIs 0 and 1 lost outside the loss
-       windows. The hosts were held by ``tready`` for thousands of cycles,
-       so a packet whose head was in a cell lost at the failure could end
-       after the window, which the loss rule then keyed on the last
-       transfer. Not yet confirmed.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
      - The build passed in a second run, of ``run_tests.py --filter
@@ -298,6 +283,14 @@ Weaknesses
        worst slack, but two runs of the egress sources before its last fixes
        gave -126.0 ps and -24.7 ps, for a reason not found, so a change
        elsewhere can take it past the clock again.
+   * - Close marker behind a full-rate link
+     - The PE input sends a segment's close marker only in a phase slot
+       that no stored cell takes, and drops a first cell as a cut while
+       the marker waits. A peer that went on sending a cell in every phase
+       slot after its session ended would therefore hold the marker back
+       and lose its next segment. An FI sends no cell while its link is
+       not UP, so this needs a peer that breaks the link rules, and
+       ``pe_input`` drives one only to show that no cell is lost.
    * - Cell refused at beat 0
      - A cell whose link leaves UP between its read start and beat 0 is
        released without a discard entry, so its destination recovers it by

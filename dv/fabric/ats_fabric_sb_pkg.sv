@@ -431,15 +431,6 @@ package ats_fabric_sb_pkg;
         why = pkt.exposed_by;
         return 1'b1;
       end
-      if (pkt.mcast && refused_cells.exists(8 * copy.fi + pkt.traffic_class)) begin
-        int cells;
-        cells = lone_cells(pkt.length);
-        if (refused_cells[8*copy.fi+pkt.traffic_class] >= cells) begin
-          refused_cells[8*copy.fi+pkt.traffic_class] -= cells;
-          why = "a copy the PEs counted as refused";
-          return 1'b1;
-        end
-      end
       model.targets(pkt, fis);
       foreach (windows[w]) begin
         bit touches;
@@ -453,6 +444,16 @@ package ats_fabric_sb_pkg;
               windows[w].from,
               windows[w].to_cycle
           );
+          return 1'b1;
+        end
+      end
+      // Refused cells are spent only on copies that no window covers
+      if (pkt.mcast && refused_cells.exists(8 * copy.fi + pkt.traffic_class)) begin
+        int cells;
+        cells = lone_cells(pkt.length);
+        if (refused_cells[8*copy.fi+pkt.traffic_class] >= cells) begin
+          refused_cells[8*copy.fi+pkt.traffic_class] -= cells;
+          why = "a copy the PEs counted as refused";
           return 1'b1;
         end
       end
@@ -501,10 +502,12 @@ package ats_fabric_sb_pkg;
         end else begin
           losses_unallowed++;
           mismatch("lost", $sformatf(
-                   "%s never delivered at fi%0d port %0d",
+                   "%s never delivered at fi%0d port %0d (transfers from cycle %0d to %0d)",
                    lost[i].pkt.describe(),
                    lost[i].fi,
-                   lost[i].port
+                   lost[i].port,
+                   lost[i].pkt.first_cycle,
+                   lost[i].pkt.done_cycle
                    ));
         end
       end
