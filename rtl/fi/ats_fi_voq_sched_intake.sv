@@ -119,11 +119,13 @@ module ats_fi_voq_sched_intake
   assign {grant_head_flush, grant_head_voq, grant_head_total} = grant_out_data;
 
   // Compare a VOQ against every operation in the pipeline
-  function automatic logic busy(input logic [QUEUE_WIDTH-1:0] voq);
+  function automatic logic busy(input logic [PIPE_STAGES-1:0] stage_valid,
+                                 input logic [PIPE_STAGES-1:0][QUEUE_WIDTH-1:0] stage_voq,
+                                 input logic [QUEUE_WIDTH-1:0] voq);
     logic hit;
     hit = 1'b0;
     for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-      hit = hit || (pipe_valid[stage] && pipe_voq[stage] == voq);
+      hit = hit || (stage_valid[stage] && stage_voq[stage] == voq);
     end
     return hit;
   endfunction
@@ -136,9 +138,9 @@ module ats_fi_voq_sched_intake
   logic want_ready;
   logic service_turn_q;
 
-  assign grant_ready  = grant_out_valid && !busy(QUEUE_WIDTH'(grant_head_voq));
-  assign return_ready = return_valid && !busy(QUEUE_WIDTH'(return_voq));
-  assign want_ready   = want_pick_valid && !busy(want_pick_voq);
+  assign grant_ready  = grant_out_valid && !busy(pipe_valid, pipe_voq, QUEUE_WIDTH'(grant_head_voq));
+  assign return_ready = return_valid && !busy(pipe_valid, pipe_voq, QUEUE_WIDTH'(return_voq));
+  assign want_ready   = want_pick_valid && !busy(pipe_valid, pipe_voq, want_pick_voq);
 
   // A grant goes first unless it is the service turn and something else
   // waits. The return take is written without the service pick, which comes
