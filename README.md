@@ -131,17 +131,16 @@ Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
 cells, the VOQ scheduler, the spray, the credit scheduler (by 20.6 ps), the
 resequencer, the egress at 4,096 cells (by 25.6 ps), the link, the CSR,
-the PE allowance and replication units at
-64 links and the PE read arbiter at 64 links meet 450 MHz, each measured
-on the branch of its last change (the CSR before its newest reset values
-and segment length check). The VOQ buffer manager at 32,768 cells misses
-by 509.3 ps and the PE write allocator at 64 links by 102.5 ps. The whole FI
-at 1,024 cells, synthesized with its units kept (`make synth-fi`), misses
-by 169.7 ps, and at 32,768 cells by 858.5 ps, inside the buffer manager,
-both measured before the egress and credit scheduler changes above. The PE top
-met 450 MHz at 16 links before its multicast allowance, replication and
-read lanes changed, has not been synthesized whole since, and has not been
-synthesized to the end at 32 or 64 links.
+the PE allowance and replication units, the PE write allocator and the
+PE read arbiter at 64 links meet 450 MHz, each measured on the branch of
+its last change (the CSR before its newest reset values and segment length
+check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
+whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
+misses by 169.7 ps, and at 32,768 cells by 858.5 ps, inside the buffer
+manager, both measured before the egress and credit scheduler changes
+above. The PE top, synthesized with its units kept, misses by 537.2 ps at
+16 links and by 1,085.8 ps at 64 links, on the next-pointer write that
+drives every row group, and has not been synthesized at 32 links.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
@@ -169,8 +168,8 @@ are in `doc/known_issues.rst`.
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
-egress, the VOQ buffer manager at 32,768 cells and the PE write allocator
-at 64 links miss the clock, `make pnr` does not pass on every unit, the
-throughput and isolation targets are not met, coverage has not been
+VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
+the PE top tests at 64 links fail in link training, `make pnr` does not
+pass on every unit, the throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, computed from its parts, takes
 longer than its limits on eight and on two cores.
