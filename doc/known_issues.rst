@@ -255,8 +255,14 @@ Weaknesses
        buffer's plane pair select through a column's bank arbitration into
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
        Its layout estimate meets by 8 ps. ``ats_fi_top`` at 1,024 cells
-       misses by 169.7 ps in ``make synth-fi`` (the layout estimate by
-       32 ps), inside the CSR's VOQ statistics (-169.7 ps), from
+       with its link states registered at the top, the present RTL, missed
+       by 114.5 ps in ``make synth-fi``, with the path from the VOQ
+       scheduler's dequeue request into the buffer manager at -81.0 ps. A
+       register on that request, which withdrew it, was taken out again
+       because ``fabric_plane_flap`` then lost a packet (cause not traced,
+       see Whole FI chip in the timing closure note). That run missed by 169.7 ps
+       (the layout estimate by 32 ps), inside the CSR's VOQ statistics
+       (-169.7 ps), from
        ``host_fi_tkeep`` into the packer (-39.5 ps), inside the credit
        scheduler (-26.9 ps) and inside the egress (-1.4 ps). The packer's
        keep check has been rewritten since without a carry chain and has
@@ -283,6 +289,17 @@ Weaknesses
        worst slack, but two runs of the egress sources before its last fixes
        gave -126.0 ps and -24.7 ps, for a reason not found, so a change
        elsewhere can take it past the clock again.
+   * - Packet lost in a plane flap with the dequeue register
+     - With the VOQ scheduler's dequeue request registered in the FI top
+       beside the link state register, ``fabric_plane_flap`` lost one
+       unicast packet from FI 0 port 3 to FI 0 (1,381 bytes, sent while FI
+       1's link to plane 2 was down) outside its loss windows at seed 1 in
+       Verilator, and ``fabric_mcast_session_fi_reset`` lost three unicast
+       packets to FI 1 at seed 1. With either register alone
+       ``fabric_plane_flap`` passed. The dequeue register was withdrawn,
+       but the loss was not traced, so a fault that only that timing
+       exposed may remain in the scheduler, the buffer manager or the
+       resequencer.
    * - Close marker behind a full-rate link
      - The PE input sends a segment's close marker only in a phase slot
        that no stored cell takes, and drops a first cell as a cut while

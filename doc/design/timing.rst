@@ -663,10 +663,14 @@ with 397 ps in its driver. The top now registers the link states at the
 links' border, and the other units see a change a cycle later. The links'
 own worst path then met by 107.4 ps, and the worst path between units ran
 from the VOQ scheduler's pick through the dequeue request into the buffer
-manager's d0 decode (-81.0 ps). The top now registers the dequeue request
-as well, and the buffer manager answers a cycle later, which the
-scheduler's descriptor queue absorbs. The paths from the top's registers
-into the buffer manager then met by 91.4 ps.
+manager's d0 decode (-81.0 ps). A register on the dequeue request, with
+the buffer manager answering a cycle later, met that path (the paths from
+the top's registers into the buffer manager by 91.4 ps), and was withdrawn:
+with both registers in place, ``fabric_plane_flap`` lost one unicast
+packet outside its loss windows at seed 1, while with either register
+alone it passed. The cause has not been traced, so the present RTL holds
+the link state register only, as in the second run, and the dequeue path
+of -81.0 ps is open.
 
 In the last run at 1,024 cells the paths under 0 ps are these. Every
 other pair of units, and every path from one unit to another, has more
@@ -823,12 +827,6 @@ tests of each unit were run after its fixes and all pass.
      - The top registers the link states before they reach the other
        units, which see a change one cycle later. The links keep their own
        timing.
-   * - FI top, ``ats_fi_top.sv``
-     - The VOQ scheduler's pick through the dequeue request to the buffer
-       manager's d0 decode (-81.0 ps)
-     - The top registers the dequeue request, so the answer comes three
-       cycles after the scheduler's request instead of two. The scheduler's
-       descriptor queue takes the extra cycle.
    * - Packer, ``ats_fi_packer_lane.sv``
      - ``host_fi_tkeep`` through the contiguous keep check to a lane's
        input slice (-39.5 ps in the whole chip)

@@ -314,21 +314,8 @@ module ats_fi_top
   logic [NUM_PLANES-1:0][CREDIT_COUNT_WIDTH-1:0] spray_link_mcast_sent;
   logic                                      spray_queue_over;
 
-  // Register the dequeue request between the scheduler and the buffer
-  // manager, because the scheduler forms it from its pick in the same cycle
-  // and the manager decodes its queue number at d0. The answer comes a cycle
-  // later, which the scheduler's descriptor queue absorbs.
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      sched_bm_deq_valid <= 1'b0;
-    end else begin
-      sched_bm_deq_valid <= sched_deq_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sched_deq_valid) sched_bm_deq <= sched_deq;
-  end
+  assign sched_bm_deq_valid = sched_deq_valid;
+  assign sched_bm_deq       = sched_deq;
 
   ats_fi_voq_sched #(
       .NUM_FI    (NUM_FI),

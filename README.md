@@ -136,7 +136,7 @@ PE read arbiter at 64 links meet 450 MHz, each measured on the branch of
 its last change (the CSR before its newest reset values and segment length
 check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
-misses by 169.7 ps, and at 32,768 cells by 858.5 ps, inside the buffer
+misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
 manager, both measured before the egress and credit scheduler changes
 above. The PE top, synthesized with its units kept, misses by 537.2 ps at
 16 links and by 1,085.8 ps at 64 links, on the next-pointer write that
