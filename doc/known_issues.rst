@@ -58,8 +58,14 @@ Features not built
        top level, which only the fabric testbench reads, has no figure.
        Not yet traced further than the coverage write.
    * - CI run time
-     - ``make ci`` has not been timed as a whole since the changes to the
-       runner and the mutants. Computed from the measured parts
+     - A clean-clone ``.ci/run`` with an empty home folder, on eight
+       cores, ran lint in 199 s and the test step in 3,137 s (296 of 297
+       runs passed), ended elab and the proofs by 3,353 s and then left the
+       mutants out, because ``fabric_plane_flap`` had failed (see the
+       weaknesses). The mutant step alone, ``make mutants`` on four jobs of
+       the same loaded machine, took 1,735 s for the 38 rows (5,907 s of
+       processor time). A whole ``make ci`` is therefore about an hour on
+       eight cores, over the aim of 30 minutes. Computed from the measured parts
        (Verification, Run time), it takes about 24,000 s of processor
        time, about 50 minutes on eight cores and 3 hours 20 minutes on
        two, over the limits of 30 and 120 minutes. The largest shares
