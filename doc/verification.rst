@@ -400,16 +400,19 @@ repeated with assertion failures counted but not stopping the run.
        1 to FI 1 and FI 2 at 500 transfers per thousand cycles. Every port
        of FIs 2 and 3 floods FI 1, whose host ports take one transfer in
        ten, so FI 0's queue to FI 1 reaches its limit. The host honours the
-       stop vector 32 cycles after it changes. Over a 20,000-cycle window
+       stop vector 32 cycles after it changes. Over a 60,000-cycle window
        the flow to FI 2 must deliver 99% of the bytes offered in it, the
        stop bit of FI 1 class 1 must have been raised and that of FI 2
        never, and the host may meet ``tready`` low for at most 16 cycles in
        a row. After the drain every packet has arrived in order and every
        stop bit is low.
      - stop raised, packet held back, packet overtaking a held one
-     - Passes. At seed 1 the flow to FI 2 kept 0.9962 of its offered rate,
-       the host met ``tready`` low on 6 cycles (at most one in a row), and
-       the stop was raised on 9,410 cycles.
+     - Passes. At seed 1 the flow to FI 2 kept 0.9984 of its offered rate,
+       the host met ``tready`` low on 25 cycles (at most one in a row), and
+       the stop was raised on 44,114 of the 60,000 cycles. The window was
+       20,000 cycles before, where the packets in flight at its edges moved
+       the ratio by about 1%: on the same design seed 1 gave 0.9891, a
+       failure, and seed 3 gave 1.0006.
    * - ``fabric_shared_room``
      - FI 1 port 0 sends 64 to 9,216-byte packets in class 0 to FI 0 at 300
        transfers per thousand cycles, which leave on FI 0's otherwise idle

@@ -562,7 +562,7 @@ cycles on the four ports with the buffer shared. In ``fi_ingress_small``,
 In ``fi_ingress_shared``, port 0 alone held 851 of 1,024 cells, stopping at
 the 176-cell reserve.
 
-At fabric level, ``fabric_stop_honoured`` kept 0.9975 of the idle flow's rate
+At fabric level, ``fabric_stop_honoured`` kept 0.9984 of the idle flow's rate over 60,000 cycles
 with the host never meeting ``tready`` low, ``fabric_voq_port_share`` held at
 least 528 cells for one port, and ``fabric_host_drops`` compares the drop
 counters of every port and reason, and the VOQ cell counters, with the

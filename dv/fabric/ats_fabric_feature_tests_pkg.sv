@@ -296,7 +296,10 @@ package ats_fabric_feature_tests_pkg;
       env.cycles(plusarg_int("warmup", 5000));
       host.clear_stop_record();
       start = env.ctrl.cycle;
-      env.cycles(plusarg_int("window", 20000));
+
+      // Take a window long enough that the packets in flight at its two
+      // edges, about one 1,024-byte packet, move the ratio by well under 1%
+      env.cycles(plusarg_int("window", 60000));
       stop = env.ctrl.cycle;
       ratio = flow_ratio(traffic, 0, 0, 2, start, stop);
       env.note($sformatf(
