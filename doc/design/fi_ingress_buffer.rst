@@ -563,7 +563,7 @@ In ``fi_ingress_shared``, port 0 alone held 851 of 1,024 cells, stopping at
 the 176-cell reserve.
 
 At fabric level, ``fabric_stop_honoured`` kept 0.9984 of the idle flow's rate over 60,000 cycles
-with the host never meeting ``tready`` low, ``fabric_voq_port_share`` held at
+with the host meeting ``tready`` low for at most one cycle in a row, ``fabric_voq_port_share`` held at
 least 528 cells for one port, and ``fabric_host_drops`` compares the drop
 counters of every port and reason, and the VOQ cell counters, with the
 traffic sent. The stop and port share tests also run in the four-state
