@@ -522,8 +522,11 @@ against a Verilator optimization that had dropped the monitor's stores.
      - Packer with a model of the manager: random column and splice refusals,
        64-byte, 9,216-byte and mixed packets, drops, segment limits 1 and
        above the range, idle close, sparse packets whose idle closes must come
-       within one sweep of the limit (``fi_packer_idle_sparse``), queue and
-       class limits, an empty pool, reset in mid-traffic. Every phase checks
+       within one sweep of the limit (``fi_packer_idle_sparse``), an idle
+       close behind a stream of one-transfer packets on its port that must
+       come within the bound of the packer chapter
+       (``fi_packer_close_stream``), queue and class limits, an empty pool,
+       reset in mid-traffic. Every phase checks
        per queue that the cells taken less those given back equal the cells
        spliced, that the dropped cells reported equal those given back, and
        each drop reason against the packet's fault.

@@ -134,6 +134,7 @@ module ats_fi_packer_tb;
   // Host drivers
   // ---------------------------------------------------------------------------
   fi_packet current[PORTS];
+  fi_packet latest[PORTS];
   int beat_index[PORTS];
   bit taken[PORTS];
 
@@ -174,6 +175,7 @@ module ats_fi_packer_tb;
     packet.data = new[packet.len];
     foreach (packet.data[i]) packet.data[i] = 8'($urandom);
     packet.build(NUM_FI);
+    latest[port] = packet;
     return packet;
   endfunction
 
@@ -303,6 +305,7 @@ module ats_fi_packer_tb;
   int taken_cells[NUM_QUEUES];
   int released_cells[NUM_QUEUES];
   int spliced_cells[NUM_QUEUES];
+  longint splice_at[NUM_QUEUES];
   int dropped_cells_seen;
   packet_drop_reason_e reason_expected[PORTS][$];
   int reasons_checked;
@@ -417,6 +420,7 @@ module ats_fi_packer_tb;
             end
           end
           spliced_cells[item.queue] += int'(splice[port].cells);
+          splice_at[item.queue] = cycle;
           model.seg_notice(item.queue, cycle, int'(splice[port].cells),
                            splice[port].voq.mcast ? int'(splice[port].group) : 0);
           segments.push_back(item);
@@ -487,6 +491,7 @@ module ats_fi_packer_tb;
       taken_cells[queue] = 0;
       released_cells[queue] = 0;
       spliced_cells[queue] = 0;
+      splice_at[queue] = 0;
     end
     for (int port = 0; port < PORTS; port++) reason_expected[port].delete();
     dropped_cells_seen = 0;
@@ -692,6 +697,59 @@ module ats_fi_packer_tb;
     check_phase("admission");
   endtask
 
+  // An idle close waiting behind a steady stream of one-transfer packets on
+  // its port, which never leaves a free slot or a middle transfer for it
+  task automatic test_close_stream();
+    localparam int IDLE_CYCLES = 100;
+    localparam int STREAM_PACKETS = 600;
+    fi_packet lead;
+    int lead_queue;
+    int bound;
+    longint beats_before;
+    longint start;
+    longint delay;
+    setup(0, 0, 0, 0, 0, 50, IDLE_CYCLES);
+    fixed_dest[0] = 1;
+    fixed_class[0] = 0;
+    lead_queue = 1 * NUM_CLASSES;
+    send_count[0] = 1;
+    traffic_on = 1'b1;
+    while (!all_sent()) @(posedge clk);
+    lead = latest[0];
+
+    // Start the stream on another queue of the same port
+    @(negedge clk);
+    fixed_dest[0] = 2;
+    send_count[0] = 1 + STREAM_PACKETS;
+    beats_before = accepted_beats[0];
+    start = cycle;
+    while (splice_at[lead_queue] == 0 && sent[0] < send_count[0] && cycle - start < 100000)
+      @(posedge clk);
+
+    // The queue of the stream is joined every cycle, so no other idle close
+    // of the port counts toward the bound
+    bound = IDLE_CYCLES + NUM_QUEUES + 11;
+    if (splice_at[lead_queue] == 0 || lead.last_time == 0) begin
+      $display("ERROR close stream: no close of queue %0d while the stream ran", lead_queue);
+      errors++;
+    end else begin
+      delay = splice_at[lead_queue] - lead.last_time;
+      $display("[%0d] close stream: queue %0d closed %0d cycles after its packet end (bound %0d), %0d beats streamed",
+               cycle, lead_queue, delay, bound, accepted_beats[0] - beats_before);
+      if (delay > longint'(bound)) begin
+        $display("ERROR close stream: idle close %0d cycles after the packet end, bound %0d", delay,
+                 bound);
+        errors++;
+      end
+      if (sent[0] >= send_count[0]) begin
+        $display("ERROR close stream: the stream ended before the close");
+        errors++;
+      end
+    end
+    drain(400000);
+    check_phase("close behind a stream");
+  endtask
+
   task automatic test_reset();
     setup(100000, 3, 10, 5, 10, 16, 300);
     traffic_on = 1'b1;
@@ -761,6 +819,7 @@ module ats_fi_packer_tb;
       end
       "admission": test_admission();
       "reset": test_reset();
+      "close_stream": test_close_stream();
       default: begin
         $display("ERROR unknown test %s", test_name);
         errors++;
