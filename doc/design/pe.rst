@@ -929,6 +929,10 @@ Tests
        weighted ones, multicast alternation, pause inside a segment sending
        exactly the rest of the segment and nothing after it, reset in
        mid-traffic.
+   * - ``pe_out_sched_phase_hold``
+     - The buffer not ready in half of each output's phase slots, then in
+       all of them: a backlogged output still takes four picks per frame
+       (within one), using the turn it saved.
    * - ``pe_entry_switch_64``, ``pe_entry_switch_16``
      - The entry switch alone with the two-level arbiters (64 links) and the
        one-cycle arbiters (16 links): entries from every input to random FIs

@@ -38,11 +38,15 @@ module ats_pe_out_sched_tb;
   int ready_percent;
   int ready_hold[NUM_LINKS];
   logic [NUM_LINKS-1:0] ready_q;
+  int phase_hold_percent;
+  logic [NUM_LINKS-1:0] phase_hold_q;
+  logic [NUM_LINKS-1:0] phase_now;
 
   // Measurements
   int uc_picks[NUM_LINKS][NUM_CLASSES];
   int mc_picks[NUM_LINKS][NUM_CLASSES];
   int total_picks[NUM_LINKS];
+  int held_slots[NUM_LINKS];
   int open_class[NUM_LINKS];
   int pick_credit[NUM_LINKS];
   bit last_both_mc[NUM_LINKS][NUM_CLASSES];
@@ -91,7 +95,14 @@ module ats_pe_out_sched_tb;
     end
   end
 
-  assign pick_ready = ready_q;
+  // Hold the buffer back in some of an output's phase slots
+  always_comb begin
+    for (int out = 0; out < NUM_LINKS; out++) begin
+      phase_now[out] = frame.data_slot && (int'(frame.data_slot_index) % PHASES) == (out % PHASES);
+    end
+  end
+
+  assign pick_ready = ready_q & ~(phase_now & phase_hold_q);
 
   function automatic void fail(string text);
     errors++;
@@ -108,6 +119,7 @@ module ats_pe_out_sched_tb;
         last_both_valid[out][class_index] = 1'b0;
       end
       total_picks[out] = 0;
+      held_slots[out]  = 0;
       open_class[out]  = -1;
       pick_credit[out] = 0;
       ready_hold[out]  = 0;
@@ -122,6 +134,7 @@ module ats_pe_out_sched_tb;
         mc_picks[out][class_index] = 0;
       end
       total_picks[out] = 0;
+      held_slots[out]  = 0;
     end
     frames = 0;
   endfunction
@@ -190,6 +203,7 @@ module ats_pe_out_sched_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= '0;
+      phase_hold_q <= '0;
     end else begin
       bit phase_slot;
       cycle++;
@@ -209,6 +223,8 @@ module ats_pe_out_sched_tb;
         // The buffer side is busy for a few cycles after each pick
         if (ready_hold[out] > 0) ready_hold[out]--;
         ready_q[out] <= (ready_hold[out] == 0) && rng.chance(ready_percent);
+        if (phase_slot && phase_hold_q[out]) held_slots[out]++;
+        phase_hold_q[out] <= (phase_hold_percent != 0) && rng.chance(phase_hold_percent);
 
         // Arrivals
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -326,6 +342,36 @@ module ats_pe_out_sched_tb;
     set_backlog(3, 0);
   endtask
 
+  // A phase slot in which the buffer is not ready leaves its turn saved, so
+  // a backlogged output still takes one cell per eight data slots
+  task automatic scenario_phase_hold();
+    int hold_percent[2] = '{50, 100};
+    $display("[%0d] phase hold", cycle);
+    weight = {8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
+    ready_percent = 100;
+    set_backlog(3, BACKLOG);
+    foreach (hold_percent[step]) begin
+      phase_hold_percent = hold_percent[step];
+      run(200);
+      clear_counts();
+      run(33 * 200);
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        if (held_slots[out] < frames) begin
+          fail($sformatf("phase hold: output %0d held in only %0d phase slots of %0d frames", out,
+                         held_slots[out], frames));
+        end
+        if (total_picks[out] < 4 * frames - 1 || total_picks[out] > 4 * frames + 1) begin
+          fail($sformatf("phase hold: output %0d took %0d picks in %0d frames, %0d phase slots held",
+                         out, total_picks[out], frames, held_slots[out]));
+        end
+      end
+      $display("  phase hold %0d%%: %0d picks in %0d frames on output 0, %0d phase slots held",
+               phase_hold_percent, total_picks[0], frames, held_slots[0]);
+    end
+    phase_hold_percent = 0;
+    set_backlog(3, 0);
+  endtask
+
   task automatic scenario_strict();
     $display("[%0d] strict", cycle);
     weight = {8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
@@ -436,6 +482,7 @@ module ats_pe_out_sched_tb;
     weight = '0;
     paused = '0;
     ready_percent = 100;
+    phase_hold_percent = 0;
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       arrival_percent[class_index] = 0;
       mc_refill[class_index] = 1'b0;
@@ -448,6 +495,7 @@ module ats_pe_out_sched_tb;
 
     if (test == "all" || test == "weights") scenario_weights();
     if (test == "all" || test == "pacing") scenario_pacing();
+    if (test == "phase_hold") scenario_phase_hold();
     if (test == "all" || test == "strict") scenario_strict();
     if (test == "all" || test == "mcast") scenario_mcast();
 
