@@ -302,6 +302,11 @@ errors that must be counted. Each test is chosen by ``+test``.
      - Longest gap between two sends of each link-local entry against the
        bound of the specification, at ``REFRESH`` of 300 and 40 under full
        load and 500 without load, and the arrival time of changes
+   * - ``local_count``
+     - Sends of each link-local entry over 20 intervals at ``REFRESH`` of 600,
+       with ``tx_local`` held and extra control beats in idle data slots: no
+       entry goes out again before it is urgent, except in the beat right
+       after one that held it, and some entries go in extra beats
    * - ``window``
      - Three errors in 151 cycles after one 350 cycles before them, two
        errors 399 cycles apart in a window of 400, errors 451 cycles apart,

@@ -196,6 +196,12 @@ module ats_link_tb;
   int wire_given[SIDES][$];
   int local_last[SIDES][4];
   int local_gap_max[SIDES][4];
+  bit local_count_on;
+  int local_seen_at[SIDES][4];
+  int local_sends[SIDES][4];
+  int local_repeats[SIDES][4];
+  int local_extra[SIDES][4];
+  int local_gap_min[SIDES][4];
   int control_beats_seen[SIDES];
   int cells_bad[SIDES];
   int rx_at[SIDES][$];
@@ -512,6 +518,19 @@ module ats_link_tb;
                 local_gap_max[s][kind] = cycle - local_last[s][kind];
               end
               local_last[s][kind] = cycle;
+            end
+            // Count the sends, taking a beat right after one that held the
+            // entry as a repeat
+            if (kind >= 0 && local_count_on) begin
+              if (local_seen_at[s][kind] >= 0 && cycle - local_seen_at[s][kind] == 1) begin
+                local_repeats[s][kind]++;
+              end else begin
+                local_sends[s][kind]++;
+                if (local_seen_at[s][kind] >= 0 && cycle - local_seen_at[s][kind] < local_gap_min[s][kind])
+                  local_gap_min[s][kind] = cycle - local_seen_at[s][kind];
+              end
+              if (!frame[s].control_slot) local_extra[s][kind]++;
+              local_seen_at[s][kind] = cycle;
             end
           end
         end
@@ -1563,6 +1582,64 @@ module ats_link_tb;
     end
   endtask
 
+  // Link-local sends between refreshes while extra control beats fill idle
+  // data slots: with tx_local held, an entry goes out again only once it is
+  // urgent, apart from a repeat in the beat right after
+  task automatic test_local_count(int interval);
+    localparam int INTERVALS = 20;
+    cfg[0] = default_cfg(0);
+    cfg[1] = default_cfg(1);
+    cfg[0].refresh_interval = 16'(interval);
+    cfg[1].refresh_interval = 16'(interval);
+    reset_all(9);
+    wait_up(20 * FRAME_CYCLES, "local count");
+    start_traffic(50);
+    entry_rate[0] = 30;
+    entry_rate[1] = 30;
+    wait_cycles(2 * interval);
+
+    // Count over whole intervals
+    for (int s = 0; s < SIDES; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        local_seen_at[s][k] = -1;
+        local_sends[s][k] = 0;
+        local_repeats[s][k] = 0;
+        local_extra[s][k] = 0;
+        local_gap_min[s][k] = interval * INTERVALS;
+      end
+    end
+    local_count_on = 1'b1;
+    wait_cycles(interval * INTERVALS);
+    local_count_on = 1'b0;
+
+    // Check each entry against its urgency age
+    for (int s = 0; s < SIDES; s++) begin
+      int kinds;
+      int urgent_age;
+      int extra_total;
+      kinds = (s == SIDE_PE) ? 4 : 2;
+      urgent_age = interval - FRAME_CYCLES * kinds;
+      extra_total = 0;
+      for (int k = 0; k < kinds; k++) begin
+        $display("[%0d] side %0d: link-local entry %0d sent %0d times in %0d intervals, %0d repeats, %0d in extra beats, shortest gap %0d (urgent after %0d)",
+                 cycle, s, k, local_sends[s][k], INTERVALS, local_repeats[s][k], local_extra[s][k],
+                 local_gap_min[s][k], urgent_age);
+        if (local_gap_min[s][k] < urgent_age) begin
+          fail($sformatf("side %0d: link-local entry %0d sent again %0d cycles after its last send, before it was urgent",
+                         s, k, local_gap_min[s][k]));
+        end
+        if (local_sends[s][k] < INTERVALS - 1 || local_sends[s][k] > interval * INTERVALS / urgent_age + 1) begin
+          fail($sformatf("side %0d: link-local entry %0d sent %0d times in %0d intervals", s, k,
+                         local_sends[s][k], INTERVALS));
+        end
+        extra_total += local_extra[s][k];
+      end
+      if (extra_total == 0) fail($sformatf("side %0d: no link-local entry went in an extra control beat", s));
+    end
+    drain(400);
+    expect_equal("cells lost", cells_lost[0] + cells_lost[1], 0);
+  endtask
+
   // A pause change reaches the PE within one frame of the first control beat
   // that could carry it, with that beat lost, because the FI sends PAUSE in
   // every control beat while a class is paused and in three after a change.
@@ -1766,6 +1843,7 @@ module ats_link_tb;
     if (!$value$plusargs("refresh=%d", refresh)) refresh = 300;
     if (!$value$plusargs("fi_phase=%d", fi_phase)) fi_phase = 3;
     if (!$value$plusargs("pe_link=%d", pe_link)) pe_link = 13;
+    local_count_on = 1'b0;
     for (int s = 0; s < SIDES; s++) begin
       rst_n[s] = 1'b0;
       cfg[s]   = '0;
@@ -1822,6 +1900,7 @@ module ats_link_tb;
       "producer": test_producer();
       "refresh": test_refresh(refresh, 1'b1);
       "refresh_idle": test_refresh(refresh, 1'b0);
+      "local_count": test_local_count(refresh);
       "window": test_window();
       "pause_beat": test_pause_beat();
       default: fail($sformatf("unknown test %s", test_name));
