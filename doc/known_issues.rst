@@ -482,17 +482,18 @@ Weaknesses
        ``pe_buffer_4`` and ``pe_buffer_16``, and both are killed by
        ``pe_buffer_4``. Rows 1, 2 and 30, of the link's control path and
        the PE output scheduler, were dropped with their lines, and rows 33
-       to 36 were drawn in their place. Row 33 of the output scheduler
-       survives ``pe_out_sched``, ``pe_core_4`` and ``pe_core_16``, because
-       no test holds the buffer back at an output's phase slot and checks
-       its rate. Rows 35 to 40 (the
+       to 36 were drawn in their place. Rows 35 to 40 (the
        link's control path, the VOQ buffer manager's sub-lists and the
-       packer's links) were run once on the merged RTL: all are killed but
-       row 35, which leaves a link-local entry put into a data slot's
-       control beat unmarked, so it is sent again with the same values and
-       no test counts the extra send.
-       Rows 5, 16, 17, 26, 33 and 35 survive their tests
-       (``dv/mutants/survivors.tsv``). Rows 16, 17 and 26 are equivalent
+       packer's links) were run once on the merged RTL, and all but row 35
+       were killed there. Rows 5, 33 and 35, which had survived, are now
+       killed by tests written for them:
+       ``fi_packer_close_stream`` (an idle close held behind a stream of
+       one-transfer packets), ``pe_out_sched_phase_hold`` (the buffer not
+       ready at phase slots) and ``link_local_count`` (link-local sends
+       between refreshes), in Verilator by ``make mutants`` and in the
+       simulator on copies with the row applied.
+       Rows 16, 17 and 26 survive their tests
+       (``dv/mutants/survivors.tsv``). They are equivalent
        by reasoning, without a proof: 26 writes one place past the end of
        an array, 17 counts a two-bit guard the other way round through
        the same number of cycles, and 16 sets a flag that is read only

@@ -1337,6 +1337,29 @@ are waived. Rows are only added and an id is never used again.
 ``python3 scripts/mutants.py draw --kind control`` draws rows of one kind
 for a unit whose rows of that kind are gone.
 
+The tests below were written for rows that had survived. Each checks a rule
+of the specification that the row breaks, and passes in both simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Rule checked
+   * - ``fi_packer_close_stream``
+     - An idle close waiting behind a stream of one-transfer packets on its
+       port comes within ``IDLE_CLOSE`` + ``N_Q`` + 11 cycles of its packet
+       end (Packer and VOQ buffer, Idle close).
+   * - ``pe_out_sched_phase_hold``
+     - An output whose buffer is not ready in some of its phase slots still
+       takes one cell per eight data slots, with the turn it saved (Plane
+       element, Cells).
+   * - ``link_local_count``
+     - With ``tx_local`` held, a link-local entry is sent again only once it
+       is urgent, or in the control beat right after one that held it, also
+       when it went in an extra control beat (Plane link
+       behaviour, Control beat contents).
+
 Run time
 ~~~~~~~~
 
