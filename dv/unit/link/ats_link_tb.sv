@@ -1504,17 +1504,22 @@ module ats_link_tb;
     if (cells_checked[SIDE_PE] < 100) fail("too few cells after the broken cells");
   endtask
 
-  // Link-local refresh: the longest gap between two sends of one entry, and
-  // the time a change takes, under full cell and entry load
-  task automatic test_refresh(int interval, bit loaded);
-    int bound[SIDES];
-    int change_limit;
+  // Bring both links UP with one refresh interval
+  task automatic start_refresh(int interval, string what);
     cfg[0] = default_cfg(0);
     cfg[1] = default_cfg(1);
     cfg[0].refresh_interval = 16'(interval);
     cfg[1].refresh_interval = 16'(interval);
     reset_all(9);
-    wait_up(20 * FRAME_CYCLES, "refresh");
+    wait_up(20 * FRAME_CYCLES, what);
+  endtask
+
+  // Link-local refresh: the longest gap between two sends of one entry, and
+  // the time a change takes, under full cell and entry load
+  task automatic test_refresh(int interval, bit loaded);
+    int bound[SIDES];
+    int change_limit;
+    start_refresh(interval, "refresh");
     if (loaded) begin
       start_traffic(0);
       entry_rate[0] = 90;
@@ -1587,12 +1592,7 @@ module ats_link_tb;
   // urgent, apart from a repeat in the beat right after
   task automatic test_local_count(int interval);
     localparam int INTERVALS = 20;
-    cfg[0] = default_cfg(0);
-    cfg[1] = default_cfg(1);
-    cfg[0].refresh_interval = 16'(interval);
-    cfg[1].refresh_interval = 16'(interval);
-    reset_all(9);
-    wait_up(20 * FRAME_CYCLES, "local count");
+    start_refresh(interval, "local count");
     start_traffic(50);
     entry_rate[0] = 30;
     entry_rate[1] = 30;
