@@ -303,6 +303,16 @@ module ats_fi_credit_sched_grant
       p3_static_limit_q <= static_limit[p2_flow_q[CLASS_WIDTH-1:0]];
       p3_held_off_q <= p2_held_off;
       p3_recent_holder_q <= recent_holder_valid && recent_holder_flow == p2_flow_q;
+    end
+  end
+
+  // Reset the class select, because the room and hold units write every
+  // selected class in each cycle, and two classes selected at power-up
+  // would merge their rooms before the first decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_class_hot_q <= '0;
+    end else if (p2_op_q != OP_NONE) begin
       for (int traffic_class = 0; traffic_class < NUM_CLASSES; traffic_class++) begin
         p3_class_hot_q[traffic_class] <= (p2_flow_q[CLASS_WIDTH-1:0] == CLASS_WIDTH'(traffic_class));
       end
