@@ -72,7 +72,7 @@ UNOPTIMIZED_BUILDS = {
     "ats_fi_ingress_fi64_tb dv/unit/fi_voq_bm/ats_fi_ingress_fi64_tb.f",
     "ats_fi_voq_sched_tb dv/unit/fi_voq_sched/ats_fi_voq_sched_tb.f",
     "ats_link_tb dv/unit/link/ats_link_tb.f",
-    "ats_pe_buffer_tb dv/unit/pe_buffer/ats_pe_buffer_tb.f",
+    "ats_pe_buffer_tb dv/unit/pe_buffer/ats_pe_buffer_tb_formal.f",
     "ats_pe_buffer_tb dv/unit/pe_buffer/ats_pe_buffer_tb16.f",
     "ats_pe_core_tb dv/unit/pe_core/ats_pe_core_tb.f",
     "ats_pe_core_tb dv/unit/pe_core/ats_pe_core_tb16.f",

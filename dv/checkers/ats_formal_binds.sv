@@ -31,19 +31,26 @@ bind ats_pe_buffer ats_formal_pe_buffer_chk #(
     .ROW_WIDTH        (ROW_WIDTH),
     .FREE_COUNT_WIDTH (FREE_COUNT_WIDTH)
 ) u_formal_pe_buffer_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .lane_grant(lane_grant),
-    .lane_group(lane_group),
-    .lane_row  (lane_row),
-    .lane_desc (lane_desc),
-    .arb_grant (arb_grant),
-    .arb_group (arb_group),
-    .arb_row   (arb_row),
-    .arb_mcast (arb_mcast),
-    .free_valid(group_free_valid),
-    .free_row  (group_free_row),
-    .free_count(free_count)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lane_grant   (lane_grant),
+    .lane_group   (lane_group),
+    .lane_row     (lane_row),
+    .lane_desc    (lane_desc),
+    .commit_link  (commit_link),
+    .commit_desc  (commit_desc),
+    .commit_ptr   (commit_ptr),
+    .release_valid(group_release_valid),
+    .release_row  (group_release_row),
+    .arb_grant    (arb_grant),
+    .arb_group    (arb_group),
+    .arb_row      (arb_row),
+    .arb_mcast    (arb_mcast),
+    .arb_copies   (arb_copies),
+    .free_valid   (group_free_valid),
+    .free_mcast   (group_free_mcast),
+    .free_row     (group_free_row),
+    .free_count   (free_count)
 );
 
 bind ats_fi_credit_sched ats_formal_credit_chk #(
