@@ -147,10 +147,14 @@ module ats_formal_bm #(
   // Packer model: pops extend the open segment of the port, and a splice
   // hands it over two cycles after the port's last link at the earliest, as
   // the packer's close queue and the manager's splice register do. A new
-  // cell is linked behind the cell SUBLISTS places back.
+  // cell is linked behind the cell SUBLISTS places back. The segment that
+  // leaves is the open one with the cell popped in the same cycle, which
+  // the packer's rule keeps empty.
   logic [LANES-1:0] pop_taken;
   logic [LANES-1:0] pop_link_ok;
   logic [LANES-1:0] link_due;
+  logic [PTR_WIDTH-1:0] seg_cell[LANES][VOQ_CELLS];
+  logic [OPEN_WIDTH-1:0] seg_len[LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_pop
     assign link_due[lane] = open_len_q[lane] >= OPEN_WIDTH'(SUBLISTS);
@@ -161,27 +165,35 @@ module ats_formal_bm #(
   assign pool_pop = rst_n ? (pop_request & pop_link_ok) : '0;
   assign pop_taken = pool_pop & pool_valid;
 
-  assign splice_valid = rst_n && splice_request && open_len_q[splice_lane] != '0 &&
-      link_age_q[splice_lane] != 2'd0 && !pop_taken[splice_lane];
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      seg_len[lane] = open_len_q[lane] + OPEN_WIDTH'(pop_taken[lane]);
+      for (int slot = 0; slot < VOQ_CELLS; slot++) begin
+        seg_cell[lane][slot] = (slot < int'(open_len_q[lane])) ? open_cell_q[lane][slot] :
+            pool_cell[lane];
+      end
+    end
+  end
+
+  assign splice_valid = rst_n && splice_request && seg_len[splice_lane] != '0 &&
+      link_age_q[splice_lane] != 2'd0 &&
+      !pop_taken[splice_lane];
 
   always_comb begin
     splice = '0;
     splice.voq.traffic_class = CLASS_WIDTH'(splice_queue);
     for (int k = 0; k < SUBLISTS; k++) begin
-      if (k < int'(open_len_q[splice_lane])) begin
-        splice.head[k] = CELL_PTR_WIDTH'(open_cell_q[splice_lane][k]);
-        splice.tail[k] = CELL_PTR_WIDTH'(open_cell_q[splice_lane][int'(open_len_q[splice_lane])-1-k]);
+      if (k < int'(seg_len[splice_lane])) begin
+        splice.head[k] = CELL_PTR_WIDTH'(seg_cell[splice_lane][k]);
+        splice.tail[k] = CELL_PTR_WIDTH'(seg_cell[splice_lane][int'(seg_len[splice_lane])-1-k]);
       end
     end
-    splice.cells = SEG_LEN_WIDTH'(open_len_q[splice_lane]);
+    splice.cells = SEG_LEN_WIDTH'(seg_len[splice_lane]);
   end
 
-  // Link the popped cell, unless its segment leaves now
+  // Link the popped cell
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_link
-    logic leaving;
-
-    assign leaving = splice_valid && splice_lane == LANE_BITS'(lane);
-    assign link_valid[lane] = pop_taken[lane] && link_due[lane] && !leaving;
+    assign link_valid[lane] = pop_taken[lane] && link_due[lane];
     assign link[lane].cell_ptr = CELL_PTR_WIDTH'(open_cell_q[lane][open_len_q[lane]-SUBLISTS]);
     assign link[lane].next_ptr = CELL_PTR_WIDTH'(pool_cell[lane]);
   end
@@ -215,12 +227,12 @@ module ats_formal_bm #(
         !(rsp_valid && rsp.cell_ptr[PTR_WIDTH-1:0] == watch_first);
     splice_queue_holds_first = 1'b0;
     for (int slot = 0; slot < VOQ_CELLS; slot++) begin
-      if (slot < int'(open_len_q[splice_lane])) begin
-        if (open_cell_q[splice_lane][slot] == watch_second) begin
+      if (slot < int'(seg_len[splice_lane])) begin
+        if (seg_cell[splice_lane][slot] == watch_second) begin
           splice_holds_second = 1'b1;
           splice_queue_holds_first = first_seen;
         end
-        if (open_cell_q[splice_lane][slot] == watch_first) first_seen = 1'b1;
+        if (seg_cell[splice_lane][slot] == watch_first) first_seen = 1'b1;
       end
     end
   end
@@ -234,8 +246,7 @@ module ats_formal_bm #(
         else if (link_age_q[lane] != 2'd2) link_age_q[lane] <= link_age_q[lane] + 1'b1;
         if (pop_taken[lane]) owner_q[pool_cell[lane]] <= OWNER_PACKER;
         if (splice_valid && splice_lane == LANE_BITS'(lane)) begin
-          open_len_q[lane] <= OPEN_WIDTH'(pop_taken[lane]);
-          if (pop_taken[lane]) open_cell_q[lane][0] <= pool_cell[lane];
+          open_len_q[lane] <= '0;
         end else if (pop_taken[lane]) begin
           open_cell_q[lane][open_len_q[lane]] <= pool_cell[lane];
           open_len_q[lane] <= open_len_q[lane] + 1'b1;
@@ -251,12 +262,12 @@ module ats_formal_bm #(
       // Splice: the segment joins its queue in chain order
       if (splice_valid) begin
         for (int slot = 0; slot < VOQ_CELLS; slot++) begin
-          if (slot < int'(open_len_q[splice_lane])) begin
-            owner_q[open_cell_q[splice_lane][slot]] <= OWNER_QUEUE;
-            queue_of_q[open_cell_q[splice_lane][slot]] <= splice_queue;
-            if (open_cell_q[splice_lane][slot] == watch_first) begin
+          if (slot < int'(seg_len[splice_lane])) begin
+            owner_q[seg_cell[splice_lane][slot]] <= OWNER_QUEUE;
+            queue_of_q[seg_cell[splice_lane][slot]] <= splice_queue;
+            if (seg_cell[splice_lane][slot] == watch_first) begin
               watch_start_q <= (slot == 0);
-              watch_end_q   <= (slot == int'(open_len_q[splice_lane]) - 1);
+              watch_end_q   <= (slot == int'(seg_len[splice_lane]) - 1);
             end
           end
         end
@@ -305,6 +316,57 @@ module ats_formal_bm #(
                                             u_queues.d3_in_segment_q));
   end
 `endif
+
+  // A spliced segment has given every link inside it a cycle before its
+  // splice or earlier, which the read timing of the next-cell table needs
+  logic [VOQ_CELLS-1:0] linked_q;
+
+  initial linked_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pop_taken[lane]) linked_q[pool_cell[lane]] <= 1'b0;
+        if (link_valid[lane]) linked_q[link[lane].cell_ptr[PTR_WIDTH-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < VOQ_CELLS; slot++) begin : gen_linked
+    always @(posedge clk) begin
+      if (rst_n && splice_valid && slot + SUBLISTS < int'(seg_len[splice_lane])) begin
+        a_splice_linked : assert (linked_q[seg_cell[splice_lane][slot]]);
+      end
+    end
+  end
+
+  // A next-cell read finds its link in the table: not written in the same
+  // cycle and no longer waiting in a port's slot
+  logic [LANE_BITS-1:0] read_lane;
+  logic [PTR_WIDTH-LANE_BITS-1:0] read_index;
+
+  assign read_lane  = u_queues.u_links.read_cell[LANE_BITS-1:0];
+  assign read_index = u_queues.u_links.read_cell[PTR_WIDTH-1:LANE_BITS];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_landed
+    always @(posedge clk) begin
+      if (rst_n && u_queues.u_links.read_valid && read_lane == LANE_BITS'(lane)) begin
+        if (u_queues.u_links.lane_write[lane]) begin
+          a_no_relink : assert (u_queues.u_links.lane_write_index[lane] != read_index);
+        end
+      end
+    end
+
+    for (genvar port = 0; port < LANES; port++) begin : gen_port
+      always @(posedge clk) begin
+        if (rst_n && u_queues.u_links.read_valid && read_lane == LANE_BITS'(lane)) begin
+          if (u_queues.u_links.slot_valid[port][lane]) begin
+            a_link_landed : assert (u_queues.u_links.slot_index[port][lane] != read_index);
+          end
+        end
+      end
+    end
+  end
 
   // Properties
   always @(posedge clk) begin
