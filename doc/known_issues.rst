@@ -286,7 +286,7 @@ Weaknesses
      - The ``bm`` proof holds to a depth of 14, but ``reach_prefetch`` is
        not reached there, so no depth yet reaches a dequeue from the
        prefetched pointers. The reach tasks of the pools and of queue order
-       have not been run on the sub-lists.
+       are reached in frame 12.
    * - Small layout margins
      - The layout estimate of ``make synth`` meets the clock by only 5 ps
        in the VOQ buffer manager at 1,024 cells, by 6 ps in the resequencer
@@ -464,19 +464,35 @@ Weaknesses
        ``+back_to_back=1`` is given, which caps 64-byte packets at about
        half the port rate. Only the 64-byte throughput run sets it.
    * - Proofs
-     - Every proof is bounded, and none is a full proof by induction. The
+     - Only the spray proofs are full proofs (round robin and the
+       plane-queue bound). The credit pool, both buffer managers and the
+       resequencer are bounded, and their induction with strengthening
+       invariants is open. Property-directed reachability was undecided
+       after 1,200 s on the credit harness and on the resequencer harness,
+       k-induction of the credit room's class sum, strengthened by the sum
+       of its registered releases, was undecided after 600 s in yices,
+       bitwuzla and ``abc pdr``, and no invariants of the VOQ lists, the
+       free rings or the resequencer's windows have been written. The
+       credit proof is bounded at 26 cycles and reaches a grant, but no
+       credit end or return of a granted credit. The VOQ buffer manager
+       proof is bounded at 14 cycles (see the row on its depth). The
        resequencer proof is bounded at 24 cycles at one FI: it reaches a
        release, a loss and a wait, but not the 34-cycle progress bound,
        which is checked in simulation only (``fi_reseq_harness_random``).
        The PE buffer proof is bounded at 17 cycles, covers unicast cells
        only, and does not reach a second read of one queue or the reuse
-       of a freed row. Its simulation checker
-       (``ats_formal_pe_buffer_chk``) has not been brought up to date for
-       multicast and fires on ``pe_buffer_4``, so no CI test runs it. The
-       PE buffer proof has not been run since the replication store moved
-       into RAMs, whose files its script now reads. A
-       planted early splice is not caught by the buffer manager proof at
-       its depth of 13 (``doc/design/formal.rst``).
+       of a freed row. Its extension to multicast reference counts and
+       the replication store is open. The reference counts and the rows
+       that replication releases unread are checked in simulation only,
+       by ``ats_formal_pe_buffer_chk`` in ``pe_buffer_4`` and
+       ``pe_buffer_16``, and the store's own entries by no formal checker.
+       The planted early splice is caught at its splice
+       (``a_splice_linked``), but the read of a link still in its slot
+       that it leads to was not reached in 13 frames, so the proof does
+       not show that consequence. On the loaded build machine the proof
+       folders took 2,607 s of one core together, over the aim of 30
+       minutes, with the ``bm`` folder at 918 s (Formal proofs of the
+       buffers and the credit pool, Results).
    * - Mutants
      - Every row runs in CI. The rows of the PE buffer (28, 29) run on
        ``pe_buffer_4`` and ``pe_buffer_16``, and both are killed by

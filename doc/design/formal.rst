@@ -32,6 +32,9 @@ A folder has two kinds of task:
        with ``REACH_<EVENT>`` defined, which adds one assertion that the event
        never happens, so the task must fail.
 
+The ``bm`` folder also runs a planted early splice on a copy of its
+harness, which must fail (see `Planted early splice`_).
+
 The reach tasks show that the depth reaches the events the properties are
 about, so a bounded pass is not empty. A reach task counts only after the
 ``bmc`` task of its file has passed at the same depth, so its failure can only
@@ -55,10 +58,15 @@ assertions only. Note that ``(* anyconst *)`` on a variable is not honoured by
 this reader: two such variables could not be made different, which left every
 check empty, so watched values are held in registers instead.
 
-All proofs are bounded. Property-directed reachability (``abc pdr``) did not
-close on the VOQ buffer manager in about ten minutes, and k-induction would need
-invariants over the linked lists and the free rings that have not been
-written.
+The spray proofs (``formal/spray``) are full proofs: the round robin of the
+allocator at N = 4, K = 4 and N = 2, K = 8 by property-directed
+reachability (``abc pdr``), and the plane-queue bound at N = 4, K = 2 and
+N = 8, K = 4 by k-induction at depth 4. Every other proof is bounded.
+Property-directed reachability did not close on the VOQ buffer manager in
+about ten minutes, nor on the credit and resequencer harnesses (see
+`Results`_), and k-induction would need invariants over the linked lists,
+the free rings, the flow tables and the resequencer's windows that have not
+been written.
 
 VOQ buffer manager
 ------------------
@@ -71,8 +79,11 @@ of its port when the link slot of the lane of the cell two places back has
 room, the new cell is linked behind that cell in the same cycle, and a splice
 hands over the whole open segment, with its first two and last two cells, to
 either queue, at the earliest two cycles after the port's last link as in
-the packer. The scheduler dequeues only cells that a segment notice has
-announced. The spray frees only cells that a dequeue has returned.
+the packer. The segment that leaves is built from the open cells and the
+cell popped in the same cycle, which the packer's rule keeps empty and the
+planted early splice below fills. The scheduler dequeues only cells that a
+segment notice has announced. The spray frees only cells that a dequeue has
+returned.
 
 Every cell has one ghost owner: a pool, the packer, a queue or a read in
 flight.
@@ -92,20 +103,56 @@ flight.
      - ``a_rsp_order``
    * - Segment start and end marks match the spliced segment
      - ``a_rsp_start``, ``a_rsp_end``
+   * - Every link inside a spliced segment was given a cycle before the
+       splice or earlier
+     - ``a_splice_linked``
+   * - A next-cell read finds its link in the table, neither written in the
+       same cycle nor still in a port's slot
+     - ``a_no_relink``, ``a_link_landed``
 
-The proof runs to a depth of 14 cycles. ``bmc`` proves every assertion to
-that depth, in 1,551 s of solver time (sby run by hand on a heavily loaded
-build machine). ``reach_prefetch`` aims at a dequeue that takes its head
-from the prefetched pointers: three dequeues of one three-cell segment in
+In simulation, ``a_splice_chain`` of ``ats_formal_bm_chk`` walks each
+spliced segment through the links given before its splice cycle, which
+holds ``a_splice_linked``, and the links checker holds ``a_no_relink`` and
+``a_link_landed`` under the same names.
+
+The last two rows are the read timing of the next-cell table that the links
+module relies on. A link waits at most four cycles in its slot, and with a
+splice one cycle after the last link the first read comes five cycles after
+it. The packer's two cycles leave one cycle of margin, so a
+splice one cycle early is not a fault.
+
+The proof runs to a depth of 14 cycles, and ``bmc`` proves every assertion
+to that depth (see `Results`_). ``reach_prefetch`` aims at a dequeue that
+takes its head from the prefetched pointers: three dequeues of one three-cell segment in
 consecutive cycles, the third taking its head straight from the first
-one's next-cell link. It is not reached within 14 cycles (1,581 s), so the
-depth that reaches it is not known yet. ``reach_refill`` (a freed cell back
+one's next-cell link. It is not reached within 14 cycles, so the depth
+that reaches it is not known yet. ``reach_refill`` (a freed cell back
 in its pool) and ``reach_order`` (the second watched cell dequeued after the
-first) were reached at 13 cycles on the single-list design and have not been
-run on the sub-lists. The harness was
-reduced from 16 to 8 cells, at which the thirteen cycles took under a
-minute, and its open segments were widened to hold every cell, where they
-had held only as many cells as a free lane.
+first) are reached on the sub-lists in frame 12, inside the depth. The
+harness was reduced from 16 to 8 cells, at which the thirteen cycles took
+under a minute, and its open segments were widened to hold every cell, where
+they had held only as many cells as a free lane.
+
+Planted early splice
+~~~~~~~~~~~~~~~~~~~~
+
+After its tasks, ``formal/bm/run.sh`` writes a copy of the harness into the
+build folder with one line changed, so that a segment may leave with the
+cell popped in its own cycle. That is a deliberate test bug, a splice two
+cycles earlier than the packer allows, which gives the segment's last link
+in the cycle of its splice. The copy is run with the ``bmc`` engine and
+depth, without a trace, and the check passes only if exactly one line
+changed, ``bmc`` passed first, and the failed output, named from the
+model's witness map, is one of the three link properties. It fails
+``a_splice_linked`` in frame 7, in 22 s.
+
+The early splice is a fault only when the link then waits the full four
+cycles in its slot, and the dequeue that reads it comes four cycles after
+the splice, so ``a_no_relink`` and ``a_link_landed`` fail no earlier than
+about frame 12. A run of the copy before ``a_splice_linked`` was added
+passed 13 frames in 1,140 s (``abc bmc3``, loaded machine), so the
+consequence lies beyond the depth the proof can afford, and the plant is
+caught at the splice instead.
 
 PE shared buffer
 ----------------
@@ -121,7 +168,11 @@ The proof covers unicast cells only. Every cell start is unicast and carries
 a row, ``ingress_buffer_mcast_open`` is held low and the group table never
 takes a lookup, so no segment opens. Reference counts above one, segment hold,
 replication and the release of a segment that no output takes are not
-covered by the proof and are left to simulation.
+covered by the proof and are left to simulation, where
+``ats_formal_pe_buffer_chk`` checks them (see `Assertions in simulation`_).
+A multicast read needs a segment opened, looked up in the group table and
+replicated before its first grant, later than the unicast grant at step 13.
+The proof has not been extended to multicast, and that extension is open.
 
 The write, read and release events are taken inside the unit (the allocator
 grant, the read arbiter grant, the group free and the release of a bad
@@ -257,92 +308,125 @@ SVA in ``ats_formal_reseq_chk``, which runs in every resequencer unit test.
 Results
 -------
 
-.. list-table:: Results of ``make formal``, one run on the build machine
+Each folder was run by its own script, one folder after the other, on the
+build machine while other jobs kept a load of 30 to 38 on its eight cores,
+with ``FORMAL_TIMEOUT`` raised to 1,800 s. The times are wall-clock times of
+that run and vary by a factor of two or more with the load.
+
+.. list-table:: Proof results, one run of every folder
    :header-rows: 1
 
    * - Folder
      - Task
-     - Engine
+     - Mode and engine
      - Depth
      - Result
      - Time
+   * - ``spray``
+     - ``rr_4x4``, ``rr_2x8``
+     - prove, abc pdr
+     - full
+     - pass
+     - 379 s for the four
+   * - ``spray``
+     - ``bound_4x2``, ``bound_8x4``
+     - prove, smtbmc yices
+     - induction at 4
+     - pass
+     -
    * - ``bm``
      - ``bmc``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 14
      - pass
-     - 1,640 s
+     - 527 s
    * - ``bm``
      - ``reach_refill``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 14
-     - not run
-     -
+     - reached, frame 12
+     - 18 s
    * - ``bm``
      - ``reach_order``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 14
-     - not run
-     -
+     - reached, frame 12
+     - 21 s
    * - ``bm``
      - ``reach_prefetch``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 14
-     - not reached
-     - 1,677 s
+     - not reached, known
+     - 336 s
+   * - ``bm``
+     - planted early splice
+     - bmc, abc bmc3
+     - 14
+     - caught, frame 7
+     - 16 s
    * - ``pe_buffer``
      - ``bmc``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 17
      - pass
-     - 63 s
+     - 191 s
    * - ``pe_buffer``
      - ``reach_release``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 17
      - reached
-     - 64 s
+     - 149 s
    * - ``credit``
      - ``bmc``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 26
      - pass
-     - 61 s
+     - 124 s
    * - ``credit``
      - ``reach_grant``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 26
      - reached
-     - 37 s
-
+     - 159 s
    * - ``reseq``
      - ``bmc``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 24
      - pass
-     - 172 s
+     - 220 s
    * - ``reseq``
      - ``reach_release``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 24
      - reached
-     - 51 s
+     - 91 s
    * - ``reseq``
      - ``reach_loss``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 24
      - reached
-     - 50 s
+     - 123 s
    * - ``reseq``
      - ``reach_wait``
-     - ``abc bmc3``
+     - bmc, abc bmc3
      - 24
      - reached
-     - 55 s
+     - 252 s
 
-No property has failed on the design. The ``pe_buffer`` rows come from a
-later run of ``make formal``, in which every proof passed. The times vary by a factor of two with the
-load of the machine.
+The folders took 379 s (``spray``), 918 s (``bm``), 340 s
+(``pe_buffer``), 284 s (``credit``) and 686 s (``reseq``), 2,607 s in all
+on one core at a time, so at this load the proofs take over the 30 minutes
+of one core that CI allows them. This run was not a whole ``make formal``,
+but the longest task, the ``bm`` proof at 527 s, stayed inside the 600 s
+that ``make formal`` gives a task.
+
+No property has failed on the design. Three attempts at unbounded proofs
+did not close. ``abc pdr`` was undecided after 1,200 s on the credit
+scheduler harness and after 1,200 s on the resequencer harness, both in
+prove mode with their ``bmc`` assertions. k-induction of the
+credit room alone, with the class counts summed to the pool count and the
+registered class releases summed to the pool release as its strengthening
+assertion, was undecided after 600 s in yices, bitwuzla and ``abc pdr``.
 
 Assertions in simulation
 ------------------------
@@ -364,7 +448,11 @@ through the links the packer wrote.
        its tail
    * - ``ats_formal_pe_buffer_chk``
      - ``ats_pe_buffer``
-     - None
+     - Multicast rows: each output reads a row at most once, every read
+       carries the same copies, the read of the last copy frees the row two
+       cycles after its grant, and a freed row has had exactly its copies
+       read. A released row (a bad cell, or a segment that no output takes)
+       is unread.
    * - ``ats_formal_credit_chk``
      - ``ats_fi_credit_sched``
      - None
@@ -386,9 +474,10 @@ mutant, applied to a copy and never to the product) to show that it fires.
      - Result with the checkers
      - Deliberate test bug in a copy
      - Checker that fired
-   * - PE buffer, seed 3
-     - fails, see below
-     - Row 5 of every group is never freed
+   * - ``pe_buffer_4`` and ``pe_buffer_16``
+     - pass
+     - A multicast read adds two references to its row, so a row of two
+       copies is never freed
      - ``a_read_release``
    * - VOQ buffer manager, random
      - pass
@@ -406,19 +495,16 @@ mutant, applied to a copy and never to the product) to show that it fires.
 All four checkers also pass ``verilator --lint-only -Wall`` with their unit
 and the project's waiver files.
 
-The PE buffer checker was written for the unicast buffer and has not been
-brought up to the multicast datapath. Run with ``pe_buffer_4`` (seed 3) in
-the four-state simulator, the test itself passes, but the checker fires
-``a_free_count``, ``a_write_free``, ``a_read_owned`` and ``a_read_order``.
-The checker has no port for the release of a bad cell's row or of a segment
-that no output takes, and it keeps one owner and one queue per row, which a
-multicast row read by several outputs does not have.
-``a_read_release``, which now expects the free of a unicast row two cycles
-after its grant, did not fire in that run, and a copy of the checker that
-expects it one cycle after the grant fired it. Verilator stops at the first
-failed assertion (``a_free_count``, cycle 335), so that run says nothing of
-the release. The mutant result in the table above was taken on the unicast
-buffer.
+The PE buffer checker follows every row from the write that takes it. A
+good unicast cell joins the ghost queue of its output and class at the
+cycle it is linked, and its read must be that queue's head. A multicast row
+is counted per output and per read until the group frees it. The checker
+runs in ``pe_buffer_4`` and ``pe_buffer_16``, whose file lists add it and
+the bind file, and both pass in Verilator. The deliberate test bug in the
+table above was run on a copy of the tree with ``pe_buffer_4``. The group
+checker stops the run first (``a_read_referenced``). With Verilator's
+error limit raised, 88 of the first 200 failed assertions were
+``a_read_release`` on outputs 0 to 2.
 
 The delivery bound of the resequencer is asserted by ``a_progress`` in
 ``ats_formal_reseq_chk``. In ``fi_reseq_all_wide`` the longest wait was 697

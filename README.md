@@ -154,8 +154,9 @@ Proofs (`make formal`, in CI): the spray's round robin and the plane queue
 bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The
 buffer managers (the VOQ buffer manager at 14 cycles with its sub-lists),
 the credit pool, the resequencer (at one FI, 24 cycles deep) and the PE
-buffer (17 cycles, unicast cells only) have bounded proofs that pass. Depths
-and gaps are in `doc/design/formal.rst`.
+buffer (17 cycles, unicast cells only) have bounded proofs that pass, and a
+planted early splice in a copy of the buffer manager's harness is caught.
+Depths and gaps are in `doc/design/formal.rst`.
 
 Targets (`make long`, seed 1, in Verilator): fairness is met. In
 `fabric_fairness` the shares of the weights 1, 1, 2 and 4 were 0.1258,
