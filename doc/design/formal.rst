@@ -144,7 +144,7 @@ in the cycle of its splice. The copy is run with the ``bmc`` engine and
 depth, without a trace, and the check passes only if exactly one line
 changed, ``bmc`` passed first, and the failed output, named from the
 model's witness map, is one of the three link properties. It fails
-``a_splice_linked`` in frame 7, in 22 s.
+``a_splice_linked`` in frame 7, in 16 to 22 s.
 
 The early splice is a fault only when the link then waits the full four
 cycles in its slot, and the dequeue that reads it comes four cycles after
@@ -500,7 +500,10 @@ good unicast cell joins the ghost queue of its output and class at the
 cycle it is linked, and its read must be that queue's head. A multicast row
 is counted per output and per read until the group frees it. The checker
 runs in ``pe_buffer_4`` and ``pe_buffer_16``, whose file lists add it and
-the bind file, and both pass in Verilator. The deliberate test bug in the
+the bind file. Both pass in Verilator, and ``pe_buffer_4`` also passes in
+the four-state simulator. With the checker, ``pe_buffer_16`` ran for 127 s
+(89 s of processor time) on the loaded build machine, where the run times
+of the tests list 23 s without it. The deliberate test bug in the
 table above was run on a copy of the tree with ``pe_buffer_4``. The group
 checker stops the run first (``a_read_referenced``). With Verilator's
 error limit raised, 88 of the first 200 failed assertions were
