@@ -488,8 +488,9 @@ Weaknesses
        ``pe_buffer_16``, and the store's own entries by no formal checker.
        The planted early splice is caught at its splice
        (``a_splice_linked``), but the read of a link still in its slot
-       that it leads to was not reached in 13 frames, so the proof does
-       not show that consequence. On the loaded build machine the proof
+       that it leads to was not reached in frames 0 to 12, and frame 13
+       was undecided after about 2,300 s, so the proof does not show that
+       consequence. On the loaded build machine the proof
        folders took 2,607 s of one core together, over the aim of 30
        minutes, with the ``bm`` folder at 918 s (Formal proofs of the
        buffers and the credit pool, Results).

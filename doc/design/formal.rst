@@ -149,10 +149,11 @@ model's witness map, is one of the three link properties. It fails
 The early splice is a fault only when the link then waits the full four
 cycles in its slot, and the dequeue that reads it comes four cycles after
 the splice, so ``a_no_relink`` and ``a_link_landed`` fail no earlier than
-about frame 12. A run of the copy before ``a_splice_linked`` was added
-passed 13 frames in 1,140 s (``abc bmc3``, loaded machine), so the
-consequence lies beyond the depth the proof can afford, and the plant is
-caught at the splice instead.
+about frame 12. Runs of the copy without ``a_splice_linked`` passed
+frames 0 to 12 (in 1,140 s and, in a second run, 268 s), and the second
+run's frame 13 was still undecided after about 2,300 s, when it was stopped
+(``abc bmc3``, loaded machine). The consequence is therefore not shown
+within the proof's depth, and the plant is caught at the splice instead.
 
 PE shared buffer
 ----------------
