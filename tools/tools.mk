@@ -64,3 +64,8 @@ PNR_FLOW_OPTIONS = OPENROAD_EXE=$(PNR_EXE)
 # Equivalence of a routed netlist with its RTL
 # $(call EQUIV_COMMAND,run folder,top,netlist,reference folder,libraries)
 EQUIV_COMMAND = bash $(TOOLS_DIR)/equiv.sh $(1) $(2) $(3) $(4) $(NPROC) $(5)
+
+# Equivalence of a mutant of the RTL with the original, for the proved rows
+# of the mutant table. The proof runner appends the run folder, top, golden
+# and candidate netlists and thread count.
+MUTANT_EQUIV_COMMAND = bash $(TOOLS_DIR)/mutant_equiv.sh
