@@ -350,11 +350,13 @@ model formal:
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL,
 # every row in CI. Survivors that are waived or still open are listed with
-# their reasons in MUTANT_SURVIVORS.
+# their reasons in MUTANT_SURVIVORS, and a row listed as proved runs its
+# proof of equivalence from formal/mutants in place of its tests.
 MUTANT_SURVIVORS := dv/mutants/survivors.tsv
 mutants:
 	@cd $(ROOT)
-	python3 scripts/mutants.py run -j $(NPROC) --survivors $(MUTANT_SURVIVORS) $(MUTANT_ARGS)
+	python3 scripts/mutants.py run -j $(NPROC) --survivors $(MUTANT_SURVIVORS) \
+	  --checker "$(MUTANT_EQUIV_COMMAND)" $(MUTANT_ARGS)
 
 # Layout, unit by unit, at the make pnr size set of ats_pkg
 # Each entry is name:filelist:top:parameters, with the parameters joined by

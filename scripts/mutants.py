@@ -16,17 +16,23 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(REPO / "scripts"))
 import run_tests as runner  # noqa: E402
+sys.path.insert(0, str(REPO / "formal" / "mutants"))
+import prove as proofs  # noqa: E402
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 KILLS = REPO / "dv" / "mutants" / "kills.tsv"
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault planted in a copy of\n"
     "# the RTL to check that the named test catches it. None of them is ever\n"
     "# applied to the product. Columns: id, unit, kind, file, line, old text,\n"
-    "# new text, test (a filter on test names). Rows are only ever added, except a row that does not\n"
-    "# build or whose line is gone, and an id is never used again.\n"
+    "# new text, test (a filter on test names). Rows are only ever added. When\n"
+    "# a row's line is gone, its fault goes on the line that now does the same\n"
+    "# job, in a new row. An id is never used again, but for 30, which was\n"
+    "# given twice before this rule was kept.\n"
 )
 LAST_ID = re.compile(r"^# Last id used: (\d+)$", re.M)
 COLUMNS = ("id", "unit", "kind", "file", "line", "old", "new", "test")
+SURVIVOR_STATES = ("waived", "known", "proved")
+COUNTS = ("killed", "proved", "waived", "known survivors", "failed")
 KILLS_HEADER = (
     "# Written by scripts/mutants.py run: for each mutant id, the test that\n"
     "# killed it last. A run tries that test first, and the other tests of\n"
@@ -165,7 +171,12 @@ def prepare_copy(row, work):
     work.mkdir(parents=True)
     for folder in ("rtl", "dv", "tools", "scripts"):
         shutil.copytree(REPO / folder, work / folder)
-    target = work / row["file"]
+    return apply_fault(row, work)
+
+
+def apply_fault(row, root):
+    """Plant a row's fault in the copy of the RTL under root; False if its line is gone."""
+    target = root / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     # Take the recorded line, or the nearest line holding the same text if
     # edits above it have moved it
@@ -362,7 +373,7 @@ def write_kills(kills):
 
 
 def read_survivors(path):
-    """Return {id: (state, reason)} of survivors that are waived or known."""
+    """Return {id: (state, reason)} of survivors that are waived, known or proved."""
     survivors = {}
     if path:
         if not Path(path).is_file():
@@ -371,13 +382,39 @@ def read_survivors(path):
             if not line.strip() or line.startswith("#"):
                 continue
             fields = line.split("\t")
-            if len(fields) != 3 or fields[1] not in ("waived", "known") or not fields[2].strip():
-                raise SystemExit(f"mutants: bad survivor line {line!r}, expected id, waived or known, reason")
+            if len(fields) != 3 or fields[1] not in SURVIVOR_STATES or not fields[2].strip():
+                raise SystemExit(f"mutants: bad survivor line {line!r}, expected id, "
+                                 f"{' or '.join(SURVIVOR_STATES)}, reason")
             survivors[fields[0].strip()] = (fields[1], fields[2].strip())
     waived = [ident for ident, (state, _) in survivors.items() if state == "waived"]
     if len(waived) > 2:
         raise SystemExit(f"mutants: {len(waived)} rows waived, at most two may be")
     return survivors
+
+
+def prove_one(row, checker):
+    """Run a proved row's proof of equivalence; return (row, outcome, detail, wall seconds)."""
+    start = time.monotonic()
+    try:
+        passed, detail = proofs.prove(row, REPO / "build" / "mutants" / "proofs", checker)
+    except Exception as error:  # a crash of one proof fails that row, not the run
+        passed, detail = False, traceback.format_exception_only(error)[-1].strip()
+    outcome = "proved" if passed else f"proof failed: {detail}"
+    return row, outcome, detail, time.monotonic() - start
+
+
+def judge(row, outcome, survivors):
+    """Sort a row's outcome into one of COUNTS."""
+    state = survivors.get(row["id"], ("", ""))[0]
+    if outcome == "killed":
+        return "killed"
+    if outcome == "proved":
+        return "proved"
+    if outcome == "survived" and state == "waived":
+        return "waived"
+    if outcome == "survived" and state == "known":
+        return "known survivors"
+    return "failed"
 
 
 def run(args):
@@ -391,10 +428,14 @@ def run(args):
     if not chosen:
         raise SystemExit("mutants: no row matches the units or ids given")
     survivors = read_survivors(args.survivors)
-    print(f"mutants: running {len(chosen)} of {len(rows)} rows", flush=True)
+    checker = args.checker.split()
+    proved = [row for row in chosen if survivors.get(row["id"], ("", ""))[0] == "proved"]
+    tested = [row for row in chosen if row not in proved]
+    print(f"mutants: running {len(chosen)} of {len(rows)} rows, {len(proved)} of them by their proofs",
+          flush=True)
 
     # Check each filter's tests on the unchanged RTL
-    filters = sorted({row["test"] for row in chosen}) if args.baseline else []
+    filters = sorted({row["test"] for row in tested}) if args.baseline else []
     broken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test_filter, problem in zip(filters, pool.map(baseline, filters)):
@@ -402,22 +443,31 @@ def run(args):
             if problem:
                 broken[test_filter] = problem
 
-    # Apply each fault and run its tests, the costliest rows first
+    # Start the proofs of the proved rows, then apply each other fault and
+    # run its tests, the costliest rows first
     results = []
     costs = []
     kills = read_kills()
     estimates = runner.read_estimates(runner.ESTIMATES)
-    runnable = [row for row in chosen if row["test"] not in broken]
+    runnable = [row for row in tested if row["test"] not in broken]
     runnable.sort(key=lambda row: -row_estimate(row, kills, survivors, estimates))
-    results += [(row, "tests fail unchanged") for row in chosen if row["test"] in broken]
+    results += [(row, "tests fail unchanged") for row in tested if row["test"] in broken]
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, kills, estimates): row for row in runnable}
+        futures = {pool.submit(prove_one, row, checker): row for row in proved}
+        futures.update({pool.submit(run_one, row, kills, estimates): row for row in runnable})
         for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            if row in proved:
+                row, outcome, detail, wall = future.result()
+                results.append((row, outcome))
+                print(f"mutant {row['id']:>3} {row['unit']:<14} {outcome.split(':')[0]:<30} "
+                      f"{row['file']}:{row['line']} [{wall:.0f} s of proof] {detail}", flush=True)
+                continue
             try:
                 row, outcome, killer, (wall, cpu) = future.result()
             except Exception as error:
-                row, outcome, killer, (wall, cpu) = futures[future], f"runner error: {error!r}", "", (0.0, 0.0)
+                outcome, killer, (wall, cpu) = f"runner error: {error!r}", "", (0.0, 0.0)
             results.append((row, outcome))
             costs.append(cpu)
             if killer:
@@ -431,24 +481,26 @@ def run(args):
                   f"[{wall:.0f} s, {cpu:.0f} s of processor time]{note}", flush=True)
 
     # Summary
-    counts = {}
-    for _, outcome in results:
-        kind = outcome.split(":")[0]
-        counts[kind] = counts.get(kind, 0) + 1
-    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     if costs:
-        print(f"mutants: {len(costs)} rows in {time.monotonic() - start:.0f} s on {args.jobs} jobs, "
+        print(f"mutants: {len(costs)} rows tested in {time.monotonic() - start:.0f} s on {args.jobs} jobs, "
               f"{sum(costs):.0f} s of processor time, {sum(costs) / len(costs):.0f} s a row "
               f"(from {min(costs):.0f} to {max(costs):.0f} s)")
-    failed = [(row, outcome) for row, outcome in results
-              if outcome != "killed" and not (outcome == "survived" and row["id"] in survivors)]
-    for row, outcome in sorted(results, key=lambda item: int(item[0]["id"])):
-        if outcome == "survived" and row["id"] in survivors:
-            state, reason = survivors[row["id"]]
+    verdicts = [(row, outcome, judge(row, outcome, survivors)) for row, outcome in results]
+    for row, outcome, kind in sorted(verdicts, key=lambda item: int(item[0]["id"])):
+        state, reason = survivors.get(row["id"], ("", ""))
+        if kind in ("waived", "known survivors", "proved"):
             print(f"  {state}  mutant {row['id']} ({row['unit']}) survives: {reason}")
-    for row, outcome in sorted(failed, key=lambda item: int(item[0]["id"])):
-        print(f"  FAIL  mutant {row['id']} ({row['unit']}): {outcome}")
-    return 1 if failed else 0
+        elif kind == "killed" and state:
+            print(f"  note  mutant {row['id']} ({row['unit']}) is killed but listed as {state}")
+    for row, outcome, kind in sorted(verdicts, key=lambda item: int(item[0]["id"])):
+        if kind == "failed":
+            print(f"  FAIL  mutant {row['id']} ({row['unit']}): {outcome}")
+    counts = {kind: 0 for kind in COUNTS}
+    for _, _, kind in verdicts:
+        counts[kind] += 1
+    print(f"mutants: {len(verdicts)} rows, " + ", ".join(f"{counts[kind]} {kind}" for kind in COUNTS),
+          flush=True)
+    return 1 if counts["failed"] else 0
 
 
 def main():
@@ -470,7 +522,9 @@ def main():
     r.add_argument("--record", action="store_true",
                    help=f"write the killing test of each row to {KILLS.relative_to(REPO)}")
     r.add_argument("--survivors", default="",
-                   help="survivors that are waived or known, one 'id<TAB>waived|known<TAB>reason' a line")
+                   help="survivors that are waived, known or proved, one 'id<TAB>state<TAB>reason' a line")
+    r.add_argument("--checker", default="",
+                   help="command that runs the equivalence checker on a proved row's two copies")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
