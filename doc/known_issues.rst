@@ -74,7 +74,11 @@ Features not built
        last clean-clone ``.ci/run`` stopped in the mutant step after
        4,094 s on eight cores, when the builds of the mutant copies filled
        the disk. A finished build now keeps its binary alone, and a
-       mutant copy's build is deleted after each run.
+       mutant copy's build is deleted after each run. Since then rows 42
+       to 44 have been added and rows 13, 16, 17 and 26 run proofs in place
+       of their tests, which the runner's estimate puts at about the same
+       time (Verification, Run time). The step has not been timed in full
+       on the 41 rows.
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only
@@ -478,33 +482,25 @@ Weaknesses
        planted early splice is not caught by the buffer manager proof at
        its depth of 13 (``doc/design/formal.rst``).
    * - Mutants
-     - Every row runs in CI. The rows of the PE buffer (28, 29) run on
-       ``pe_buffer_4`` and ``pe_buffer_16``, and both are killed by
-       ``pe_buffer_4``. Rows 1, 2 and 30, of the link's control path and
-       the PE output scheduler, were dropped with their lines, and rows 33
-       to 36 were drawn in their place. Row 33 of the output scheduler
-       survives ``pe_out_sched``, ``pe_core_4`` and ``pe_core_16``, because
-       no test holds the buffer back at an output's phase slot and checks
-       its rate. Rows 35 to 40 (the
-       link's control path, the VOQ buffer manager's sub-lists and the
-       packer's links) were run once on the merged RTL: all are killed but
-       row 35, which leaves a link-local entry put into a data slot's
-       control beat unmarked, so it is sent again with the same values and
-       no test counts the extra send.
-       Rows 5, 16, 17, 26, 33 and 35 survive their tests
-       (``dv/mutants/survivors.tsv``). Rows 16, 17 and 26 are equivalent
-       by reasoning, without a proof: 26 writes one place past the end of
-       an array, 17 counts a two-bit guard the other way round through
-       the same number of cycles, and 16 sets a flag that is read only
-       after it is written. Row 18, listed as equivalent before, is
-       killed by the spray tests' check of the plane queue bound, so that
-       reasoning was wrong. Row 13 is waived as equivalent by reasoning,
-       without a proof. Rows 7 and 27 now land on other reset lines of
-       their files, whose text matches the row. Row 19 now lands on the
-       reset of the node RAM's registered copy and bank choice, which
-       replaced the bank register it named, and row 41 forces the choice of
-       the pick copy's data. Rows 19 to 21 and 41 were run on the split
-       release engine and all are killed by ``fi_reseq_unicast``.
+     - Every row of the table runs in CI, the PE buffer rows 28 and 29
+       among them, which ``pe_buffer_4`` kills. Rows 5, 33 and 35 survive
+       their tests and are listed as known in ``dv/mutants/survivors.tsv``
+       with their reasons. No row is waived. Rows 13, 16, 17 and 26 are
+       proved equivalent by the equivalence checker in every run of ``make
+       mutants`` (Verification, Mutants). Rows 13 and 16 are proved at
+       ``NUM_FI=4`` only, because at the default size the checker gives no
+       answer within 600 s. Row 16 is proved through a view that compares
+       the credit entry path's ``taken_wr_data`` only while
+       ``taken_wr_valid`` is set. That the grant path reads it only then is
+       read off its RTL and is not part of the proof. The earlier reason
+       for row 16, that its flag is read only after it is written, was
+       wrong, since the reset value reaches ``taken_wr_data`` while
+       ``taken_wr_valid`` is low. Rows 1, 2 and 15 were dropped in the past
+       when their lines were gone, with no result recorded, and have come
+       back as rows 42 to 44 with the same faults on the lines that now do
+       their jobs. All three are killed. The first row 30's fault is row 33
+       today. Id 30 was given twice, against the table's own rule, and the
+       statistics counters' row keeps it.
    * - Fabric build time
      - The fabric is built hierarchically, one library per chip, in 624 to
        788 s of processor time at four planes (Verification, Run time).

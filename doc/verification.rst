@@ -1331,11 +1331,156 @@ first, and the copy's build is deleted after each. A build failure, a
 wall-clock time-out or a fault of the runner is no kill, and a row whose
 run fails for such a reason fails the step with it. Rows start costliest
 first, by the times of ``dv/run_times.tsv``. Each row's line gives its wall
-and processor time, and the last line the step's total. Survivors are
-listed with their reasons in ``dv/mutants/survivors.tsv``, and at most two
-are waived. Rows are only added and an id is never used again.
+and processor time. ``make mutants`` runs every row of the table, and CI
+runs it with ``--no-baseline``. You can run some rows alone with
+``MUTANT_ARGS="--id 13,42"`` or ``MUTANT_ARGS="--units link"``.
+
+Rows are only added, and a row stays in the table when its line changes.
+The runner finds a moved line by its text. When the line is gone, the same
+fault is put on the line that now does the same job, in a new row with the
+same test filter. An id is given once, with one exception: id 30 named an
+output scheduler row until that row was dropped, and was then given to the
+statistics counters' reset row, which is kept under it.
 ``python3 scripts/mutants.py draw --kind control`` draws rows of one kind
 for a unit whose rows of that kind are gone.
+
+Every mutant that its tests do not kill is listed in
+``dv/mutants/survivors.tsv`` with its state and reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - State
+     - Meaning
+     - Judged by ``make mutants``
+   * - ``waived``
+     - Harmless by the argument given. At most two rows of the table may
+       be waived.
+     - Passes when the row survives its tests.
+   * - ``known``
+     - A weakness of the tests, listed in the known issues until a test
+       kills the row.
+     - Passes when the row survives its tests, and counts as a known
+       survivor.
+   * - ``proved``
+     - Equivalent to the original RTL, by a proof in ``formal/mutants``.
+     - The proof runs in place of the tests, and the row counts as proved
+       only when the proof passes in that run. A difference, a proof that
+       gives no answer and a proof stopped at its limit each fail the step.
+
+The step ends with a line of counts, such as ``mutants: 41 rows, 34
+killed, 4 proved, 0 waived, 3 known survivors, 0 failed``, and fails when
+the last count is not zero. A row that is killed while it is listed as a
+survivor is noted, so that the list can be brought up to date.
+
+``formal/mutants/prove.py`` builds a proved row's mutated copy from its
+table row, as a test run does, so no mutated source is stored. It flattens
+the original and the copy with Yosys and has the equivalence checker
+compare them from reset with registers free (``MUTANT_EQUIV_COMMAND``, see
+Tools, Files), so a register of the copy may hold other values than
+the original's as long as every output agrees. ``formal/mutants/proofs.tsv``
+gives the top at which each row is compared, its filelist and its
+parameters. A proof has 600 s (``MUTANT_PROOF_TIMEOUT``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 17 45
+
+   * - Row
+     - Compared at
+     - Size
+     - Note
+   * - 13
+     - ``ats_fi_voq_sched_seg``
+     - ``NUM_FI=4``, ``NODES=64``
+     - At the default size the checker gives no answer within its limit.
+   * - 16
+     - ``ats_mutant_credit_entry_view``
+     - ``NUM_FI=4``
+     - The view shows ``taken_wr_data`` of the entry path only while
+       ``taken_wr_valid`` is set, as the grant path reads it. The entry
+       path alone differs at its ports, because the bypass flag's reset
+       value reaches ``taken_wr_data`` while ``taken_wr_valid`` is low. At
+       the default ``NUM_FI=64`` the checker gives no answer within its
+       limit.
+   * - 17
+     - ``ats_fi_spray_mcast``
+     - default
+     - The guard counts the other way round through the same number of
+       cycles, so only a check with registers free can pass.
+   * - 26
+     - ``ats_fi_egress_pack``
+     - default
+     -
+
+The rows below left the table or were changed in the past. Rows 1, 2, 15
+and the first row 30 were dropped when their lines were gone, with no
+result recorded for any of them. Rows 1, 2 and 15 have come back as rows
+42 to 44, and the fault of the first row 30 is row 33 today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Row
+     - Original fault
+     - What became of it
+   * - 1 (link)
+     - ``up && send_active_q`` made ``||`` in the transmitter's choice of
+       a cell beat
+     - Dropped when the transmitter lost its cell store. Back as row 42 on
+       ``send_next``, which now plans the next beat of a cell. Killed by
+       ``link_train``.
+   * - 2 (link)
+     - ``in_valid_i1 && in_beat_i1 == LAST_BEAT`` made ``||`` where the
+       transmitter stored a cell's CRC at its last beat
+     - Dropped with the same change. The packer now writes the cell CRC,
+       and the link takes a cell's finished CRC at its last beat only in
+       the receiver's check. Back as row 43 on ``cell_end``. Killed by
+       ``link_framing``.
+   * - 15 (credit scheduler)
+     - ``sweep_flow_q == LAST_FLOW`` made ``!=``, the end of the refresh
+       sweep
+     - Dropped when the sweep was paced over the refresh interval, which
+       never ends it. The sweep now steps while a paced step is due, so the
+       fault went on that condition (``tokens_q != '0`` made ``==``) as row
+       44. Killed by ``fi_credit_refresh``.
+   * - 30, first (output scheduler)
+     - ``take || phase_slot`` made ``&&`` where ``picked_q`` was written
+     - Dropped when ``picked_q`` became the token count. The same fault on
+       the token count's line is row 33, drawn later, so it was not added
+       twice. Row 33 survives.
+   * - 33 to 36, a second set
+     - Three rows of the VOQ buffer manager's sub-lists and one of the
+       packer's links
+     - Drawn under ids 33 to 36 at the same time as today's rows 33 to
+       36, and renumbered 37 to 40, with the same faults, when the two
+       sets were merged.
+   * - 4 (CSR)
+     - ``32'(unit_index) == index`` made ``!=``
+     - The old text follows its line, which a length check split, with the
+       same fault.
+   * - 28, 29 (PE buffer)
+     - As today
+     - The test filter was narrowed from ``^pe_buffer`` to
+       ``^pe_buffer_(4|16)$`` while ``pe_buffer_64`` failed, and row 29
+       followed its line into ``ats_pe_buffer_write.sv``. Both are killed
+       by ``pe_buffer_4``.
+   * - 7, 19, 27
+     - A reset made active-high (``!rst_n`` made ``rst_n``)
+     - The text is a bare reset line, so the runner takes the nearest
+       reset line of the file. Row 19 now lands on the reset of the node
+       RAM's registered copy, which replaced the bank register it named.
+   * - 21 (resequencer)
+     - As today
+     - Followed its line into ``ats_fi_reseq_active.sv`` when the release
+       engine was split.
+
+Rows 9, 12 and 21 were listed as known survivors and are now killed by
+tests. Row 18 was listed as equivalent by reasoning and was then killed by
+the spray tests' check of the plane queue bound, so that reasoning was
+wrong, which is why the equivalent rows now carry proofs.
 
 Run time
 ~~~~~~~~
@@ -1401,12 +1546,22 @@ steadier and are the ones to compare.
    * - Mutant rows
      - ``scripts/mutants.py run --id N -j 1 --no-baseline``
      - Row 31, killed by the first test, 18 s of processor time. Row 17,
-       a survivor, ran its 12 tests on two builds at ``-O1`` in 127 s,
+       then a survivor, ran its 12 tests on two builds at ``-O1`` in 127 s,
        where it had needed a build for each test. Row 18 was killed by its recorded
        test in 27 s on a build whose unchanged objects were in the
        compiler cache, against 32 s for the same build with none. Row 35,
        a survivor, ran its 32 tests on three builds in 148 s, and row 33,
        a survivor, its three tests on three builds in 524 s.
+   * - Rows 42 to 44 and the proofs
+     - ``make mutants MUTANT_ARGS="--no-baseline --id N,... -j 2"``
+     - Rows 42 to 44 were each killed by the first test tried, in 91, 94
+       and 261 s of processor time with a cold compiler cache, and in 24,
+       24 and 33 s once their killers were recorded and the unchanged
+       objects were in the cache. The proofs took 10 s (row 13), 81 s
+       (16), 52 s (17) and 401 s (26) of wall time on two threads each.
+       By the estimates of ``dv/run_times.tsv`` the tests that rows 13,
+       16, 17 and 26 ran as survivors took about 1,850 s of processor time,
+       which their proofs now replace.
 
 The whole of ``make ci`` below is computed from these figures, and has not
 been run since the changes it describes. The test step comes from
@@ -1419,7 +1574,12 @@ what the ratios give (482 s against 917 s), so the figures are more likely
 high than low. The mutants take each row's build and its recorded killing
 test, and every test of its filter for a survivor, from the same times:
 141 s a row on average, from 9 s (row 31) to 557 s (row 26, a survivor of
-the egress tests).
+the egress tests). That was before rows 42 to 44 came back and rows 13, 16,
+17 and 26 were proved. By the runner's own estimate on the present times
+(``row_estimate`` of ``scripts/mutants.py``), the 37 rows that run tests
+now take 9,107 s of processor time, against 9,814 s for the 38 rows
+before, and the four proofs add about 540 s of wall time on two threads
+each, so the step stays about where it was.
 
 .. list-table::
    :header-rows: 1

@@ -47,7 +47,7 @@ simulator as well, except the known failures that the known issues leave to
 latches, loops, undriven and multiply driven nets), `make formal` (the
 bounded proofs, each with a time limit) and `make mutants` (every row of
 `dv/mutants/mutants.tsv`, deliberate test bugs planted in copies of the
-RTL). `make regress` runs every test in both simulators, and `make
+RTL, and the equivalence proofs of the rows that no test can kill). `make regress` runs every test in both simulators, and `make
 coverage` (line and branch coverage per unit), `make model`, `make long`
 and `make synth` run outside CI. `make ci CI_COVERAGE=1` takes the
 coverage figures from its own test build, which makes the run longer than
