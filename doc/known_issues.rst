@@ -492,7 +492,9 @@ Weaknesses
        answer within 600 s. Row 16 is proved through a view that compares
        the credit entry path's ``taken_wr_data`` only while
        ``taken_wr_valid`` is set. That the grant path reads it only then is
-       read off its RTL and is not part of the proof. The earlier reason
+       read off its RTL and is not part of the proof. Row 26's proof took
+       401 s of its 600 s limit on a loaded machine, so a slower run can
+       stop it, which fails the step. The earlier reason
        for row 16, that its flag is read only after it is written, was
        wrong, since the reset value reaches ``taken_wr_data`` while
        ``taken_wr_valid`` is low. Rows 1, 2 and 15 were dropped in the past
