@@ -76,9 +76,10 @@ Features not built
        the disk. A finished build now keeps its binary alone, and a
        mutant copy's build is deleted after each run. Since then rows 42
        to 44 have been added and rows 13, 16, 17 and 26 run proofs in place
-       of their tests, which the runner's estimate puts at about the same
-       time (Verification, Run time). The step has not been timed in full
-       on the 41 rows.
+       of their tests. ``make mutants MUTANT_ARGS="--no-baseline --record
+       -j 2"`` on the 41 rows took 2,484 s on two jobs of a loaded machine,
+       3,782 s of processor time for the 37 rows that run tests, and ended
+       with 34 killed, 4 proved, 0 waived, 3 known survivors and 0 failed.
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only
@@ -421,8 +422,7 @@ Weaknesses
      - With multicast allowance on demand, the 16-link PE top and PE core
        tests (``pe_top_*_16``, ``pe_core_16``) have not been run, the 4-link
        ones ran in the four-state simulator only, ``fi_voq_sched_*`` has not
-       been run again, the mutant rows of the link, spray, VOQ scheduler
-       and PE ingress have not been run again, and of the fabric's
+       been run again, and of the fabric's
        multicast tests only ``fabric_mcast`` had run (Verilator) when this
        list was written.
    * - ``pe_buffer_64`` in Verilator
@@ -493,8 +493,8 @@ Weaknesses
        the credit entry path's ``taken_wr_data`` only while
        ``taken_wr_valid`` is set. That the grant path reads it only then is
        read off its RTL and is not part of the proof. Row 26's proof took
-       401 s of its 600 s limit on a loaded machine, so a slower run can
-       stop it, which fails the step. The earlier reason
+       401 s of its 600 s limit on a loaded machine, and 76 s in the full
+       run, so a slower run can stop it, which fails the step. The earlier reason
        for row 16, that its flag is read only after it is written, was
        wrong, since the reset value reaches ``taken_wr_data`` while
        ``taken_wr_valid`` is low. Rows 1, 2 and 15 were dropped in the past

@@ -1562,6 +1562,14 @@ steadier and are the ones to compare.
        By the estimates of ``dv/run_times.tsv`` the tests that rows 13,
        16, 17 and 26 ran as survivors took about 1,850 s of processor time,
        which their proofs now replace.
+   * - Whole mutant step
+     - ``make mutants MUTANT_ARGS="--no-baseline --record -j 2"``
+     - 41 rows in 2,484 s on two jobs of a loaded machine: 3,782 s of
+       processor time for the 37 rows that run tests, from 17 s to 498 s a
+       row (row 33), and 8, 22, 18 and 76 s for the proofs of rows 13, 16,
+       17 and 26. It ended with 34 killed, 4 proved, 0 waived, 3 known
+       survivors and 0 failed. The last full step before, on the 38 rows,
+       took 1,735 s on four jobs and 5,907 s of processor time.
 
 The whole of ``make ci`` below is computed from these figures, and has not
 been run since the changes it describes. The test step comes from
