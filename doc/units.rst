@@ -134,7 +134,8 @@ port is private to them. Toward the rest of the FI they present:
    * - ``bm_sched_deq_valid``, ``bm_sched_deq``
      - out
      - ``dequeue_rsp_t``
-     - The dequeued cell, in request order, a fixed latency after the request.
+     - The dequeued cell, in request order, ``BM_DEQ_LATENCY`` cycles after
+       the request.
    * - ``spray_bm_read_valid``, ``spray_bm_read``
      - in
      - ``cell_read_t`` per plane
@@ -194,6 +195,16 @@ VOQ scheduler (``ats_fi_voq_sched``)
      - out, out, in
      - ``ctrl_entry_t``
      - Request, status and discard entries to send.
+
+The scheduler takes the dequeue answer any fixed number of cycles from 2 to
+4 after its request, set by its ``DEQ_LATENCY`` parameter. It keeps the
+sequence number of each request in a four-entry FIFO until the answer comes.
+At one request per cycle a latency of L finds L - 1 of them there when the
+next one comes, and the FIFO takes none while it is full. A register
+on the request or on the answer between the two units therefore loses
+nothing, as long as the top adds it to ``DEQ_LATENCY``. The scheduler's
+checker asserts that every request is answered exactly ``DEQ_LATENCY``
+cycles later and that no answer comes without one.
 
 Spray allocator and plane queues (``ats_fi_spray``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -169,8 +169,9 @@ take and an adjustment of the same VOQ in one cycle merge into one write.
      - Stamp the sequence number, with forwarding for back-to-back cells of
        one queue
 
-The dequeue response arrives ``BM_DEQ_LATENCY`` cycles after S3 and is paired
-with its stamp from a four-entry FIFO. Descriptors leave from a four-entry FIFO
+The dequeue response arrives ``DEQ_LATENCY`` cycles after S3 (2 to 4, which
+is ``BM_DEQ_LATENCY`` when the top connects the buffer manager directly) and
+is paired with its stamp from a four-entry FIFO. Descriptors leave from a four-entry FIFO
 in data slots only, about three cycles after the commit. The token bucket is
 refilled to ``planes_up`` in data slots 0, 8, 16 and 24.
 
@@ -401,7 +402,8 @@ Assertions
 ``ats_fi_voq_sched_chk`` checks that every unicast cell issues with credit and
 room and every multicast cell with consent, one pick per data slot,
 descriptors only in data slots, dequeue and allocation together, every
-dequeue response matching its stamp's queue, no overflow of the stamp,
+dequeue answered exactly ``DEQ_LATENCY`` cycles later and matching its
+stamp's queue, no overflow of the stamp,
 descriptor, free-node, discard and entry FIFOs, a free node for every close,
 no return above the balance, at most eight step ends, only the three owned
 entry types, and the valid-ready rules on the entry port.
@@ -526,6 +528,13 @@ checkers bound.
    * - ``fi_voq_sched_flush``, ``_flush_seed4``
      - Eleven session flushes in mid-traffic: every cell sent once over the
        sessions, numbering from 0 and no cell without a new grant
+   * - ``fi_voq_sched_late_random``, ``_returns``, ``_rate``, ``_room``,
+       ``_back_to_back``, ``_mcast``, ``_flush``
+     - The tests above with the dequeue answered three cycles after the
+       request, as behind a request register in the top
+   * - ``fi_voq_sched_bound_back_to_back``, ``_bound_random``
+     - The dequeue answered four cycles after the request, the longest the
+       stamp FIFO takes, with one VOQ issuing in every data slot
    * - ``fi_spray_rotation``, ``fi_spray8_rotation``
      - Each destination's next plane, also with one plane out of reach
    * - ``fi_spray_bound``, ``fi_spray8_bound``

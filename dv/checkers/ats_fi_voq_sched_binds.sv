@@ -1,9 +1,10 @@
 // Checker binds for the VOQ scheduler
 
 bind ats_fi_voq_sched ats_fi_voq_sched_chk #(
-    .NUM_FI    (NUM_FI),
-    .STEP_SLOTS(STEP_SLOTS),
-    .SLOT_WIDTH($clog2(STEP_SLOTS + 1))
+    .NUM_FI     (NUM_FI),
+    .STEP_SLOTS (STEP_SLOTS),
+    .SLOT_WIDTH ($clog2(STEP_SLOTS + 1)),
+    .DEQ_LATENCY(DEQ_LATENCY)
 ) u_voq_sched_chk (
     .clk             (clk),
     .rst_n           (rst_n),

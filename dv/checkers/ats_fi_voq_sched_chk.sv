@@ -5,7 +5,8 @@ module ats_fi_voq_sched_chk
 #(
     parameter int NUM_FI = 64,
     parameter int STEP_SLOTS = 8,
-    parameter int SLOT_WIDTH = 4
+    parameter int SLOT_WIDTH = 4,
+    parameter int DEQ_LATENCY = BM_DEQ_LATENCY
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -73,7 +74,16 @@ module ats_fi_voq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid == deq_valid)
   else $error("voq_sched: allocation and dequeue apart");
 
-  // Dequeue responses pair with their stamps
+  // Dequeue responses pair with their stamps, at the latency the scheduler
+  // was built for
+  a_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> ##DEQ_LATENCY rsp_valid)
+  else $error("voq_sched: dequeue not answered at the built latency");
+
+  a_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(deq_valid, DEQ_LATENCY))
+  else $error("voq_sched: dequeue answer at other than the built latency");
+
   a_info_room :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_valid |-> info_in_ready)
   else $error("voq_sched: stamp queue overflow");

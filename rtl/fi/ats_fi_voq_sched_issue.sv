@@ -81,8 +81,11 @@ module ats_fi_voq_sched_issue
   localparam int INFO_WIDTH = $bits(info_t);
   localparam int DESC_WIDTH = $bits(cell_desc_t);
 
-  if (DEQ_LATENCY < 2) begin : gen_latency_check
-    $error("ats_fi_voq_sched_issue needs a dequeue latency of at least 2");
+  // A stamp waits in the info FIFO from S4 until its answer. With a commit in
+  // every cycle, a latency of L finds L - 1 stamps there when the next one
+  // comes, and the FIFO takes none while full, even as one leaves.
+  if (DEQ_LATENCY < 2 || DEQ_LATENCY > INFO_DEPTH) begin : gen_latency_check
+    $error("ats_fi_voq_sched_issue needs a dequeue latency from 2 to INFO_DEPTH");
   end
 
   logic [   NUM_CLASSES-1:0]                    head_valid_q;

@@ -16,3 +16,5 @@ rtl/fi/ats_fi_voq_sched.sv
 dv/unit/common/ats_common_tb_pkg.sv
 dv/unit/fi_voq_sched/ats_fi_voq_sched_tb.sv
 dv/unit/fi_voq_sched/ats_fi_voq_sched_tb64.sv
+dv/unit/fi_voq_sched/ats_fi_voq_sched_tb_late.sv
+dv/unit/fi_voq_sched/ats_fi_voq_sched_tb_bound.sv

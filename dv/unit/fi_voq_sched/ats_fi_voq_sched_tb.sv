@@ -4,7 +4,8 @@ module ats_fi_voq_sched_tb
   import ats_pkg::*;
   import ats_common_tb_pkg::*;
 #(
-    parameter int NUM_FI = 4
+    parameter int NUM_FI = 4,
+    parameter int DEQ_LATENCY = BM_DEQ_LATENCY
 );
 
   localparam int NUM_PLANES = 4;
@@ -13,7 +14,6 @@ module ats_fi_voq_sched_tb
   localparam int STEP_SLOTS = 8;
   localparam int NUM_UNICAST = NUM_FI * NUM_CLASSES;
   localparam int NUM_QUEUES = NUM_UNICAST + NUM_CLASSES;
-  localparam int DEQ_LATENCY = BM_DEQ_LATENCY;
   localparam int NODE_ID = 1;
   localparam int CNT_MOD = 1 << CREDIT_COUNT_WIDTH;
   localparam int SEQ_MOD = 1 << SEQ_WIDTH;
@@ -84,11 +84,12 @@ module ats_fi_voq_sched_tb
   logic                             flush_ready;
 
   ats_fi_voq_sched #(
-      .NUM_FI    (NUM_FI),
-      .NUM_PLANES(NUM_PLANES),
-      .VOQ_CELLS (VOQ_CELLS),
-      .STEP_LIMIT(STEP_LIMIT),
-      .STEP_SLOTS(STEP_SLOTS)
+      .NUM_FI     (NUM_FI),
+      .NUM_PLANES (NUM_PLANES),
+      .VOQ_CELLS  (VOQ_CELLS),
+      .STEP_LIMIT (STEP_LIMIT),
+      .STEP_SLOTS (STEP_SLOTS),
+      .DEQ_LATENCY(DEQ_LATENCY)
   ) u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -169,8 +170,8 @@ module ats_fi_voq_sched_tb
   longint       seg_ends      [      NUM_UNICAST] [$];
   int           ptr_queue     [1<<CELL_PTR_WIDTH];
   longint       dequeued_total[       NUM_QUEUES];
-  bit           deq_pipe_valid[      DEQ_LATENCY];
-  dequeue_rsp_t deq_pipe      [      DEQ_LATENCY];
+  bit           deq_pipe_valid[  DEQ_LATENCY - 1];
+  dequeue_rsp_t deq_pipe      [  DEQ_LATENCY - 1];
 
   task automatic add_segments(int queue, int count, int cells_min, int cells_max);
     for (int i = 0; i < count; i++) begin
@@ -232,15 +233,17 @@ module ats_fi_voq_sched_tb
     end
   end
 
-  // Dequeue with a fixed latency, only from queues holding a spliced cell
+  // Dequeue with a fixed latency, only from queues holding a spliced cell.
+  // The model sees a request at the edge that ends its cycle and drives the
+  // answer from an edge, so its pipe is one entry shorter than the latency.
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < DEQ_LATENCY; i++) deq_pipe_valid[i] = 1'b0;
+      for (int i = 0; i < DEQ_LATENCY - 1; i++) deq_pipe_valid[i] = 1'b0;
       bm_sched_deq_valid <= 1'b0;
     end else begin
-      bm_sched_deq_valid <= deq_pipe_valid[DEQ_LATENCY-1];
-      bm_sched_deq <= deq_pipe[DEQ_LATENCY-1];
-      for (int i = DEQ_LATENCY - 1; i > 0; i--) begin
+      bm_sched_deq_valid <= deq_pipe_valid[DEQ_LATENCY-2];
+      bm_sched_deq <= deq_pipe[DEQ_LATENCY-2];
+      for (int i = DEQ_LATENCY - 2; i > 0; i--) begin
         deq_pipe_valid[i] = deq_pipe_valid[i-1];
         deq_pipe[i] = deq_pipe[i-1];
       end
@@ -1267,7 +1270,7 @@ module ats_fi_voq_sched_tb
     bm_sched_seg_valid = 1'b0;
     next_ptr = 0;
     set_defaults();
-    $display("fi_voq_sched: test %s, seed %0d", test_name, seed);
+    $display("fi_voq_sched: test %s, seed %0d, dequeue latency %0d", test_name, seed, DEQ_LATENCY);
     apply_reset(4);
     case (test_name)
       "random": test_random(12);
