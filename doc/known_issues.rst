@@ -264,16 +264,20 @@ Weaknesses
        with its link states registered at the top, the present RTL, missed
        by 114.5 ps in ``make synth-fi``, with the path from the VOQ
        scheduler's dequeue request into the buffer manager at -81.0 ps. A
-       register on that request, which withdrew it, was taken out again
-       because ``fabric_plane_flap`` then lost a packet (cause not traced,
-       see Whole FI chip in the timing closure note). That run missed by 169.7 ps
+       register on that request meets that path but stays out of the RTL
+       while two fabric tests fail with it (see Packet lost in a plane flap
+       with the dequeue register). With both registers on the present units
+       ``make synth-fi`` misses by 240.4 ps inside the credit scheduler,
+       with the egress at -132.1 ps, the CSR at -91.6 ps and the packer's
+       writes into the cell buffer macros at -37.2 ps, the worst path
+       between units. An earlier run with both registers missed by 169.7 ps
        (the layout estimate by 32 ps), inside the CSR's VOQ statistics
        (-169.7 ps), from
        ``host_fi_tkeep`` into the packer (-39.5 ps), inside the credit
        scheduler (-26.9 ps) and inside the egress (-1.4 ps). The packer's
-       keep check has been rewritten since without a carry chain and has
-       not been measured in the whole chip, and the figures inside kept
-       units move by up to 160 ps from run to run. At 32,768 cells the
+       keep check, since rewritten without a carry chain, had more than
+       200 ps of slack in the later run. The figures inside kept units move
+       by up to 160 ps from run to run. At 32,768 cells the
        whole FI misses by 858.5 ps inside the buffer manager, and the
        packer's column writes into the cell buffer macros miss by
        514.8 ps. That path between the units has no boundary register
@@ -297,15 +301,38 @@ Weaknesses
        elsewhere can take it past the clock again.
    * - Packet lost in a plane flap with the dequeue register
      - With the VOQ scheduler's dequeue request registered in the FI top
-       beside the link state register, ``fabric_plane_flap`` lost one
-       unicast packet from FI 0 port 3 to FI 0 (1,381 bytes, sent while FI
-       1's link to plane 2 was down) outside its loss windows at seed 1 in
-       Verilator, and ``fabric_mcast_session_fi_reset`` lost three unicast
-       packets to FI 1 at seed 1. With either register alone
-       ``fabric_plane_flap`` passed. The dequeue register was withdrawn,
-       but the loss was not traced, so a fault that only that timing
-       exposed may remain in the scheduler, the buffer manager or the
-       resequencer.
+       beside the link state register, ``fabric_plane_flap`` fails at
+       seed 1 in Verilator on one packet (FI 0 port 3, class 1, to FI 0,
+       1,381 bytes). The loss is caused by the plane failure, but falls
+       outside the scoreboard's loss window. The packet enters FI 0 by
+       cycle 28,620 and its six cells (numbers 217 to 222 of the VOQ) wait
+       behind about 100 cells of that VOQ, which is served at the rate of
+       its credit, until cycles 35,206 to 35,261. Cell 222 is sprayed to
+       plane 2 and enters PE 2 at cycle 35,281, where it waits in the class
+       1 queue toward FI 0 behind two cells. The whole of plane 2 goes down
+       at cycle 35,376, PE 2 drops that queue, and FI 0's resequencer
+       declares the cell lost and discards the packet. Every cell of the
+       VOQ was dequeued once, in order and numbered without a gap, and
+       left on its plane, so no fault was found in the scheduler, the
+       buffer manager or the spray. The scoreboard allows a loss in a
+       plane's window only for a packet whose host transfer ended at most
+       4,000 cycles before the window opened (cycle 31,376 here), while in
+       this test cells wait up to 6,481 cycles in that VOQ and up to 11,353
+       cycles in the VOQ from FI 0 to FI 1 of class 4. The register delays
+       every descriptor by a cycle, which changes the cells that cross plane
+       2 when it fails. It stays out of the RTL until
+       the scoreboard allows the loss of a cell that a PE holds when its
+       plane goes down. With the register
+       ``fabric_mcast_session_fi_reset`` also fails at seed 1, on three
+       class 5 packets from FI 2 and FI 3 to FI 1 sent from cycle 58,426 to
+       61,521, long after FI 1's reset window. In a run with debug prints,
+       every cell of the class 5 flows from FI 2 and FI 3 to FI 1 sent up
+       to cycle 64,000 arrived at FI 1's links, and FI 1 declared no loss
+       and dropped no cell from cycle 46,000 to 66,000. 33 copies stayed
+       outstanding through both drains, so these packets are held in FI 1's
+       egress. That stall has
+       not been traced further, and it may be the one behind the known
+       failure of this test at seed 2 without the register.
    * - Close marker behind a full-rate link
      - The PE input sends a segment's close marker only in a phase slot
        that no stored cell takes, and drops a first cell as a cut while

@@ -645,6 +645,15 @@ before the target existed.
      - -1,633.4
      - missed by 32
      - 2.8 GB
+   * - Dequeue request registered too, present units
+     - 1,024
+     - 1,859,818
+     - 383,023
+     - 1,177,817.0
+     - -240.4
+     - -48,053.1
+     - met by 9
+     - 2.8 GB
    * - Dequeue request registered too
      - 32,768
      - 1,939,147
@@ -665,14 +674,27 @@ own worst path then met by 107.4 ps, and the worst path between units ran
 from the VOQ scheduler's pick through the dequeue request into the buffer
 manager's d0 decode (-81.0 ps). A register on the dequeue request, with
 the buffer manager answering a cycle later, met that path (the paths from
-the top's registers into the buffer manager by 91.4 ps), and was withdrawn:
-with both registers in place, ``fabric_plane_flap`` lost one unicast
-packet outside its loss windows at seed 1, while with either register
-alone it passed. The cause has not been traced, so the present RTL holds
-the link state register only, as in the second run, and the dequeue path
-of -81.0 ps is open.
+the top's registers into the buffer manager by 91.4 ps). With both
+registers in place, ``fabric_plane_flap`` fails at seed 1 on a packet that
+the failure of plane 2 lost outside the scoreboard's loss window, and
+``fabric_mcast_session_fi_reset`` at seed 1 on three packets that FI 1's
+egress received whole and never delivered (both traced in the known
+issues). No fault was found in the scheduler, the buffer manager or the
+spray, and the scheduler now takes a registered request (see VOQ
+scheduler in the unit interfaces chapter). The present RTL still holds the
+link state register only, as in the second run, until those tests pass
+with the dequeue register, so the dequeue path of -81.0 ps is open.
 
-In the last run at 1,024 cells the paths under 0 ps are these. Every
+The fourth run holds both registers on the units as they are now, after
+the egress, resequencer and credit scheduler changes. It took 1,525 s with
+four threads. The dequeue path meets there (the top's registers into the
+buffer manager by 71.4 ps), and the worst path between units runs from
+the packer's write placement through the column steering to a cell buffer
+macro's chip enable (-37.2 ps, 4,520 endpoints). Inside units the credit
+scheduler misses by 240.4 ps (stage 3 class to the changed set's count),
+the egress by 132.1 ps and the CSR by 91.6 ps.
+
+In the third run at 1,024 cells the paths under 0 ps are these. Every
 other pair of units, and every path from one unit to another, has more
 than 0 ps. The worst path from one unit to another is from the packer to
 the buffer manager (37.3 ps).
@@ -718,8 +740,8 @@ to -169.7 ps, the spray from -108.2 to 52.5 ps and the egress from -114.5 to
 
 The contiguous keep check of the packer is now written as a compare of the
 keep with itself shifted by one bit, with no carry chain. That change was
-made after the last run at 1,024 cells and has not been measured in the
-whole chip.
+made after the third run at 1,024 cells, and in the fourth no path from
+the chip's ports into the packer had less than 200 ps of slack.
 
 At 32,768 cells the run took 1,620 s. The worst path lies inside the buffer
 manager, from a column's write queue head through the bank choice to a
