@@ -103,6 +103,14 @@ Each is listed in its ``tests.txt`` with the same reason.
        seed 5 it waited 4,241 cycles in Verilator, and the four-state
        simulator passes. Seed 3 passes in both. CI runs it in Verilator
        alone, so it passes there.
+   * - ``fi_voq_sched_late_returns``
+     - In the four-state simulator at seed 2, the seed of its line, VOQ 16
+       requests a total of 108 against a grant of 72 at cycle 2,874, past
+       the request window of 32 that the test sets. The same run at
+       dequeue latencies of 2 and 4 fails at the same cycle with the same
+       totals, so the latency plays no part. Verilator passes, as do the
+       four-state runs at seeds 3 and 4. The cause has not been traced. CI
+       runs it in Verilator alone, so it passes there.
    * - ``fabric_mcast_session_link_down``
      - The elastic buffer no longer overflows, but at seed 1 the scoreboard
        finds ten unicast packets from FIs 0, 2 and 3 to FIs 0 and 3 lost.

@@ -481,7 +481,7 @@ stored cell, the rotation of every destination, the plane of every multicast
 segment and the allowance. Both run in Verilator and in the simulator with all
 checkers bound.
 
-.. list-table:: Unit tests (``make test``, 58 runs, all passing but the known issue)
+.. list-table:: Unit tests (``make test``, 80 runs, all passing but the known issues)
    :header-rows: 1
 
    * - Test
