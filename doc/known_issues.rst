@@ -330,7 +330,10 @@ Weaknesses
        every descriptor by a cycle, which changes the cells that cross plane
        2 when it fails. It stays out of the RTL until
        the scoreboard allows the loss of a cell that a PE holds when its
-       plane goes down. With the register
+       plane goes down. With the register, ``fabric_plane_flap``,
+       ``fabric_plane_down``, ``fabric_plane_drop_mid_packet``,
+       ``fabric_random_unicast`` and ``fabric_reset_fi_alone`` pass at
+       seed 2 in Verilator. With the register
        ``fabric_mcast_session_fi_reset`` also fails at seed 1, on three
        class 5 packets from FI 2 and FI 3 to FI 1 sent from cycle 58,426 to
        61,521, long after FI 1's reset window. In a run with debug prints,
