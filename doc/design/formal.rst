@@ -254,6 +254,41 @@ cycles with all the harness assertions and the bound checkers in force
 seen was 31 of the 34 cycles. The same properties are also held as concurrent
 SVA in ``ats_formal_reseq_chk``, which runs in every resequencer unit test.
 
+Credit scheduler trees
+----------------------
+
+Two timing fixes of the credit scheduler replace a plain subtract or add by a
+tree, and ``formal/credit_trees`` proves each tree equal to the plain form.
+A checker is bound into the unit itself, so the proof reads the tree as the
+unit builds it rather than a copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit
+     - Claim
+   * - ``compare_tree``
+     - ``ats_fi_credit_sched_entry``, two FIs
+     - Each of the eight outputs of ``ahead_tree`` (request total, segment
+       end, return total and sequence number, against the RAM data and
+       against the last write) equals ``count_ahead`` or ``seq_after`` of the
+       same operands
+   * - ``prefix_adder``
+     - ``ats_fi_credit_sched_room``, two planes
+     - The decided class room equals the selected class base plus the room
+       change, and the pool and total rooms equal their bases plus the room
+       change of the cycle before
+
+The operands come from registers, RAM outputs and ports that the checker
+leaves free, so the proofs cover every operand that the unit can present to
+its trees. The room change is a negated request or segment-end amount or a
+release amount, so the prefix adder is proved for those changes, not for
+every pair of ``ROOM_WIDTH``-bit values. Both tasks are full proofs by
+``abc pdr``. A copy of the unit with one term of each tree altered (the
+equal flag of the wrong half in the compare tree, a generate bit in place of
+a propagate bit in the adder) failed both tasks.
+
 Results
 -------
 
@@ -314,6 +349,19 @@ Results
      - 26
      - reached
      - 37 s
+
+   * - ``credit_trees``
+     - ``compare_tree``
+     - ``abc pdr``
+     - full
+     - pass
+     - 5 s
+   * - ``credit_trees``
+     - ``prefix_adder``
+     - ``abc pdr``
+     - full
+     - pass
+     - 11 s
 
    * - ``reseq``
      - ``bmc``

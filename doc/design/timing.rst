@@ -833,9 +833,10 @@ tests of each unit were run after its fixes and all pass.
      - The check compares the keep with itself shifted by one bit instead
        of adding one to it, so it has no carry chain.
 
-The compare tree was proved equal to the package functions ``count_ahead``
-and ``seq_after``, and the prefix adder to the plain sum, each by a SAT proof
-on a miter that is not kept in the repository. The link's design note still describes the entry queue as a shift
+``make formal`` proves the compare tree equal to the package functions
+``count_ahead`` and ``seq_after``, and the prefix adder equal to the plain
+sum (Formal proofs of the buffers and the credit pool, section Credit
+scheduler trees). The link's design note still describes the entry queue as a shift
 register and should be brought in line with the ring.
 
 Other checks

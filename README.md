@@ -151,7 +151,9 @@ buffer manager, VOQ scheduler, resequencer, egress, PE buffer and PE ingress,
 and the whole chips, are not laid out and are left out of the default list.
 
 Proofs (`make formal`, in CI): the spray's round robin and the plane queue
-bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs. The
+bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs, and
+so are the credit scheduler's compare tree and prefix adder against the
+plain compare and sum. The
 buffer managers (the VOQ buffer manager at 14 cycles with its sub-lists),
 the credit pool, the resequencer (at one FI, 24 cycles deep) and the PE
 buffer (17 cycles, unicast cells only) have bounded proofs that pass. Depths
