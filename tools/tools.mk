@@ -11,8 +11,10 @@ TOOL_VERSION_COMMANDS := 'gatesyn --version' 'laypnr -version' 'poppy --version'
 SIM_FAIL_PATTERN := ^(ERROR|FATAL):|\[ProcAssertFail\]
 SIM_THREADS ?= 1
 
-# A netlist runs on the kit's cell models with their specify blocks off
+# A netlist runs on the kit's cell models with their specify blocks off. The
+# test runner sets SIM_NETLIST=1 for a test that reads a netlist.
 SIM_NETLIST_OPTIONS := -nospecify
+SIM_NETLIST ?= 0
 
 .PHONY: sim-run sim-fail-pattern sim-cache-pattern tool-versions
 
@@ -21,7 +23,7 @@ SIM_NETLIST_OPTIONS := -nospecify
 # compile ends.
 sim-run:
 	@test -n "$(SIM_TOP)" -a -f "$(SIM_FILELIST)" || { echo "sim-run: SIM_TOP and SIM_FILELIST must be set" >&2; exit 2; }
-	poppy sim --threads $(SIM_THREADS) $(SIM_OPTIONS) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
+	poppy sim --threads $(SIM_THREADS) $(SIM_OPTIONS) $(if $(filter 1,$(SIM_NETLIST)),$(SIM_NETLIST_OPTIONS)) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(SIM_FILELIST) --top $(SIM_TOP) --seed $(or $(SIM_SEED),1) $(SIM_PLUSARGS)
 
 # Files that show a finished compile in SIM_CACHE
 sim-cache-pattern:
