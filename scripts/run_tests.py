@@ -21,7 +21,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
 SIMULATORS = ("verilator", "sim")
-TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout", "opt"}
+TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout", "opt", "netlist"}
 DEFAULT_TIMEOUT = 300
 DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
@@ -111,6 +111,7 @@ class Test:
     ci_sims: tuple = ()
     regress_only: bool = False
     opt: str = ""
+    netlist: bool = False
 
     @property
     def seed(self):
@@ -154,6 +155,11 @@ def parse_test_line(words, source):
         elif key == "opt":
             # C++ optimization level of a Verilator build too large to compile at the default
             test.opt = value
+        elif key == "netlist":
+            # A synthesized netlist, run on the cell models
+            if value not in ("0", "1"):
+                raise ListError(f"{source}: netlist= takes 0 or 1")
+            test.netlist = value == "1"
         elif key == "known":
             if not value.strip():
                 raise ListError(f"{source}: known= needs a reason")
@@ -618,6 +624,7 @@ class Runner:
             "make", "-s", "--no-print-directory", "-f", TOOLS_MAKEFILE, "sim-run",
             f"SIM_TOP={test.top}", f"SIM_FILELIST={filelist}", f"SIM_SEED={test.seed}",
             f"SIM_PLUSARGS={' '.join(test.plusargs)}", f"SIM_CACHE={cache}",
+            f"SIM_NETLIST={int(test.netlist)}",
         ]
 
         # Compile each testbench once. The first run of a testbench compiles
