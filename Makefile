@@ -49,7 +49,7 @@ include $(ROOT)/tools/tools.mk
 .PHONY: help lint elab test regress long ci model formal mutants coverage synth pnr versions clean
 
 help:
-	@echo "Targets: lint elab test regress long ci synth synth-fi model formal mutants coverage pnr versions clean"
+	@echo "Targets: lint elab test regress long ci synth synth-fi model formal mutants coverage pnr gate versions clean"
 
 # Shell helpers
 # modules_of FILELIST lists the modules of the files that a filelist names
@@ -190,7 +190,8 @@ elab:
 # Simulation
 # make test runs every test in the simulators of its ci_sims, which is
 # Verilator alone unless the test list says otherwise. make regress runs
-# every test in every simulator that its line allows.
+# every test in every simulator that its line allows, and then the
+# gate-level tests of make gate.
 TEST_OUT := $(BUILD)/test
 COVERAGE ?= 0
 test:
@@ -199,7 +200,10 @@ test:
 
 regress:
 	@cd $(ROOT)
-	python3 scripts/run_tests.py --sim both -j $(NPROC) --out $(BUILD)/regress $(REGRESS_ARGS)
+	status=0
+	python3 scripts/run_tests.py --sim both -j $(NPROC) --out $(BUILD)/regress $(REGRESS_ARGS) || status=$$?
+	$(MAKE) --no-print-directory gate || status=1
+	exit $$status
 
 # Long runs that measure the fabric targets, outside CI
 LONG_TESTS := dv/fabric/long_tests.list
@@ -473,6 +477,55 @@ pnr:
 	cat $$results
 	echo "pnr: $$failures unit(s) failed"
 	[ $$failures -eq 0 ]
+
+# Gate-level tests of both chips
+# Each chip is synthesized at its testbench's size, and its netlist, with the
+# top renamed so that it can stand beside the RTL of the other chips, runs the
+# tests of GATE_TESTS from unknown values in the four-state simulator. Each
+# entry of GATE_CHIPS is name:filelist:top:parameters, with the parameters
+# joined by commas.
+GATE_TESTS := dv/gate/gate_tests.list
+GATE_CHIPS ?= \
+  pe:rtl/pe.f:ats_pe_top:NUM_LINKS=4,PE_CELLS=256 \
+  fi:rtl/fi.f:ats_fi_top:NUM_FI=4,NUM_PLANES=4,VOQ_CELLS=1024,EGRESS_CELLS=4096
+GATE_JOBS ?= 2
+
+.PHONY: gate
+gate:
+	@cd $(ROOT)
+	failures=0
+	for entry in $(GATE_CHIPS); do
+	  IFS=: read -r name filelist top parameters <<< "$$entry"
+	  parameters=$${parameters//,/ }
+	  out=$(BUILD)/gate/$$name
+	  rm -rf $$out
+	  mkdir -p $$out
+	  start=$$SECONDS
+
+	  # Synthesis at the testbench size
+	  echo "gate $$name: synthesis of $$top ($$parameters)"
+	  status=0
+	  /usr/bin/time -f '%e %M' -o $$out/synth_time.txt \
+	    $(call SYNTH_COMMAND,$$top,$$filelist,$(SYNTH_SDC),$$out,$(MACRO_DEFINE),$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),$$parameters) > $$out/synth.log 2>&1 || status=$$?
+	  if [ $$status -ne 0 ] || grep -q -E '$(SYNTH_FAILURE_PATTERN)' $$out/synth.log || [ ! -f $$out/$$top.v ]; then
+	    echo "FAIL  $$name synthesis (log build/gate/$$name/synth.log)"
+	    failures=$$((failures + 1))
+	    continue
+	  fi
+	  read -r seconds kilobytes < $$out/synth_time.txt
+	  echo "      $$(sed -n -E 's/^worst_slack (.*)/worst slack \1 ps/p' $$out/summary.txt), $$seconds s, $$((kilobytes / 1024)) MB"
+	  grep -E '$(SYNTH_ESTIMATE_PATTERN)' $$out/synth.log | sed 's/^/      /' || true
+
+	  # Rename the top and list the netlist with the cell models
+	  sed '0,/^module '$$top'(/s//module '$$top'_netlist(/' $$out/$$top.v > $$out/$${top}_netlist.v
+	  rm $$out/$$top.v
+	  grep -q "^module $${top}_netlist(" $$out/$${top}_netlist.v || { echo "FAIL  $$name: module $$top not found in the netlist"; failures=$$((failures + 1)); continue; }
+	  { for model in $(PNR_CELL_MODELS); do echo "-v $$model"; done; echo "$$out/$${top}_netlist.v"; } > $$out/netlist.f
+	  echo "gate $$name: netlist ready in $$((SECONDS - start)) s"
+	done
+	status=0
+	python3 scripts/run_tests.py --tests $(GATE_TESTS) --sim sim -j $(GATE_JOBS) --out $(BUILD)/gate/test $(GATE_ARGS) || status=$$?
+	[ $$failures -eq 0 ] && [ $$status -eq 0 ]
 
 versions: tool-versions
 	@verilator --version
