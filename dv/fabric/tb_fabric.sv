@@ -1,5 +1,12 @@
 // Fabric testbench top: four FIs and FABRIC_PLANES PEs
 
+// A gate-level build runs one FI as its netlist, in a shell that takes GATE
+`ifdef ATS_FABRIC_GATE_FI
+`define ATS_FABRIC_FI_SHELL ats_fabric_fi_chip #(.GATE(fi == `ATS_FABRIC_GATE_FI))
+`else
+`define ATS_FABRIC_FI_SHELL ats_fabric_fi_chip
+`endif
+
 module tb_fabric;
   import ats_pkg::*;
   import ats_fabric_pkg::*;
@@ -112,7 +119,7 @@ module tb_fabric;
 
     // Each chip is built through its shell, so that Verilator compiles it
     // once for every instance
-    ats_fabric_fi_chip u_fi (
+    `ATS_FABRIC_FI_SHELL u_fi (
         .clk           (clk),
         .rst_n         (ctrl.fi_rst_n[fi]),
         .host_fi_tvalid(host_fi_tvalid),
