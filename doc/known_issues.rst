@@ -33,8 +33,10 @@ Features not built
        the resequencer, VOQ scheduler, packer and PE ingress have
        synthesis figures at the layout size set, and every FI unit among
        them holds ``fakeregfile_128x64`` macros (69 to 185). The
-       gate-level step runs a unit test of the link on the link's netlist,
-       not a top-level test on the synthesized netlist of a chip.
+       gate-level step of ``make pnr`` runs a unit test of the link on the
+       link's synthesized netlist. The top-level tests on the synthesized
+       netlist of each chip, at its testbench's size, run in ``make gate``
+       (Verification, Gate-level runs) and not on a routed netlist.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because the test step
        of a clean-clone CI run with coverage on every Verilator build but
@@ -75,6 +77,12 @@ Features not built
        4,094 s on eight cores, when the builds of the mutant copies filled
        the disk. A finished build now keeps its binary alone, and a
        mutant copy's build is deleted after each run.
+   * - Gate-level tests in CI
+     - The tests on the chip netlists run in ``make gate``, which ``make
+       regress`` calls, and not in ``make ci``. CI is already over both of
+       its time limits, and the FI synthesis and the fabric run on its
+       netlist took about 43 minutes in a row, over the 30-minute limit by
+       themselves (Verification, Gate-level runs).
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only
@@ -87,7 +95,8 @@ Features not built
 Failing tests kept as known issues
 ----------------------------------
 
-Each is listed in its ``tests.txt`` with the same reason.
+Each is listed in its ``tests.txt``, or for the gate-level tests in
+``dv/gate/gate_tests.list``, with the same reason.
 
 .. list-table::
    :header-rows: 1
@@ -95,6 +104,17 @@ Each is listed in its ``tests.txt`` with the same reason.
 
    * - Test
      - Reason
+   * - ``fabric_random_unicast_gate``
+     - From cycle 21,822, 225 cycles after the first packets are offered,
+       the ``valid``, ``control`` and ``sop`` flags of all four link beats
+       of the FI netlist (FI 0) are X and stay X, so the port checkers and
+       the known-output check fail on every cycle after. The same test on
+       the RTL with the macro models (``ATS_ASAP7_MACROS``) passes in the
+       four-state simulator, and a probe bound into every link transmitter
+       of that run saw no X in its plan, elastic buffer, state or input
+       valid. Whether the netlist's X is a real fault or the pessimism of
+       the cell models has not been traced yet. ``make gate`` runs it, and
+       ``fabric_one_packet_gate`` passes on the same netlist.
    * - ``fi_voq_sched_refresh_full_three``
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waits longer

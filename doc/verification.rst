@@ -1266,6 +1266,11 @@ then takes these optional keys:
      - C++ optimization level of the test's Verilator build, for a build
        too large to compile at the default (the PE top at 64 links). Every
        test of one build must give the same level.
+   * - ``netlist``
+     - 0
+     - 1 for a test whose filelist holds a synthesized netlist, which the
+       four-state simulator then runs with the cell models' timing blocks
+       off (see `Gate-level runs`_).
 
 Without ``ci_sims``, CI runs a test in Verilator when ``sims`` allows it. A
 test listed for the four-state simulator alone runs there in CI, unless a
@@ -1516,6 +1521,87 @@ in ``make regress``.
 
 ``pe_buffer_64`` is listed for the four-state simulator alone, because its
 Verilator build has not been completed, so CI runs it there too.
+
+Gate-level runs
+---------------
+
+``make gate`` synthesizes each chip at the size of its testbench, with the
+script and libraries of ``make synth``, and runs the tests of
+``dv/gate/gate_tests.list`` on the netlists in the four-state simulator. The
+cell models have no initial values, so every register of a netlist starts at
+X, and a test passes only if reset alone brings the chip to known values.
+
+The top of each netlist is renamed with the suffix ``_netlist``, and a
+wrapper in ``dv/gate`` gives it back the ports and parameters of the RTL top.
+The PE wrapper takes the name ``ats_pe_top``, so the PE top testbench and
+its port checkers read it unchanged. The fabric testbench is built with
+``ATS_FABRIC_GATE_FI`` set to the number of the FI that runs as a netlist
+(FI 0), and ``dv/gate/ats_fabric_fi_chip_gate.sv`` takes the place of the FI
+shell, so the other FIs and every PE stay RTL. Each wrapper holds
+``ats_gate_known_chk``, which fails the run on an X or Z in any control
+output at every clock edge on which ``rst_n`` is high, and reports the
+cycles that it checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Test
+     - Netlist
+     - Control outputs checked
+   * - ``pe_top_mcast_4_gate``
+     - ``ats_pe_top``, 4 links, 256 cells
+     - ``valid``, ``control`` and ``sop`` of every link beat,
+       ``apb_pready``, ``apb_pslverr`` and ``irq``
+   * - ``fabric_one_packet_gate``, ``fabric_random_unicast_gate``
+     - ``ats_fi_top`` as FI 0 of the fabric testbench
+     - ``valid``, ``control`` and ``sop`` of every link beat,
+       ``host_fi_tready``, ``fi_host_tvalid``, ``fi_host_tlast``,
+       ``fi_host_stop``, ``apb_pready``, ``apb_pslverr`` and ``irq``
+
+You choose the chips with ``GATE_CHIPS`` and the parallel runs with
+``GATE_JOBS`` (2 by default), for example::
+
+   make gate GATE_CHIPS=pe:rtl/pe.f:ats_pe_top:NUM_LINKS=4,PE_CELLS=256
+
+A wrapper stops the build when the testbench asks for another size than
+the one its netlist was synthesized at.
+
+The gate-level runs are not part of CI. ``make ci`` is already over both of
+its time limits (see `Run time`_). The runs below without the random
+unicast test took about 1,600 s of processor time, and their longest path
+(the FI synthesis, then the fabric compile and ``fabric_one_packet_gate``)
+took about 43 minutes, which is over the 30-minute limit by itself.
+``make regress`` runs ``make gate`` after its tests.
+
+.. list-table:: ``make gate`` on a shared machine of eight cores
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Result
+   * - PE synthesis, 4 links, 256 cells
+     - 392,270 cells, 100,432 of them registers. 123 s of processor time,
+       peak memory 1.4 GB, 231 s wall with eight threads at a load average
+       of about 33.
+   * - ``pe_top_mcast_4_gate``
+     - Passes. 15,507 cycles, control outputs known in the 15,503 cycles
+       after reset. 98 s wall with the compile, 66 s of processor time.
+   * - FI synthesis, 4 FIs, 4 planes, 1,024 VOQ cells
+     - 1,325,263 cells, 286,133 of them registers. 716 s of processor time,
+       peak memory 4.6 GB, 1,675 s wall with four threads at a load average
+       of 25 to 33 (run by hand with the same script and options).
+   * - ``fabric_one_packet_gate``
+     - Passes. 22,750 cycles, control outputs known in the 22,740 cycles
+       after reset. 886 s wall with the compile, 672 s of processor time,
+       up to 4.7 GB of memory.
+   * - ``fabric_random_unicast_gate``
+     - Fails, and is listed as a known issue. From cycle 21,822, 225 cycles
+       after the first packets are offered, the ``valid``, ``control`` and
+       ``sop`` flags of all four link beats of the FI netlist are X, and
+       stay X. The same test on the RTL with the macro models
+       (``ATS_ASAP7_MACROS`` defined, four-state simulator) passes with no
+       X at the ports.
 
 Coverage
 --------

@@ -47,9 +47,11 @@ simulator as well, except the known failures that the known issues leave to
 latches, loops, undriven and multiply driven nets), `make formal` (the
 bounded proofs, each with a time limit) and `make mutants` (every row of
 `dv/mutants/mutants.tsv`, deliberate test bugs planted in copies of the
-RTL). `make regress` runs every test in both simulators, and `make
-coverage` (line and branch coverage per unit), `make model`, `make long`
-and `make synth` run outside CI. `make ci CI_COVERAGE=1` takes the
+RTL). `make regress` runs every test in both simulators and then `make gate`
+(each chip's synthesized netlist at its testbench's size, run from unknown
+values in the four-state simulator), and `make coverage` (line and branch
+coverage per unit), `make model`, `make long` and `make synth` run outside
+CI. `make ci CI_COVERAGE=1` takes the
 coverage figures from its own test build, which makes the run longer than
 the CI limit allows. The steps, their run times and
 the tests that run in both simulators are described in
@@ -149,6 +151,12 @@ switch and CSR are placed and routed with no DRC violation, meet setup and
 hold at both corners and are proved equal to their RTL. The packer, VOQ
 buffer manager, VOQ scheduler, resequencer, egress, PE buffer and PE ingress,
 and the whole chips, are not laid out and are left out of the default list.
+
+Gate-level runs (`make gate`, outside CI, results in
+`doc/verification.rst`): from unknown values, the PE netlist at four links
+passes the PE top multicast test, and the fabric's one-packet test passes
+with FI 0 on its netlist, each with every control output known after
+reset. Random unicast on the FI netlist fails and is a known issue.
 
 Proofs (`make formal`, in CI): the spray's round robin and the plane queue
 bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs, and
