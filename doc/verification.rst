@@ -1601,7 +1601,9 @@ took about 43 minutes, which is over the 30-minute limit by itself.
        ``sop`` flags of all four link beats of the FI netlist are X, and
        stay X. The same test on the RTL with the macro models
        (``ATS_ASAP7_MACROS`` defined, four-state simulator) passes with no
-       X at the ports.
+       X at the ports. The X comes from the credit scheduler, whose class
+       counts in the netlist are X from before any traffic (see the known
+       issues).
 
 Coverage
 --------
