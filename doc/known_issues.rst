@@ -33,8 +33,10 @@ Features not built
        the resequencer, VOQ scheduler, packer and PE ingress have
        synthesis figures at the layout size set, and every FI unit among
        them holds ``fakeregfile_128x64`` macros (69 to 185). The
-       gate-level step runs a unit test of the link on the link's netlist,
-       not a top-level test on the synthesized netlist of a chip.
+       gate-level step of ``make pnr`` runs a unit test of the link on the
+       link's synthesized netlist. The top-level tests on the synthesized
+       netlist of each chip, at its testbench's size, run in ``make gate``
+       (Verification, Gate-level runs) and not on a routed netlist.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because the test step
        of a clean-clone CI run with coverage on every Verilator build but
@@ -79,7 +81,14 @@ Features not built
        of their tests. ``make mutants MUTANT_ARGS="--no-baseline --record
        -j 2"`` on the 41 rows took 2,484 s on two jobs of a loaded machine,
        3,782 s of processor time for the 37 rows that run tests, and ended
-       with 34 killed, 4 proved, 0 waived, 3 known survivors and 0 failed.
+       with 34 killed, 4 proved, 0 waived, 3 known survivors and 0 failed,
+       before rows 5, 33 and 35 were killed by their new tests.
+   * - Gate-level tests in CI
+     - The tests on the chip netlists run in ``make gate``, which ``make
+       regress`` calls, and not in ``make ci``. CI is already over both of
+       its time limits, and the FI synthesis and the fabric run on its
+       netlist took about 43 minutes in a row, over the 30-minute limit by
+       themselves (Verification, Gate-level runs).
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only
@@ -92,7 +101,8 @@ Features not built
 Failing tests kept as known issues
 ----------------------------------
 
-Each is listed in its ``tests.txt`` with the same reason.
+Each is listed in its ``tests.txt``, or for the gate-level tests in
+``dv/gate/gate_tests.list``, with the same reason.
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +110,29 @@ Each is listed in its ``tests.txt`` with the same reason.
 
    * - Test
      - Reason
+   * - ``fabric_random_unicast_gate``
+     - From cycle 21,822, 225 cycles after the first packets are offered,
+       the ``valid``, ``control`` and ``sop`` flags of all four link beats
+       of the FI netlist (FI 0) are X and stay X, so the port checkers and
+       the known-output check fail on every cycle after. The same test on
+       the RTL with the macro models (``ATS_ASAP7_MACROS``) passes in the
+       four-state simulator, and a probe bound into every link transmitter
+       of that run saw no X in its plan, elastic buffer, state or input
+       valid. A monitor of the netlist's 45,232 registers with reset found
+       380 of them X by cycle 6,001, before any traffic: the credit
+       scheduler's class counts and rooms (``class_out_q``,
+       ``class_room_q``) and its underflow flag, the CSR's error status and
+       some of its statistics, VOQ count events, the resequencer sweep's
+       report bypass and the packer's history flags. A probe of the RTL run
+       saw the class counts, the underflow flag and the error status known
+       throughout. At cycle 21,814 the X reaches the credit scheduler's
+       class holds, and eight cycles later every link beat. The room unit
+       selects the class counts by ``p3_class_hot_q`` of the grant stage, a
+       register without reset that is X until the first decision. An
+       ``if`` of the RTL reads that X as false, while the cells pass it on,
+       which may be the cause but has not been confirmed. ``make gate``
+       runs the test, and ``fabric_one_packet_gate`` passes on the same
+       netlist.
    * - ``fi_voq_sched_refresh_full_three``
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waits longer
