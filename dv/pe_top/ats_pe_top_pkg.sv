@@ -4,7 +4,12 @@ package ats_pe_top_pkg;
   import ats_pkg::pcs_beat_t;
   import ats_fabric_pkg::*;
 
+  // Sized for the largest build, with at least 16 links for the smaller ones
+`ifdef ATS_PE_TOP_LINKS
+  localparam int TB_LINKS = (`ATS_PE_TOP_LINKS > 16) ? `ATS_PE_TOP_LINKS : 16;
+`else
   localparam int TB_LINKS = 16;
+`endif
   localparam int CLASSES = 8;
   localparam int BEATS = 8;
   localparam int FRAME = 33;
