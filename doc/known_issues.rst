@@ -78,11 +78,13 @@ Features not built
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only
-       (``ci_sims=none``), because their Verilator build does not finish:
-       in the clean-clone CI run it was stopped at its limit of 1,800 s
-       after 1,589 s of processor time, the longest single path of the
-       test step, and the three tests did not run. They return to CI once
-       the build completes within the limit.
+       (``ci_sims=none``), because their Verilator build takes longer than
+       CI allows. In the clean-clone CI run it was stopped at its limit of
+       1,800 s after 1,589 s of processor time, the longest single path of
+       the test step. Run alone with ``--build-timeout 5400``, it finished
+       in 3,161 s (1,950 s of processor time) on a machine with a load
+       average of 20 to 27. They return to CI once the build completes
+       within the limit.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -122,29 +124,27 @@ Each is listed in its ``tests.txt`` with the same reason.
        traced.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
-     - The build passed in a second run, of ``run_tests.py --filter
-       '^pe_top_(mcast|link_down)_64$' --sim verilator -j 2`` (1,060 s and
-       1,474 s of processor time, on a less loaded machine), and ``pe_top_mcast_64`` and
-       ``pe_top_link_down_64`` then failed in training at seed 22 and 23:
-       links 48 to 63 never came UP, because the HELLO the PE sends on link
-       ``L`` names node ``L - 48`` (body ``18140`` on link 48), which the FI
-       model refuses. Not yet traced. ``pe_top_unicast_all_64`` has not been
-       run. Verilated flat with the test runner's options, the PE top at 64
-       links is 450 MB of C++ (592 s and 2.7 GB to Verilate on a machine
-       with a load average of 27). With the row groups, outputs and inputs
-       kept out of the top it is 382 MB in 635 files. Hierarchical blocks do
-       not help, because this Verilator version builds a block with
-       parameters again into the top. A 1.1 MB file of the top took 31 s of
-       processor time to compile at ``-O1`` and 8 s at ``-O0`` (2.7 s with
-       the precompiled header), so the build now compiles at ``-O0``
-       (``opt=-O0`` in the test list). ``run_tests.py --filter
-       '^pe_top_unicast_all_64$' --sim verilator -j 2`` then stopped the
-       build at its limit of 1,800 s, after 1,715 s of processor time and
-       2.8 GB, with 545 of the 635 files compiled, on a machine with a load
-       average of 20 to 27. By that rate the whole build needs about
-       2,000 s of processor time, which fits the limit on two free cores
-       and not on two loaded ones. The compiler cache did not serve a
-       second build in another folder. No four-state run has been made.
+     - Run with ``run_tests.py --filter
+       '^pe_top_(unicast_all|mcast|link_down)_64$' --sim verilator -j 2
+       --build-timeout 5400``, every link trains in all three (UP at both
+       ends 88 cycles after the links are enabled). In
+       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` the only errors
+       are of the idle rule of the PE chapter of the specification (Cells).
+       In the first, three outputs held a cell with their link idle in a
+       data slot for 31 cycles in all, the longest hold 82 cycles against
+       the 50 allowed. In the second, six outputs did so for 31 cycles, the
+       longest hold 68 cycles. The cause, most likely the read choice's
+       group conflicts at 64 links, is not yet traced.
+       ``pe_top_mcast_64`` delivered 12,286 unicast and 23,909 multicast
+       cells with a clean scoreboard and counters, but 4,119 cells of copies
+       were refused at the dynamic thresholds, above the test's bound of
+       one in ten of the cells delivered. Whether the bound or the
+       thresholds are wrong at 64 links is not yet decided.
+       These runs were made on the RTL before the timing changes of the
+       next-pointer write, the releases, the frame timers, the allocator
+       and the multicast allowance described in the timing closure note
+       (Hierarchical synthesis), and have not been repeated since. No
+       four-state run has been made.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
