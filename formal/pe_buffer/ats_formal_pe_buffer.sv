@@ -169,8 +169,8 @@ module ats_formal_pe_buffer
   for (genvar group = 0; group < CELL_GROUPS; group++) begin : gen_release
     assign release_valid[group] = u_buffer.group_free_valid[group];
     assign release_cell[group] = {GROUP_INDEX_WIDTH'(group), u_buffer.group_free_row[group]};
-    assign bad_valid[group] = u_buffer.release_valid[group];
-    assign bad_cell[group] = {GROUP_INDEX_WIDTH'(group), u_buffer.release_row[group]};
+    assign bad_valid[group] = u_buffer.group_release_valid[group];
+    assign bad_cell[group] = {GROUP_INDEX_WIDTH'(group), u_buffer.group_release_row[group]};
   end
 
   // Ghost state: owner and queue of every row, order of two watched rows

@@ -160,6 +160,8 @@ module ats_pe_buffer
   logic walk_ready;
   logic walk_free;
   logic [CELL_GROUPS-1:0][PTR_WIDTH-1:0] group_walk_next;
+  logic [CELL_GROUPS-1:0] release_next_valid;
+  logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] release_next_row;
   logic [CELL_GROUPS-1:0] group_release_valid;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_release_row;
   logic [CELL_GROUPS-1:0] group_free_mcast;
@@ -191,6 +193,9 @@ module ats_pe_buffer
   logic [LANES-1:0] link_valid;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_ptr;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_next;
+  logic [LANES-1:0] link_valid_q;
+  logic [LANES-1:0][PTR_WIDTH-1:0] link_ptr_q;
+  logic [LANES-1:0][PTR_WIDTH-1:0] link_next_q;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_head;
 
@@ -259,6 +264,25 @@ module ats_pe_buffer
       .link_ptr                  (link_ptr),
       .link_next                 (link_next)
   );
+
+  // Register the next pointer writes before they fan out to every group.
+  // A write lands a cycle late, so the group forwards it to a read or walk
+  // of its row in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= '0;
+      link_ptr_q   <= '0;
+      link_next_q  <= '0;
+    end else begin
+      if (link_valid != '0 || link_valid_q != '0) link_valid_q <= link_valid;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (link_valid[lane]) begin
+          link_ptr_q[lane]  <= link_ptr[lane];
+          link_next_q[lane] <= link_next[lane];
+        end
+      end
+    end
+  end
 
   ats_pe_buffer_alloc #(
       .CELL_GROUPS      (CELL_GROUPS),
@@ -351,9 +375,9 @@ module ats_pe_buffer
         .lane_group_beat  (lane_beat),
         .release_valid    (group_release_valid[group]),
         .release_row      (group_release_row[group]),
-        .queue_link_valid (link_valid),
-        .queue_link_ptr   (link_ptr),
-        .queue_link_next  (link_next),
+        .queue_link_valid (link_valid_q),
+        .queue_link_ptr   (link_ptr_q),
+        .queue_link_next  (link_next_q),
         .group_slice_rdata(group_rdata[group]),
         .group_read_valid (group_read_valid[group]),
         .group_read_next  (group_read_next[group]),
@@ -373,11 +397,27 @@ module ats_pe_buffer
   assign walk_free  = walk_valid && walk_ready;
 
   always_comb begin
-    group_release_valid = release_valid;
-    group_release_row   = release_row;
+    release_next_valid = release_valid;
+    release_next_row   = release_row;
     if (walk_free) begin
-      group_release_valid[walk_group] = 1'b1;
-      group_release_row[walk_group]   = walk_ptr[ROW_WIDTH-1:0];
+      release_next_valid[walk_group] = 1'b1;
+      release_next_row[walk_group]   = walk_ptr[ROW_WIDTH-1:0];
+    end
+  end
+
+  // Register the releases before they fan out into the groups and the free
+  // rings. A released row was never linked, so nothing reads it meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_release_valid <= '0;
+      group_release_row   <= '0;
+    end else begin
+      if (release_next_valid != '0 || group_release_valid != '0) begin
+        group_release_valid <= release_next_valid;
+      end
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        if (release_next_valid[group]) group_release_row[group] <= release_next_row[group];
+      end
     end
   end
 

@@ -132,7 +132,6 @@ module ats_pe_buffer_group
   assign refcount_now = refcount_q[stage_row_q[0]];
 
   assign group_read_valid = read_start;
-  assign group_read_next = link_q[stage_row_q[0]];
   assign last_read = (refcount_now == stage_last_q);
 
   // Hand the freed row to the free ring a cycle later, because the count
@@ -153,8 +152,7 @@ module ats_pe_buffer_group
 
   assign group_free_valid = free_valid_q;
   assign group_free_mcast = free_mcast_q;
-  assign group_free_row = free_row_q;
-  assign walk_next = link_q[walk_row];
+  assign group_free_row   = free_row_q;
 
   // Reads done per row, cleared by the write that takes the row
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,6 +171,21 @@ module ats_pe_buffer_group
       if (queue_link_valid[lane] &&
           (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == group_index)) begin
         link_q[queue_link_ptr[lane][ROW_WIDTH-1:0]] <= queue_link_next[lane];
+      end
+    end
+  end
+
+  // Forward the writes that land this cycle to the reads of a row
+  always_comb begin
+    group_read_next = link_q[stage_row_q[0]];
+    walk_next = link_q[walk_row];
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (queue_link_valid[lane] &&
+          (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == group_index)) begin
+        if (queue_link_ptr[lane][ROW_WIDTH-1:0] == stage_row_q[0]) begin
+          group_read_next = queue_link_next[lane];
+        end
+        if (queue_link_ptr[lane][ROW_WIDTH-1:0] == walk_row) walk_next = queue_link_next[lane];
       end
     end
   end
