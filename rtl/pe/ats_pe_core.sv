@@ -102,7 +102,6 @@ module ats_pe_core
   ) u_ingress (
       .clk                          (clk),
       .rst_n                        (core_rst_n),
-      .frame                        (frame),
       .cfg                          (cfg),
       .init_done                    (table_init_done),
       .pe_pcs_tx                    (pe_pcs_tx),

@@ -8,7 +8,6 @@ module ats_pe_ingress
 ) (
     input logic clk,
     input logic rst_n,
-    input frame_t frame,
     // Weights and buffer settings belong to other units
     /* verilator lint_off UNUSEDSIGNAL */
     input pe_cfg_t cfg,
@@ -186,6 +185,7 @@ module ats_pe_ingress
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : gen_link
     link_cfg_t link_cfg;
+    frame_t link_frame;
     // A PE takes only pause, the multicast counts and the peer's state from
     // its peers; the identity is checked inside the link
     /* verilator lint_off UNUSEDSIGNAL */
@@ -220,10 +220,22 @@ module ats_pe_ingress
             refresh_interval: cfg.refresh_interval
         };
 
+    // Give every link a frame timer of its own. The copies leave reset
+    // together and count in step with the core's timer, and none of them
+    // drives more than its link.
+    ats_frame_timer u_frame_timer (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .frame_cycle    (link_frame.frame_cycle),
+        .control_slot   (link_frame.control_slot),
+        .data_slot      (link_frame.data_slot),
+        .data_slot_index(link_frame.data_slot_index)
+    );
+
     ats_link u_link (
         .clk           (clk),
         .rst_n         (rst_n),
-        .frame         (frame),
+        .frame         (link_frame),
         .cfg           (link_cfg),
         .link_pcs_tx   (pe_pcs_tx[link]),
         .pcs_link_rx   (pcs_pe_rx[link]),
@@ -271,7 +283,7 @@ module ats_pe_ingress
     ) u_input (
         .clk                     (clk),
         .rst_n                   (rst_n),
-        .frame                   (frame),
+        .frame                   (link_frame),
         .link_input_beat_valid   (rx_beat_valid[link]),
         .link_input_beat         (rx_beat[link]),
         .link_input_cell_good    (link_rx_cell_good[link]),
