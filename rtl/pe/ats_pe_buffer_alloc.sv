@@ -66,6 +66,10 @@ module ats_pe_buffer_alloc #(
   logic [ROW_WIDTH-1:0] ring_head_q[CELL_GROUPS];
   logic [ROW_WIDTH-1:0] ring_tail_q[CELL_GROUPS];
   logic [FREE_COUNT_WIDTH-1:0] count_q[CELL_GROUPS];
+  // Only the writes given their group in the start cycle read the flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_GROUPS-1:0] avail_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Candidates for the next cycle, in rotating group order
   logic [CANDIDATES-1:0] cand_valid_q;
@@ -370,7 +374,7 @@ module ats_pe_buffer_alloc #(
             read_here = 1'b1;
           end
         end
-        usable[cand] = cand_valid_q[cand] && (count_q[cand_group_q[cand]] != '0) && !read_here;
+        usable[cand] = cand_valid_q[cand] && avail_q[cand_group_q[cand]] && !read_here;
         usable_rank[cand] = count;
         count = count + RANK_WIDTH'(usable[cand]);
       end
@@ -422,7 +426,7 @@ module ats_pe_buffer_alloc #(
 
     // Groups with a free row, rotated to the search pointer
     always_comb begin
-      for (int group = 0; group < CELL_GROUPS; group++) avail[group] = (count_q[group] != '0);
+      for (int group = 0; group < CELL_GROUPS; group++) avail[group] = avail_q[group];
       for (int step = 0; step < CELL_GROUPS; step++) begin
         rotated[step] = avail[GROUP_INDEX_WIDTH'(search_pointer+GROUP_INDEX_WIDTH'(step))];
       end
@@ -491,7 +495,9 @@ module ats_pe_buffer_alloc #(
     end
   end
 
-  // Ring pointers and counts; a group can take a read free and a release in one cycle
+  // Ring pointers and counts; a group can take a read free and a release in
+  // one cycle. The pop comes late from the lane choice, so it only selects
+  // between counts and flags summed ahead of it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
@@ -499,15 +505,20 @@ module ats_pe_buffer_alloc #(
         ring_tail_q[group] <= '0;
         count_q[group] <= FULL_COUNT;
       end
+      avail_q <= '1;
     end else begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
         logic [1:0] pushes;
+        logic [FREE_COUNT_WIDTH-1:0] pushed;
+        logic [FREE_COUNT_WIDTH-1:0] popped;
         pushes = 2'(group_alloc_free_valid[group]) + 2'(commit_alloc_release_valid[group]);
+        pushed = count_q[group] + FREE_COUNT_WIDTH'(pushes);
+        popped = pushed - 1'b1;
         if (group_pop[group]) ring_head_q[group] <= ring_head_q[group] + 1'b1;
         if (pushes != '0) ring_tail_q[group] <= ring_tail_q[group] + ROW_WIDTH'(pushes);
         if (group_pop[group] || pushes != '0) begin
-          count_q[group] <= count_q[group] + FREE_COUNT_WIDTH'(pushes) -
-              FREE_COUNT_WIDTH'(group_pop[group]);
+          count_q[group] <= group_pop[group] ? popped : pushed;
+          avail_q[group] <= group_pop[group] ? (popped != '0) : (pushed != '0);
         end
       end
     end
