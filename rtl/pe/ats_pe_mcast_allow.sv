@@ -45,6 +45,8 @@ module ats_pe_mcast_allow
   logic [CREDIT_COUNT_WIDTH-1:0] settle_value_q[NUM_LINKS];
   logic [SETTLE_WIDTH-1:0] settle_timer_q[NUM_LINKS];
   logic [CELL_COUNT_WIDTH-1:0] committed_q;
+  logic [CELL_COUNT_WIDTH-1:0] committed_kept;
+  logic [CELL_COUNT_WIDTH-1:0] committed_granted;
   logic [CELL_COUNT_WIDTH-1:0] cap_q;
   logic [LINK_INDEX_WIDTH-1:0] visit_q;
   logic [LINK_INDEX_WIDTH-1:0] decide_q;
@@ -69,7 +71,8 @@ module ats_pe_mcast_allow
   logic denied;
   logic visit_session;
   logic settle_now;
-  logic [CREDIT_COUNT_WIDTH-1:0] settle_ahead;
+  logic [CREDIT_COUNT_WIDTH-1:0] settle_ahead[NUM_LINKS];
+  logic [CREDIT_COUNT_WIDTH-1:0] settle_link[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] settle_amount;
   logic settle_hit_q;
   logic [CREDIT_COUNT_WIDTH-1:0] settle_amount_q;
@@ -153,13 +156,25 @@ module ats_pe_mcast_allow
   // back to the pool. The amount is found at the visit and applied at the
   // decision, so a link with a charge in either cycle waits for its next
   // visit. What a link out of session left goes back the same way.
-  assign settle_ahead = settle_value_q[visit_q] - received_q[visit_q];
+  // Each link's amount is found beside the others and the visit only
+  // selects one, which keeps the subtract and compare off the visit pointer.
+  // The select is AND-OR, because synthesis shares a subtract across the
+  // inputs of a multiplexer and puts it back after the select.
   assign settle_now = settle_valid_q[visit_q] && (settle_timer_q[visit_q] == '0) &&
       (charge_q[visit_q] == '0) && (input_allow_charge[visit_q] == '0) &&
       link_allow_session[visit_q];
-  assign settle_amount = !(settle_now && count_ahead(
-      settle_value_q[visit_q], received_q[visit_q]
-  )) ? '0 : (settle_ahead < outstanding[visit_q]) ? settle_ahead : outstanding[visit_q];
+
+  always_comb begin
+    settle_amount = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      logic visiting;
+      settle_ahead[link] = settle_value_q[link] - received_q[link];
+      settle_link[link] = !count_ahead(settle_value_q[link], received_q[link]) ?
+          '0 : (settle_ahead[link] < outstanding[link]) ? settle_ahead[link] : outstanding[link];
+      visiting = settle_now && (int'(visit_q) == link);
+      settle_amount = settle_amount | ({CREDIT_COUNT_WIDTH{visiting}} & settle_link[link]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,6 +233,15 @@ module ats_pe_mcast_allow
     end
   end
 
+  // Sum the pool with and without the grant ahead of the decision, which
+  // only selects one. The select is written as AND-OR, because synthesis
+  // folds a multiplexer back into the adder and puts the adder after the
+  // decision.
+  assign committed_kept = committed_q - CELL_COUNT_WIDTH'(settle_amount_q) -
+      CELL_COUNT_WIDTH'(orphan_amount_q) - CELL_COUNT_WIDTH'(dropped_q) -
+      CELL_COUNT_WIDTH'(buffer_allow_freed);
+  assign committed_granted = committed_kept + CELL_COUNT_WIDTH'(want_q);
+
   // Pool of cells held plus allowance outstanding. Gains come at once and
   // the inputs' losses two cycles late, each link's registered before the
   // sum, so the pool never reads below what it holds.
@@ -234,9 +258,8 @@ module ats_pe_mcast_allow
         count = count + DROP_WIDTH'(dropped_link_q[link]);
       end
       dropped_q <= count;
-      committed_q <= committed_q + (grant ? CELL_COUNT_WIDTH'(want_q) : '0) -
-          CELL_COUNT_WIDTH'(settle_amount_q) - CELL_COUNT_WIDTH'(orphan_amount_q) -
-          CELL_COUNT_WIDTH'(dropped_q) - CELL_COUNT_WIDTH'(buffer_allow_freed);
+      committed_q <= ({CELL_COUNT_WIDTH{grant}} & committed_granted) |
+          ({CELL_COUNT_WIDTH{!grant}} & committed_kept);
     end
   end
 
