@@ -27,8 +27,11 @@ switch.
        until both are initialized and raises the CRC limit error from the
        links' ``crc_limit`` events.
    * - ``ats_pe_ingress``
-     - One ``ats_link`` and one ``ats_pe_input`` per link, the route table,
-       the control entry switch and the reachability vector
+     - One ``ats_link``, one ``ats_pe_input`` and one copy of the frame
+       timer per link, the route table, the control entry switch and the
+       reachability vector. The copies count in step with the core's timer,
+       and each drives only its own link and input, so no frame signal fans
+       out to every link.
    * - ``ats_pe_input``
      - Header check, multicast segment admission, close markers, the unicast
        threshold refusal, drop events and the two-cell elastic buffer of one
@@ -234,11 +237,13 @@ The same visit settles the FI's sent count. A link whose
 settle slot with a timer of ``PE_ALLOW_SETTLE`` (66 cycles). When the timer
 has run out and the link has no charge in the visit cycle or the next one,
 the first stage registers the amount, the slot's value less the received
-count and no more than the allowance outstanding, and the second stage adds
+count and no more than the allowance outstanding. Every link's amount is
+computed beside the others, and the visit only selects one. The second stage adds
 it to the received count and takes it from the pool. The orphan count is
 read at the first stage and taken at the second in the same way. Both stages
-keep the pool update to one registered amount of each kind, so the
-decision's path is the room check and the pool adder. A value that arrives
+keep the pool update to one registered amount of each kind. The pool less
+its losses is summed ahead of the decision, so the decision's path is the
+room check and a choice between that sum with and without the grant. A value that arrives
 while the slot is busy waits for the slot, which delays a settle by at most
 one more timer.
 
@@ -341,7 +346,9 @@ were open, and that the groups of one cycle differ.
 A write runs down an eight-stage pipeline beside its group's access pipeline.
 When beat 7 is written the verdict of the cell is there: a good cell is linked
 into its queue, and a bad cell's row is released into its group's free ring.
-A ring takes a read's free and a release in one cycle.
+Releases, the walk's included, are registered once before they reach the
+groups and the rings, so a row comes back a cycle after its verdict. A ring
+takes a read's free and a release in one cycle.
 
 Reads
 ~~~~~
@@ -513,7 +520,10 @@ as linked lists. A queue has head, tail and count registers, and every row has
 a next pointer held beside its group. Cells linked in one cycle are linked in
 lane order, so a lane whose queue also takes an earlier lane's cell in the same
 cycle links behind that cell. One flow always uses one lane and every write
-takes the same eight cycles, so every flow stays in order.
+takes the same eight cycles, so every flow stays in order. The next pointer
+write is registered once before it reaches the groups, so it lands a cycle
+after the link. A group forwards a write in its landing cycle to a read or a
+walk of the same row, so no read sees the old pointer.
 
 Each row also has a count of the reads it has had (see Multicast segments).
 A write and a release clear it. The row returns to its group's free ring two
@@ -669,8 +679,10 @@ Timing
 These are the longer paths and how they are kept short:
 
 * The write start: up to 16 links the lane multiplexer, the candidates and
-  the read lanes' groups (both registered in the cycle before), the free
-  count of each candidate, the free ring head and the group start. At 32 and
+  the read lanes' groups (both registered in the cycle before), the
+  registered flag of each candidate's group that says it has a free row, the
+  free ring head and the group start. The free count and that flag are
+  summed with and without a pop, and the pop only selects. At 32 and
   64 links the lane's held group, registered, through the free ring head to
   the group start, and the held group's decode to the free count. The
   candidate search, a rotation and a log-depth prefix count over the free or
@@ -680,8 +692,10 @@ These are the longer paths and how they are kept short:
 * The claims of the read choice: the wait counts, one compare per output and
   a priority choice per lane, registered, so a claim adds one compare per
   later lane to a stage.
-* The link of a finished write: the verdict and the lane's queue, tail and
-  next pointer write, eight cycles after the start.
+* The link of a finished write: the verdict and the lane's queue and tail,
+  eight cycles after the start, into the register of the next pointer write.
+  That register drives every group, which decodes its group and row from it
+  and compares it with its read and walk rows for the forward.
 * The read choice: two lanes per stage, each an eight-way rotating choice,
   with the group of every earlier lane and the choice of the last stage
   registered per lane.
