@@ -248,14 +248,24 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_pe_top``, synthesized with its units
-       kept (``SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by
-       537.2 ps at 16 links and by 1,085.8 ps at 64 links, on the
-       next-pointer write that drives every row group unbuffered from the
-       link select; its layout estimate meets by 105 ps at 16 links and
-       misses by 43 ps at 64 links, in the CSR block. The path is not yet
-       pipelined. The 32-link top has not been synthesized on the present
-       RTL. The allocator alone at 64 links now meets by 22.7 ps.
+     - ``ats_pe_top``, synthesized with its units kept (``make synth
+       NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
+       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 28.3 ps at 16
+       links, inside every link (``ats_link``, whose inner paths move by
+       about 100 ps from run to run), and by 0.9 ps inside the CSR block;
+       its layout estimate meets by 33 ps. The next-pointer write, the
+       release of bad rows, the frame counter's fan-out, the allocator's
+       free counts and the multicast allowance, which missed by up to
+       537.2 ps before, now meet. At 64 links it misses by 878.6 ps
+       (layout estimate by 107 ps), on nets of high fan-out across kept
+       borders: the route table's entries into
+       the entry switch (-878.6 ps), the inputs and the CSR block, the
+       registered next-pointer write through a group's forward into the
+       queue heads (-714.2 ps) and the outputs, and the write unit into the
+       replication and queue units (timing closure note, Hierarchical
+       synthesis). These are not yet pipelined. The 32-link top has not been
+       synthesized on the present RTL. The allocator alone at 64 links
+       meets by 22.7 ps.
        ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into

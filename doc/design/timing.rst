@@ -241,21 +241,19 @@ summed alongside the decision, the unit meets the clock by 20.6 ps.
        choice to a cell buffer bank's row register
    * - ``ats_pe_top``, units kept
      - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 1,404,866
-     - 329,728
-     - 434,439.6
-     - -537.2
-     - A write lane's input through the next-pointer write select of the
-       write unit, unbuffered to all 16 row groups, to a group's next
-       pointer register
+     - 1,424,707
+     - 330,218
+     - 435,805.2
+     - -28.3
+     - Inside every link, the link state register through the receive
+       control to its entry queue
    * - ``ats_pe_top``, units kept
      - ``NUM_LINKS=64 PE_CELLS=4096``
-     - 7,124,971
-     - 1,326,803
-     - 1,969,997.0
-     - -1,085.8
-     - The same path through the queue unit's link choice, to all 64 row
-       groups
+     - 7,211,037
+     - 1,328,731
+     - 1,973,156.6
+     - -878.6
+     - A route table entry, unbuffered into the entry switch's inputs
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -356,33 +354,108 @@ logic.
      - Worst slack
      - Layout estimate
    * - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 448 s
-     - 1.4 GB
-     - 1,404,866
-     - 329,728
-     - 434,439.6
-     - -537.2
-     - meets by 105 ps
+     - 365 s
+     - not recorded
+     - 1,424,707
+     - 330,218
+     - 435,805.2
+     - -28.3
+     - meets by 33 ps
    * - ``NUM_LINKS=64 PE_CELLS=4096``
-     - 2,583 s
-     - 6.1 GB
-     - 7,124,971
-     - 1,326,803
-     - 1,969,997.0
-     - -1,085.8
-     - misses by 43 ps, in the CSR block; paths across kept borders not
-       estimated
+     - 2,562 s
+     - not recorded
+     - 7,211,037
+     - 1,328,731
+     - 1,973,156.6
+     - -878.6
+     - misses by 107 ps; paths across kept borders not estimated
 
-Both runs were made with ``NPROC=4`` on a machine with a load average of
-20 to 27, and their times and memory are those that ``make synth`` and the
-system reported. The 32-link top has not been run this way. At both sizes
-the worst path is the next-pointer write: the select between a queue's
-unicast link and a segment's multicast link, made from the write unit's
-lane input, drives every row group unbuffered (fan-out 112 at 16 links and
-64 at 64), where each group decodes its own group number and row. It misses
-by 537.2 ps at 16 links and by 1,085.8 ps at 64 links. The path has not been
-pipelined yet, because a link write a cycle later must still reach a row
-that a read starts on in that cycle.
+Both rows are runs of the present RTL with ``NPROC=4``, on a machine with a
+load average of 20 to 27, and their times are those that ``make synth``
+reported. The 32-link top has not been run this way.
+
+The runs before the present RTL missed by 537.2 ps at 16 links and by
+1,085.8 ps at 64 links, on the next-pointer write. The select between a
+queue's unicast link and a segment's multicast link, made from the write
+unit's lane input, drove every row group unbuffered (fan-out 112 at 16
+links and 64 at 64), where each group decodes its own group number and row.
+That write is now registered in the buffer and forwarded in the group (see
+Paths fixed in the RTL). At 16 links the next runs then found, in turn, the
+release of a bad cell's row into every group (-271.1 ps), the frame
+counter's fan-out into every link (-268.8 ps), the allocator's free counts
+(-144.3 ps) and the multicast allowance's settle amount and pool
+(-139.6 ps), each fixed in the RTL as listed there.
+
+At 16 links the present RTL misses by 28.3 ps, inside every link
+(``ats_link``), from the link state register through the receive control
+to its entry queue, and by 0.9 ps inside the CSR block, in a counter's
+flush add. No path across a kept border misses. The worst of those is the
+write unit's lane input into the queue counts, with 16.4 ps to spare. The
+link's RTL was not changed, and the same link path had 72.8 ps to spare in
+the run before the last change, which touched only the multicast
+allowance. The link is built once for all its places, and its inner paths
+move by about 100 ps from run to run, so the link needs a margin of its own
+before the top can meet reliably. The CSR path missed by the same 0.9 ps in
+each of the last four runs.
+
+At 64 links the present RTL misses by 878.6 ps. Every failing pair crosses
+a kept border, and each is a net of high fan-out timed unbuffered:
+
+.. list-table:: Failing pairs of units at 64 links, present RTL
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack
+     - Path
+   * - Route table
+     - Entry switch
+     - 19,824
+     - -878.6
+     - A route table entry register into every input's entry decode
+   * - Buffer glue
+     - Queue unit
+     - 12,288
+     - -714.2
+     - The registered next-pointer write (fan-out 128) through a group's
+       forward, its read pointer (fan-out 64) and the dequeue's group
+       select to a queue head
+   * - Buffer glue
+     - Outputs
+     - 12
+     - -663.9
+     - The same forward to an output's segment cursor
+   * - Route table
+     - Inputs
+     - 3,891
+     - -448.8
+     - A route table entry into every input
+   * - Write unit
+     - Replication
+     - 133
+     - -433.3
+     - A lane's committed descriptor into a lookup queue's count
+   * - Write unit
+     - Queue unit
+     - 104
+     - -404.5
+     - A lane's input through the queue choice to a queue count
+   * - Buffer glue
+     - Replication
+     - 6
+     - -319.5
+     - The forward to the walk's next pointer
+   * - Route table
+     - CSR block
+     - 16
+     - -301.4
+     - A route table entry into the CSR's input statistics
+
+The forward that the registered next-pointer write needs is now on the
+dequeue path at 64 links. It could be taken off by comparing the write
+with the row that each group starts next, a cycle ahead, and registering
+the match per group. None of these paths has been pipelined yet.
 
 .. list-table:: Cells, registers and area by unit at 16 links
    :header-rows: 1
@@ -394,24 +467,24 @@ that a read starts on in that cycle.
      - Area
    * - ``ats_pe_buffer_group``
      - 16
-     - 207,520
+     - 225,696
      - 51,712
-     - 225,600.3
+     - 226,489.8
    * - ``ats_link``
      - 16
-     - 292,560
+     - 291,952
      - 62,032
-     - 44,760.8
+     - 44,725.6
    * - ``ats_pe_input``
      - 16
-     - 255,561
-     - 71,680
-     - 38,042.4
+     - 256,209
+     - 71,888
+     - 38,098.2
    * - ``ats_pe_buffer_output``
      - 16
-     - 240,032
+     - 240,320
      - 66,960
-     - 35,462.3
+     - 35,478.4
    * - ``ats_pe_buffer_mcast_queues``
      - 1
      - 108,819
@@ -419,9 +492,9 @@ that a read starts on in that cycle.
      - 18,467.3
    * - ``ats_csr``
      - 1
-     - 66,188
+     - 66,065
      - 13,356
-     - 14,570.4
+     - 14,565.0
    * - ``ats_pe_group_table``
      - 1
      - 625
@@ -429,29 +502,29 @@ that a read starts on in that cycle.
      - 13,510.6
    * - ``ats_pe_buffer_replicate``
      - 1
-     - 5,939
+     - 6,021
      - 877
-     - 10,179.7
+     - 10,176.9
    * - ``ats_pe_entry_switch``
      - 1
-     - 54,182
+     - 54,180
      - 11,728
-     - 7,891.7
+     - 7,891.0
    * - ``ats_pe_buffer_queues``
      - 1
-     - 43,327
+     - 43,534
      - 7,936
-     - 6,751.7
+     - 6,776.1
    * - ``ats_pe_top``
      - 1
-     - 37,967
-     - 614
-     - 5,580.3
+     - 38,722
+     - 880
+     - 5,770.7
    * - ``ats_pe_buffer_alloc``
      - 1
-     - 29,135
-     - 6,482
-     - 4,791.6
+     - 28,959
+     - 6,498
+     - 4,928.5
    * - ``ats_pe_class_stat``
      - 1
      - 22,439
@@ -459,19 +532,19 @@ that a read starts on in that cycle.
      - 3,304.0
    * - ``ats_pe_buffer_write``
      - 1
-     - 21,188
+     - 21,203
      - 1,103
-     - 2,922.6
+     - 2,932.0
    * - ``ats_pe_mcast_allow``
      - 1
-     - 10,185
+     - 10,763
      - 1,484
-     - 1,486.9
+     - 1,574.8
    * - ``ats_pe_out_sched``
      - 1
-     - 5,394
+     - 5,396
      - 688
-     - 704.1
+     - 704.6
    * - ``ats_pe_buffer_read_arb``
      - 1
      - 2,942
@@ -479,9 +552,9 @@ that a read starts on in that cycle.
      - 305.4
    * - ``ats_pe_route_table``
      - 1
-     - 863
+     - 862
      - 120
-     - 107.3
+     - 106.1
 
 .. list-table:: Cells, registers and area by unit at 64 links
    :header-rows: 1
@@ -493,34 +566,34 @@ that a read starts on in that cycle.
      - Area
    * - ``ats_pe_buffer_group``
      - 64
-     - 1,513,024
+     - 1,531,968
      - 216,064
-     - 991,825.0
+     - 992,662.0
    * - ``ats_link``
      - 64
-     - 1,154,816
+     - 1,170,432
      - 248,128
-     - 178,197.0
+     - 179,068.5
    * - ``ats_pe_input``
      - 64
-     - 1,040,061
-     - 287,104
-     - 154,784.1
+     - 1,037,146
+     - 287,936
+     - 154,825.1
    * - ``ats_pe_buffer_output``
      - 64
-     - 963,200
+     - 966,528
      - 268,224
-     - 142,474.4
+     - 142,780.4
    * - ``ats_pe_buffer_replicate``
      - 1
-     - 38,026
+     - 37,872
      - 2,925
-     - 121,545.6
+     - 121,537.2
    * - ``ats_pe_top``
      - 1
-     - 533,230
-     - 2,334
-     - 78,978.1
+     - 572,292
+     - 3,430
+     - 79,588.5
    * - ``ats_pe_buffer_mcast_queues``
      - 1
      - 438,735
@@ -528,29 +601,29 @@ that a read starts on in that cycle.
      - 74,581.2
    * - ``ats_pe_buffer_queues``
      - 1
-     - 465,332
+     - 474,271
      - 37,888
-     - 63,472.6
+     - 63,574.5
    * - ``ats_pe_entry_switch``
      - 1
-     - 368,249
+     - 368,258
      - 55,168
-     - 53,021.9
+     - 53,021.6
    * - ``ats_csr``
      - 1
-     - 197,511
+     - 197,422
      - 35,376
-     - 37,290.1
+     - 37,300.1
    * - ``ats_pe_buffer_alloc``
      - 1
-     - 135,633
+     - 135,747
      - 27,387
-     - 21,634.5
+     - 21,628.9
    * - ``ats_pe_class_stat``
      - 1
-     - 106,853
+     - 106,880
      - 13,562
-     - 15,259.3
+     - 15,263.1
    * - ``ats_pe_group_table``
      - 1
      - 625
@@ -558,19 +631,19 @@ that a read starts on in that cycle.
      - 13,510.6
    * - ``ats_pe_buffer_write``
      - 1
-     - 87,239
+     - 87,275
      - 4,753
-     - 12,252.7
+     - 12,222.0
    * - ``ats_pe_mcast_allow``
      - 1
-     - 37,461
+     - 40,791
      - 5,668
-     - 5,625.4
+     - 6,059.2
    * - ``ats_pe_out_sched``
      - 1
-     - 21,507
+     - 21,320
      - 2,752
-     - 2,816.7
+     - 2,808.4
    * - ``ats_pe_buffer_read_arb``
      - 1
      - 21,548
@@ -578,9 +651,9 @@ that a read starts on in that cycle.
      - 2,417.8
    * - ``ats_pe_route_table``
      - 1
-     - 1,921
+     - 1,927
      - 456
-     - 309.9
+     - 307.2
 
 Whole FI chip
 ~~~~~~~~~~~~~
@@ -744,6 +817,47 @@ tests of each unit were run after its fixes and all pass.
    * - Unit and file
      - Failing path
      - Fix
+   * - PE, ``ats_pe_buffer.sv`` and ``ats_pe_buffer_group.sv``
+     - In the PE top with units kept, a write lane's input through the
+       next-pointer write select, unbuffered to every row group, to a
+       group's next pointer register (-537.2 ps at 16 links, -1,085.8 ps
+       at 64)
+     - The next-pointer writes are registered in the buffer before they
+       fan out to the groups, so a write lands a cycle after the link. A
+       group forwards a write of its landing cycle to a read or walk of the
+       same row, so the dequeue still sees the new pointer.
+   * - PE, ``ats_pe_buffer.sv``
+     - In the PE top with units kept, a lane's input through its CRC
+       verdict and the release of a bad cell's row, unbuffered to every
+       group, to a group's read count and the allocator's free ring
+       (-271.1 ps at 16 links)
+     - The releases, with the walk's, are registered before they reach the
+       groups and the allocator. A released row was never linked, so no
+       read meets it in the extra cycle.
+   * - PE, ``ats_pe_ingress.sv``
+     - In the PE top with units kept, the core's frame counter through one
+       inverter of fan-out 85 into every link's transmit plan (-268.8 ps
+       at 16 links)
+     - Every link and its input take a frame timer of their own, which
+       leaves reset with the core's and counts in step with it.
+   * - PE, ``ats_pe_buffer_alloc.sv``
+     - At 16 links in the PE top, a candidate's group through its free
+       count, the rank of the usable candidates and the lane choice to the
+       free count (-188.5 ps) and to a group's start (-14.2 ps)
+     - Each group has a registered flag that it holds a free row, which the
+       candidates read instead of the count. The count and the flag are
+       summed with and without a pop, and the pop only selects.
+   * - PE, ``ats_pe_mcast_allow.sv``
+     - At 16 links in the PE top, the visit pointer through the settle
+       amount's subtract and compare (-133.1 ps), and the registered want
+       through the room check and the decision into the pool adder
+       (-139.6 ps)
+     - Every link's settle amount is computed beside the others and the
+       visit selects one. The pool less its losses, and that sum plus the
+       want, are summed before the decision, which selects one. Both
+       selects are written as AND-OR, because synthesis otherwise shares
+       the subtract or adder across the multiplexer and puts it after the
+       select again.
    * - PE, ``ats_pe_buffer_replicate.sv``
      - The oldest tag of a lane, through a 2,064-way read of the closed
        flags, the lane choice and the counts, to the counts (-1,686 ps), then

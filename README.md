@@ -138,9 +138,10 @@ check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
 misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
 manager, both measured before the egress and credit scheduler changes
-above. The PE top, synthesized with its units kept, misses by 537.2 ps at
-16 links and by 1,085.8 ps at 64 links, on the next-pointer write that
-drives every row group, and has not been synthesized at 32 links.
+above. The PE top, synthesized with its units kept, misses by 28.3 ps at
+16 links, inside the link and the CSR block, and by 878.6 ps at 64 links,
+on nets of high fan-out between its units, and has not been synthesized at
+32 links on the present RTL.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
@@ -169,7 +170,8 @@ are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
-the PE top tests at 64 links fail in link training, `make pnr` does not
+the PE top tests at 64 links break the idle rule or the multicast test's
+refusal bound, `make pnr` does not
 pass on every unit, the throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, computed from its parts, takes
 longer than its limits on eight and on two cores.
