@@ -263,9 +263,12 @@ Weaknesses
        registered next-pointer write through a group's forward into the
        queue heads (-714.2 ps) and the outputs, and the write unit into the
        replication and queue units (timing closure note, Hierarchical
-       synthesis). These are not yet pipelined. The 32-link top has not been
-       synthesized on the present RTL. The allocator alone at 64 links
-       meets by 22.7 ps.
+       synthesis). These are not yet pipelined. At 32 links it misses by
+       127.1 ps (layout estimate meets by 30 ps), from the write unit's
+       lane input through the queue choice to a queue count, with the route
+       table's entries into the entry switch and the inputs, and paths
+       inside the read arbiter, the CSR block and the entry switch, also
+       short. The allocator alone at 64 links meets by 22.7 ps.
        ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into

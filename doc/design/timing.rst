@@ -254,6 +254,14 @@ summed alongside the decision, the unit meets the clock by 20.6 ps.
      - 1,973,156.6
      - -878.6
      - A route table entry, unbuffered into the entry switch's inputs
+   * - ``ats_pe_top``, units kept
+     - ``NUM_LINKS=32 PE_CELLS=2048``
+     - 3,106,132
+     - 659,935
+     - 902,088.9
+     - -127.1
+     - A lane's input in the write unit through the queue unit's queue
+       choice to a queue count
    * - ``ats_pe_top``
      - ``NUM_LINKS=32 PE_CELLS=2048``
      - 2,880,881
@@ -307,17 +315,17 @@ bank of 4,096 rows decodes sixteen macros. The list logic is not among the
 worst paths, but it has not been timed alone at that size.
 
 
-The 32-link figure was taken with the multicast datapath and the staged read
+The flat 32-link figure was taken with the multicast datapath and the staged read
 choice, before the class statistics' drain choice was registered, when the
 class statistics missed by 171.1 ps. Its layout estimate meets the clock by
 6 ps. Since then the write groups are chosen ahead at 32 and 64 links, which
 takes the candidate search, the group decode and the free count off the
 write start, and the read choice has claims. The PE top with these changes
-has not been synthesized at 32 links, so the 32-link row above is not a
-figure of the present RTL. A flat run at 32 links was stopped after 47
-minutes at 7.0 GB, and a flat run at 64 links after 883 s at 5.0 GB, when
-the machine ran short of memory. The 16-link and 64-link rows with units
-kept are described below.
+has not been synthesized flat at 32 links, so the flat 32-link row above is
+not a figure of the present RTL. A flat run at 32 links was stopped after
+47 minutes at 7.0 GB, and a flat run at 64 links after 883 s at 5.0 GB,
+when the machine ran short of memory. The rows with units kept, at 16, 32
+and 64 links, are described below.
 
 Hierarchical synthesis
 ----------------------
@@ -369,10 +377,18 @@ logic.
      - 1,973,156.6
      - -878.6
      - misses by 107 ps; paths across kept borders not estimated
+   * - ``NUM_LINKS=32 PE_CELLS=2048``
+     - 616 s
+     - not recorded
+     - 3,106,132
+     - 659,935
+     - 902,088.9
+     - -127.1
+     - meets by 30 ps
 
-Both rows are runs of the present RTL with ``NPROC=4``, on a machine with a
-load average of 20 to 27, and their times are those that ``make synth``
-reported. The 32-link top has not been run this way.
+All three rows are runs of the present RTL with ``NPROC=4``, on a machine
+with a load average of 20 to 27, and their times are those that ``make
+synth`` reported.
 
 The runs before the present RTL missed by 537.2 ps at 16 links and by
 1,085.8 ps at 64 links, on the next-pointer write. The select between a
@@ -451,6 +467,13 @@ a kept border, and each is a net of high fan-out timed unbuffered:
      - 16
      - -301.4
      - A route table entry into the CSR's input statistics
+
+At 32 links the present RTL misses by 127.1 ps, from a lane's input in
+the write unit through the queue unit's queue choice to a queue count
+(1,974 endpoints). The route table's entries miss by 65.1 ps into the
+entry switch and by 31.1 ps into the inputs, and inside their units the
+read arbiter misses by 18.5 ps, the CSR block by 17.9 ps (the counter
+flush add) and the entry switch by 10.6 ps.
 
 The forward that the registered next-pointer write needs is now on the
 dequeue path at 64 links. It could be taken off by comparing the write

@@ -139,9 +139,8 @@ whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
 misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
 manager, both measured before the egress and credit scheduler changes
 above. The PE top, synthesized with its units kept, misses by 28.3 ps at
-16 links, inside the link and the CSR block, and by 878.6 ps at 64 links,
-on nets of high fan-out between its units, and has not been synthesized at
-32 links on the present RTL.
+16 links, inside the link and the CSR block, by 127.1 ps at 32 links and
+by 878.6 ps at 64 links, on nets of high fan-out between its units.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
