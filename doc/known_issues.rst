@@ -92,11 +92,13 @@ Features not built
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only
-       (``ci_sims=none``), because their Verilator build does not finish:
-       in the clean-clone CI run it was stopped at its limit of 1,800 s
-       after 1,589 s of processor time, the longest single path of the
-       test step, and the three tests did not run. They return to CI once
-       the build completes within the limit.
+       (``ci_sims=none``), because their Verilator build takes longer than
+       CI allows. In the clean-clone CI run it was stopped at its limit of
+       1,800 s after 1,589 s of processor time, the longest single path of
+       the test step. Run alone with ``--build-timeout 5400``, it finished
+       in 3,161 s (1,950 s of processor time) on a machine with a load
+       average of 20 to 27. They return to CI once the build completes
+       within the limit.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -168,29 +170,27 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        traced.
    * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
        ``pe_top_link_down_64``
-     - The build passed in a second run, of ``run_tests.py --filter
-       '^pe_top_(mcast|link_down)_64$' --sim verilator -j 2`` (1,060 s and
-       1,474 s of processor time, on a less loaded machine), and ``pe_top_mcast_64`` and
-       ``pe_top_link_down_64`` then failed in training at seed 22 and 23:
-       links 48 to 63 never came UP, because the HELLO the PE sends on link
-       ``L`` names node ``L - 48`` (body ``18140`` on link 48), which the FI
-       model refuses. Not yet traced. ``pe_top_unicast_all_64`` has not been
-       run. Verilated flat with the test runner's options, the PE top at 64
-       links is 450 MB of C++ (592 s and 2.7 GB to Verilate on a machine
-       with a load average of 27). With the row groups, outputs and inputs
-       kept out of the top it is 382 MB in 635 files. Hierarchical blocks do
-       not help, because this Verilator version builds a block with
-       parameters again into the top. A 1.1 MB file of the top took 31 s of
-       processor time to compile at ``-O1`` and 8 s at ``-O0`` (2.7 s with
-       the precompiled header), so the build now compiles at ``-O0``
-       (``opt=-O0`` in the test list). ``run_tests.py --filter
-       '^pe_top_unicast_all_64$' --sim verilator -j 2`` then stopped the
-       build at its limit of 1,800 s, after 1,715 s of processor time and
-       2.8 GB, with 545 of the 635 files compiled, on a machine with a load
-       average of 20 to 27. By that rate the whole build needs about
-       2,000 s of processor time, which fits the limit on two free cores
-       and not on two loaded ones. The compiler cache did not serve a
-       second build in another folder. No four-state run has been made.
+     - Run with ``run_tests.py --filter
+       '^pe_top_(unicast_all|mcast|link_down)_64$' --sim verilator -j 2
+       --build-timeout 5400``, every link trains in all three (UP at both
+       ends 88 cycles after the links are enabled). In
+       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` the only errors
+       are of the idle rule of the PE chapter of the specification (Cells).
+       In the first, three outputs held a cell with their link idle in a
+       data slot for 31 cycles in all, the longest hold 82 cycles against
+       the 50 allowed. In the second, six outputs did so for 31 cycles, the
+       longest hold 68 cycles. The cause, most likely the read choice's
+       group conflicts at 64 links, is not yet traced.
+       ``pe_top_mcast_64`` delivered 12,286 unicast and 23,909 multicast
+       cells with a clean scoreboard and counters, but 4,119 cells of copies
+       were refused at the dynamic thresholds, above the test's bound of
+       one in ten of the cells delivered. Whether the bound or the
+       thresholds are wrong at 64 links is not yet decided.
+       These runs were made on the RTL before the timing changes of the
+       next-pointer write, the releases, the frame timers, the allocator
+       and the multicast allowance described in the timing closure note
+       (Hierarchical synthesis), and have not been repeated since. No
+       four-state run has been made.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
@@ -294,14 +294,27 @@ Weaknesses
    * - Item
      - Reason
    * - Timing
-     - ``ats_pe_top``, synthesized with its units
-       kept (``SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by
-       537.2 ps at 16 links and by 1,085.8 ps at 64 links, on the
-       next-pointer write that drives every row group unbuffered from the
-       link select; its layout estimate meets by 105 ps at 16 links and
-       misses by 43 ps at 64 links, in the CSR block. The path is not yet
-       pipelined. The 32-link top has not been synthesized on the present
-       RTL. The allocator alone at 64 links now meets by 22.7 ps.
+     - ``ats_pe_top``, synthesized with its units kept (``make synth
+       NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
+       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 28.3 ps at 16
+       links, inside every link (``ats_link``, whose inner paths move by
+       about 100 ps from run to run), and by 0.9 ps inside the CSR block;
+       its layout estimate meets by 33 ps. The next-pointer write, the
+       release of bad rows, the frame counter's fan-out, the allocator's
+       free counts and the multicast allowance, which missed by up to
+       537.2 ps before, now meet. At 64 links it misses by 878.6 ps
+       (layout estimate by 107 ps), on nets of high fan-out across kept
+       borders: the route table's entries into
+       the entry switch (-878.6 ps), the inputs and the CSR block, the
+       registered next-pointer write through a group's forward into the
+       queue heads (-714.2 ps) and the outputs, and the write unit into the
+       replication and queue units (timing closure note, Hierarchical
+       synthesis). These are not yet pipelined. At 32 links it misses by
+       127.1 ps (layout estimate meets by 30 ps), from the write unit's
+       lane input through the queue choice to a queue count, with the route
+       table's entries into the entry switch and the inputs, and paths
+       inside the read arbiter, the CSR block and the entry switch, also
+       short. The allocator alone at 64 links meets by 22.7 ps.
        ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into
