@@ -1312,7 +1312,9 @@ tests, the coverage builds and the mutants.
 
 The runner writes ``times.tsv`` to its output folder, with the wall and
 processor seconds of every build and every run and the disk space that a
-build took. A finished Verilator build keeps its binary and log alone, a
+build took. Before its summary it prints the processor time of the builds
+and runs of each kind and the longest of them, so that a CI log shows where
+the time went. A finished Verilator build keeps its binary and log alone, a
 failed one its log, and the four-state simulator's compiled design is
 deleted once the last run of its testbench has ended. A fabric build takes
 about 0.8 GB before that, and the compiled fabric of the four-state

@@ -581,7 +581,7 @@ class Runner:
             error = ""
         disk = folder_megabytes(directory / "obj")
         prune_build(directory / "obj", None if error else binary)
-        self.say(f"       built {test.top} for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time, "
+        self.say(f"       built {test.top} ({test.filelist}) for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time, "
                  f"{disk:.0f} MB before pruning)" + (f": {error}" if error else ""))
         self.record("build", "verilator", test.top, test.filelist, seconds, cpu, "FAIL" if error else "PASS", disk)
         self.build_results[key] = (None if error else binary, error, log_path)
@@ -861,6 +861,30 @@ def plan(runs, estimates, jobs, root):
 
 # Reports
 
+def print_times(path, longest=8):
+    """Print the processor time of the builds and runs that times.tsv records, by kind."""
+    totals, items = {}, []
+    for line in Path(path).read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 6 or fields[0] not in ("build", "run"):
+            continue
+        with contextlib.suppress(ValueError):
+            key = (fields[0], fields[1])
+            count, seconds = totals.get(key, (0, 0.0))
+            totals[key] = (count + 1, seconds + float(fields[5]))
+            label = f"{fields[2]} ({fields[3]})" if fields[0] == "build" else fields[2]
+            items.append((float(fields[5]), fields[0], fields[1], label))
+    if not totals:
+        return
+    print("\nProcessor time")
+    for (kind, sim), (count, seconds) in sorted(totals.items()):
+        print(f"  {count:4} {sim + ' ' + kind + 's':20} {seconds:8.0f} s")
+    print(f"  {'':4} {'in all':20} {sum(seconds for _, seconds in totals.values()):8.0f} s")
+    print("  Longest")
+    for seconds, kind, sim, label in sorted(items, reverse=True)[:longest]:
+        print(f"  {'':4} {seconds:8.0f} s  {sim} {kind} {label}")
+
+
 def print_summary(results, list_errors, skipped):
     failed = [r for r in results if r.status == "FAIL"]
     known = [r for r in results if r.status == "KNOWN"]
@@ -1050,6 +1074,7 @@ def main():
         names = ", ".join(f"{test.name} ({sim})" for test, sim in runs if (test.name, sim) not in ran)
         reason = "after the first failure" if args.first_fail else "by a fault of the runner, counted as failed"
         skipped.append(f"{missing} tests {reason}: {names}")
+    print_times(runner.times_path)
     passed, failed = print_summary(results, list_errors, skipped)
     if not args.first_fail:
         failed += missing
