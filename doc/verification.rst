@@ -1305,8 +1305,13 @@ wall time on N cores.
 Every model is compiled at ``-O1``, and at ``-O0`` for the code that runs
 once at start (``OPT_SLOW``). The configurations named in
 ``UNOPTIMIZED_BUILDS`` of the runner are compiled at ``-O0`` throughout,
-because their tests run briefly against their build (see `Run time`_). The
-fabric chips are built as hierarchical blocks (see `Running the tests`_).
+because their tests run briefly against their build (see `Run time`_).
+Verilator writes a testbench's initial process as one coroutine, which it
+cannot split into smaller functions, and the compiler's time grows quickly
+with the length of a function. A model file that holds such a process of
+more than 20,000 lines (``LONG_PROCESS_LINES``) is therefore compiled at the
+``OPT_SLOW`` level, with the precompiled header of that level. The fabric
+chips are built as hierarchical blocks (see `Running the tests`_).
 The compiler cache (``CCACHE_DIR``, or ``build/ccache``) is shared by the
 tests, the coverage builds and the mutants.
 

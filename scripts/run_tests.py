@@ -85,6 +85,13 @@ UNOPTIMIZED_BUILDS = {
     "ats_pe_replicate_tb dv/unit/pe_replicate/ats_pe_replicate_tb64.f",
 }
 UNOPTIMIZED_LEVELS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# Verilator writes a testbench's initial process as one coroutine that it
+# cannot split. A file holding a long one is compiled at the OPT_SLOW level
+# with the slow precompiled header, because the compiler refuses a header
+# built at another level. The egress testbench's 15 MB file took 185 s at
+# -O1 and 34 s at -O0.
+LONG_PROCESS_LINES = 20000
+PROCESS_START = re.compile(r"^VlCoroutine \w+___eval_initial__\w*\(.*\) \{$")
 # Verilator is given no -j, because that also joins the model's files into
 # one compile unit per job: the fabric model became one or two units of about
 # 90 MB, each left to a single compiler. Its 210 files are now compiled one by
@@ -305,6 +312,44 @@ def opt_levels(test):
     if f"{test.top} {test.filelist}" in UNOPTIMIZED_BUILDS:
         return UNOPTIMIZED_LEVELS
     return VERILATOR_OPT_LEVELS
+
+
+def long_process_files(obj, prefix):
+    """Fast model files that hold an initial process of over LONG_PROCESS_LINES lines."""
+    found = []
+    for path in sorted(obj.glob(f"{prefix}___024root__*.cpp")):
+        if path.stem.endswith("__Slow"):
+            continue
+        start = None
+        with path.open(errors="replace") as handle:
+            for number, line in enumerate(handle):
+                if start is None:
+                    if PROCESS_START.match(line):
+                        start = number
+                elif line.startswith("}"):
+                    if number - start > LONG_PROCESS_LINES:
+                        found.append(path)
+                        break
+                    start = None
+    return found
+
+
+def build_makefile(obj, top):
+    """Return the makefile that compiles a model, with its long processes at the slow level."""
+    prefix = f"V{top}"
+    files = long_process_files(obj, prefix)
+    if not files:
+        return f"{prefix}.mk"
+    lines = [f"include {prefix}.mk"]
+    for path in files:
+        target = path.with_suffix(".o").name
+        lines += [
+            f"{target}: {prefix}__pch.h.slow.gch",
+            f"{target}: override OPT_FAST = $(OPT_SLOW)",
+            f"{target}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+        ]
+    (obj / "long_process.mk").write_text("\n".join(lines) + "\n")
+    return "long_process.mk"
 
 
 def sim_key(test):
@@ -549,7 +594,8 @@ class Runner:
 
         # Compile under the shared job pool
         if exit_code == 0 and not timed_out:
-            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *opt_levels(test)]
+            makefile = build_makefile(directory / "obj", test.top)
+            make = ["make", "-C", directory / "obj", "-f", makefile, *opt_levels(test)]
             env = dict(os.environ, **self.make_environment())
             # Share compiled objects between builds, the coverage builds and
             # the mutants, and between runs where CCACHE_DIR is set
