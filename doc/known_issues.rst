@@ -36,27 +36,21 @@ Features not built
        gate-level step runs a unit test of the link on the link's netlist,
        not a top-level test on the synthesized netlist of a chip.
    * - Coverage figures
-     - ``make ci`` leaves coverage out by default, because the test step
-       of a clean-clone CI run with coverage on every Verilator build but
-       the fabric's took 4,373 s on eight cores (Verification, Run time).
-       ``make coverage`` and ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
+     - ``make ci`` leaves coverage out by default, because coverage adds
+       about 12,000 s of processor time to a test step that is already
+       over the CI limits (Verification, Run time). ``make coverage`` and
+       ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
        coverage on gave every unit 90% or more of its lines and branches
        over the unit and PE top tests (all units 99.5% of lines, 98.7% of
-       branches; the lowest, the spray, 97.6% and 94.8%), but the fabric
-       tests are not counted and the FI top level is not measured, and
-       three tests that failed in that run left no data. The coverage
-       step fails only when the figures cannot be read, until
-       ``COVERAGE_REQUIRED`` is set. Measured so far:
-       the CSR tests alone (95.2% of lines and 89.7% of branches in
-       ``ats_csr``). The cover points of the fabric tests table have no
-       cover statements, so the database does not count them.
-   * - Fabric coverage
-     - The hierarchical fabric build with coverage passed
-       ``fabric_one_packet`` and then crashed with a segmentation fault
-       while it wrote the coverage file, so the fabric testbench is built
-       without coverage and its tests add nothing to the figures. The FI
-       top level, which only the fabric testbench reads, has no figure.
-       Not yet traced further than the coverage write.
+       branches; the lowest, the spray, 97.6% and 94.8%), but it predates
+       the fabric's coverage build, so the fabric tests were not counted
+       and the FI top level was not measured, and three tests that failed
+       in that run left no data. The fabric's coverage build has since
+       passed ``fabric_one_packet`` and written its data, and no run of the
+       whole suite with it has been made. The coverage step fails only
+       when the figures cannot be read, until ``COVERAGE_REQUIRED`` is set.
+       The cover points of the fabric tests table have no cover
+       statements, so the database does not count them.
    * - CI run time
      - A clean-clone ``.ci/run`` with an empty home folder, on eight
        cores, ran lint in 199 s and the test step in 3,137 s (296 of 297

@@ -1193,8 +1193,8 @@ earlier one has failed, except the mutants, which need the tests to pass.
      - ``make test``
      - Every test of ``dv/**/tests.txt`` in Verilator, and the tests of
        `Four-state runs`_ in the simulator as well. With
-       ``CI_COVERAGE=1`` the Verilator builds have line and branch
-       coverage, except the fabric's.
+       ``CI_COVERAGE=1`` every Verilator build has line and branch
+       coverage.
    * - Elaboration
      - ``make elab``
      - The synthesis tool's check of every shipped build for latches,
@@ -1528,13 +1528,7 @@ Coverage
 --------
 
 Every unit must reach 90% of its lines and 90% of its branches over the
-unit and fabric tests in Verilator. The fabric testbench, which is built
-hierarchically, is built without coverage for now, because its coverage
-build crashed with a segmentation fault while it wrote the coverage file
-after a passing test. Its tests are named in the report as not counted,
-and the figures come from the unit and PE top tests alone. A unit whose
-files only the fabric testbench reads (``fi_top``, the FI top level) is
-reported as not measured and does not fail the step. A unit is a set of RTL files, given in
+unit and fabric tests in Verilator. A unit is a set of RTL files, given in
 ``scripts/coverage.py``. Each arm of an ``if``, ``case`` or conditional
 operator counts as a branch. ``make coverage`` runs the tests of CI on a
 coverage build and fails when a unit is under the target. A CI run with
@@ -1545,6 +1539,17 @@ not understood, a file of no unit or a unit with no data), and fails it on
 a unit under the target once ``COVERAGE_REQUIRED`` is set to 1, which is to
 be done when every unit meets the target. The units under the target are
 listed in the known issues.
+
+A coverage build of a hierarchical testbench (the fabric's) has a main of
+its own, ``dv/coverage/ats_coverage_main.cpp``, in place of the one that
+Verilator writes. Verilator's main runs the final step before it writes
+the coverage file, and the final step of a hierarchical model deletes its
+blocks with their counters. The fabric's coverage run read that freed
+memory and crashed after a passing test, and a small hierarchical design
+under valgrind showed the invalid reads in the coverage write and a
+covergroup bin of 4,231,337,888 hits where 196 had been made. The own main
+writes the coverage file first, so lines that only final blocks execute
+are not counted.
 
 Files left out of the figures are listed with their reasons in
 ``dv/coverage/exclusions.tsv``:

@@ -7,8 +7,6 @@ import subprocess
 import sys
 from pathlib import Path
 
-import run_tests
-
 REPO = Path(__file__).resolve().parent.parent
 TARGET = 90.0
 
@@ -140,9 +138,7 @@ def main():
     runs = sorted(out.glob("verilator/*/coverage.dat"))
     folders = [folder for folder in sorted(out.glob("verilator/*"))
                if folder.name != "_build" and (folder / "run.log").exists()]
-    uncovered = [folder.name for folder in folders if (folder / "no_coverage.txt").exists()]
-    missing = [folder.name for folder in folders
-               if not (folder / "coverage.dat").exists() and folder.name not in uncovered]
+    missing = [folder.name for folder in folders if not (folder / "coverage.dat").exists()]
     if not runs:
         print(f"coverage: FAIL  no coverage.dat under {out}/verilator")
         return 2
@@ -194,28 +190,11 @@ def main():
 
     # Report
     report = [f"{'unit':<14} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}  target {TARGET:.0f}%"]
-    # A unit whose files are read only by builds without coverage is not
-    # measured, which the report says, and any other unit without data fails
-    unmeasured_files = set()
-    for folder in uncovered:
-        filelist = (out / "verilator" / folder / "no_coverage.txt").read_text().strip()
-        try:
-            lines = run_tests.flatten_filelist(REPO / filelist, REPO)
-        except run_tests.ListError:
-            continue
-        for line in lines:
-            path = Path(line)
-            if path.is_relative_to(REPO):
-                unmeasured_files.add(str(path.relative_to(REPO)))
-    below, no_data, unmeasured = [], [], []
+    below, no_data = [], []
     for name, _ in UNITS:
         if name not in totals or not totals[name][1]:
-            if any(unit_of(path) == name and not excluded(path) for path in unmeasured_files):
-                report.append(f"{name:<14} {'not measured':>15}  read only by builds without coverage")
-                unmeasured.append(name)
-            else:
-                report.append(f"{name:<14} {'no data':>15}")
-                no_data.append(name)
+            report.append(f"{name:<14} {'no data':>15}")
+            no_data.append(name)
             continue
         line_hit, line_total, branch_hit, branch_total = totals[name]
         line_pct = percent(line_hit, line_total)
@@ -232,9 +211,6 @@ def main():
         report.append(f"excluded {relative}: {reason}")
     for relative in unmapped:
         report.append(f"FAIL  {relative} belongs to no unit")
-    if uncovered:
-        report.append(f"not counted: {len(uncovered)} tests of hierarchical builds, which are built "
-                      f"without coverage ({', '.join(uncovered)})")
 
     # Cover statements of the checkers and testbenches, summed over instances
     if covers:
@@ -253,8 +229,6 @@ def main():
     # Verdict
     print(f"coverage: {len(below)} unit(s) below {TARGET:.0f}%"
           + (f" ({', '.join(below)})" if below else "") + f", report in {out / 'report.txt'}")
-    if unmeasured:
-        print(f"coverage: {len(unmeasured)} unit(s) not measured ({', '.join(unmeasured)})")
     if missing or unmapped or no_data:
         print("coverage: FAIL  the figures are incomplete")
         return 2

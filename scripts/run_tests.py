@@ -99,6 +99,7 @@ PROCESS_START = re.compile(r"^VlCoroutine \w+___eval_initial__\w*\(.*\) \{$")
 # every machine.
 # Line coverage also counts each arm of a branch as a point of its own
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COVERAGE_MAIN = REPO / "dv" / "coverage" / "ats_coverage_main.cpp"
 
 
 class ListError(Exception):
@@ -547,10 +548,7 @@ class Runner:
         return hierarchical_filelist(self.root, test.filelist)
 
     def covered(self, test):
-        # A hierarchical build is never built with coverage, because the
-        # fabric's coverage build ran its test and then crashed with a
-        # segmentation fault while it wrote its coverage file
-        return self.coverage and not self.hierarchical(test)
+        return self.coverage
 
     def verilator_build(self, test):
         """Build once per top and filelist; return (binary, error)."""
@@ -575,6 +573,12 @@ class Runner:
         command = ["verilator", *VERILATOR_OPTIONS]
         if self.covered(test):
             command += COVERAGE_OPTIONS
+        # Verilator's own main writes the coverage after the final step,
+        # which deletes a hierarchical model's blocks and their counters, so
+        # the fabric's coverage run read freed memory and crashed
+        if self.covered(test) and self.hierarchical(test):
+            command = [word if word != "--main" else "--cc" for word in command]
+            command += [COVERAGE_MAIN, "-CFLAGS", f"-DATS_MODEL=V{test.top}"]
         # A configuration file that names hierarchical blocks (the fabric's
         # chip shells) turns on hierarchical Verilation, which compiles
         # each block once and links it into every instance
@@ -641,8 +645,6 @@ class Runner:
         command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
         if self.covered(test):
             command.append(f"+verilator+coverage+file+{directory / 'coverage.dat'}")
-        elif self.coverage:
-            (directory / "no_coverage.txt").write_text(f"{test.filelist}\n")
         command += test.plusargs
         with self.slot():
             exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, test.timeout)
