@@ -52,23 +52,23 @@ Features not built
        The cover points of the fabric tests table have no cover
        statements, so the database does not count them.
    * - CI run time
-     - A clean-clone ``.ci/run`` with an empty home folder, on eight
-       cores, ran lint in 199 s and the test step in 3,137 s (296 of 297
-       runs passed), ended elab and the proofs by 3,353 s and then left the
-       mutants out, because ``fabric_plane_flap`` had failed (see the
-       weaknesses). The mutant step alone, ``make mutants`` on four jobs of
-       the same loaded machine, took 1,735 s for the 38 rows (5,907 s of
-       processor time). A whole ``make ci`` is therefore about an hour on
-       eight cores, over the aim of 30 minutes. Computed from the measured parts
-       (Verification, Run time), it takes about 24,000 s of processor
-       time, about 50 minutes on eight cores and 3 hours 20 minutes on
-       two, over the limits of 30 and 120 minutes. The largest shares
-       are the 47 Verilator runs of the fabric, the ten runs of the VOQ
-       buffer manager at 32,768 cells and the unit testbench builds. The
-       last clean-clone ``.ci/run`` stopped in the mutant step after
-       4,094 s on eight cores, when the builds of the mutant copies filled
-       the disk. A finished build now keeps its binary alone, and a
-       mutant copy's build is deleted after each run.
+     - Over both limits. A clean-clone ``.ci/run`` with an empty home
+       folder, on eight cores, ran lint in 199 s and the test step in
+       3,137 s (293 passed, one failed), ended elab and the proofs by
+       3,353 s and then left the mutants out, because ``fabric_plane_flap``
+       had failed (see the weaknesses). The mutant step alone, ``make
+       mutants`` on four jobs, took 1,735 s for the 38 rows (5,907 s of
+       processor time). Computed from the measured parts with the runner's
+       schedule (Verification, Run time), ``make ci`` takes about 26,300 s
+       of processor time, 54 minutes on eight cores and 3 hours 39 minutes
+       on two, against 30 and 120 minutes. The test step alone takes
+       18,300 s, more than either limit allows (about 14,400 s). Its
+       largest shares are the 50 Verilator builds (7,838 s), the 49
+       Verilator runs of the fabric (6,331 s, of which about 2,650 s is
+       the bring-up that every fabric test starts with) and the ten runs
+       of the VOQ buffer manager at 32,768 cells (2,162 s). The fabric
+       build at ``OPT_FAST=-O2`` has not been measured, because the
+       runner's build limit stopped it on the loaded machine.
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only

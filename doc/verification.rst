@@ -1349,46 +1349,55 @@ Run time
 
 CI must finish within 30 minutes on eight cores and within 120 minutes on
 two, from a clean clone with an empty home folder and a cold compiler
-cache.
+cache. Both limits allow about 14,400 s of processor time, eight cores for
+1,800 s or two for 7,200 s.
 
 The figures below were measured on a shared machine of eight cores whose
-load average stayed between 25 and 47, so the wall times of single runs
-are several times what an idle machine gives. The processor times are
-steadier and are the ones to compare.
+load average stayed between 18 and 47, so the wall times of single runs
+are up to twice their processor times. The processor times are steadier and
+are the ones to compare.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 25 35
+   :widths: 34 26 40
 
    * - Part
      - Measured by
      - Result
-   * - Test step of a clean-clone CI run with coverage on
+   * - Clean-clone CI run without coverage, eight cores
+     - ``.ci/run`` (``make ci``)
+     - Lint 199 s, tests 3,137 s, elaboration 17 s, with the proofs
+       (1,016 s of one core) beside them. 20,766 s of user time in all
+       (``time``).
+       The 50 Verilator builds of the test step took 7,838 s of processor
+       time. ``fabric_plane_flap`` failed, so the mutants did not run.
+   * - Clean-clone CI run with coverage, eight cores, before the builds
+       at ``-O0``
      - ``make ci CI_COVERAGE=1`` (``dv/run_times.tsv``)
-     - 4,373 s on eight cores. Verilator builds 14,198 s of processor
-       time, Verilator runs 9,550 s, four-state runs 961 s. The PE top
-       build at 64 links used 1,589 s of it and was stopped at its limit
-       of 1,800 s.
-   * - Lint, elaboration and proofs in the same run
-     - ``make ci CI_COVERAGE=1``
-     - Lint 232 s on eight cores, elaboration 14 s. The proofs took
-       1,103 s of one core beside the other steps.
+     - Tests 4,373 s. Verilator builds 14,198 s of processor time,
+       Verilator runs 9,550 s, four-state runs 961 s.
+   * - Four-state compile of a testbench
+     - the same clean-clone run
+     - The first of the eight link tests in the simulator took 6.3 s with
+       the compile, and the other seven, on the compiled design, 0.5 s to
+       1.4 s.
+   * - Mutant step
+     - ``make mutants`` on four jobs
+     - 1,735 s for the 38 rows, 5,907 s of processor time.
    * - Lint alone
      - ``make lint NPROC=2``
      - 962 s of processor time for its 42 runs, 1,979 s wall.
    * - Fabric build, four planes
      - ``run_tests.py --tests LIST --sim both -j 2``
-     - 788 s of processor time, the same as in the coverage run, since
-       the fabric is built without coverage. An earlier build at
+     - 788 s of processor time in an earlier build. One at
        ``-j 1`` used 624 s, and one with Verilator's functions split at
        2,000 statements 674 s, so the split was dropped.
    * - Fabric coverage build
      - ``run_tests.py --filter '^fabric_one_packet$'`` with
        ``COVERAGE=1``, ``-j 1``
      - 851 s of processor time, 36% more than without coverage. Its run of
-       ``fabric_one_packet`` passed and then crashed with a segmentation
-       fault while it wrote the coverage file, so the fabric is built
-       without coverage. Coverage cost 53% more in the run.
+       ``fabric_one_packet`` took 53% more, passed, and then crashed while
+       Verilator's own main wrote the coverage file (see `Coverage`_).
    * - ``ats_pe_core_tb`` at 16 links without coverage, compiler cache
        off
      - ``verilator`` and the build's make at ``-j 1``, then
@@ -1414,19 +1423,46 @@ steadier and are the ones to compare.
        compiler cache, against 32 s for the same build with none. Row 35,
        a survivor, ran its 32 tests on three builds in 148 s, and row 33,
        a survivor, its three tests on three builds in 524 s.
+   * - Fabric build and runs at ``-O1``, eight output groups
+     - ``run_tests.py --names fabric_one_packet,fabric_weight_change
+       --sim verilator -j 2``, compiler cache off
+     - Build 931 s of processor time (1,741 s wall). ``fabric_one_packet``
+       57 s, ``fabric_weight_change`` 112 s.
+   * - Fabric build with ``OPT_FAST=-O2``
+     - the same
+     - Stopped by the runner's build limit of 1,800 s at a load of 25 to
+       42, so no figure.
+   * - Fabric bring-up
+     - the ``fabric_one_packet`` run above
+     - 21,596 of its 22,749 cycles bring the chips and links up, at about
+       400 cycles a second, so every fabric test starts with about 54 s
+       of processor time that does not depend on its traffic.
+   * - Egress testbench model file with the initial process
+     - the file's compile command at each level
+     - 185 s of processor time at ``-O1``, 34 s at ``-O0``. The whole
+       build took 319 s in the clean-clone run.
+   * - Egress testbench with that file at ``OPT_SLOW``
+     - ``run_tests.py --names`` with its eleven Verilator tests,
+       ``-j 2``, compiler cache off
+     - Build 206 s of processor time, against 319 s in the clean-clone
+       run. The eleven tests passed in 28 s of processor time, as long as
+       their wall time in that run.
+   * - Fabric coverage build and ``fabric_one_packet``
+     - ``run_tests.py --names fabric_one_packet`` with ``COVERAGE=1``,
+       ``-j 2``, compiler cache off
+     - Build 1,075 s of processor time, 15% more than the plain build
+       above. ``fabric_one_packet`` passed in 137 s, 2.4 times its 57 s,
+       and wrote its coverage file (see `Coverage`_).
 
-The whole of ``make ci`` below is computed from these figures, and has not
-been run since the changes it describes. The test step comes from
-``python3 scripts/run_tests.py --ci --plan -j N`` on the times of the
-coverage run, with the unit builds and runs scaled to coverage off by the
-fabric's ratios, the builds of ``UNOPTIMIZED_BUILDS`` at the ratios of
-``ats_pe_core_tb`` above, and the five configurations measured at ``-O0``
-as measured. The four builds of the ``-O0`` row came out at about half of
-what the ratios give (482 s against 917 s), so the figures are more likely
-high than low. The mutants take each row's build and its recorded killing
-test, and every test of its filter for a survivor, from the same times:
-141 s a row on average, from 9 s (row 31) to 557 s (row 26, a survivor of
-the egress tests).
+The whole of ``make ci`` below is computed from these parts. The test step
+comes from ``python3 scripts/run_tests.py --ci --plan -j N`` on a table of
+the clean-clone run without coverage: its build lines for the builds, the
+wall times of its unit runs (no lower than their processor times), and the
+processor times of ``dv/run_times.tsv`` for the fabric and four-state runs,
+which that run built without coverage too, with the egress build at its
+figure above. The proofs take one core beside the other steps, which on
+two cores adds half their time. The mutants take the measured step's
+processor time spread over the cores.
 
 .. list-table::
    :header-rows: 1
@@ -1438,36 +1474,44 @@ the egress tests).
      - Two cores
    * - Lint
      - 962 s
-     - 232 s, measured
-     - 480 s
+     - 199 s, measured
+     - 481 s
    * - Tests
-     - 16,600 s
-     - 2,080 s
-     - 8,310 s
+     - 18,276 s
+     - 2,284 s
+     - 9,138 s
    * - Elaboration
-     - at most 112 s
-     - 14 s, measured
-     - at most 56 s
+     - at most 136 s
+     - 17 s, measured
+     - at most 68 s
    * - Proofs
-     - 1,100 s
+     - 1,016 s
      - beside the tests
-     - 550 s
+     - 508 s
    * - Mutants
-     - 5,200 s
-     - 660 s
-     - 2,610 s
+     - 5,907 s
+     - 740 s
+     - 2,954 s
    * - ``make ci``
-     - 24,000 s
-     - 2,990 s (50 minutes)
-     - 12,000 s (3 hours 20 minutes)
+     - 26,297 s
+     - 3,240 s (54 minutes)
+     - 13,149 s (3 hours 39 minutes)
 
-The run stays over both limits. With every build at ``-O1`` the test step
-would take about 19,000 s of processor time, and the PE top build at 64
-links, now left to ``make regress``, 1,589 s or more on top. The
-largest shares left are the 47 Verilator runs of the fabric (5,950 s in
-the coverage run, whose fabric was built without coverage), the ten runs
-of the VOQ buffer manager at 32,768 cells (2,976 s with coverage) and the
-Verilator builds of the unit testbenches.
+The run stays over both limits, because the test step alone takes more
+processor time than either limit allows. Its largest shares are the 50
+Verilator builds (7,838 s), the 49 Verilator runs of the fabric
+(6,331 s, of which about 2,650 s is their bring-up) and the ten runs of the
+VOQ buffer manager at 32,768 cells (2,162 s). Compile settings cannot close
+that gap. A lower level for the fabric would cost more than it saves,
+because its runs take seven times its build, and ``pe_core_16`` ran six
+times as long at ``-O0`` as at ``-O1``. The open work is listed in the known
+issues.
+
+Coverage stays off in CI. A coverage build of the fabric took 15% to 36%
+more processor time than a plain one, and a fabric run with coverage 2.4
+times as long (53% in the earlier build). Over the test step that adds
+about 12,000 s, so ``make ci CI_COVERAGE=1`` would take about 80 minutes
+on eight cores and 5 hours 20 minutes on two.
 
 Four-state runs
 ---------------
