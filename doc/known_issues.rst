@@ -59,16 +59,18 @@ Features not built
        had failed (see the weaknesses). The mutant step alone, ``make
        mutants`` on four jobs, took 1,735 s for the 38 rows (5,907 s of
        processor time). Computed from the measured parts with the runner's
-       schedule (Verification, Run time), ``make ci`` takes about 26,300 s
-       of processor time, 54 minutes on eight cores and 3 hours 39 minutes
+       schedule (Verification, Run time), ``make ci`` takes about 26,200 s
+       of processor time, 54 minutes on eight cores and 3 hours 38 minutes
        on two, against 30 and 120 minutes. The test step alone takes
-       18,300 s, more than either limit allows (about 14,400 s). Its
+       18,200 s, more than either limit allows (about 14,400 s). Its
        largest shares are the 50 Verilator builds (7,838 s), the 49
        Verilator runs of the fabric (6,331 s, of which about 2,650 s is
        the bring-up that every fabric test starts with) and the ten runs
        of the VOQ buffer manager at 32,768 cells (2,162 s). The fabric
        build at ``OPT_FAST=-O2`` has not been measured, because the
-       runner's build limit stopped it on the loaded machine.
+       runner's build limit stopped it on the loaded machine, and the
+       fabric has not been built at ``-O0`` or with another number of
+       output groups than eight.
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only

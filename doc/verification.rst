@@ -1447,6 +1447,13 @@ are the ones to compare.
      - Build 206 s of processor time, against 319 s in the clean-clone
        run. The eleven tests passed in 28 s of processor time, as long as
        their wall time in that run.
+   * - Credit scheduler testbench with that file at ``OPT_SLOW``
+     - ``run_tests.py --names`` with its 23 Verilator tests, ``-j 2``,
+       compiler cache off
+     - Build 110 s of processor time, against 216 s in the clean-clone
+       run. Its 19 tests passed in 17 s of processor time, against 11 s of
+       wall time in that run, since its initial process drives the inputs
+       every cycle.
    * - Fabric coverage build and ``fabric_one_packet``
      - ``run_tests.py --names fabric_one_packet`` with ``COVERAGE=1``,
        ``-j 2``, compiler cache off
@@ -1459,8 +1466,8 @@ comes from ``python3 scripts/run_tests.py --ci --plan -j N`` on a table of
 the clean-clone run without coverage: its build lines for the builds, the
 wall times of its unit runs (no lower than their processor times), and the
 processor times of ``dv/run_times.tsv`` for the fabric and four-state runs,
-which that run built without coverage too, with the egress build at its
-figure above. The proofs take one core beside the other steps, which on
+which that run built without coverage too, with the egress and credit
+scheduler figures above. The proofs take one core beside the other steps, which on
 two cores adds half their time. The mutants take the measured step's
 processor time spread over the cores.
 
@@ -1477,9 +1484,9 @@ processor time spread over the cores.
      - 199 s, measured
      - 481 s
    * - Tests
-     - 18,276 s
-     - 2,284 s
-     - 9,138 s
+     - 18,176 s
+     - 2,272 s
+     - 9,088 s
    * - Elaboration
      - at most 136 s
      - 17 s, measured
@@ -1493,9 +1500,9 @@ processor time spread over the cores.
      - 740 s
      - 2,954 s
    * - ``make ci``
-     - 26,297 s
-     - 3,240 s (54 minutes)
-     - 13,149 s (3 hours 39 minutes)
+     - 26,197 s
+     - 3,228 s (54 minutes)
+     - 13,099 s (3 hours 38 minutes)
 
 The run stays over both limits, because the test step alone takes more
 processor time than either limit allows. Its largest shares are the 50
