@@ -912,7 +912,12 @@ def plan(runs, estimates, jobs, root):
 def print_times(path, longest=8):
     """Print the processor time of the builds and runs that times.tsv records, by kind."""
     totals, items = {}, []
-    for line in Path(path).read_text().splitlines():
+    try:
+        text = Path(path).read_text()
+    except OSError as error:
+        print(f"warning: times not read: {error}", flush=True)
+        return
+    for line in text.splitlines():
         fields = line.split("\t")
         if line.startswith("#") or len(fields) < 6 or fields[0] not in ("build", "run"):
             continue
