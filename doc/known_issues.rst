@@ -66,11 +66,12 @@ Features not built
        largest shares are the 50 Verilator builds (7,838 s), the 49
        Verilator runs of the fabric (6,331 s, of which about 2,650 s is
        the bring-up that every fabric test starts with) and the ten runs
-       of the VOQ buffer manager at 32,768 cells (2,162 s). The fabric
-       build at ``OPT_FAST=-O2`` has not been measured, because the
-       runner's build limit stopped it on the loaded machine, and the
-       fabric has not been built at ``-O0`` or with another number of
-       output groups than eight.
+       of the VOQ buffer manager at 32,768 cells (2,162 s). At
+       ``OPT_FAST=-O2`` the fabric's runs took 29% less and its build
+       twice as long, about even over a CI run, and that run speed was
+       measured at a far lower load than the ``-O1`` figures. The fabric
+       has not been built at ``-O0`` or with another number of output
+       groups than eight.
    * - PE top tests at 64 links in CI
      - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
        ``pe_top_link_down_64`` run in ``make regress`` only

@@ -1429,9 +1429,11 @@ are the ones to compare.
      - Build 931 s of processor time (1,741 s wall). ``fabric_one_packet``
        57 s, ``fabric_weight_change`` 112 s.
    * - Fabric build with ``OPT_FAST=-O2``
-     - the same
-     - Stopped by the runner's build limit of 1,800 s at a load of 25 to
-       42, so no figure.
+     - the same, with ``--build-timeout 3600``
+     - Build 1,817 s of processor time (1,375 s wall, at a load that fell
+       from 22 to 2). ``fabric_one_packet`` 40 s, ``fabric_weight_change``
+       81 s, 29% less than at ``-O1``, though at a far lower load. A first
+       try was stopped by the build limit of 1,800 s at a load of 25 to 42.
    * - Fabric bring-up
      - the ``fabric_one_packet`` run above
      - 21,596 of its 22,749 cycles bring the chips and links up, at about
@@ -1511,8 +1513,9 @@ Verilator builds (7,838 s), the 49 Verilator runs of the fabric
 VOQ buffer manager at 32,768 cells (2,162 s). Compile settings cannot close
 that gap. A lower level for the fabric would cost more than it saves,
 because its runs take seven times its build, and ``pe_core_16`` ran six
-times as long at ``-O0`` as at ``-O1``. The open work is listed in the known
-issues.
+times as long at ``-O0`` as at ``-O1``. ``-O2`` would save about 1,840 s
+of the fabric's runs and cost about 1,790 s more for its two builds, so the
+fabric stays at ``-O1``. The open work is listed in the known issues.
 
 Coverage stays off in CI. A coverage build of the fabric took 15% to 36%
 more processor time than a plain one, and a fabric run with coverage 2.4
