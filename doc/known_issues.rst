@@ -38,45 +38,42 @@ Features not built
        netlist of each chip, at its testbench's size, run in ``make gate``
        (Verification, Gate-level runs) and not on a routed netlist.
    * - Coverage figures
-     - ``make ci`` leaves coverage out by default, because the test step
-       of a clean-clone CI run with coverage on every Verilator build but
-       the fabric's took 4,373 s on eight cores (Verification, Run time).
-       ``make coverage`` and ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
+     - ``make ci`` leaves coverage out by default, because coverage adds
+       about 12,000 s of processor time to a test step that is already
+       over the CI limits (Verification, Run time). ``make coverage`` and
+       ``make ci CI_COVERAGE=1`` measure it. The one clean-clone run with
        coverage on gave every unit 90% or more of its lines and branches
        over the unit and PE top tests (all units 99.5% of lines, 98.7% of
-       branches; the lowest, the spray, 97.6% and 94.8%), but the fabric
-       tests are not counted and the FI top level is not measured, and
-       three tests that failed in that run left no data. The coverage
-       step fails only when the figures cannot be read, until
-       ``COVERAGE_REQUIRED`` is set. Measured so far:
-       the CSR tests alone (95.2% of lines and 89.7% of branches in
-       ``ats_csr``). The cover points of the fabric tests table have no
-       cover statements, so the database does not count them.
-   * - Fabric coverage
-     - The hierarchical fabric build with coverage passed
-       ``fabric_one_packet`` and then crashed with a segmentation fault
-       while it wrote the coverage file, so the fabric testbench is built
-       without coverage and its tests add nothing to the figures. The FI
-       top level, which only the fabric testbench reads, has no figure.
-       Not yet traced further than the coverage write.
+       branches; the lowest, the spray, 97.6% and 94.8%), but it predates
+       the fabric's coverage build, so the fabric tests were not counted
+       and the FI top level was not measured, and three tests that failed
+       in that run left no data. The fabric's coverage build has since
+       passed ``fabric_one_packet`` and written its data, and no run of the
+       whole suite with it has been made. The coverage step fails only
+       when the figures cannot be read, until ``COVERAGE_REQUIRED`` is set.
+       The cover points of the fabric tests table have no cover
+       statements, so the database does not count them.
    * - CI run time
-     - A clean-clone ``.ci/run`` with an empty home folder, on eight
-       cores, ran lint in 199 s and the test step in 3,137 s (296 of 297
-       runs passed), ended elab and the proofs by 3,353 s and then left the
-       mutants out, because ``fabric_plane_flap`` had failed (see the
-       weaknesses). The mutant step alone, ``make mutants`` on four jobs of
-       the same loaded machine, took 1,735 s for the 38 rows (5,907 s of
-       processor time). A whole ``make ci`` is therefore about an hour on
-       eight cores, over the aim of 30 minutes. Computed from the measured parts
-       (Verification, Run time), it takes about 24,000 s of processor
-       time, about 50 minutes on eight cores and 3 hours 20 minutes on
-       two, over the limits of 30 and 120 minutes. The largest shares
-       are the 47 Verilator runs of the fabric, the ten runs of the VOQ
-       buffer manager at 32,768 cells and the unit testbench builds. The
-       last clean-clone ``.ci/run`` stopped in the mutant step after
-       4,094 s on eight cores, when the builds of the mutant copies filled
-       the disk. A finished build now keeps its binary alone, and a
-       mutant copy's build is deleted after each run. Since then rows 42
+     - Over both limits. A clean-clone ``.ci/run`` with an empty home
+       folder, on eight cores, ran lint in 199 s and the test step in
+       3,137 s (293 passed, one failed), ended elab and the proofs by
+       3,353 s and then left the mutants out, because ``fabric_plane_flap``
+       had failed (see the weaknesses). The mutant step alone, ``make
+       mutants`` on four jobs, took 1,735 s for the 38 rows (5,907 s of
+       processor time). Computed from the measured parts with the runner's
+       schedule (Verification, Run time), ``make ci`` takes about 26,200 s
+       of processor time, 54 minutes on eight cores and 3 hours 38 minutes
+       on two, against 30 and 120 minutes. The test step alone takes
+       18,200 s, more than either limit allows (about 14,400 s). Its
+       largest shares are the 50 Verilator builds (7,838 s), the 49
+       Verilator runs of the fabric (6,331 s, of which about 2,650 s is
+       the bring-up that every fabric test starts with) and the ten runs
+       of the VOQ buffer manager at 32,768 cells (2,162 s). At
+       ``OPT_FAST=-O2`` the fabric's runs took 29% less and its build
+       twice as long, about even over a CI run, and that run speed was
+       measured at a far lower load than the ``-O1`` figures. The fabric
+       has not been built at ``-O0`` or with another number of output
+       groups than eight. Since the mutant step's measured time rows 42
        to 44 have been added and rows 13, 16, 17 and 26 run proofs in place
        of their tests. ``make mutants MUTANT_ARGS="--no-baseline --record
        -j 2"`` on the 41 rows took 2,484 s on two jobs of a loaded machine,

@@ -1196,8 +1196,8 @@ earlier one has failed, except the mutants, which need the tests to pass.
      - ``make test``
      - Every test of ``dv/**/tests.txt`` in Verilator, and the tests of
        `Four-state runs`_ in the simulator as well. With
-       ``CI_COVERAGE=1`` the Verilator builds have line and branch
-       coverage, except the fabric's.
+       ``CI_COVERAGE=1`` every Verilator build has line and branch
+       coverage.
    * - Elaboration
      - ``make elab``
      - The synthesis tool's check of every shipped build for latches,
@@ -1313,14 +1313,21 @@ wall time on N cores.
 Every model is compiled at ``-O1``, and at ``-O0`` for the code that runs
 once at start (``OPT_SLOW``). The configurations named in
 ``UNOPTIMIZED_BUILDS`` of the runner are compiled at ``-O0`` throughout,
-because their tests run briefly against their build (see `Run time`_). The
-fabric chips are built as hierarchical blocks (see `Running the tests`_).
+because their tests run briefly against their build (see `Run time`_).
+Verilator writes a testbench's initial process as one coroutine, which it
+cannot split into smaller functions, and the compiler's time grows quickly
+with the length of a function. A model file that holds such a process of
+more than 20,000 lines (``LONG_PROCESS_LINES``) is therefore compiled at the
+``OPT_SLOW`` level, with the precompiled header of that level. The fabric
+chips are built as hierarchical blocks (see `Running the tests`_).
 The compiler cache (``CCACHE_DIR``, or ``build/ccache``) is shared by the
 tests, the coverage builds and the mutants.
 
 The runner writes ``times.tsv`` to its output folder, with the wall and
 processor seconds of every build and every run and the disk space that a
-build took. A finished Verilator build keeps its binary and log alone, a
+build took. Before its summary it prints the processor time of the builds
+and runs of each kind and the longest of them, so that a CI log shows where
+the time went. A finished Verilator build keeps its binary and log alone, a
 failed one its log, and the four-state simulator's compiled design is
 deleted once the last run of its testbench has ended. A fabric build takes
 about 0.8 GB before that, and the compiled fabric of the four-state
@@ -1519,46 +1526,55 @@ Run time
 
 CI must finish within 30 minutes on eight cores and within 120 minutes on
 two, from a clean clone with an empty home folder and a cold compiler
-cache.
+cache. Both limits allow about 14,400 s of processor time, eight cores for
+1,800 s or two for 7,200 s.
 
 The figures below were measured on a shared machine of eight cores whose
-load average stayed between 25 and 47, so the wall times of single runs
-are several times what an idle machine gives. The processor times are
-steadier and are the ones to compare.
+load average stayed between 18 and 47, so the wall times of single runs
+are up to twice their processor times. The processor times are steadier and
+are the ones to compare.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 25 35
+   :widths: 34 26 40
 
    * - Part
      - Measured by
      - Result
-   * - Test step of a clean-clone CI run with coverage on
+   * - Clean-clone CI run without coverage, eight cores
+     - ``.ci/run`` (``make ci``)
+     - Lint 199 s, tests 3,137 s, elaboration 17 s, with the proofs
+       (1,016 s of one core) beside them. 20,766 s of user time in all
+       (``time``).
+       The 50 Verilator builds of the test step took 7,838 s of processor
+       time. ``fabric_plane_flap`` failed, so the mutants did not run.
+   * - Clean-clone CI run with coverage, eight cores, before the builds
+       at ``-O0``
      - ``make ci CI_COVERAGE=1`` (``dv/run_times.tsv``)
-     - 4,373 s on eight cores. Verilator builds 14,198 s of processor
-       time, Verilator runs 9,550 s, four-state runs 961 s. The PE top
-       build at 64 links used 1,589 s of it and was stopped at its limit
-       of 1,800 s.
-   * - Lint, elaboration and proofs in the same run
-     - ``make ci CI_COVERAGE=1``
-     - Lint 232 s on eight cores, elaboration 14 s. The proofs took
-       1,103 s of one core beside the other steps.
+     - Tests 4,373 s. Verilator builds 14,198 s of processor time,
+       Verilator runs 9,550 s, four-state runs 961 s.
+   * - Four-state compile of a testbench
+     - the same clean-clone run
+     - The first of the eight link tests in the simulator took 6.3 s with
+       the compile, and the other seven, on the compiled design, 0.5 s to
+       1.4 s.
+   * - Mutant step
+     - ``make mutants`` on four jobs
+     - 1,735 s for the 38 rows, 5,907 s of processor time.
    * - Lint alone
      - ``make lint NPROC=2``
      - 962 s of processor time for its 42 runs, 1,979 s wall.
    * - Fabric build, four planes
      - ``run_tests.py --tests LIST --sim both -j 2``
-     - 788 s of processor time, the same as in the coverage run, since
-       the fabric is built without coverage. An earlier build at
+     - 788 s of processor time in an earlier build. One at
        ``-j 1`` used 624 s, and one with Verilator's functions split at
        2,000 statements 674 s, so the split was dropped.
    * - Fabric coverage build
      - ``run_tests.py --filter '^fabric_one_packet$'`` with
        ``COVERAGE=1``, ``-j 1``
      - 851 s of processor time, 36% more than without coverage. Its run of
-       ``fabric_one_packet`` passed and then crashed with a segmentation
-       fault while it wrote the coverage file, so the fabric is built
-       without coverage. Coverage cost 53% more in the run.
+       ``fabric_one_packet`` took 53% more, passed, and then crashed while
+       Verilator's own main wrote the coverage file (see `Coverage`_).
    * - ``ats_pe_core_tb`` at 16 links without coverage, compiler cache
        off
      - ``verilator`` and the build's make at ``-j 1``, then
@@ -1602,20 +1618,55 @@ steadier and are the ones to compare.
        17 and 26. It ended with 34 killed, 4 proved, 0 waived, 3 known
        survivors and 0 failed. The last full step before, on the 38 rows,
        took 1,735 s on four jobs and 5,907 s of processor time.
+   * - Fabric build and runs at ``-O1``, eight output groups
+     - ``run_tests.py --names fabric_one_packet,fabric_weight_change
+       --sim verilator -j 2``, compiler cache off
+     - Build 931 s of processor time (1,741 s wall). ``fabric_one_packet``
+       57 s, ``fabric_weight_change`` 112 s.
+   * - Fabric build with ``OPT_FAST=-O2``
+     - the same, with ``--build-timeout 3600``
+     - Build 1,817 s of processor time (1,375 s wall, at a load that fell
+       from 22 to 2). ``fabric_one_packet`` 40 s, ``fabric_weight_change``
+       81 s, 29% less than at ``-O1``, though at a far lower load. A first
+       try was stopped by the build limit of 1,800 s at a load of 25 to 42.
+   * - Fabric bring-up
+     - the ``fabric_one_packet`` run above
+     - 21,596 of its 22,749 cycles bring the chips and links up, at about
+       400 cycles a second, so every fabric test starts with about 54 s
+       of processor time that does not depend on its traffic.
+   * - Egress testbench model file with the initial process
+     - the file's compile command at each level
+     - 185 s of processor time at ``-O1``, 34 s at ``-O0``. The whole
+       build took 319 s in the clean-clone run.
+   * - Egress testbench with that file at ``OPT_SLOW``
+     - ``run_tests.py --names`` with its eleven Verilator tests,
+       ``-j 2``, compiler cache off
+     - Build 206 s of processor time, against 319 s in the clean-clone
+       run. The eleven tests passed in 28 s of processor time, as long as
+       their wall time in that run.
+   * - Credit scheduler testbench with that file at ``OPT_SLOW``
+     - ``run_tests.py --names`` with its 23 Verilator tests, ``-j 2``,
+       compiler cache off
+     - Build 110 s of processor time, against 216 s in the clean-clone
+       run. Its 19 tests passed in 17 s of processor time, against 11 s of
+       wall time in that run, since its initial process drives the inputs
+       every cycle.
+   * - Fabric coverage build and ``fabric_one_packet``
+     - ``run_tests.py --names fabric_one_packet`` with ``COVERAGE=1``,
+       ``-j 2``, compiler cache off
+     - Build 1,075 s of processor time, 15% more than the plain build
+       above. ``fabric_one_packet`` passed in 137 s, 2.4 times its 57 s,
+       and wrote its coverage file (see `Coverage`_).
 
-The whole of ``make ci`` below is computed from these figures, and has not
-been run since the changes it describes. The test step comes from
-``python3 scripts/run_tests.py --ci --plan -j N`` on the times of the
-coverage run, with the unit builds and runs scaled to coverage off by the
-fabric's ratios, the builds of ``UNOPTIMIZED_BUILDS`` at the ratios of
-``ats_pe_core_tb`` above, and the five configurations measured at ``-O0``
-as measured. The four builds of the ``-O0`` row came out at about half of
-what the ratios give (482 s against 917 s), so the figures are more likely
-high than low. The mutants take each row's build and its recorded killing
-test, and every test of its filter for a survivor, from the same times:
-141 s a row on average, from 9 s (row 31) to 557 s (row 26, a survivor of
-the egress tests). That was before rows 42 to 44 came back and rows 13, 16,
-17 and 26 were proved. By the runner's own estimate on the present times
+The whole of ``make ci`` below is computed from these parts. The test step
+comes from ``python3 scripts/run_tests.py --ci --plan -j N`` on a table of
+the clean-clone run without coverage: its build lines for the builds, the
+wall times of its unit runs (no lower than their processor times), and the
+processor times of ``dv/run_times.tsv`` for the fabric and four-state runs,
+which that run built without coverage too, with the egress and credit
+scheduler figures above. The proofs take one core beside the other steps, which on
+two cores adds half their time. The mutants take the measured step's
+processor time spread over the cores. By the runner's own estimate on the present times
 (``row_estimate`` of ``scripts/mutants.py``), the 37 rows that run tests
 now take 9,107 s of processor time, against 9,814 s for the 38 rows
 before, and the four proofs add about 540 s of wall time on two threads
@@ -1631,36 +1682,45 @@ each, so the step stays about where it was.
      - Two cores
    * - Lint
      - 962 s
-     - 232 s, measured
-     - 480 s
+     - 199 s, measured
+     - 481 s
    * - Tests
-     - 16,600 s
-     - 2,080 s
-     - 8,310 s
+     - 18,176 s
+     - 2,272 s
+     - 9,088 s
    * - Elaboration
-     - at most 112 s
-     - 14 s, measured
-     - at most 56 s
+     - at most 136 s
+     - 17 s, measured
+     - at most 68 s
    * - Proofs
-     - 1,100 s
+     - 1,016 s
      - beside the tests
-     - 550 s
+     - 508 s
    * - Mutants
-     - 5,200 s
-     - 660 s
-     - 2,610 s
+     - 5,907 s
+     - 740 s
+     - 2,954 s
    * - ``make ci``
-     - 24,000 s
-     - 2,990 s (50 minutes)
-     - 12,000 s (3 hours 20 minutes)
+     - 26,197 s
+     - 3,228 s (54 minutes)
+     - 13,099 s (3 hours 38 minutes)
 
-The run stays over both limits. With every build at ``-O1`` the test step
-would take about 19,000 s of processor time, and the PE top build at 64
-links, now left to ``make regress``, 1,589 s or more on top. The
-largest shares left are the 47 Verilator runs of the fabric (5,950 s in
-the coverage run, whose fabric was built without coverage), the ten runs
-of the VOQ buffer manager at 32,768 cells (2,976 s with coverage) and the
-Verilator builds of the unit testbenches.
+The run stays over both limits, because the test step alone takes more
+processor time than either limit allows. Its largest shares are the 50
+Verilator builds (7,838 s), the 49 Verilator runs of the fabric
+(6,331 s, of which about 2,650 s is their bring-up) and the ten runs of the
+VOQ buffer manager at 32,768 cells (2,162 s). Compile settings cannot close
+that gap. A lower level for the fabric would cost more than it saves,
+because its runs take seven times its build, and ``pe_core_16`` ran six
+times as long at ``-O0`` as at ``-O1``. ``-O2`` would save about 1,840 s
+of the fabric's runs and cost about 1,790 s more for its two builds, so the
+fabric stays at ``-O1``. The open work is listed in the known issues.
+
+Coverage stays off in CI. A coverage build of the fabric took 15% to 36%
+more processor time than a plain one, and a fabric run with coverage 2.4
+times as long (53% in the earlier build). Over the test step that adds
+about 12,000 s, so ``make ci CI_COVERAGE=1`` would take about 80 minutes
+on eight cores and 5 hours 20 minutes on two.
 
 Four-state runs
 ---------------
@@ -1804,13 +1864,7 @@ Coverage
 --------
 
 Every unit must reach 90% of its lines and 90% of its branches over the
-unit and fabric tests in Verilator. The fabric testbench, which is built
-hierarchically, is built without coverage for now, because its coverage
-build crashed with a segmentation fault while it wrote the coverage file
-after a passing test. Its tests are named in the report as not counted,
-and the figures come from the unit and PE top tests alone. A unit whose
-files only the fabric testbench reads (``fi_top``, the FI top level) is
-reported as not measured and does not fail the step. A unit is a set of RTL files, given in
+unit and fabric tests in Verilator. A unit is a set of RTL files, given in
 ``scripts/coverage.py``. Each arm of an ``if``, ``case`` or conditional
 operator counts as a branch. ``make coverage`` runs the tests of CI on a
 coverage build and fails when a unit is under the target. A CI run with
@@ -1821,6 +1875,17 @@ not understood, a file of no unit or a unit with no data), and fails it on
 a unit under the target once ``COVERAGE_REQUIRED`` is set to 1, which is to
 be done when every unit meets the target. The units under the target are
 listed in the known issues.
+
+A coverage build of a hierarchical testbench (the fabric's) has a main of
+its own, ``dv/coverage/ats_coverage_main.cpp``, in place of the one that
+Verilator writes. Verilator's main runs the final step before it writes
+the coverage file, and the final step of a hierarchical model deletes its
+blocks with their counters. The fabric's coverage run read that freed
+memory and crashed after a passing test, and a small hierarchical design
+under valgrind showed the invalid reads in the coverage write and a
+covergroup bin of 4,231,337,888 hits where 196 had been made. The own main
+writes the coverage file first, so lines that only final blocks execute
+are not counted.
 
 Files left out of the figures are listed with their reasons in
 ``dv/coverage/exclusions.tsv``:

@@ -85,6 +85,13 @@ UNOPTIMIZED_BUILDS = {
     "ats_pe_replicate_tb dv/unit/pe_replicate/ats_pe_replicate_tb64.f",
 }
 UNOPTIMIZED_LEVELS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# Verilator writes a testbench's initial process as one coroutine that it
+# cannot split. A file holding a long one is compiled at the OPT_SLOW level
+# with the slow precompiled header, because the compiler refuses a header
+# built at another level. The egress testbench's 15 MB file took 185 s at
+# -O1 and 34 s at -O0.
+LONG_PROCESS_LINES = 20000
+PROCESS_START = re.compile(r"^VlCoroutine \w+___eval_initial__\w*\(.*\) \{$")
 # Verilator is given no -j, because that also joins the model's files into
 # one compile unit per job: the fabric model became one or two units of about
 # 90 MB, each left to a single compiler. Its 210 files are now compiled one by
@@ -92,6 +99,7 @@ UNOPTIMIZED_LEVELS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # every machine.
 # Line coverage also counts each arm of a branch as a point of its own
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COVERAGE_MAIN = REPO / "dv" / "coverage" / "ats_coverage_main.cpp"
 
 
 class ListError(Exception):
@@ -313,6 +321,44 @@ def opt_levels(test):
     return VERILATOR_OPT_LEVELS
 
 
+def long_process_files(obj, prefix):
+    """Fast model files that hold an initial process of over LONG_PROCESS_LINES lines."""
+    found = []
+    for path in sorted(obj.glob(f"{prefix}___024root__*.cpp")):
+        if path.stem.endswith("__Slow"):
+            continue
+        start = None
+        with path.open(errors="replace") as handle:
+            for number, line in enumerate(handle):
+                if start is None:
+                    if PROCESS_START.match(line):
+                        start = number
+                elif line.startswith("}"):
+                    if number - start > LONG_PROCESS_LINES:
+                        found.append(path)
+                        break
+                    start = None
+    return found
+
+
+def build_makefile(obj, top):
+    """Return the makefile that compiles a model, with its long processes at the slow level."""
+    prefix = f"V{top}"
+    files = long_process_files(obj, prefix)
+    if not files:
+        return f"{prefix}.mk"
+    lines = [f"include {prefix}.mk"]
+    for path in files:
+        target = path.with_suffix(".o").name
+        lines += [
+            f"{target}: {prefix}__pch.h.slow.gch",
+            f"{target}: override OPT_FAST = $(OPT_SLOW)",
+            f"{target}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+        ]
+    (obj / "long_process.mk").write_text("\n".join(lines) + "\n")
+    return "long_process.mk"
+
+
 def sim_key(test):
     return test.filelist + test.top
 
@@ -508,10 +554,7 @@ class Runner:
         return hierarchical_filelist(self.root, test.filelist)
 
     def covered(self, test):
-        # A hierarchical build is never built with coverage, because the
-        # fabric's coverage build ran its test and then crashed with a
-        # segmentation fault while it wrote its coverage file
-        return self.coverage and not self.hierarchical(test)
+        return self.coverage
 
     def verilator_build(self, test):
         """Build once per top and filelist; return (binary, error)."""
@@ -536,6 +579,12 @@ class Runner:
         command = ["verilator", *VERILATOR_OPTIONS]
         if self.covered(test):
             command += COVERAGE_OPTIONS
+        # Verilator's own main writes the coverage after the final step,
+        # which deletes a hierarchical model's blocks and their counters, so
+        # the fabric's coverage run read freed memory and crashed
+        if self.covered(test) and self.hierarchical(test):
+            command = [word if word != "--main" else "--cc" for word in command]
+            command += [COVERAGE_MAIN, "-CFLAGS", f"-DATS_MODEL=V{test.top}"]
         # A configuration file that names hierarchical blocks (the fabric's
         # chip shells) turns on hierarchical Verilation, which compiles
         # each block once and links it into every instance
@@ -555,7 +604,8 @@ class Runner:
 
         # Compile under the shared job pool
         if exit_code == 0 and not timed_out:
-            make = ["make", "-C", directory / "obj", "-f", f"V{test.top}.mk", *opt_levels(test)]
+            makefile = build_makefile(directory / "obj", test.top)
+            make = ["make", "-C", directory / "obj", "-f", makefile, *opt_levels(test)]
             env = dict(os.environ, **self.make_environment())
             # Share compiled objects between builds, the coverage builds and
             # the mutants, and between runs where CCACHE_DIR is set
@@ -587,7 +637,7 @@ class Runner:
             error = ""
         disk = folder_megabytes(directory / "obj")
         prune_build(directory / "obj", None if error else binary)
-        self.say(f"       built {test.top} for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time, "
+        self.say(f"       built {test.top} ({test.filelist}) for verilator ({seconds:.1f} s, {cpu:.0f} s of processor time, "
                  f"{disk:.0f} MB before pruning)" + (f": {error}" if error else ""))
         self.record("build", "verilator", test.top, test.filelist, seconds, cpu, "FAIL" if error else "PASS", disk)
         self.build_results[key] = (None if error else binary, error, log_path)
@@ -601,8 +651,6 @@ class Runner:
         command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
         if self.covered(test):
             command.append(f"+verilator+coverage+file+{directory / 'coverage.dat'}")
-        elif self.coverage:
-            (directory / "no_coverage.txt").write_text(f"{test.filelist}\n")
         command += test.plusargs
         with self.slot():
             exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, test.timeout)
@@ -868,6 +916,35 @@ def plan(runs, estimates, jobs, root):
 
 # Reports
 
+def print_times(path, longest=8):
+    """Print the processor time of the builds and runs that times.tsv records, by kind."""
+    totals, items = {}, []
+    try:
+        text = Path(path).read_text()
+    except OSError as error:
+        print(f"warning: times not read: {error}", flush=True)
+        return
+    for line in text.splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 6 or fields[0] not in ("build", "run"):
+            continue
+        with contextlib.suppress(ValueError):
+            key = (fields[0], fields[1])
+            count, seconds = totals.get(key, (0, 0.0))
+            totals[key] = (count + 1, seconds + float(fields[5]))
+            label = f"{fields[2]} ({fields[3]})" if fields[0] == "build" else fields[2]
+            items.append((float(fields[5]), fields[0], fields[1], label))
+    if not totals:
+        return
+    print("\nProcessor time")
+    for (kind, sim), (count, seconds) in sorted(totals.items()):
+        print(f"  {count:4} {sim + ' ' + kind + 's':20} {seconds:8.0f} s")
+    print(f"  {'':4} {'in all':20} {sum(seconds for _, seconds in totals.values()):8.0f} s")
+    print("  Longest")
+    for seconds, kind, sim, label in sorted(items, reverse=True)[:longest]:
+        print(f"  {'':4} {seconds:8.0f} s  {sim} {kind} {label}")
+
+
 def print_summary(results, list_errors, skipped):
     failed = [r for r in results if r.status == "FAIL"]
     known = [r for r in results if r.status == "KNOWN"]
@@ -1057,6 +1134,7 @@ def main():
         names = ", ".join(f"{test.name} ({sim})" for test, sim in runs if (test.name, sim) not in ran)
         reason = "after the first failure" if args.first_fail else "by a fault of the runner, counted as failed"
         skipped.append(f"{missing} tests {reason}: {names}")
+    print_times(runner.times_path)
     passed, failed = print_summary(results, list_errors, skipped)
     if not args.first_fail:
         failed += missing
