@@ -471,6 +471,7 @@ pnr:
 	  [ $$synth$$layout$$equiv = PASSPASSPASS ] && [ $$gate != FAIL ] || failures=$$((failures + 1))
 	done
 	cat $$results
+	python3 scripts/layout_report.py $$results --corners $(PNR_CORNERS) || failures=$$((failures > 0 ? failures : 1))
 	echo "pnr: $$failures unit(s) failed"
 	[ $$failures -eq 0 ]
 

@@ -84,6 +84,7 @@ def main():
     for key, name in (
         ("finish__design__instance__count__stdcell", "cells"),
         ("finish__design__instance__count__macros", "macros"),
+        ("finish__design__instance__area", "area"),
         ("finish__design__core__area", "core_area"),
         ("finish__design__instance__utilization", "utilization"),
     ):
@@ -142,7 +143,7 @@ def main():
     args.summary.write_text(json.dumps(summary, indent=2) + "\n")
 
     text = (
-        f"{figures.get('cells')} cells, {figures.get('macros')} macros, core {figures.get('core_area')} um2, "
+        f"{figures.get('cells')} cells, {figures.get('macros')} macros, area {figures.get('area')} um2, core {figures.get('core_area')} um2, "
         f"utilization {figures.get('utilization')}, {seconds} s, {summary['memory_mb']} MB, "
         f"DRC {drc}, unrouted {signoff.get('unrouted_nets')}, slack (ps) {slack_text}"
     )
