@@ -17,24 +17,21 @@ Features not built
      - Reason or state
    * - ``make pnr``
      - Wired unit by unit at the layout size set. Its default list lays
-       out, times at both corners and proves equal to their RTL ten units:
-       the FI entry transmitter and receiver, session, spray, credit
-       scheduler and CSR, the link, and the PE output scheduler, entry
-       switch and CSR (timing closure note, section Layout). The credit
-       scheduler and the FI CSR route since M5 is blocked along the pin
-       edges of the SRAM macros, and the PE CSR still passes with it. The
-       FI entry transmitter passes again with the sign-off that also
-       reports total negative slack, and the other units of the list, which
-       hold no macros, have not been laid out again since. The
-       packer, VOQ buffer
-       manager, VOQ scheduler, resequencer, egress, PE buffer and PE
-       ingress, and both whole chips, have not been laid out. They are
-       listed in ``PNR_OPEN_UNITS``, outside the default list. Of these,
-       the resequencer, VOQ scheduler, packer and PE ingress have
-       synthesis figures at the layout size set, and every FI unit among
-       them holds ``fakeregfile_128x64`` macros (69 to 185). The
-       gate-level step runs a unit test of the link on the link's netlist,
-       not a top-level test on the synthesized netlist of a chip.
+       out, times at both corners and proves equal to their RTL eleven
+       units: the FI entry transmitter and receiver, session, spray, credit
+       scheduler, VOQ scheduler and CSR, the link, and the PE output
+       scheduler, entry switch and CSR (timing closure note, section
+       Layout). The run ends with a table of every unit's figures and fails
+       when one is missing. The credit scheduler, the VOQ scheduler and the
+       FI CSR route since M5 is blocked along the pin edges of the SRAM
+       macros. The resequencer's layout was started and had not ended when
+       this list was written, so it has no figures from ``make pnr``. The
+       packer, PE ingress, VOQ buffer manager, PE buffer and egress, and
+       both whole chips, have not been laid out. These six units stay in
+       ``PNR_OPEN_UNITS``, outside the default list, and every FI unit
+       among them holds ``fakeregfile_128x64`` macros. The gate-level step
+       runs a unit test of the link on the link's netlist, not a top-level
+       test on the synthesized netlist of a chip.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because the test step
        of a clean-clone CI run with coverage on every Verilator build but

@@ -874,6 +874,13 @@ and every control output must be known after reset. At the fast corner the
 flow drops one unconditional A-to-Y arc of the XOR2 and XNOR2 cells, which
 the slow library lacks. The conditional arcs still time those paths.
 
+At the end of a run, ``make pnr`` prints a table with one line for each
+unit: its cells, cell area and utilization, the worst setup slack and total
+negative setup slack at each corner, the worst hold slack and its total at
+each corner, the router's DRC count, the unrouted nets and the equivalence
+result. The run fails if a unit's line in the results is not understood or
+any of these figures is missing, as well as on any miss.
+
 .. list-table:: Units through ``make pnr`` (slack in ps, area in um2)
    :header-rows: 1
 
@@ -976,6 +983,15 @@ the slow library lacks. The conditional arcs still time those paths.
      - 543.9 / 57.4
      - 956.2 / 13.9
      - 0
+   * - ``ats_fi_voq_sched`` (69 macros)
+     - ``NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
+     - 173,355
+     - 95,124
+     - 42.9%
+     - 2,688 s
+     - 165.6 / 59.4
+     - 776.3 / 20.0
+     - 0
 
 Every unit in the table passed its equivalence proof. The credit scheduler
 and both CSRs were measured with the blocked macro pin edges, on the RTL of
@@ -983,15 +999,23 @@ main at commit ``40227c5``, each with its own entry of ``PNR_UNITS`` and
 ``PNR_CORES=2`` on a machine shared with other runs, so their times are
 long. Their total negative slack is 0 at both corners, for setup and for
 hold. The PE CSR's macros are ``fakeregfile_32x46``. The FI entry
-transmitter was laid out again on the same commit with the new sign-off. The
-other
-units have not been laid out (see Units not laid out below), so the default
-list of ``make pnr`` holds only the units in the table.
+transmitter was laid out again on the same commit with the new sign-off.
+
+The VOQ scheduler was laid out on the RTL of main at commit ``ca8f0f4``
+with ``PNR_CORES=3``, while other jobs kept the machine's eight cores at a
+load of about 30, so its time is long and its equivalence proof took
+51 minutes. Synthesis gave it 124,001 cells, and its layout estimate met the
+clock by 2 ps. Its total negative slack is 0 at both corners, for setup and
+for hold. The FI entry transmitter, the PE output scheduler and the session
+unit were laid out again on the same commit with eight cores and gave the
+same cells, utilization, slack and DRC figures as in the table. The other
+units have not passed (see Units not laid out below), so the default list
+of ``make pnr`` holds only the units in the table.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
 
-The credit scheduler and the FI CSR, the two units laid out with
+The credit scheduler and the FI CSR, the first two units laid out with
 ``fakeregfile_128x64`` macros, failed in the router until M5 was blocked
 along the pin edges. The M4 power stripes of this macro start
 24 nm behind its 24 nm pins, and ASAP7 asks 72 nm between any wire and metal
@@ -1019,7 +1043,9 @@ The FI CSR holds 30 of the same macros and failed the same way. Its
 earlier figure of 11 violations did not hold when it was run again with the
 settings that the credit scheduler failed with: 4,120 violations were left
 after the fifth pass, 3,542 of them M4 spacing at the pin edges. With the
-blocked pin edges it routes with no violation.
+blocked pin edges it routes with no violation. The VOQ scheduler, with 69
+of these macros, routed with no violation at its first layout, which had
+the blocked pin edges from the start.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1048,13 +1074,6 @@ edges described above.
      - 68,649.0
      - 121.6
      - 185 ``fakeregfile_128x64``
-   * - ``ats_fi_voq_sched``
-     - ``NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
-     - 123,789
-     - 23,825
-     - 37,680.9
-     - 51.8
-     - 69 ``fakeregfile_128x64``
    * - ``ats_fi_packer``
      - ``NUM_FI=64``
      - 155,987
@@ -1071,13 +1090,22 @@ edges described above.
      - 4 ``fakeram7_2048x39``
 
 The layout estimate of synthesis meets the clock in each of them, by 1 ps
-in the resequencer, 17 ps in the VOQ scheduler, 7 ps in the packer and
-13 ps in the PE ingress. The PE ingress misses in the worst slack, from
-the multicast allowance's wanted set to its committed set
-(``u_mcast_allow``). The VOQ
-buffer manager, the egress and the PE buffer were not synthesized at these
-sizes in this round. The resequencer's floorplan gives a core of
-174,127 um2 at 40% utilization.
+in the resequencer, 7 ps in the packer and 13 ps in the PE ingress. The PE
+ingress misses in the worst slack, from the multicast allowance's wanted set
+to its committed set (``u_mcast_allow``). The VOQ buffer manager, the egress
+and the PE buffer were not synthesized at these sizes in this round.
+
+On the RTL of main at commit ``ca8f0f4`` the synthesis command of ``make
+pnr`` gives the resequencer 123,890 cells, 19,340 of them registers, and an
+area of 78,120.6 um2, and its layout estimate meets the clock by 6 ps. Its
+layout was started with ``PNR_CORES=3`` and had reached detailed routing
+when this note was written. Its floorplan gives a core of 198,302 um2 at
+40% utilization, and after the repair that follows global routing the worst
+setup slack at WC was 14.9 ps. It has no sign-off figures yet. The packer,
+PE ingress, VOQ buffer manager, PE buffer and egress were not started in
+this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
+out and 51 more to prove, and the VOQ buffer manager (439,324 cells) and the
+egress (720,758 cells) are 3.5 and 5.8 times its size in ``make synth``.
 
 Before ``make pnr`` was wired, the flow was started by hand on the whole PE
 netlist at 16 links with ``NUM_CORES=4`` and a limit of 20 minutes.
