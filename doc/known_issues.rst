@@ -24,8 +24,9 @@ Features not built
        Layout). The run ends with a table of every unit's figures and fails
        when one is missing. The credit scheduler, the VOQ scheduler and the
        FI CSR route since M5 is blocked along the pin edges of the SRAM
-       macros. The resequencer's layout was started and had not ended when
-       this list was written, so it has no figures from ``make pnr``. The
+       macros. The resequencer lays out with no DRC violation and positive
+       slack at both corners, but its equivalence proof had not ended when
+       this list was written, so it is not yet in the default list. The
        packer, PE ingress, VOQ buffer manager, PE buffer and egress, and
        both whole chips, have not been laid out. These six units stay in
        ``PNR_OPEN_UNITS``, outside the default list, and every FI unit

@@ -1098,10 +1098,32 @@ and the PE buffer were not synthesized at these sizes in this round.
 On the RTL of main at commit ``ca8f0f4`` the synthesis command of ``make
 pnr`` gives the resequencer 123,890 cells, 19,340 of them registers, and an
 area of 78,120.6 um2, and its layout estimate meets the clock by 6 ps. Its
-layout was started with ``PNR_CORES=3`` and had reached detailed routing
-when this note was written. Its floorplan gives a core of 198,302 um2 at
-40% utilization, and after the repair that follows global routing the worst
-setup slack at WC was 14.9 ps. It has no sign-off figures yet. The packer,
+layout with ``PNR_CORES=3`` passes, in 4,038 s on the loaded machine, with
+the figures below, but its equivalence proof had not ended when this note
+was written, so it stays in ``PNR_OPEN_UNITS``.
+
+.. list-table:: Resequencer layout, proof not finished (slack in ps, area in um2)
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Core area
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+   * - ``ats_fi_reseq`` (217 macros)
+     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
+     - 239,061
+     - 198,302
+     - 43.0%
+     - 54.0 / 65.0
+     - 816.6 / 11.5
+     - 0
+
+Every signal net is routed and the total negative slack is 0 at both
+corners, for setup and for hold. The packer,
 PE ingress, VOQ buffer manager, PE buffer and egress were not started in
 this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
 out and 51 more to prove, and the VOQ buffer manager (439,324 cells) and the
