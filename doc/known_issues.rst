@@ -22,9 +22,9 @@ Features not built
        scheduler, VOQ scheduler and CSR, the link, and the PE output
        scheduler, entry switch and CSR (timing closure note, section
        Layout). The run ends with a table of every unit's figures and fails
-       when one is missing. The credit scheduler, the VOQ scheduler and the
-       FI CSR route since M5 is blocked along the pin edges of the SRAM
-       macros. The resequencer lays out with no DRC violation and positive
+       when one is missing. The credit scheduler and the FI CSR route since
+       M5 is blocked along the pin edges of the SRAM macros, and the VOQ
+       scheduler routes with it. The resequencer lays out with no DRC violation and positive
        slack at both corners, but its equivalence proof had not ended when
        this list was written, so it is not yet in the default list. The
        packer, PE ingress, VOQ buffer manager, PE buffer and egress, and
