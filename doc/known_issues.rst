@@ -17,22 +17,20 @@ Features not built
      - Reason or state
    * - ``make pnr``
      - Wired unit by unit at the layout size set. Its default list lays
-       out, times at both corners and proves equal to their RTL eleven
+       out, times at both corners and proves equal to their RTL twelve
        units: the FI entry transmitter and receiver, session, spray, credit
-       scheduler, VOQ scheduler and CSR, the link, and the PE output
-       scheduler, entry switch and CSR (timing closure note, section
+       scheduler, VOQ scheduler, resequencer and CSR, the link, and the PE
+       output scheduler, entry switch and CSR (timing closure note, section
        Layout). The run ends with a table of every unit's figures and fails
        when one is missing. The credit scheduler and the FI CSR route since
        M5 is blocked along the pin edges of the SRAM macros, and the VOQ
-       scheduler routes with it. The resequencer lays out with no DRC violation and positive
-       slack at both corners, but its equivalence proof had not ended when
-       this list was written, so it is not yet in the default list. The
-       packer, PE ingress, VOQ buffer manager, PE buffer and egress, and
-       both whole chips, have not been laid out. These six units stay in
-       ``PNR_OPEN_UNITS``, outside the default list, and every FI unit
-       among them holds ``fakeregfile_128x64`` macros. The gate-level step
-       runs a unit test of the link on the link's netlist, not a top-level
-       test on the synthesized netlist of a chip.
+       scheduler and resequencer route with it. The packer, PE ingress, VOQ
+       buffer manager, PE buffer and egress, and both whole chips, have not
+       been laid out. These five units stay in ``PNR_OPEN_UNITS``, outside
+       the default list, and every FI unit among them holds
+       ``fakeregfile_128x64`` macros. The gate-level step runs a unit test
+       of the link on the link's netlist, not a top-level test on the
+       synthesized netlist of a chip.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because the test step
        of a clean-clone CI run with coverage on every Verilator build but

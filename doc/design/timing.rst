@@ -992,6 +992,15 @@ any of these figures is missing, as well as on any miss.
      - 165.6 / 59.4
      - 776.3 / 20.0
      - 0
+   * - ``ats_fi_reseq`` (217 macros)
+     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
+     - 239,061
+     - 198,302
+     - 43.0%
+     - 4,038 s
+     - 54.0 / 65.0
+     - 816.6 / 11.5
+     - 0
 
 Every unit in the table passed its equivalence proof. The credit scheduler
 and both CSRs were measured with the blocked macro pin edges, on the RTL of
@@ -1001,12 +1010,15 @@ long. Their total negative slack is 0 at both corners, for setup and for
 hold. The PE CSR's macros are ``fakeregfile_32x46``. The FI entry
 transmitter was laid out again on the same commit with the new sign-off.
 
-The VOQ scheduler was laid out on the RTL of main at commit ``ca8f0f4``
-with ``PNR_CORES=3``, while other jobs kept the machine's eight cores at a
-load of about 30, so its time is long and its equivalence proof took
-51 minutes. Synthesis gave it 124,001 cells, and its layout estimate met the
-clock by 2 ps. Its total negative slack is 0 at both corners, for setup and
-for hold. The FI entry transmitter, the PE output scheduler and the session
+The VOQ scheduler and the resequencer were laid out on the RTL of main at
+commit ``ca8f0f4`` with ``PNR_CORES=3``, while other jobs kept the
+machine's eight cores at a load of about 30, so their times are long and
+the VOQ scheduler's equivalence proof took 51 minutes (the resequencer's
+took 3). Synthesis gave the VOQ scheduler 124,001 cells, with a layout
+estimate that met the clock by 2 ps, and the resequencer 123,890 cells,
+19,340 of them registers, with an area of 78,120.6 um2 and an estimate
+that met by 6 ps. The total negative slack of both is 0 at both corners,
+for setup and for hold. The FI entry transmitter, the PE output scheduler and the session
 unit were laid out again on the same commit with eight cores and gave the
 same cells, utilization, slack and DRC figures as in the table. The other
 units have not passed (see Units not laid out below), so the default list
@@ -1044,8 +1056,9 @@ earlier figure of 11 violations did not hold when it was run again with the
 settings that the credit scheduler failed with: 4,120 violations were left
 after the fifth pass, 3,542 of them M4 spacing at the pin edges. With the
 blocked pin edges it routes with no violation. The VOQ scheduler, with 69
-of these macros, routed with no violation at its first layout, which had
-the blocked pin edges from the start.
+of these macros, and the resequencer, with 217 macros, routed with no
+violation at their first layouts, which had the blocked pin edges from the
+start.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1067,13 +1080,6 @@ edges described above.
      - Area
      - Worst slack
      - Macros
-   * - ``ats_fi_reseq``
-     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
-     - 117,157
-     - 19,082
-     - 68,649.0
-     - 121.6
-     - 185 ``fakeregfile_128x64``
    * - ``ats_fi_packer``
      - ``NUM_FI=64``
      - 155,987
@@ -1089,43 +1095,14 @@ edges described above.
      - -64.1
      - 4 ``fakeram7_2048x39``
 
-The layout estimate of synthesis meets the clock in each of them, by 1 ps
-in the resequencer, 7 ps in the packer and 13 ps in the PE ingress. The PE
-ingress misses in the worst slack, from the multicast allowance's wanted set
-to its committed set (``u_mcast_allow``). The VOQ buffer manager, the egress
-and the PE buffer were not synthesized at these sizes in this round.
+The layout estimate of synthesis meets the clock in each of them, by 7 ps
+in the packer and 13 ps in the PE ingress. The PE ingress misses in the
+worst slack, from the multicast allowance's wanted set to its committed set
+(``u_mcast_allow``). The VOQ buffer manager, the egress and the PE buffer
+were not synthesized at these sizes in this round.
 
-On the RTL of main at commit ``ca8f0f4`` the synthesis command of ``make
-pnr`` gives the resequencer 123,890 cells, 19,340 of them registers, and an
-area of 78,120.6 um2, and its layout estimate meets the clock by 6 ps. Its
-layout with ``PNR_CORES=3`` passes, in 4,038 s on the loaded machine, with
-the figures below, but its equivalence proof had not ended when this note
-was written, so it stays in ``PNR_OPEN_UNITS``.
-
-.. list-table:: Resequencer layout, proof not finished (slack in ps, area in um2)
-   :header-rows: 1
-
-   * - Unit
-     - Parameters
-     - Cells
-     - Core area
-     - Utilization
-     - WC setup / hold
-     - BC setup / hold
-     - DRC
-   * - ``ats_fi_reseq`` (217 macros)
-     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
-     - 239,061
-     - 198,302
-     - 43.0%
-     - 54.0 / 65.0
-     - 816.6 / 11.5
-     - 0
-
-Every signal net is routed and the total negative slack is 0 at both
-corners, for setup and for hold. The packer,
-PE ingress, VOQ buffer manager, PE buffer and egress were not started in
-this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
+The packer, PE ingress, VOQ buffer manager, PE buffer and egress were not
+started in this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
 out and 51 more to prove, and the VOQ buffer manager (439,324 cells) and the
 egress (720,758 cells) are 3.5 and 5.8 times its size in ``make synth``.
 

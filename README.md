@@ -144,10 +144,10 @@ drives every row group, and has not been synthesized at 32 links.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
-spray, credit scheduler, VOQ scheduler and CSR, the link, and the PE output
-scheduler, entry switch and CSR are placed and routed with no DRC violation,
-meet setup and hold at both corners and are proved equal to their RTL. The
-packer, VOQ buffer manager, resequencer, egress, PE buffer and PE ingress,
+spray, credit scheduler, VOQ scheduler, resequencer and CSR, the link, and
+the PE output scheduler, entry switch and CSR are placed and routed with no
+DRC violation, meet setup and hold at both corners and are proved equal to
+their RTL. The packer, VOQ buffer manager, egress, PE buffer and PE ingress,
 and the whole chips, are not laid out and are left out of the default list.
 
 Proofs (`make formal`, in CI): the spray's round robin and the plane queue
