@@ -1018,9 +1018,10 @@ took 3). Synthesis gave the VOQ scheduler 124,001 cells, with a layout
 estimate that met the clock by 2 ps, and the resequencer 123,890 cells,
 19,340 of them registers, with an area of 78,120.6 um2 and an estimate
 that met by 6 ps. The total negative slack of both is 0 at both corners,
-for setup and for hold. The FI entry transmitter, the PE output scheduler and the session
-unit were laid out again on the same commit with eight cores and gave the
-same cells, utilization, slack and DRC figures as in the table. The other
+for setup and for hold. The FI entry transmitter, the PE output scheduler
+and the session unit were laid out again on the same commit with eight
+cores and gave the same cells, utilization, slack and DRC figures as in the
+table. The other
 units have not passed (see Units not laid out below), so the default list
 of ``make pnr`` holds only the units in the table.
 
