@@ -1034,6 +1034,13 @@ and every control output must be known after reset. At the fast corner the
 flow drops one unconditional A-to-Y arc of the XOR2 and XNOR2 cells, which
 the slow library lacks. The conditional arcs still time those paths.
 
+At the end of a run, ``make pnr`` prints a table with one line for each
+unit: its cells, cell area and utilization, the worst setup slack and total
+negative setup slack at each corner, the worst hold slack and its total at
+each corner, the router's DRC count, the unrouted nets and the equivalence
+result. The run fails if a unit's line in the results is not understood or
+any of these figures is missing, as well as on any miss.
+
 .. list-table:: Units through ``make pnr`` (slack in ps, area in um2)
    :header-rows: 1
 
@@ -1136,6 +1143,24 @@ the slow library lacks. The conditional arcs still time those paths.
      - 543.9 / 57.4
      - 956.2 / 13.9
      - 0
+   * - ``ats_fi_voq_sched`` (69 macros)
+     - ``NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
+     - 173,355
+     - 95,124
+     - 42.9%
+     - 2,688 s
+     - 165.6 / 59.4
+     - 776.3 / 20.0
+     - 0
+   * - ``ats_fi_reseq`` (217 macros)
+     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
+     - 239,061
+     - 198,302
+     - 43.0%
+     - 4,038 s
+     - 54.0 / 65.0
+     - 816.6 / 11.5
+     - 0
 
 Every unit in the table passed its equivalence proof. The credit scheduler
 and both CSRs were measured with the blocked macro pin edges, on the RTL of
@@ -1143,15 +1168,27 @@ main at commit ``40227c5``, each with its own entry of ``PNR_UNITS`` and
 ``PNR_CORES=2`` on a machine shared with other runs, so their times are
 long. Their total negative slack is 0 at both corners, for setup and for
 hold. The PE CSR's macros are ``fakeregfile_32x46``. The FI entry
-transmitter was laid out again on the same commit with the new sign-off. The
-other
-units have not been laid out (see Units not laid out below), so the default
-list of ``make pnr`` holds only the units in the table.
+transmitter was laid out again on the same commit with the new sign-off.
+
+The VOQ scheduler and the resequencer were laid out on the RTL of main at
+commit ``ca8f0f4`` with ``PNR_CORES=3``, while other jobs kept the
+machine's eight cores at a load of about 30, so their times are long and
+the VOQ scheduler's equivalence proof took 51 minutes (the resequencer's
+took 3). Synthesis gave the VOQ scheduler 124,001 cells, with a layout
+estimate that met the clock by 2 ps, and the resequencer 123,890 cells,
+19,340 of them registers, with an area of 78,120.6 um2 and an estimate
+that met by 6 ps. The total negative slack of both is 0 at both corners,
+for setup and for hold. The FI entry transmitter, the PE output scheduler
+and the session unit were laid out again on the same commit with eight
+cores and gave the same cells, utilization, slack and DRC figures as in the
+table. The other
+units have not passed (see Units not laid out below), so the default list
+of ``make pnr`` holds only the units in the table.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
 
-The credit scheduler and the FI CSR, the two units laid out with
+The credit scheduler and the FI CSR, the first two units laid out with
 ``fakeregfile_128x64`` macros, failed in the router until M5 was blocked
 along the pin edges. The M4 power stripes of this macro start
 24 nm behind its 24 nm pins, and ASAP7 asks 72 nm between any wire and metal
@@ -1179,7 +1216,10 @@ The FI CSR holds 30 of the same macros and failed the same way. Its
 earlier figure of 11 violations did not hold when it was run again with the
 settings that the credit scheduler failed with: 4,120 violations were left
 after the fifth pass, 3,542 of them M4 spacing at the pin edges. With the
-blocked pin edges it routes with no violation.
+blocked pin edges it routes with no violation. The VOQ scheduler, with 69
+of these macros, and the resequencer, with 217 macros, routed with no
+violation at their first layouts, which had the blocked pin edges from the
+start.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1201,20 +1241,6 @@ edges described above.
      - Area
      - Worst slack
      - Macros
-   * - ``ats_fi_reseq``
-     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
-     - 117,157
-     - 19,082
-     - 68,649.0
-     - 121.6
-     - 185 ``fakeregfile_128x64``
-   * - ``ats_fi_voq_sched``
-     - ``NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=1024``
-     - 123,789
-     - 23,825
-     - 37,680.9
-     - 51.8
-     - 69 ``fakeregfile_128x64``
    * - ``ats_fi_packer``
      - ``NUM_FI=64``
      - 155,987
@@ -1230,14 +1256,16 @@ edges described above.
      - -64.1
      - 4 ``fakeram7_2048x39``
 
-The layout estimate of synthesis meets the clock in each of them, by 1 ps
-in the resequencer, 17 ps in the VOQ scheduler, 7 ps in the packer and
-13 ps in the PE ingress. The PE ingress misses in the worst slack, from
-the multicast allowance's wanted set to its committed set
-(``u_mcast_allow``). The VOQ
-buffer manager, the egress and the PE buffer were not synthesized at these
-sizes in this round. The resequencer's floorplan gives a core of
-174,127 um2 at 40% utilization.
+The layout estimate of synthesis meets the clock in each of them, by 7 ps
+in the packer and 13 ps in the PE ingress. The PE ingress misses in the
+worst slack, from the multicast allowance's wanted set to its committed set
+(``u_mcast_allow``). The VOQ buffer manager, the egress and the PE buffer
+were not synthesized at these sizes in this round.
+
+The packer, PE ingress, VOQ buffer manager, PE buffer and egress were not
+started in this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
+out and 51 more to prove, and the VOQ buffer manager (439,324 cells) and the
+egress (720,758 cells) are 3.5 and 5.8 times its size in ``make synth``.
 
 Before ``make pnr`` was wired, the flow was started by hand on the whole PE
 netlist at 16 links with ``NUM_CORES=4`` and a limit of 20 minutes.
