@@ -149,7 +149,8 @@ Layout (`make pnr`, unit by unit at the layout size set, results in
 spray, credit scheduler, VOQ scheduler, resequencer and CSR, the link, and
 the PE output scheduler, entry switch and CSR are placed and routed with no
 DRC violation, meet setup and hold at both corners and are proved equal to
-their RTL. The packer, VOQ buffer manager, egress, PE buffer and PE ingress,
+their RTL, the VOQ scheduler as it was before its dequeue latency became a
+parameter. The packer, VOQ buffer manager, egress, PE buffer and PE ingress,
 and the whole chips, are not laid out and are left out of the default list.
 
 Gate-level runs (`make gate`, outside CI, results in
