@@ -594,8 +594,8 @@ Weaknesses
        the credit entry path's ``taken_wr_data`` only while
        ``taken_wr_valid`` is set. That the grant path reads it only then is
        read off its RTL and is not part of the proof. Row 26's proof took
-       401 s of its 600 s limit on a loaded machine, and 76 s in the full
-       run, so a slower run can stop it, which fails the step. The earlier reason
+       401 s on a loaded machine and 76 s in the full run. Its limit, then
+       600 s, is now 1,200 s, and a run that reaches it fails the step. The earlier reason
        for row 16, that its flag is read only after it is written, was
        wrong, since the reset value reaches ``taken_wr_data`` while
        ``taken_wr_valid`` is low. Rows 1, 2 and 15 were dropped in the past

@@ -1419,7 +1419,8 @@ compare them from reset with registers free (``MUTANT_EQUIV_COMMAND``, see
 Tools, Files), so a register of the copy may hold other values than
 the original's as long as every output agrees. ``formal/mutants/proofs.tsv``
 gives the top at which each row is compared, its filelist and its
-parameters. A proof has 600 s (``MUTANT_PROOF_TIMEOUT``).
+parameters. A proof has 1,200 s (``MUTANT_PROOF_TIMEOUT``), twice the
+longest proof seen on a loaded machine.
 
 .. list-table::
    :header-rows: 1

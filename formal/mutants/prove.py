@@ -16,7 +16,7 @@ import mutants  # noqa: E402
 
 PROOFS = HERE / "proofs.tsv"
 COLUMNS = ("id", "top", "filelist", "parameters")
-PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "600"))
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1200"))
 
 
 def read_proofs():
