@@ -107,29 +107,6 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
 
    * - Test
      - Reason
-   * - ``fabric_random_unicast_gate``
-     - From cycle 21,822, 225 cycles after the first packets are offered,
-       the ``valid``, ``control`` and ``sop`` flags of all four link beats
-       of the FI netlist (FI 0) are X and stay X, so the port checkers and
-       the known-output check fail on every cycle after. The same test on
-       the RTL with the macro models (``ATS_ASAP7_MACROS``) passes in the
-       four-state simulator, and a probe bound into every link transmitter
-       of that run saw no X in its plan, elastic buffer, state or input
-       valid. A monitor of the netlist's 45,232 registers with reset found
-       380 of them X by cycle 6,001, before any traffic: the credit
-       scheduler's class counts and rooms (``class_out_q``,
-       ``class_room_q``) and its underflow flag, the CSR's error status and
-       some of its statistics, VOQ count events, the resequencer sweep's
-       report bypass and the packer's history flags. A probe of the RTL run
-       saw the class counts, the underflow flag and the error status known
-       throughout. At cycle 21,814 the X reaches the credit scheduler's
-       class holds, and eight cycles later every link beat. The room unit
-       selects the class counts by ``p3_class_hot_q`` of the grant stage, a
-       register without reset that is X until the first decision. An
-       ``if`` of the RTL reads that X as false, while the cells pass it on,
-       which may be the cause but has not been confirmed. ``make gate``
-       runs the test, and ``fabric_one_packet_gate`` passes on the same
-       netlist.
    * - ``fi_voq_sched_refresh_full_three``
      - At three addressed entries per control beat, the refresh takes most
        of the scheduler's entry slots, and a changed request waits longer

@@ -1824,7 +1824,7 @@ A wrapper stops the build when the testbench asks for another size than
 the one its netlist was synthesized at.
 
 The gate-level runs are not part of CI. ``make ci`` is already over both of
-its time limits (see `Run time`_). The runs below without the random
+its time limits (see `Run time`_). The first runs below without the random
 unicast test took about 1,600 s of processor time, and their longest path
 (the FI synthesis, then the fabric compile and ``fabric_one_packet_gate``)
 took about 43 minutes, which is over the 30-minute limit by itself.
@@ -1852,14 +1852,15 @@ took about 43 minutes, which is over the 30-minute limit by itself.
        after reset. 886 s wall with the compile, 672 s of processor time,
        up to 4.7 GB of memory.
    * - ``fabric_random_unicast_gate``
-     - Fails, and is listed as a known issue. From cycle 21,822, 225 cycles
-       after the first packets are offered, the ``valid``, ``control`` and
-       ``sop`` flags of all four link beats of the FI netlist are X, and
-       stay X. The same test on the RTL with the macro models
-       (``ATS_ASAP7_MACROS`` defined, four-state simulator) passes with no
-       X at the ports. The X comes from the credit scheduler, whose class
-       counts in the netlist are X from before any traffic (see the known
-       issues).
+     - Passes. 128 packets of 64 to 9,216 bytes delivered, control outputs
+       known in the 24,030 cycles after reset. 785 s wall with the compile.
+       It failed on the netlist before the credit scheduler's decided class
+       select was given a reset. That select was X until the first
+       decision, and with it the class counts and rooms of the room and
+       hold units, which write every selected class each cycle. On silicon
+       a power-up value with two classes selected would have merged their
+       rooms. The RTL read the X as no class, so only the netlist showed
+       it.
 
 Coverage
 --------

@@ -155,9 +155,9 @@ and the whole chips, are not laid out and are left out of the default list.
 
 Gate-level runs (`make gate`, outside CI, results in
 `doc/verification.rst`): from unknown values, the PE netlist at four links
-passes the PE top multicast test, and the fabric's one-packet test passes
-with FI 0 on its netlist, each with every control output known after
-reset. Random unicast on the FI netlist fails and is a known issue.
+passes the PE top multicast test, and the fabric's one-packet and random
+unicast tests pass with FI 0 on its netlist, each with every control output
+known after reset.
 
 Proofs (`make formal`, in CI): the spray's round robin and the plane queue
 bound N - ceil(N/K) at N = 4, K = 2 and N = 8, K = 4 are full proofs, and
