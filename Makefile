@@ -380,11 +380,11 @@ PNR_UNITS ?= \
   csr_fi:syn/synth_csr.f:ats_csr:IS_PE=0,NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
   fi_spray:rtl/fi.f:ats_fi_spray:NUM_FI=64 \
   fi_voq_sched:rtl/fi.f:ats_fi_voq_sched:NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
-  fi_reseq:syn/synth_fi_reseq.f:ats_fi_reseq:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096
+  fi_reseq:syn/synth_fi_reseq.f:ats_fi_reseq:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096 \
+  fi_packer:rtl/fi.f:ats_fi_packer:NUM_FI=64
 
 # Units not yet laid out, run with make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'
 PNR_OPEN_UNITS := \
-  fi_packer:rtl/fi.f:ats_fi_packer:NUM_FI=64 \
   fi_voq_bm:rtl/fi.f:ats_fi_voq_bm:NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
   fi_egress:rtl/fi.f:ats_fi_egress:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096 \
   pe_buffer:rtl/pe.f:ats_pe_buffer:NUM_LINKS=16,PE_CELLS=1024 \

@@ -17,16 +17,16 @@ Features not built
      - Reason or state
    * - ``make pnr``
      - Wired unit by unit at the layout size set. Its default list lays
-       out, times at both corners and proves equal to their RTL twelve
+       out, times at both corners and proves equal to their RTL thirteen
        units: the FI entry transmitter and receiver, session, spray, credit
-       scheduler, VOQ scheduler, resequencer and CSR, the link, and the PE
-       output scheduler, entry switch and CSR (timing closure note, section
-       Layout). The run ends with a table of every unit's figures and fails
+       scheduler, VOQ scheduler, resequencer, packer and CSR, the link, and
+       the PE output scheduler, entry switch and CSR (timing closure note,
+       section Layout). The run ends with a table of every unit's figures and fails
        when one is missing. The credit scheduler and the FI CSR route since
        M5 is blocked along the pin edges of the SRAM macros, and the VOQ
-       scheduler and resequencer route with it. The packer, PE ingress, VOQ
+       scheduler, resequencer and packer route with it. The PE ingress, VOQ
        buffer manager, PE buffer and egress, and both whole chips, have not
-       been laid out. These five units stay in ``PNR_OPEN_UNITS``, outside
+       been laid out. These four units stay in ``PNR_OPEN_UNITS``, outside
        the default list, and every FI unit among them holds
        ``fakeregfile_128x64`` macros. The VOQ scheduler was laid out before
        its dequeue latency became a parameter, and has not been laid out

@@ -1161,6 +1161,15 @@ any of these figures is missing, as well as on any miss.
      - 54.0 / 65.0
      - 816.6 / 11.5
      - 0
+   * - ``ats_fi_packer`` (80 macros)
+     - ``NUM_FI=64``
+     - 262,848
+     - 112,362
+     - 47.3%
+     - 1,647 s
+     - 53.3 / 20.4
+     - 963.3 / 25.4
+     - 0
 
 Every unit in the table passed its equivalence proof. The credit scheduler
 and both CSRs were measured with the blocked macro pin edges, on the RTL of
@@ -1181,9 +1190,19 @@ that met by 6 ps. The total negative slack of both is 0 at both corners,
 for setup and for hold. The FI entry transmitter, the PE output scheduler
 and the session unit were laid out again on the same commit with eight
 cores and gave the same cells, utilization, slack and DRC figures as in the
-table. The other
-units have not passed (see Units not laid out below), so the default list
-of ``make pnr`` holds only the units in the table.
+table.
+
+The packer was laid out on the RTL of commit ``4c9a577`` with
+``PNR_CORES=2``, while other jobs kept most of the machine's cores busy.
+Synthesis gave it 155,838 cells, 26,896 of them registers, with an area of
+44,532.2 um2, a worst slack of 55.8 ps and a layout estimate that met the
+clock by 24 ps. The router left no violation, and the total negative
+slack is 0 at both corners, for setup and for hold. The flow's peak memory
+was 3.8 GB. The routed netlist was proved equal to its RTL in 4 minutes,
+with the 80 macros compared at their pins, and the whole run took 2,063 s.
+
+The other units have not passed (see Units not laid out below), so the
+default list of ``make pnr`` holds only the units in the table.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
@@ -1217,9 +1236,9 @@ earlier figure of 11 violations did not hold when it was run again with the
 settings that the credit scheduler failed with: 4,120 violations were left
 after the fifth pass, 3,542 of them M4 spacing at the pin edges. With the
 blocked pin edges it routes with no violation. The VOQ scheduler, with 69
-of these macros, and the resequencer, with 217 macros, routed with no
-violation at their first layouts, which had the blocked pin edges from the
-start.
+of these macros, the resequencer, with 217 macros, and the packer, with 80,
+routed with no violation at their first layouts, which had the blocked pin
+edges from the start.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1241,13 +1260,6 @@ edges described above.
      - Area
      - Worst slack
      - Macros
-   * - ``ats_fi_packer``
-     - ``NUM_FI=64``
-     - 155,987
-     - 26,896
-     - 44,544.2
-     - 103.5
-     - 80 ``fakeregfile_128x64``
    * - ``ats_pe_ingress``
      - ``NUM_LINKS=16 PE_CELLS=1024``
      - 597,788
@@ -1256,14 +1268,13 @@ edges described above.
      - -64.1
      - 4 ``fakeram7_2048x39``
 
-The layout estimate of synthesis meets the clock in each of them, by 7 ps
-in the packer and 13 ps in the PE ingress. The PE ingress misses in the
-worst slack, from the multicast allowance's wanted set to its committed set
-(``u_mcast_allow``). The VOQ buffer manager, the egress and the PE buffer
+The layout estimate of synthesis meets the clock in the PE ingress by
+13 ps, but its worst slack misses, from the multicast allowance's wanted
+set to its committed set (``u_mcast_allow``). The VOQ buffer manager, the egress and the PE buffer
 were not synthesized at these sizes in this round.
 
-The packer, PE ingress, VOQ buffer manager, PE buffer and egress were not
-started in this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
+The PE ingress, VOQ buffer manager, PE buffer and egress were not started
+in this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
 out and 51 more to prove, and the VOQ buffer manager (439,324 cells) and the
 egress (720,758 cells) are 3.5 and 5.8 times its size in ``make synth``.
 

@@ -146,12 +146,13 @@ by 878.6 ps at 64 links, on nets of high fan-out between its units.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
-spray, credit scheduler, VOQ scheduler, resequencer and CSR, the link, and
-the PE output scheduler, entry switch and CSR are placed and routed with no
-DRC violation, meet setup and hold at both corners and are proved equal to
-their RTL, the VOQ scheduler as it was before its dequeue latency became a
-parameter. The packer, VOQ buffer manager, egress, PE buffer and PE ingress,
-and the whole chips, are not laid out and are left out of the default list.
+spray, credit scheduler, VOQ scheduler, resequencer, packer and CSR, the
+link, and the PE output scheduler, entry switch and CSR are placed and
+routed with no DRC violation, meet setup and hold at both corners and are
+proved equal to their RTL, the VOQ scheduler as it was before its dequeue
+latency became a parameter. The VOQ buffer manager, egress, PE buffer and
+PE ingress, and the whole chips, are not laid out and are left out of the
+default list.
 
 Gate-level runs (`make gate`, outside CI, results in
 `doc/verification.rst`): from unknown values, the PE netlist at four links
