@@ -52,7 +52,15 @@ Features not built
        The cover points of the fabric tests table have no cover
        statements, so the database does not count them.
    * - CI run time
-     - Over both limits. A clean-clone ``.ci/run`` with an empty home
+     - Over both limits. The latest clean-clone ``.ci/run`` (CI set, an
+       empty home folder and a cold compiler cache, eight cores shared with
+       one layout run) passed in 3,236 s: lint 475 s, the test step 2,333 s
+       (307 passed, 0 failed, 2 known), elab 12 s, the proofs 1,213 s of one
+       core beside them, and the mutant step 415 s on eight jobs (41 rows,
+       37 killed, 4 proved, 0 waived, 0 known survivors, 0 failed). That is
+       54 minutes on eight cores against the aim of 30, and by the
+       processor times below over the 120-minute limit on two. An earlier
+       clean-clone ``.ci/run`` with an empty home
        folder, on eight cores, ran lint in 199 s and the test step in
        3,137 s (293 passed, one failed), ended elab and the proofs by
        3,353 s and then left the mutants out, because ``fabric_plane_flap``
