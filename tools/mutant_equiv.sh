@@ -1,16 +1,17 @@
 #!/usr/bin/env bash
 # Equivalence of a mutated RTL copy with the original
 #
-# tools/mutant_equiv.sh RUN_DIR TOP GOLDEN CANDIDATE THREADS
+# tools/mutant_equiv.sh RUN_DIR TOP GOLDEN CANDIDATE THREADS BUDGET_S
 # GOLDEN holds Yosys's word cells and CANDIDATE its gate cells, both
 # flattened. The two are compared from reset with registers free, so a
 # register may hold other values in the two copies as long as the ports
-# agree.
+# agree. BUDGET_S is the proof's time limit in seconds, which becomes the
+# checker's own wall budget, so that it gives up no earlier than the caller.
 
 set -euo pipefail
 
-if [ $# -ne 5 ]; then
-  echo "usage: $0 RUN_DIR TOP GOLDEN CANDIDATE THREADS" >&2
+if [ $# -ne 6 ]; then
+  echo "usage: $0 RUN_DIR TOP GOLDEN CANDIDATE THREADS BUDGET_S" >&2
   exit 5
 fi
 run_dir=$1
@@ -18,6 +19,10 @@ top=$2
 golden=$3
 candidate=$4
 threads=$5
+budget=$6
+case "$budget" in
+  ""|*[!0-9]*) echo "mutant_equiv: budget $budget is not a whole number of seconds" >&2; exit 5 ;;
+esac
 
 # Stage the inputs one folder below the run folder
 for file in "$golden" "$candidate"; do
@@ -41,7 +46,7 @@ clock: ['clk']
 reset: {rst_n: 0}
 reset_cycles: 2
 threads: $threads
-budget_wall_s: 600
+budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB

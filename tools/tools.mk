@@ -69,5 +69,5 @@ EQUIV_COMMAND = bash $(TOOLS_DIR)/equiv.sh $(1) $(2) $(3) $(4) $(NPROC) $(5)
 
 # Equivalence of a mutant of the RTL with the original, for the proved rows
 # of the mutant table. The proof runner appends the run folder, top, golden
-# and candidate netlists and thread count.
+# and candidate netlists, thread count and time limit in seconds.
 MUTANT_EQUIV_COMMAND = bash $(TOOLS_DIR)/mutant_equiv.sh
