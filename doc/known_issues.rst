@@ -574,13 +574,15 @@ Weaknesses
        row is a known survivor. Rows 13, 16, 17 and 26 are
        proved equivalent by the equivalence checker in every run of ``make
        mutants`` (Verification, Mutants). Rows 13 and 16 are proved at
-       ``NUM_FI=4`` only, because at the default size the checker gives no
-       answer within 600 s. Row 16 is proved through a view that compares
+       ``NUM_FI=4`` only, because at the default size the checker gave no
+       answer within a budget of 600 s, and they have not been tried at
+       the default size with the present budget of 1,200 s. Row 16 is proved through a view that compares
        the credit entry path's ``taken_wr_data`` only while
        ``taken_wr_valid`` is set. That the grant path reads it only then is
        read off its RTL and is not part of the proof. Row 26's proof took
-       401 s on a loaded machine and 76 s in the full run. Its limit, then
-       600 s, is now 1,200 s, and a run that reaches it fails the step. The earlier reason
+       401 s on a loaded machine and 76 s in the full run. A proof's limit
+       and the checker's own budget are both 1,200 s, and a run that
+       reaches the limit fails the step. The earlier reason
        for row 16, that its flag is read only after it is written, was
        wrong, since the reset value reaches ``taken_wr_data`` while
        ``taken_wr_valid`` is low. Rows 1, 2 and 15 were dropped in the past

@@ -1420,7 +1420,8 @@ Tools, Files), so a register of the copy may hold other values than
 the original's as long as every output agrees. ``formal/mutants/proofs.tsv``
 gives the top at which each row is compared, its filelist and its
 parameters. A proof has 1,200 s (``MUTANT_PROOF_TIMEOUT``), twice the
-longest proof seen on a loaded machine.
+longest proof seen on a loaded machine, and the same limit is the
+checker's own time budget.
 
 .. list-table::
    :header-rows: 1

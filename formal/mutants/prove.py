@@ -70,7 +70,8 @@ def checker(proof, work, command):
     """Prove both copies equal from reset with the equivalence checker."""
     try:
         result = subprocess.run(command + [str(work / "run"), proof["top"], str(work / "gold.v"),
-                                           str(work / "gate.v"), "2"],
+                                           str(work / "gate.v"), "2",
+                                           str(PROOF_TIMEOUT)],
                                 capture_output=True, text=True, timeout=PROOF_TIMEOUT + 60)
     except subprocess.TimeoutExpired:
         return False, f"undecided after {PROOF_TIMEOUT} s"
