@@ -131,7 +131,7 @@ Sizes
    * - PE buffer
      - 64 cells per link
    * - FI egress buffer
-     - 1,024 cells
+     - 4,096 cells
 
 The chapters of the specification (``interface.rst``) give every rule seen at
 the ports and registers. The design notes in ``doc/design`` describe each

@@ -40,9 +40,9 @@ Parameters
      - 1,024
    * - ``EGRESS_CELLS``
      - FI
-     - 2,048
-     - 2,048
-     - 2,048
+     - 4,096
+     - 4,096
+     - 4,096
    * - ``NUM_LINKS``
      - PE
      - 64
