@@ -135,9 +135,10 @@ FI registers
    * - 0x100
      - ``SEG_LEN``
      - 16
-     - [6:0] segment length in cells, 1 to 64. A write is refused, and the
-       register keeps its value, when ``NUM_PLANES`` x (2 x (length + 38) +
-       16) + 32 is more than 4,096 minus ``TOTAL_LIMIT`` minus
+     - [6:0] segment length in cells, used held to 1 to 88 (packer
+       chapter). A write is refused, and the register keeps its value, when
+       ``NUM_PLANES`` x (2 x (length + 38) + 16) + 32, with the length as
+       written, is more than 4,096 minus ``TOTAL_LIMIT`` minus
        ``MCAST_TOTAL_PAUSE`` at the time of the write (the multicast reserve
        of the egress chapter)
    * - 0x104
