@@ -485,12 +485,30 @@ each other, and this rule discards the stale ones.
        bit 33 (``mcast``) is set
 
 An addressed entry has the body ``addr_entry_t``: destination FI (bits 51:46),
-source FI (45:40), class (39:37), flags (36:34) and a 34-bit payload. A PE
-switches addressed entries, not beats, to the output link of their destination
-FI and packs them into that output's control beats. Its entry queues drop on
-overflow and count the drops. Link entries are consumed by the link at the far
-end. The meaning of the addressed entries and their flags is given in the
-credit protocol chapter.
+source FI (45:40), class (39:37), flags (36:34) and a 34-bit payload (33:0).
+Every payload bit not given below is zero.
+
+.. list-table:: Addressed entry payloads
+   :header-rows: 1
+
+   * - Entry
+     - Bits
+   * - REQUEST
+     - ``seg_end`` 13:0, ``req_total`` 27:14
+   * - STATUS
+     - ``next_seq`` 11:0, ``ret_total`` 25:12
+   * - GRANT
+     - ``grant_total`` 13:0
+   * - DISCARD
+     - ``seq_a`` 11:0, ``seq_b`` 23:12, ``b_valid`` 24
+   * - DISCARD, multicast
+     - ``seq_first`` 11:0, ``seq_cut`` 23:12, ``plane`` 26:24, ``mcast`` 33
+
+A PE switches addressed entries, not beats, to the output link of their
+destination FI and packs them into that output's control beats. Its entry
+queues drop on overflow and count the drops. Link entries are consumed by the
+link at the far end. The meaning of the addressed entries and their flags is
+given in the credit protocol chapter.
 
 Link state
 ----------
