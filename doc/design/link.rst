@@ -37,8 +37,8 @@ specification. This note covers how it is built.
      - Link state, silence counter, CRC error buckets, HELLO count and the
        DOWN hold
    * - ``ats_fi_entry_rx``
-     - Per-plane sorting, two four-entry FIFOs per plane and two round-robin
-       merges
+     - Per-plane sorting, two four-entry FIFOs and a two-entry cut FIFO per
+       plane, and three round-robin merges
    * - ``ats_fi_entry_tx``
      - Two input FIFOs, the source arbiter (two turns to one) and one route
        stage with a round-robin plane choice

@@ -318,9 +318,17 @@ other two, because the VOQ scheduler owns two refreshed entries per flow and
 the credit scheduler one.
 
 An FI takes from its plane links the grant entries addressed to itself for its
-VOQ scheduler and the request, status and discard entries addressed to itself
-for its credit scheduler. Entries addressed to another FI, and link-local or
+VOQ scheduler, the request, status and unicast discard entries addressed to
+itself for its credit scheduler, and the multicast discard entries addressed
+to itself for its egress. Entries addressed to another FI, and link-local or
 unknown types, are dropped.
+
+Over all planes together, the FI takes one GRANT entry, one REQUEST, STATUS or
+unicast DISCARD entry and one multicast DISCARD entry per cycle. Each plane
+holds its entries of the first two kinds in a four-entry queue for each, and
+its multicast DISCARD entries in a two-entry queue. An entry that finds its
+queue full is dropped, also when an entry leaves the queue in the same cycle,
+and is counted in link field 6, ``ENTRY_DROP`` and error bit 3.
 
 Refresh budget
 ^^^^^^^^^^^^^^
