@@ -493,9 +493,10 @@ and 512 plus the class for a multicast queue (0 to 519).
    * - Field
      - Counts
    * - 0
-     - Packets received from the host
+     - Packets received from the host, every packet, dropped ones included
    * - 1
-     - Bytes received from the host
+     - Bytes received from the host, the bytes that ``tkeep`` marks, dropped
+       packets included
    * - 2
      - Packets sent to the host
    * - 3
