@@ -458,7 +458,8 @@ and 512 plus the class for a multicast queue (0 to 519).
      - Cells dropped at the input's elastic buffer
    * - 9
      - PE
-     - Unicast cells with a good CRC routed to a link that is not UP
+     - Unicast cells with a good CRC received on this link and routed to a
+       link that is not UP
    * - 10
      - PE
      - Unicast cells that found the buffer full
