@@ -287,6 +287,8 @@ byte layout. A packet is sent without gaps once its first transfer is valid.
 A flow is a source FI, source host port and class. Every packet of a unicast
 flow leaves on egress port ``PORT_MAP[src_port]`` of its destination (identity
 by default), and packets of one flow are delivered in the order they were sent.
+Multicast packets keep this order within each group, and packets of one flow to
+different groups may leave in either order.
 The four host ports of an FI share one destination, so a port that holds
 ``tready`` low slows its own FI's class for every sender to that FI.
 

@@ -121,8 +121,8 @@ packet that reaches past the break is discarded.
 A packet leaves on host port ``PORT_MAP[src_port]``, where ``src_port`` is taken
 from the first cell of its segment, or from the first cell after a missing one.
 Packets of one flow (source FI, source host port and class) leave in the order
-they were sent, with the ``tuser`` fields of the interface specification.
-Multicast packets follow the same port map.
+they were sent, multicast packets within each group, with the ``tuser`` fields
+of the interface specification. Multicast packets follow the same port map.
 
 Host ports
 ----------
