@@ -350,3 +350,12 @@ read by the APB, so that neither waits for the other.
 ``pe_class_stat_t`` carries one class of each kind per output and cycle. A
 refusal or full drop comes with its cell count (up to 15), and the CSR block
 adds that count. The cell sent is always one.
+
+Common library
+--------------
+
+``ats_crc32_beat`` takes 256-bit beats on ``beat_valid`` and ``beat_data``,
+and from the cycle after each beat ``crc_state`` is the finished CRC-32 of
+IEEE 802.3 (complemented) of the bytes of the beats since the last beat with
+``beat_first``, that beat included, byte ``i`` of a beat being bits
+``8*i+7:8*i``. It is zero after reset.
