@@ -221,12 +221,13 @@ Entry hub (``ats_fi_entry_rx``, ``ats_fi_entry_tx``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ats_fi_entry_rx`` merges the received addressed entries of every plane and
-sends grants to the scheduler and requests, status and discards to the credit
-scheduler, at most one entry per cycle to each, from peers whose session is
-UP only. Session entries go to ``ats_fi_session``. ``ats_fi_entry_tx`` spreads
-the session entries and the entries of the scheduler and the credit scheduler
-over the links that are UP and whose PE reaches the target FI, in round
-robin, and drops a scheduler's entry to a peer whose session is not UP.
+sends grants to the scheduler, requests, status and unicast discards to the
+credit scheduler, and multicast discards to the egress, at most one entry per
+cycle to each, from peers whose session is UP only. Session entries go to
+``ats_fi_session``. ``ats_fi_entry_tx`` spreads the session entries and the
+entries of the scheduler and the credit scheduler over the links that are UP
+and whose PE reaches the target FI, in round robin, and drops a scheduler's
+entry to a peer whose session is not UP.
 
 Sessions (``ats_fi_session``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
