@@ -221,12 +221,13 @@ Entry hub (``ats_fi_entry_rx``, ``ats_fi_entry_tx``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ats_fi_entry_rx`` merges the received addressed entries of every plane and
-sends grants to the scheduler and requests, status and discards to the credit
-scheduler, at most one entry per cycle to each, from peers whose session is
-UP only. Session entries go to ``ats_fi_session``. ``ats_fi_entry_tx`` spreads
-the session entries and the entries of the scheduler and the credit scheduler
-over the links that are UP and whose PE reaches the target FI, in round
-robin, and drops a scheduler's entry to a peer whose session is not UP.
+sends grants to the scheduler, requests, status and unicast discards to the
+credit scheduler, and multicast discards to the egress, at most one entry per
+cycle to each, from peers whose session is UP only. Session entries go to
+``ats_fi_session``. ``ats_fi_entry_tx`` spreads the session entries and the
+entries of the scheduler and the credit scheduler over the links that are UP
+and whose PE reaches the target FI, in round robin, and drops a scheduler's
+entry to a peer whose session is not UP.
 
 Sessions (``ats_fi_session``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -350,3 +351,12 @@ read by the APB, so that neither waits for the other.
 ``pe_class_stat_t`` carries one class of each kind per output and cycle. A
 refusal or full drop comes with its cell count (up to 15), and the CSR block
 adds that count. The cell sent is always one.
+
+Common library
+--------------
+
+``ats_crc32_beat`` takes 256-bit beats on ``beat_valid`` and ``beat_data``,
+and from the cycle after each beat ``crc_state`` is the finished CRC-32 of
+IEEE 802.3 (complemented) of the bytes of the beats since the last beat with
+``beat_first``, that beat included, byte ``i`` of a beat being bits
+``8*i+7:8*i``. It is zero after reset.

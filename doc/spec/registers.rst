@@ -135,9 +135,10 @@ FI registers
    * - 0x100
      - ``SEG_LEN``
      - 16
-     - [6:0] segment length in cells, 1 to 64. A write is refused, and the
-       register keeps its value, when ``NUM_PLANES`` x (2 x (length + 38) +
-       16) + 32 is more than 4,096 minus ``TOTAL_LIMIT`` minus
+     - [6:0] segment length in cells, used held to 1 to 88 (packer
+       chapter). A write is refused, and the register keeps its value, when
+       ``NUM_PLANES`` x (2 x (length + 38) + 16) + 32, with the length as
+       written, is more than 4,096 minus ``TOTAL_LIMIT`` minus
        ``MCAST_TOTAL_PAUSE`` at the time of the write (the multicast reserve
        of the egress chapter)
    * - 0x104
@@ -457,7 +458,8 @@ and 512 plus the class for a multicast queue (0 to 519).
      - Cells dropped at the input's elastic buffer
    * - 9
      - PE
-     - Unicast cells with a good CRC routed to a link that is not UP
+     - Unicast cells with a good CRC received on this link and routed to a
+       link that is not UP
    * - 10
      - PE
      - Unicast cells that found the buffer full
@@ -492,9 +494,10 @@ and 512 plus the class for a multicast queue (0 to 519).
    * - Field
      - Counts
    * - 0
-     - Packets received from the host
+     - Packets received from the host, every packet, dropped ones included
    * - 1
-     - Bytes received from the host
+     - Bytes received from the host, the bytes that ``tkeep`` marks, dropped
+       packets included
    * - 2
      - Packets sent to the host
    * - 3
