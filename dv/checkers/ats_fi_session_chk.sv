@@ -86,6 +86,12 @@ module ats_fi_session_chk
   ))
   else $error("fi_session: malformed session entry");
 
+  // UP is set on answers only, which carry ACK
+  a_answer_form :
+  assert property (@(posedge clk) disable iff (!rst_n) session_hub_entry_valid &&
+      session_hub_entry.body[ENTRY_FLAGS_LSB+2] |-> session_hub_entry.body[ENTRY_FLAGS_LSB+1])
+  else $error("fi_session: session entry with UP and no ACK");
+
   // The hold-down ends once and never returns before a reset
   a_hold_once :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(link_hold) |-> !link_hold)

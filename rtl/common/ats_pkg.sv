@@ -740,7 +740,7 @@ package ats_pkg;
 
   // Flags of an addressed entry
   typedef struct packed {
-    logic reserved;
+    logic up;
     logic ack;
     logic sync;
   } entry_flags_t;

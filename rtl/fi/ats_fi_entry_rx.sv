@@ -23,6 +23,7 @@ module ats_fi_entry_rx
     output logic                                           hub_session_entry_valid,
     output logic        [FI_ID_WIDTH-1:0]                  hub_session_entry_source,
     output logic                                           hub_session_entry_ack,
+    output logic                                           hub_session_entry_up,
     output logic        [            1:0]                  hub_session_other_valid,
     output logic        [            1:0][FI_ID_WIDTH-1:0] hub_session_other_source,
     output logic        [            1:0]                  event_session_drop,
@@ -199,6 +200,7 @@ module ats_fi_entry_rx
   logic credit_out_q;
   logic session_valid_q;
   logic session_ack_q;
+  logic session_up_q;
   logic [1:0] other_valid_q;
   logic [1:0] session_drop_q;
   ctrl_entry_t sched_out_entry_q;
@@ -240,6 +242,7 @@ module ats_fi_entry_rx
       credit_out_entry_q <= credit_entry_q;
       session_source_q   <= credit_source;
       session_ack_q      <= credit_entry_q.body[ENTRY_FLAGS_LSB+1];
+      session_up_q       <= credit_entry_q.body[ENTRY_FLAGS_LSB+2];
     end
     other_source_q <= {sched_source, credit_source};
   end
@@ -251,6 +254,7 @@ module ats_fi_entry_rx
   assign hub_session_entry_valid = session_valid_q;
   assign hub_session_entry_source = session_source_q;
   assign hub_session_entry_ack = session_ack_q;
+  assign hub_session_entry_up = session_up_q;
   assign hub_session_other_valid = other_valid_q;
   assign hub_session_other_source = other_source_q;
   // Multicast cuts from a peer whose session is UP go to the egress

@@ -23,6 +23,7 @@ module ats_fi_session
     input  logic                                           hub_session_entry_valid,
     input  logic        [FI_ID_WIDTH-1:0]                  hub_session_entry_source,
     input  logic                                           hub_session_entry_ack,
+    input  logic                                           hub_session_entry_up,
     input  logic        [            1:0]                  hub_session_other_valid,
     input  logic        [            1:0][FI_ID_WIDTH-1:0] hub_session_other_source,
     // session entries to send
@@ -41,9 +42,11 @@ module ats_fi_session
     output logic                                           session_egress_flush_valid,
     output logic        [FI_ID_WIDTH-1:0]                  session_egress_flush_source,
     input  logic                                           egress_session_flush_ready,
-    // cells arriving on each plane, by source
+    // data cells arriving on each plane, by source, and their checks
     input  logic        [ NUM_PLANES-1:0]                  cell_arrival_valid,
     input  logic        [ NUM_PLANES-1:0][FI_ID_WIDTH-1:0] cell_arrival_source,
+    input  logic        [ NUM_PLANES-1:0]                  cell_end_valid,
+    input  logic        [ NUM_PLANES-1:0]                  cell_end_good,
     output logic                                           quiet_drop,
     output logic                                           flush_event
 );
@@ -110,6 +113,7 @@ module ats_fi_session
   logic                                    entry_valid_q;
   logic [FI_ID_WIDTH-1:0]                  entry_source_q;
   logic                                    entry_ack_q;
+  logic                                    entry_answer_q;
   logic [            1:0]                  other_valid_q;
   logic [            1:0][FI_ID_WIDTH-1:0] other_source_q;
   logic [     NUM_FI-1:0]                  reachable_q;
@@ -139,6 +143,7 @@ module ats_fi_session
   always_ff @(posedge clk) begin
     entry_source_q <= hub_session_entry_source;
     entry_ack_q    <= hub_session_entry_ack;
+    entry_answer_q <= hub_session_entry_ack && hub_session_entry_up;
     other_source_q <= hub_session_other_source;
   end
 
@@ -197,6 +202,9 @@ module ats_fi_session
               settled_q[peer] <= 1'b0;
               timer_q[peer]   <= '0;
               reclaim_q[peer] <= '0;
+              // Answer the entry that brought the session up, unless it was
+              // an answer itself
+              due_q[peer]     <= entry_hit && entry_ack_q && !entry_answer_q;
             end else if (entry_hit) begin
               // Answer at once, so the peer sees ACK without waiting a refresh
               got_sync_q[peer] <= 1'b1;
@@ -212,11 +220,10 @@ module ats_fi_session
             if (reachable_q[peer]) reclaim_q[peer] <= '0;
             else if (tick_q) reclaim_q[peer] <= reclaim_q[peer] + 1'b1;
 
-            // Answer an entry of the handshake in the settle time, because a
-            // peer still in SYNC may see nothing else from this FI. Answers
-            // stop when it ends, so two UP sessions do not answer each other
-            // for ever.
-            if (entry_hit && entry_ack_q && !settled_q[peer]) due_q[peer] <= 1'b1;
+            // Answer every entry of the handshake, since a peer still in
+            // SYNC may see nothing else from this FI. Answers are never
+            // answered, so two UP sessions stay silent.
+            if (entry_hit && entry_ack_q && !entry_answer_q) due_q[peer] <= 1'b1;
 
             if (flush_start[peer]) begin
               state_q[peer]         <= SESSION_QUIET;
@@ -329,6 +336,7 @@ module ats_fi_session
     send_flags              = '0;
     send_flags.sync         = 1'b1;
     send_flags.ack          = state_q[send_scan_q] == SESSION_UP || got_sync_q[send_scan_q];
+    send_flags.up           = state_q[send_scan_q] == SESSION_UP;
     send_body               = '0;
     send_body.dst_fi        = FI_ID_WIDTH'(send_scan_q);
     send_body.src_fi        = node_id;
@@ -360,18 +368,33 @@ module ats_fi_session
   // ---------------------------------------------------------------------------
   // Cells of a peer without a session are dropped by the egress
   // ---------------------------------------------------------------------------
-  logic quiet_drop_q;
+  logic [NUM_PLANES-1:0]                  arrival_pending_q;
+  logic [NUM_PLANES-1:0][FI_ID_WIDTH-1:0] arrival_source_q;
+  logic                                   quiet_drop_q;
 
+  // Keep each plane's source from beat 0 until the check at the last beat.
+  // A corrupted header names a random source, so nothing counts before the
+  // check.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_drop_q <= 1'b0;
+      arrival_pending_q <= '0;
+      quiet_drop_q   <= 1'b0;
     end else begin
       quiet_drop_q <= 1'b0;
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
-        if (cell_arrival_valid[plane] && 32'(cell_arrival_source[plane]) < NUM_FI &&
-            !session_open[PEER_WIDTH'(cell_arrival_source[plane])])
+        if (cell_arrival_valid[plane]) arrival_pending_q[plane] <= 1'b1;
+        else if (cell_end_valid[plane]) arrival_pending_q[plane] <= 1'b0;
+        if (cell_end_valid[plane] && cell_end_good[plane] && arrival_pending_q[plane] &&
+            32'(arrival_source_q[plane]) < NUM_FI &&
+            !session_open[PEER_WIDTH'(arrival_source_q[plane])])
           quiet_drop_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (cell_arrival_valid[plane]) arrival_source_q[plane] <= cell_arrival_source[plane];
     end
   end
 

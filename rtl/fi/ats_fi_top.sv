@@ -478,6 +478,7 @@ module ats_fi_top
   logic                    hub_session_entry_valid;
   logic [FI_ID_WIDTH-1:0]  hub_session_entry_source;
   logic                    hub_session_entry_ack;
+  logic                    hub_session_entry_up;
   logic [1:0]              hub_session_other_valid;
   logic [1:0][FI_ID_WIDTH-1:0] hub_session_other_source;
   logic [1:0]              entry_rx_session_drop;
@@ -504,6 +505,7 @@ module ats_fi_top
       .hub_session_entry_valid(hub_session_entry_valid),
       .hub_session_entry_source(hub_session_entry_source),
       .hub_session_entry_ack (hub_session_entry_ack),
+      .hub_session_entry_up  (hub_session_entry_up),
       .hub_session_other_valid(hub_session_other_valid),
       .hub_session_other_source(hub_session_other_source),
       .event_session_drop    (entry_rx_session_drop),
@@ -551,6 +553,7 @@ module ats_fi_top
   logic [NUM_FI-1:0]                     session_egress_source_open;
   logic [NUM_PLANES-1:0]                 cell_arrival_valid;
   logic [NUM_PLANES-1:0][FI_ID_WIDTH-1:0] cell_arrival_source;
+  logic [NUM_PLANES-1:0]                 cell_end_valid;
   logic                                  session_quiet_drop;
   logic                                  session_flush_event;
 
@@ -559,13 +562,14 @@ module ats_fi_top
   cell_header_t [NUM_PLANES-1:0]         arrival_header;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Data cells by source, for the quiet drop count
+  // Data cells by source and their checks, for the quiet drop count
   always_comb begin
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       arrival_header[plane] = cell_header_t'(link_rx_beat[plane].data[$bits(cell_header_t)-1:0]);
       cell_arrival_valid[plane] = link_rx_beat_valid[plane] && link_rx_beat[plane].sop &&
           arrival_header[plane].cell_type inside {CELL_UNICAST, CELL_MCAST};
       cell_arrival_source[plane] = arrival_header[plane].src_fi;
+      cell_end_valid[plane] = link_rx_beat_valid[plane] && link_rx_beat[plane].eop;
     end
   end
 
@@ -584,6 +588,7 @@ module ats_fi_top
       .hub_session_entry_valid    (hub_session_entry_valid),
       .hub_session_entry_source   (hub_session_entry_source),
       .hub_session_entry_ack      (hub_session_entry_ack),
+      .hub_session_entry_up       (hub_session_entry_up),
       .hub_session_other_valid    (hub_session_other_valid),
       .hub_session_other_source   (hub_session_other_source),
       .session_hub_entry_valid    (session_hub_entry_valid),
@@ -601,6 +606,8 @@ module ats_fi_top
       .egress_session_flush_ready (egress_session_flush_ready),
       .cell_arrival_valid         (cell_arrival_valid),
       .cell_arrival_source        (cell_arrival_source),
+      .cell_end_valid             (cell_end_valid),
+      .cell_end_good              (link_rx_cell_good),
       .quiet_drop                 (session_quiet_drop),
       .flush_event                (session_flush_event)
   );

@@ -38,6 +38,7 @@ module ats_fi_entry_tb #(
   logic session_in_valid;
   logic [FI_ID_WIDTH-1:0] session_in_source;
   logic session_in_ack;
+  logic session_in_up;
   logic [1:0] other_valid;
   logic [1:0][FI_ID_WIDTH-1:0] other_source;
   logic [1:0] event_session_drop;
@@ -114,6 +115,7 @@ module ats_fi_entry_tb #(
       .hub_session_entry_valid (session_in_valid),
       .hub_session_entry_source(session_in_source),
       .hub_session_entry_ack   (session_in_ack),
+      .hub_session_entry_up    (session_in_up),
       .hub_session_other_valid (other_valid),
       .hub_session_other_source(other_source),
       .event_session_drop      (event_session_drop),
@@ -168,10 +170,10 @@ module ats_fi_entry_tb #(
     return int'(e.body[DST_FI_LSB+:FI_ID_WIDTH]);
   endfunction
 
-  function automatic ctrl_entry_t with_flags(ctrl_entry_t e, bit sync, bit ack);
+  function automatic ctrl_entry_t with_flags(ctrl_entry_t e, bit sync, bit ack, bit up = 1'b0);
     addr_entry_t body;
     body = addr_entry_t'(e.body);
-    body.flags = {1'b0, ack, sync};
+    body.flags = {up, ack, sync};
     body.traffic_class = '0;
     e.body = ENTRY_BODY_WIDTH'(body);
     return e;
@@ -204,7 +206,7 @@ module ats_fi_entry_tb #(
   int rx_foreign;
   int rx_overflow;
   bit rx_session_mode;
-  bit rx_expect_session[NUM_PLANES][$];
+  bit [1:0] rx_expect_session[NUM_PLANES][$];
   int rx_filtered;
   int rx_session_drops;
   int rx_others_expected;
@@ -245,8 +247,9 @@ module ats_fi_entry_tb #(
         p = int'(session_in_source);
         rx_sessions_seen++;
         if (p >= NUM_PLANES || rx_expect_session[p].size() == 0 ||
-            rx_expect_session[p][0] != session_in_ack) begin
-          fail($sformatf("unexpected session entry from %0d, ACK %b", p, session_in_ack));
+            rx_expect_session[p][0] != {session_in_up, session_in_ack}) begin
+          fail($sformatf("unexpected session entry from %0d, ACK %b, UP %b", p, session_in_ack,
+                         session_in_up));
         end else begin
           void'(rx_expect_session[p].pop_front());
         end
@@ -298,8 +301,10 @@ module ats_fi_entry_tb #(
           if (rx_session_mode) begin
             int form;
             bit ack;
+            bit up;
             form = rng.range(0, 9);
             ack = rng.range(0, 1);
+            up = ack && rng.range(0, 1);
             dst = NODE;
             rx_entry[p] = make_entry(kind, dst, p, rx_serial);
             rx_last_mine[p] = kind inside {ENTRY_GRANT, ENTRY_REQUEST, ENTRY_STATUS, ENTRY_DISCARD}
@@ -307,9 +312,9 @@ module ats_fi_entry_tb #(
             rx_last_sched[p] = kind == ENTRY_GRANT && form >= 3;
             if (form < 3) begin
               // Session entry
-              rx_entry[p] = with_flags(make_entry(ENTRY_STATUS, dst, p, 0), 1'b1, ack);
+              rx_entry[p] = with_flags(make_entry(ENTRY_STATUS, dst, p, 0), 1'b1, ack, up);
               rx_entry[p].body[ENTRY_PAYLOAD_WIDTH-1:0] = '0;
-              rx_expect_session[p].push_back(ack);
+              rx_expect_session[p].push_back({up, ack});
             end else if (form == 3 && kind inside {ENTRY_GRANT, ENTRY_REQUEST, ENTRY_DISCARD}) begin
               // Flags on any other entry make it malformed
               rx_entry[p] = with_flags(rx_entry[p], ack, 1'b1);

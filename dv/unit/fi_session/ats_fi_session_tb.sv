@@ -10,6 +10,9 @@ module ats_fi_session_tb #(
 
   localparam int MAX_CYCLES = 400000;
   localparam int NODE = 1;
+  localparam int PEER_NODE = 2;
+  // Entry transit between the two sessions of the pair tests
+  localparam int TRANSIT = 24;
   localparam int QUIET = 320;
   localparam int REFRESH = 64;
   localparam int HOLD = 2 * QUIET_TIME_RESET_VALUE;
@@ -30,6 +33,7 @@ module ats_fi_session_tb #(
   logic entry_valid;
   logic [FI_ID_WIDTH-1:0] entry_source;
   logic entry_ack;
+  logic entry_up;
   logic [1:0] other_valid;
   logic [1:0][FI_ID_WIDTH-1:0] other_source;
   logic out_valid;
@@ -47,6 +51,8 @@ module ats_fi_session_tb #(
   logic egress_ready;
   logic [NUM_PLANES-1:0] cell_valid;
   logic [NUM_PLANES-1:0][FI_ID_WIDTH-1:0] cell_source;
+  logic [NUM_PLANES-1:0] cell_end_valid;
+  logic [NUM_PLANES-1:0] cell_end_good;
   logic quiet_drop;
   logic flush_event;
 
@@ -91,13 +97,14 @@ module ats_fi_session_tb #(
       .rst_n                      (rst_n),
       .node_id                    (FI_ID_WIDTH'(NODE)),
       .quiet_time                 (TIMER_WIDTH'(QUIET)),
-      .refresh_interval           (TIMER_WIDTH'(REFRESH)),
+      .refresh_interval           (refresh),
       .link_state                 (link_state),
       .link_reachable             (link_reachable),
       .link_hold                  (link_hold),
-      .hub_session_entry_valid    (entry_valid),
-      .hub_session_entry_source   (entry_source),
-      .hub_session_entry_ack      (entry_ack),
+      .hub_session_entry_valid    (pair_mode ? pair_dut_valid : entry_valid),
+      .hub_session_entry_source   (pair_mode ? FI_ID_WIDTH'(PEER_NODE) : entry_source),
+      .hub_session_entry_ack      (pair_mode ? pair_dut_ack : entry_ack),
+      .hub_session_entry_up       (pair_mode ? pair_dut_up : entry_up),
       .hub_session_other_valid    (other_valid),
       .hub_session_other_source   (other_source),
       .session_hub_entry_valid    (out_valid),
@@ -115,8 +122,76 @@ module ats_fi_session_tb #(
       .egress_session_flush_ready (egress_ready),
       .cell_arrival_valid         (cell_valid),
       .cell_arrival_source        (cell_source),
+      .cell_end_valid             (cell_end_valid),
+      .cell_end_good              (cell_end_good),
       .quiet_drop                 (quiet_drop),
       .flush_event                (flush_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Second session unit for the pair tests: FI PEER_NODE, reset on its own
+  // ---------------------------------------------------------------------------
+  logic [TIMER_WIDTH-1:0] refresh;
+  logic pair_mode;
+  logic peer_rst_n;
+  logic pair_dut_valid;
+  logic pair_dut_ack;
+  logic pair_dut_up;
+  logic pair_peer_valid;
+  logic pair_peer_ack;
+  logic pair_peer_up;
+  logic peer_out_valid;
+  ctrl_entry_t peer_out_entry;
+  logic [NUM_FI-1:0] peer_open;
+  logic peer_flush_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic peer_link_hold;
+  logic [FI_ID_WIDTH-1:0] peer_credit_source;
+  logic peer_sched_valid;
+  logic [FI_ID_WIDTH-1:0] peer_sched_dest;
+  logic peer_egress_valid;
+  logic [FI_ID_WIDTH-1:0] peer_egress_source;
+  logic peer_quiet_drop;
+  logic peer_flush_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ats_fi_session #(
+      .NUM_FI    (NUM_FI),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_peer (
+      .clk                        (clk),
+      .rst_n                      (peer_rst_n),
+      .node_id                    (FI_ID_WIDTH'(PEER_NODE)),
+      .quiet_time                 (TIMER_WIDTH'(QUIET)),
+      .refresh_interval           (refresh),
+      .link_state                 (link_state),
+      .link_reachable             (link_reachable),
+      .link_hold                  (peer_link_hold),
+      .hub_session_entry_valid    (pair_peer_valid),
+      .hub_session_entry_source   (FI_ID_WIDTH'(NODE)),
+      .hub_session_entry_ack      (pair_peer_ack),
+      .hub_session_entry_up       (pair_peer_up),
+      .hub_session_other_valid    (2'b00),
+      .hub_session_other_source   ('0),
+      .session_hub_entry_valid    (peer_out_valid),
+      .session_hub_entry          (peer_out_entry),
+      .hub_session_entry_ready    (1'b1),
+      .session_open               (peer_open),
+      .session_credit_flush_valid (peer_flush_valid),
+      .session_credit_flush_source(peer_credit_source),
+      .credit_session_flush_ready (1'b1),
+      .session_sched_flush_valid  (peer_sched_valid),
+      .session_sched_flush_dest   (peer_sched_dest),
+      .sched_session_flush_ready  (1'b1),
+      .session_egress_flush_valid (peer_egress_valid),
+      .session_egress_flush_source(peer_egress_source),
+      .egress_session_flush_ready (1'b1),
+      .cell_arrival_valid         ('0),
+      .cell_arrival_source        ('0),
+      .cell_end_valid             ('0),
+      .cell_end_good              ('0),
+      .quiet_drop                 (peer_quiet_drop),
+      .flush_event                (peer_flush_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -127,6 +202,7 @@ module ats_fi_session_tb #(
   int sent_count[NUM_FI];
   int last_sent[NUM_FI];
   bit last_ack[NUM_FI];
+  bit last_up[NUM_FI];
   int open_since[NUM_FI];
   int closed_at[NUM_FI];
   int egress_taken[NUM_FI];
@@ -164,6 +240,8 @@ module ats_fi_session_tb #(
           sent_count[body.dst_fi]++;
           last_sent[body.dst_fi] = cycle;
           last_ack[body.dst_fi]  = flags.ack;
+          last_up[body.dst_fi]   = flags.up;
+          if (flags.up && !flags.ack) fail($sformatf("session entry with UP and no ACK %h", out_entry));
         end
       end
 
@@ -216,13 +294,15 @@ module ats_fi_session_tb #(
   end
 
   // Drive one session or other entry for a cycle
-  task automatic send_session(int peer, bit ack);
+  task automatic send_session(int peer, bit ack, bit up = 1'b0);
     @(negedge clk);
     entry_valid  = 1'b1;
     entry_source = FI_ID_WIDTH'(peer);
     entry_ack    = ack;
+    entry_up     = up;
     @(negedge clk);
     entry_valid = 1'b0;
+    entry_up    = 1'b0;
   endtask
 
   task automatic send_other(int peer, int port);
@@ -261,6 +341,7 @@ module ats_fi_session_tb #(
     entry_valid = 1'b0;
     other_valid = '0;
     cell_valid = '0;
+    cell_end_valid = '0;
     wait_cycles(3);
     for (int peer = 0; peer < NUM_FI; peer++) begin
       sent_count[peer]   = 0;
@@ -286,6 +367,9 @@ module ats_fi_session_tb #(
     send_session(peer, 1'b1);
     wait_open(peer, 1'b1, 8, waited);
     if (!session_open[peer]) fail($sformatf("peer %0d not UP after an entry with ACK", peer));
+    wait_sent(peer, 2 * NUM_FI + 8, ok, ack);
+    if (!ok || !ack || !last_up[peer])
+      fail($sformatf("entry with ACK that brought peer %0d UP not answered", peer));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -339,7 +423,7 @@ module ats_fi_session_tb #(
     $display("[%0d] late handshake entry answered in UP", cycle);
     send_session(3, 1'b1);
     wait_sent(3, 2 * NUM_FI + 8, ok, ack);
-    if (!ok || !ack) fail("no answer with ACK in UP");
+    if (!ok || !ack || !last_up[3]) fail("no answer with ACK and UP in UP");
     if (!session_open[3]) fail("late ACK entry changed the session");
 
     $display("[%0d] hold-down until %0d cycles after reset", cycle, HOLD);
@@ -399,12 +483,12 @@ module ats_fi_session_tb #(
     send_session(2, 1'b1);
     wait_open(2, 1'b1, 8, waited);
     if (!session_open[2]) fail("peer 2 not UP again");
-    // A late ACK entry of the old handshake must not flush it, and is not
-    // answered once the settle time is over
+    // A late ACK entry of the old handshake must not flush it, and is
+    // answered after the settle time as well
     wait_cycles(QUIET);
     send_session(2, 1'b1);
     wait_sent(2, 2 * NUM_FI + 8, ok, ack);
-    if (ok) fail("entry with ACK answered after the settle time");
+    if (!ok || !ack || !last_up[2]) fail("entry with ACK not answered after the settle time");
     if (!session_open[2]) fail("entry with ACK flushed a settled session");
   endtask
 
@@ -470,27 +554,251 @@ module ats_fi_session_tb #(
     for (int peer = 0; peer < NUM_FI; peer++) handshake(peer);
   endtask
 
-  // Cells from a peer without a session are counted as quiet drops
+  // Drive one cell on every plane: beat 0, then the check at the last beat
+  task automatic send_cells(bit good, bit data = 1'b1);
+    @(negedge clk);
+    cell_valid = {NUM_PLANES{data}};
+    for (int plane = 0; plane < NUM_PLANES; plane++)
+      cell_source[plane] = FI_ID_WIDTH'(plane % NUM_FI);
+    @(negedge clk);
+    cell_valid = '0;
+    for (int plane = 0; plane < NUM_PLANES; plane++) cell_source[plane] = FI_ID_WIDTH'(rng.next());
+    wait_cycles(6);
+    cell_end_valid = '1;
+    cell_end_good  = {NUM_PLANES{good}};
+    @(negedge clk);
+    cell_end_valid = '0;
+    cell_end_good  = '0;
+    wait_cycles(4);
+  endtask
+
+  // Checked cells from a peer without a session are counted as quiet drops
   task automatic test_quiet_drop();
     do_reset();
-    $display("[%0d] cells in the quiet time are counted", cycle);
+    $display("[%0d] cells in the quiet time are counted once checked", cycle);
     quiet_drops = 0;
-    @(negedge clk);
-    cell_valid = '1;
-    for (int plane = 0; plane < NUM_PLANES; plane++) cell_source[plane] = FI_ID_WIDTH'(plane);
-    @(negedge clk);
-    cell_valid = '0;
-    wait_cycles(4);
+    send_cells(1'b1);
     if (quiet_drops != 1)
       fail($sformatf("%0d quiet drop pulses for one cycle of cells", quiet_drops));
+
+    $display("[%0d] cells whose check failed are not counted", cycle);
+    quiet_drops = 0;
+    for (int n = 0; n < 6; n++) begin
+      send_cells(1'b0);
+      wait_cycles(30);
+    end
+    if (quiet_drops != 0)
+      fail($sformatf("%0d quiet drop pulses for cells whose check failed", quiet_drops));
+    send_cells(1'b1, 1'b0);
+    if (quiet_drops != 0) fail("quiet drop counted for a cell that is not a data cell");
+    send_cells(1'b1);
+    if (quiet_drops != 1)
+      fail($sformatf("%0d quiet drop pulses for a good cell after the bad ones", quiet_drops));
+
     for (int peer = 0; peer < NUM_FI; peer++) handshake(peer);
     quiet_drops = 0;
-    @(negedge clk);
-    cell_valid = '1;
-    @(negedge clk);
-    cell_valid = '0;
-    wait_cycles(4);
+    send_cells(1'b1);
     if (quiet_drops != 0) fail("quiet drop counted for a peer that is UP");
+  endtask
+
+  // Answers: to every handshake entry at any time, never to an answer
+  task automatic test_answer();
+    bit ok;
+    bit ack;
+    int count;
+    int waited;
+    do_reset();
+    $display("[%0d] SYNC with ACK refreshed until an answer comes", cycle);
+    wait_sent(0, QUIET + SLACK + 4 * REFRESH, ok, ack);
+    if (!ok) fail("no session entry to peer 0");
+    send_session(0, 1'b0);
+    wait_sent(0, 2 * NUM_FI + 8, ok, ack);
+    if (!ok || !ack || last_up[0]) fail("session entry not answered with SYNC and ACK");
+    count = sent_count[0];
+    wait_cycles(3 * REFRESH);
+    if (sent_count[0] - count < 2 || !last_ack[0] || last_up[0])
+      fail($sformatf("%0d entries with ACK refreshed in SYNC", sent_count[0] - count));
+    send_session(0, 1'b1, 1'b1);
+    wait_open(0, 1'b1, 8, waited);
+    if (!session_open[0]) fail("answer did not bring peer 0 UP");
+    wait_cycles(4);
+    count = sent_count[0];
+    wait_cycles(4 * REFRESH);
+    if (sent_count[0] != count) fail("answer that brought peer 0 UP was answered");
+
+    $display("[%0d] answer to a peer without a session entry received", cycle);
+    send_session(2, 1'b1, 1'b1);
+    wait_open(2, 1'b1, 8, waited);
+    if (!session_open[2]) fail("answer did not bring peer 2 UP");
+    wait_cycles(4);
+    count = sent_count[2];
+    wait_cycles(4 * REFRESH);
+    if (sent_count[2] != count) fail("answer that brought peer 2 UP was answered");
+
+    $display("[%0d] handshake entries after the settle time each answered once", cycle);
+    wait_cycles(QUIET);
+    for (int round = 0; round < 4; round++) begin
+      count = sent_count[0];
+      send_session(0, 1'b1);
+      wait_sent(0, 2 * NUM_FI + 8, ok, ack);
+      if (!ok || !ack || !last_up[0])
+        fail($sformatf("entry with ACK %0d cycles after UP not answered", cycle - open_since[0]));
+      wait_cycles(3 * REFRESH + 37 * round);
+      if (sent_count[0] != count + 1)
+        fail($sformatf("%0d answers to one entry with ACK", sent_count[0] - count));
+    end
+    if (!session_open[0]) fail("entries with ACK changed the session");
+
+    $display("[%0d] an answer to an UP session is not answered", cycle);
+    count = sent_count[0];
+    send_session(0, 1'b1, 1'b1);
+    wait_cycles(4 * REFRESH);
+    if (sent_count[0] != count) fail("answer answered in UP");
+    if (!session_open[0]) fail("answer changed the session");
+    if (egress_taken[0] + egress_taken[2] != 0) fail("flush without a trigger");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pair tests: this FI and FI PEER_NODE exchange their session entries with
+  // a transit of TRANSIT cycles. The peer's links come UP only after it has
+  // left its quiet time, just before an entry of this FI reaches it, so its
+  // first SYNC is lost. This FI's entries can be lost for a time after it
+  // comes UP.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int at;
+    bit ack;
+    bit up;
+  } transit_t;
+
+  transit_t to_peer[$];
+  transit_t to_dut[$];
+  int drop_window;
+  int peer_pair_sent;
+  int dut_pair_sent;
+  int dut_pair_lost;
+  int peer_up_at;
+  int dut_up_at;
+  bit peer_link_up;
+  logic dut_sent_q;
+  logic peer_sent_q;
+  entry_flags_t dut_flags_q;
+  entry_flags_t peer_flags_q;
+
+  always @(posedge clk) begin
+    addr_entry_t dut_body;
+    addr_entry_t peer_body;
+    dut_body = addr_entry_t'(out_entry.body);
+    peer_body = addr_entry_t'(peer_out_entry.body);
+    dut_sent_q <= pair_mode && out_valid && out_ready && int'(dut_body.dst_fi) == PEER_NODE;
+    dut_flags_q <= entry_flags_t'(dut_body.flags);
+    peer_sent_q <= pair_mode && peer_rst_n && peer_out_valid && int'(peer_body.dst_fi) == NODE;
+    peer_flags_q <= entry_flags_t'(peer_body.flags);
+  end
+
+  always @(negedge clk) begin
+    pair_dut_valid  = 1'b0;
+    pair_peer_valid = 1'b0;
+    if (!pair_mode || !peer_rst_n) begin
+      to_peer.delete();
+      to_dut.delete();
+      peer_pair_sent = 0;
+      dut_pair_sent = 0;
+      dut_pair_lost = 0;
+      peer_up_at = -1;
+      dut_up_at = -1;
+      peer_link_up = 1'b0;
+    end else begin
+      if (session_open[PEER_NODE] && dut_up_at < 0) dut_up_at = cycle;
+      if (dut_sent_q) begin
+        dut_pair_sent++;
+        if (dut_up_at >= 0 && cycle - dut_up_at <= drop_window)
+          dut_pair_lost++;
+        else to_peer.push_back('{cycle + TRANSIT, dut_flags_q.ack, dut_flags_q.up});
+      end
+      if (peer_sent_q) begin
+        peer_pair_sent++;
+        if (peer_link_up) to_dut.push_back('{cycle + TRANSIT, peer_flags_q.ack, peer_flags_q.up});
+      end
+      if (to_peer.size() != 0 && to_peer[0].at <= cycle) begin
+        if (peer_pair_sent != 0) peer_link_up = 1'b1;
+        pair_peer_valid = peer_link_up;
+        pair_peer_ack   = to_peer[0].ack;
+        pair_peer_up    = to_peer[0].up;
+        void'(to_peer.pop_front());
+      end
+      if (to_dut.size() != 0 && to_dut[0].at <= cycle) begin
+        pair_dut_valid = 1'b1;
+        pair_dut_ack   = to_dut[0].ack;
+        pair_dut_up    = to_dut[0].up;
+        void'(to_dut.pop_front());
+      end
+      if (peer_open[NODE] && peer_up_at < 0) peer_up_at = cycle;
+    end
+  end
+
+  // One pair run: the peer is reset offset cycles after this FI's quiet time
+  task automatic pair_round(int offset, int window);
+    int dut_up;
+    int limit;
+    int quiet_from;
+    int dut_sent;
+    int peer_sent;
+    drop_window = window;
+    pair_mode = 1'b1;
+    peer_rst_n = 1'b0;
+    do_reset();
+    wait_cycles(QUIET + SLACK + offset);
+    peer_rst_n = 1'b1;
+    wait_cycles(QUIET);
+    while (dut_up_at < 0 && cycle < MAX_CYCLES - 10000) @(negedge clk);
+    dut_up = dut_up_at;
+    limit = dut_up + window + int'(refresh) + 1 + 2 * TRANSIT + 2 * NUM_FI + 16;
+    while (peer_up_at < 0 && cycle < limit + 8 * int'(refresh)) @(negedge clk);
+    if (peer_up_at < 0)
+      fail($sformatf(
+           "offset %0d: FI %0d still in SYNC %0d cycles after FI %0d came UP (%0d entries lost)",
+           offset, PEER_NODE, cycle - dut_up, NODE, dut_pair_lost));
+    else if (peer_up_at > limit)
+      fail($sformatf("offset %0d: FI %0d UP %0d cycles after FI %0d, bound %0d", offset,
+                     PEER_NODE, peer_up_at - dut_up, NODE, limit - dut_up));
+    else
+      $display("[%0d] offset %0d: FI %0d UP at %0d, FI %0d %0d cycles later, %0d entries lost",
+               cycle, offset, NODE, dut_up, PEER_NODE, peer_up_at - dut_up, dut_pair_lost);
+
+    // Both UP: no entry of the pair once the last answers have landed
+    if (peer_up_at >= 0) begin
+      quiet_from = peer_up_at + 2 * TRANSIT + 2 * NUM_FI + 8;
+      while (cycle < quiet_from) @(negedge clk);
+      dut_sent  = dut_pair_sent;
+      peer_sent = peer_pair_sent;
+      wait_cycles(8 * (int'(refresh) + 1));
+      if (dut_pair_sent != dut_sent || peer_pair_sent != peer_sent)
+        fail($sformatf("offset %0d: %0d and %0d session entries between two UP sessions", offset,
+                       dut_pair_sent - dut_sent, peer_pair_sent - peer_sent));
+      if (!session_open[PEER_NODE] || !peer_open[NODE]) fail("pair session left UP");
+    end
+    pair_mode = 1'b0;
+  endtask
+
+  // Case A: this FI's answers in its settle time are all lost
+  task automatic test_pair_lost_answer();
+    refresh = TIMER_WIDTH'(REFRESH);
+    for (int round = 0; round < 8; round++) begin
+      $display("[%0d] lost answers, peer reset %0d cycles late", cycle, round * (REFRESH + 1) / 8);
+      pair_round(round * (REFRESH + 1) / 8, QUIET / 2 + SLACK);
+    end
+  endtask
+
+  // Case B: nothing lost after the first entry, REFRESH above the settle time.
+  // Step the peer's refresh phase by 16 cycles, finer than the range of
+  // phases in which the peer's next refresh lands after the settle time.
+  task automatic test_pair_slow_refresh();
+    refresh = TIMER_WIDTH'(4 * REFRESH);
+    for (int round = 0; round < 16; round++) begin
+      $display("[%0d] REFRESH %0d, peer reset %0d cycles late", cycle, 4 * REFRESH, 16 * round);
+      pair_round(16 * round, 0);
+    end
   endtask
 
   // Random stimulus with a reset in mid-operation
@@ -556,10 +864,21 @@ module ats_fi_session_tb #(
     entry_valid = 1'b0;
     entry_source = '0;
     entry_ack = 1'b0;
+    entry_up = 1'b0;
+    refresh = TIMER_WIDTH'(REFRESH);
+    pair_mode = 1'b0;
+    peer_rst_n = 1'b0;
+    pair_dut_ack = 1'b0;
+    pair_dut_up = 1'b0;
+    pair_peer_ack = 1'b0;
+    pair_peer_up = 1'b0;
+    drop_window = 0;
     other_valid = '0;
     other_source = '0;
     cell_valid = '0;
     cell_source = '0;
+    cell_end_valid = '0;
+    cell_end_good = '0;
     quiet_drops = 0;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       link_state[plane] = LINK_UP;
@@ -570,6 +889,7 @@ module ats_fi_session_tb #(
       closed_at[peer] = 0;
       last_sent[peer] = 0;
       last_ack[peer] = 1'b0;
+      last_up[peer] = 1'b0;
       egress_taken_at[peer] = 0;
       credit_taken_at[peer] = 0;
       sched_taken_at[peer] = 0;
@@ -584,6 +904,9 @@ module ats_fi_session_tb #(
       "settle": test_settle();
       "reclaim": test_reclaim();
       "quiet_drop": test_quiet_drop();
+      "answer": test_answer();
+      "pair_lost_answer": test_pair_lost_answer();
+      "pair_slow_refresh": test_pair_slow_refresh();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
