@@ -487,7 +487,8 @@ each other, and this rule discards the stale ones.
        bit 33 (``mcast``) is set
 
 An addressed entry has the body ``addr_entry_t``: destination FI (bits 51:46),
-source FI (45:40), class (39:37), flags (36:34) and a 34-bit payload (33:0).
+source FI (45:40), class (39:37), flags (``SYNC`` 34, ``ACK`` 35, ``UP`` 36)
+and a 34-bit payload (33:0).
 Every payload bit not given below is zero.
 
 .. list-table:: Addressed entry payloads

@@ -405,11 +405,17 @@ Weaknesses
    * - Request window after a flush
      - The first request after a flush can pass ``REQUEST_WINDOW`` by up to
        the credit balance the flow held. Every step still fits the window.
-   * - Session handshake answers
-     - An UP session answers a session entry with ``ACK`` only during its
-       settle time, so a peer that misses every answer in that time waits
-       for its own refresh. A flush also marks a VOQ that never carried
-       traffic as used, so it joins the refresh.
+   * - Refresh after a flush
+     - A flush marks a VOQ that never carried traffic as used, so it joins
+       the refresh.
+   * - Session answers in the message model
+     - The credit protocol's message model has no answers. An UP end ignores
+       every session entry with ``ACK``, and the runs with session restarts
+       (``restart``, ``dst_reset``, ``reclaim``) let the destination refresh
+       its grant entry at any time, which brings a source in SYNC UP as any
+       other entry does. The answer rule and its bound are checked by the
+       session unit tests only (``fi_session_answer``,
+       ``fi_session_pair_lost_answer``, ``fi_session_pair_slow_refresh``).
    * - Egress flush end
      - A flush ends only when no multicast segment of the source is open,
        which waits for a cycle without a multicast cell. A discard number

@@ -1762,6 +1762,9 @@ in ``make regress``.
      - Cells declared lost, and multicast segments cut by a failed link.
    * - ``fi_session_quiet_drop``
      - A peer that goes quiet and is dropped.
+   * - ``fi_session_pair_lost_answer``
+     - Two session units, one reset while the other runs, and the
+       handshake between them across that reset.
    * - ``fi_spray_link_down``
      - A plane lost under spraying.
    * - ``pe_top_link_down_4``, ``pe_top_header_drops_4``

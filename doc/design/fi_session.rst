@@ -32,7 +32,8 @@ thousand flops.
      - The settle time of an UP session has passed
    * - ``due_q``
      - 1
-     - A session entry is owed to the peer
+     - A session entry is owed to the peer, in SYNC its own entry and in UP
+       an answer
    * - ``flush_pending_q``
      - 1
      - The session was flushed and not every unit has taken the flush yet
@@ -49,8 +50,8 @@ the settle time on the 9th and the reclaim on the 17th, so none of them ends
 before its length in cycles. The reachability of each peer is the OR over the
 planes of the link being UP and the REACH bit of the peer, registered once.
 
-Entries from the hub arrive registered: at most one session entry (source and
-``ACK``) and at most two notes of other entries (one from the grant path and
+Entries from the hub arrive registered: at most one session entry (source,
+``ACK`` and whether it is an answer) and at most two notes of other entries (one from the grant path and
 one from the credit path) per cycle. Each peer compares the sources with its
 own number, so every transition is one cycle.
 
@@ -71,13 +72,31 @@ Session entries
 A second scanner visits one peer per cycle and loads a session entry for a
 peer that is owed one and is not QUIET. It stops while the loaded entry waits
 for the hub. The entry carries ``ACK`` when the peer is UP or ``got_sync_q``
-is set. A refresh counter of ``REFRESH`` cycles marks every SYNC peer as owed.
+is set, and ``UP`` when the peer is UP. A refresh counter of ``REFRESH``
+cycles marks every SYNC peer as owed.
+
+An UP peer is owed an entry only as an answer. A session entry with ``ACK``
+and without ``UP`` sets ``due_q`` of an UP peer, and of a SYNC peer that it
+brings UP. Any other way into UP clears ``due_q``, so a refresh that was owed
+in SYNC is not sent as an answer. An answer is only ever sent in reply to an
+entry, so two UP sessions exchange none.
+
+Quiet drops
+-----------
+
+The top hands the unit beat 0 of every data cell on each plane with its
+source, and the last beat of every cell with the link's check. The unit keeps
+each plane's source until that last beat, and raises ``quiet_drop`` for a
+cell whose check passed and whose source is not UP. A corrupted header names
+any source, so nothing is counted at beat 0. The egress drops the same cells
+at its own last beat and raises the same error bit for those it would
+otherwise take.
 
 Entry hub
 ---------
 
 ``ats_fi_entry_rx`` has one more stage after its merge. A session entry goes
-to ``ats_fi_session`` only. Any other addressed entry goes to its scheduler
+to ``ats_fi_session`` only, with its ``ACK`` and ``UP`` flags. Any other addressed entry goes to its scheduler
 only if the session of its source is UP, and is otherwise dropped with a
 pulse of ``event_session_drop``. An entry that carries ``SYNC`` or ``ACK`` but
 is not a session entry is dropped the same way. Every entry without flags is
@@ -106,9 +125,9 @@ Ports
      - out
      - High for 16,384 cycles after reset. The top keeps the lock of every
        plane link low while it is set.
-   * - ``hub_session_entry_valid``, ``_source``, ``_ack``
+   * - ``hub_session_entry_valid``, ``_source``, ``_ack``, ``_up``
      - in
-     - A session entry received
+     - A session entry received, with its flags
    * - ``hub_session_other_valid``, ``_source``
      - in
      - Two notes of other entries received, from any source
@@ -131,10 +150,13 @@ Ports
    * - ``cell_arrival_valid``, ``cell_arrival_source``
      - in
      - Beat 0 of a data cell on each plane, with its source
+   * - ``cell_end_valid``, ``cell_end_good``
+     - in
+     - The last beat of a cell on each plane, and whether its check passed
    * - ``quiet_drop``
      - out
-     - A data cell arrived from a peer whose session is not UP (error status
-       bit 5)
+     - A data cell whose check passed arrived from a peer whose session is
+       not UP (error status bit 5)
    * - ``flush_event``
      - out
      - A flush started
@@ -161,9 +183,9 @@ Timing
 ------
 
 ``make synth`` with ``syn/synth_fi_session.f`` at ``NUM_FI=64 NUM_PLANES=8``
-gives 7,315 cells, 1,194 of them registers, 1,003.9 um2 and a worst slack of
-864.2 ps, from the registered session entry through the peer compare to a
-timer. The hub's new stage and input leave ``ats_fi_entry_rx`` at 543.9 ps and
+gives 7,566 cells, 1,252 of them registers, 1,040.8 um2 and a worst slack of
+1,128.4 ps, from the entry scanner's peer through the load of an entry to a
+``due_q`` flag. ``ats_fi_entry_rx`` meets the clock by 323.8 ps and
 ``ats_fi_entry_tx`` at 145.5 ps (route register, through the open bit of the
 destination and the plane choice, to the route register), and the flush
 operation leaves ``ats_fi_voq_sched`` at ``NUM_FI=64 VOQ_CELLS=1024`` at
@@ -181,21 +203,39 @@ Verification
      - No session entry and no UP session in the quiet time after reset,
        entries of the peer ignored in QUIET, UP through ``ACK`` and through
        another entry after a session entry but not before one, refresh in
-       SYNC (4 to 7 entries in 384 cycles at ``REFRESH`` 64), the answer to a
-       late ``ACK`` in the settle time, and the link hold-down of 16,384
-       cycles
+       SYNC (4 to 7 entries in 384 cycles at ``REFRESH`` 64), the answer to
+       the entry with ``ACK`` that brings a peer UP and to a late one, and
+       the link hold-down of 16,384 cycles
    * - ``fi_session_settle``
      - A session entry without ``ACK`` ignored in the settle time and a flush
        after it, the egress flush taken before the credit flush, the other
        peers untouched, the quiet time after the flush, and a late ``ACK``
-       after the settle time that neither flushes nor is answered
+       after the settle time that does not flush and is answered
+   * - ``fi_session_answer``
+     - Entries with ``ACK`` refreshed in SYNC until an answer comes, UP on an
+       answer with and without a session entry received, no answer to an
+       answer in SYNC or UP, and one answer to each of four entries with
+       ``ACK`` long after the settle time
+   * - ``fi_session_pair_lost_answer``
+     - Two session units, the peer reset at eight refresh phases and its
+       first SYNC lost. Every entry of this FI in its settle time is lost,
+       and the peer still comes UP within the settle time plus ``REFRESH``
+       and two transits, after which the two send each other nothing for
+       eight ``REFRESH`` intervals
+   * - ``fi_session_pair_slow_refresh``
+     - The same pair with ``REFRESH`` 256, above the settle time, at 16
+       refresh phases and with nothing lost after the first SYNC. The peer
+       comes UP within ``REFRESH`` and two transits, and the two then stay
+       silent
    * - ``fi_session_reclaim``
      - A peer reachable on one plane kept, the reclaim timer restarted by a
        return in reach, the reclaim within ``QUIET_TIME`` to ``QUIET_TIME`` +
        ``QUIET_TIME`` / 16 + 24 cycles, every peer reclaimed when every link
        is down, and no flush outside UP
    * - ``fi_session_quiet_drop``
-     - One quiet drop pulse for cells from peers not UP, none for peers UP
+     - One quiet drop pulse for checked cells from peers not UP, none for
+       cells whose check failed, for cells other than data cells or for
+       peers UP
    * - ``fi_session_random``
      - Random entries, outages and flush readiness with a reset in
        mid-operation; every flush taken by all three units
@@ -218,7 +258,8 @@ checker ``ats_fi_session_chk`` asserts that a session comes UP only from SYNC
 and leaves UP only for QUIET with a flush pending, that a peer stays QUIET
 while its flush is pending, that each flush names a peer that waits for it,
 that the credit flush is never raised while the egress flush waits, the form
-of every session entry, and that the hold-down ends once.
+of every session entry, that ``UP`` is sent only with ``ACK``, and that the
+hold-down ends once.
 
 Two faults planted by hand in a copy of the unit, a settle time of four ticks
 and a reclaim timer that never restarts, were caught by

@@ -106,11 +106,12 @@ was measured on its own branch of the work just before it was merged.
      - Stage 3 class through the decision to the total room
    * - ``ats_fi_session``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 7,315
-     - 1,194
-     - 1,003.9
-     - 864.2
-     - Received session entry to a peer timer
+     - 7,566
+     - 1,252
+     - 1,040.8
+     - 1,128.4
+     - The entry scanner's peer through the load of an entry to a ``due_q``
+       flag
    * - ``ats_csr`` (FI)
      - ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=32768``
      - 68,856
@@ -134,7 +135,7 @@ was measured on its own branch of the work just before it was merged.
      - not recorded
    * - ``ats_fi_entry_rx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 16,745
+     - 16,746
      - 4,697
      - 2,487.1
      - 323.8
@@ -1073,21 +1074,21 @@ any of these figures is missing, as well as on any miss.
      - 0
    * - ``ats_fi_session``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 8,992
-     - 2,500
-     - 44.5%
-     - 142 s
-     - 1,320.7 / 66.3
-     - 1,559.9 / 41.3
+     - 9,296
+     - 2,588
+     - 44.4%
+     - 49 s
+     - 1,312.2 / 42.6
+     - 1,560.6 / 41.3
      - 0
    * - ``ats_fi_entry_rx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 16,573
-     - 5,216
-     - 43.7%
-     - 263 s
-     - 1,110.0 / 12.9
-     - 1,493.4 / 33.8
+     - 19,590
+     - 6,190
+     - 43.4%
+     - 60 s
+     - 1,041.8 / 16.4
+     - 1,457.3 / 33.6
      - 0
    * - ``ats_link``
      - none
@@ -1187,10 +1188,15 @@ took 3). Synthesis gave the VOQ scheduler 124,001 cells, with a layout
 estimate that met the clock by 2 ps, and the resequencer 123,890 cells,
 19,340 of them registers, with an area of 78,120.6 um2 and an estimate
 that met by 6 ps. The total negative slack of both is 0 at both corners,
-for setup and for hold. The FI entry transmitter, the PE output scheduler
-and the session unit were laid out again on the same commit with eight
-cores and gave the same cells, utilization, slack and DRC figures as in the
-table.
+for setup and for hold. The FI entry transmitter and the PE output
+scheduler were laid out again on the same commit with eight cores and gave
+the same cells, utilization, slack and DRC figures as in the table.
+
+The session unit and the FI entry receiver were laid out on the RTL of
+commit ``d45a4fe`` with ``PNR_CORES=2``, in one run of ``make pnr`` that took
+54 s and 71 s for the two. Their total negative slack is 0 at both corners,
+for setup and for hold, the router left no violation, and both routed
+netlists were proved equal to their RTL.
 
 The packer was laid out on the RTL of commit ``4c9a577`` with
 ``PNR_CORES=2``, while other jobs kept most of the machine's cores busy.

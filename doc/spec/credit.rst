@@ -89,12 +89,14 @@ sender toward the receiver.
      - With ``SYNC`` only: the sender has received a ``SYNC`` entry from the
        receiver since its own ``SYNC`` phase began
    * - 2
-     -
-     - Zero. A receiver ignores it.
+     - ``UP``
+     - With ``SYNC`` and ``ACK``: the sender's session with the receiver is
+       UP, and the entry is an answer (see `Sessions`_). Zero on every other
+       entry, and a receiver ignores it there.
 
 A session entry is a STATUS entry for class 0 with ``SYNC`` set. Every other
-entry has ``SYNC`` and ``ACK`` clear, and a receiver drops an entry that is
-not a session entry but has either flag set.
+entry has all three flags clear, and a receiver drops an entry that is not a
+session entry but has ``SYNC`` or ``ACK`` set.
 
 Normal operation
 ----------------
@@ -381,21 +383,36 @@ entry in this SYNC phase. The second way is needed because the peer may
 already be UP and no longer sends session entries.
 
 In SYNC a session entry is sent on entering the state, at once after each
-session entry received from the peer, and then every ``REFRESH`` cycles. A
-session that is UP answers each session entry with ``ACK`` that arrives in its
-settle time by one session entry with ``ACK``. Without that answer a peer that
-sees no other entry from this FI, because no flow between the two carries
-traffic in that direction, would stay in SYNC. The answer cannot open a newer
-session of the peer, because the peer spends ``QUIET_TIME`` in QUIET after a
-reset or a flush, and an answer arrives at most ``2 * T`` after the entry it
-answers was sent. Answers stop after the settle time, so two sessions that
-are both UP do not keep answering each other. A peer whose answers were all
-lost in that time comes UP with the first other entry of this FI.
+session entry received from the peer, and then every ``REFRESH`` cycles.
+
+A session entry with ``SYNC``, ``ACK`` and ``UP`` set is an answer. A session
+that is UP answers every session entry with ``ACK`` that is not an answer, at
+any time, by one answer at the next entry slot it gets. A session that comes
+UP on such an entry answers that entry as well, so a handshake ends one round
+trip after the first entry with ``ACK`` arrives. A session in SYNC comes UP on
+an answer as on any session entry with ``ACK``, and a session that is UP
+ignores answers. Answers are never answered, so two sessions that are both UP
+send each other no session entries.
+
+Without the answers a peer that sees no other entry from this FI, because no
+flow between the two carries traffic in that direction, would stay in SYNC.
+An answer cannot open a newer session of the peer, because the peer spends
+``QUIET_TIME`` in QUIET after a reset or a flush, and an answer arrives at
+most ``2 * T`` after the entry it answers was sent.
+
+Once a session is UP and its peer is reachable, the peer's session comes UP
+within ``REFRESH`` + ``2 * T`` cycles, plus up to ``NUM_FI`` cycles in which
+the answer waits for its turn among the peers, and ``REFRESH`` more for each
+of the peer's entries or answers that is lost. A peer still in SYNC has sent
+an entry with ``ACK``, because this session came UP on one, and it repeats
+that entry every ``REFRESH`` cycles until an answer arrives. The bound does
+not depend on the settle time, so it holds for every ``QUIET_TIME`` and
+``REFRESH`` that the timing table allows.
 
 For the first ``QUIET_TIME`` / 2 cycles after it comes up (the settle time) a
 session ignores session entries without ``ACK``. After that, a session entry without ``ACK``
 means that the peer has started a new session, and the session flushes. A
-session entry with ``ACK`` is a late entry of the handshake and is ignored.
+session entry with ``ACK`` never flushes a session that is UP.
 
 Flush
 ^^^^^
@@ -579,9 +596,9 @@ Message model
 
 ``model/credit_proto.m`` models up to two sources, one destination and up to
 two planes, at the smallest sizes at which requests collide. A source and the
-destination each run the session state machine for their pair. In some
-configurations the destination also has a competing flow, which takes
-whatever pool credit is left.
+destination each run the session state machine for their pair, without the
+answers of an UP session. In some configurations the destination also has a
+competing flow, which takes whatever pool credit is left.
 
 .. list-table:: Model sizes
    :header-rows: 1
