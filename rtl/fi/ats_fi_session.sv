@@ -373,12 +373,12 @@ module ats_fi_session
   logic                                   quiet_drop_q;
 
   // Keep each plane's source from beat 0 until the check at the last beat.
-  // A corrupted header names a random source, so nothing counts before the
+  // A corrupted header can name any source, so nothing counts before the
   // check.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrival_pending_q <= '0;
-      quiet_drop_q   <= 1'b0;
+      quiet_drop_q      <= 1'b0;
     end else begin
       quiet_drop_q <= 1'b0;
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
