@@ -1077,7 +1077,7 @@ any of these figures is missing, as well as on any miss.
      - 9,296
      - 2,588
      - 44.4%
-     - 49 s
+     - 35 s
      - 1,312.2 / 42.6
      - 1,560.6 / 41.3
      - 0
@@ -1192,11 +1192,12 @@ for setup and for hold. The FI entry transmitter and the PE output
 scheduler were laid out again on the same commit with eight cores and gave
 the same cells, utilization, slack and DRC figures as in the table.
 
-The session unit and the FI entry receiver were laid out on the RTL of
-commit ``d45a4fe`` with ``PNR_CORES=2``, in one run of ``make pnr`` that took
-54 s and 71 s for the two. Their total negative slack is 0 at both corners,
-for setup and for hold, the router left no violation, and both routed
-netlists were proved equal to their RTL.
+The session unit was laid out on the RTL of commit ``93261d6`` and the FI
+entry receiver on that of commit ``d45a4fe``, whose receiver is the same,
+each with ``PNR_CORES=2``. The two runs of ``make pnr`` took 39 s and 71 s.
+Their total negative slack is 0 at both corners, for setup and for hold, the
+router left no violation, and both routed netlists were proved equal to
+their RTL.
 
 The packer was laid out on the RTL of commit ``4c9a577`` with
 ``PNR_CORES=2``, while other jobs kept most of the machine's cores busy.
