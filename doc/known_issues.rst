@@ -415,7 +415,8 @@ Weaknesses
        its grant entry at any time, which brings a source in SYNC UP as any
        other entry does. The answer rule and its bound are checked by the
        session unit tests only (``fi_session_answer``,
-       ``fi_session_pair_lost_answer``, ``fi_session_pair_slow_refresh``).
+       ``fi_session_pair_lost_answer``, ``fi_session_pair_slow_refresh``,
+       ``fi_session_pair_random_loss``).
    * - Egress flush end
      - A flush ends only when no multicast segment of the source is open,
        which waits for a cycle without a multicast cell. A discard number

@@ -227,6 +227,11 @@ Verification
        refresh phases and with nothing lost after the first SYNC. The peer
        comes UP within ``REFRESH`` and two transits, and the two then stay
        silent
+   * - ``fi_session_pair_random_loss``
+     - The same pair with a third of the entries lost both ways, at
+       ``REFRESH`` 64 and 256 and 16 phases. Whichever session comes UP
+       first, the other follows within ``REFRESH`` and two transits plus
+       ``REFRESH`` for each entry lost since, and the two then stay silent
    * - ``fi_session_reclaim``
      - A peer reachable on one plane kept, the reclaim timer restarted by a
        return in reach, the reclaim within ``QUIET_TIME`` to ``QUIET_TIME`` +

@@ -674,6 +674,10 @@ module ats_fi_session_tb #(
   transit_t to_peer[$];
   transit_t to_dut[$];
   int drop_window;
+  int loss_percent;
+  tb_random loss_rng;
+  int pair_lost;
+  int lost_at_first_up;
   int peer_pair_sent;
   int dut_pair_sent;
   int dut_pair_lost;
@@ -705,20 +709,34 @@ module ats_fi_session_tb #(
       peer_pair_sent = 0;
       dut_pair_sent = 0;
       dut_pair_lost = 0;
+      pair_lost = 0;
+      lost_at_first_up = 0;
       peer_up_at = -1;
       dut_up_at = -1;
       peer_link_up = 1'b0;
     end else begin
+      if (dut_up_at < 0 && peer_up_at < 0 && (session_open[PEER_NODE] || peer_open[NODE]))
+        lost_at_first_up = pair_lost;
       if (session_open[PEER_NODE] && dut_up_at < 0) dut_up_at = cycle;
       if (dut_sent_q) begin
         dut_pair_sent++;
-        if (dut_up_at >= 0 && cycle - dut_up_at <= drop_window)
+        if (dut_up_at >= 0 && cycle - dut_up_at <= drop_window) begin
           dut_pair_lost++;
-        else to_peer.push_back('{cycle + TRANSIT, dut_flags_q.ack, dut_flags_q.up});
+          pair_lost++;
+        end else if (loss_percent != 0 && loss_rng.range(0, 99) < loss_percent) begin
+          pair_lost++;
+        end else begin
+          to_peer.push_back('{cycle + TRANSIT, dut_flags_q.ack, dut_flags_q.up});
+        end
       end
       if (peer_sent_q) begin
         peer_pair_sent++;
-        if (peer_link_up) to_dut.push_back('{cycle + TRANSIT, peer_flags_q.ack, peer_flags_q.up});
+        if (!peer_link_up) begin
+        end else if (loss_percent != 0 && loss_rng.range(0, 99) < loss_percent) begin
+          pair_lost++;
+        end else begin
+          to_dut.push_back('{cycle + TRANSIT, peer_flags_q.ack, peer_flags_q.up});
+        end
       end
       if (to_peer.size() != 0 && to_peer[0].at <= cycle) begin
         if (peer_pair_sent != 0) peer_link_up = 1'b1;
@@ -779,6 +797,75 @@ module ats_fi_session_tb #(
       if (!session_open[PEER_NODE] || !peer_open[NODE]) fail("pair session left UP");
     end
     pair_mode = 1'b0;
+  endtask
+
+  // One pair run with random losses both ways. Whichever session comes UP
+  // first, the other must follow within REFRESH and two transits, plus
+  // REFRESH for each entry of the pair lost since.
+  task automatic pair_random_round(int offset);
+    int first_up;
+    int second_up;
+    int limit;
+    int quiet_from;
+    int dut_sent;
+    int peer_sent;
+    drop_window = -1;
+    pair_mode = 1'b1;
+    peer_rst_n = 1'b0;
+    do_reset();
+    wait_cycles(QUIET + SLACK + offset);
+    peer_rst_n = 1'b1;
+    wait_cycles(QUIET);
+    while (dut_up_at < 0 && peer_up_at < 0 && cycle < MAX_CYCLES - 20000) @(negedge clk);
+    first_up = (dut_up_at >= 0) ? dut_up_at : peer_up_at;
+    if (first_up < 0) begin
+      fail($sformatf("offset %0d: neither session UP", offset));
+    end else begin
+      second_up = -1;
+      forever begin
+        limit = first_up + (int'(refresh) + 1) * (1 + pair_lost - lost_at_first_up) + 2 * TRANSIT +
+            2 * NUM_FI + 16;
+        if (dut_up_at >= 0 && peer_up_at >= 0) begin
+          second_up = (dut_up_at > peer_up_at) ? dut_up_at : peer_up_at;
+          break;
+        end
+        if (cycle > limit) break;
+        @(negedge clk);
+      end
+      if (second_up < 0 || second_up > limit)
+        fail($sformatf("offset %0d: one session UP at %0d, the other not by %0d (%0d entries lost since)",
+                       offset, first_up, limit, pair_lost - lost_at_first_up));
+      else
+        $display("[%0d] offset %0d: UP at %0d and %0d cycles later, %0d entries lost in all, %0d after the first",
+                 cycle, offset, first_up, second_up - first_up, pair_lost,
+                 pair_lost - lost_at_first_up);
+    end
+
+    // Both UP: no entry of the pair once the last answers have landed
+    if (second_up >= 0) begin
+      quiet_from = second_up + 2 * TRANSIT + 2 * NUM_FI + 8;
+      while (cycle < quiet_from) @(negedge clk);
+      dut_sent  = dut_pair_sent;
+      peer_sent = peer_pair_sent;
+      wait_cycles(8 * (int'(refresh) + 1));
+      if (dut_pair_sent != dut_sent || peer_pair_sent != peer_sent)
+        fail($sformatf("offset %0d: %0d and %0d session entries between two UP sessions", offset,
+                       dut_pair_sent - dut_sent, peer_pair_sent - peer_sent));
+      if (!session_open[PEER_NODE] || !peer_open[NODE]) fail("pair session left UP");
+    end
+    pair_mode = 1'b0;
+  endtask
+
+  // Random losses of a third of the entries both ways, at two refresh intervals
+  task automatic test_pair_random_loss();
+    loss_percent = 33;
+    for (int round = 0; round < 16; round++) begin
+      refresh = TIMER_WIDTH'((round % 2 == 0) ? REFRESH : 4 * REFRESH);
+      $display("[%0d] random losses, REFRESH %0d, peer reset %0d cycles late", cycle, refresh,
+               13 * round);
+      pair_random_round(13 * round);
+    end
+    loss_percent = 0;
   endtask
 
   // Case A: this FI's answers in its settle time are all lost
@@ -873,6 +960,8 @@ module ats_fi_session_tb #(
     pair_peer_ack = 1'b0;
     pair_peer_up = 1'b0;
     drop_window = 0;
+    loss_percent = 0;
+    loss_rng = new(seed + 1000);
     other_valid = '0;
     other_source = '0;
     cell_valid = '0;
@@ -907,6 +996,7 @@ module ats_fi_session_tb #(
       "answer": test_answer();
       "pair_lost_answer": test_pair_lost_answer();
       "pair_slow_refresh": test_pair_slow_refresh();
+      "pair_random_loss": test_pair_random_loss();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
