@@ -599,6 +599,41 @@ package ats_fabric_bfm_pkg;
     endfunction
   endclass
 
+  // Session entry rule of a link model: session entries from src_fi to
+  // dst_fi whose ACK flag equals ack are taken out of the control beats. The
+  // rule arms at the first such entry on any lane it is given to and acts
+  // for window cycles from then, or for ever with a window of 0.
+  class ats_fab_entry_rule;
+    int src_fi;
+    int dst_fi;
+    bit ack;
+    longint window;
+    longint first_cycle;
+    longint dropped_cycles[$];
+
+    function new(int src_fi, int dst_fi, bit ack, longint window = 0);
+      this.src_fi = src_fi;
+      this.dst_fi = dst_fi;
+      this.ack = ack;
+      this.window = window;
+      first_cycle = -1;
+    endfunction
+
+    function bit applies_to(ctrl_entry_t entry, longint cycle);
+      addr_entry_t addressed;
+      entry_flags_t flags;
+      if (!session_entry(entry)) return 1'b0;
+      addressed = entry.body;
+      flags = addressed.flags;
+      if (int'(addressed.src_fi) != src_fi || int'(addressed.dst_fi) != dst_fi) return 1'b0;
+      if (flags.ack != ack) return 1'b0;
+      if (first_cycle < 0) first_cycle = cycle;
+      if (window > 0 && cycle >= first_cycle + window) return 1'b0;
+      dropped_cycles.push_back(cycle);
+      return 1'b1;
+    endfunction
+  endclass
+
   // Grant check over the addressed entries the FIs send. Every non-zero
   // GRANT total must be a request total or segment end that its source sent
   // to that destination in its current or previous session. A source's
@@ -782,13 +817,25 @@ package ats_fabric_bfm_pkg;
     local ctrl_entry_t delayed_entry[$];
     local longint delayed_due[$];
 
+    // Session entry rules, and cells put on the line by the test
+    ats_fab_entry_rule entry_rules[$];
+    int entries_dropped;
+    int cells_injected;
+    local ats_fab_cell_record injected[$];
+
     // Records for the tests: entries by sender and receiver FI (64 times
     // the source plus the destination), the first HELLO after hello_mark
     // that shows the link out of DOWN, intact unicast cells passed on by
     // destination, and a log of unicast cells
     ats_fab_credit_monitor monitor;
     longint session_cycles[int][$];
+    bit session_acks[int][$];
     longint plain_last[int];
+
+    // The first flag-free entry per pair from plain_mark on, and its type
+    longint plain_mark;
+    longint plain_first[int];
+    int plain_first_type[int];
     longint hello_mark;
     longint hello_active_first;
     int cells_passed_to[64];
@@ -822,6 +869,7 @@ package ats_fabric_bfm_pkg;
       delay_session_dst = -1;
       hello_mark = -1;
       hello_active_first = -1;
+      plain_mark = -1;
     endfunction
 
     function bit locked_at(longint at);
@@ -936,8 +984,19 @@ package ats_fabric_bfm_pkg;
         addressed_count++;
         addressed = entry.body;
         pair = 64 * int'(addressed.src_fi) + int'(addressed.dst_fi);
-        if (session_entry(entry)) session_cycles[pair].push_back(cycle);
-        else if (addressed.flags == '0) plain_last[pair] = cycle;
+        if (session_entry(entry)) begin
+          entry_flags_t flags;
+          flags = addressed.flags;
+          session_cycles[pair].push_back(cycle);
+          session_acks[pair].push_back(flags.ack);
+        end
+        else if (addressed.flags == '0) begin
+          plain_last[pair] = cycle;
+          if (plain_mark >= 0 && cycle >= plain_mark && !plain_first.exists(pair)) begin
+            plain_first[pair] = cycle;
+            plain_first_type[pair] = int'(entry.entry_type);
+          end
+        end
         if (monitor != null) monitor.entry(cycle, int'(entry.entry_type), addressed);
         note_flow_entry(int'(entry.entry_type), addressed);
         if (int'(entry.entry_type) != 9) continue;
@@ -988,6 +1047,68 @@ package ats_fabric_bfm_pkg;
       end
       if (changed) data[255:224] = control_crc(data);
       return data;
+    endfunction
+
+    // Take out the session entries that a rule names, with the beat CRC
+    // made good again
+    local function logic [255:0] drop_entries(logic [255:0] data, longint cycle);
+      bit changed;
+      changed = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        ctrl_entry_t entry;
+        entry = data[56*k+:56];
+        foreach (entry_rules[r]) begin
+          if (entry_rules[r].applies_to(entry, cycle)) begin
+            data[56*k+:56] = '0;
+            entries_dropped++;
+            changed = 1'b1;
+            break;
+          end
+        end
+      end
+      if (changed) data[255:224] = control_crc(data);
+      return data;
+    endfunction
+
+    // Queue a cell built by the test for the far end
+    function void inject_cell(logic [255:0] beats[8]);
+      ats_fab_cell_record record;
+      record = new();
+      record.beats = beats;
+      record.cycle = ctrl.cycle;
+      injected.push_back(record);
+    endfunction
+
+    function int injected_waiting();
+      return injected.size();
+    endfunction
+
+    // Put the oldest injected cell on the line in eight idle slots, which
+    // may hold one control beat between them. The far end frames cells by
+    // valid and sop only, so any slot may start it.
+    local function void release_injected();
+      int slots[$];
+      int controls;
+      if (injected.size() == 0 || held.size() > 0) return;
+      if (line_beat.size() < 9 || line_beat[0].valid) return;
+      controls = 0;
+      for (int i = 0; i < line_beat.size() && slots.size() < 8; i++) begin
+        if (line_beat[i].valid && !line_beat[i].control) return;
+        if (!line_beat[i].valid) slots.push_back(i);
+        else if (++controls > 1) return;
+      end
+      if (slots.size() < 8) return;
+      foreach (slots[b]) begin
+        pcs_beat_t beat;
+        beat = '0;
+        beat.valid = 1'b1;
+        beat.sop = (b == 0);
+        beat.data = injected[0].beats[b];
+        line_beat[slots[b]] = beat;
+        line_tag[slots[b]] = -1;
+      end
+      void'(injected.pop_front());
+      cells_injected++;
     endfunction
 
     // Put the oldest held cell back on the line once it is due, which is
@@ -1168,6 +1289,7 @@ package ats_fabric_bfm_pkg;
       end else if (beat.valid && beat.control) begin
         controls_in++;
         count_entries(beat.data, cycle);
+        if (entry_rules.size() > 0) beat.data = drop_entries(beat.data, cycle);
         if (delay_session_src >= 0 || delayed_entry.size() > 0)
           beat.data = delay_entries(beat.data, cycle);
         if (corrupt_control_every > 0) begin
@@ -1206,6 +1328,7 @@ package ats_fabric_bfm_pkg;
       end
       if (line_beat.size() == latency) begin
         release_held(cycle);
+        release_injected();
         out = line_beat.pop_front();
         out_tag = line_tag.pop_front();
         void'(line_cycle.pop_front());
