@@ -19,6 +19,7 @@ dv/fabric/ats_fabric_feature_tests_pkg.sv
 dv/fabric/ats_fabric_fault_tests_pkg.sv
 dv/fabric/ats_fabric_cex_tests_pkg.sv
 dv/fabric/ats_fabric_review_tests_pkg.sv
+dv/fabric/ats_fabric_session_tests_pkg.sv
 dv/fabric/ats_fabric_fi_chip.sv
 dv/fabric/ats_fabric_pe_chip.sv
 dv/fabric/tb_fabric.sv

@@ -11,7 +11,7 @@ module tb_fabric;
   import ats_pkg::*;
   import ats_fabric_pkg::*;
   import ats_fabric_env_pkg::*;
-  import ats_fabric_review_tests_pkg::*;
+  import ats_fabric_session_tests_pkg::*;
 
   localparam int NUM_FI = TB_NUM_FI;
   localparam int NUM_PLANES = FABRIC_PLANES;
@@ -200,7 +200,7 @@ module tb_fabric;
 
   initial begin
     ats_fabric_env env;
-    ats_fabric_review_tests tests;
+    ats_fabric_session_tests tests;
     int seed;
     int errors;
 

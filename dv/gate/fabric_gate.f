@@ -25,5 +25,6 @@ dv/fabric/ats_fabric_feature_tests_pkg.sv
 dv/fabric/ats_fabric_fault_tests_pkg.sv
 dv/fabric/ats_fabric_cex_tests_pkg.sv
 dv/fabric/ats_fabric_review_tests_pkg.sv
+dv/fabric/ats_fabric_session_tests_pkg.sv
 dv/fabric/ats_fabric_pe_chip.sv
 dv/fabric/tb_fabric.sv
