@@ -1,4 +1,4 @@
-// Fabric tests of session start-up
+// Fabric tests of session start-up and quiet drops
 
 package ats_fabric_session_tests_pkg;
   import ats_pkg::*;
@@ -15,6 +15,7 @@ package ats_fabric_session_tests_pkg;
   // Transit bound taken for the four-FI fabric at light load, a few hundred
   // cycles with margin
   localparam int TRANSIT = 500;
+  localparam int LINK_FIELD_CRC = 4;
 
   // Longest quiet time and settle time at a QUIET_TIME (Sessions in the
   // credit protocol chapter)
@@ -24,6 +25,42 @@ package ats_fabric_session_tests_pkg;
 
   function automatic int settle_longest(int quiet);
     return quiet / 2 + quiet / 16 + 24;
+  endfunction
+
+  // One unicast cell holding a whole packet, with its cell CRC
+  function automatic void unicast_cell(int src_fi, int src_port, int traffic_class, int dest,
+                                       int seq, int unsigned id, int length,
+                                       output logic [255:0] beats[8]);
+    logic [127:0] header;
+    logic [127:0] chunk;
+    int chunks;
+    chunks = (length + 15) / 16;
+    header = '0;
+    header[1:0] = 2'd1;
+    header[4:2] = 3'(traffic_class);
+    header[10:5] = 6'(src_fi);
+    header[12:11] = 2'(src_port);
+    header[24:13] = 12'(dest);
+    header[36:25] = 12'(seq);
+    header[39] = 1'b1;
+    header[40] = 1'b1;
+    header[52:49] = 4'(chunks);
+    header[55:53] = 3'd1;
+    header[59:56] = 4'(chunks - 1);
+    header[63:60] = 4'(length - 16 * (chunks - 1) - 1);
+    foreach (beats[b]) beats[b] = '0;
+    beats[0][127:0] = header;
+
+    // Payload words as a host packet carries them
+    for (int c = 0; c < CELL_PAYLOAD_CHUNKS; c++) begin
+      chunk = '0;
+      if (c < chunks)
+        for (int w = 0; w < 4; w++)
+          if (16 * c + 4 * w < length) chunk[32*w+:32] = payload_word(id, 4 * c + w);
+      if (c % 2 == 1) beats[(c+1)/2][127:0] = chunk;
+      else beats[(c+1)/2][255:128] = chunk;
+    end
+    beats[0][127:96] = cell_crc(beats);
   endfunction
 
   class ats_fabric_session_tests extends ats_fabric_review_tests;
@@ -36,6 +73,7 @@ package ats_fabric_session_tests_pkg;
       case (name)
         "session_lost_answer": session_lost_answer();
         "session_late_refresh": session_late_refresh();
+        "quiet_drop_crc": quiet_drop_crc();
         default: super.run(name);
       endcase
     endtask
@@ -280,6 +318,86 @@ package ats_fabric_session_tests_pkg;
     // after the longest settle time of 2,836.
     task session_late_refresh();
       session_start(plusarg_int("quiet", 5000), plusarg_int("stagger", 3400), 1'b0);
+    endtask
+
+    // -------------------------------------------------------------------
+    // Cells with a bad CRC from a source without a session. FI 3 is powered
+    // off, and the link model into FI 0 on plane 0 carries six unicast
+    // cells naming FI 3 as source, 40 cycles apart, each with one payload
+    // bit flipped, then one intact cell.
+    // -------------------------------------------------------------------
+    task quiet_drop_crc();
+      ats_fab_list_traffic traffic;
+      ats_fab_packet packets[$];
+      ats_fab_lane lane;
+      logic [255:0] beats[8];
+      logic [31:0] status;
+      longint base;
+      longint count;
+      int plane;
+      int src;
+      int bad;
+
+      plane = 0;
+      src = 3;
+      bad = 6;
+      traffic = new();
+      random_hosts(1000, 1000, 0, 1000);
+      env.bring_up(src);
+      lane = env.down[env.link_index(0, plane)];
+
+      // Start from a clear error status
+      env.fi_apb[0].write(REG_ERR_STATUS, '1);
+      env.fi_apb[0].read(REG_ERR_STATUS, status);
+      env.check(!status[ERR_FI_QUIET_DROP], $sformatf("fi0: ERR_STATUS %h before any cell", status));
+      env.read_counter64(1'b0, 0, 16'(REG_LINK_COUNTERS + 128 * plane + 8 * LINK_FIELD_CRC), base);
+
+      // Send the bad cells
+      env.note($sformatf("%0d cells from fi%0d with one payload bit flipped into fi0 on plane %0d",
+                         bad, src, plane));
+      for (int n = 0; n < bad; n++) begin
+        unicast_cell(src, 0, 0, 0, n, 32'h00C0_0000 + n, 200, beats);
+        beats[2][40] = !beats[2][40];
+        lane.inject_cell(beats);
+        env.cycles(40);
+      end
+      while (lane.injected_waiting() > 0) env.cycles(1);
+      env.cycles(100);
+      env.read_counter64(1'b0, 0, 16'(REG_LINK_COUNTERS + 128 * plane + 8 * LINK_FIELD_CRC), count);
+      env.fi_apb[0].read(REG_ERR_STATUS, status);
+      env.note($sformatf("fi0 plane %0d: link field 4 counts %0d, ERR_STATUS %h", plane,
+                         count - base, status));
+      env.check(lane.cells_injected == bad, $sformatf("%0d of %0d cells put on the line",
+                                                      lane.cells_injected, bad));
+      env.check(count - base == bad, $sformatf("fi0 plane %0d: link field 4 counts %0d, expected %0d",
+                                               plane, count - base, bad));
+      env.check(status[ERR_BAD_CRC], $sformatf("fi0: ERR_STATUS %h without the bad CRC bit", status));
+      env.check(!status[ERR_FI_QUIET_DROP], $sformatf(
+                "fi0: ERR_STATUS %h, bit 5 (quiet drop) set by cells whose CRC failed", status));
+      env.check(!status[ERR_LINK_LEFT_UP], $sformatf("fi0: ERR_STATUS %h, a link left UP", status));
+
+      // One intact cell from the same source
+      env.note($sformatf("one intact cell from fi%0d", src));
+      unicast_cell(src, 0, 0, 0, bad, 32'h00C0_0000 + bad, 200, beats);
+      lane.inject_cell(beats);
+      while (lane.injected_waiting() > 0) env.cycles(1);
+      env.cycles(100);
+      env.read_counter64(1'b0, 0, 16'(REG_LINK_COUNTERS + 128 * plane + 8 * LINK_FIELD_CRC), count);
+      env.fi_apb[0].read(REG_ERR_STATUS, status);
+      env.note($sformatf("fi0 plane %0d: link field 4 counts %0d, ERR_STATUS %h", plane,
+                         count - base, status));
+      env.check(count - base == bad, $sformatf(
+                "fi0 plane %0d: link field 4 counts %0d after the intact cell, expected %0d", plane,
+                count - base, bad));
+      env.check(status[ERR_FI_QUIET_DROP], $sformatf(
+                "fi0: ERR_STATUS %h, bit 5 (quiet drop) clear after the intact cell", status));
+
+      // The planes still carry traffic to FI 0
+      add_packets(traffic, packets, 1, 0, 0, 4);
+      add_packets(traffic, packets, 2, 1, 0, 4);
+      env.set_traffic(traffic);
+      env.drain(12000);
+      expect_all_delivered();
     endtask
   endclass
 
