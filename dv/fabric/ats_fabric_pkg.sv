@@ -184,6 +184,42 @@ package ats_fabric_pkg;
     return ~crc;
   endfunction
 
+  // One unicast cell holding a whole packet, with its cell CRC
+  function automatic void unicast_cell(int src_fi, int src_port, int traffic_class, int dest,
+                                       int seq, int unsigned id, int length,
+                                       output logic [255:0] beats[8]);
+    logic [127:0] header;
+    logic [127:0] chunk;
+    int chunks;
+    chunks = (length + 15) / 16;
+    header = '0;
+    header[1:0] = 2'd1;
+    header[4:2] = 3'(traffic_class);
+    header[10:5] = 6'(src_fi);
+    header[12:11] = 2'(src_port);
+    header[24:13] = 12'(dest);
+    header[36:25] = 12'(seq);
+    header[39] = 1'b1;
+    header[40] = 1'b1;
+    header[52:49] = 4'(chunks);
+    header[55:53] = 3'd1;
+    header[59:56] = 4'(chunks - 1);
+    header[63:60] = 4'(length - 16 * (chunks - 1) - 1);
+    foreach (beats[b]) beats[b] = '0;
+    beats[0][127:0] = header;
+
+    // Payload words as a host packet carries them
+    for (int c = 0; c < CELL_PAYLOAD_CHUNKS; c++) begin
+      chunk = '0;
+      if (c < chunks)
+        for (int w = 0; w < 4; w++)
+          if (16 * c + 4 * w < length) chunk[32*w+:32] = payload_word(id, 4 * c + w);
+      if (c % 2 == 1) beats[(c+1)/2][127:0] = chunk;
+      else beats[(c+1)/2][255:128] = chunk;
+    end
+    beats[0][127:96] = cell_crc(beats);
+  endfunction
+
   // Cell header fields, decoded by bit position
   typedef struct {
     int cell_type;

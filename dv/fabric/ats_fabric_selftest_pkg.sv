@@ -114,9 +114,11 @@ package ats_fabric_selftest_pkg;
     int extra_control_permille;
 
     // With session_src set, entry 0 of every session_every-th control beat
-    // is a session entry from that FI to FI 1, numbered in its payload
+    // is a session entry from that FI to FI 1 with session_flags, numbered
+    // in its payload
     int session_src;
     int session_every;
+    logic [2:0] session_flags;
     int sessions_sent;
     longint session_sent_at[int];
 
@@ -136,6 +138,7 @@ package ats_fabric_selftest_pkg;
       extra_control_permille = 100;
       session_src = -1;
       session_every = 1;
+      session_flags = 3'b001;
     endfunction
 
     function logic [255:0] control_beat();
@@ -151,7 +154,7 @@ package ats_fabric_selftest_pkg;
         session = '0;
         session.dst_fi = 6'd1;
         session.src_fi = 6'(session_src);
-        session.flags = 3'b001;
+        session.flags = session_flags;
         session.payload = 34'(sessions_sent);
         data[55:0] = {ENTRY_STATUS, 52'(session)};
         session_sent_at[sessions_sent] = ctrl.cycle;

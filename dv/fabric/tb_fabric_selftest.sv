@@ -768,11 +768,13 @@ module tb_fabric_selftest;
     ats_fab_pcs_receiver receiver;
     ats_fab_cell_rule drop_rule;
     ats_fab_cell_rule hold_rule;
+    ats_fab_entry_rule entry_rule;
     int latency;
     int good;
     int sent;
     int target;
     int bad_controls;
+    int first_session;
     longint from;
 
     ctrl.fi_rst_n <= '0;
@@ -908,6 +910,89 @@ module tb_fabric_selftest;
       check(receiver.controls_bad_crc == bad_controls, "a beat with a moved entry failed its CRC");
       $display("[%0d] link controls: %0d session entries delayed", ctrl.cycle,
                model_lane.entries_delayed);
+    end
+
+    // Take out FI 6's session entries with ACK for 1,000 cycles from the first
+    entry_rule = new(6, 1, 1'b1, 1000);
+    model_lane.entry_rules.push_back(entry_rule);
+    bad_controls = receiver.controls_bad_crc;
+    from = ctrl.cycle;
+    first_session = sender.sessions_sent;
+    sender.session_src = 6;
+    sender.session_flags = 3'b011;
+    sender.session_every = 4;
+    cycles(80 * 33);
+    sender.session_src = -1;
+    sender.session_flags = 3'b001;
+    cycles(200);
+    begin
+      bit arrived[int];
+      int wrong;
+      int dropped;
+      longint offset;
+      foreach (receiver.seen_beat[c]) begin
+        if (c < from || !receiver.seen_beat[c].control) continue;
+        for (int k = 0; k < 4; k++) begin
+          ctrl_entry_t entry;
+          addr_entry_t addressed;
+          entry = receiver.seen_beat[c].data[56*k+:56];
+          addressed = entry.body;
+          if (!session_entry(entry) || addressed.src_fi != 6'd6) continue;
+          arrived[int'(addressed.payload)] = 1'b1;
+        end
+      end
+      // The first entry sent armed the rule, which sees each entry a fixed
+      // number of cycles after the sender built it
+      wrong = 0;
+      dropped = 0;
+      offset = entry_rule.first_cycle - sender.session_sent_at[first_session];
+      for (int n = first_session; n < sender.sessions_sent; n++) begin
+        bit in_window;
+        in_window = sender.session_sent_at[n] + offset < entry_rule.first_cycle + 1000;
+        if (in_window) dropped++;
+        if (in_window == arrived.exists(n)) wrong++;
+      end
+      check(dropped > 0 && dropped < sender.sessions_sent - first_session, $sformatf(
+            "%0d of %0d session entries sent inside the window", dropped,
+            sender.sessions_sent - first_session));
+      check(wrong == 0, $sformatf(
+            "%0d session entries arrived inside the window or were lost outside it", wrong));
+      check(model_lane.entries_dropped == dropped, $sformatf(
+            "%0d entries taken out, %0d sent inside the window", model_lane.entries_dropped,
+            dropped));
+      check(receiver.controls_bad_crc == bad_controls, "a beat with an entry taken out failed its CRC");
+      $display("[%0d] link controls: %0d session entries with ACK taken out", ctrl.cycle,
+               model_lane.entries_dropped);
+    end
+
+    // Put a built cell and a corrupted copy on an idle line
+    begin
+      logic [255:0] beats[8];
+      int bad;
+      int found;
+      int broken;
+      good = receiver.cells_good;
+      bad = receiver.cells_bad_crc;
+      broken = receiver.cells_cut + receiver.stray_beats;
+      unicast_cell(2, 1, 3, 1, 77, 32'h00AB_0000, 200, beats);
+      model_lane.inject_cell(beats);
+      beats[3][40] = !beats[3][40];
+      model_lane.inject_cell(beats);
+      cycles(300);
+      check(model_lane.cells_injected == 2 && model_lane.injected_waiting() == 0, $sformatf(
+            "%0d built cells put on the line", model_lane.cells_injected));
+      check(receiver.cells_good - good == 1 && receiver.cells_bad_crc - bad == 1, $sformatf(
+            "%0d good and %0d bad cells of the two built ones", receiver.cells_good - good,
+            receiver.cells_bad_crc - bad));
+      found = 0;
+      for (int i = good; i < receiver.good_headers.size(); i++)
+      if (decode_header(receiver.good_headers[i]).seq == 77 &&
+          decode_header(receiver.good_headers[i]).src_fi == 2)
+        found++;
+      check(found == 1, "the built cell did not arrive with its header");
+      check(receiver.cells_cut + receiver.stray_beats == broken, "a built cell broke the framing");
+      $display("[%0d] link controls: %0d built cells put on the line", ctrl.cycle,
+               model_lane.cells_injected);
     end
 
     // Two lock windows
