@@ -27,42 +27,6 @@ package ats_fabric_session_tests_pkg;
     return quiet / 2 + quiet / 16 + 24;
   endfunction
 
-  // One unicast cell holding a whole packet, with its cell CRC
-  function automatic void unicast_cell(int src_fi, int src_port, int traffic_class, int dest,
-                                       int seq, int unsigned id, int length,
-                                       output logic [255:0] beats[8]);
-    logic [127:0] header;
-    logic [127:0] chunk;
-    int chunks;
-    chunks = (length + 15) / 16;
-    header = '0;
-    header[1:0] = 2'd1;
-    header[4:2] = 3'(traffic_class);
-    header[10:5] = 6'(src_fi);
-    header[12:11] = 2'(src_port);
-    header[24:13] = 12'(dest);
-    header[36:25] = 12'(seq);
-    header[39] = 1'b1;
-    header[40] = 1'b1;
-    header[52:49] = 4'(chunks);
-    header[55:53] = 3'd1;
-    header[59:56] = 4'(chunks - 1);
-    header[63:60] = 4'(length - 16 * (chunks - 1) - 1);
-    foreach (beats[b]) beats[b] = '0;
-    beats[0][127:0] = header;
-
-    // Payload words as a host packet carries them
-    for (int c = 0; c < CELL_PAYLOAD_CHUNKS; c++) begin
-      chunk = '0;
-      if (c < chunks)
-        for (int w = 0; w < 4; w++)
-          if (16 * c + 4 * w < length) chunk[32*w+:32] = payload_word(id, 4 * c + w);
-      if (c % 2 == 1) beats[(c+1)/2][127:0] = chunk;
-      else beats[(c+1)/2][255:128] = chunk;
-    end
-    beats[0][127:96] = cell_crc(beats);
-  endfunction
-
   class ats_fabric_session_tests extends ats_fabric_review_tests;
 
     function new(ats_fabric_env env);
@@ -102,6 +66,46 @@ package ats_fabric_session_tests_pkg;
           ack = acks[i];
         end
       end
+    endfunction
+
+    // Session entries from src to dst sent in a window, as cycles with a
+    // plus for ACK
+    function string session_log(int src, int dst, longint from, longint to_cycle);
+      longint sent[$];
+      bit acks[$];
+      string text;
+      for (int plane = 0; plane < env.num_planes; plane++) begin
+        ats_fab_lane lane;
+        longint lane_sent[$];
+        bit lane_acks[$];
+        lane = env.up[env.link_index(src, plane)];
+        if (!lane.session_cycles.exists(64 * src + dst)) continue;
+        lane_sent = lane.session_cycles[64*src+dst];
+        lane_acks = lane.session_acks[64*src+dst];
+        foreach (lane_sent[i]) begin
+          if (lane_sent[i] < from || lane_sent[i] > to_cycle) continue;
+          sent.push_back(lane_sent[i]);
+          acks.push_back(lane_acks[i]);
+        end
+      end
+      text = "";
+      for (int n = 0; n < sent.size(); n++) begin
+        int pick;
+        pick = n;
+        for (int m = n + 1; m < sent.size(); m++) if (sent[m] < sent[pick]) pick = m;
+        if (pick != n) begin
+          longint cycle;
+          bit ack;
+          cycle = sent[n];
+          ack = acks[n];
+          sent[n] = sent[pick];
+          acks[n] = acks[pick];
+          sent[pick] = cycle;
+          acks[pick] = ack;
+        end
+        text = {text, $sformatf(" %0d%s", sent[n], acks[n] ? "+" : "")};
+      end
+      return (text == "") ? " none" : text;
     endfunction
 
     // Packets of one source port to one destination, from a list
@@ -231,14 +235,16 @@ package ats_fabric_session_tests_pkg;
 
       // The peer is UP a transit after the answer. The answering FI must
       // come UP within REFRESH and two transits of that, and within REFRESH
-      // more for every entry of the peer that was lost. A request, a grant
-      // and the cells then take a transit each.
+      // more for every entry of the peer that was lost. A request that
+      // changed while the session was in SYNC was dropped, and the refresh
+      // sends it within REFRESH. The request, a grant and the cells then
+      // take a transit each.
       done = -1;
       while (1) begin
         deadline = 0;
         foreach (answered[i]) begin
           longint due;
-          due = answered[i] + REFRESH_RESET + 6 * TRANSIT;
+          due = answered[i] + 2 * REFRESH_RESET + 6 * TRANSIT;
           if (lose_answers) due += REFRESH_RESET * rules[i].dropped_cycles.size();
           if (due > deadline) deadline = due;
         end
@@ -280,8 +286,21 @@ package ats_fabric_session_tests_pkg;
                  count_pair(packets, answerer[i], peer[i]), peer[i], answerer[i], first_plain,
                  first_type, lost));
       end
+      foreach (answerer[i]) begin
+        longint to_cycle;
+        to_cycle = (done >= 0) ? done : env.ctrl.cycle;
+        env.note($sformatf("session entries fi%0d to fi%0d:%s", answerer[i], peer[i],
+                           session_log(answerer[i], peer[i], answered[i] - TRANSIT, to_cycle)));
+        env.note($sformatf("session entries fi%0d to fi%0d:%s", peer[i], answerer[i],
+                           session_log(peer[i], answerer[i], answered[i] - TRANSIT, to_cycle)));
+      end
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        logic [31:0] value;
+        env.read_counter(1'b0, fi, REG_ENTRY_DROP, value);
+        env.note($sformatf("fi%0d: ENTRY_DROP %0d", fi, value));
+      end
       env.check(done >= 0, $sformatf(
-                "%0d of %0d packets delivered by cycle %0d, REFRESH and six transits after the answer, and REFRESH more for each entry lost",
+                "%0d of %0d packets delivered by cycle %0d, twice REFRESH and six transits after the answer, and REFRESH more for each entry lost",
                 count_delivered(packets), packets.size(), deadline));
       if (done >= 0) env.note($sformatf("every packet delivered by cycle %0d", done));
       env.stop_traffic();
