@@ -69,7 +69,12 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        sees the sender's phase, and with ``follow`` the later cells of its
        flow on that lane wait behind it. The session entries of one FI can
        be taken out of its control beats and put into an empty entry of a
-       later beat once a delay has passed. Every cell a knob touches is
+       later beat once a delay has passed. A session entry rule takes the
+       session entries of one FI to another whose ``ACK`` flag has a given
+       value out of the control beats, for a window of cycles or for good,
+       and one rule given to several lanes shares its window. A test can
+       also put cells that it built into idle slots of a lane, with the
+       framing of a real cell. Every cell a knob touches is
        recorded. The models also count cells by class and the entries of
        every control beat, by cycle within the 33-cycle frame, and record
        the session entries and flag-free addressed entries per sender and
@@ -252,7 +257,10 @@ are in ``dv/fabric/tests.txt`` and use the top ``tb_fabric_selftest``.
        source: a cell dropped by sequence number, a cell held 300 cycles
        that arrives whole, good, in its flow's order and in a slot of the
        sender's phase, session entries that all arrive 200 to 266 cycles
-       late in beats with a good CRC, and two lock windows.
+       late in beats with a good CRC, session entries with ``ACK`` taken out
+       for exactly a 1,000-cycle window, a built cell and a corrupted copy
+       put on an idle line that arrive as one good and one bad cell, and
+       two lock windows.
    * - ``fabric_selftest_stop``
      - A source that honours the stop vector sends packets alternately to
        two FIs through the loopback while the testbench raises one FI's stop
@@ -769,6 +777,77 @@ check every packet through the scoreboard as the other fabric tests do.
        unicast packets of other FIs are lost to PE 2's unicast thresholds.
        The two resets ran into the cycle watchdog before their final check
        (see the known issues list).
+
+Session start-up and quiet drops
+--------------------------------
+
+These tests cover a session that must come UP when its peer has no traffic
+for it, and the error bit of a quiet drop. They are in
+``dv/fabric/tests.txt``, run in both simulators, and check every packet
+through the scoreboard. In the two session tests every chip leaves reset
+together except FI 1, which leaves it a stagger later, and every FI is given
+``QUIET_TIME`` and ``REFRESH`` over APB at its configuration. A pair of FIs
+is taken when one side's first session entry carries ``ACK`` and the
+other's does not: the first side answered a SYNC of a peer that came UP on
+that answer. The answering FI is given four packets of 64 to 2,000 bytes for
+that peer at once, and the peer has none for it. Each packet must arrive
+within twice ``REFRESH`` plus six transits of 500 cycles after the answer,
+and ``REFRESH`` more for every entry that the link models took out. The peer
+is UP one transit after the answer, and the answering FI must come UP within
+``REFRESH`` and two transits of that (Sessions in the credit protocol
+chapter). A request that changed while the session was in SYNC was dropped,
+and the refresh sends it again within ``REFRESH``. The request, the grant
+and the cells take one transit each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Test
+     - What it checks
+     - Cover points
+     - Status
+   * - ``fabric_session_lost_answer``
+     - Reset values of ``QUIET_TIME`` and ``REFRESH``, and a stagger of
+       1,000 cycles, so FI 1 refreshes its answer inside the peer's settle
+       time. From each answer on, the link models take out every session
+       entry with ``ACK`` that the peer sends for its longest settle time
+       and a transit, which covers every answer it can send in its settle
+       time.
+     - answers of an UP peer lost
+     - Passes in both simulators at seed 1. FI 1 answered the SYNC of FIs
+       0, 2 and 3, and the link models took out three entries with ``ACK``
+       of each peer: its answer on coming UP and its answers to FI 1's next
+       two entries. The fourth answer brought FI 1 UP, and the last packet
+       arrived at cycle 33,711 against a bound of 44,048. On the RTL before
+       the session answers each peer answered once, in its settle time,
+       that answer was lost, and no packet had arrived by the bound of
+       35,856.
+   * - ``fabric_session_late_refresh``
+     - ``QUIET_TIME`` 5,000, so the settle time ends 2,500 to 2,836 cycles
+       after the peer comes UP, and a stagger of 3,400 cycles, so FI 1's
+       next session entry comes about 3,400 cycles after its answer.
+       Nothing is lost.
+     - refresh after the settle time
+     - Passes in both simulators at seed 1. Each peer answered FI 1's
+       entry with ``ACK`` at once, and the last packet arrived at cycle
+       24,995 against a bound of 31,760. On the RTL before the session
+       answers the peers ignored FI 1's entries 3,340 and 7,436 cycles after
+       its answer, and no packet had arrived by the bound.
+   * - ``fabric_quiet_drop_crc``
+     - FI 3 is powered off, so FI 0 has no session with it. The link model
+       into FI 0 on plane 0 carries six unicast cells that name FI 3 as
+       source, 40 cycles apart, each with one payload bit flipped after
+       its cell CRC was computed. FI 0's link field 4 of plane 0 must count
+       six, ``ERR_STATUS`` bit 2 must be set and bit 5 clear, and no link
+       may leave UP. One intact cell from FI 3 must then set bit 5 and leave
+       link field 4 unchanged, and packets of FIs 1 and 2 to FI 0 must
+       arrive afterwards.
+     - bad cell of a source without a session
+     - Passes in both simulators at seed 1, with ``ERR_STATUS`` 0x004
+       after the six bad cells and 0x024 after the intact one. On the RTL
+       that counted a quiet drop at the first beat of a cell, the bad cells
+       set bit 5.
 
 Targets
 -------
@@ -1774,6 +1853,11 @@ in ``make regress``.
    * - ``fabric_loss_cell_drop_sim``
      - Dropped and corrupted cells, with the CRC error counts and error
        bits that they set.
+   * - ``fabric_session_lost_answer``, ``fabric_session_late_refresh``
+     - Session handshakes of an FI that leaves reset after the others.
+   * - ``fabric_quiet_drop_crc``
+     - Cells with bad CRCs from a source without a session, and the error
+       bits that they must leave clear.
 
 ``pe_buffer_64`` is listed for the four-state simulator alone, because its
 Verilator build has not been completed, so CI runs it there too.
