@@ -17,10 +17,15 @@ module ats_pe_buffer_tb;
   localparam int CELL_BITS = BEATS_PER_CELL * BEAT_WIDTH;
   localparam int LATENCY_LIMIT = 80;
   localparam int IDLE_AGE = 40;
+  // Idle rule of the PE chapter of the specification (Cells), counted from
+  // the arrival of beat 0 at the PE
+  localparam int HOLD_LIMIT = 50;
+  localparam int READY_LEAD = 3;
 
   localparam int MODE_UNIFORM = 0;
   localparam int MODE_PERMUTE = 1;
   localparam int MODE_HOT = 2;
+  localparam int MODE_TABLE = 3;
 
   logic clk;
   // Checkers sample the reset synchronously in disable iff
@@ -75,6 +80,15 @@ module ats_pe_buffer_tb;
   int fixed_class;
   int bad_percent;
   bit idle_check;
+  // Links with frames of their own: beat 0 arrives at a random offset, and
+  // each output sends only in its own phase slot
+  bit framed;
+  int frame_offset[NUM_LINKS];
+  int out_table[NUM_LINKS];
+  int arrivals[NUM_LINKS][$];
+  bit slot_taken[NUM_LINKS];
+  int longest_hold;
+  int longest_hold_output;
 
   // Model
   tb_random rng;
@@ -329,6 +343,24 @@ module ats_pe_buffer_tb;
     return ((int'(frame.data_slot_index) + 1) % PHASES) == (link % PHASES);
   endfunction
 
+  // The framed link is ready in the data slot READY_LEAD data slots ahead of
+  // its phase slot, seen from the cycle before
+  function automatic bit ready_next(int link);
+    int index;
+    if (frame.data_slot_index == 5'd31) return 1'b0;
+    index = frame.control_slot ? 0 : int'(frame.data_slot_index) + 1;
+    return ((index + READY_LEAD) % PHASES) == (link % PHASES);
+  endfunction
+
+  // Beat 0 of a framed input arrives in the input's phase slot of its peer's
+  // frame, which runs frame_offset cycles behind the PE's
+  function automatic bit arrives_now(int link);
+    int peer_cycle;
+    peer_cycle = (int'(frame.frame_cycle) + int'(FRAME_CYCLES) - frame_offset[link]) %
+        int'(FRAME_CYCLES);
+    return peer_cycle < int'(CONTROL_SLOT_CYCLE) && peer_cycle % PHASES == link % PHASES;
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     $error("[%0d] %s", cycle, text);
@@ -347,6 +379,8 @@ module ats_pe_buffer_tb;
       drive_beat[out] = -1;
       collect_beat[out] = 0;
       link_beats[out] = 0;
+      arrivals[out].delete();
+      slot_taken[out] = 1'b0;
     end
   endfunction
 
@@ -555,11 +589,40 @@ module ats_pe_buffer_tb;
         end
       end
 
+      // Framed links: a cell is taken only in the cycle of cell_ready, and
+      // leaves in the output's phase slot three data slots later. A phase
+      // slot that takes no cell while the output holds a cell whose beat 0
+      // arrived HOLD_LIMIT or more cycles before breaks the idle rule.
+      if (framed) begin
+        for (int out = 0; out < NUM_LINKS; out++) begin
+          int age;
+          if (cell_ready[out]) slot_taken[out] = out_valid[out] && out_beat[out].sop;
+          if (frame.data_slot && int'(frame.data_slot_index) % PHASES == out % PHASES) begin
+            age = oldest_age(out);
+            if (!slot_taken[out] && link_up[out] && age > longest_hold) begin
+              longest_hold = age;
+              longest_hold_output = out;
+            end
+            if (!slot_taken[out] && link_up[out] && age >= HOLD_LIMIT) begin
+              idle_slots++;
+              fail($sformatf(
+                   "output %0d: phase slot %0d idle while it holds a cell whose beat 0 arrived %0d cycles before",
+                   out,
+                   frame.data_slot_index,
+                   age
+                   ));
+            end
+            slot_taken[out] = 1'b0;
+          end
+          cell_ready[out] <= link_up[out] && ready_next(out);
+        end
+      end
+
       // Link models: a few beats of room, one beat leaves per data slot. A
       // data slot with no beat while the output holds an old cell is idle.
       for (int out = 0; out < NUM_LINKS; out++) begin
         if (!link_up[out]) link_beats[out] = 0;
-        if (frame.data_slot) begin
+        if (!framed && frame.data_slot) begin
           if (link_beats[out] > 0) begin
             link_beats[out]--;
           end else if (idle_check && link_up[out] && oldest_age(out) >= IDLE_AGE) begin
@@ -568,12 +631,14 @@ module ats_pe_buffer_tb;
                  "output %0d: idle slot with a cell waiting %0d cycles", out, oldest_age(out)));
           end
         end
-        cell_ready[out] <= link_up[out] && link_beats[out] <= 1 && collect_beat[out] == 0 &&
-            rng.chance(
-            ready_percent
-        ) && rng.chance(
-            out_ready_percent[out]
-        );
+        if (!framed) begin
+          cell_ready[out] <= link_up[out] && link_beats[out] <= 1 && collect_beat[out] == 0 &&
+              rng.chance(
+              ready_percent
+          ) && rng.chance(
+              out_ready_percent[out]
+          );
+        end
         pick_rotate_q[out] <= 3'(rng.next());
         prefer_mc_q[out] <= rng.chance(50);
         if (refused_valid[out]) mc_refused_cells += int'(refused_cells);
@@ -656,6 +721,27 @@ module ats_pe_buffer_tb;
           drive_good[in_link] = !rng.chance(bad_percent);
           drive_beat[in_link] = 0;
           pending_id[in_link] = id;
+        end else if (framed) begin
+          // A framed input starts its oldest cell in its first phase slot at
+          // least two cycles after beat 0
+          if (traffic_on && arrives_now(in_link)) arrivals[in_link].push_back(int'(cycle));
+          if (phase_next(in_link) && arrivals[in_link].size() != 0 &&
+              arrivals[in_link][0] <= int'(cycle) - 1) begin
+            int id;
+            id = new_cell(in_link);
+            cell_start[id] = arrivals[in_link].pop_front();
+            start_valid[in_link] <= 1'b1;
+            start[in_link] <= '{
+                mcast: 1'b0,
+                traffic_class: (fixed_class >= 0) ? 3'(fixed_class) : 3'(rng.next()),
+                out_link: LINK_ID_WIDTH'(out_table[in_link]),
+                default: '0
+            };
+            drive_data[in_link] = cell_data[id];
+            drive_good[in_link] = 1'b1;
+            drive_beat[in_link] = 0;
+            pending_id[in_link] = id;
+          end
         end else if (traffic_on && unicast_on && phase_next(
                 in_link
             ) && rng.chance(
@@ -666,6 +752,7 @@ module ats_pe_buffer_tb;
           case (mode)
             MODE_PERMUTE: out = (in_link + permute_shift) % NUM_LINKS;
             MODE_HOT: out = hot_output;
+            MODE_TABLE: out = out_table[in_link];
             default: out = int'(rng.range(0, NUM_LINKS - 1));
           endcase
           id = new_cell(in_link);
@@ -750,6 +837,11 @@ module ats_pe_buffer_tb;
     return 1'b0;
   endfunction
 
+  function automatic bit arrivals_left();
+    for (int link = 0; link < NUM_LINKS; link++) if (arrivals[link].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit drive_beat_busy();
     for (int link = 0; link < NUM_LINKS; link++) if (drive_beat[link] >= 0) return 1'b1;
     return 1'b0;
@@ -759,6 +851,8 @@ module ats_pe_buffer_tb;
     accepted = 0;
     bad_cells = 0;
     idle_slots = 0;
+    longest_hold = 0;
+    longest_hold_output = -1;
     dropped = 0;
     delivered = 0;
     discarded = 0;
@@ -817,6 +911,55 @@ module ats_pe_buffer_tb;
                ));
         end
       end
+    end
+  endtask
+
+  // Every input sends a unicast cell in every phase slot of its own frame,
+  // the frames offset at random, to its output of a random permutation, and
+  // every output is held to the idle rule in each of its phase slots
+  task automatic scenario_framed_permute(int rounds, int cycles);
+    int waited;
+    for (int round = 0; round < rounds; round++) begin
+      reset_counts();
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        out_table[link] = link;
+        frame_offset[link] = int'(rng.range(0, FRAME_CYCLES - 1));
+      end
+      for (int link = NUM_LINKS - 1; link > 0; link--) begin
+        int other;
+        int swap;
+        other = int'(rng.range(0, link));
+        swap = out_table[link];
+        out_table[link] = out_table[other];
+        out_table[other] = swap;
+      end
+      $display("[%0d] framed permutation %0d: input 0 to output %0d, offset %0d", cycle, round,
+               out_table[0], frame_offset[0]);
+      mode = MODE_TABLE;
+      fixed_class = -1;
+      framed = 1'b1;
+      traffic_on = 1'b1;
+      picks_on = 1'b1;
+      run(cycles);
+      // Stop the peers and let the outputs empty at their link rate
+      traffic_on = 1'b0;
+      waited = 0;
+      while ((outstanding() != 0 || arrivals_left()) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("[%0d] framed permutation %0d: longest hold at an idle phase slot %0d cycles (output %0d), %0d idle slots against the rule",
+               cycle, round, longest_hold, longest_hold_output, idle_slots);
+      framed = 1'b0;
+      drain($sformatf("framed permutation %0d", round));
+      if (dropped != 0 || delivered != accepted) fail("framed permutation: cells dropped or lost");
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        if (delivered_per_output[out] < cycles / 9) begin
+          fail($sformatf("framed permutation: output %0d sent only %0d cells", out,
+                         delivered_per_output[out]));
+        end
+      end
+      mode = MODE_UNIFORM;
     end
   endtask
 
@@ -1043,6 +1186,7 @@ module ats_pe_buffer_tb;
     fixed_class = -1;
     bad_percent = 0;
     idle_check = 1'b0;
+    framed = 1'b0;
     start = '0;
     alpha_shift = '0;
     mc_percent = 0;
@@ -1073,6 +1217,8 @@ module ats_pe_buffer_tb;
 
     if (test == "all" || test == "random") scenario_random();
     if (test == "all" || test == "permute") scenario_permute();
+    if (test == "all" || test == "framed_permute") scenario_framed_permute(1, 9000);
+    if (test == "framed_permute_long") scenario_framed_permute(3, 9000);
     if (test == "all" || test == "hot") scenario_hot();
     if (test == "all" || test == "full") scenario_full();
     if (test == "all" || test == "down") scenario_down();
