@@ -936,7 +936,8 @@ module ats_pe_buffer_tb;
       $display("[%0d] framed permutation %0d: input 0 to output %0d, offset %0d", cycle, round,
                out_table[0], frame_offset[0]);
       mode = MODE_TABLE;
-      fixed_class = -1;
+      // +class=N sends every cell in class N
+      if (!$value$plusargs("class=%d", fixed_class)) fixed_class = -1;
       framed = 1'b1;
       traffic_on = 1'b1;
       picks_on = 1'b1;
@@ -960,6 +961,7 @@ module ats_pe_buffer_tb;
         end
       end
       mode = MODE_UNIFORM;
+      fixed_class = -1;
     end
   endtask
 
