@@ -105,10 +105,12 @@ module ats_pe_buffer
   logic [CELL_GROUPS-1:0] write_mask;
   logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] write_port;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] write_row;
-  // Read flags are only watched by the bound checker
+  // Read flags are only watched by the bound checker, and the outputs show
+  // a queue ready from its count less the picks they hold, not its flag
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] free_count;
   logic [CELL_GROUPS-1:0] group_read_valid;
+  logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count;
 
@@ -454,6 +456,7 @@ module ats_pe_buffer
       .queue_link_valid      (queue_link_valid),
       .queue_link_ptr        (queue_link_ptr),
       .queue_link_next       (queue_link_next),
+      .queue_nonempty        (queue_nonempty),
       .queue_head            (queue_head),
       .queue_count           (queue_count)
   );

@@ -25,6 +25,7 @@ module ats_pe_buffer_queues
     output logic [LANES-1:0][PTR_WIDTH-1:0] queue_link_ptr,
     output logic [LANES-1:0][PTR_WIDTH-1:0] queue_link_next,
     // queue state per output (index: multicast flag, then class)
+    output logic [NUM_OUTPUTS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty,
     output logic [NUM_OUTPUTS-1:0][QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_head,
     output logic [NUM_OUTPUTS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count
 );
@@ -122,6 +123,7 @@ module ats_pe_buffer_queues
       end
     end
 
+    assign queue_nonempty[OUT][INDEX] = (count_q[queue] != '0);
     assign queue_head[OUT][INDEX] = head_q[queue];
     assign queue_count[OUT][INDEX] = count_q[queue];
   end
