@@ -375,13 +375,15 @@ module ats_pe_buffer_read_arb #(
   assign arb_lane_group = lane_group_q;
 
   // Count the cycles each request has found its group taken. The count
-  // restarts when the output is chosen or stops requesting.
+  // restarts when the output stops requesting, which it does in the cycle
+  // after its choice. A chosen request was not blocked, so its count holds
+  // in the cycle of the choice, and the choice stays off this path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int out = 0; out < NUM_OUTPUTS; out++) wait_q[out] <= '0;
     end else begin
       for (int out = 0; out < NUM_OUTPUTS; out++) begin
-        if (!request[out] || grant[out]) begin
+        if (!request[out]) begin
           wait_q[out] <= '0;
         end else if (blocked_all[out] && wait_q[out] != WAIT_WIDTH'(CLAIM_WAIT)) begin
           wait_q[out] <= wait_q[out] + 1'b1;
