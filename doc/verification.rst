@@ -969,7 +969,8 @@ PE top testbench
 ----------------
 
 The PE top testbench (``dv/pe_top``) checks one ``ats_pe_top`` at its ports,
-at ``NUM_LINKS`` 4 (``PE_CELLS`` 256) and 16 (``PE_CELLS`` 1,024). An FI
+at ``NUM_LINKS`` 4 (``PE_CELLS`` 256), 16 (``PE_CELLS`` 1,024) and 64
+(``PE_CELLS`` 4,096). An FI
 model sits on every link and speaks the plane link at the PCS: it trains with
 HELLO entries, sends a control beat in its own control slot and cells in the
 data slots of its phase, and builds every cell and control beat bit by bit as
@@ -986,10 +987,14 @@ reference model and the tests were written from the specification alone.
      - Files
      - What it does
    * - Top
-     - ``tb_pe_top.sv``, ``pe_top.f``, ``pe_top16.f``
+     - ``tb_pe_top.sv``, ``pe_top.f``, ``pe_top16.f``, ``pe_top64.f``,
+       ``pe_top64_sim.f``
      - The PE, one link model per direction of every link, and the PE's
-       frame counted from its reset. The build at 16 links defines
-       ``ATS_PE_TOP_LINKS``.
+       frame counted from its reset. The builds at 16 and 64 links define
+       ``ATS_PE_TOP_LINKS``. At 64 links Verilator reads ``pe_top64.f``,
+       which adds its configuration file ``pe_top64.vlt``, and the
+       four-state simulator reads ``pe_top64_sim.f``, which leaves it out
+       because only Verilator can parse it.
    * - FI model
      - ``ats_pe_top_pkg.sv`` (``ats_pe_fi_model``)
      - Link state (DOWN, TRAINING, UP on the second good HELLO, DOWN on
@@ -1038,7 +1043,12 @@ checker of ``dv/checkers/checkers.f`` and the top port checkers are bound.
 
 At every data slot of an output that is UP, the model checks that the output
 sends a cell beat whenever it holds a unicast cell whose beat 0 reached the
-PE 50 or more cycles before. The tests that load every output to the link
+PE 50 or more cycles before. The ``one_permutation`` test judges the same
+rule once per phase slot of the output instead, and counts the slots. An
+output that starts no cell in a phase slot stays idle until its next phase
+slot, so the slot breaks the rule when its oldest cell reaches 50 cycles by
+the last data slot before that (7 cycles on, or 8 across the control slot).
+The error gives the cell's age at the phase slot. The tests that load every output to the link
 rate also require each output to send at least 97% of four cells per frame
 over their window. The results below were seen in Verilator and in the
 simulator.
@@ -1060,6 +1070,23 @@ simulator.
        and by eight, and a random permutation, without a drain between them.
        The idle rule and the 97% rate hold in every permutation.
      - Passes.
+   * - ``pe_top_permutation_64``
+     - One random permutation from the first cell on, FI frames offset at
+       random, random classes, and a cell from every input in every phase
+       slot of its own frame for 9,000 cycles, then the drain. Every FI
+       must have sent in each of its phase slots, every output must keep
+       97% of its rate over the window less its first two frames, and the
+       idle rule is judged in every phase slot of every output from the
+       first cell to the end of the drain. The log gives the number of
+       phase slots checked, the oldest cell held at any of them and the
+       worst slot that broke the rule, and the test fails if none was
+       checked. It runs in the four-state simulator alone, which compiles
+       the 64-link build in about 2 s and runs the test in about 12 s.
+     - Known issue. At seed 35, output 8 leaves 27 of the 74,320 phase
+       slots checked idle while it holds an old cell, the first at cycle
+       6,564 in phase slot 24 with a cell 46 cycles old, and the worst 500
+       cycles old. Nothing is lost or reordered, and every output keeps its
+       rate. Of seeds 1 to 40, 13 fail this way.
    * - ``pe_top_entries_4``, ``_16``
      - Cells at the link rate and one addressed entry per frame from every
        FI, to every destination in turn, with 5% of entries to a destination

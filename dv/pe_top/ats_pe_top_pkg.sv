@@ -244,6 +244,7 @@ package ats_pe_top_pkg;
     int bad_controls;
     int cells_started;
     int mcast_cells_started;
+    int phase_slots_empty;
 
     // Multicast allowance: cumulative cells wanted, allowed and sent in the
     // link session. A segment is wanted once it is queued, and sent with its
@@ -522,6 +523,7 @@ package ats_pe_top_pkg;
           tx_cell = pick_cell();
           tx_beat = 0;
           if (tx_cell != null) cells_started++;
+          else phase_slots_empty++;
         end
         if (tx_cell != null) begin
           beat.valid = 1'b1;
@@ -586,6 +588,17 @@ package ats_pe_top_pkg;
     bit idle_check;
     int pause_latency;
 
+    // Idle rule judged once per phase slot, and what it saw
+    bit phase_check;
+    longint phase_slots_checked;
+    longint phase_slots_sent;
+    longint phase_slots_missed;
+    longint oldest_at_phase;
+    longint worst_age;
+    int worst_output;
+    int worst_slot;
+    longint worst_cycle;
+
     // Cells and entries in flight
     ats_pe_cell cells[int];
     ats_pe_cell unicast_q[TB_LINKS][TB_LINKS][CLASSES][$];
@@ -643,6 +656,7 @@ package ats_pe_top_pkg;
         route_valid[d] = d < num_links;
         route_link[d]  = d;
       end
+      worst_age = -1;
       for (int link = 0; link < TB_LINKS; link++) begin
         out_open_segment[link] = -1;
         lossy_until[link] = -1;
@@ -1045,6 +1059,45 @@ package ats_pe_top_pkg;
               "output %0d idle in data slot %0d, holding a cell since cycle %0d", link, slot, oldest
               ));
       end
+      if (phase_check && out_up[link] && !lossy(link) && slot != CONTROL_SLOT &&
+          slot % 8 == link % 8)
+        check_phase_slot(link, slot, cell_beat);
+    endfunction
+
+    // A phase slot without a cell leaves the link idle for the whole turn,
+    // since the next cell can start only eight data slots on. The rule is
+    // broken when the oldest cell held reaches the limit by the turn's last
+    // data slot, which is 7 cycles on, or 8 across the control slot.
+    local function void check_phase_slot(int link, int slot, bit cell_beat);
+      longint oldest;
+      longint age;
+      int turn_end;
+      phase_slots_checked++;
+      oldest = oldest_held(link);
+      age = oldest >= 0 ? now() - oldest : -1;
+      if (age > oldest_at_phase) oldest_at_phase = age;
+      if (cell_beat) begin
+        phase_slots_sent++;
+        return;
+      end
+      turn_end = slot + 7 >= CONTROL_SLOT ? 8 : 7;
+      if (age < 0 || age + turn_end < IDLE_RULE_CYCLES) return;
+      phase_slots_missed++;
+      if (age > worst_age) begin
+        worst_age = age;
+        worst_output = link;
+        worst_slot = slot;
+        worst_cycle = now();
+      end
+
+      // Name the first few, so that a long run still reaches its summary
+      if (phase_slots_missed <= 20)
+        fail($sformatf(
+             "output %0d idle in phase slot %0d, holding a cell whose beat 0 arrived %0d cycles before",
+             link,
+             slot,
+             age
+             ));
     endfunction
 
     function void step();

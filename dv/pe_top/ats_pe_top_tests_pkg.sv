@@ -103,6 +103,91 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // One random permutation held from the start, with the FI frames where
+    // the seed puts them, and the idle rule judged in every phase slot
+    task one_permutation();
+      int traffic_cycles;
+      int empty_before[TB_LINKS];
+      longint sent_before[TB_LINKS];
+      longint traffic_start;
+      real expected;
+      string order;
+      if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 9000;
+      env.start();
+
+      // Shuffle the outputs
+      for (int link = env.num_links - 1; link > 0; link--) begin
+        int other;
+        int keep;
+        other = env.rng.range(0, link);
+        keep = env.permutation[link];
+        env.permutation[link] = env.permutation[other];
+        env.permutation[other] = keep;
+      end
+      order = "";
+      for (int link = 0; link < env.num_links; link++)
+        order = {order, $sformatf(" %0d", env.permutation[link])};
+      $display("[%0d] outputs of inputs 0 to %0d:%s", env.now(), env.num_links - 1, order);
+
+      // Full rate in every class for the whole window
+      env.pattern = PATTERN_PERMUTATION;
+      env.sb.phase_check = 1'b1;
+      for (int link = 0; link < env.num_links; link++) begin
+        empty_before[link] = env.fi[link].phase_slots_empty;
+        sent_before[link]  = cell_total(link);
+      end
+      traffic_start = env.now();
+      env.traffic(1'b1);
+      for (int done = 0; done < traffic_cycles; done += 1000) begin
+        env.run(traffic_cycles - done < 1000 ? traffic_cycles - done : 1000);
+        $display("[%0d] %0d of %0d cycles: %0d phase slots checked, %0d broke the idle rule",
+                 env.now(), env.now() - traffic_start, traffic_cycles,
+                 env.sb.phase_slots_checked, env.sb.phase_slots_missed);
+      end
+
+      // Every input must have sent in each of its phase slots
+      for (int link = 0; link < env.num_links; link++) begin
+        if (env.fi[link].phase_slots_empty != empty_before[link])
+          env.fail($sformatf(
+                   "FI %0d left %0d phase slots without a cell",
+                   link,
+                   env.fi[link].phase_slots_empty - empty_before[link]
+                   ));
+      end
+
+      // Every output must keep 97% of the link rate, less the first frames
+      expected = real'(traffic_cycles - 2 * FRAME) * 4.0 / real'(FRAME) * 0.97;
+      for (int link = 0; link < env.num_links; link++) begin
+        if (real'(cell_total(link) - sent_before[link]) < expected)
+          env.fail($sformatf(
+                   "output %0d sent %0d cells in %0d cycles, expected at least %0.1f",
+                   link,
+                   cell_total(link) - sent_before[link],
+                   traffic_cycles,
+                   expected
+                   ));
+      end
+      env.drain("permutation");
+
+      // Judge the idle rule as a whole
+      $display("[%0d] %0d phase slots checked on %0d outputs, %0d with a cell started",
+               env.now(), env.sb.phase_slots_checked, env.num_links, env.sb.phase_slots_sent);
+      $display("[%0d] oldest cell held at a phase slot: %0d cycles", env.now(),
+               env.sb.oldest_at_phase);
+      if (env.sb.phase_slots_checked == 0) env.fail("no phase slot was checked");
+      if (env.sb.phase_slots_missed > 0)
+        env.fail($sformatf(
+                 "%0d phase slots broke the idle rule, the worst on output %0d in phase slot %0d at cycle %0d, holding a cell %0d cycles old",
+                 env.sb.phase_slots_missed,
+                 env.sb.worst_output,
+                 env.sb.worst_slot,
+                 env.sb.worst_cycle,
+                 env.sb.worst_age
+                 ));
+      else $display("[%0d] no phase slot broke the idle rule", env.now());
+      env.finish();
+    endtask
+
     // Addressed entries from every input to every destination, with cells
     task entries();
       env.start();
@@ -495,6 +580,7 @@ package ats_pe_top_tests_pkg;
       case (name)
         "unicast_all": unicast_all();
         "permutation": permutation();
+        "one_permutation": one_permutation();
         "entries": entries();
         "header_drops": header_drops();
         "link_down": link_down();
