@@ -102,6 +102,8 @@ Features not built
        in 3,161 s (1,950 s of processor time) on a machine with a load
        average of 20 to 27. They return to CI once the build completes
        within the limit.
+       ``pe_top_permutation_64`` runs in CI, because it is listed for the
+       four-state simulator, which compiles the same design in about 2 s.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -169,8 +171,14 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        These runs were made on the RTL before the timing changes of the
        next-pointer write, the releases, the frame timers, the allocator
        and the multicast allowance described in the timing closure note
-       (Hierarchical synthesis), and have not been repeated since. No
-       four-state run has been made.
+       (Hierarchical synthesis), and have not been repeated since in
+       Verilator. In the four-state simulator on the current RTL, through
+       ``pe_top64_sim.f`` at the seeds of their lines,
+       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` stop at the
+       scoreboard's limit of 30 errors, all of the idle rule, the first at
+       cycle 5,861 on output 14 with a cell 67 cycles old and at cycle
+       6,112 on output 1 with a cell 51 cycles old. ``pe_top_mcast_64``
+       gives the figures above to the cell.
    * - ``pe_top_permutation_64``
      - In the four-state simulator at seed 35, the seed of its line, every
        input sends a cell in each of its phase slots to one output of a
