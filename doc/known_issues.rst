@@ -102,8 +102,12 @@ Features not built
        in 3,161 s (1,950 s of processor time) on a machine with a load
        average of 20 to 27. They return to CI once the build completes
        within the limit.
-       ``pe_top_permutation_64`` runs in CI, because it is listed for the
-       four-state simulator, which compiles the same design in about 2 s.
+       On the current RTL, with no compiler cache, the build took 620 s
+       (923 s of processor time) at a load average of up to 17, and the
+       runs 46 s and 58 s. ``pe_top_permutation_64`` runs in CI, because it
+       is listed for the four-state simulator, which compiles the same
+       design in about 2 s and runs the test in about 12 s, against 183 s
+       in the Verilator build.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -187,8 +191,10 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        rule of the PE chapter of the specification (Cells). The first is
        phase slot 24 at cycle 6,564 with a cell 46 cycles old, 53 by the end
        of the turn, and the worst holds a cell 500 cycles old. No cell is
-       lost or reordered, and every output keeps 97% of its rate. Of seeds 1
-       to 40, 13 fail this way. It is most likely the same fault as in
+       lost or reordered, and every output keeps 97% of its rate. The
+       Verilator build of ``pe_top64.f`` gives the same figures at this
+       seed. Of seeds 1 to 40, 13 fail this way in the four-state
+       simulator. It is most likely the same fault as in
        ``pe_top_unicast_all_64`` and ``pe_top_link_down_64``.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
