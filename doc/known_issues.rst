@@ -172,17 +172,15 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        were refused at the dynamic thresholds, above the test's bound of
        one in ten of the cells delivered. Whether the bound or the
        thresholds are wrong at 64 links is not yet decided.
-       These runs were made on the RTL before the timing changes of the
-       next-pointer write, the releases, the frame timers, the allocator
-       and the multicast allowance described in the timing closure note
-       (Hierarchical synthesis), and have not been repeated since in
-       Verilator. In the four-state simulator on the current RTL, through
-       ``pe_top64_sim.f`` at the seeds of their lines,
-       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` stop at the
-       scoreboard's limit of 30 errors, all of the idle rule, the first at
-       cycle 5,861 on output 14 with a cell 67 cycles old and at cycle
-       6,112 on output 1 with a cell 51 cycles old. ``pe_top_mcast_64``
-       gives the figures above to the cell.
+       These runs were first made on the RTL before the timing changes of
+       the next-pointer write, the releases, the frame timers, the
+       allocator and the multicast allowance described in the timing
+       closure note (Hierarchical synthesis). On the current RTL,
+       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` give the same
+       figures in Verilator and in the four-state simulator (through
+       ``pe_top64_sim.f``), both runs stopping at the scoreboard's limit of
+       30 errors, and ``pe_top_mcast_64`` gives the figures above in the
+       four-state simulator. It has not been run again in Verilator.
    * - ``pe_top_permutation_64``
      - In the four-state simulator at seed 35, the seed of its line, every
        input sends a cell in each of its phase slots to one output of a
