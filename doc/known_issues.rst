@@ -181,19 +181,6 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        ``pe_top64_sim.f``), both runs stopping at the scoreboard's limit of
        30 errors, and ``pe_top_mcast_64`` gives the figures above in the
        four-state simulator. It has not been run again in Verilator.
-   * - ``pe_top_permutation_64``
-     - In the four-state simulator at seed 35, the seed of its line, every
-       input sends a cell in each of its phase slots to one output of a
-       random permutation, with the FI frames offset at random. Output 8
-       leaves 27 phase slots idle while it holds a cell, against the idle
-       rule of the PE chapter of the specification (Cells). The first is
-       phase slot 24 at cycle 6,564 with a cell 46 cycles old, 53 by the end
-       of the turn, and the worst holds a cell 500 cycles old. No cell is
-       lost or reordered, and every output keeps 97% of its rate. The
-       Verilator build of ``pe_top64.f`` gives the same figures at this
-       seed. Of seeds 1 to 40, 13 fail this way in the four-state
-       simulator. It is most likely the same fault as in
-       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64``.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45

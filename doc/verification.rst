@@ -1082,11 +1082,13 @@ simulator.
        worst slot that broke the rule, and the test fails if none was
        checked. It runs in the four-state simulator alone, which compiles
        the 64-link build in about 2 s and runs the test in about 12 s.
-     - Known issue. At seed 35, output 8 leaves 27 of the 74,320 phase
-       slots checked idle while it holds an old cell, the first at cycle
-       6,564 in phase slot 24 with a cell 46 cycles old, and the worst 500
-       cycles old. Nothing is lost or reordered, and every output keeps its
-       rate. Of seeds 1 to 40, 13 fail this way.
+     - Passes. At seed 35 it checks 72,584 phase slots, and the oldest
+       cell held at any of them is 35 cycles old. Seeds 1 to 40 pass, with
+       31 to 35 cycles. Before the PE buffer's outputs could ask for a read
+       while one was in flight, 13 of those seeds failed, and at seed 35
+       output 8 left 27 phase slots idle, the first in phase slot 24 at
+       cycle 6,564 with a cell 46 cycles old and the worst with a cell 500
+       cycles old.
    * - ``pe_top_entries_4``, ``_16``
      - Cells at the link rate and one addressed entry per frame from every
        FI, to every destination in turn, with 5% of entries to a destination
