@@ -102,12 +102,13 @@ Features not built
        in 3,161 s (1,950 s of processor time) on a machine with a load
        average of 20 to 27. They return to CI once the build completes
        within the limit.
-       On the current RTL, with no compiler cache, the build took 620 s
-       (923 s of processor time) at a load average of up to 17, and the
-       runs 46 s and 58 s. ``pe_top_permutation_64`` runs in CI, because it
-       is listed for the four-state simulator, which compiles the same
-       design in about 2 s and runs the test in about 12 s, against 183 s
-       in the Verilator build.
+       On this release's RTL, with no compiler cache, the build of
+       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` took 492 s
+       (812 s of processor time) at a load average of up to 12, and both
+       tests passed, in 128 s and 134 s. ``pe_top_permutation_64`` runs in
+       CI, because it is listed for the four-state simulator, which
+       compiles the same design in about 2 s and runs the test in about
+       12 s, against 183 s in the Verilator build.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -154,33 +155,22 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
-   * - ``pe_top_unicast_all_64``, ``pe_top_mcast_64``,
-       ``pe_top_link_down_64``
-     - Run with ``run_tests.py --filter
-       '^pe_top_(unicast_all|mcast|link_down)_64$' --sim verilator -j 2
-       --build-timeout 5400``, every link trains in all three (UP at both
-       ends 88 cycles after the links are enabled). In
-       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` the only errors
-       are of the idle rule of the PE chapter of the specification (Cells).
-       In the first, three outputs held a cell with their link idle in a
-       data slot for 31 cycles in all, the longest hold 82 cycles against
-       the 50 allowed. In the second, six outputs did so for 31 cycles, the
-       longest hold 68 cycles. The cause, most likely the read choice's
-       group conflicts at 64 links, is not yet traced.
-       ``pe_top_mcast_64`` delivered 12,286 unicast and 23,909 multicast
-       cells with a clean scoreboard and counters, but 4,119 cells of copies
-       were refused at the dynamic thresholds, above the test's bound of
-       one in ten of the cells delivered. Whether the bound or the
-       thresholds are wrong at 64 links is not yet decided.
-       These runs were first made on the RTL before the timing changes of
-       the next-pointer write, the releases, the frame timers, the
-       allocator and the multicast allowance described in the timing
-       closure note (Hierarchical synthesis). On the current RTL,
-       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` give the same
-       figures in Verilator and in the four-state simulator (through
-       ``pe_top64_sim.f``), both runs stopping at the scoreboard's limit of
-       30 errors, and ``pe_top_mcast_64`` gives the figures above in the
-       four-state simulator. It has not been run again in Verilator.
+   * - ``pe_top_mcast_64``
+     - Run with ``run_tests.py --filter '^pe_top_mcast_64$' --sim
+       verilator -j 2 --build-timeout 5400``, every link trains (UP at both
+       ends 88 cycles after the links are enabled), and the test delivered
+       12,286 unicast and 23,909 multicast cells with a clean scoreboard and
+       counters, but 4,119 cells of copies were refused at the dynamic
+       thresholds, above the test's bound of one in ten of the cells
+       delivered. Whether the bound or the thresholds are wrong at 64 links
+       is not yet decided. That run was made on the RTL before the timing
+       changes of the next-pointer write, the releases, the frame timers,
+       the allocator and the multicast allowance described in the timing
+       closure note (Hierarchical synthesis). The four-state simulator
+       (through ``pe_top64_sim.f``) gave the same figures on the RTL before
+       a PE buffer output could ask for a read while one was in flight,
+       and 24,074 multicast cells delivered against 3,954 refused after.
+       It has not been run again in Verilator.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45

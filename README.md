@@ -182,8 +182,7 @@ are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
-the PE top tests at 64 links break the idle rule or the multicast test's
-refusal bound, `make pnr` does not
+the PE top multicast test at 64 links breaks its refusal bound, `make pnr` does not
 pass on every unit, the throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci` took 54 minutes on eight
 cores in a clean-clone `.ci/run` (aim 30) and, computed from its parts,
