@@ -1048,9 +1048,9 @@ rule once per phase slot of the output instead, and counts the slots. An
 output that starts no cell in a phase slot stays idle until its next phase
 slot, so the slot breaks the rule when its oldest cell reaches 50 cycles by
 the last data slot before that (7 cycles on, or 8 across the control slot).
-The error gives the cell's age at the phase slot. The tests that load every output to the link
-rate also require each output to send at least 97% of four cells per frame
-over their window. The results below were seen in Verilator and in the
+The error gives the cell's age at the phase slot. The tests that load every
+output to the link rate also require each output to send at least 97% of
+four cells per frame over their window. The results below were seen in Verilator and in the
 simulator.
 
 .. list-table::
@@ -1084,8 +1084,9 @@ simulator.
        the 64-link build in about 2 s and runs the test in about 12 s.
      - Passes. At seed 35 it checks 72,584 phase slots, and the oldest
        cell held at any of them is 35 cycles old, the same in Verilator's
-       build of ``pe_top64.f``. Seeds 1 to 40 pass, with 31 to 35 cycles. Before the PE buffer's outputs could ask for a read
-       while one was in flight, 13 of those seeds failed, and at seed 35
+       build of ``pe_top64.f``. Seeds 1 to 40 pass, with 31 to 35 cycles.
+       Before the PE buffer's outputs could ask for a read while one was
+       in flight, 13 of those seeds failed, and at seed 35
        output 8 left 27 phase slots idle, the first in phase slot 24 at
        cycle 6,564 with a cell 46 cycles old and the worst with a cell 500
        cycles old.
