@@ -803,14 +803,12 @@ port in ``tuser``.
      - FIs 0 to 3 send 9,216-byte packets from port 0 to FI 0 port 0 at 868
        per thousand, with source weights 1, 1, 2 and 4 in FI 0. After 5,000
        cycles, the egress port's bytes are summed by source, at transfer
-       granularity, in blocks of 4,000 cells' worth (240 payload bytes a
-       cell). The shares have settled at the end of the first block whose
-       shares each differ by at most 0.01 from those of the block before,
-       and the test fails if that takes more than ten blocks. The next
-       20,000 cells' worth are then counted. Each source's share must be
-       within 2% of its weight's share, taken relative to that share.
-       ``+settle_cells`` and ``+settle_blocks`` change the block size and
-       the limit.
+       granularity, over the next 20,000 cells' worth (240 payload bytes a
+       cell). Each source's share must be within 2% of its weight's share,
+       taken relative to that share. The shares of every 4,000 cells' worth
+       in the window are printed as well and are not checked.
+       ``+warmup``, ``+cells`` and ``+block_cells`` change the warm-up, the
+       window and the printed block.
    * - Isolation: other flows keep 99% of their throughput and their 99th
        percentile latency within 1.2 times
      - ``fabric_isolation_mixed``

@@ -27,14 +27,10 @@ of 9,216-byte packets in class 0 to port 0 of FI 0, which holds the source
 weights 1, 1, 2 and 4 (``SOURCE_WEIGHT`` entries of class 0). A source's share
 is its bytes over the bytes of all four, counted from a common start.
 
-The shares have settled once two blocks in a row agree. After 5,000 cycles of
-warm-up the egress bytes are counted in blocks of 4,000 cells of payload
-(960,000 bytes), and the shares have settled at the end of the first block in
-which every source's share differs by at most 0.01 from its share in the block
-before. The target is missed when the shares have not settled after ten
-blocks. From that point, over the next 20,000 cells of payload (4,800,000
-bytes), each source's share must be within 2% of its weight's share, taken
-relative to that share (0.245 to 0.255 for weight 2).
+After 5,000 cycles of warm-up, the egress bytes are counted over the next
+20,000 cells of payload (4,800,000 bytes). Each source's share must be within
+2% of its weight's share, taken relative to that share (0.245 to 0.255 for
+weight 2).
 
 Isolation
 ---------

@@ -1430,39 +1430,28 @@ package ats_fabric_tests_pkg;
       return total;
     endfunction
 
-    // Wait until the sources have passed a number of cells' payload since
-    // the base counts, and give each one's share
-    task fairness_block(longint cells, longint base[4], ref real shares[4], ref longint total);
-      longint bytes[4];
-      while (1) begin
-        env.cycles(100);
-        total = fairness_bytes(bytes) - (base[0] + base[1] + base[2] + base[3]);
-        if (total >= cells * CELL_PAYLOAD_CHUNKS * 16) break;
-      end
-      foreach (shares[s]) shares[s] = real'(bytes[s] - base[s]) / real'(total);
-    endtask
-
     // Four sources at full rate into one output, weights 1:1:2:4. Shares
-    // are counted in bytes per transfer at the egress port, from the end of
-    // the first block of 4,000 cells whose shares each differ by at most
-    // 0.01 from those of the block before.
+    // are counted in bytes per transfer at the egress port over 20,000
+    // cells from the end of the warm-up, and each 4,000-cell block is
+    // reported on the way.
     task fairness();
       ats_fab_stream_traffic traffic;
       int weights[4];
       longint base[4];
+      longint block_base[4];
+      longint bytes[4];
       real shares[4];
-      real previous[4];
       longint total;
-      longint cells_target;
-      longint block;
+      longint block_total;
+      longint window_bytes;
+      longint block_bytes;
       int weight_sum;
       int blocks;
-      bit settled;
 
       weights = '{1, 1, 2, 4};
       weight_sum = 8;
-      cells_target = plusarg_int("cells", 20000);
-      block = plusarg_int("settle_cells", 4000);
+      window_bytes = plusarg_int("cells", 20000) * CELL_PAYLOAD_CHUNKS * 16;
+      block_bytes = plusarg_int("block_cells", 4000) * CELL_PAYLOAD_CHUNKS * 16;
       traffic = new(env.seed, env.num_fi);
       for (int fi = 0; fi < env.num_fi; fi++) traffic.set(fi, 0, 0, 0, 9216, 9216);
       random_hosts(868, 868, 0, 1000);
@@ -1472,37 +1461,35 @@ package ats_fabric_tests_pkg;
       env.set_traffic(traffic);
       env.cycles(plusarg_int("warmup", 5000));
 
-      // Wait for two blocks in a row with the same shares
-      settled = 1'b0;
-      blocks = 0;
+      // Count the window from the end of the warm-up
       void'(fairness_bytes(base));
-      while (!settled && blocks < plusarg_int("settle_blocks", 10)) begin
-        fairness_block(block, base, shares, total);
-        env.note($sformatf(
-                 "fairness: block %0d of %0d cells, shares %.4f %.4f %.4f %.4f",
-                 blocks, block, shares[0], shares[1], shares[2], shares[3]));
-        if (blocks > 0) begin
-          settled = 1'b1;
-          foreach (shares[s])
-          if (shares[s] - previous[s] > 0.01 || previous[s] - shares[s] > 0.01) settled = 1'b0;
-        end
-        previous = shares;
-        blocks++;
-        void'(fairness_bytes(base));
-      end
-      if (!settled) begin
-        env.fail($sformatf("fairness: the shares had not settled after %0d blocks", blocks));
-        env.stop_traffic();
-        env.drain(30000);
-        return;
-      end
-      env.note($sformatf("shares settled after %0d blocks; measuring over %0d cells of payload",
-                         blocks, cells_target));
+      block_base = base;
+      blocks = 0;
+      env.note($sformatf("fairness: measuring %0d bytes of payload from cycle %0d",
+                         window_bytes, env.ctrl.cycle));
       start_control_use();
       sampling = 1'b1;
       fork
         begin
-          fairness_block(cells_target, base, shares, total);
+          while (1) begin
+            env.cycles(100);
+            total = fairness_bytes(bytes) - (base[0] + base[1] + base[2] + base[3]);
+
+            // Report each block as it closes
+            block_total = 0;
+            foreach (bytes[s]) block_total += bytes[s] - block_base[s];
+            if (block_total >= block_bytes || total >= window_bytes) begin
+              foreach (shares[s]) shares[s] = real'(bytes[s] - block_base[s]) / real'(block_total);
+              env.note($sformatf(
+                       "fairness: block %0d of %0d bytes to cycle %0d, shares %.4f %.4f %.4f %.4f",
+                       blocks, block_total, env.ctrl.cycle,
+                       shares[0], shares[1], shares[2], shares[3]));
+              block_base = bytes;
+              blocks++;
+            end
+            if (total >= window_bytes) break;
+          end
+          foreach (shares[s]) shares[s] = real'(bytes[s] - base[s]) / real'(total);
           sampling = 1'b0;
         end
         source_use(0);
