@@ -860,7 +860,12 @@ that arrived on its down links less the class field 0 counters, read every
 held for each output, the share of cell slots of each FI's down links, and
 the share of its up links' cell slots that an FI used while it held 54 or
 more granted cells not yet sent. The fairness run prints the cells FI 0
-granted each source and the credits each held against ``SOURCE_CAP``.
+granted each source and the credits each held against ``SOURCE_CAP``. With
+``+trace_period`` it also prints, at that period from the start of traffic
+and for ``+trace_cycles`` cycles (20,000 unless given), each source's host
+beats, the cycles its host met ``tready`` low, the request and grant totals
+and the cells sent and arrived that the links carried, and the bytes FI 0's
+port 0 passed.
 ``+sending_fi=1`` lets only FI 0 offer the throughput load
 (``fabric_throughput_one_source``). These runs take
 ``+fi_credit_pool``, ``+fi_total_limit``, ``+fi_class_limit`` and

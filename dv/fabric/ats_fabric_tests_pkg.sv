@@ -1430,6 +1430,30 @@ package ats_fabric_tests_pkg;
       return total;
     endfunction
 
+    // Print the counts of every source to FI 0 port 0 at a set period, from
+    // the host's beats to the egress bytes, to trace where a share is lost
+    task fairness_trace(int period, longint stop_cycle);
+      while (env.ctrl.cycle < stop_cycle) begin
+        longint bytes[4];
+        env.cycles(period);
+        void'(fairness_bytes(bytes));
+        for (int s = 0; s < env.num_fi; s++) begin
+          int key;
+          key = 8 * s;
+          env.note($sformatf(
+                   "trace: cycle %0d fi%0d beats %0d waits %0d requested %0d granted %0d sent %0d arrived %0d bytes %0d",
+                   env.ctrl.cycle, s,
+                   env.sources[PORTS*s].beats_sent,
+                   env.sources[PORTS*s].ready_wait_cycles,
+                   ats_fab_lane::flow_req_total.exists(key) ? ats_fab_lane::flow_req_total[key] : -1,
+                   ats_fab_lane::flow_grant_total.exists(key) ? ats_fab_lane::flow_grant_total[key] : -1,
+                   ats_fab_lane::flow_cells_sent.exists(key) ? ats_fab_lane::flow_cells_sent[key] : -1,
+                   ats_fab_lane::flow_cells_arrived.exists(key) ? ats_fab_lane::flow_cells_arrived[key] : -1,
+                   bytes[s]));
+        end
+      end
+    endtask
+
     // Four sources at full rate into one output, weights 1:1:2:4. Shares
     // are counted in bytes per transfer at the egress port over 20,000
     // cells from the end of the warm-up, and each 4,000-cell block is
@@ -1459,6 +1483,13 @@ package ats_fabric_tests_pkg;
       for (int s = 0; s < env.num_fi; s++)
         env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights[s]);
       env.set_traffic(traffic);
+      if (plusarg_int("trace_period", 0) > 0)
+        fork
+          fairness_trace(plusarg_int("trace_period", 0),
+                         env.ctrl.cycle + plusarg_int("trace_cycles", 20000));
+          begin
+          end
+        join_any
       env.cycles(plusarg_int("warmup", 5000));
 
       // Count the window from the end of the warm-up
