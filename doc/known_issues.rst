@@ -435,6 +435,37 @@ Weaknesses
        ``GRANT_LIFETIME`` returns them, and the other flows of its
        destination share the 88 left in that time, or nothing with six
        links or fewer UP, where the pool is no larger than the cap.
+   * - Fairness margin and start-up
+     - ``fabric_fairness`` (``make long``, seed 1) meets its target, but
+       the second weight-1 source's share of 0.1265 is 0.0010 under the
+       limit of 0.1275, about 20 cells, where one 9,216-byte packet is 39
+       cells (0.0019 of the window). FI 0's port passes whole packets, so
+       a source's share over 20,000 cells can move by up to a packet at
+       each edge of the window. The window also opens on cells granted
+       before the egress port became the bottleneck. For about the first
+       9,000 cycles of traffic the four planes bring FI 0 about 0.48
+       cells a cycle, nearly twice the 0.26 that port 0 passes, so the
+       pool bounds the grants and the egress fills to about 2,000 cells,
+       near ``TOTAL_LIMIT``. In that time the weight-4 source can use
+       only the 0.235 cells a cycle that it offers, less than half, and
+       the deficit round robin gives the rest to the other sources. The
+       4,251 cells granted then went 0.138, 0.138, 0.266 and 0.459 to the
+       weights 1, 1, 2 and 4, and the egress passes them first. The first
+       4,000-cell block of the window therefore gave 0.1240, 0.1329,
+       0.2576 and 0.4854, and the later blocks 0.1241 to 0.1274, 0.2450
+       to 0.2577 and 0.4942 to 0.5038. The counts through the warm-up
+       come from runs of the same test at seed 1 with
+       ``+trace_period=1000`` and ``+trace_period=250``. Run the same
+       way, seeds 2 and 3 and the four-state simulator at seed 1 give the
+       same shares, and warm-ups of 0 and 15,000 cycles (``+warmup``) at
+       seed 1 give 0.1267, 0.1267, 0.2534 and 0.4931, and 0.1262, 0.1236,
+       0.2494 and 0.5007. A start-up shortfall of the source on FI 0's
+       own port 0 has been seen outside this testbench with the same
+       load, 0.1171 over the window and 0.0857 in its first block, with
+       the other weight-1 source at 0.1333. In ``fabric_fairness`` FI 0
+       and FI 1 request, are granted and send the same cells, within one
+       segment, through the warm-up, so that shortfall is not reproduced
+       here and its cause is not traced.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the

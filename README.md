@@ -171,9 +171,10 @@ planted early splice in a copy of the buffer manager's harness is caught.
 Depths and gaps are in `doc/design/formal.rst`.
 
 Targets (`make long`, seed 1, in Verilator): fairness is met. In
-`fabric_fairness` the shares of the weights 1, 1, 2 and 4 were 0.1258,
-0.1266, 0.2507 and 0.4969 over 20,000 cells (4,803,712 bytes) counted from
-cycle 72,542, after the third 4,000-cell block. Throughput is missed at
+`fabric_fairness` the shares of the weights 1, 1, 2 and 4 were 0.1247,
+0.1265, 0.2513 and 0.4975 over 20,000 cells (4,803,712 bytes) counted from
+the end of the 5,000-cycle warm-up, with a margin of less than one packet
+for the second weight-1 source. Throughput is missed at
 0.9456 (`fabric_throughput`), and isolation is missed in both cases
 (`fabric_isolation` and `fabric_isolation_mixed`). Their figures and causes
 are in `doc/known_issues.rst`.
