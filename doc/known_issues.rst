@@ -103,12 +103,12 @@ Features not built
        average of 20 to 27. They return to CI once the build completes
        within the limit.
        On this release's RTL, with no compiler cache, the build of
-       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` took 492 s
-       (812 s of processor time) at a load average of up to 12, and both
-       tests passed, in 128 s and 134 s. ``pe_top_permutation_64`` runs in
+       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` took 662 s
+       (910 s of processor time) on a shared machine, and both tests
+       passed, in 150 s and 155 s. ``pe_top_permutation_64`` runs in
        CI, because it is listed for the four-state simulator, which
        compiles the same design in about 2 s and runs the test in about
-       12 s, against 183 s in the Verilator build.
+       12 s, against 210 s in the Verilator build.
 
 Failing tests kept as known issues
 ----------------------------------
