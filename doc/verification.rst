@@ -799,7 +799,8 @@ port in ``tuser``.
        ``+back_to_back=1`` is given, which the 64-byte run needs because its
        packets are one transfer long.
    * - Fairness: each source within 2% of its weight
-     - ``fabric_fairness``
+     - ``fabric_fairness``, ``fabric_fairness_full_rate``,
+       ``fabric_fairness_near_share``
      - FIs 0 to 3 send 9,216-byte packets from port 0 to FI 0 port 0 at 868
        per thousand, with source weights 1, 1, 2 and 4 in FI 0. After 5,000
        cycles, the egress port's bytes are summed by source, at transfer
@@ -808,7 +809,17 @@ port in ``tuser``.
        taken relative to that share. The shares of every 4,000 cells' worth
        in the window are printed as well and are not checked.
        ``+warmup``, ``+cells`` and ``+block_cells`` change the warm-up, the
-       window and the printed block.
+       window and the printed block. ``+fi0_permille`` sets the rate of FI
+       0's source and ``+other_permille`` that of the other three (868
+       unless given), and ``+fi0_schedule=1`` and ``+other_schedule=1``
+       make them offer on a fixed schedule. In
+       ``fabric_fairness_full_rate`` every source offers its full rate on a
+       fixed schedule. In ``fabric_fairness_near_share`` FI 0's source does
+       so and the other three offer 600 per thousand, which is still more
+       than the weight-4 source's share of the port. The credit limits
+       below (``+fi_total_limit`` and the others) are written only when
+       given, so that the traffic of the other runs starts at the same
+       cycle.
    * - Isolation: other flows keep 99% of their throughput and their 99th
        percentile latency within 1.2 times
      - ``fabric_isolation_mixed``

@@ -1479,10 +1479,26 @@ package ats_fabric_tests_pkg;
       traffic = new(env.seed, env.num_fi);
       for (int fi = 0; fi < env.num_fi; fi++) traffic.set(fi, 0, 0, 0, 9216, 9216);
       random_hosts(868, 868, 0, 1000);
+
+      // Set each source's offered rate
+      for (int s = 0; s < env.num_fi; s++)
+        env.sources[PORTS*s].rate_permille =
+            plusarg_int(s == 0 ? "fi0_permille" : "other_permille", 868);
       env.bring_up();
       for (int s = 0; s < env.num_fi; s++)
         env.fi_apb[0].table_write(TBL_SOURCE_WEIGHT, 8 * s + 0, weights[s]);
+
+      // Write credit limits only when given, because the register accesses
+      // would otherwise move the start of traffic
+      if ($test$plusargs("fi_credit_pool") || $test$plusargs("fi_total_limit") ||
+          $test$plusargs("fi_source_cap") || $test$plusargs("fi_class_limit"))
+        limit_overrides();
       env.set_traffic(traffic);
+
+      // Offer on a fixed schedule where asked
+      for (int s = 0; s < env.num_fi; s++)
+        if (plusarg_int(s == 0 ? "fi0_schedule" : "other_schedule", 0) != 0)
+          env.sources[PORTS*s].start_offers();
       if (plusarg_int("trace_period", 0) > 0)
         fork
           fairness_trace(plusarg_int("trace_period", 0),
