@@ -194,8 +194,7 @@ offer on a fixed schedule and sinks that count every transfer. The shorter
 runs that trace a cause were made on the same RTL at seed 1 with the
 plusargs named. Their testbench read the pool inside the window and could
 sample the egress past its end, which stretched those windows by 8 to 276
-cycles. Both now happen outside the window, which has not been run yet. The
-fairness target is met (see the README).
+cycles. Both now happen outside the window, which has not been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +261,39 @@ fairness target is met (see the README).
        hotspot (FI 0 port 1 to FI 1) passed 0.9598. That check is
        therefore not decided by the run (see Isolation throughput
        estimate).
+   * - Fairness
+     - each source within 2% of its weight's share over 20,000 cells
+     - Missed: in ``fabric_fairness_near_share`` FI 0's own source offers
+       its full rate on a fixed schedule and the other three offer 600 per
+       thousand, each more than its weight's share of the port. Over the
+       20,000 cells from the end of the 5,000-cycle warm-up the weights 1,
+       1, 2 and 4 received 0.1324, 0.1323, 0.2609 and 0.4744, and in the
+       first 4,000-cell block 0.1622, 0.1527, 0.3103 and 0.3748. Seed 2
+       gives the same shares. With the other three at 520 per thousand the
+       window gave 0.1381, 0.1381, 0.2552 and 0.4686. With every source at
+       full rate on a fixed schedule (``fabric_fairness_full_rate``) the
+       shares were 0.1266, 0.1255, 0.2494 and 0.4985, and at 868 per
+       thousand (``fabric_fairness``) 0.1247, 0.1265, 0.2513 and 0.4975,
+       both within the target.
+       The miss comes from the start-up of FI 0's egress. Counts printed
+       with ``+trace_period=500`` show the planes bringing FI 0 about 0.48
+       cells a cycle, against the 0.26 that port 0 passes, until its egress
+       holds about 2,030 cells, near ``TOTAL_LIMIT`` (2,048), at about
+       cycle 31,000, 4,400 cycles into the window. Until then
+       ``TOTAL_LIMIT`` holds no grant back, and the weight-4 source's host
+       never meets ``tready`` low before cycle 39,500, so that source
+       gets only the 0.16 cells a cycle that it offers and the other three
+       take the rest. The egress passes the backlog in the order it
+       arrived, until about cycle 39,000. The credit scheduler weighs its
+       sources only once ``TOTAL_LIMIT`` or a ``CLASS_LIMIT`` holds grants
+       back, and it has no limit for one egress port, because its flows
+       are a source FI and a class. The same load with a warm-up of 15,000
+       cycles (``+warmup=15000``) gave 0.1247, 0.1266, 0.2503 and 0.4984,
+       and with ``TOTAL_LIMIT`` written to 512 (``+fi_total_limit=512``)
+       0.1247, 0.1247, 0.2494 and 0.5012, as did every source at full rate
+       with that limit. The reset value of ``TOTAL_LIMIT`` is not changed,
+       because the effect of a smaller limit on throughput and isolation has
+       not been measured and a new value would need a new layout of the FI.
 
 
 Weaknesses
@@ -460,12 +492,20 @@ Weaknesses
        same shares, and warm-ups of 0 and 15,000 cycles (``+warmup``) at
        seed 1 give 0.1267, 0.1267, 0.2534 and 0.4931, and 0.1262, 0.1236,
        0.2494 and 0.5007. A start-up shortfall of the source on FI 0's
-       own port 0 has been seen outside this testbench with the same
-       load, 0.1171 over the window and 0.0857 in its first block, with
-       the other weight-1 source at 0.1333. In ``fabric_fairness`` FI 0
-       and FI 1 request, are granted and send the same cells, within one
-       segment, through the warm-up, so that shortfall is not reproduced
-       here and its cause is not traced.
+       own port 0 has been seen outside this testbench, 0.1171 over the
+       window and 0.0857 in its first block, with the other weight-1 source
+       at 0.1333, when that source offered its full rate on a fixed
+       schedule and the others more than their shares. It is not
+       reproduced here. At seed 1, FI 0's source at full rate with the
+       others at 868 per thousand gave 0.1247, 0.1266, 0.2510 and 0.4977
+       over the window (0.1241, 0.1336, 0.2516 and 0.4908 in the first
+       block) with or without a fixed schedule. Every source at full rate
+       gave 0.1266, 0.1255, 0.2494 and 0.4985 (0.1336, 0.1334, 0.2481 and
+       0.4849 in the first block), with fixed schedules on every source,
+       on FI 0's alone or on none. With the others at 600 or 520 per
+       thousand FI 0's source gets more than its share, not less, and the
+       weight-4 source misses (see Fairness under Targets). The cause of
+       that shortfall is not traced.
    * - PE replication order
      - Segments of one write lane leave the store in the order their first
        cells committed, so a long segment still arriving holds back the

@@ -170,11 +170,15 @@ buffer (17 cycles, unicast cells only) have bounded proofs that pass, and a
 planted early splice in a copy of the buffer manager's harness is caught.
 Depths and gaps are in `doc/design/formal.rst`.
 
-Targets (`make long`, seed 1, in Verilator): fairness is met. In
-`fabric_fairness` the shares of the weights 1, 1, 2 and 4 were 0.1247,
-0.1265, 0.2513 and 0.4975 over 20,000 cells (4,803,712 bytes) counted from
-the end of the 5,000-cycle warm-up, with a margin of less than one packet
-for the second weight-1 source. Throughput is missed at
+Targets (`make long`, seed 1, in Verilator): fairness is missed. Over
+20,000 cells counted from the end of the 5,000-cycle warm-up,
+`fabric_fairness_near_share`, in which FI 0's own source offers its full
+rate and the other three offer 600 per thousand, gave 0.1324, 0.1323,
+0.2609 and 0.4744 for the weights 1, 1, 2 and 4, because the egress passes
+a start-up backlog granted in proportion to the offered load. With every
+source at full rate (`fabric_fairness_full_rate`) the shares were 0.1266,
+0.1255, 0.2494 and 0.4985, and at 868 per thousand (`fabric_fairness`)
+0.1247, 0.1265, 0.2513 and 0.4975, both within the target. Throughput is missed at
 0.9456 (`fabric_throughput`), and isolation is missed in both cases
 (`fabric_isolation` and `fabric_isolation_mixed`). Their figures and causes
 are in `doc/known_issues.rst`.
