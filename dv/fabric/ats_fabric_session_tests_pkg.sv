@@ -17,12 +17,8 @@ package ats_fabric_session_tests_pkg;
   localparam int TRANSIT = 500;
   localparam int LINK_FIELD_CRC = 4;
 
-  // Longest quiet time and settle time at a QUIET_TIME (Sessions in the
-  // credit protocol chapter)
-  function automatic int quiet_longest(int quiet);
-    return quiet + quiet / 16 + 24;
-  endfunction
-
+  // Longest settle time at a QUIET_TIME (Sessions in the credit protocol
+  // chapter)
   function automatic int settle_longest(int quiet);
     return quiet / 2 + quiet / 16 + 24;
   endfunction
@@ -151,7 +147,6 @@ package ats_fabric_session_tests_pkg;
       longint released;
       longint late_released;
       longint links_up;
-      longint sync_by;
       longint deadline;
       longint done;
 
@@ -186,8 +181,7 @@ package ats_fabric_session_tests_pkg;
       // Sort the sessions as they come up. Each FI is in SYNC once its
       // links are UP, refreshes its SYNC within REFRESH and answers at once,
       // so each pair has answered within a refresh and two transits.
-      sync_by = links_up;
-      while (env.ctrl.cycle < sync_by + REFRESH_RESET + 2 * TRANSIT) begin
+      while (env.ctrl.cycle < links_up + REFRESH_RESET + 2 * TRANSIT) begin
         for (int x = 0; x < env.num_fi; x++) begin
           for (int y = x + 1; y < env.num_fi; y++) begin
             longint from_x;
@@ -253,7 +247,7 @@ package ats_fabric_session_tests_pkg;
           break;
         end
         if (env.ctrl.cycle >= deadline) break;
-        if ((env.ctrl.cycle - sync_by) % 5000 == 0)
+        if ((env.ctrl.cycle - links_up) % 5000 == 0)
           env.note($sformatf("%0d of %0d packets delivered, due by cycle %0d",
                              count_delivered(packets), packets.size(), deadline));
         env.cycles(1);
