@@ -93,22 +93,17 @@ Features not built
        netlist took about 43 minutes in a row, over the 30-minute limit by
        themselves (Verification, Gate-level runs).
    * - PE top tests at 64 links in CI
-     - ``pe_top_unicast_all_64``, ``pe_top_mcast_64`` and
-       ``pe_top_link_down_64`` run in ``make regress`` only
-       (``ci_sims=none``), because their Verilator build takes longer than
-       CI allows. In the clean-clone CI run it was stopped at its limit of
-       1,800 s after 1,589 s of processor time, the longest single path of
-       the test step. Run alone with ``--build-timeout 5400``, it finished
-       in 3,161 s (1,950 s of processor time) on a machine with a load
-       average of 20 to 27. They return to CI once the build completes
-       within the limit.
-       On this release's RTL, with no compiler cache, the build of
-       ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` took 662 s
-       (910 s of processor time) on a shared machine, and both tests
-       passed, in 150 s and 155 s. ``pe_top_permutation_64`` runs in
-       CI, because it is listed for the four-state simulator, which
-       compiles the same design in about 2 s and runs the test in about
-       12 s, against 210 s in the Verilator build.
+     - The Verilator builds of ``pe_top_unicast_all_64``,
+       ``pe_top_mcast_64`` and ``pe_top_link_down_64`` run in ``make
+       regress`` only (``ci_sims=none``). With no compiler cache the build
+       took 662 s (910 s of processor time) on a shared machine, and once
+       3,161 s at a load average of 20 to 27. CI runs the unicast and
+       link-down tests, and ``pe_top_permutation_64``, in the four-state
+       simulator instead (``pe_top_unicast_all_64_sim``,
+       ``pe_top_link_down_64_sim``), which builds the 64-link PE top in
+       seconds and ran each of the three in about a minute. The multicast
+       test at 64 links has no four-state line in CI, because it is a
+       known failure (below).
 
 Failing tests kept as known issues
 ----------------------------------

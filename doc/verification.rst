@@ -1183,6 +1183,14 @@ simulator.
        output 8 left 27 phase slots idle, the first in phase slot 24 at
        cycle 6,564 with a cell 46 cycles old and the worst with a cell 500
        cycles old.
+   * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
+       ``_sim`` lines
+     - The unicast and link-down tests above at 64 links (link 62 held
+       down). The plain lines build ``pe_top64.f`` in Verilator and run in
+       ``make regress``. The ``_sim`` lines run the same tests at the same
+       seeds in the four-state simulator through ``pe_top64_sim.f``, in CI.
+     - Pass in both simulators, about a minute each in the four-state
+       simulator (``run_tests.py --sim sim``).
    * - ``pe_top_entries_4``, ``_16``
      - Cells at the link rate and one addressed entry per frame from every
        FI, to every destination in turn, with 5% of entries to a destination
