@@ -155,12 +155,12 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        --build-timeout 5400``, every link trains in all three (UP at both
        ends 88 cycles after the links are enabled). In
        ``pe_top_unicast_all_64`` and ``pe_top_link_down_64`` the only errors
-       are of the idle rule of the PE chapter of the specification (Cells).
-       In the first, three outputs held a cell with their link idle in a
-       data slot for 31 cycles in all, the longest hold 82 cycles against
-       the 50 allowed. In the second, six outputs did so for 31 cycles, the
-       longest hold 68 cycles. The cause, most likely the read choice's
-       group conflicts at 64 links, is not yet traced.
+       were of the idle rule of the PE chapter of the specification (Cells),
+       the longest holds 82 and 68 cycles. Their cause was the buffer's read
+       choice, in which an output could not catch up after a lost turn. It
+       is mended in the RTL, and the unit test ``pe_buffer_perm_64`` holds
+       the buffer to the rule at 64 links, but the three tests have not been
+       run on the mended RTL.
        ``pe_top_mcast_64`` delivered 12,286 unicast and 23,909 multicast
        cells with a clean scoreboard and counters, but 4,119 cells of copies
        were refused at the dynamic thresholds, above the test's bound of
@@ -294,7 +294,12 @@ Weaknesses
        lane input through the queue choice to a queue count, with the route
        table's entries into the entry switch and the inputs, and paths
        inside the read arbiter, the CSR block and the entry switch, also
-       short. The allocator alone at 64 links meets by 22.7 ps.
+       short. The allocator alone at 64 links meets by 22.7 ps. The queue
+       unit alone at 64 links (``make synth
+       SYNTH_BUILDS=rtl/pe.f:ats_pe_buffer_queues
+       SYNTH_PARAMETERS="NUM_OUTPUTS=64 LANES=8 PTR_WIDTH=12
+       COUNT_WIDTH=13"``) misses by 266.0 ps, from a lane's input through
+       the queue choice to a queue count.
        ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into
@@ -469,6 +474,21 @@ Weaknesses
        every control-slot beat on every plane, so those beats carry three
        addressed entries, the case in which ``fi_voq_sched_refresh_full_three``
        misses its bound.
+   * - PE output pick timing
+     - ``ats_pe_top`` at 16 links with its units kept (``make synth NPROC=2
+       SYNTH_BUILDS=rtl/pe.f:ats_pe_top SYNTH_PARAMETERS="NUM_LINKS=16
+       PE_CELLS=1024" SYNTH_KEEP='$(PE_SYNTH_UNITS)'``) misses 450 MHz by
+       411.7 ps, and its layout estimate meets by 35 ps. Every failing path
+       leaves a buffer output and comes back to it (45 endpoints per
+       output): the picks the output holds set the unicast ready it shows
+       (``output_sched_uc_ready``), the scheduler chooses from it, and the
+       pick selects a queue head, the next pointer of a dequeue in progress
+       and the request slot before ``req_ptr_q``. Both units alone meet
+       (``ats_pe_buffer_output`` at 64 links by 878.4 ps,
+       ``ats_pe_out_sched`` is unchanged). The fix is open: register the
+       ready the output shows, and take no pick in a dequeue cycle so that
+       the next pointer leaves the pick path. The 32 and 64-link top runs
+       have not been repeated with the present read choice.
    * - Allowance timing
      - ``make synth`` of the units alone (``SYNTH_BUILDS`` set to the unit)
        meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64

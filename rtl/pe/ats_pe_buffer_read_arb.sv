@@ -85,8 +85,6 @@ module ats_pe_buffer_read_arb #(
   logic [ORDER_WIDTH-1:0] order_first_q;
   logic [NUM_OUTPUTS-1:0] request;
   logic [NUM_OUTPUTS-1:0] pending;
-  // Choices made in this cycle by every stage
-  logic [NUM_OUTPUTS-1:0] grant;
 
   // Between two stages: the outputs chosen so far and the group that each
   // lane of the earlier stages took. A later stage compares its outputs'
@@ -236,7 +234,6 @@ module ats_pe_buffer_read_arb #(
       end
     end
 
-    assign grant[FIRST+:STAGE_OUTPUTS] = stage_pick;
     assign blocked_all[FIRST+:STAGE_OUTPUTS] = blocked;
 
     if (stage < STAGES - 1) begin : gen_boundary
