@@ -485,10 +485,14 @@ Weaknesses
        pick selects a queue head, the next pointer of a dequeue in progress
        and the request slot before ``req_ptr_q``. Both units alone meet
        (``ats_pe_buffer_output`` at 64 links by 878.4 ps,
-       ``ats_pe_out_sched`` is unchanged). The fix is open: register the
-       ready the output shows, and take no pick in a dequeue cycle so that
-       the next pointer leaves the pick path. The 32 and 64-link top runs
-       have not been repeated with the present read choice.
+       ``ats_pe_out_sched`` is unchanged). The fix is open. A trial that
+       registered the ready the output shows and took no pick in a dequeue
+       cycle, so that the next pointer left the pick path, took the run to
+       -186.4 ps, from the scheduler's registers through the pick to
+       ``req_ptr_q``, but failed ``pe_buffer_4`` in the four-state
+       simulator with a gap inside a cell, and was not kept. The 32 and
+       64-link top runs have not been repeated with the present read
+       choice.
    * - Allowance timing
      - ``make synth`` of the units alone (``SYNTH_BUILDS`` set to the unit)
        meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64
