@@ -418,8 +418,8 @@ permutation traffic each output wants one group at a time, and a lane that
 loses one output's group to another lane serves another of its outputs. An
 output that has lost a turn then keeps a request before its lane in every
 cycle but the one after each choice, and the lane's pointer serves it
-before the outputs whose cells are due later, so it catches up within the
-frame. The unit test ``pe_buffer_perm_64`` sends a unicast cell in every
+before the outputs whose cells are due later, so it can catch up.
+The unit test ``pe_buffer_perm_64`` sends a unicast cell in every
 phase slot of every input, the links' frames offset at random, to a random
 permutation of the outputs, and holds every phase slot to the idle rule of
 the specification (Cells). At its listed seed the longest hold at an idle
