@@ -101,7 +101,7 @@ Built and tested at unit level:
 * CSR block for both chips with 64-bit statistics counters, error status and
   interrupt, and the C register header
 
-The PE top is also tested alone at 4 and 16 links (`dv/pe_top`) against a
+The PE top is also tested alone at 4, 16 and 64 links (`dv/pe_top`) against a
 model of the PE written from the specification. The buffer is tested alone
 at 4 to 64 links, and replication at 4 and 64 links.
 
@@ -118,7 +118,10 @@ full load, multicast with and without a failed plane, multicast to groups
 of every size, with one FI held in reset, with every egress port stalled
 under 39-cell and 54-cell segments, with one slow member and with control
 beats corrupted, an FI reset alone, reset twice and powered off, a PE reset
-during an FI's restart, the credit protocol's seven counterexamples
+during an FI's restart, a session start-up with a peer that has no traffic
+for the FI (its answer lost, and `REFRESH` above the settle time),
+corrupted cells from a source without a session, the credit protocol's
+seven counterexamples
 (`doc/spec/credit.rst`) and the statistics of both chips read over APB.
 Random unicast also runs at eight planes. The reset, loss and link-fault
 tests named in `doc/verification.rst` also run in the four-state simulator
@@ -127,7 +130,8 @@ the tests that fail.
 
 Credit protocol (`make model`): eight Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
-counts and what they leave out.
+counts and what they leave out. The message model does not have the
+session answer of an UP FI.
 
 Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
@@ -140,9 +144,11 @@ check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
 misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
 manager, both measured before the egress and credit scheduler changes
-above. The PE top, synthesized with its units kept, misses by 28.3 ps at
-16 links, inside the link and the CSR block, by 127.1 ps at 32 links and
-by 878.6 ps at 64 links, on nets of high fan-out between its units.
+above. The PE top, synthesized with its units kept, misses by 411.7 ps at
+16 links, on the loop from a buffer output through the output scheduler's
+pick back to the output, since an output can ask for a read while one is
+in flight. At 32 and 64 links it missed by 127.1 ps and 878.6 ps, on nets
+of high fan-out between its units, before that change.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
@@ -188,7 +194,7 @@ are in `doc/known_issues.rst`.
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
 the PE top multicast test at 64 links breaks its refusal bound, `make pnr` does not
-pass on every unit, the throughput and isolation targets are not met, coverage has not been
+pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci` took 54 minutes on eight
 cores in a clean-clone `.ci/run` (aim 30) and, computed from its parts,
 takes longer than the 120-minute limit on two.
