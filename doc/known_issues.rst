@@ -101,9 +101,9 @@ Features not built
        link-down tests, and ``pe_top_permutation_64``, in the four-state
        simulator instead (``pe_top_unicast_all_64_sim``,
        ``pe_top_link_down_64_sim``), which builds the 64-link PE top in
-       seconds and ran each of the three in about a minute. The multicast
-       test at 64 links has no four-state line in CI, because it is a
-       known failure (below).
+       seconds and ran each of the three in about a minute. All three are
+       known failures of the idle rule (below), and the multicast test at
+       64 links has no four-state line in CI.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -150,6 +150,30 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
+   * - ``pe_buffer_perm_64``, ``pe_top_permutation_64``,
+       ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
+       ``_sim`` lines
+     - Each breaks the idle rule of the PE chapter (Cells) at 64 links.
+       ``pe_buffer_perm_64`` left 42 phase slots idle, the first at output
+       28 with a cell 54 cycles old and the longest hold 766 cycles.
+       ``pe_top_permutation_64`` at seed 35 left 27 phase slots of output 8
+       idle, the first at phase slot 24 with a cell 46 cycles old (13 of
+       seeds 1 to 40 fail). ``pe_top_unicast_all_64`` and
+       ``pe_top_link_down_64`` hold a cell up to 82 and 68 cycles, the
+       same in both simulators. Nothing is lost or reordered. The cause is
+       traced: the read choice at 64 links runs in four stages, an output
+       asks for its next read only after the grant, the dequeue and the
+       next pick of the one before, and its lane's pointer runs free of the
+       links' turns, so an output that lost one turn to a group conflict is
+       served no faster than its link drains and its two-cell prefetch never
+       fills again. A mend in which an output asks for its next read while
+       one is in flight passed every one of these tests, every PE buffer,
+       core and 4 and 16-link PE top test, but lost four unicast packets
+       and left six multicast copies outstanding in
+       ``fabric_mcast_cap_plane_fail`` after a plane came back, and took
+       the PE top at 16 links from a miss of 28.3 ps to 411.7 ps on the
+       loop from an output through the scheduler's pick. It was withdrawn
+       and the fix is open.
    * - ``pe_top_mcast_64``
      - Run with ``run_tests.py --filter '^pe_top_mcast_64$' --sim
        verilator -j 2 --build-timeout 5400``, every link trains (UP at both
@@ -164,7 +188,8 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        closure note (Hierarchical synthesis). The four-state simulator
        (through ``pe_top64_sim.f``) gave the same figures on the RTL before
        a PE buffer output could ask for a read while one was in flight,
-       and 24,074 multicast cells delivered against 3,954 refused after.
+       and 24,074 multicast cells delivered against 3,954 refused with
+       that change, which was withdrawn.
        It has not been run again in Verilator.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
@@ -547,25 +572,6 @@ Weaknesses
        every control-slot beat on every plane, so those beats carry three
        addressed entries, the case in which ``fi_voq_sched_refresh_full_three``
        misses its bound.
-   * - PE output pick timing
-     - ``ats_pe_top`` at 16 links with its units kept (``make synth NPROC=2
-       SYNTH_BUILDS=rtl/pe.f:ats_pe_top SYNTH_PARAMETERS="NUM_LINKS=16
-       PE_CELLS=1024" SYNTH_KEEP='$(PE_SYNTH_UNITS)'``) misses 450 MHz by
-       411.7 ps, and its layout estimate meets by 35 ps. Every failing path
-       leaves a buffer output and comes back to it (45 endpoints per
-       output): the picks the output holds set the unicast ready it shows
-       (``output_sched_uc_ready``), the scheduler chooses from it, and the
-       pick selects a queue head, the next pointer of a dequeue in progress
-       and the request slot before ``req_ptr_q``. Both units alone meet
-       (``ats_pe_buffer_output`` at 64 links by 878.4 ps,
-       ``ats_pe_out_sched`` is unchanged). The fix is open. A trial that
-       registered the ready the output shows and took no pick in a dequeue
-       cycle, so that the next pointer left the pick path, took the run to
-       -186.4 ps, from the scheduler's registers through the pick to
-       ``req_ptr_q``, but failed ``pe_buffer_4`` in the four-state
-       simulator with a gap inside a cell, and was not kept. The 32 and
-       64-link top runs have not been repeated with the present read
-       choice.
    * - Allowance timing
      - ``make synth`` of the units alone (``SYNTH_BUILDS`` set to the unit)
        meets 450 MHz with grants on demand: ``ats_pe_mcast_allow`` at 64

@@ -368,13 +368,9 @@ stage also keeps off the groups held for the writes of its read cycle.
 
 A lane takes one of its requesting outputs whose group no lane of an earlier
 stage, and no lane ahead of it in its own stage, took for the same read cycle:
-a claimed output first, then an output with no prefetch cell filled or
-being read, then the first from a pointer. The pointer names the output
-whose link takes a cell in the next data slot (three data slots ahead of its
-phase slot), so the outputs of a lane come in the order their cells are due,
-and the output whose turn has just passed comes last. A lane with fewer
-than eight outputs points at its first output in the phases it lacks. The
-order of the two lanes of a stage swaps every cycle.
+a claimed output first, then an output with both prefetch cells empty, then
+the first from a pointer that steps by one output every cycle and wraps at the
+lane's outputs. The order of the two lanes of a stage swaps every cycle.
 
 An earlier stage would win every conflict with a later one, so a lane of the
 last stage could lose one group for many cycles in a row. Each output
@@ -396,18 +392,12 @@ later stages, and with each other's groups. All of these arrive as registers,
 one group and a valid bit per lane, so a stage at 64 links makes at most 21
 compares per output and never looks a group up in a set of all groups. Both
 lane orders are chosen in parallel and the order of the cycle is kept, so a
-stage is two lane choices deep. Each stage boundary also carries the row
-that each earlier lane took, and the complete choice is registered as a
-group, a row and a valid bit per lane, the earlier lanes' from the boundary
-and the last stage's lanes' from their outputs. The read starts one cycle
-later. The group starts are decoded from these registers, and up to 16
-links the write allocator compares its candidates with them, so no choice
-fans out to every group in the cycle it is made.
-
-An output is told of its choice a cycle after it (``arb_output_chosen``),
-and it offers its next request the cycle after that, while the read of the
-first is still on its way through the later stages. The request that it
-still offers in the cycle of the notice is held out of every stage. A lane idles only while each of
+stage is two lane choices deep. The last stage's choice is registered as a
+group, a row and a valid bit per lane, and the read starts one cycle later.
+The group starts are decoded from these registers, and up to 16 links the
+write allocator compares its candidates with them, so no choice fans out to
+every group in the cycle it is made. An output chosen for a later read cycle
+is held out of every stage until its grant. A lane idles only while each of
 its requesting outputs wants a group that another lane took for the same read
 cycle, that is held for a write of that cycle, or that a later stage claimed,
 and the checker asserts this against the requests the lane saw. It also
@@ -415,15 +405,7 @@ asserts that a read never starts in a group held for a write.
 
 At full load a lane needs 32 reads of its 33 cycles per frame. Under
 permutation traffic each output wants one group at a time, and a lane that
-loses one output's group to another lane serves another of its outputs. An
-output that has lost a turn then keeps a request before its lane in every
-cycle but the one after each choice, and the lane's pointer serves it
-before the outputs whose cells are due later, so it can catch up.
-The unit test ``pe_buffer_perm_64`` sends a unicast cell in every
-phase slot of every input, the links' frames offset at random, to a random
-permutation of the outputs, and holds every phase slot to the idle rule of
-the specification (Cells). At its listed seed the longest hold at an idle
-phase slot was 30 cycles, and over seeds 21 to 28, run by hand, 40 cycles.
+loses one output's group to another lane serves another of its outputs.
 
 Multicast segments
 ~~~~~~~~~~~~~~~~~~
@@ -551,24 +533,11 @@ it in a later slice cycle than the read.
 Prefetch and unload
 ~~~~~~~~~~~~~~~~~~~
 
-The scheduler gives an output a pick (class and kind) while the output
-holds fewer than two picks that wait for their choice. The output stores
-the queue's head cell and requests a read while the cells in use and the
-reads chosen and not yet granted leave one of its two prefetch cells free.
-Cells fill and leave in turn, so that cell is the one the read will fill. A
-cell is free from the cycle after it starts to leave, so the link's ready
-never reaches the read choice.
-
-A pick of a queue whose head is being dequeued takes the next pointer read
-in that cycle. A pick of a queue with a cell still requested or in flight
-waits as the second pick and takes its cell from the next pointer that the
-dequeue of that cell reads. The output shows a unicast queue ready to the
-scheduler only while the queue holds more cells than the picks held for it
-that have not been dequeued, so a cell is never picked twice. A multicast
-pick moves the segment cursor only at its dequeue, so no pick is taken
-while a multicast cell is held. The reads chosen and not yet granted wait
-in a record of two entries, which gives the dequeue its queue and group and
-the read its copies at the grant. Slice ``b`` of the read lands in the prefetch
+The scheduler gives an output a pick (class and kind) when the output has no
+request and no dequeue in progress. The output stores the queue's head cell
+and requests a read once one of its two prefetch cells is free. A cell is
+free from the cycle after it starts to leave, so the link's ready never
+reaches the read choice. Slice ``b`` of the read lands in the prefetch
 cell two cycles after the read start plus ``b``, which is never before beat
 ``b`` of the cell it replaces has left. A cell starts leaving once its beat 0
 has landed and the link shows ``tx_cell_ready``, and leaves as eight beats on
@@ -933,19 +902,13 @@ Tests
        cycles plus nine cycles for every cell held, so that the hot-output
        scenario at 64 links (about 3,700 cells toward one output) can
        drain at the link rate.
-   * - ``pe_buffer_perm_4``, ``pe_buffer_perm_16``, ``pe_buffer_perm_32``,
-       ``pe_buffer_perm_64``
-     - Three rounds of 9,000 cycles, each with a new random permutation of
-       the outputs and a random offset of every input's frame. Every input
-       sends a unicast cell of a random class in every phase slot of its own
-       frame, and beat 0 is time-stamped at its arrival, up to ten cycles
-       before the cell starts in the input's phase slot of the buffer. Every
-       output link takes a cell only in the cycle of its ready, three data
-       slots ahead of its phase slot, as the link's transmitter does, and every
-       phase slot that takes no cell is held to the idle rule of the
-       specification (Cells), counted from the arrival of beat 0. One round
-       also runs in ``pe_buffer_4`` to ``pe_buffer_64``, and ``+class=N``
-       sends every cell in class ``N``.
+   * - ``pe_buffer_perm_4``, ``_16``, ``_32``, ``_64``
+     - Three rounds of 9,000 cycles, each with a random permutation, random
+       classes and the frames of the inputs offset at random. Every input
+       sends a cell in every phase slot of its own frame, every output link
+       takes a cell only on its ready cycle, and the idle rule is checked in
+       every phase slot from the arrival of each cell's beat 0. At 64 links
+       this is a known failure (known issues).
    * - ``pe_buffer_4``, ``pe_buffer_16`` (multicast)
      - Multicast segments from every input to groups of one, two and every
        output, to no output and to an FI beyond the links, mixed with

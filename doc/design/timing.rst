@@ -25,9 +25,8 @@ Results
 Every figure below was measured by ``make synth`` with the filelist and the
 parameters given. Area is in um2 and slack in ps. Units other than the tops
 are read through ``rtl/fi.f`` or one of ``syn/synth_*.f`` with the top named.
-The PE top at 16 links and the spray were measured on the merged RTL, the
-VOQ scheduler on the merged scheduler, and the PE buffer's read arbiter and
-output on the RTL in which an output requests while a read is in flight. Every other unit
+The PE top at 16 links and the spray were measured on the merged RTL, and
+the VOQ scheduler on the merged scheduler. Every other unit
 was measured on its own branch of the work just before it was merged.
 
 .. list-table:: Units that meet 450 MHz
@@ -151,19 +150,11 @@ was measured on its own branch of the work just before it was merged.
 
    * - ``ats_pe_buffer_read_arb``
      - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6 STAGES=4``
-     - 21,344
-     - 664
-     - 2,405.1
-     - 40.5
-     - A port's group through a stage's compares to a boundary's valid
-       register
-   * - ``ats_pe_buffer_output``
-     - ``CELL_GROUPS=64 ROW_WIDTH=6 COUNT_WIDTH=13``
-     - 15,467
-     - 4,251
-     - 2,288.3
-     - 878.4
-     - A multicast head entry through the segment count to the pop port
+     - 21,418
+     - 593
+     - 2,400.7
+     - 26.5
+     - A port's group to a lane's row register
    * - ``ats_pe_buffer_alloc``
      - ``CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1``
      - 136,211
@@ -181,12 +172,8 @@ was measured on its own branch of the work just before it was merged.
      - 115.4
      - Table ready port to a lookup queue's count
 
-The read arbiter at 64 links meets the clock by 3 ps in the layout
-estimate. The row that each lane took travels through the stage boundaries
-beside its group, and an output's wait count restarts when its request
-stops, not at the choice, which keeps the count off the choice path. Both
-units were measured with ``make synth NPROC=2 SYNTH_BUILDS=rtl/pe.f:UNIT``
-and the parameters in the table. The allocator at
+The read arbiter at 64 links gained the claims and the held write groups
+and still meets the clock, by 2 ps in the layout estimate. The allocator at
 64 links is measured with
 ``make synth SYNTH_BUILDS=rtl/pe.f:ats_pe_buffer_alloc SYNTH_PARAMETERS="CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1"``,
 and its layout estimate meets the clock by 17 ps. It missed by 102.5 ps in
@@ -400,17 +387,9 @@ logic.
      - -127.1
      - meets by 30 ps
 
-The three rows were run with ``NPROC=4``, on a machine with a load
-average of 20 to 27, on the RTL before a buffer output could request while
-a read was in flight, and their times are those that ``make synth``
-reported. On the present RTL the 16-link run (``NPROC=2``, 50 s) misses by
-411.7 ps, with 1,421,758 cells, 331,097 registers and an area of 436,380.0,
-and its layout estimate meets by 35 ps. Every failing path leaves a buffer
-output and comes back to it through the scheduler: the output's held picks
-set the unicast ready it shows, the scheduler chooses from it, and the pick
-selects the queue head into the output's request. The fix is open (see the
-known issues, PE output pick timing). The 32 and 64-link runs have not been
-repeated.
+All three rows are runs of the present RTL with ``NPROC=4``, on a machine
+with a load average of 20 to 27, and their times are those that ``make
+synth`` reported.
 
 The runs before the present RTL missed by 537.2 ps at 16 links and by
 1,085.8 ps at 64 links, on the next-pointer write. The select between a

@@ -144,11 +144,9 @@ check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
 misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
 manager, both measured before the egress and credit scheduler changes
-above. The PE top, synthesized with its units kept, misses by 411.7 ps at
-16 links, on the loop from a buffer output through the output scheduler's
-pick back to the output, since an output can ask for a read while one is
-in flight. At 32 and 64 links it missed by 127.1 ps and 878.6 ps, on nets
-of high fan-out between its units, before that change.
+above. The PE top, synthesized with its units kept, misses by 28.3 ps at
+16 links, inside the link and the CSR block, by 127.1 ps at 32 links and
+by 878.6 ps at 64 links, on nets of high fan-out between its units.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
@@ -193,7 +191,8 @@ are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
-the PE top multicast test at 64 links breaks its refusal bound, `make pnr` does not
+the PE breaks the idle rule at 64 links and its multicast test at 64 links
+breaks its refusal bound, `make pnr` does not
 pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci` took 54 minutes on eight
 cores in a clean-clone `.ci/run` (aim 30) and, computed from its parts,
