@@ -52,14 +52,16 @@ Features not built
        The cover points of the fabric tests table have no cover
        statements, so the database does not count them.
    * - CI run time
-     - Over both limits. The latest clean-clone ``.ci/run`` (CI set, an
-       empty home folder and a cold compiler cache, eight cores shared with
-       one layout run) passed in 3,236 s: lint 475 s, the test step 2,333 s
-       (307 passed, 0 failed, 2 known), elab 12 s, the proofs 1,213 s of one
-       core beside them, and the mutant step 415 s on eight jobs (41 rows,
-       37 killed, 4 proved, 0 waived, 0 known survivors, 0 failed). That is
-       54 minutes on eight cores against the aim of 30, and by the
-       processor times below over the 120-minute limit on two. An earlier
+     - Over the limit on two cores. The latest clean-clone ``.ci/run`` (CI
+       set, an empty home folder and a cold compiler cache, eight cores
+       shared with one other build for part of the run) passed in 1,348 s:
+       lint 108 s, the test step 1,072 s (321 passed, 0 failed, 6 known),
+       elab 5 s, the proofs beside the tests, and the mutant step 163 s on
+       eight jobs (41 rows, 37 killed, 4 proved, 0 waived, 0 known
+       survivors, 0 failed). That is 22 minutes on eight cores, inside the
+       aim of 30. By the processor times below it is still over the
+       120-minute limit on two. The run before it, on the same machine,
+       passed in 3,236 s with eight cores shared with one layout run. An earlier
        clean-clone ``.ci/run`` with an empty home
        folder, on eight cores, ran lint in 199 s and the test step in
        3,137 s (293 passed, one failed), ended elab and the proofs by

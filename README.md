@@ -194,6 +194,6 @@ VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
 the PE breaks the idle rule at 64 links and its multicast test at 64 links
 breaks its refusal bound, `make pnr` does not
 pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
-measured over the whole suite, and `make ci` took 54 minutes on eight
-cores in a clean-clone `.ci/run` (aim 30) and, computed from its parts,
-takes longer than the 120-minute limit on two.
+measured over the whole suite, and `make ci`, which took 22 minutes on
+eight cores in the latest clean-clone `.ci/run`, takes longer than the
+120-minute limit on two, computed from its parts.
