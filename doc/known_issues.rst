@@ -52,15 +52,19 @@ Features not built
        The cover points of the fabric tests table have no cover
        statements, so the database does not count them.
    * - CI run time
-     - Over the limit on two cores. The latest clean-clone ``.ci/run`` (CI
+     - Not measured on two cores. The latest clean-clone ``.ci/run`` (CI
        set, an empty home folder and a cold compiler cache, eight cores
        shared with one other build for part of the run) passed in 1,348 s:
        lint 108 s, the test step 1,072 s (321 passed, 0 failed, 6 known),
        elab 5 s, the proofs beside the tests, and the mutant step 163 s on
        eight jobs (41 rows, 37 killed, 4 proved, 0 waived, 0 known
        survivors, 0 failed). That is 22 minutes on eight cores, inside the
-       aim of 30. By the processor times below it is still over the
-       120-minute limit on two. The run before it, on the same machine,
+       aim of 30. The test step took 7,524 s of processor time, the mutant
+       step 1,094 s, and the proofs about 430 s of one core, so with lint
+       (at most 860 s) the run needs about 9,900 s of processor time, about
+       83 minutes on two cores if they stay busy, inside the 120-minute
+       limit. It has not been run on two cores. The larger processor times
+       below were measured on a machine under heavy load. The run before it, on the same machine,
        passed in 3,236 s with eight cores shared with one layout run. An earlier
        clean-clone ``.ci/run`` with an empty home
        folder, on eight cores, ran lint in 199 s and the test step in

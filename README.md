@@ -195,5 +195,5 @@ the PE breaks the idle rule at 64 links and its multicast test at 64 links
 breaks its refusal bound, `make pnr` does not
 pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, which took 22 minutes on
-eight cores in the latest clean-clone `.ci/run`, takes longer than the
-120-minute limit on two, computed from its parts.
+eight cores in the latest clean-clone `.ci/run`, has not been run on two
+cores (about 83 minutes computed from its processor time).
