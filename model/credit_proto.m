@@ -88,8 +88,10 @@ type
     age   : age_t;
   end;
 
+  -- a session entry with up set is an answer
   sync_t : record
     ack : boolean;
+    up  : boolean;
     age : age_t;
   end;
 
@@ -398,24 +400,35 @@ begin
   end;
 end;
 
+function sync_kind(m : sync_t) : 0..2;
+begin
+  if m.up then return 2; end;
+  if m.ack then return 1; end;
+  return 0;
+end;
+
 -- session entries can overtake each other, so they get two slots, kept
 -- sorted so that equal contents give one state
 procedure sort_syncs(var ch : array [slot_t] of sync_t);
 var t : sync_t;
 begin
   if !isundefined(ch[1].age) then
-    if (ch[0].ack & !ch[1].ack) | (ch[0].ack = ch[1].ack & ch[0].age > ch[1].age) then
+    if sync_kind(ch[0]) > sync_kind(ch[1])
+       | (sync_kind(ch[0]) = sync_kind(ch[1]) & ch[0].age > ch[1].age) then
       t := ch[0]; ch[0] := ch[1]; ch[1] := t;
     end;
   end;
 end;
 
-procedure put_sync(var ch : array [slot_t] of sync_t; ack : boolean);
+procedure put_sync(var ch : array [slot_t] of sync_t; ack : boolean; up : boolean);
 var m : sync_t;
 begin
   m.ack := ack;
+  m.up := up;
   m.age := 0;
-  if !exists i : slot_t do !isundefined(ch[i].age) & ch[i].ack = ack & ch[i].age = 0 end then
+  if !exists i : slot_t do
+       !isundefined(ch[i].age) & ch[i].ack = ack & ch[i].up = up & ch[i].age = 0
+     end then
     if isundefined(ch[0].age) then ch[0] := m; else ch[1] := m; end;
     sort_syncs(ch);
   end;
@@ -578,6 +591,23 @@ begin
   else
     assert src[s].pair = dep "source took grants of two destination sessions";
   end;
+end;
+
+---------------------------------------------------------------------------
+-- session answers
+
+-- An UP end answers every session entry with ACK that is not an answer, so
+-- answers are never answered.
+function answered(ack : boolean; up : boolean) : boolean;
+begin
+  return ack & !up;
+end;
+
+-- The answer is sent in the step that takes the entry. With both slots of
+-- the channel taken it is lost, as any entry may be.
+procedure put_answer(var ch : array [slot_t] of sync_t);
+begin
+  if isundefined(ch[1].age) then put_sync(ch, true, true); end;
 end;
 
 ---------------------------------------------------------------------------
@@ -854,7 +884,7 @@ ruleset s : src_t do
     src[s].st = SYNC_ST & src_linked(s) & isundefined(up_sync[s][1].age)
   ==>
   begin
-    put_sync(up_sync[s], src[s].seen);
+    put_sync(up_sync[s], src[s].seen, false);
   end;
 
   -- A grant may be returned only when everything requested has been granted,
@@ -1053,8 +1083,10 @@ ruleset s : src_t do
       !isolated & !isundefined(up_sync[s][i].age)
     ==>
     var ack : boolean;
+        up : boolean;
     begin
       ack := up_sync[s][i].ack;
+      up := up_sync[s][i].up;
       drop_sync(up_sync[s], i);
       if dst[s].st = SYNC_ST then
         dst[s].seen := true;
@@ -1062,20 +1094,28 @@ ruleset s : src_t do
       elsif dst[s].st = UP_ST & !ack & isundefined(dst[s].qt) then
         flush_destination(s);
       end;
+      if dst[s].st = UP_ST & answered(ack, up) & src_linked(s) then
+        put_answer(dn_sync[s]);
+      end;
     end;
 
     rule "source receives a session entry"
       src_linked(s) & !isundefined(dn_sync[s][i].age)
     ==>
     var ack : boolean;
+        up : boolean;
     begin
       ack := dn_sync[s][i].ack;
+      up := dn_sync[s][i].up;
       drop_sync(dn_sync[s], i);
       if src[s].st = SYNC_ST then
         src[s].seen := true;
         if ack then source_up(s); end;
       elsif src[s].st = UP_ST & !ack & isundefined(src[s].qt) then
         flush_source(s, false);
+      end;
+      if src[s].st = UP_ST & answered(ack, up) then
+        put_answer(up_sync[s]);
       end;
     end;
   end;
@@ -1141,7 +1181,7 @@ ruleset s : src_t do
     dst[s].st = SYNC_ST & !isolated & src_linked(s) & isundefined(dn_sync[s][1].age)
   ==>
   begin
-    put_sync(dn_sync[s], dst[s].seen);
+    put_sync(dn_sync[s], dst[s].seen, false);
   end;
 
   -- the scheduler grants up to the segment end or up to the request total,
@@ -1391,6 +1431,13 @@ invariant "source queue consistent"
     (src[s].st = UP_ST & !src[s].dead) ->
       (granted(s) <= requested(s) & requested(s) <= queued_cells(s)
        & src[s].head <= granted(s))
+  end;
+
+-- Both ends of a flow can always come UP again, also when neither has any
+-- other entry to send.
+liveness "sessions come up"
+  forall s : src_t do
+    src[s].dead | (src[s].st = UP_ST & dst[s].st = UP_ST)
   end;
 
 liveness "traffic completes"

@@ -49,7 +49,7 @@ configure() {
 # Build a verifier; the C is compiled for one core without host tuning
 build() {
   rumur $rumur_flags "$1.m" -o "$1.c" > "$1.gen.log" 2>&1 || { cat "$1.gen.log"; return 1; }
-  $cc -O2 -mcx16 -o "$1" "$1.c" -lpthread > "$1.cc.log" 2>&1 || { cat "$1.cc.log"; return 1; }
+  $cc -O3 -mcx16 -o "$1" "$1.c" -lpthread > "$1.cc.log" 2>&1 || { cat "$1.cc.log"; return 1; }
 }
 
 # Run a verifier under the time limit and leave its report in NAME.log
@@ -143,6 +143,7 @@ loss="NSRC=1 NPLANE=2 TRAFFIC=2 SEG_MAX=2 VOQ_SEGS=2 RETURNS=1 TIMED=1 TIMED_ENT
 restart="$sessions LINK_FAILS=0 SRC_RESETS=1 DST_RESETS=1 SRC_DEATHS=0 OTHER=0"
 dst_reset="$sessions LINK_FAILS=0 SRC_RESETS=0 DST_RESETS=1 SRC_DEATHS=0 OTHER=1"
 reclaim="$sessions LINK_FAILS=1 SRC_RESETS=0 DST_RESETS=0 SRC_DEATHS=1 OTHER=1"
+answer="$sessions NEWS_ONLY=1 LINK_FAILS=0 SRC_RESETS=1 DST_RESETS=1 SRC_DEATHS=0 OTHER=0"
 
 check pool "$proto" $pool
 check pool_return "$proto" $pool_return
@@ -151,12 +152,14 @@ check loss "$proto" $loss
 check restart "$proto" $restart
 check dst_reset "$proto" $dst_reset
 check reclaim "$proto" $reclaim
+check answer "$proto" $answer
 
 # pipeline model
 check pipeline "$pipe"
 
 # deliberate test bugs, each applied to a copy
 one_cell='s/^  return dst\[s\]\.ev;/  if ahead(dst[s].g, dst[s].rv) then return cadd(dst[s].g, 1); end; return dst[s].ev;/'
+no_answer='s/^  return ack & !up;/  return false;/'
 no_seg_check='s/^    if !is_seg_end(s, off) then error "grant ends inside a segment"; end;//'
 
 expect bug_split_grant "$proto" "$one_cell" "grant ends inside a segment" $pool_return
@@ -166,7 +169,8 @@ expect bug_short_timeout "$proto" - "intact cell declared lost" $loss TIMEOUT=1
 expect bug_loss_unsent "$proto" 's/ & sahead(dst\[s\]\.e, dst\[s\]\.nv) & / \& /' "cell declared lost that was never lost" $loss
 expect bug_early_return "$proto" 's/ & src\[s\]\.req = src\[s\]\.gs$//' "grant ends inside a segment" $segments
 expect bug_short_quiet "$proto" - "destination took entries of two source sessions" $restart QUIET=2
-expect bug_no_entry_up "$proto" 's/^  if dst\[s\]\.st = SYNC_ST & dst\[s\]\.seen then destination_up(s); end;//' "liveness property" $restart
+expect bug_no_entry_up "$proto" "s/^  if dst\\[s\\]\\.st = SYNC_ST & dst\\[s\\]\\.seen then destination_up(s); end;//; $no_answer" "liveness property" $restart
+expect bug_no_answer "$proto" "$no_answer" 'liveness property "sessions come up"' $answer
 expect bug_short_hold "$proto" - "cells in flight never exceed the pool" $dst_reset HOLD=1
 expect bug_short_reclaim "$proto" - "cells in flight never exceed the pool" $reclaim RECLAIM=1
 expect bug_no_reclaim "$proto" 's/^      if dst\[s\]\.ut = RECLAIM & dst\[s\]\.st = UP_ST & !isolated then/      if false then/' "liveness property" $reclaim
