@@ -472,14 +472,21 @@ Weaknesses
      - A flush marks a VOQ that never carried traffic as used, so it joins
        the refresh.
    * - Session answers in the message model
-     - The credit protocol's message model has no answers. An UP end ignores
-       every session entry with ``ACK``, and the runs with session restarts
-       (``restart``, ``dst_reset``, ``reclaim``) let the destination refresh
-       its grant entry at any time, which brings a source in SYNC UP as any
-       other entry does. The answer rule and its bound are checked by the
-       session unit tests only (``fi_session_answer``,
-       ``fi_session_pair_lost_answer``, ``fi_session_pair_slow_refresh``,
-       ``fi_session_pair_random_loss``).
+     - The credit protocol's message model sends an answer in the step that
+       takes the entry it answers, and loses it when both session entry
+       slots toward the peer are taken. An answer that waits for its entry
+       slot, or one answer for several entries, is not modelled. The model's
+       ends in SYNC send session entries at any time rather than every
+       ``REFRESH``, and its liveness checks show only that both sessions
+       can come UP again. The bound on the time to come UP and the silence
+       of two UP sessions are checked by the session unit tests only
+       (``fi_session_answer``, ``fi_session_pair_lost_answer``,
+       ``fi_session_pair_slow_refresh``, ``fi_session_pair_random_loss``).
+       Because an answer also brings a session in SYNC UP, the model no
+       longer needs the second way into UP (any other entry after a session
+       entry) for its liveness, so the deliberate bug ``bug_no_entry_up``
+       removes the answers as well. With the answers the ``restart`` run
+       took 183 s of its 300 s limit on a loaded machine.
    * - Egress flush end
      - A flush ends only when no multicast segment of the source is open,
        which waits for a cycle without a multicast cell. A discard number

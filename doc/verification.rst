@@ -797,7 +797,10 @@ is UP one transit after the answer, and the answering FI must come UP within
 ``REFRESH`` and two transits of that (Sessions in the credit protocol
 chapter). A request that changed while the session was in SYNC was dropped,
 and the refresh sends it again within ``REFRESH``. The request, the grant
-and the cells take one transit each.
+and the cells take one transit each. The message model of the credit
+protocol checks the answer rule with entries lost and overtaken (run
+``answer`` of ``make model``, Model checks in the credit protocol chapter),
+but not this bound.
 
 .. list-table::
    :header-rows: 1

@@ -266,6 +266,13 @@ that the credit flush is never raised while the egress flush waits, the form
 of every session entry, that ``UP`` is sent only with ``ACK``, and that the
 hold-down ends once.
 
+The credit protocol's message model (``make model``) has the answer rule as
+well. Its run ``answer`` sends no entry without news, so an UP end has
+nothing but answers for a peer in SYNC, and it shows that both sessions can
+always come UP again while session entries are lost and overtaken. In a copy
+without the answers, Rumur reaches a source left in SYNC after 12 steps. The
+model does not check the bound on the time to come UP.
+
 Two faults planted by hand in a copy of the unit, a settle time of four ticks
 and a reclaim timer that never restarts, were caught by
 ``fi_session_settle`` and ``fi_session_reclaim`` in Verilator.

@@ -596,8 +596,10 @@ Message model
 
 ``model/credit_proto.m`` models up to two sources, one destination and up to
 two planes, at the smallest sizes at which requests collide. A source and the
-destination each run the session state machine for their pair, without the
-answers of an UP session. In some configurations the destination also has a
+destination each run the session state machine for their pair, with the
+``UP`` flag and the answers of an UP session. An answer is sent in the step
+that takes the entry it answers, and is lost when both session entry slots
+toward the peer are taken. In some configurations the destination also has a
 competing flow, which takes whatever pool credit is left.
 
 .. list-table:: Model sizes
@@ -645,6 +647,8 @@ The model checks these properties in every state:
 * no intact cell is declared lost, and nothing is declared lost that was not
   sent,
 * cells are released in order, and a packet is never joined across a loss,
+* as liveness, from every state both sessions of a flow whose source has not
+  died can come UP again,
 * and, as liveness, from every state the fabric can reach a state where every
   queued segment has been delivered or declared lost, every credit has come
   back and the egress has drained.
@@ -652,8 +656,9 @@ The model checks these properties in every state:
 Each configuration of the one model file switches some features off to stay
 within the time limit. The times are wall-clock times of one run of ``make
 model`` on one core, including Rumur's liveness phase, with compilation
-(about a minute per configuration) not counted. A whole ``make model`` run,
-with the deliberate bugs below, takes about 30 minutes.
+(about half a minute per configuration) not counted. A whole ``make model``
+run, with the deliberate bugs below, took 1,324 s while other jobs shared the
+machine's eight cores.
 
 .. list-table:: Message model runs (``make model``)
    :header-rows: 1
@@ -666,7 +671,7 @@ with the deliberate bugs below, takes about 30 minutes.
      - Two sources with two segments each colliding on the pool and limit.
        Untimed, no loss.
      - 273,544
-     - 61 s
+     - 26 s
    * - ``pool_return``
      - Two sources, one segment each, with a grant return
      - 7,899
@@ -675,26 +680,32 @@ with the deliberate bugs below, takes about 30 minutes.
      - One source with three segments, two returns, and entries refreshed at
        any time so stale values arrive late
      - 514,986
-     - 56 s
+     - 27 s
    * - ``loss``
      - One source on two planes with cell loss, a link going down with its
        DISCARD entry, the loss timeout, a return, and a competing flow
      - 262,553
-     - 36 s
+     - 17 s
    * - ``restart``
      - One source, one segment, reset of the source and of the destination,
        session entries and counts with bounded delay
-     - 769,122
-     - 71 s
+     - 2,718,755
+     - 183 s
    * - ``dst_reset``
      - Reset of the destination with a competing flow
-     - 339,335
-     - 37 s
+     - 1,201,500
+     - 72 s
    * - ``reclaim``
      - A link outage, and a source that dies holding credit, with a
        competing flow
-     - 566,635
-     - 42 s
+     - 1,965,868
+     - 121 s
+   * - ``answer``
+     - As ``restart``, but every entry other than a session entry is sent
+       only when it carries news, so an UP end whose peer is in SYNC has
+       nothing but answers to send it
+     - 89,794
+     - 4 s
 
 Pipeline model
 ^^^^^^^^^^^^^^
@@ -714,7 +725,7 @@ below zero, that the grant, resolve and return tables match what was decided
 and received, that every grant stops at a requested segment end and is
 decided on the current grant total, and that no flow with an ungranted
 request has ``want`` clear. As liveness, every request can be granted. The
-run (``make model``) explores 197,493 states in 121 s.
+run (``make model``) explores 197,493 states in 74 s.
 
 Deliberate bugs
 ^^^^^^^^^^^^^^^
@@ -751,8 +762,11 @@ fail. None of them is in the models themselves.
      - Quiet time equal to ``2 * T``
      - ``destination took entries of two source sessions``
    * - ``bug_no_entry_up``
-     - SYNC goes UP only on an entry with ``ACK``
+     - SYNC goes UP only on an entry with ``ACK``, and UP ends do not answer
      - liveness
+   * - ``bug_no_answer``
+     - UP ends do not answer
+     - liveness (``sessions come up``)
    * - ``bug_short_hold``
      - Reset hold-down shorter than the reclaim time
      - ``cells in flight never exceed the pool``
@@ -778,6 +792,12 @@ fail. None of them is in the models themselves.
      - A flush does not wait for the ports
      - ``pool counter below zero``
 
+In ``bug_no_answer`` Rumur reaches, after 12 steps of the ``answer`` run, a
+source in SYNC that has seen the destination's session entry and a
+destination in SYNC that has seen none of the source's. Every entry the
+source sends carries ``ACK``, so the destination comes UP on the first of
+them without ever sending ``ACK``, and the source stays in SYNC.
+
 What the models leave out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -792,6 +812,10 @@ What the models leave out
 * Reachability is exact in the model, with its lag folded into the reclaim
   time. Lost REACH entries are not modelled.
 * Multicast.
+* The refresh interval. An end in SYNC sends session entries at any time, so
+  the bound on the time for a peer to come UP is not checked, and an answer
+  that waits for its entry slot is not modelled. Nothing checks that two UP
+  sessions stay silent.
 * The models use no more than one reset of each FI, one link failure, one
   death, and a few segments per run, as the table of runs gives.
 * The pipeline model leaves out the DWRR deficit (written only by stage 3, so

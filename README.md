@@ -128,10 +128,11 @@ tests named in `doc/verification.rst` also run in the four-state simulator
 in CI, and `make regress` runs the rest there. `doc/known_issues.rst` lists
 the tests that fail.
 
-Credit protocol (`make model`): eight Murphi runs of the message model and the
+Credit protocol (`make model`): nine Murphi runs of the message model and the
 credit scheduler pipeline pass; `doc/spec/credit.rst` gives their sizes, state
-counts and what they leave out. The message model does not have the
-session answer of an UP FI.
+counts and what they leave out. The message model has the session answers of
+an UP FI and shows that a session in SYNC comes UP when its peer sends it
+nothing else, but not the bound on the time it takes.
 
 Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
