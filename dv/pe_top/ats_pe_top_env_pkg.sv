@@ -542,6 +542,9 @@ package ats_pe_top_env_pkg;
       sb.out_up[link] = 1'b0;
       sb.lossy_until[link] = 64'h7FFF_FFFF_FFFF_FFFF;
 
+      // The rest of a copy being sent is discarded with the queues
+      sb.out_open_segment[link] = -1;
+
       // A cell handed to the link in the cycles before it leaves UP counts in
       // OUT_CELLS, but its beat 0 may never reach the PCS
       sb.out_cells_maybe[link]++;
@@ -551,8 +554,12 @@ package ats_pe_top_env_pkg;
       for (int c = 0; c < CLASSES; c++) begin
         for (int k = 0; k < sb.unicast_q[link][source][c].size(); k++)
         sb.unicast_q[link][source][c][k].may_lose = 1'b1;
-        for (int k = 0; k < sb.mcast_q[link][source][c].size(); k++)
-        sb.mcast_q[link][source][c][k].may_lose = 1'b1;
+        for (int k = 0; k < sb.mcast_q[link][source][c].size(); k++) begin
+          ats_pe_cell item;
+          item = sb.mcast_q[link][source][c][k];
+          if (item.segment_ref != null) item.segment_ref.lossy_outputs[link] = 1'b1;
+          else item.may_lose = 1'b1;
+        end
       end
     endfunction
 
@@ -652,13 +659,15 @@ package ats_pe_top_env_pkg;
                  ));
           else out_extra += int'(value - sb.out_cells[link][c]);
           read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), value);
-          if (value != sb.copies_refused[link][c])
+          if (value < sb.copies_refused[link][c] ||
+              value > sb.copies_refused[link][c] + sb.refused_maybe[link][c])
             fail($sformatf(
-                 "OUT_REFUSED of output %0d class %0d reads %0d, expected %0d",
+                 "OUT_REFUSED of output %0d class %0d reads %0d, expected %0d to %0d",
                  link,
                  c,
                  value,
-                 sb.copies_refused[link][c]
+                 sb.copies_refused[link][c],
+                 sb.copies_refused[link][c] + sb.refused_maybe[link][c]
                  ));
           read_count(COUNT_OUT_FULL + 16'(64 * link + 8 * c), value);
           if (value != sb.out_full[link][c])

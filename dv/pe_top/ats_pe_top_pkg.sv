@@ -556,6 +556,8 @@ package ats_pe_top_pkg;
     ats_pe_cell cells[$];
     bit outputs[int];
     int delivered[int];
+    bit lossy_outputs[int];
+    bit settled;
     longint last_arrival;
 
     function new(int input_link, int group, int traffic_class, int length);
@@ -640,6 +642,7 @@ package ats_pe_top_pkg;
     int full_lost;
     bit refusal_allowed[TB_LINKS];
     int copies_refused[TB_LINKS][CLASSES];
+    int refused_maybe[TB_LINKS][CLASSES];
     int copies_made;
     int no_allow_maybe[TB_LINKS];
     longint last_cell_out;
@@ -696,6 +699,34 @@ package ats_pe_top_pkg;
         link = route_of(d);
         if (link >= 0 && out_up[link]) outputs[link] = 1'b1;
       end
+    endfunction
+
+    // Members whose link is between UP and down as the test sees it, whose
+    // copy may or may not be made
+    function void group_outputs_uncertain(int group, ref bit outputs[int]);
+      logic [63:0] mask;
+      mask = group_mask.exists(group) ? group_mask[group] : '0;
+      for (int d = 0; d < 64; d++) begin
+        int link;
+        if (!mask[d]) continue;
+        link = route_of(d);
+        if (link >= 0 && !out_up[link] && !down_certain[link]) outputs[link] = 1'b1;
+      end
+    endfunction
+
+    // A copy to one output may be lost with its link, or the cell with its input
+    function bit copy_may_lose(ats_pe_cell item, int output_link);
+      if (item.may_lose) return 1'b1;
+      if (item.segment_ref != null && item.segment_ref.lossy_outputs.exists(output_link))
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A unicast cell that may have been refused and then lost with its link
+    // leaves OUT_REFUSED uncertain by one
+    function void count_lost(ats_pe_cell item, int output_link);
+      cells_lost++;
+      if (item.may_refuse) refused_maybe[output_link][item.traffic_class]++;
     endfunction
 
     function void register(ats_pe_cell item);
@@ -764,12 +795,12 @@ package ats_pe_top_pkg;
       open_in[link] = null;
       if (segment.forced) return;
       group_outputs(segment.group, segment.outputs);
+      group_outputs_uncertain(segment.group, segment.outputs);
       foreach (segment.outputs[output_link]) begin
         copies_made++;
-        foreach (segment.cells[k]) begin
-          if (lossy(output_link)) segment.cells[k].may_lose = 1'b1;
-          mcast_q[output_link][link][segment.traffic_class].push_back(segment.cells[k]);
-        end
+        if (lossy(output_link) || !out_up[output_link]) segment.lossy_outputs[output_link] = 1'b1;
+        foreach (segment.cells[k])
+        mcast_q[output_link][link][segment.traffic_class].push_back(segment.cells[k]);
       end
     endfunction
 
@@ -930,7 +961,7 @@ package ats_pe_top_pkg;
           if (!expected.may_lose)
             fail($sformatf(
                  "%s skipped on output %0d by %s", expected.describe(), link, item.describe()));
-          cells_lost++;
+          count_lost(expected, link);
         end
         if (found) begin
           unicast_delivered++;
@@ -969,7 +1000,8 @@ package ats_pe_top_pkg;
             break;
           end
           if (expected.segment == item.segment ||
-              !(expected.may_lose || refusal_allowed[link] || segments[expected.segment].ambiguous))
+              !(copy_may_lose(expected, link) || refusal_allowed[link] ||
+                segments[expected.segment].ambiguous))
             fail($sformatf(
                  "%s skipped on output %0d by %s", expected.describe(), link, item.describe()));
         end
@@ -1126,7 +1158,7 @@ package ats_pe_top_pkg;
         for (int k = 0; k < unicast_q[o][i][c].size(); k++)
         if (!unicast_q[o][i][c][k].may_lose && !unicast_q[o][i][c][k].may_refuse) total++;
         for (int k = 0; k < mcast_q[o][i][c].size(); k++)
-        if (!(mcast_q[o][i][c][k].may_lose || refusal_allowed[o] ||
+        if (!(copy_may_lose(mcast_q[o][i][c][k], o) || refusal_allowed[o] ||
               segments[mcast_q[o][i][c][k].segment].ambiguous))
           total++;
       end
@@ -1137,7 +1169,14 @@ package ats_pe_top_pkg;
       return total;
     endfunction
 
-    // Whatever may be lost and has not arrived is counted lost
+    function bit segment_may_lose(ats_pe_segment segment, int output_link);
+      if (segment.lossy_outputs.exists(output_link)) return 1'b1;
+      foreach (segment.cells[k]) if (segment.cells[k].may_lose) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Whatever may be lost and has not arrived is counted lost. Segments
+    // judged here once are not judged again by a later call.
     function void settle();
       for (int o = 0; o < num_links; o++)
       for (int i = 0; i < num_links; i++)
@@ -1150,12 +1189,12 @@ package ats_pe_top_pkg;
             if (log_deliveries) refused_log.push_back(item);
           end else if (!item.may_lose)
             fail($sformatf("%s never left output %0d", item.describe(), o));
-          else cells_lost++;
+          else count_lost(item, o);
         end
         while (mcast_q[o][i][c].size() > 0) begin
           ats_pe_cell item;
           item = mcast_q[o][i][c].pop_front();
-          if (!(item.may_lose || refusal_allowed[o] || segments[item.segment].ambiguous))
+          if (!(copy_may_lose(item, o) || refusal_allowed[o] || segments[item.segment].ambiguous))
             fail($sformatf("%s never left output %0d", item.describe(), o));
         end
       end
@@ -1166,7 +1205,8 @@ package ats_pe_top_pkg;
         ats_pe_segment segment;
         int sent_anywhere;
         segment = segments[id];
-        if (segment.forced || segment.last_arrival < 0) continue;
+        if (segment.forced || segment.last_arrival < 0 || segment.settled) continue;
+        segment.settled = 1'b1;
         sent_anywhere = 0;
         foreach (segment.delivered[o]) sent_anywhere += segment.delivered[o];
         if (segment.ambiguous && sent_anywhere == 0) begin
@@ -1176,7 +1216,9 @@ package ats_pe_top_pkg;
         foreach (segment.outputs[o]) begin
           int count;
           count = segment.delivered.exists(o) ? segment.delivered[o] : 0;
-          if (count == 0 && refusal_allowed[o]) begin
+          if (segment_may_lose(segment, o)) begin
+            if (count == 0) refused_maybe[o][segment.traffic_class] += segment.length;
+          end else if (count == 0 && refusal_allowed[o]) begin
             copies_refused[o][segment.traffic_class] += segment.length;
           end else if (count != segment.length) begin
             fail($sformatf(

@@ -576,6 +576,326 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // Judge the idle rule over the phase slots checked so far
+    function void judge_idle_rule(string when);
+      $display("[%0d] %s: %0d phase slots checked on %0d outputs, %0d with a cell started",
+               env.now(), when, env.sb.phase_slots_checked, env.num_links, env.sb.phase_slots_sent);
+      $display("[%0d] %s: oldest cell held at a phase slot: %0d cycles", env.now(), when,
+               env.sb.oldest_at_phase);
+      if (env.sb.phase_slots_checked == 0) env.fail($sformatf("%s: no phase slot was checked", when));
+      if (env.sb.phase_slots_missed > 0)
+        env.fail($sformatf(
+                 "%s: %0d phase slots broke the idle rule, the worst on output %0d in phase slot %0d at cycle %0d, holding a cell %0d cycles old",
+                 when,
+                 env.sb.phase_slots_missed,
+                 env.sb.worst_output,
+                 env.sb.worst_slot,
+                 env.sb.worst_cycle,
+                 env.sb.worst_age
+                 ));
+      else $display("[%0d] %s: no phase slot broke the idle rule", env.now(), when);
+    endfunction
+
+    function void shuffle_permutation();
+      for (int link = 0; link < env.num_links; link++) env.permutation[link] = link;
+      for (int link = env.num_links - 1; link > 0; link--) begin
+        int other;
+        int keep;
+        other = env.rng.range(0, link);
+        keep = env.permutation[link];
+        env.permutation[link] = env.permutation[other];
+        env.permutation[other] = keep;
+      end
+    endfunction
+
+    // A random permutation at the full link rate from empty queues, with
+    // the idle rule judged in every phase slot, then drained
+    task permutation_phase(string when, int cycles);
+      string order;
+      int empty_before[TB_LINKS];
+      shuffle_permutation();
+      order = "";
+      for (int link = 0; link < env.num_links; link++)
+        order = {order, $sformatf(" %0d", env.permutation[link])};
+      $display("[%0d] %s: outputs of inputs 0 to %0d:%s", env.now(), when, env.num_links - 1,
+               order);
+      env.pattern = PATTERN_PERMUTATION;
+      env.load_permille = 1000;
+      env.class_lo = 0;
+      env.class_hi = CLASSES - 1;
+      for (int link = 0; link < env.num_links; link++) begin
+        env.fixed_dest[link] = -1;
+        empty_before[link] = env.fi[link].phase_slots_empty;
+      end
+      env.sb.phase_check = 1'b1;
+      env.traffic(1'b1);
+      env.run(cycles);
+      env.sb.phase_check = 1'b0;
+      for (int link = 0; link < env.num_links; link++)
+        if (env.fi[link].phase_slots_empty != empty_before[link])
+          env.fail($sformatf(
+                   "%s: FI %0d left %0d phase slots without a cell",
+                   when,
+                   link,
+                   env.fi[link].phase_slots_empty - empty_before[link]
+                   ));
+      env.drain(when);
+      judge_idle_rule(when);
+    endtask
+
+    // Cells the model expects on an output: unicast per class, multicast
+    // copies not yet sent, and the classes that hold either
+    function void held_for(int output_link, output int unicast, output int copies,
+                           output int classes);
+      unicast = 0;
+      copies  = 0;
+      classes = 0;
+      for (int c = 0; c < CLASSES; c++) begin
+        bit any;
+        any = 1'b0;
+        for (int source = 0; source < env.num_links; source++) begin
+          for (int k = 0; k < env.sb.unicast_q[output_link][source][c].size(); k++) begin
+            unicast++;
+            any = 1'b1;
+          end
+          for (int k = 0; k < env.sb.mcast_q[output_link][source][c].size(); k++) begin
+            copies++;
+            any = 1'b1;
+          end
+        end
+        if (any) classes++;
+      end
+    endfunction
+
+    // Stop the inputs of some links at a cell and segment boundary and set
+    // their queued segments aside, so that no cell or segment is cut when
+    // the links go down. A segment already started is sent to its end.
+    task quiet_inputs(logic [63:0] links, ref ats_pe_cell held[TB_LINKS][$]);
+      longint start;
+      logic [63:0] waiting;
+      waiting = links;
+      for (int link = 0; link < env.num_links; link++) begin
+        if (!links[link]) continue;
+        env.traffic_on[link] = 1'b0;
+        env.mcast_on[link] = 1'b0;
+      end
+      start = env.now();
+      while (waiting != 0 && env.now() - start < 4000) begin
+        for (int link = 0; link < env.num_links; link++) begin
+          ats_pe_fi_model model;
+          model = env.fi[link];
+          if (!waiting[link]) continue;
+          if (model.tx_cell != null || model.unicast_q.size() > 0) continue;
+          if (model.mcast_q.size() > 0 && !model.mcast_q[0].seg_start) continue;
+          held[link] = model.mcast_q;
+          model.mcast_q.delete();
+          waiting[link] = 1'b0;
+        end
+        if (waiting != 0) env.run(1);
+      end
+      if (waiting != 0) env.fail($sformatf("inputs %h not quiet after 4000 cycles", waiting));
+
+      // Let the last beats clear the lanes
+      env.run(20);
+    endtask
+
+    // Take links down together for a time, bring them back UP and give
+    // their FIs back the segments set aside
+    task flap(logic [63:0] links, int down_cycles, bit resume);
+      ats_pe_cell held[TB_LINKS][$];
+      bit saved_traffic[TB_LINKS];
+      bit saved_mcast[TB_LINKS];
+      bit waiting;
+      for (int link = 0; link < env.num_links; link++) begin
+        saved_traffic[link] = env.traffic_on[link];
+        saved_mcast[link] = env.mcast_on[link];
+      end
+      quiet_inputs(links, held);
+      $display("[%0d] links %h down for %0d cycles", env.now(), links, down_cycles);
+      for (int link = 0; link < env.num_links; link++)
+        if (links[link]) env.link_down(link, down_cycles);
+      env.run(8);
+      for (int link = 0; link < env.num_links; link++)
+        if (links[link]) env.sb.down_certain[link] = 1'b1;
+      do begin
+        waiting = 1'b0;
+        for (int link = 0; link < env.num_links; link++)
+          if (links[link] && env.up_lane[link].lock_low_until > env.ctrl.cycle) waiting = 1'b1;
+        if (waiting) env.run(1);
+      end while (waiting);
+      for (int link = 0; link < env.num_links; link++)
+        if (links[link]) env.sb.down_certain[link] = 1'b0;
+      $display("[%0d] links %h lock back", env.now(), links);
+      env.wait_all_up("recovery", 3000);
+      env.run(40);
+      for (int link = 0; link < env.num_links; link++) begin
+        if (!links[link]) continue;
+        env.sb.out_up[link] = 1'b1;
+        env.sb.lossy_until[link] = env.now() + 40;
+        for (int k = 0; k < held[link].size(); k++) env.fi[link].add_mcast(held[link][k]);
+        if (resume) begin
+          env.traffic_on[link] = saved_traffic[link];
+          env.mcast_on[link] = saved_mcast[link];
+        end
+      end
+    endtask
+
+    // Every link goes down at once while outputs 0 and 1 are flooded with
+    // unicast of six classes and multicast holds the pool at its cap, and
+    // comes back. Afterwards the idle rule must hold for a permutation and
+    // unicast and multicast must be delivered exactly.
+    task plane_down();
+      logic [63:0] all;
+      int unicast;
+      int copies;
+      int classes;
+      int started_before[TB_LINKS];
+      int down_cycles;
+      if (!$value$plusargs("down_cycles=%d", down_cycles)) down_cycles = 1500;
+      env.check_class_counters = 1'b1;
+      env.start();
+      all = (64'd1 << env.num_links) - 1;
+      env.group_write(80, all);
+      env.group_write(81, 64'h3);
+      env.group_write(82, (64'd1 << 1) | (64'd1 << (env.num_links - 1)));
+      env.run(REACH_SETTLE);
+
+      // Flood outputs 0 and 1 and fill the multicast pool
+      env.pattern = PATTERN_RANDOM;
+      env.unicast_dest = '{0, 1};
+      env.load_permille = 1000;
+      env.class_lo = 0;
+      env.class_hi = 5;
+      env.mcast_groups = '{80, 81, 82};
+      env.mcast_class_lo = 2;
+      env.mcast_class_hi = 3;
+      env.mcast_max_len = 32;
+      env.mcast_permille = 300;
+      for (int link = 0; link < env.num_links; link++) begin
+        env.mcast_on[link] = 1'b1;
+        env.sb.refusal_allowed[link] = 1'b1;
+      end
+      env.traffic(1'b1);
+      env.run(window);
+
+      // Every link down with the queues loaded
+      held_for(0, unicast, copies, classes);
+      $display("[%0d] output 0 holds %0d unicast cells and %0d multicast cells in %0d classes",
+               env.now(), unicast, copies, classes);
+      if (unicast < 16 || classes < 3)
+        env.fail($sformatf(
+                 "the flood left %0d unicast cells in %0d classes on output 0", unicast, classes));
+      flap(all, down_cycles, 1'b0);
+      env.run(REACH_SETTLE);
+      env.check_reach("plane back");
+      env.drain("after the outage", env.allow_wait(env.pe_cells / 4));
+      env.sb.settle();
+
+      // Nothing may be refused from here on
+      for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
+      env.unicast_dest.delete();
+      permutation_phase("permutation after the outage", window);
+
+      // Unicast and multicast below the rate of every output
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 450;
+      env.class_lo = 0;
+      env.class_hi = CLASSES - 1;
+      env.mcast_class_lo = 0;
+      env.mcast_class_hi = CLASSES - 1;
+      env.mcast_max_len = 8;
+      env.mcast_permille = env.num_links > 8 ? 4 : 20;
+      // Queue one segment on every FI, so that every link must be granted
+      for (int link = 0; link < env.num_links; link++) begin
+        started_before[link] = env.fi[link].mcast_cells_started;
+        env.make_segment(link);
+        env.mcast_on[link] = 1'b1;
+      end
+      env.traffic(1'b1);
+      env.run(2 * window);
+      env.drain("mixed after the outage", env.allow_wait(env.pe_cells / 4));
+      for (int link = 0; link < env.num_links; link++)
+        if (env.fi[link].mcast_cells_started == started_before[link])
+          env.fail($sformatf("FI %0d started no multicast cell after the outage", link));
+      env.sb.settle();
+      env.finish();
+    endtask
+
+    // Random outputs go down and come back, each just after every other
+    // input has flooded it with unicast and multicast, under mixed traffic
+    // that no output refuses. Each output must deliver exactly everything
+    // sent after it is back, and the idle rule must hold at the end.
+    task output_flaps();
+      logic [63:0] all;
+      int flaps;
+      int with_copies;
+      int background_permille;
+      int down_min;
+      int down_max;
+      if (!$value$plusargs("flaps=%d", flaps)) flaps = 6;
+      if (!$value$plusargs("down_min=%d", down_min)) down_min = 200;
+      if (!$value$plusargs("down_max=%d", down_max)) down_max = 1500;
+      env.check_class_counters = 1'b1;
+      env.start();
+      all = (64'd1 << env.num_links) - 1;
+      env.group_write(80, all);
+      for (int link = 0; link < env.num_links; link++)
+        env.group_write(90 + link, 64'd1 << link);
+      env.run(REACH_SETTLE);
+      background_permille = env.num_links > 8 ? 4 : 20;
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 450;
+      env.mcast_groups = '{80};
+      env.mcast_max_len = 8;
+      env.mcast_permille = background_permille;
+      for (int link = 0; link < env.num_links; link++) env.mcast_on[link] = 1'b1;
+      env.traffic(1'b1);
+      env.run(1000);
+      with_copies = 0;
+      for (int f = 0; f < flaps; f++) begin
+        int victim;
+        int unicast;
+        int copies;
+        int classes;
+        victim = env.rng.range(0, env.num_links - 1);
+
+        // Every other input floods the victim
+        env.sb.refusal_allowed[victim] = 1'b1;
+        for (int link = 0; link < env.num_links; link++)
+          env.fixed_dest[link] = link == victim ? -1 : victim;
+        env.mcast_groups = '{90 + victim};
+        env.mcast_max_len = 16;
+        env.mcast_permille = 100;
+        env.run(env.num_links > 8 ? 120 : 250);
+        held_for(victim, unicast, copies, classes);
+        $display("[%0d] flap %0d: output %0d holds %0d unicast cells and %0d multicast cells in %0d classes",
+                 env.now(), f, victim, unicast, copies, classes);
+        if (unicast < 8 || classes < 3)
+          env.fail($sformatf(
+                   "flap %0d: the flood left %0d unicast cells in %0d classes on output %0d",
+                   f,
+                   unicast,
+                   classes,
+                   victim
+                   ));
+        if (copies > 0) with_copies++;
+        env.mcast_groups = '{80};
+        env.mcast_max_len = 8;
+        env.mcast_permille = background_permille;
+        flap(64'd1 << victim, env.rng.range(down_min, down_max), 1'b1);
+        for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = -1;
+        env.sb.refusal_allowed[victim] = 1'b0;
+        env.run(env.rng.range(500, 1500));
+      end
+      if (with_copies == 0) env.fail("no flap found a multicast copy queued on its output");
+      env.run(REACH_SETTLE);
+      env.check_reach("after the flaps");
+      env.drain("flaps", env.allow_wait(env.pe_cells / 4));
+      env.sb.settle();
+      permutation_phase("permutation after the flaps", window);
+      env.finish();
+    endtask
+
     task run_test(string name);
       case (name)
         "unicast_all": unicast_all();
@@ -589,6 +909,8 @@ package ats_pe_top_tests_pkg;
         "mcast_pause": mcast_pause();
         "thresholds": thresholds();
         "counters": counters();
+        "plane_down": plane_down();
+        "output_flaps": output_flaps();
         default: begin
           $error("unknown test %s", name);
           $fatal(1, "TEST FAILED");
