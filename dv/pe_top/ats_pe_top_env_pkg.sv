@@ -542,9 +542,6 @@ package ats_pe_top_env_pkg;
       sb.out_up[link] = 1'b0;
       sb.lossy_until[link] = 64'h7FFF_FFFF_FFFF_FFFF;
 
-      // The rest of a copy being sent is discarded with the queues
-      sb.out_open_segment[link] = -1;
-
       // A cell handed to the link in the cycles before it leaves UP counts in
       // OUT_CELLS, but its beat 0 may never reach the PCS
       sb.out_cells_maybe[link]++;

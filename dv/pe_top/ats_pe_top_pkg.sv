@@ -701,6 +701,18 @@ package ats_pe_top_pkg;
       end
     endfunction
 
+    // Links of a group's members with a valid route, whatever their state
+    function void group_members(int group, ref bit outputs[int]);
+      logic [63:0] mask;
+      mask = group_mask.exists(group) ? group_mask[group] : '0;
+      for (int d = 0; d < 64; d++) begin
+        int link;
+        if (!mask[d]) continue;
+        link = route_of(d);
+        if (link >= 0) outputs[link] = 1'b1;
+      end
+    endfunction
+
     // Members whose link is between UP and down as the test sees it, whose
     // copy may or may not be made
     function void group_outputs_uncertain(int group, ref bit outputs[int]);
@@ -784,6 +796,11 @@ package ats_pe_top_pkg;
                "segment %0d cut by segment %0d on input %0d", open_in[link].id, segment.id, link));
         open_in[link] = segment;
         if (segment.forced) link_count[link][FIELD_NO_ALLOW]++;
+
+        // Members are looked up soon after the first cell, so an output
+        // that is not plainly UP now may or may not take a copy
+        for (int o = 0; o < num_links; o++)
+          if (!out_up[o] || lossy(o)) segment.lossy_outputs[o] = 1'b1;
       end
       if (open_in[link] != segment) begin
         fail($sformatf("%s outside its open segment", item.describe()));
@@ -796,6 +813,12 @@ package ats_pe_top_pkg;
       if (segment.forced) return;
       group_outputs(segment.group, segment.outputs);
       group_outputs_uncertain(segment.group, segment.outputs);
+      begin
+        bit members[int];
+        group_members(segment.group, members);
+        foreach (members[o])
+        if (segment.lossy_outputs.exists(o) && !down_certain[o]) segment.outputs[o] = 1'b1;
+      end
       foreach (segment.outputs[output_link]) begin
         copies_made++;
         if (lossy(output_link) || !out_up[output_link]) segment.lossy_outputs[output_link] = 1'b1;

@@ -723,8 +723,14 @@ package ats_pe_top_tests_pkg;
           if (links[link] && env.up_lane[link].lock_low_until > env.ctrl.cycle) waiting = 1'b1;
         if (waiting) env.run(1);
       end while (waiting);
-      for (int link = 0; link < env.num_links; link++)
-        if (links[link]) env.sb.down_certain[link] = 1'b0;
+
+      // A copy cut by the outage is never resumed, so the next multicast
+      // cell on the output must start a segment
+      for (int link = 0; link < env.num_links; link++) begin
+        if (!links[link]) continue;
+        env.sb.down_certain[link] = 1'b0;
+        env.sb.out_open_segment[link] = -1;
+      end
       $display("[%0d] links %h lock back", env.now(), links);
       env.wait_all_up("recovery", 3000);
       env.run(40);
