@@ -192,12 +192,11 @@ package ats_pe_top_env_pkg;
       return dest;
     endfunction
 
-    function void make_segment(int source);
+    function void make_segment(int source, int length = 0);
       ats_pe_segment segment;
-      int length;
       int group;
       int traffic_class;
-      length = rng.range(1, mcast_max_len);
+      if (length == 0) length = rng.range(1, mcast_max_len);
       group = mcast_groups[rng.range(0, mcast_groups.size()-1)];
       traffic_class = rng.range(mcast_class_lo, mcast_class_hi);
       segment = new(source, group, traffic_class, length);

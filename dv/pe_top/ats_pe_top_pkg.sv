@@ -256,6 +256,7 @@ package ats_pe_top_pkg;
     bit obey_allowance;
     ats_pe_segment recent[$];
     int allow_lowered;
+    bit mcast_hold;
 
     // Receive side
     int rx_count;
@@ -476,7 +477,7 @@ package ats_pe_top_pkg;
     local function ats_pe_cell pick_cell();
       bit mcast_ready;
       mcast_ready = 1'b0;
-      if (mcast_q.size() > 0) begin
+      if (mcast_q.size() > 0 && !mcast_hold) begin
         ats_pe_cell head;
         head = mcast_q[0];
         mcast_ready = !head.seg_start || head.forced || !obey_allowance ||

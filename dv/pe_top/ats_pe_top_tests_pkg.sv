@@ -475,20 +475,35 @@ package ats_pe_top_tests_pkg;
     // and 4, whose ALPHA shifts are 1 and 3, and the other input sends to
     // output 1, which must refuse nothing
     task thresholds();
+      env.check_class_counters = 1'b1;
+      env.start();
+      threshold_phase("thresholds");
+      env.finish();
+    endtask
+
+    // Dynamic thresholds: every input but one floods output 0 in classes 3
+    // and 4, whose ALPHA shifts are 1 and 3, and the other input sends to
+    // output 1, which must refuse nothing. Starts and ends with empty queues.
+    task threshold_phase(string when);
       int cells;
       int shift[CLASSES];
       int slack;
       longint from;
       longint to_cycle;
-      env.check_class_counters = 1'b1;
-      env.start();
+      int refused_before[CLASSES];
       cells = env.pe_cells;
-      for (int c = 0; c < CLASSES; c++) shift[c] = 1;
+      for (int c = 0; c < CLASSES; c++) begin
+        shift[c] = 1;
+        refused_before[c] = env.sb.copies_refused[0][c];
+      end
       shift[4] = 3;
       env.apb.write(REG_ALPHA, 32'h0024_9249 & ~(32'h7 << 12) | (32'h3 << 12));
       env.sb.refusal_allowed[0] = 1'b1;
       env.sb.log_deliveries = 1'b1;
+      env.sb.delivered_log.delete();
+      env.sb.refused_log.delete();
       env.pattern = PATTERN_RANDOM;
+      env.load_permille = 1000;
       env.class_lo = 3;
       env.class_hi = 4;
       for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = link == 0 ? 1 : 0;
@@ -497,13 +512,18 @@ package ats_pe_top_tests_pkg;
       from = env.now();
       env.run(window);
       to_cycle = env.now();
-      env.drain("thresholds");
+      env.drain(when);
       env.sb.settle();
-      $display("[%0d] output 0 refused %0d class 3 and %0d class 4 cells, delivered %0d in all",
-               env.now(), env.sb.copies_refused[0][3], env.sb.copies_refused[0][4],
-               env.sb.delivered_log.size());
-      if (env.sb.copies_refused[0][3] == 0 || env.sb.copies_refused[0][4] == 0)
-        env.fail("output 0 refused no cell in class 3 or class 4");
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = -1;
+      env.sb.refusal_allowed[0] = 1'b0;
+      env.sb.log_deliveries = 1'b0;
+      env.apb.write(REG_ALPHA, 32'h0024_9249);
+      $display("[%0d] %s: output 0 refused %0d class 3 and %0d class 4 cells, delivered %0d in all",
+               env.now(), when, env.sb.copies_refused[0][3] - refused_before[3],
+               env.sb.copies_refused[0][4] - refused_before[4], env.sb.delivered_log.size());
+      if (env.sb.copies_refused[0][3] == refused_before[3] ||
+          env.sb.copies_refused[0][4] == refused_before[4])
+        env.fail($sformatf("%s: output 0 refused no cell in class 3 or class 4", when));
 
       // No queue above its threshold, and none refused well below it. The
       // slack covers the cycles between beat 0 and the row write or read.
@@ -515,7 +535,8 @@ package ats_pe_top_tests_pkg;
           held_at(at, 0, c, queue, buffer);
           if (queue > ((cells - buffer) >> shift[c]) + slack)
             env.fail($sformatf(
-                     "cycle %0d: output 0 class %0d holds %0d with %0d rows free",
+                     "%s: cycle %0d: output 0 class %0d holds %0d with %0d rows free",
+                     when,
                      at,
                      c,
                      queue,
@@ -531,12 +552,67 @@ package ats_pe_top_tests_pkg;
         if (item.arrival < from || item.arrival >= to_cycle) continue;
         held_at(item.arrival, 0, item.traffic_class, queue, buffer);
         if (queue + slack < ((cells - buffer) >> shift[item.traffic_class]))
-          env.fail(
-              $sformatf(
-              "%s refused with %0d held and %0d rows free", item.describe(), queue, cells - buffer
-              ));
+          env.fail($sformatf(
+                   "%s: %s refused with %0d held and %0d rows free",
+                   when,
+                   item.describe(),
+                   queue,
+                   cells - buffer
+                   ));
       end
-      env.finish();
+    endtask
+
+    // The multicast pool must be whole: with MCAST_CAP set to the sum of
+    // what the FIs want, every FI must be granted all of it while no cell is
+    // held. The FIs hold their segments back until the check is made.
+    task mcast_pool_phase(string when);
+      int want;
+      int cap;
+      int short_links;
+      longint start;
+      want = env.num_links > 8 ? 20 : 50;
+      cap  = want * env.num_links;
+      env.apb.write(REG_MCAST_CAP, cap);
+      for (int link = 0; link < env.num_links; link++) begin
+        env.fi[link].mcast_hold = 1'b1;
+        env.make_segment(link, want);
+      end
+      start = env.now();
+      do begin
+        short_links = 0;
+        env.run(8);
+        for (int link = 0; link < env.num_links; link++)
+          if (env.fi[link].allowance_left() != want) short_links++;
+      end while (short_links > 0 && env.now() - start < 4000);
+      for (int link = 0; link < env.num_links; link++)
+        if (env.fi[link].allowance_left() != want)
+          env.fail($sformatf(
+                   "%s: FI %0d holds %0d cells of allowance, expected %0d of a cap of %0d",
+                   when,
+                   link,
+                   env.fi[link].allowance_left(),
+                   want,
+                   cap
+                   ));
+      $display("[%0d] %s: %0d links granted %0d cells each of a cap of %0d after %0d cycles",
+               env.now(), when, env.num_links - short_links, want, cap, env.now() - start);
+
+      // Copies that meet a full multicast queue may be refused here
+      for (int link = 0; link < env.num_links; link++) begin
+        env.fi[link].mcast_hold = 1'b0;
+        env.sb.refusal_allowed[link] = 1'b1;
+      end
+
+      // The outputs stay silent while the segments arrive, so let every
+      // segment close before the drain looks for silence
+      start = env.now();
+      while (!(env.all_idle() && !env.sb.segment_arriving()) && env.now() - start < 4000)
+        env.run(8);
+      env.run(100);
+      env.drain(when, env.allow_wait(cap));
+      env.sb.settle();
+      for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
+      env.apb.write(REG_MCAST_CAP, 32'(env.pe_cells * 5 / 16 - env.num_links - 16));
     endtask
 
     // Every counter after a run with every kind of event the PE counts
@@ -797,9 +873,11 @@ package ats_pe_top_tests_pkg;
       env.drain("after the outage", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
 
-      // Nothing may be refused from here on
+      // Nothing may be refused from here on, but at the thresholds
       for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
       env.unicast_dest.delete();
+      mcast_pool_phase("pool after the outage");
+      threshold_phase("thresholds after the outage");
       permutation_phase("permutation after the outage", window);
 
       // Unicast and multicast below the rate of every output
@@ -898,6 +976,8 @@ package ats_pe_top_tests_pkg;
       env.check_reach("after the flaps");
       env.drain("flaps", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
+      mcast_pool_phase("pool after the flaps");
+      threshold_phase("thresholds after the flaps");
       permutation_phase("permutation after the flaps", window);
       env.finish();
     endtask
