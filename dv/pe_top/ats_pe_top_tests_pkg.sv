@@ -833,7 +833,9 @@ package ats_pe_top_tests_pkg;
       int classes;
       int started_before[TB_LINKS];
       int down_cycles;
+      int outages;
       if (!$value$plusargs("down_cycles=%d", down_cycles)) down_cycles = 1500;
+      if (!$value$plusargs("outages=%d", outages)) outages = 2;
       env.check_class_counters = 1'b1;
       env.start();
       all = (64'd1 << env.num_links) - 1;
@@ -851,25 +853,29 @@ package ats_pe_top_tests_pkg;
       env.mcast_groups = '{80, 81, 82};
       env.mcast_class_lo = 2;
       env.mcast_class_hi = 3;
-      env.mcast_max_len = 32;
+      env.mcast_max_len = 40;
       env.mcast_permille = 300;
       for (int link = 0; link < env.num_links; link++) begin
         env.mcast_on[link] = 1'b1;
         env.sb.refusal_allowed[link] = 1'b1;
       end
       env.traffic(1'b1);
-      env.run(window);
 
-      // Every link down with the queues loaded
-      held_for(0, unicast, copies, classes);
-      $display("[%0d] output 0 holds %0d unicast cells and %0d multicast cells in %0d classes",
-               env.now(), unicast, copies, classes);
-      if (unicast < 16 || classes < 3)
-        env.fail($sformatf(
-                 "the flood left %0d unicast cells in %0d classes on output 0", unicast, classes));
-      flap(all, down_cycles, 1'b0);
+      // Every link down with the queues loaded, and the flood resumed as
+      // soon as the links are back
+      for (int k = 0; k < outages; k++) begin
+        env.run(window);
+        held_for(0, unicast, copies, classes);
+        $display("[%0d] output 0 holds %0d unicast cells and %0d multicast cells in %0d classes",
+                 env.now(), unicast, copies, classes);
+        if (unicast < 16 || classes < 3)
+          env.fail($sformatf(
+                   "the flood left %0d unicast cells in %0d classes on output 0", unicast, classes));
+        flap(all, down_cycles, 1'b1);
+      end
       env.run(REACH_SETTLE);
       env.check_reach("plane back");
+      env.run(window);
       env.drain("after the outage", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
 
