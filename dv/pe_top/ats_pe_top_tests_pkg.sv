@@ -564,14 +564,20 @@ package ats_pe_top_tests_pkg;
 
     // The multicast pool must be whole: with MCAST_CAP set to the sum of
     // what the FIs want, every FI must be granted all of it while no cell is
-    // held. The FIs hold their segments back until the check is made.
+    // held. Then, with the cap above the buffer, the FIs want every row of
+    // the buffer between them, which a leaked row would leave short.
     task mcast_pool_phase(string when);
-      int want;
-      int cap;
+      mcast_grant_phase($sformatf("%s, cap", when), env.num_links > 8 ? 20 : 50, 0);
+      mcast_grant_phase($sformatf("%s, rows", when), env.pe_cells / env.num_links,
+                        2 * env.pe_cells);
+    endtask
+
+    // Every FI wants one segment of a length, the FIs hold their segments
+    // back until every grant is seen, and the copies are then drained
+    task mcast_grant_phase(string when, int want, int cap);
       int short_links;
       longint start;
-      want = env.num_links > 8 ? 20 : 50;
-      cap  = want * env.num_links;
+      if (cap == 0) cap = want * env.num_links;
       env.apb.write(REG_MCAST_CAP, cap);
       for (int link = 0; link < env.num_links; link++) begin
         env.fi[link].mcast_hold = 1'b1;
