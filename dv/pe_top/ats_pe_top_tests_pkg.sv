@@ -658,6 +658,50 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // OUT_REFUSED of every output and class at a point, as the PE reads it
+    // and as the model has it, with the cells the model may have lost there
+    longint refused_read[TB_LINKS][CLASSES];
+    int refused_model[TB_LINKS][CLASSES];
+    int refused_maybe[TB_LINKS][CLASSES];
+
+    task snapshot_refused();
+      for (int link = 0; link < env.num_links; link++)
+      for (int c = 0; c < CLASSES; c++) begin
+        env.read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), refused_read[link][c]);
+        refused_model[link][c] = env.sb.copies_refused[link][c];
+        refused_maybe[link][c] = env.sb.refused_maybe[link][c];
+      end
+    endtask
+
+    // Refusals since the snapshot must match the model's, which counts a
+    // unicast cell or copy that never left as refused
+    task check_refused_since(string when);
+      longint total;
+      total = 0;
+      for (int link = 0; link < env.num_links; link++)
+      for (int c = 0; c < CLASSES; c++) begin
+        longint value;
+        longint low;
+        longint high;
+        env.read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), value);
+        value -= refused_read[link][c];
+        low = env.sb.copies_refused[link][c] - refused_model[link][c];
+        high = low + env.sb.refused_maybe[link][c] - refused_maybe[link][c];
+        total += value;
+        if (value < low || value > high)
+          env.fail($sformatf(
+                   "%s: OUT_REFUSED of output %0d class %0d rose by %0d, expected %0d to %0d",
+                   when,
+                   link,
+                   c,
+                   value,
+                   low,
+                   high
+                   ));
+      end
+      $display("[%0d] %s: %0d cells refused", env.now(), when, total);
+    endtask
+
     // Judge the idle rule over the phase slots checked so far
     function void judge_idle_rule(string when);
       $display("[%0d] %s: %0d phase slots checked on %0d outputs, %0d with a cell started",
@@ -877,13 +921,21 @@ package ats_pe_top_tests_pkg;
         if (unicast < 16 || classes < 3)
           env.fail($sformatf(
                    "the flood left %0d unicast cells in %0d classes on output 0", unicast, classes));
-        flap(all, down_cycles, 1'b1);
+        flap(all, down_cycles, 1'b0);
+
+        // Judge what the outage left, so that the refusals after it are
+        // counted apart from the cells it discarded
+        env.sb.settle();
+        snapshot_refused();
+        env.traffic(1'b1);
+        for (int link = 0; link < env.num_links; link++) env.mcast_on[link] = 1'b1;
       end
       env.run(REACH_SETTLE);
       env.check_reach("plane back");
       env.run(window);
       env.drain("after the outage", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
+      check_refused_since("flood after the last outage");
 
       // Nothing may be refused from here on, but at the thresholds
       for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
