@@ -658,6 +658,19 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // With +pauses, every 250 cycles one FI changes which of the multicast
+    // classes 2 and 3 it pauses, so that copies wait on their outputs
+    task flood_with_pauses(int cycles);
+      if (!$test$plusargs("pauses")) begin
+        env.run(cycles);
+        return;
+      end
+      for (int done = 0; done < cycles; done += 250) begin
+        env.fi[env.rng.range(0, env.num_links - 1)].pause = 8'(env.rng.range(0, 3) << 2);
+        env.run(250);
+      end
+    endtask
+
     // OUT_REFUSED of every output and class at a point, as the PE reads it
     // and as the model has it, with the cells the model may have lost there
     longint refused_read[TB_LINKS][CLASSES];
@@ -914,7 +927,7 @@ package ats_pe_top_tests_pkg;
       // Every link down with the queues loaded, and the flood resumed as
       // soon as the links are back
       for (int k = 0; k < outages; k++) begin
-        env.run(window);
+        flood_with_pauses(window);
         held_for(0, unicast, copies, classes);
         $display("[%0d] output 0 holds %0d unicast cells and %0d multicast cells in %0d classes",
                  env.now(), unicast, copies, classes);
@@ -932,7 +945,8 @@ package ats_pe_top_tests_pkg;
       end
       env.run(REACH_SETTLE);
       env.check_reach("plane back");
-      env.run(window);
+      flood_with_pauses(window);
+      for (int link = 0; link < env.num_links; link++) env.fi[link].pause = '0;
       env.drain("after the outage", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
       check_refused_since("flood after the last outage");
