@@ -180,6 +180,29 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        the PE top at 16 links from a miss of 28.3 ps to 411.7 ps on the
        loop from an output through the scheduler's pick. It was withdrawn
        and the fix is open.
+   * - ``pe_top_plane_down_16``, ``pe_top_output_flaps_16``
+     - After an outage shorter than the time an output needs to discard what
+       it holds at its link rate, the output sends the rest of a multicast
+       copy that was queued before the outage, without the copy's first
+       cells. The PE chapter discards every cell queued when an output link
+       leaves UP (Cells) and sends a multicast entry whole (Multicast). In
+       ``pe_top_output_flaps_16`` a 9-cell copy queued on output 13 44
+       cycles before a 580-cycle outage left from cell 2 on after the
+       return, and in ``pe_top_plane_down_16`` output 0 sent a copy from
+       its fourth cell on after a 1,500-cycle outage of every link. The same
+       tests with outages of 3,000 cycles or more
+       (``pe_top_output_flaps_long_16``, ``pe_top_plane_down_long_16``) and
+       the 4-link lines pass, and at 4 links 6 of 20 seeds (60 to 79) of the
+       flap test with ten flaps fail the same way. Not yet traced.
+   * - ``pe_top_plane_down_pause_4``
+     - A multicast copy whose class is paused by its destination FI when
+       the output link leaves UP is kept through the outage and sent after
+       the link is back, once the pause is released. At seed 49 a 32-cell
+       copy to output 1, made 5,400 cycles before and paused from 1,000
+       cycles before a 1,500-cycle outage of every link, left output 1 from
+       cycle 12,018, 645 cycles after the return. The PE chapter (Cells)
+       discards every cell queued when an output link leaves UP. Not yet
+       traced.
    * - ``pe_top_mcast_64``
      - Run with ``run_tests.py --filter '^pe_top_mcast_64$' --sim
        verilator -j 2 --build-timeout 5400``, every link trains (UP at both
@@ -384,6 +407,29 @@ Weaknesses
        packer's column writes into the cell buffer macros miss by
        514.8 ps. That path between the units has no boundary register
        yet, and no other pair of units was reached in that run's report.
+   * - PE top tests and the withdrawn read-request mend
+     - The mend of the 64-link idle rule that was withdrawn for
+       ``fabric_mcast_cap_plane_fail`` passes every 4 and 16-link PE top
+       test, the plane outage and output flap tests included, with the same
+       known failures as the release, in the four-state simulator. So do 30
+       seeds (60 to 89) of the plane outage test at 4 links with outages of
+       15,000 cycles, and 20 seeds (80 to 99) with four such outages. Of 20
+       seeds of the output flap test at 4 links with ten flaps, the same six
+       fail on the mend and on the release, with the same first error. One
+       run of the plane outage test at seed 61, before the
+       test counted refusals apart around each outage, read one cell in
+       ``OUT_FULL_DROP`` on that mend, which the release never did, but the
+       run's timing changed with the test and it has not been seen again.
+       No PE level test yet reproduces that fault.
+   * - PE top scoreboard across outages
+     - A cell or copy queued for an output when its link leaves UP is
+       accepted whether it is discarded or sent after the return, and a copy
+       whose members were looked up near an outage may be cut short, so the
+       scoreboard finds a copy resumed after an outage only when it lacks
+       its first cell. ``OUT_REFUSED`` is bounded above by the cells lost
+       with a link, which loosens its check for the classes and outputs of
+       those cells, except in the plane outage test's last flood, which is
+       counted apart.
    * - FI top past the split size
      - ``ats_fi_top.sv`` holds about 710 lines of logic, nearly all of
        them the ports of its units, past the split size of about 600. It

@@ -1258,6 +1258,54 @@ simulator.
        yet show, and the rows being written or read.
      - Passes.
 
+   * - ``pe_top_one_permutation_4``, ``_16``
+     - The test of ``pe_top_permutation_64`` at 4 and 16 links, with the FI
+       frames offset at random by the seed, so that the idle rule is judged
+       in every phase slot where the links' turns do not line up.
+     - Passes.
+   * - ``pe_top_plane_down_4``, ``_16``, ``pe_top_plane_down_long_16``,
+       ``pe_top_plane_down_pause_4``
+     - Every input floods outputs 0 and 1 with unicast in classes 0 to 5,
+       and every FI sends segments of 1 to 40 cells in classes 2 and 3 to
+       groups of every FI, of FIs 0 and 1 and of FI 1 and the last FI, which
+       holds the multicast pool at its cap. Refusals are allowed. Twice, the
+       inputs are stopped between cells and segments, every link goes down
+       at once while output 0 holds at least 16 unicast cells in three or
+       more classes, for 1,500 cycles (10,000 in the long line), and the
+       flood resumes as soon as the links are UP again. ``OUT_REFUSED`` of
+       every output and class is read after the second return. Its rise
+       over the last flood must be at least the cells that the model found
+       refused, which counts every unicast cell and copy that never left, and
+       at most that plus the cells that may have been lost in the first 40
+       cycles after the return. After the
+       drain, only the threshold phase and the pool check's copies may be
+       refused. The tail
+       of the test checks the multicast pool (every FI must be granted its
+       share when ``MCAST_CAP`` equals the sum of the shares, and again when
+       the shares add up to every row of the buffer and the cap lies above
+       it), repeats the checks of ``pe_top_thresholds``, runs a random
+       permutation at the link rate with the idle rule judged in every phase
+       slot, and ends with random unicast at 45% load and multicast in every
+       class, with one segment queued on every FI, which every FI must send.
+       In the pause line, one FI changes its pause of classes 2 and 3 every
+       250 cycles of the flood.
+     - Passes at 4 links and in the long line. Known issue at 16 links and
+       in the pause line (known issues).
+   * - ``pe_top_output_flaps_4``, ``_16``, ``pe_top_output_flaps_long_16``
+     - Random unicast at 45% load in every class and multicast to every FI.
+       Six times, a random output is flooded for 250 cycles (120 at 16
+       links) by every other input with unicast and with segments of up to
+       16 cells to a group of that FI alone, and its link then goes down for
+       200 to 1,500 cycles (3,000 to 5,000 in the long line) while the others
+       keep sending to it. Each flap must find at least 8 unicast cells in
+       three or more classes queued on the output, and one flap at least a
+       multicast copy. Outside the flooded output and the outage, nothing
+       may be refused, lost or reordered, and cells sent to the output while
+       it is down count in field 9. The multicast pool, threshold and
+       permutation checks of the plane outage test follow the flaps.
+     - Passes at 4 links and in the long line. Known issue at 16 links
+       (known issues).
+
 The PE top testbench takes these readings where the specification leaves
 room:
 
@@ -1297,6 +1345,17 @@ room:
   lowered ALLOW total may have been dropped for lack of allowance. Such a
   segment may be sent by no output and count in field 11, or be sent to
   every member.
+* A segment's members are looked up soon after its first cell arrives. An
+  output that is not UP in the test's view, or came back less than 40
+  cycles before, when the first cell arrives or when the segment closes
+  may or may not take a copy. Such a copy may be missing or cut short, but
+  it starts with the segment's first cell and skips no cell.
+* A copy being sent when its output leaves UP is never resumed, so the next
+  multicast cell on that output after the outage must start a segment.
+* A cell or copy queued for an output that leaves UP may have been refused
+  before, so ``OUT_REFUSED`` may read up to those cells above the model.
+  Cells queued before an outage that leave after the link is back are
+  accepted as cells that may be lost.
 
 Run them with::
 
@@ -1899,6 +1958,10 @@ in ``make regress``.
    * - ``pe_top_link_down_4``, ``pe_top_header_drops_4``
      - A PE link held down at both ends, and cells that fail the header
        check or carry bad CRCs.
+   * - ``pe_top_plane_down_4``, ``pe_top_plane_down_pause_4``,
+       ``pe_top_output_flaps_4``, ``pe_top_one_permutation_4``
+     - Outputs that leave UP with unicast and multicast queued, and the
+       idle rule with the FI frames offset at random.
    * - ``fabric_reset_mid_traffic_sim``
      - Every chip reset at once in mid-traffic, with accesses in the first
        cycle after reset.
