@@ -658,6 +658,74 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // Unicast at 60% load in classes 0 to 5 to random outputs beside
+    // multicast in class 2 at the cap, starting from empty queues. Every
+    // unicast cell is delivered or refused, and a refusal is judged against
+    // the lowest threshold its queue can have had: the free rows are at
+    // least the rows that no unicast cell held less the multicast cap.
+    task heavy_mixed_phase(string when, int cycles);
+      int shift;
+      int slack;
+      int cap;
+      int checked;
+      longint from;
+      longint to_cycle;
+      env.sb.settle();
+      snapshot_refused();
+      for (int link = 0; link < env.num_links; link++) begin
+        env.sb.refusal_allowed[link] = 1'b1;
+        env.fixed_dest[link] = -1;
+        env.mcast_on[link] = 1'b1;
+      end
+      env.sb.log_deliveries = 1'b1;
+      env.sb.delivered_log.delete();
+      env.sb.refused_log.delete();
+      env.pattern = PATTERN_RANDOM;
+      env.unicast_dest.delete();
+      env.load_permille = 600;
+      env.class_lo = 0;
+      env.class_hi = 5;
+      env.mcast_groups = '{80};
+      env.mcast_class_lo = 2;
+      env.mcast_class_hi = 2;
+      env.mcast_max_len = 40;
+      env.mcast_permille = 300;
+      from = env.now();
+      env.traffic(1'b1);
+      env.run(cycles);
+      to_cycle = env.now();
+      env.drain(when, env.allow_wait(env.pe_cells / 4));
+      env.sb.settle();
+      check_refused_since(when);
+      for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
+      env.sb.log_deliveries = 1'b0;
+
+      shift = 1;
+      slack = 8 + env.num_links;
+      cap = env.pe_cells * 5 / 16 - env.num_links - 16;
+      if (cap < MCAST_WINDOW) cap = MCAST_WINDOW;
+      checked = 0;
+      foreach (env.sb.refused_log[k]) begin
+        ats_pe_cell item;
+        int queue;
+        int buffer;
+        item = env.sb.refused_log[k];
+        if (item.arrival < from || item.arrival >= to_cycle) continue;
+        held_at(item.arrival, item.dest, item.traffic_class, queue, buffer);
+        checked++;
+        if (queue + slack < ((env.pe_cells - buffer - cap) >> shift))
+          env.fail($sformatf(
+                   "%s: %s refused with %0d held in its queue and %0d unicast cells in the buffer",
+                   when,
+                   item.describe(),
+                   queue,
+                   buffer
+                   ));
+      end
+      $display("[%0d] %s: %0d unicast refusals judged against their thresholds", env.now(), when,
+               checked);
+    endtask
+
     // With +pauses, every 250 cycles one FI changes which of the multicast
     // classes 2 and 3 it pauses, so that copies wait on their outputs
     task flood_with_pauses(int cycles);
@@ -954,6 +1022,7 @@ package ats_pe_top_tests_pkg;
       // Nothing may be refused from here on, but at the thresholds
       for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
       env.unicast_dest.delete();
+      heavy_mixed_phase("unicast beside multicast after the outage", 2 * window);
       mcast_pool_phase("pool after the outage");
       threshold_phase("thresholds after the outage");
       permutation_phase("permutation after the outage", window);
@@ -1054,6 +1123,7 @@ package ats_pe_top_tests_pkg;
       env.check_reach("after the flaps");
       env.drain("flaps", env.allow_wait(env.pe_cells / 4));
       env.sb.settle();
+      heavy_mixed_phase("unicast beside multicast after the flaps", 2 * window);
       mcast_pool_phase("pool after the flaps");
       threshold_phase("thresholds after the flaps");
       permutation_phase("permutation after the flaps", window);
