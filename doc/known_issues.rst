@@ -180,7 +180,8 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        the PE top at 16 links from a miss of 28.3 ps to 411.7 ps on the
        loop from an output through the scheduler's pick. It was withdrawn
        and the fix is open.
-   * - ``pe_top_plane_down_16``, ``pe_top_output_flaps_16``
+   * - ``pe_top_plane_down_16``, ``pe_top_output_flaps_16``,
+       ``pe_top_plane_down_64_sim``, ``pe_top_output_flaps_64_sim``
      - After an outage shorter than the time an output needs to discard what
        it holds at its link rate, the output sends the rest of a multicast
        copy that was queued before the outage, without the copy's first
@@ -189,7 +190,10 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        ``pe_top_output_flaps_16`` a 9-cell copy queued on output 13 44
        cycles before a 580-cycle outage left from cell 2 on after the
        return, and in ``pe_top_plane_down_16`` output 0 sent a copy from
-       its fourth cell on after a 1,500-cycle outage of every link. The same
+       its fourth cell on after a 1,500-cycle outage of every link. At 64
+       links the four-state lines fail the same way, output 63 sending a
+       copy from its seventh cell on 3 cycles after every link was UP
+       again. The same
        tests with outages of 3,000 cycles or more
        (``pe_top_output_flaps_long_16``, ``pe_top_plane_down_long_16``) and
        the 4-link lines pass, and at 4 links 6 of 20 seeds (60 to 79) of the

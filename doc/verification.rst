@@ -1264,7 +1264,7 @@ simulator.
        in every phase slot where the links' turns do not line up.
      - Passes.
    * - ``pe_top_plane_down_4``, ``_16``, ``pe_top_plane_down_long_16``,
-       ``pe_top_plane_down_pause_4``
+       ``pe_top_plane_down_pause_4``, ``pe_top_plane_down_64_sim``
      - Every input floods outputs 0 and 1 with unicast in classes 0 to 5,
        and every FI sends segments of 1 to 40 cells in classes 2 and 3 to
        groups of every FI, of FIs 0 and 1 and of FI 1 and the last FI, which
@@ -1283,17 +1283,24 @@ simulator.
        of the test checks the multicast pool (every FI must be granted its
        share when ``MCAST_CAP`` equals the sum of the shares, and again when
        the shares add up to every row of the buffer and the cap lies above
-       it), repeats the checks of ``pe_top_thresholds``, runs a random
+       it), sends unicast at 60% load in classes 0 to 5 beside class 2
+       multicast at the cap, in which every unicast refusal must find its
+       queue no more than ``8 + NUM_LINKS`` cells below the lowest
+       threshold it can have had (free rows counted as the rows no unicast
+       cell held, less the multicast cap), repeats the checks of
+       ``pe_top_thresholds``, runs a random
        permutation at the link rate with the idle rule judged in every phase
        slot, and ends with random unicast at 45% load and multicast in every
        class, with one segment queued on every FI, which every FI must send.
        In the pause line, one FI changes its pause of classes 2 and 3 every
        250 cycles of the flood.
-     - Passes at 4 links and in the long line. Known issue at 16 links and
-       in the pause line (known issues).
-   * - ``pe_top_output_flaps_4``, ``_16``, ``pe_top_output_flaps_long_16``
+     - Passes at 4 links and in the long line. Known issue at 16 and 64
+       links and in the pause line (known issues). The 64-link line runs in
+       the four-state simulator alone, in about 70 s.
+   * - ``pe_top_output_flaps_4``, ``_16``, ``pe_top_output_flaps_long_16``,
+       ``pe_top_output_flaps_64_sim``
      - Random unicast at 45% load in every class and multicast to every FI.
-       Six times, a random output is flooded for 250 cycles (120 at 16
+       Six times, a random output is flooded for 250 cycles (120 above 8
        links) by every other input with unicast and with segments of up to
        16 cells to a group of that FI alone, and its link then goes down for
        200 to 1,500 cycles (3,000 to 5,000 in the long line) while the others
@@ -1301,10 +1308,12 @@ simulator.
        three or more classes queued on the output, and one flap at least a
        multicast copy. Outside the flooded output and the outage, nothing
        may be refused, lost or reordered, and cells sent to the output while
-       it is down count in field 9. The multicast pool, threshold and
-       permutation checks of the plane outage test follow the flaps.
-     - Passes at 4 links and in the long line. Known issue at 16 links
-       (known issues).
+       it is down count in field 9. The multicast pool, mixed traffic,
+       threshold and permutation checks of the plane outage test follow the
+       flaps.
+     - Passes at 4 links and in the long line. Known issue at 16 and 64
+       links (known issues). The 64-link line runs in the four-state
+       simulator alone, in about 80 s.
 
 The PE top testbench takes these readings where the specification leaves
 room:
