@@ -1288,7 +1288,8 @@ simulator.
        queue no more than ``8 + NUM_LINKS`` cells below the lowest
        threshold it can have had (free rows counted as the rows no unicast
        cell held, less the multicast cap), repeats the checks of
-       ``pe_top_thresholds``, runs a random
+       ``pe_top_thresholds``, checks the class shares of output 0 (next row),
+       runs a random
        permutation at the link rate with the idle rule judged in every phase
        slot, and ends with random unicast at 45% load and multicast in every
        class, with one segment queued on every FI, which every FI must send.
@@ -1309,8 +1310,12 @@ simulator.
        multicast copy. Outside the flooded output and the outage, nothing
        may be refused, lost or reordered, and cells sent to the output while
        it is down count in field 9. The multicast pool, mixed traffic,
-       threshold and permutation checks of the plane outage test follow the
-       flaps.
+       threshold, class share and permutation checks of the plane outage
+       test follow the flaps. For the class shares, ``OUT_WEIGHT0`` to ``5``
+       are set to 1, 2, 3, 4, 1 and 2, every input but input 0 floods output
+       0 in classes 0 to 5, and over 4,000 cycles (2,000 above 8 links) each
+       class must send its weight's share of output 0's cells within 17
+       cells.
      - Passes at 4 links and in the long line. Known issue at 16 and 64
        links (known issues). The 64-link line runs in the four-state
        simulator alone, in about 80 s.

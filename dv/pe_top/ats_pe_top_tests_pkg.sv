@@ -726,6 +726,57 @@ package ats_pe_top_tests_pkg;
                checked);
     endtask
 
+    // Weighted round robin: every input but input 0 floods output 0 in
+    // classes 0 to 5 with weights 1, 2, 3, 4, 1 and 2, so that every class
+    // stays backlogged. Each class must take its share of the cells sent,
+    // within one round of the weights and the cells at the window's edges.
+    task wrr_phase(string when);
+      int weight[6];
+      int weight_sum;
+      longint start_count[6];
+      longint total;
+      weight = '{1, 2, 3, 4, 1, 2};
+      weight_sum = 0;
+      for (int c = 0; c < 6; c++) begin
+        env.apb.write(REG_OUT_WEIGHT0 + 16'(4 * c), weight[c]);
+        weight_sum += weight[c];
+      end
+      env.sb.refusal_allowed[0] = 1'b1;
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 1000;
+      env.class_lo = 0;
+      env.class_hi = 5;
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = link == 0 ? 1 : 0;
+      env.traffic(1'b1);
+      env.run(1000);
+      total = 0;
+      for (int c = 0; c < 6; c++) start_count[c] = env.sb.out_cells[0][c];
+      env.run(window);
+      for (int c = 0; c < 6; c++) total += env.sb.out_cells[0][c] - start_count[c];
+      for (int c = 0; c < 6; c++) begin
+        longint sent;
+        real share;
+        sent  = env.sb.out_cells[0][c] - start_count[c];
+        share = real'(total) * real'(weight[c]) / real'(weight_sum);
+        $display("[%0d] %s: class %0d sent %0d of %0d cells, share %0.1f", env.now(), when, c,
+                 sent, total, share);
+        if (real'(sent) < share - real'(weight_sum + 4) || real'(sent) > share + real'(weight_sum + 4))
+          env.fail($sformatf(
+                   "%s: output 0 sent %0d class %0d cells of %0d, its weight gives %0.1f",
+                   when,
+                   sent,
+                   c,
+                   total,
+                   share
+                   ));
+      end
+      env.drain(when);
+      env.sb.settle();
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = -1;
+      env.sb.refusal_allowed[0] = 1'b0;
+      for (int c = 0; c < 6; c++) env.apb.write(REG_OUT_WEIGHT0 + 16'(4 * c), 1);
+    endtask
+
     // With +pauses, every 250 cycles one FI changes which of the multicast
     // classes 2 and 3 it pauses, so that copies wait on their outputs
     task flood_with_pauses(int cycles);
@@ -1025,6 +1076,7 @@ package ats_pe_top_tests_pkg;
       heavy_mixed_phase("unicast beside multicast after the outage", 2 * window);
       mcast_pool_phase("pool after the outage");
       threshold_phase("thresholds after the outage");
+      wrr_phase("class shares after the outage");
       permutation_phase("permutation after the outage", window);
 
       // Unicast and multicast below the rate of every output
@@ -1126,6 +1178,7 @@ package ats_pe_top_tests_pkg;
       heavy_mixed_phase("unicast beside multicast after the flaps", 2 * window);
       mcast_pool_phase("pool after the flaps");
       threshold_phase("thresholds after the flaps");
+      wrr_phase("class shares after the flaps");
       permutation_phase("permutation after the flaps", window);
       env.finish();
     endtask
