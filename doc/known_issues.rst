@@ -189,8 +189,9 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        leaves UP (Cells) and sends a multicast entry whole (Multicast). In
        ``pe_top_output_flaps_16`` a 9-cell copy queued on output 13 44
        cycles before a 580-cycle outage left from cell 2 on after the
-       return, and in ``pe_top_plane_down_16`` output 0 sent a copy from
-       its fourth cell on after a 1,500-cycle outage of every link. At 64
+       return, and in ``pe_top_plane_down_16`` output 1 sent cells of a copy
+       after a 1,500-cycle outage of every link without the 16 cells before
+       them. At 64
        links the four-state lines fail the same way, output 63 sending a
        copy from its seventh cell on 3 cycles after every link was UP
        again. The same
