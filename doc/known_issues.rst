@@ -425,7 +425,12 @@ Weaknesses
        test counted refusals apart around each outage, read one cell in
        ``OUT_FULL_DROP`` on that mend, which the release never did, but the
        run's timing changed with the test and it has not been seen again.
-       No PE level test yet reproduces that fault.
+       No PE level test yet reproduces that fault. Run in the four-state
+       simulator on that mend, ``fabric_mcast_cap_plane_fail`` fails as in
+       Verilator, and ``OUT_REFUSED`` read after its drain shows 14 class 3
+       unicast cells refused on output 0 of PE 0, a plane that never went
+       down, and no other unicast refusal on any PE, which matches the four
+       class 3 packets to FI 0 that it lost.
    * - PE top scoreboard across outages
      - A cell or copy queued for an output when its link leaves UP is
        accepted whether it is discarded or sent after the return, and a copy
