@@ -1043,8 +1043,8 @@ package ats_pe_top_tests_pkg;
       end
       env.traffic(1'b1);
 
-      // Every link down with the queues loaded, and the flood resumed as
-      // soon as the links are back
+      // Take every link down with the queues loaded, and resume the flood
+      // once the links are back
       for (int k = 0; k < outages; k++) begin
         flood_with_pauses(window);
         held_for(0, unicast, copies, classes);
@@ -1070,7 +1070,7 @@ package ats_pe_top_tests_pkg;
       env.sb.settle();
       check_refused_since("flood after the last outage");
 
-      // Nothing may be refused from here on, but at the thresholds
+      // Allow refusals from here on only in the phases that count them
       for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
       env.unicast_dest.delete();
       heavy_mixed_phase("unicast beside multicast after the outage", 2 * window);
