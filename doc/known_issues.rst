@@ -418,7 +418,9 @@ Weaknesses
        test, the plane outage and output flap tests included, with the same
        known failures as the release, in the four-state simulator. So do 30
        seeds (60 to 89) of the plane outage test at 4 links with outages of
-       15,000 cycles, and 20 seeds (80 to 99) with four such outages. Of 20
+       15,000 cycles, and, in an earlier form of the test without its
+       checks after the outage, 20 seeds (80 to 99) with four such
+       outages. Of 20
        seeds of the output flap test at 4 links with ten flaps, the same six
        fail on the mend and on the release, with the same first error. One
        run of the plane outage test at seed 61, before the
