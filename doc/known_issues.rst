@@ -414,25 +414,25 @@ Weaknesses
        yet, and no other pair of units was reached in that run's report.
    * - PE top tests and the withdrawn read-request mend
      - The mend of the 64-link idle rule that was withdrawn for
-       ``fabric_mcast_cap_plane_fail`` passes every 4 and 16-link PE top
-       test, the plane outage and output flap tests included, with the same
-       known failures as the release, in the four-state simulator. So do 30
-       seeds (60 to 89) of the plane outage test at 4 links with outages of
-       15,000 cycles, and, in an earlier form of the test without its
-       checks after the outage, 20 seeds (80 to 99) with four such
-       outages. Of 20
-       seeds of the output flap test at 4 links with ten flaps, the same six
-       fail on the mend and on the release, with the same first error. One
-       run of the plane outage test at seed 61, before the
-       test counted refusals apart around each outage, read one cell in
-       ``OUT_FULL_DROP`` on that mend, which the release never did, but the
-       run's timing changed with the test and it has not been seen again.
-       No PE level test yet reproduces that fault. Run in the four-state
-       simulator on that mend, ``fabric_mcast_cap_plane_fail`` fails as in
-       Verilator, and ``OUT_REFUSED`` read after its drain shows 14 class 3
-       unicast cells refused on output 0 of PE 0, a plane that never went
-       down, and no other unicast refusal on any PE, which matches the four
-       class 3 packets to FI 0 that it lost.
+       ``fabric_mcast_cap_plane_fail`` gives the same results as the
+       release in every 4 and 16-link PE top test and in the 64-link outage
+       and flap lines, in the four-state simulator: the same tests pass and
+       the same known failures fail. So do 30 seeds (60 to 89) of the plane
+       outage test at 4 links with outages of 15,000 cycles, and, in an
+       earlier form of the test without its checks after the outage, 20
+       seeds (80 to 99) with four such outages. Of 20 seeds of the output
+       flap test at 4 links with ten flaps, the same six fail on the mend
+       and on the release, with the same first error. One run of the plane
+       outage test at seed 61, before the test counted refusals apart
+       around each outage, read one cell in ``OUT_FULL_DROP`` on that mend,
+       where the release read none at seeds 60 to 79, but the run's timing
+       changed with the test and it has not been seen again. No PE level
+       test yet reproduces that fault. Run in the four-state simulator on
+       that mend, ``fabric_mcast_cap_plane_fail`` fails as in Verilator, and
+       ``OUT_REFUSED`` read after its drain shows 14 class 3 unicast cells
+       refused on output 0 of PE 0, a plane that never went down, and no
+       other unicast refusal on any PE, which matches the four class 3
+       packets to FI 0 that it lost.
    * - PE top scoreboard across outages
      - A cell or copy queued for an output when its link leaves UP is
        accepted whether it is discarded or sent after the return, and a copy
