@@ -192,12 +192,11 @@ package ats_pe_top_env_pkg;
       return dest;
     endfunction
 
-    function void make_segment(int source);
+    function void make_segment(int source, int length = 0);
       ats_pe_segment segment;
-      int length;
       int group;
       int traffic_class;
-      length = rng.range(1, mcast_max_len);
+      if (length == 0) length = rng.range(1, mcast_max_len);
       group = mcast_groups[rng.range(0, mcast_groups.size()-1)];
       traffic_class = rng.range(mcast_class_lo, mcast_class_hi);
       segment = new(source, group, traffic_class, length);
@@ -551,8 +550,12 @@ package ats_pe_top_env_pkg;
       for (int c = 0; c < CLASSES; c++) begin
         for (int k = 0; k < sb.unicast_q[link][source][c].size(); k++)
         sb.unicast_q[link][source][c][k].may_lose = 1'b1;
-        for (int k = 0; k < sb.mcast_q[link][source][c].size(); k++)
-        sb.mcast_q[link][source][c][k].may_lose = 1'b1;
+        for (int k = 0; k < sb.mcast_q[link][source][c].size(); k++) begin
+          ats_pe_cell item;
+          item = sb.mcast_q[link][source][c][k];
+          if (item.segment_ref != null) item.segment_ref.lossy_outputs[link] = 1'b1;
+          else item.may_lose = 1'b1;
+        end
       end
     endfunction
 
@@ -652,13 +655,15 @@ package ats_pe_top_env_pkg;
                  ));
           else out_extra += int'(value - sb.out_cells[link][c]);
           read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), value);
-          if (value != sb.copies_refused[link][c])
+          if (value < sb.copies_refused[link][c] ||
+              value > sb.copies_refused[link][c] + sb.refused_maybe[link][c])
             fail($sformatf(
-                 "OUT_REFUSED of output %0d class %0d reads %0d, expected %0d",
+                 "OUT_REFUSED of output %0d class %0d reads %0d, expected %0d to %0d",
                  link,
                  c,
                  value,
-                 sb.copies_refused[link][c]
+                 sb.copies_refused[link][c],
+                 sb.copies_refused[link][c] + sb.refused_maybe[link][c]
                  ));
           read_count(COUNT_OUT_FULL + 16'(64 * link + 8 * c), value);
           if (value != sb.out_full[link][c])

@@ -475,20 +475,35 @@ package ats_pe_top_tests_pkg;
     // and 4, whose ALPHA shifts are 1 and 3, and the other input sends to
     // output 1, which must refuse nothing
     task thresholds();
+      env.check_class_counters = 1'b1;
+      env.start();
+      threshold_phase("thresholds");
+      env.finish();
+    endtask
+
+    // Dynamic thresholds: every input but one floods output 0 in classes 3
+    // and 4, whose ALPHA shifts are 1 and 3, and the other input sends to
+    // output 1, which must refuse nothing. Starts and ends with empty queues.
+    task threshold_phase(string when);
       int cells;
       int shift[CLASSES];
       int slack;
       longint from;
       longint to_cycle;
-      env.check_class_counters = 1'b1;
-      env.start();
+      int refused_before[CLASSES];
       cells = env.pe_cells;
-      for (int c = 0; c < CLASSES; c++) shift[c] = 1;
+      for (int c = 0; c < CLASSES; c++) begin
+        shift[c] = 1;
+        refused_before[c] = env.sb.copies_refused[0][c];
+      end
       shift[4] = 3;
       env.apb.write(REG_ALPHA, 32'h0024_9249 & ~(32'h7 << 12) | (32'h3 << 12));
       env.sb.refusal_allowed[0] = 1'b1;
       env.sb.log_deliveries = 1'b1;
+      env.sb.delivered_log.delete();
+      env.sb.refused_log.delete();
       env.pattern = PATTERN_RANDOM;
+      env.load_permille = 1000;
       env.class_lo = 3;
       env.class_hi = 4;
       for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = link == 0 ? 1 : 0;
@@ -497,13 +512,18 @@ package ats_pe_top_tests_pkg;
       from = env.now();
       env.run(window);
       to_cycle = env.now();
-      env.drain("thresholds");
+      env.drain(when);
       env.sb.settle();
-      $display("[%0d] output 0 refused %0d class 3 and %0d class 4 cells, delivered %0d in all",
-               env.now(), env.sb.copies_refused[0][3], env.sb.copies_refused[0][4],
-               env.sb.delivered_log.size());
-      if (env.sb.copies_refused[0][3] == 0 || env.sb.copies_refused[0][4] == 0)
-        env.fail("output 0 refused no cell in class 3 or class 4");
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = -1;
+      env.sb.refusal_allowed[0] = 1'b0;
+      env.sb.log_deliveries = 1'b0;
+      env.apb.write(REG_ALPHA, 32'h0024_9249);
+      $display("[%0d] %s: output 0 refused %0d class 3 and %0d class 4 cells, delivered %0d in all",
+               env.now(), when, env.sb.copies_refused[0][3] - refused_before[3],
+               env.sb.copies_refused[0][4] - refused_before[4], env.sb.delivered_log.size());
+      if (env.sb.copies_refused[0][3] == refused_before[3] ||
+          env.sb.copies_refused[0][4] == refused_before[4])
+        env.fail($sformatf("%s: output 0 refused no cell in class 3 or class 4", when));
 
       // No queue above its threshold, and none refused well below it. The
       // slack covers the cycles between beat 0 and the row write or read.
@@ -515,7 +535,8 @@ package ats_pe_top_tests_pkg;
           held_at(at, 0, c, queue, buffer);
           if (queue > ((cells - buffer) >> shift[c]) + slack)
             env.fail($sformatf(
-                     "cycle %0d: output 0 class %0d holds %0d with %0d rows free",
+                     "%s: cycle %0d: output 0 class %0d holds %0d with %0d rows free",
+                     when,
                      at,
                      c,
                      queue,
@@ -531,12 +552,73 @@ package ats_pe_top_tests_pkg;
         if (item.arrival < from || item.arrival >= to_cycle) continue;
         held_at(item.arrival, 0, item.traffic_class, queue, buffer);
         if (queue + slack < ((cells - buffer) >> shift[item.traffic_class]))
-          env.fail(
-              $sformatf(
-              "%s refused with %0d held and %0d rows free", item.describe(), queue, cells - buffer
-              ));
+          env.fail($sformatf(
+                   "%s: %s refused with %0d held and %0d rows free",
+                   when,
+                   item.describe(),
+                   queue,
+                   cells - buffer
+                   ));
       end
-      env.finish();
+    endtask
+
+    // The multicast pool must be whole: with MCAST_CAP set to the sum of
+    // what the FIs want, every FI must be granted all of it while no cell is
+    // held. Then, with the cap above the buffer, the FIs want every row of
+    // the buffer between them, which a leaked row would leave short.
+    task mcast_pool_phase(string when);
+      mcast_grant_phase($sformatf("%s, cap", when), env.num_links > 8 ? 20 : 50, 0);
+      mcast_grant_phase($sformatf("%s, rows", when), env.pe_cells / env.num_links,
+                        2 * env.pe_cells);
+    endtask
+
+    // Every FI wants one segment of a length, the FIs hold their segments
+    // back until every grant is seen, and the copies are then drained
+    task mcast_grant_phase(string when, int want, int cap);
+      int short_links;
+      longint start;
+      if (cap == 0) cap = want * env.num_links;
+      env.apb.write(REG_MCAST_CAP, cap);
+      for (int link = 0; link < env.num_links; link++) begin
+        env.fi[link].mcast_hold = 1'b1;
+        env.make_segment(link, want);
+      end
+      start = env.now();
+      do begin
+        short_links = 0;
+        env.run(8);
+        for (int link = 0; link < env.num_links; link++)
+          if (env.fi[link].allowance_left() != want) short_links++;
+      end while (short_links > 0 && env.now() - start < 4000);
+      for (int link = 0; link < env.num_links; link++)
+        if (env.fi[link].allowance_left() != want)
+          env.fail($sformatf(
+                   "%s: FI %0d holds %0d cells of allowance, expected %0d of a cap of %0d",
+                   when,
+                   link,
+                   env.fi[link].allowance_left(),
+                   want,
+                   cap
+                   ));
+      $display("[%0d] %s: %0d links granted %0d cells each of a cap of %0d after %0d cycles",
+               env.now(), when, env.num_links - short_links, want, cap, env.now() - start);
+
+      // Copies that meet a full multicast queue may be refused here
+      for (int link = 0; link < env.num_links; link++) begin
+        env.fi[link].mcast_hold = 1'b0;
+        env.sb.refusal_allowed[link] = 1'b1;
+      end
+
+      // The outputs stay silent while the segments arrive, so let every
+      // segment close before the drain looks for silence
+      start = env.now();
+      while (!(env.all_idle() && !env.sb.segment_arriving()) && env.now() - start < 4000)
+        env.run(8);
+      env.run(100);
+      env.drain(when, env.allow_wait(cap));
+      env.sb.settle();
+      for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
+      env.apb.write(REG_MCAST_CAP, 32'(env.pe_cells * 5 / 16 - env.num_links - 16));
     endtask
 
     // Every counter after a run with every kind of event the PE counts
@@ -576,6 +658,531 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // Unicast at 60% load in classes 0 to 5 to random outputs beside
+    // multicast in class 2 at the cap, starting from empty queues. Every
+    // unicast cell is delivered or refused, and a refusal is judged against
+    // the lowest threshold its queue can have had: the free rows are at
+    // least the rows that no unicast cell held less the multicast cap.
+    task heavy_mixed_phase(string when, int cycles);
+      int shift;
+      int slack;
+      int cap;
+      int checked;
+      longint from;
+      longint to_cycle;
+      env.sb.settle();
+      snapshot_refused();
+      for (int link = 0; link < env.num_links; link++) begin
+        env.sb.refusal_allowed[link] = 1'b1;
+        env.fixed_dest[link] = -1;
+        env.mcast_on[link] = 1'b1;
+      end
+      env.sb.log_deliveries = 1'b1;
+      env.sb.delivered_log.delete();
+      env.sb.refused_log.delete();
+      env.pattern = PATTERN_RANDOM;
+      env.unicast_dest.delete();
+      env.load_permille = 600;
+      env.class_lo = 0;
+      env.class_hi = 5;
+      env.mcast_groups = '{80};
+      env.mcast_class_lo = 2;
+      env.mcast_class_hi = 2;
+      env.mcast_max_len = 40;
+      env.mcast_permille = 300;
+      from = env.now();
+      env.traffic(1'b1);
+      env.run(cycles);
+      to_cycle = env.now();
+      env.drain(when, env.allow_wait(env.pe_cells / 4));
+      env.sb.settle();
+      check_refused_since(when);
+      for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
+      env.sb.log_deliveries = 1'b0;
+
+      shift = 1;
+      slack = 8 + env.num_links;
+      cap = env.pe_cells * 5 / 16 - env.num_links - 16;
+      if (cap < MCAST_WINDOW) cap = MCAST_WINDOW;
+      checked = 0;
+      foreach (env.sb.refused_log[k]) begin
+        ats_pe_cell item;
+        int queue;
+        int buffer;
+        item = env.sb.refused_log[k];
+        if (item.arrival < from || item.arrival >= to_cycle) continue;
+        held_at(item.arrival, item.dest, item.traffic_class, queue, buffer);
+        checked++;
+        if (queue + slack < ((env.pe_cells - buffer - cap) >> shift))
+          env.fail($sformatf(
+                   "%s: %s refused with %0d held in its queue and %0d unicast cells in the buffer",
+                   when,
+                   item.describe(),
+                   queue,
+                   buffer
+                   ));
+      end
+      $display("[%0d] %s: %0d unicast refusals judged against their thresholds", env.now(), when,
+               checked);
+    endtask
+
+    // Weighted round robin: every input but input 0 floods output 0 in
+    // classes 0 to 5 with weights 1, 2, 3, 4, 1 and 2, so that every class
+    // stays backlogged. Each class must take its share of the cells sent,
+    // within one round of the weights and the cells at the window's edges.
+    task wrr_phase(string when);
+      int weight[6];
+      int weight_sum;
+      longint start_count[6];
+      longint total;
+      weight = '{1, 2, 3, 4, 1, 2};
+      weight_sum = 0;
+      for (int c = 0; c < 6; c++) begin
+        env.apb.write(REG_OUT_WEIGHT0 + 16'(4 * c), weight[c]);
+        weight_sum += weight[c];
+      end
+      env.sb.refusal_allowed[0] = 1'b1;
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 1000;
+      env.class_lo = 0;
+      env.class_hi = 5;
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = link == 0 ? 1 : 0;
+      env.traffic(1'b1);
+      env.run(1000);
+      total = 0;
+      for (int c = 0; c < 6; c++) start_count[c] = env.sb.out_cells[0][c];
+      env.run(window);
+      for (int c = 0; c < 6; c++) total += env.sb.out_cells[0][c] - start_count[c];
+      for (int c = 0; c < 6; c++) begin
+        longint sent;
+        real share;
+        sent  = env.sb.out_cells[0][c] - start_count[c];
+        share = real'(total) * real'(weight[c]) / real'(weight_sum);
+        $display("[%0d] %s: class %0d sent %0d of %0d cells, share %0.1f", env.now(), when, c,
+                 sent, total, share);
+        if (real'(sent) < share - real'(weight_sum + 4) || real'(sent) > share + real'(weight_sum + 4))
+          env.fail($sformatf(
+                   "%s: output 0 sent %0d class %0d cells of %0d, its weight gives %0.1f",
+                   when,
+                   sent,
+                   c,
+                   total,
+                   share
+                   ));
+      end
+      env.drain(when);
+      env.sb.settle();
+      for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = -1;
+      env.sb.refusal_allowed[0] = 1'b0;
+      for (int c = 0; c < 6; c++) env.apb.write(REG_OUT_WEIGHT0 + 16'(4 * c), 1);
+    endtask
+
+    // With +pauses, every 250 cycles one FI changes which of the multicast
+    // classes 2 and 3 it pauses, so that copies wait on their outputs
+    task flood_with_pauses(int cycles);
+      if (!$test$plusargs("pauses")) begin
+        env.run(cycles);
+        return;
+      end
+      for (int done = 0; done < cycles; done += 250) begin
+        env.fi[env.rng.range(0, env.num_links - 1)].pause = 8'(env.rng.range(0, 3) << 2);
+        env.run(250);
+      end
+    endtask
+
+    // OUT_REFUSED of every output and class at a point, as the PE reads it
+    // and as the model has it, with the cells the model may have lost there
+    longint refused_read[TB_LINKS][CLASSES];
+    int refused_model[TB_LINKS][CLASSES];
+    int refused_maybe[TB_LINKS][CLASSES];
+
+    task snapshot_refused();
+      for (int link = 0; link < env.num_links; link++)
+      for (int c = 0; c < CLASSES; c++) begin
+        env.read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), refused_read[link][c]);
+        refused_model[link][c] = env.sb.copies_refused[link][c];
+        refused_maybe[link][c] = env.sb.refused_maybe[link][c];
+      end
+    endtask
+
+    // Refusals since the snapshot must match the model's, which counts a
+    // unicast cell or copy that never left as refused
+    task check_refused_since(string when);
+      longint total;
+      total = 0;
+      for (int link = 0; link < env.num_links; link++)
+      for (int c = 0; c < CLASSES; c++) begin
+        longint value;
+        longint low;
+        longint high;
+        env.read_count(COUNT_OUT_REFUSED + 16'(64 * link + 8 * c), value);
+        value -= refused_read[link][c];
+        low = env.sb.copies_refused[link][c] - refused_model[link][c];
+        high = low + env.sb.refused_maybe[link][c] - refused_maybe[link][c];
+        total += value;
+        if (value < low || value > high)
+          env.fail($sformatf(
+                   "%s: OUT_REFUSED of output %0d class %0d rose by %0d, expected %0d to %0d",
+                   when,
+                   link,
+                   c,
+                   value,
+                   low,
+                   high
+                   ));
+      end
+      $display("[%0d] %s: %0d cells refused", env.now(), when, total);
+    endtask
+
+    // Judge the idle rule over the phase slots checked so far
+    function void judge_idle_rule(string when);
+      $display("[%0d] %s: %0d phase slots checked on %0d outputs, %0d with a cell started",
+               env.now(), when, env.sb.phase_slots_checked, env.num_links, env.sb.phase_slots_sent);
+      $display("[%0d] %s: oldest cell held at a phase slot: %0d cycles", env.now(), when,
+               env.sb.oldest_at_phase);
+      if (env.sb.phase_slots_checked == 0) env.fail($sformatf("%s: no phase slot was checked", when));
+      if (env.sb.phase_slots_missed > 0)
+        env.fail($sformatf(
+                 "%s: %0d phase slots broke the idle rule, the worst on output %0d in phase slot %0d at cycle %0d, holding a cell %0d cycles old",
+                 when,
+                 env.sb.phase_slots_missed,
+                 env.sb.worst_output,
+                 env.sb.worst_slot,
+                 env.sb.worst_cycle,
+                 env.sb.worst_age
+                 ));
+      else $display("[%0d] %s: no phase slot broke the idle rule", env.now(), when);
+    endfunction
+
+    function void shuffle_permutation();
+      for (int link = 0; link < env.num_links; link++) env.permutation[link] = link;
+      for (int link = env.num_links - 1; link > 0; link--) begin
+        int other;
+        int keep;
+        other = env.rng.range(0, link);
+        keep = env.permutation[link];
+        env.permutation[link] = env.permutation[other];
+        env.permutation[other] = keep;
+      end
+    endfunction
+
+    // A random permutation at the full link rate from empty queues, with
+    // the idle rule judged in every phase slot, then drained
+    task permutation_phase(string when, int cycles);
+      string order;
+      int empty_before[TB_LINKS];
+      shuffle_permutation();
+      order = "";
+      for (int link = 0; link < env.num_links; link++)
+        order = {order, $sformatf(" %0d", env.permutation[link])};
+      $display("[%0d] %s: outputs of inputs 0 to %0d:%s", env.now(), when, env.num_links - 1,
+               order);
+      env.pattern = PATTERN_PERMUTATION;
+      env.load_permille = 1000;
+      env.class_lo = 0;
+      env.class_hi = CLASSES - 1;
+      for (int link = 0; link < env.num_links; link++) begin
+        env.fixed_dest[link] = -1;
+        empty_before[link] = env.fi[link].phase_slots_empty;
+      end
+      env.sb.phase_check = 1'b1;
+      env.traffic(1'b1);
+      env.run(cycles);
+      env.sb.phase_check = 1'b0;
+      for (int link = 0; link < env.num_links; link++)
+        if (env.fi[link].phase_slots_empty != empty_before[link])
+          env.fail($sformatf(
+                   "%s: FI %0d left %0d phase slots without a cell",
+                   when,
+                   link,
+                   env.fi[link].phase_slots_empty - empty_before[link]
+                   ));
+      env.drain(when);
+      judge_idle_rule(when);
+    endtask
+
+    // Cells the model expects on an output: unicast per class, multicast
+    // copies not yet sent, and the classes that hold either
+    function void held_for(int output_link, output int unicast, output int copies,
+                           output int classes);
+      unicast = 0;
+      copies  = 0;
+      classes = 0;
+      for (int c = 0; c < CLASSES; c++) begin
+        bit any;
+        any = 1'b0;
+        for (int source = 0; source < env.num_links; source++) begin
+          for (int k = 0; k < env.sb.unicast_q[output_link][source][c].size(); k++) begin
+            unicast++;
+            any = 1'b1;
+          end
+          for (int k = 0; k < env.sb.mcast_q[output_link][source][c].size(); k++) begin
+            copies++;
+            any = 1'b1;
+          end
+        end
+        if (any) classes++;
+      end
+    endfunction
+
+    // Stop the inputs of some links at a cell and segment boundary and set
+    // their queued segments aside, so that no cell or segment is cut when
+    // the links go down. A segment already started is sent to its end.
+    task quiet_inputs(logic [63:0] links, ref ats_pe_cell held[TB_LINKS][$]);
+      longint start;
+      logic [63:0] waiting;
+      waiting = links;
+      for (int link = 0; link < env.num_links; link++) begin
+        if (!links[link]) continue;
+        env.traffic_on[link] = 1'b0;
+        env.mcast_on[link] = 1'b0;
+      end
+      start = env.now();
+      while (waiting != 0 && env.now() - start < 4000) begin
+        for (int link = 0; link < env.num_links; link++) begin
+          ats_pe_fi_model model;
+          model = env.fi[link];
+          if (!waiting[link]) continue;
+          if (model.tx_cell != null || model.unicast_q.size() > 0) continue;
+          if (model.mcast_q.size() > 0 && !model.mcast_q[0].seg_start) continue;
+          held[link] = model.mcast_q;
+          model.mcast_q.delete();
+          waiting[link] = 1'b0;
+        end
+        if (waiting != 0) env.run(1);
+      end
+      if (waiting != 0) env.fail($sformatf("inputs %h not quiet after 4000 cycles", waiting));
+
+      // Let the last beats clear the lanes
+      env.run(20);
+    endtask
+
+    // Take links down together for a time, bring them back UP and give
+    // their FIs back the segments set aside
+    task flap(logic [63:0] links, int down_cycles, bit resume);
+      ats_pe_cell held[TB_LINKS][$];
+      bit saved_traffic[TB_LINKS];
+      bit saved_mcast[TB_LINKS];
+      bit waiting;
+      for (int link = 0; link < env.num_links; link++) begin
+        saved_traffic[link] = env.traffic_on[link];
+        saved_mcast[link] = env.mcast_on[link];
+      end
+      quiet_inputs(links, held);
+      $display("[%0d] links %h down for %0d cycles", env.now(), links, down_cycles);
+      for (int link = 0; link < env.num_links; link++)
+        if (links[link]) env.link_down(link, down_cycles);
+      env.run(8);
+      for (int link = 0; link < env.num_links; link++)
+        if (links[link]) env.sb.down_certain[link] = 1'b1;
+      do begin
+        waiting = 1'b0;
+        for (int link = 0; link < env.num_links; link++)
+          if (links[link] && env.up_lane[link].lock_low_until > env.ctrl.cycle) waiting = 1'b1;
+        if (waiting) env.run(1);
+      end while (waiting);
+
+      // A copy cut by the outage is never resumed, so the next multicast
+      // cell on the output must start a segment
+      for (int link = 0; link < env.num_links; link++) begin
+        if (!links[link]) continue;
+        env.sb.down_certain[link] = 1'b0;
+        env.sb.out_open_segment[link] = -1;
+      end
+      $display("[%0d] links %h lock back", env.now(), links);
+      env.wait_all_up("recovery", 3000);
+      env.run(40);
+      for (int link = 0; link < env.num_links; link++) begin
+        if (!links[link]) continue;
+        env.sb.out_up[link] = 1'b1;
+        env.sb.lossy_until[link] = env.now() + 40;
+        for (int k = 0; k < held[link].size(); k++) env.fi[link].add_mcast(held[link][k]);
+        if (resume) begin
+          env.traffic_on[link] = saved_traffic[link];
+          env.mcast_on[link] = saved_mcast[link];
+        end
+      end
+    endtask
+
+    // Every link goes down at once while outputs 0 and 1 are flooded with
+    // unicast of six classes and multicast holds the pool at its cap, and
+    // comes back. Afterwards the idle rule must hold for a permutation and
+    // unicast and multicast must be delivered exactly.
+    task plane_down();
+      logic [63:0] all;
+      int unicast;
+      int copies;
+      int classes;
+      int started_before[TB_LINKS];
+      int down_cycles;
+      int outages;
+      if (!$value$plusargs("down_cycles=%d", down_cycles)) down_cycles = 1500;
+      if (!$value$plusargs("outages=%d", outages)) outages = 2;
+      env.check_class_counters = 1'b1;
+      env.start();
+      all = (64'd1 << env.num_links) - 1;
+      env.group_write(80, all);
+      env.group_write(81, 64'h3);
+      env.group_write(82, (64'd1 << 1) | (64'd1 << (env.num_links - 1)));
+      env.run(REACH_SETTLE);
+
+      // Flood outputs 0 and 1 and fill the multicast pool
+      env.pattern = PATTERN_RANDOM;
+      env.unicast_dest = '{0, 1};
+      env.load_permille = 1000;
+      env.class_lo = 0;
+      env.class_hi = 5;
+      env.mcast_groups = '{80, 81, 82};
+      env.mcast_class_lo = 2;
+      env.mcast_class_hi = 3;
+      env.mcast_max_len = 40;
+      env.mcast_permille = 300;
+      for (int link = 0; link < env.num_links; link++) begin
+        env.mcast_on[link] = 1'b1;
+        env.sb.refusal_allowed[link] = 1'b1;
+      end
+      env.traffic(1'b1);
+
+      // Take every link down with the queues loaded, and resume the flood
+      // once the links are back
+      for (int k = 0; k < outages; k++) begin
+        flood_with_pauses(window);
+        held_for(0, unicast, copies, classes);
+        $display("[%0d] output 0 holds %0d unicast cells and %0d multicast cells in %0d classes",
+                 env.now(), unicast, copies, classes);
+        if (unicast < 16 || classes < 3)
+          env.fail($sformatf(
+                   "the flood left %0d unicast cells in %0d classes on output 0", unicast, classes));
+        flap(all, down_cycles, 1'b0);
+
+        // Judge what the outage left, so that the refusals after it are
+        // counted apart from the cells it discarded
+        env.sb.settle();
+        snapshot_refused();
+        env.traffic(1'b1);
+        for (int link = 0; link < env.num_links; link++) env.mcast_on[link] = 1'b1;
+      end
+      env.run(REACH_SETTLE);
+      env.check_reach("plane back");
+      flood_with_pauses(window);
+      for (int link = 0; link < env.num_links; link++) env.fi[link].pause = '0;
+      env.drain("after the outage", env.allow_wait(env.pe_cells / 4));
+      env.sb.settle();
+      check_refused_since("flood after the last outage");
+
+      // Allow refusals from here on only in the phases that count them
+      for (int link = 0; link < env.num_links; link++) env.sb.refusal_allowed[link] = 1'b0;
+      env.unicast_dest.delete();
+      heavy_mixed_phase("unicast beside multicast after the outage", 2 * window);
+      mcast_pool_phase("pool after the outage");
+      threshold_phase("thresholds after the outage");
+      wrr_phase("class shares after the outage");
+      permutation_phase("permutation after the outage", window);
+
+      // Unicast and multicast below the rate of every output
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 450;
+      env.class_lo = 0;
+      env.class_hi = CLASSES - 1;
+      env.mcast_class_lo = 0;
+      env.mcast_class_hi = CLASSES - 1;
+      env.mcast_max_len = 8;
+      env.mcast_permille = env.num_links > 8 ? 4 : 20;
+      // Queue one segment on every FI, so that every link must be granted
+      for (int link = 0; link < env.num_links; link++) begin
+        started_before[link] = env.fi[link].mcast_cells_started;
+        env.make_segment(link);
+        env.mcast_on[link] = 1'b1;
+      end
+      env.traffic(1'b1);
+      env.run(2 * window);
+      env.drain("mixed after the outage", env.allow_wait(env.pe_cells / 4));
+      for (int link = 0; link < env.num_links; link++)
+        if (env.fi[link].mcast_cells_started == started_before[link])
+          env.fail($sformatf("FI %0d started no multicast cell after the outage", link));
+      env.sb.settle();
+      env.finish();
+    endtask
+
+    // Random outputs go down and come back, each just after every other
+    // input has flooded it with unicast and multicast, under mixed traffic
+    // that no output refuses. Each output must deliver exactly everything
+    // sent after it is back, and the idle rule must hold at the end.
+    task output_flaps();
+      logic [63:0] all;
+      int flaps;
+      int with_copies;
+      int background_permille;
+      int down_min;
+      int down_max;
+      if (!$value$plusargs("flaps=%d", flaps)) flaps = 6;
+      if (!$value$plusargs("down_min=%d", down_min)) down_min = 200;
+      if (!$value$plusargs("down_max=%d", down_max)) down_max = 1500;
+      env.check_class_counters = 1'b1;
+      env.start();
+      all = (64'd1 << env.num_links) - 1;
+      env.group_write(80, all);
+      for (int link = 0; link < env.num_links; link++)
+        env.group_write(90 + link, 64'd1 << link);
+      env.run(REACH_SETTLE);
+      background_permille = env.num_links > 8 ? 4 : 20;
+      env.pattern = PATTERN_RANDOM;
+      env.load_permille = 450;
+      env.mcast_groups = '{80};
+      env.mcast_max_len = 8;
+      env.mcast_permille = background_permille;
+      for (int link = 0; link < env.num_links; link++) env.mcast_on[link] = 1'b1;
+      env.traffic(1'b1);
+      env.run(1000);
+      with_copies = 0;
+      for (int f = 0; f < flaps; f++) begin
+        int victim;
+        int unicast;
+        int copies;
+        int classes;
+        victim = env.rng.range(0, env.num_links - 1);
+
+        // Every other input floods the victim
+        env.sb.refusal_allowed[victim] = 1'b1;
+        for (int link = 0; link < env.num_links; link++)
+          env.fixed_dest[link] = link == victim ? -1 : victim;
+        env.mcast_groups = '{90 + victim};
+        env.mcast_max_len = 16;
+        env.mcast_permille = 100;
+        env.run(env.num_links > 8 ? 120 : 250);
+        held_for(victim, unicast, copies, classes);
+        $display("[%0d] flap %0d: output %0d holds %0d unicast cells and %0d multicast cells in %0d classes",
+                 env.now(), f, victim, unicast, copies, classes);
+        if (unicast < 8 || classes < 3)
+          env.fail($sformatf(
+                   "flap %0d: the flood left %0d unicast cells in %0d classes on output %0d",
+                   f,
+                   unicast,
+                   classes,
+                   victim
+                   ));
+        if (copies > 0) with_copies++;
+        env.mcast_groups = '{80};
+        env.mcast_max_len = 8;
+        env.mcast_permille = background_permille;
+        flap(64'd1 << victim, env.rng.range(down_min, down_max), 1'b1);
+        for (int link = 0; link < env.num_links; link++) env.fixed_dest[link] = -1;
+        env.sb.refusal_allowed[victim] = 1'b0;
+        env.run(env.rng.range(500, 1500));
+      end
+      if (with_copies == 0) env.fail("no flap found a multicast copy queued on its output");
+      env.run(REACH_SETTLE);
+      env.check_reach("after the flaps");
+      env.drain("flaps", env.allow_wait(env.pe_cells / 4));
+      env.sb.settle();
+      heavy_mixed_phase("unicast beside multicast after the flaps", 2 * window);
+      mcast_pool_phase("pool after the flaps");
+      threshold_phase("thresholds after the flaps");
+      wrr_phase("class shares after the flaps");
+      permutation_phase("permutation after the flaps", window);
+      env.finish();
+    endtask
+
     task run_test(string name);
       case (name)
         "unicast_all": unicast_all();
@@ -589,6 +1196,8 @@ package ats_pe_top_tests_pkg;
         "mcast_pause": mcast_pause();
         "thresholds": thresholds();
         "counters": counters();
+        "plane_down": plane_down();
+        "output_flaps": output_flaps();
         default: begin
           $error("unknown test %s", name);
           $fatal(1, "TEST FAILED");
