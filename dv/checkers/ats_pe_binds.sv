@@ -30,6 +30,7 @@ bind ats_pe_buffer ats_pe_buffer_chk #(
     .lane_drop       (lane_drop),
     .read_valid      (read_valid),
     .arb_req         (arb_req),
+    .arb_chosen      (arb_chosen),
     .arb_grant       (arb_grant),
     .deq_valid       (deq_valid),
     .deq_index       (deq_index),
@@ -51,14 +52,27 @@ bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
     .unload_now (unload_now),
     .unload_cell(unload_cell),
     .unload_beat(unload_beat),
+    .arb_chosen (arb_output_chosen),
     .arb_grant  (arb_output_grant),
     .arb_req    (output_arb_req),
+    .used       (used_q),
+    .fill_cell  (fill_cell_q),
+    .flight_count(flight_count_q),
     .beat_valid (output_link_beat_valid),
     .beat       (output_link_beat),
     .cell_ready (link_output_cell_ready),
     .link_up    (link_output_up),
+    .pick_valid (sched_output_pick_valid),
     .pick_ready (output_sched_pick_ready),
-    .deq_valid  (deq_valid_q)
+    .req_valid  (req_valid_q),
+    .req_mcast  (req_mcast_q),
+    .next_valid (next_valid_q),
+    .next_mcast (next_mcast_q),
+    .next_follow(next_follow_q),
+    .deq_valid  (deq_valid_q),
+    .deq_mcast  (deq_index_q[QUEUE_INDEX_WIDTH-1]),
+    .flight_mcast((flight_count_q > 2'd0 && flight_mcast_q[0]) ||
+                  (flight_count_q > 2'd1 && flight_mcast_q[1]))
 );
 
 bind ats_pe_buffer_group ats_pe_buffer_group_chk #(
@@ -103,6 +117,7 @@ bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
     .NUM_OUTPUTS      (NUM_OUTPUTS),
     .LANES            (LANES),
     .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
+    .ROW_WIDTH        (ROW_WIDTH),
     .STAGE_LANES      (STAGE_LANES),
     .STAGES           (STAGES)
 ) u_read_arb_chk (
@@ -110,12 +125,16 @@ bind ats_pe_buffer_read_arb ats_pe_buffer_read_arb_chk #(
     .rst_n      (rst_n),
     .request    (request),
     .group      (output_arb_group),
+    .row        (output_arb_row),
+    .grant      (arb_output_grant),
+    .chosen     (arb_output_chosen),
     .write_valid(alloc_arb_write_valid),
     .write_group(alloc_arb_write_group),
     .claim_valid(claim_valid_q),
     .claim_group(claim_group_q),
     .lane_valid (arb_lane_valid),
-    .lane_group (arb_lane_group)
+    .lane_group (arb_lane_group),
+    .lane_row   (lane_row_q)
 );
 
 bind ats_pe_out_sched ats_pe_out_sched_chk #(

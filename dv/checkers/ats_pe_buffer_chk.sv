@@ -38,6 +38,7 @@ module ats_pe_buffer_chk
     input logic          [      LANES-1:0]                                         lane_drop,
     input logic          [CELL_GROUPS-1:0]                                         read_valid,
     input logic          [  NUM_LINKS-1:0]                                         arb_req,
+    input logic          [  NUM_LINKS-1:0]                                         arb_chosen,
     input logic          [  NUM_LINKS-1:0]                                         arb_grant,
     input logic          [  NUM_LINKS-1:0]                                         deq_valid,
     input logic          [  NUM_LINKS-1:0][QUEUE_INDEX_WIDTH-1:0]                  deq_index,
@@ -214,9 +215,9 @@ module ats_pe_buffer_chk
         start_valid[link] |-> int'(start[link].out_link) < NUM_LINKS)
     else $error("pe_buffer: input %0d names output %0d", link, start[link].out_link);
 
-    a_grant_requested :
-    assert property (@(posedge clk) disable iff (!rst_n) arb_grant[link] |-> arb_req[link])
-    else $error("pe_buffer: output %0d granted without a request", link);
+    a_chosen_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_chosen[link] |-> arb_req[link])
+    else $error("pe_buffer: output %0d chosen without a request", link);
 
     a_deq_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n)

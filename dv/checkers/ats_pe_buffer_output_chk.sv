@@ -16,8 +16,12 @@ module ats_pe_buffer_output_chk
     input logic                                               unload_now,
     input logic                                               unload_cell,
     input logic       [BEAT_INDEX_WIDTH-1:0]                   unload_beat,
+    input logic                                               arb_chosen,
     input logic                                               arb_grant,
     input logic                                               arb_req,
+    input logic       [               1:0]                     used,
+    input logic                                               fill_cell,
+    input logic       [               1:0]                     flight_count,
     input logic                                               beat_valid,
     // Only the framing bits are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -25,8 +29,16 @@ module ats_pe_buffer_output_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                               cell_ready,
     input logic                                               link_up,
+    input logic                                               pick_valid,
     input logic                                               pick_ready,
-    input logic                                               deq_valid
+    input logic                                               req_valid,
+    input logic                                               req_mcast,
+    input logic                                               next_valid,
+    input logic                                               next_mcast,
+    input logic                                               next_follow,
+    input logic                                               deq_valid,
+    input logic                                               deq_mcast,
+    input logic                                               flight_mcast
 );
 
   // Each beat is in the prefetch before it leaves
@@ -54,13 +66,47 @@ module ats_pe_buffer_output_chk
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat.eop |=> beat_valid && !beat.sop)
   else $error("pe_buffer_output: gap inside a cell");
 
-  a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_grant |-> arb_req)
-  else $error("pe_buffer_output: grant without a request");
+  a_chosen_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_chosen |-> arb_req)
+  else $error("pe_buffer_output: chosen without a request");
 
-  // A pick waits for the dequeue of the previous one
-  a_pick_after_deq :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !pick_ready)
-  else $error("pe_buffer_output: pick taken during a dequeue");
+  // Every grant belongs to a choice, and no more reads are chosen than
+  // the prefetch has cells for
+  a_grant_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_grant |-> flight_count != '0 || arb_chosen)
+  else $error("pe_buffer_output: grant without a choice");
+
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(used[0]) + 32'(used[1]) + 32'(flight_count) <= 2)
+  else $error("pe_buffer_output: %0d cells used and %0d reads in flight", used, flight_count);
+
+  a_grant_cell_free :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_grant |-> !used[fill_cell])
+  else $error("pe_buffer_output: read granted into a cell in use");
+
+  // At most two picks wait for a choice, the request and the pick after it
+  a_pick_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> !pick_ready)
+  else $error("pe_buffer_output: pick taken while two are held");
+
+  // A multicast pick waits for the dequeue of every multicast cell held
+  a_pick_mcast_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_ready |-> !(req_valid && req_mcast) && !(deq_valid && deq_mcast) &&
+          !(next_valid && next_mcast) && !flight_mcast)
+  else $error("pe_buffer_output: pick taken while a multicast cell is held");
+
+  // A following pick waits for the dequeue of the cell ahead of it
+  a_follow_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && next_follow |-> req_valid || flight_count != '0 || deq_valid)
+  else $error("pe_buffer_output: following pick lost the cell it follows");
+
+  // A held pick moves up as soon as the request slot is free
+  a_next_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && !next_follow && !req_valid |=> req_valid)
+  else $error("pe_buffer_output: held pick left waiting");
 
 endmodule

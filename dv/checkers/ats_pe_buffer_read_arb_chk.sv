@@ -4,6 +4,7 @@ module ats_pe_buffer_read_arb_chk #(
     parameter int NUM_OUTPUTS = 4,
     parameter int LANES = 1,
     parameter int GROUP_INDEX_WIDTH = 2,
+    parameter int ROW_WIDTH = 6,
     parameter int STAGE_LANES = 2,
     parameter int STAGES = 1
 ) (
@@ -11,12 +12,16 @@ module ats_pe_buffer_read_arb_chk #(
     input logic                                                                 rst_n,
     input logic [NUM_OUTPUTS-1:0]                                               request,
     input logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0]                        group,
+    input logic [NUM_OUTPUTS-1:0][        ROW_WIDTH-1:0]                        row,
+    input logic [NUM_OUTPUTS-1:0]                                               grant,
+    input logic [NUM_OUTPUTS-1:0]                                               chosen,
     input logic [     STAGES-1:0][            LANES-1:0]                        write_valid,
     input logic [     STAGES-1:0][            LANES-1:0][GROUP_INDEX_WIDTH-1:0] write_group,
     input logic [      LANES-1:0]                                               claim_valid,
     input logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0]                        claim_group,
     input logic [      LANES-1:0]                                               lane_valid,
-    input logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0]                        lane_group
+    input logic [      LANES-1:0][GROUP_INDEX_WIDTH-1:0]                        lane_group,
+    input logic [      LANES-1:0][        ROW_WIDTH-1:0]                        lane_row
 );
 
   localparam int PER_LANE = NUM_OUTPUTS / LANES;
@@ -28,6 +33,7 @@ module ats_pe_buffer_read_arb_chk #(
   // claimed by a lane of a later stage.
   logic [NUM_OUTPUTS-1:0] seen_request;
   logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0] seen_group;
+  logic [NUM_OUTPUTS-1:0][ROW_WIDTH-1:0] seen_row;
   logic [NUM_OUTPUTS-1:0] seen_kept_off;
   logic [NUM_OUTPUTS-1:0] kept_off;
 
@@ -51,21 +57,25 @@ module ats_pe_buffer_read_arb_chk #(
 
     logic [PER_LANE-1:0] request_q[DELAY];
     logic [PER_LANE-1:0][GROUP_INDEX_WIDTH-1:0] group_q[DELAY];
+    logic [PER_LANE-1:0][ROW_WIDTH-1:0] row_q[DELAY];
     logic [PER_LANE-1:0] kept_off_q[DELAY];
 
     always_ff @(posedge clk) begin
       request_q[0]  <= rst_n ? request[lane*PER_LANE+:PER_LANE] : '0;
       group_q[0]    <= group[lane*PER_LANE+:PER_LANE];
+      row_q[0]      <= row[lane*PER_LANE+:PER_LANE];
       kept_off_q[0] <= kept_off[lane*PER_LANE+:PER_LANE];
       for (int age = 1; age < DELAY; age++) begin
         request_q[age]  <= rst_n ? request_q[age-1] : '0;
         group_q[age]    <= group_q[age-1];
+        row_q[age]      <= row_q[age-1];
         kept_off_q[age] <= kept_off_q[age-1];
       end
     end
 
     assign seen_request[lane*PER_LANE+:PER_LANE]  = request_q[DELAY-1];
     assign seen_group[lane*PER_LANE+:PER_LANE]    = group_q[DELAY-1];
+    assign seen_row[lane*PER_LANE+:PER_LANE]      = row_q[DELAY-1];
     assign seen_kept_off[lane*PER_LANE+:PER_LANE] = kept_off_q[DELAY-1];
   end
 
@@ -90,6 +100,24 @@ module ats_pe_buffer_read_arb_chk #(
         if (seen_request[out] && !clash && !seen_kept_off[out]) lane_could[lane] = 1'b1;
       end
     end
+  end
+
+  // A grant starts the cell that its output requested when it was chosen,
+  // and the output is told of the choice a cycle after it
+  for (genvar out = 0; out < NUM_OUTPUTS; out++) begin : gen_output
+    localparam int LANE = out / PER_LANE;
+    localparam int STAGE = LANE / ORDER_LANES;
+
+    a_grant_cell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant[out] |-> lane_valid[LANE] && lane_group[LANE] == seen_group[out] &&
+            lane_row[LANE] == seen_row[out])
+    else $error("pe_buffer_read_arb: output %0d granted another cell than it was chosen for", out);
+
+    a_chosen_before_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chosen[out] |-> ##(STAGES - 1 - STAGE) grant[out])
+    else $error("pe_buffer_read_arb: output %0d chosen and not granted", out);
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane

@@ -162,7 +162,7 @@ module ats_formal_pe_buffer
     assign read_valid[out] = u_buffer.arb_grant[out];
     assign read_cell[out] = {u_buffer.arb_group[out], u_buffer.arb_row[out]};
     assign read_queue[out] = {
-      OUTPUT_INDEX_WIDTH'(out), u_buffer.gen_output[out].u_output.req_index_q
+      OUTPUT_INDEX_WIDTH'(out), u_buffer.gen_output[out].u_output.grant_index
     };
   end
 

@@ -93,6 +93,7 @@ module ats_pe_buffer
 
   // Lanes: in a data slot of phase p, lane j carries input p + 8j
   logic [PHASE_WIDTH-1:0] phase_now;
+  logic [PHASE_WIDTH-1:0] ready_phase_next;
   logic [LANES-1:0] lane_write;
   pe_cell_desc_t [LANES-1:0] lane_desc;
   logic [LANES-1:0] lane_grant;
@@ -104,12 +105,14 @@ module ats_pe_buffer
   logic [CELL_GROUPS-1:0] write_mask;
   logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] write_port;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] write_row;
-  // Free counts, read flags and queue counts are only watched by the bound checker
+  // Read flags are only watched by the bound checker, and the outputs show
+  // a queue ready from its count less the picks they hold, not its flag
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] free_count;
   logic [CELL_GROUPS-1:0] group_read_valid;
-  logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count;
+  logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count;
 
   // Beats toward the slices, and finished writes
   logic [BEATS_PER_CELL-1:0][LANES-1:0][BEAT_WIDTH-1:0] lane_beat;
@@ -196,7 +199,6 @@ module ats_pe_buffer
   logic [LANES-1:0] link_valid_q;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_ptr_q;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_next_q;
-  logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_head;
 
   // Outputs
@@ -204,6 +206,7 @@ module ats_pe_buffer
   logic [NUM_LINKS-1:0] arb_urgent;
   logic [NUM_LINKS-1:0][GROUP_INDEX_WIDTH-1:0] arb_group;
   logic [NUM_LINKS-1:0][ROW_WIDTH-1:0] arb_row;
+  logic [NUM_LINKS-1:0] arb_chosen;
   logic [NUM_LINKS-1:0] arb_grant;
   logic [CELL_GROUPS-1:0] read_valid;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] read_row;
@@ -213,6 +216,14 @@ module ats_pe_buffer
   logic [NUM_LINKS-1:0][PTR_WIDTH-1:0] deq_next;
 
   assign phase_now = frame.data_slot_index[PHASE_WIDTH-1:0];
+
+  // Phase of the links that take a cell in the data slot after the next
+  // cycle, three data slots ahead of their phase slot
+  always_comb begin
+    if (frame.control_slot) ready_phase_next = PHASE_WIDTH'(4);
+    else if (frame.data_slot_index >= 5'd30) ready_phase_next = PHASE_WIDTH'(3);
+    else ready_phase_next = phase_now + PHASE_WIDTH'(5);
+  end
 
   ats_pe_buffer_write #(
       .NUM_LINKS         (NUM_LINKS),
@@ -517,7 +528,6 @@ module ats_pe_buffer
 
   always_comb begin
     for (int out = 0; out < NUM_LINKS; out++) begin
-      buffer_sched_uc_ready[out] = queue_nonempty[out][NUM_CLASSES-1:0];
       buffer_sched_mc_ready[out] = mc_nonempty[out];
     end
   end
@@ -598,14 +608,17 @@ module ats_pe_buffer
       .CELL_GROUPS      (CELL_GROUPS),
       .ROW_WIDTH        (ROW_WIDTH),
       .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
-      .STAGES           (READ_STAGES)
+      .STAGES           (READ_STAGES),
+      .PHASE_WIDTH      (PHASE_WIDTH)
   ) u_read_arb (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .link_arb_ready_phase (ready_phase_next),
       .output_arb_req       (arb_req),
       .output_arb_urgent    (arb_urgent),
       .output_arb_group     (arb_group),
       .output_arb_row       (arb_row),
+      .arb_output_chosen    (arb_chosen),
       .arb_output_grant     (arb_grant),
       .alloc_arb_write_valid(held_write_valid),
       .alloc_arb_write_group(held_write_group),
@@ -653,7 +666,8 @@ module ats_pe_buffer
         .ROW_WIDTH        (ROW_WIDTH),
         .PTR_WIDTH        (PTR_WIDTH),
         .QUEUES_PER_OUTPUT(QUEUES_PER_OUTPUT),
-        .QUEUE_INDEX_WIDTH(QUEUE_INDEX_WIDTH)
+        .QUEUE_INDEX_WIDTH(QUEUE_INDEX_WIDTH),
+        .COUNT_WIDTH      (COUNT_WIDTH)
     ) u_output (
         .clk                    (clk),
         .rst_n                  (rst_n),
@@ -661,6 +675,8 @@ module ats_pe_buffer
         .sched_output_pick      (sched_buffer_pick[out]),
         .output_sched_pick_ready(buffer_sched_pick_ready[out]),
         .queue_output_head      (queue_head[out]),
+        .queue_output_uc_count  (queue_count[out][NUM_CLASSES-1:0]),
+        .output_sched_uc_ready  (buffer_sched_uc_ready[out]),
         .queue_output_mc_head   (mc_head[out]),
         .output_sched_mc_seg_end(buffer_sched_mc_seg_end[out]),
         .output_arb_req         (arb_req[out]),
@@ -669,6 +685,7 @@ module ats_pe_buffer
         .output_arb_row         (arb_row[out]),
         .output_arb_copies      (arb_copies[out]),
         .output_arb_mcast       (arb_mcast[out]),
+        .arb_output_chosen      (arb_chosen[out]),
         .arb_output_grant       (arb_grant[out]),
         .output_queue_deq_valid (deq_valid[out]),
         .output_queue_deq_index (deq_index[out]),

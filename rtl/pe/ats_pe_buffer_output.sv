@@ -8,7 +8,8 @@ module ats_pe_buffer_output
     parameter int ROW_WIDTH = 6,
     parameter int PTR_WIDTH = GROUP_INDEX_WIDTH + ROW_WIDTH,
     parameter int QUEUES_PER_OUTPUT = 2 * NUM_CLASSES,
-    parameter int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT)
+    parameter int QUEUE_INDEX_WIDTH = $clog2(QUEUES_PER_OUTPUT),
+    parameter int COUNT_WIDTH = PTR_WIDTH + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,9 @@ module ats_pe_buffer_output
     input pe_pick_t sched_output_pick,
     output logic output_sched_pick_ready,
     input logic [QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_output_head,
+    // unicast queues with a cell that no pick holds yet
+    input logic [NUM_CLASSES-1:0][COUNT_WIDTH-1:0] queue_output_uc_count,
+    output logic [NUM_CLASSES-1:0] output_sched_uc_ready,
     // multicast segment entries at the head of each class
     input pe_mcast_entry_t [NUM_CLASSES-1:0] queue_output_mc_head,
     output logic [NUM_CLASSES-1:0] output_sched_mc_seg_end,
@@ -27,6 +31,7 @@ module ats_pe_buffer_output
     output logic [ROW_WIDTH-1:0] output_arb_row,
     output logic [PE_COPIES_WIDTH-1:0] output_arb_copies,
     output logic output_arb_mcast,
+    input logic arb_output_chosen,
     input logic arb_output_grant,
     // dequeue, one cycle after the grant
     output logic output_queue_deq_valid,
@@ -52,12 +57,36 @@ module ats_pe_buffer_output
   localparam int CELLS = 2;
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
 
-  // Picked queue and its head cell
+  // Picked queue and its head cell, offered to the read choice
   logic req_valid_q;
   logic [QUEUE_INDEX_WIDTH-1:0] req_index_q;
   logic [PTR_WIDTH-1:0] req_ptr_q;
   logic [PE_COPIES_WIDTH-1:0] req_copies_q;
   logic req_mcast_q;
+
+  // Requests chosen and not yet granted, oldest first. With a read choice of
+  // several stages the output offers its next request meanwhile.
+  logic [1:0] flight_count_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] flight_index_q[CELLS];
+  logic [GROUP_INDEX_WIDTH-1:0] flight_group_q[CELLS];
+  logic [PE_COPIES_WIDTH-1:0] flight_copies_q[CELLS];
+  logic flight_mcast_q[CELLS];
+  logic flight_push;
+  logic flight_pop;
+
+  // Request that the grant of this cycle belongs to
+  logic [QUEUE_INDEX_WIDTH-1:0] grant_index;
+  logic [GROUP_INDEX_WIDTH-1:0] grant_group;
+
+  // The pick after the request, taken before the request is chosen. A pick
+  // of a queue with a cell requested ahead of it follows that cell, and
+  // learns its own cell from the next pointer that the dequeue reads.
+  logic next_valid_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] next_index_q;
+  logic [PTR_WIDTH-1:0] next_ptr_q;
+  logic [PE_COPIES_WIDTH-1:0] next_copies_q;
+  logic next_mcast_q;
+  logic next_follow_q;
 
   // Multicast segment being sent: its next cell, the cells left after it
   // and the copies it was enqueued with
@@ -99,35 +128,154 @@ module ats_pe_buffer_output
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat_q;
 
   logic pick_take;
+  logic pick_follow;
+  logic [1:0] reserved;
+  logic pick_to_req;
+  logic [PTR_WIDTH-1:0] pick_ptr;
+  logic [PE_COPIES_WIDTH-1:0] pick_copies;
+  logic req_free;
+  logic next_move;
+  logic next_found;
+  logic [PTR_WIDTH-1:0] next_ptr;
+  logic mcast_held;
   logic unload_start;
   logic unload_cell;
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat;
   logic unload_now;
   logic [QUEUE_INDEX_WIDTH-1:0] pick_index;
 
-  // Take a pick once the previous head has left its queue
-  assign output_sched_pick_ready = !req_valid_q && !deq_valid_q;
+  // Hold up to two picks beside the requests in flight. A multicast pick
+  // moves the segment cursor only at its dequeue, so no pick is taken while
+  // a multicast cell is held.
+  always_comb begin
+    mcast_held = (req_valid_q && req_mcast_q) || (deq_valid_q && deq_index_q[QUEUE_INDEX_WIDTH-1]);
+    for (int entry = 0; entry < CELLS; entry++) begin
+      if (flight_count_q > 2'(entry) && flight_mcast_q[entry]) mcast_held = 1'b1;
+    end
+  end
+
+  assign output_sched_pick_ready = !next_valid_q && !mcast_held;
   assign pick_take = sched_output_pick_valid && output_sched_pick_ready;
   assign pick_index = {sched_output_pick.mcast, sched_output_pick.traffic_class};
+
+  // Show a unicast queue ready while it holds more cells than the picks
+  // held that have not been dequeued
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      logic [2:0] held;
+      held = 3'(req_valid_q && req_index_q == QUEUE_INDEX_WIDTH'(class_index)) +
+          3'(next_valid_q && next_index_q == QUEUE_INDEX_WIDTH'(class_index)) +
+          3'(deq_valid_q && deq_index_q == QUEUE_INDEX_WIDTH'(class_index));
+      for (int entry = 0; entry < CELLS; entry++) begin
+        held = held + 3'(flight_count_q > 2'(entry) &&
+                         flight_index_q[entry] == QUEUE_INDEX_WIDTH'(class_index));
+      end
+      output_sched_uc_ready[class_index] = (queue_output_uc_count[class_index] > COUNT_WIDTH'(held));
+    end
+  end
 
   // Start the next cell toward the link, or discard it while the link is down
   assign unload_start = !unload_active_q && slot_valid_q[next_cell_q][0] &&
       (!link_output_up || link_output_cell_ready);
 
-  // A read may start into a free cell. The cell that starts leaving frees a
-  // cycle later, which keeps the link's ready off the read choice path.
-  assign output_arb_req = req_valid_q && !used_q[fill_cell_q];
-  assign output_arb_urgent = (used_q == '0);
+  // A request is offered while a prefetch cell is left for it beside the
+  // cells in use and the requests in flight. Cells fill and leave in turn,
+  // so that cell is free. A cell that starts leaving frees a cycle later,
+  // which keeps the link's ready off the read choice path.
+  assign reserved = 2'(used_q[0]) + 2'(used_q[1]) + flight_count_q;
+  assign output_arb_req = req_valid_q && (reserved < 2'(CELLS));
+  assign output_arb_urgent = (reserved == '0);
   assign output_arb_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
   assign output_arb_row = req_ptr_q[ROW_WIDTH-1:0];
 
-  assign output_arb_copies = req_copies_q;
-  assign output_arb_mcast = req_mcast_q;
+  // A request chosen for a read one cycle later is granted as it is chosen
+  // and never waits in flight
+  assign flight_push = arb_output_chosen && !(arb_output_grant && flight_count_q == '0);
+  assign flight_pop = arb_output_grant && flight_count_q != '0;
 
-  // Request; a multicast pick takes the open segment's next cell or the
-  // first cell of its class's head entry
+  always_comb begin
+    if (flight_count_q != '0) begin
+      grant_index = flight_index_q[0];
+      grant_group = flight_group_q[0];
+      output_arb_copies = flight_copies_q[0];
+      output_arb_mcast = flight_mcast_q[0];
+    end else begin
+      grant_index = req_index_q;
+      grant_group = output_arb_group;
+      output_arb_copies = req_copies_q;
+      output_arb_mcast = req_mcast_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_count_q <= '0;
+      for (int entry = 0; entry < CELLS; entry++) begin
+        flight_index_q[entry]  <= '0;
+        flight_group_q[entry]  <= '0;
+        flight_copies_q[entry] <= '0;
+        flight_mcast_q[entry]  <= 1'b0;
+      end
+    end else begin
+      if (flight_push != flight_pop) begin
+        flight_count_q <= flight_push ? flight_count_q + 1'b1 : flight_count_q - 1'b1;
+      end
+      for (int entry = 0; entry < CELLS; entry++) begin
+        logic shift;
+        logic load;
+        shift = flight_pop && entry + 1 < CELLS;
+        load  = flight_push && (flight_count_q - 2'(flight_pop)) == 2'(entry);
+        if (load) begin
+          flight_index_q[entry]  <= req_index_q;
+          flight_group_q[entry]  <= output_arb_group;
+          flight_copies_q[entry] <= req_copies_q;
+          flight_mcast_q[entry]  <= req_mcast_q;
+        end else if (shift) begin
+          flight_index_q[entry]  <= flight_index_q[entry+1];
+          flight_group_q[entry]  <= flight_group_q[entry+1];
+          flight_copies_q[entry] <= flight_copies_q[entry+1];
+          flight_mcast_q[entry]  <= flight_mcast_q[entry+1];
+        end
+      end
+    end
+  end
+
+  // Cell of a pick. A multicast pick takes the open segment's next cell or
+  // the first cell of its class's head entry. A unicast pick of the queue
+  // being dequeued takes the next pointer read now, because the queue's head
+  // moves only at the end of this cycle.
   assign pick_entry = queue_output_mc_head[sched_output_pick.traffic_class];
+  always_comb begin
+    pick_follow = req_valid_q && req_index_q == pick_index;
+    for (int entry = 0; entry < CELLS; entry++) begin
+      if (flight_count_q > 2'(entry) && flight_index_q[entry] == pick_index) pick_follow = 1'b1;
+    end
+    if (sched_output_pick.mcast) pick_follow = 1'b0;
+  end
 
+  always_comb begin
+    if (!sched_output_pick.mcast) begin
+      pick_copies = PE_COPIES_WIDTH'(1);
+      if (deq_valid_q && deq_index_q == pick_index) pick_ptr = group_output_deq_next;
+      else pick_ptr = queue_output_head[pick_index];
+    end else if (cur_open_q) begin
+      pick_ptr = cur_ptr_q;
+      pick_copies = cur_copies_q;
+    end else begin
+      pick_ptr = pick_entry.head[PTR_WIDTH-1:0];
+      pick_copies = pick_entry.copies;
+    end
+  end
+
+  // A following pick takes its cell in the dequeue cycle of the cell it
+  // follows, and the held pick moves up once the request is chosen
+  assign next_found = next_valid_q && next_follow_q && deq_valid_q && deq_index_q == next_index_q;
+  assign req_free = !req_valid_q || arb_output_chosen;
+  assign next_move = next_valid_q && req_free && (!next_follow_q || next_found);
+  assign next_ptr = next_follow_q ? group_output_deq_next : next_ptr_q;
+  assign pick_to_req = pick_take && req_free && !pick_follow;
+
+  // Request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q  <= 1'b0;
@@ -136,20 +284,41 @@ module ats_pe_buffer_output
       req_copies_q <= '0;
       req_mcast_q  <= 1'b0;
     end else begin
-      if (pick_take || arb_output_grant) req_valid_q <= pick_take;
-      if (pick_take) begin
-        req_index_q <= pick_index;
-        req_mcast_q <= sched_output_pick.mcast;
-        if (!sched_output_pick.mcast) begin
-          req_ptr_q    <= queue_output_head[pick_index];
-          req_copies_q <= PE_COPIES_WIDTH'(1);
-        end else if (cur_open_q) begin
-          req_ptr_q    <= cur_ptr_q;
-          req_copies_q <= cur_copies_q;
-        end else begin
-          req_ptr_q    <= pick_entry.head[PTR_WIDTH-1:0];
-          req_copies_q <= pick_entry.copies;
-        end
+      if (pick_to_req || next_move || arb_output_chosen) req_valid_q <= pick_to_req || next_move;
+      if (next_move) begin
+        req_index_q  <= next_index_q;
+        req_ptr_q    <= next_ptr;
+        req_copies_q <= next_copies_q;
+        req_mcast_q  <= next_mcast_q;
+      end else if (pick_to_req) begin
+        req_index_q  <= pick_index;
+        req_ptr_q    <= pick_ptr;
+        req_copies_q <= pick_copies;
+        req_mcast_q  <= sched_output_pick.mcast;
+      end
+    end
+  end
+
+  // Held pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q  <= 1'b0;
+      next_index_q  <= '0;
+      next_ptr_q    <= '0;
+      next_copies_q <= '0;
+      next_mcast_q  <= 1'b0;
+      next_follow_q <= 1'b0;
+    end else begin
+      if ((pick_take && !pick_to_req) || next_move) next_valid_q <= pick_take && !pick_to_req;
+      if (pick_take && !pick_to_req) begin
+        next_index_q  <= pick_index;
+        next_ptr_q    <= pick_ptr;
+        next_copies_q <= pick_copies;
+        next_mcast_q  <= sched_output_pick.mcast;
+        next_follow_q <= pick_follow;
+      end else if (next_found) begin
+        next_ptr_q    <= group_output_deq_next;
+        next_follow_q <= 1'b0;
       end
     end
   end
@@ -204,8 +373,8 @@ module ats_pe_buffer_output
     end else begin
       if (arb_output_grant || deq_valid_q) deq_valid_q <= arb_output_grant;
       if (arb_output_grant) begin
-        deq_index_q <= req_index_q;
-        deq_group_q <= output_arb_group;
+        deq_index_q <= grant_index;
+        deq_group_q <= grant_group;
       end
     end
   end

@@ -7,14 +7,18 @@ module ats_pe_buffer_read_arb #(
     parameter int ROW_WIDTH = 6,
     parameter int GROUP_INDEX_WIDTH = (CELL_GROUPS > 1) ? $clog2(CELL_GROUPS) : 1,
     parameter int STAGE_LANES = 2,
-    parameter int STAGES = 1
+    parameter int STAGES = 1,
+    parameter int PHASE_WIDTH = 3
 ) (
     input logic clk,
     input logic rst_n,
+    // phase of the links that take a cell in the data slot after the next cycle
+    input logic [PHASE_WIDTH-1:0] link_arb_ready_phase,
     input logic [NUM_OUTPUTS-1:0] output_arb_req,
     input logic [NUM_OUTPUTS-1:0] output_arb_urgent,
     input logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0] output_arb_group,
     input logic [NUM_OUTPUTS-1:0][ROW_WIDTH-1:0] output_arb_row,
+    output logic [NUM_OUTPUTS-1:0] arb_output_chosen,
     output logic [NUM_OUTPUTS-1:0] arb_output_grant,
     // groups held for writes in the read cycle that each stage chooses for
     input logic [STAGES-1:0][LANES-1:0] alloc_arb_write_valid,
@@ -35,7 +39,6 @@ module ats_pe_buffer_read_arb #(
   localparam int WAIT_WIDTH = $clog2(CLAIM_WAIT + 1);
   localparam int STAGE_OUTPUTS = ORDER_LANES * PER_LANE;
   localparam int BOUNDARIES = (STAGES > 1) ? STAGES - 1 : 1;
-  localparam logic [POINTER_WIDTH-1:0] LAST_POINTER = POINTER_WIDTH'(PER_LANE - 1);
   localparam logic [ORDER_WIDTH-1:0] LAST_ORDER = ORDER_WIDTH'(ORDER_LANES - 1);
 
   if (LANES * PER_LANE != NUM_OUTPUTS) begin : gen_size_check
@@ -77,14 +80,11 @@ module ats_pe_buffer_read_arb #(
   // skips the groups that the earlier stages took for the same read cycle and
   // the groups held for its writes. Within a stage the lane order rotates
   // every cycle.
-  logic [POINTER_WIDTH-1:0] pointer_q;
   logic [PER_LANE-1:0] above_pointer_q;
   logic [POINTER_WIDTH-1:0] pointer_next;
   logic [ORDER_WIDTH-1:0] order_first_q;
   logic [NUM_OUTPUTS-1:0] request;
   logic [NUM_OUTPUTS-1:0] pending;
-  // Choices made in this cycle by every stage
-  logic [NUM_OUTPUTS-1:0] grant;
 
   // Between two stages: the outputs chosen so far and the group that each
   // lane of the earlier stages took. A later stage compares its outputs'
@@ -95,6 +95,7 @@ module ats_pe_buffer_read_arb #(
   logic [BOUNDARIES-1:0][NUM_OUTPUTS-1:0] pick_q;
   logic [BOUNDARIES-1:0][LANES-1:0] taken_valid_q;
   logic [BOUNDARIES-1:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] taken_group_q;
+  logic [BOUNDARIES-1:0][LANES-1:0][ROW_WIDTH-1:0] taken_row_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Choice of the last stage, complete for the next read cycle
@@ -118,10 +119,16 @@ module ats_pe_buffer_read_arb #(
   logic [CELL_GROUPS-1:0] group_valid;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_row;
 
-  // An output chosen for a later read cycle is not chosen again before its grant
+  // An output learns a cycle after the choice that its request was taken,
+  // and offers its next request the cycle after. The request it still
+  // offers in between is held out.
   always_comb begin
-    pending = grant_q;
-    for (int boundary = 0; boundary < STAGES - 1; boundary++) pending |= pick_q[boundary];
+    for (int out = 0; out < NUM_OUTPUTS; out++) begin
+      int stage;
+      stage = out / STAGE_OUTPUTS;
+      if (stage == STAGES - 1) pending[out] = grant_q[out];
+      else pending[out] = pick_q[stage][out];
+    end
   end
 
   assign request = output_arb_req & ~pending;
@@ -133,6 +140,10 @@ module ats_pe_buffer_read_arb #(
 
     logic [LANES-1:0] earlier_valid;
     logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] earlier_group;
+    // Read by the boundaries only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LANES-1:0][ROW_WIDTH-1:0] earlier_row;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [NUM_OUTPUTS-1:0] pick_in;
     logic [STAGE_OUTPUTS-1:0] blocked;
     logic [STAGE_OUTPUTS-1:0][STAGE_OUTPUTS-1:0] same_group;
@@ -143,10 +154,12 @@ module ats_pe_buffer_read_arb #(
     if (stage == 0) begin : gen_first
       assign earlier_valid = '0;
       assign earlier_group = '0;
+      assign earlier_row = '0;
       assign pick_in = '0;
     end else begin : gen_later
       assign earlier_valid = taken_valid_q[stage-1];
       assign earlier_group = taken_group_q[stage-1];
+      assign earlier_row = taken_row_q[stage-1];
       assign pick_in = pick_q[stage-1];
     end
 
@@ -221,26 +234,32 @@ module ats_pe_buffer_read_arb #(
       end
     end
 
-    assign grant[FIRST+:STAGE_OUTPUTS] = stage_pick;
     assign blocked_all[FIRST+:STAGE_OUTPUTS] = blocked;
 
     if (stage < STAGES - 1) begin : gen_boundary
       logic [NUM_OUTPUTS-1:0] pick_out;
       logic [LANES-1:0] taken_valid;
       logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] taken_group;
+      logic [LANES-1:0][ROW_WIDTH-1:0] taken_row;
 
-      // Add the group that each lane of the stage took
+      // Add the cell that each lane of the stage took. The chosen output
+      // offers another request before the read starts, so the row travels
+      // with the group.
       always_comb begin
         taken_valid = earlier_valid;
         taken_group = earlier_group;
+        taken_row = earlier_row;
         for (int lane = 0; lane < ORDER_LANES; lane++) begin
           taken_valid[FIRST_LANE+lane] = 1'b0;
           taken_group[FIRST_LANE+lane] = '0;
+          taken_row[FIRST_LANE+lane]   = '0;
           for (int step = 0; step < PER_LANE; step++) begin
             if (stage_pick[lane*PER_LANE+step]) begin
               taken_valid[FIRST_LANE+lane] = 1'b1;
               taken_group[FIRST_LANE+lane] = taken_group[FIRST_LANE+lane] |
                   output_arb_group[FIRST+lane*PER_LANE+step];
+              taken_row[FIRST_LANE+lane] = taken_row[FIRST_LANE+lane] |
+                  output_arb_row[FIRST+lane*PER_LANE+step];
             end
           end
         end
@@ -256,10 +275,12 @@ module ats_pe_buffer_read_arb #(
           pick_q[stage] <= '0;
           taken_valid_q[stage] <= '0;
           taken_group_q[stage] <= '0;
+          taken_row_q[stage] <= '0;
         end else begin
           pick_q[stage] <= pick_out;
           taken_valid_q[stage] <= taken_valid;
           taken_group_q[stage] <= taken_group;
+          taken_row_q[stage] <= taken_row;
         end
       end
     end else begin : gen_last
@@ -274,13 +295,18 @@ module ats_pe_buffer_read_arb #(
     assign pick_q = '0;
     assign taken_valid_q = '0;
     assign taken_group_q = '0;
+    assign taken_row_q = '0;
   end
 
   // Register the complete choice as one record per lane; the read starts a
-  // cycle later. The groups and rows of the starts are decoded from these
-  // registers, so the last stage never fans out to every group. The choice
-  // registers load every cycle, because an enable that waits for the whole
-  // choice to be known lengthened the choice path.
+  // cycle later. The lanes of the earlier stages take their cell from the
+  // stage boundary, and the last stage from its outputs. The groups and rows
+  // of the starts are decoded from these registers, so the last stage never
+  // fans out to every group. The last stage's records load whenever one of
+  // its outputs requests, because an enable that waits for the whole choice
+  // to be known lengthened the choice path.
+  localparam int LAST_LANE = (STAGES - 1) * ORDER_LANES;
+
   logic [LANES-1:0] lane_valid;
   logic [LANES-1:0][GROUP_INDEX_WIDTH-1:0] lane_group;
   logic [LANES-1:0][ROW_WIDTH-1:0] lane_row;
@@ -290,11 +316,17 @@ module ats_pe_buffer_read_arb #(
       lane_valid[lane] = 1'b0;
       lane_group[lane] = '0;
       lane_row[lane]   = '0;
-      for (int step = 0; step < PER_LANE; step++) begin
-        if (final_pick[lane*PER_LANE+step]) begin
-          lane_valid[lane] = 1'b1;
-          lane_group[lane] = lane_group[lane] | output_arb_group[lane*PER_LANE+step];
-          lane_row[lane]   = lane_row[lane] | output_arb_row[lane*PER_LANE+step];
+      if (lane < LAST_LANE) begin
+        lane_valid[lane] = taken_valid_q[BOUNDARIES-1][lane];
+        lane_group[lane] = taken_group_q[BOUNDARIES-1][lane];
+        lane_row[lane]   = taken_row_q[BOUNDARIES-1][lane];
+      end else begin
+        for (int step = 0; step < PER_LANE; step++) begin
+          if (final_pick[lane*PER_LANE+step]) begin
+            lane_valid[lane] = 1'b1;
+            lane_group[lane] = lane_group[lane] | output_arb_group[lane*PER_LANE+step];
+            lane_row[lane]   = lane_row[lane] | output_arb_row[lane*PER_LANE+step];
+          end
         end
       end
     end
@@ -310,7 +342,7 @@ module ats_pe_buffer_read_arb #(
       grant_q <= final_pick;
       lane_valid_q <= lane_valid;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (output_arb_req[lane*PER_LANE+:PER_LANE] != '0) begin
+        if (lane < LAST_LANE ? lane_valid[lane] : output_arb_req[lane*PER_LANE+:PER_LANE] != '0) begin
           lane_group_q[lane] <= lane_group[lane];
           lane_row_q[lane]   <= lane_row[lane];
         end
@@ -332,6 +364,7 @@ module ats_pe_buffer_read_arb #(
     end
   end
 
+  assign arb_output_chosen = pending;
   assign arb_output_grant = grant_q;
   assign arb_group_valid = group_valid;
   assign arb_group_row = group_row;
@@ -339,13 +372,15 @@ module ats_pe_buffer_read_arb #(
   assign arb_lane_group = lane_group_q;
 
   // Count the cycles each request has found its group taken. The count
-  // restarts when the output is chosen or stops requesting.
+  // restarts when the output stops requesting, which it does in the cycle
+  // after its choice. A chosen request was not blocked, so its count holds
+  // in the cycle of the choice, and the choice stays off this path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int out = 0; out < NUM_OUTPUTS; out++) wait_q[out] <= '0;
     end else begin
       for (int out = 0; out < NUM_OUTPUTS; out++) begin
-        if (!request[out] || grant[out]) begin
+        if (!request[out]) begin
           wait_q[out] <= '0;
         end else if (blocked_all[out] && wait_q[out] != WAIT_WIDTH'(CLAIM_WAIT)) begin
           wait_q[out] <= wait_q[out] + 1'b1;
@@ -385,17 +420,19 @@ module ats_pe_buffer_read_arb #(
     end
   end
 
-  // Pointer and lane order move every cycle, wrapping at their counts. The
-  // outputs at or after the pointer are kept as a mask beside it.
-  assign pointer_next = (pointer_q == LAST_POINTER) ? '0 : pointer_q + 1'b1;
+  // The pointer names the output whose link takes a cell next, so the
+  // outputs come in the order their cells are due and the one whose turn
+  // has just passed comes last. A phase with no output of the lane points
+  // at its first output. The outputs at or after the pointer are kept as a
+  // mask, and the lane order moves every cycle.
+  assign pointer_next = (int'(link_arb_ready_phase) < PER_LANE) ?
+      POINTER_WIDTH'(link_arb_ready_phase) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q <= '0;
       above_pointer_q <= '1;
       order_first_q <= '0;
     end else begin
-      pointer_q <= pointer_next;
       for (int step = 0; step < PER_LANE; step++) begin
         above_pointer_q[step] <= (POINTER_WIDTH'(step) >= pointer_next);
       end

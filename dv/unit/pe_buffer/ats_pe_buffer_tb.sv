@@ -110,6 +110,7 @@ module ats_pe_buffer_tb;
   int max_latency;
   int first_drop_accepted;
   int conflicts;
+  logic [NUM_LINKS-1:0] request_seen;
 
   // Multicast model: the group table, segments by id, and the copy each
   // output is sending
@@ -556,7 +557,9 @@ module ats_pe_buffer_tb;
             picked_q[out].push_back(int'(pick[out].traffic_class));
           end
         end
-        if (dut.u_read_arb.request[out] && !dut.u_read_arb.grant[out]) conflicts++;
+        // A request the lane did not take is told of no choice a cycle later
+        if (request_seen[out] && !dut.arb_chosen[out]) conflicts++;
+        request_seen[out] <= dut.u_read_arb.request[out];
       end
 
       // Cells leaving toward the links
@@ -936,7 +939,8 @@ module ats_pe_buffer_tb;
       $display("[%0d] framed permutation %0d: input 0 to output %0d, offset %0d", cycle, round,
                out_table[0], frame_offset[0]);
       mode = MODE_TABLE;
-      fixed_class = -1;
+      // +class=N sends every cell in class N
+      if (!$value$plusargs("class=%d", fixed_class)) fixed_class = -1;
       framed = 1'b1;
       traffic_on = 1'b1;
       picks_on = 1'b1;
@@ -960,6 +964,7 @@ module ats_pe_buffer_tb;
         end
       end
       mode = MODE_UNIFORM;
+      fixed_class = -1;
     end
   endtask
 
@@ -1211,6 +1216,7 @@ module ats_pe_buffer_tb;
     clear_model();
     reset_counts();
     conflicts = 0;
+    request_seen = '0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     $display("ats_pe_buffer_tb: %0d links, %0d cells, test %s", NUM_LINKS, PE_CELLS, test);
     reset_dut(4);
