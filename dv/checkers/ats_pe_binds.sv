@@ -41,6 +41,35 @@ bind ats_pe_buffer ats_pe_buffer_chk #(
     .mc_ready        (buffer_sched_mc_ready)
 );
 
+bind ats_pe_buffer ats_pe_buffer_queue_chk #(
+    .NUM_LINKS        (NUM_LINKS),
+    .CELL_GROUPS      (CELL_GROUPS),
+    .LANES            (LANES),
+    .ROW_WIDTH        (ROW_WIDTH),
+    .GROUP_INDEX_WIDTH(GROUP_INDEX_WIDTH),
+    .PTR_WIDTH        (PTR_WIDTH),
+    .COUNT_WIDTH      (COUNT_WIDTH),
+    .QUEUES_PER_OUTPUT(QUEUES_PER_OUTPUT),
+    .QUEUE_INDEX_WIDTH(QUEUE_INDEX_WIDTH)
+) u_queue_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .commit_link    (commit_link),
+    .commit_desc    (commit_desc),
+    .commit_ptr     (commit_ptr),
+    .lane_read_valid(lane_read_valid),
+    .lane_read_group(lane_read_group),
+    .read_row       (read_row),
+    .grant          (arb_grant),
+    .deq_valid      (deq_valid),
+    .deq_index      (deq_index),
+    .queue_head     (queue_head),
+    .queue_count    (queue_count),
+    .pick_valid     (sched_buffer_pick_valid),
+    .pick           (sched_buffer_pick),
+    .pick_ready     (buffer_sched_pick_ready)
+);
+
 bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
     .HISTORY(HISTORY)
 ) u_output_chk (

@@ -9,6 +9,7 @@ dv/checkers/ats_common_arb_tree_chk.sv
 dv/checkers/ats_common_frame_timer_chk.sv
 dv/checkers/ats_common_binds.sv
 dv/checkers/ats_pe_buffer_chk.sv
+dv/checkers/ats_pe_buffer_queue_chk.sv
 dv/checkers/ats_pe_buffer_output_chk.sv
 dv/checkers/ats_pe_buffer_group_chk.sv
 dv/checkers/ats_pe_buffer_alloc_chk.sv

@@ -7,6 +7,7 @@ dv/checkers/ats_link_rx_chk.sv
 dv/checkers/ats_link_rx_control_chk.sv
 dv/checkers/ats_link_tx_chk.sv
 dv/checkers/ats_pe_buffer_chk.sv
+dv/checkers/ats_pe_buffer_queue_chk.sv
 dv/checkers/ats_pe_buffer_group_chk.sv
 dv/checkers/ats_pe_buffer_alloc_chk.sv
 dv/checkers/ats_pe_buffer_read_arb_chk.sv
