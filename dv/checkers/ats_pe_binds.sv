@@ -95,9 +95,9 @@ bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
     .pick_ready (output_sched_pick_ready),
     .req_valid  (req_valid_q),
     .req_mcast  (req_mcast_q),
-    .next_valid (next_valid_q),
-    .next_mcast (next_mcast_q),
-    .next_follow(next_follow_q),
+    .held_valid (pick_valid_q),
+    .held_mcast (pick_mcast),
+    .held_ahead (ahead),
     .deq_valid  (deq_valid_q),
     .deq_mcast  (deq_index_q[QUEUE_INDEX_WIDTH-1]),
     .flight_mcast((flight_count_q > 2'd0 && flight_mcast_q[0]) ||

@@ -33,9 +33,9 @@ module ats_pe_buffer_output_chk
     input logic                                               pick_ready,
     input logic                                               req_valid,
     input logic                                               req_mcast,
-    input logic                                               next_valid,
-    input logic                                               next_mcast,
-    input logic                                               next_follow,
+    input logic                                               held_valid,
+    input logic                                               held_mcast,
+    input logic                                               held_ahead,
     input logic                                               deq_valid,
     input logic                                               deq_mcast,
     input logic                                               flight_mcast
@@ -85,28 +85,23 @@ module ats_pe_buffer_output_chk
   assert property (@(posedge clk) disable iff (!rst_n) arb_grant |-> !used[fill_cell])
   else $error("pe_buffer_output: read granted into a cell in use");
 
-  // At most two picks wait for a choice, the request and the pick after it
+  // One pick waits for its cell at a time
   a_pick_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> !pick_ready)
-  else $error("pe_buffer_output: pick taken while two are held");
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !pick_ready)
+  else $error("pe_buffer_output: pick taken while another waits");
 
   // A multicast pick waits for the dequeue of every multicast cell held
   a_pick_mcast_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && pick_ready |-> !(req_valid && req_mcast) && !(deq_valid && deq_mcast) &&
-          !(next_valid && next_mcast) && !flight_mcast)
+          !(held_valid && held_mcast) && !flight_mcast)
   else $error("pe_buffer_output: pick taken while a multicast cell is held");
 
-  // A following pick waits for the dequeue of the cell ahead of it
-  a_follow_waits :
+  // A waiting pick moves up as soon as the request slot is free, unless a
+  // cell of its unicast queue is requested or in flight ahead of it
+  a_pick_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid && next_follow |-> req_valid || flight_count != '0 || deq_valid)
-  else $error("pe_buffer_output: following pick lost the cell it follows");
-
-  // A held pick moves up as soon as the request slot is free
-  a_next_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid && !next_follow && !req_valid |=> req_valid)
-  else $error("pe_buffer_output: held pick left waiting");
+      held_valid && (held_mcast || !held_ahead) && !req_valid |=> req_valid)
+  else $error("pe_buffer_output: pick left waiting");
 
 endmodule

@@ -57,7 +57,13 @@ module ats_pe_buffer_output
   localparam int CELLS = 2;
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1);
 
-  // Picked queue and its head cell, offered to the read choice
+  // Pick taken from the scheduler. Its cell is found a cycle later, off the
+  // scheduler's path: a unicast pick of a queue with a cell requested ahead
+  // of it waits for that cell's dequeue and takes the next pointer it reads.
+  logic pick_valid_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] pick_index_q;
+
+  // Request offered to the read choice
   logic req_valid_q;
   logic [QUEUE_INDEX_WIDTH-1:0] req_index_q;
   logic [PTR_WIDTH-1:0] req_ptr_q;
@@ -78,15 +84,9 @@ module ats_pe_buffer_output
   logic [QUEUE_INDEX_WIDTH-1:0] grant_index;
   logic [GROUP_INDEX_WIDTH-1:0] grant_group;
 
-  // The pick after the request, taken before the request is chosen. A pick
-  // of a queue with a cell requested ahead of it follows that cell, and
-  // learns its own cell from the next pointer that the dequeue reads.
-  logic next_valid_q;
-  logic [QUEUE_INDEX_WIDTH-1:0] next_index_q;
-  logic [PTR_WIDTH-1:0] next_ptr_q;
-  logic [PE_COPIES_WIDTH-1:0] next_copies_q;
-  logic next_mcast_q;
-  logic next_follow_q;
+  // Unicast picks of each class not yet dequeued
+  logic [2:0] held_q[NUM_CLASSES];
+  logic mcast_held_q;
 
   // Multicast segment being sent: its next cell, the cells left after it
   // and the copies it was enqueued with
@@ -95,9 +95,9 @@ module ats_pe_buffer_output
   logic [PTR_WIDTH-1:0] cur_ptr_q;
   logic [SEG_LEN_WIDTH-1:0] cur_left_q;
   logic [PE_COPIES_WIDTH-1:0] cur_copies_q;
-  // A pick needs the head cell and copies of an entry, a dequeue its length and copies
+  // A move needs the head cell and copies of an entry, a dequeue its length and copies
   /* verilator lint_off UNUSEDSIGNAL */
-  pe_mcast_entry_t pick_entry;
+  pe_mcast_entry_t move_entry;
   pe_mcast_entry_t deq_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic deq_mcast;
@@ -128,49 +128,69 @@ module ats_pe_buffer_output
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat_q;
 
   logic pick_take;
-  logic pick_follow;
+  logic pick_mcast;
   logic [1:0] reserved;
-  logic pick_to_req;
-  logic [PTR_WIDTH-1:0] pick_ptr;
-  logic [PE_COPIES_WIDTH-1:0] pick_copies;
+  logic ahead;
+  logic ahead_deq;
   logic req_free;
-  logic next_move;
-  logic next_found;
-  logic [PTR_WIDTH-1:0] next_ptr;
-  logic mcast_held;
+  logic move;
+  logic [PTR_WIDTH-1:0] move_ptr;
+  logic [PE_COPIES_WIDTH-1:0] move_copies;
   logic unload_start;
   logic unload_cell;
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat;
   logic unload_now;
   logic [QUEUE_INDEX_WIDTH-1:0] pick_index;
 
-  // Hold up to two picks beside the requests in flight. A multicast pick
-  // moves the segment cursor only at its dequeue, so no pick is taken while
-  // a multicast cell is held.
-  always_comb begin
-    mcast_held = (req_valid_q && req_mcast_q) || (deq_valid_q && deq_index_q[QUEUE_INDEX_WIDTH-1]);
-    for (int entry = 0; entry < CELLS; entry++) begin
-      if (flight_count_q > 2'(entry) && flight_mcast_q[entry]) mcast_held = 1'b1;
+  // Take a pick while none waits for its cell. A multicast pick moves the
+  // segment cursor only at its dequeue, so no pick is taken while a
+  // multicast cell is held.
+  assign output_sched_pick_ready = !pick_valid_q && !mcast_held_q;
+  assign pick_take = sched_output_pick_valid && output_sched_pick_ready;
+  assign pick_index = {sched_output_pick.mcast, sched_output_pick.traffic_class};
+  assign pick_mcast = pick_index_q[QUEUE_INDEX_WIDTH-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_index_q <= '0;
+    end else begin
+      if (pick_take || move) pick_valid_q <= pick_take;
+      if (pick_take) pick_index_q <= pick_index;
     end
   end
 
-  assign output_sched_pick_ready = !next_valid_q && !mcast_held;
-  assign pick_take = sched_output_pick_valid && output_sched_pick_ready;
-  assign pick_index = {sched_output_pick.mcast, sched_output_pick.traffic_class};
+  // Count the unicast picks of each class until their dequeue. A class is
+  // shown ready while its queue holds more cells than that.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) held_q[class_index] <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        logic add;
+        logic sub;
+        add = pick_take && pick_index == QUEUE_INDEX_WIDTH'(class_index);
+        sub = deq_valid_q && deq_index_q == QUEUE_INDEX_WIDTH'(class_index);
+        if (add != sub) held_q[class_index] <= add ? held_q[class_index] + 1'b1 :
+                                                     held_q[class_index] - 1'b1;
+      end
+    end
+  end
 
-  // Show a unicast queue ready while it holds more cells than the picks
-  // held that have not been dequeued
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      logic [2:0] held;
-      held = 3'(req_valid_q && req_index_q == QUEUE_INDEX_WIDTH'(class_index)) +
-          3'(next_valid_q && next_index_q == QUEUE_INDEX_WIDTH'(class_index)) +
-          3'(deq_valid_q && deq_index_q == QUEUE_INDEX_WIDTH'(class_index));
-      for (int entry = 0; entry < CELLS; entry++) begin
-        held = held + 3'(flight_count_q > 2'(entry) &&
-                         flight_index_q[entry] == QUEUE_INDEX_WIDTH'(class_index));
-      end
-      output_sched_uc_ready[class_index] = (queue_output_uc_count[class_index] > COUNT_WIDTH'(held));
+      output_sched_uc_ready[class_index] =
+          queue_output_uc_count[class_index] > COUNT_WIDTH'(held_q[class_index]);
+    end
+  end
+
+  // A multicast pick is held from its pick to its dequeue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mcast_held_q <= 1'b0;
+    end else begin
+      if (pick_take && sched_output_pick.mcast) mcast_held_q <= 1'b1;
+      else if (deq_mcast) mcast_held_q <= 1'b0;
     end
   end
 
@@ -240,40 +260,37 @@ module ats_pe_buffer_output
     end
   end
 
-  // Cell of a pick. A multicast pick takes the open segment's next cell or
-  // the first cell of its class's head entry. A unicast pick of the queue
-  // being dequeued takes the next pointer read now, because the queue's head
-  // moves only at the end of this cycle.
-  assign pick_entry = queue_output_mc_head[sched_output_pick.traffic_class];
+  // Find the cell of the pick. A unicast queue has at most one cell requested,
+  // in flight or being dequeued. A pick of a queue with one requested or in
+  // flight waits, and a pick of a queue being dequeued takes the next pointer
+  // read now, because the queue's head moves only at the end of this cycle.
+  // A multicast pick takes the open segment's next cell or the first cell of
+  // its class's head entry.
   always_comb begin
-    pick_follow = req_valid_q && req_index_q == pick_index;
+    ahead = req_valid_q && req_index_q == pick_index_q;
     for (int entry = 0; entry < CELLS; entry++) begin
-      if (flight_count_q > 2'(entry) && flight_index_q[entry] == pick_index) pick_follow = 1'b1;
+      if (flight_count_q > 2'(entry) && flight_index_q[entry] == pick_index_q) ahead = 1'b1;
     end
-    if (sched_output_pick.mcast) pick_follow = 1'b0;
   end
+
+  assign ahead_deq = deq_valid_q && deq_index_q == pick_index_q;
+  assign move_entry = queue_output_mc_head[pick_index_q[CLASS_WIDTH-1:0]];
 
   always_comb begin
-    if (!sched_output_pick.mcast) begin
-      pick_copies = PE_COPIES_WIDTH'(1);
-      if (deq_valid_q && deq_index_q == pick_index) pick_ptr = group_output_deq_next;
-      else pick_ptr = queue_output_head[pick_index];
+    if (!pick_mcast) begin
+      move_copies = PE_COPIES_WIDTH'(1);
+      move_ptr = ahead_deq ? group_output_deq_next : queue_output_head[pick_index_q];
     end else if (cur_open_q) begin
-      pick_ptr = cur_ptr_q;
-      pick_copies = cur_copies_q;
+      move_ptr = cur_ptr_q;
+      move_copies = cur_copies_q;
     end else begin
-      pick_ptr = pick_entry.head[PTR_WIDTH-1:0];
-      pick_copies = pick_entry.copies;
+      move_ptr = move_entry.head[PTR_WIDTH-1:0];
+      move_copies = move_entry.copies;
     end
   end
 
-  // A following pick takes its cell in the dequeue cycle of the cell it
-  // follows, and the held pick moves up once the request is chosen
-  assign next_found = next_valid_q && next_follow_q && deq_valid_q && deq_index_q == next_index_q;
   assign req_free = !req_valid_q || arb_output_chosen;
-  assign next_move = next_valid_q && req_free && (!next_follow_q || next_found);
-  assign next_ptr = next_follow_q ? group_output_deq_next : next_ptr_q;
-  assign pick_to_req = pick_take && req_free && !pick_follow;
+  assign move = pick_valid_q && req_free && (pick_mcast || !ahead);
 
   // Request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,41 +301,12 @@ module ats_pe_buffer_output
       req_copies_q <= '0;
       req_mcast_q  <= 1'b0;
     end else begin
-      if (pick_to_req || next_move || arb_output_chosen) req_valid_q <= pick_to_req || next_move;
-      if (next_move) begin
-        req_index_q  <= next_index_q;
-        req_ptr_q    <= next_ptr;
-        req_copies_q <= next_copies_q;
-        req_mcast_q  <= next_mcast_q;
-      end else if (pick_to_req) begin
-        req_index_q  <= pick_index;
-        req_ptr_q    <= pick_ptr;
-        req_copies_q <= pick_copies;
-        req_mcast_q  <= sched_output_pick.mcast;
-      end
-    end
-  end
-
-  // Held pick
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q  <= 1'b0;
-      next_index_q  <= '0;
-      next_ptr_q    <= '0;
-      next_copies_q <= '0;
-      next_mcast_q  <= 1'b0;
-      next_follow_q <= 1'b0;
-    end else begin
-      if ((pick_take && !pick_to_req) || next_move) next_valid_q <= pick_take && !pick_to_req;
-      if (pick_take && !pick_to_req) begin
-        next_index_q  <= pick_index;
-        next_ptr_q    <= pick_ptr;
-        next_copies_q <= pick_copies;
-        next_mcast_q  <= sched_output_pick.mcast;
-        next_follow_q <= pick_follow;
-      end else if (next_found) begin
-        next_ptr_q    <= group_output_deq_next;
-        next_follow_q <= 1'b0;
+      if (move || arb_output_chosen) req_valid_q <= move;
+      if (move) begin
+        req_index_q  <= pick_index_q;
+        req_ptr_q    <= move_ptr;
+        req_copies_q <= move_copies;
+        req_mcast_q  <= pick_mcast;
       end
     end
   end
