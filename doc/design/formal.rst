@@ -172,7 +172,7 @@ replication and the release of a segment that no output takes are not
 covered by the proof and are left to simulation, where
 ``ats_formal_pe_buffer_chk`` checks them (see `Assertions in simulation`_).
 A multicast read needs a segment opened, looked up in the group table and
-replicated before its first grant, later than the unicast grant at step 13.
+replicated before its first grant, later than the unicast grant at step 14.
 The proof has not been extended to multicast, and that extension is open.
 
 The write, read and release events are taken inside the unit (the allocator
@@ -204,11 +204,12 @@ to the free ring one cycle after that. A unicast read holds the last
 reference, so its row is freed exactly two cycles after the grant.
 
 A cell is linked eight cycles after its write starts and granted its read
-three cycles after that, so the first grant comes at step 13 and the first
-release at step 15. An assertion in a clocked block is reported one step
-after the cycle it checks. The proof runs ``abc bmc3`` to a depth of 17
-cycles, which reaches the release of a watched row (``reach_release``, frame
-16) in its last cycle. The order assertion is
+four cycles after that, one of them for the output to find the cell of its
+pick, so the first grant comes at step 14 and the first release at step 16.
+An assertion in a clocked block is reported one step after the cycle it
+checks. The proof runs ``abc bmc3`` to a depth of 18 cycles, which reaches
+the release of a watched row (``reach_release``, frame 17) in its last
+cycle. The order assertion is
 not exercised, because the second read of one queue lies beyond the depth,
 and row reuse (a freed row goes to the end of its group's free ring, behind
 63 others) lies far beyond it. Both are checked in simulation only.
@@ -403,15 +404,15 @@ that run and vary by a factor of two or more with the load.
    * - ``pe_buffer``
      - ``bmc``
      - bmc, abc bmc3
-     - 17
+     - 18
      - pass
-     - 191 s
+     - 36 s
    * - ``pe_buffer``
      - ``reach_release``
      - bmc, abc bmc3
-     - 17
-     - reached
-     - 149 s
+     - 18
+     - reached, frame 17
+     - 44 s
    * - ``credit``
      - ``bmc``
      - bmc, abc bmc3
@@ -463,9 +464,11 @@ that run and vary by a factor of two or more with the load.
      - reached
      - 252 s
 
-The folders took 379 s (``spray``), 918 s (``bm``), 340 s
-(``pe_buffer``), 284 s (``credit``) and 686 s (``reseq``), 2,607 s in all
-on one core at a time, so at this load the proofs take over the 30 minutes
+The ``pe_buffer`` rows are from a later run of that folder alone, at a
+depth of 18, by ``formal/pe_buffer/run.sh`` at a load of about 30. In the
+run of every folder, at a depth of 17, the folders took 379 s
+(``spray``), 918 s (``bm``), 340 s (``pe_buffer``), 284 s (``credit``) and
+686 s (``reseq``), 2,607 s in all on one core at a time, so at this load the proofs take over the 30 minutes
 of one core that CI allows them. This run was not a whole ``make formal``,
 but the longest task, the ``bm`` proof at 527 s, stayed inside the 600 s
 that ``make formal`` gives a task.

@@ -4,8 +4,8 @@ reach_release
 
 [options]
 mode bmc
-bmc: depth 17
-~bmc: depth 17
+bmc: depth 18
+~bmc: depth 18
 ~bmc: aigsmt none
 
 [engines]
