@@ -92,6 +92,7 @@ bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
     .cell_ready (link_output_cell_ready),
     .link_up    (link_output_up),
     .pick_valid (sched_output_pick_valid),
+    .pick_mcast (sched_output_pick.mcast),
     .pick_ready (output_sched_pick_ready),
     .req_valid  (req_valid_q),
     .req_mcast  (req_mcast_q),

@@ -30,6 +30,7 @@ module ats_pe_buffer_output_chk
     input logic                                               cell_ready,
     input logic                                               link_up,
     input logic                                               pick_valid,
+    input logic                                               pick_mcast,
     input logic                                               pick_ready,
     input logic                                               req_valid,
     input logic                                               req_mcast,
@@ -96,6 +97,13 @@ module ats_pe_buffer_output_chk
       pick_valid && pick_ready |-> !(req_valid && req_mcast) && !(deq_valid && deq_mcast) &&
           !(held_valid && held_mcast) && !flight_mcast)
   else $error("pe_buffer_output: pick taken while a multicast cell is held");
+
+  // A multicast pick waits until the output holds no other cell before its read
+  a_mcast_pick_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_ready && pick_mcast |-> !req_valid && flight_count == '0 && !deq_valid &&
+          !held_valid)
+  else $error("pe_buffer_output: multicast pick taken while a cell waits for its read");
 
   // A waiting pick moves up as soon as the request slot is free, unless a
   // cell of its unicast queue is requested or in flight ahead of it

@@ -127,6 +127,7 @@ module ats_pe_buffer_output
   logic unload_cell_q;
   logic [BEAT_INDEX_WIDTH-1:0] unload_beat_q;
 
+  logic output_idle;
   logic pick_take;
   logic pick_mcast;
   logic [1:0] reserved;
@@ -144,8 +145,13 @@ module ats_pe_buffer_output
 
   // Take a pick while none waits for its cell. A multicast pick moves the
   // segment cursor only at its dequeue, so no pick is taken while a
-  // multicast cell is held.
-  assign output_sched_pick_ready = !pick_valid_q && !mcast_held_q;
+  // multicast cell is held. A multicast pick also waits until no unicast
+  // cell is requested, in flight or being dequeued. Taken any earlier, the
+  // multicast copies drained ahead of their share, the buffer kept more of
+  // them, and unicast queues reached their dynamic thresholds.
+  assign output_idle = !req_valid_q && flight_count_q == '0 && !deq_valid_q;
+  assign output_sched_pick_ready = !pick_valid_q && !mcast_held_q &&
+      (!sched_output_pick.mcast || output_idle);
   assign pick_take = sched_output_pick_valid && output_sched_pick_ready;
   assign pick_index = {sched_output_pick.mcast, sched_output_pick.traffic_class};
   assign pick_mcast = pick_index_q[QUEUE_INDEX_WIDTH-1];
