@@ -369,8 +369,12 @@ stage also keeps off the groups held for the writes of its read cycle.
 A lane takes one of its requesting outputs whose group no lane of an earlier
 stage, and no lane ahead of it in its own stage, took for the same read cycle:
 a claimed output first, then an output with both prefetch cells empty, then
-the first from a pointer that steps by one output every cycle and wraps at the
-lane's outputs. The order of the two lanes of a stage swaps every cycle.
+the first from a pointer. The pointer names the output whose link takes a
+cell in the next data slot (three data slots ahead of its phase slot), so the
+outputs of a lane come in the order their cells are due, and the output whose
+turn has just passed comes last. A lane with fewer than eight outputs points
+at its first output in the phases it lacks. The order of the two lanes of a
+stage swaps every cycle.
 
 An earlier stage would win every conflict with a later one, so a lane of the
 last stage could lose one group for many cycles in a row. Each output
@@ -392,12 +396,19 @@ later stages, and with each other's groups. All of these arrive as registers,
 one group and a valid bit per lane, so a stage at 64 links makes at most 21
 compares per output and never looks a group up in a set of all groups. Both
 lane orders are chosen in parallel and the order of the cycle is kept, so a
-stage is two lane choices deep. The last stage's choice is registered as a
-group, a row and a valid bit per lane, and the read starts one cycle later.
-The group starts are decoded from these registers, and up to 16 links the
-write allocator compares its candidates with them, so no choice fans out to
-every group in the cycle it is made. An output chosen for a later read cycle
-is held out of every stage until its grant. A lane idles only while each of
+stage is two lane choices deep. Each stage boundary also carries the row
+that each earlier lane took, and the complete choice is registered as a
+group, a row and a valid bit per lane, the earlier lanes' from the boundary
+and the last stage's lanes' from their outputs. The read starts one cycle
+later. The group starts are decoded from these registers, and up to 16
+links the write allocator compares its candidates with them, so no choice
+fans out to every group in the cycle it is made.
+
+An output is told of its choice a cycle after it (``arb_output_chosen``),
+and it offers its next request the cycle after that, while the read of the
+first is still on its way through the later stages. The request that it
+still offers in the cycle of the notice is held out of every stage. With
+one stage the notice and the grant fall in the same cycle. A lane idles only while each of
 its requesting outputs wants a group that another lane took for the same read
 cycle, that is held for a write of that cycle, or that a later stage claimed,
 and the checker asserts this against the requests the lane saw. It also
@@ -405,7 +416,10 @@ asserts that a read never starts in a group held for a write.
 
 At full load a lane needs 32 reads of its 33 cycles per frame. Under
 permutation traffic each output wants one group at a time, and a lane that
-loses one output's group to another lane serves another of its outputs.
+loses one output's group to another lane serves another of its outputs. An
+output that has lost a turn then keeps a request before its lane in every
+cycle but the one after each choice, and the lane's pointer serves it
+before the outputs whose cells are due later, so it can catch up.
 
 Multicast segments
 ~~~~~~~~~~~~~~~~~~
@@ -533,11 +547,39 @@ it in a later slice cycle than the read.
 Prefetch and unload
 ~~~~~~~~~~~~~~~~~~~
 
-The scheduler gives an output a pick (class and kind) when the output has no
-request and no dequeue in progress. The output stores the queue's head cell
-and requests a read once one of its two prefetch cells is free. A cell is
-free from the cycle after it starts to leave, so the link's ready never
-reaches the read choice. Slice ``b`` of the read lands in the prefetch
+The scheduler gives an output a pick (class and kind) while no earlier pick
+waits in the output's pick register and no multicast cell is held. A
+multicast pick moves the segment cursor only at its dequeue, so the output
+takes no pick from a multicast pick until that cell's dequeue. A multicast
+pick is also taken only while the output holds no unicast cell requested,
+in flight or being dequeued, as if every pick waited for the one before.
+Taken earlier, multicast picks let the outputs of a PE at its multicast cap
+refuse fewer copies, the buffer then held more of them, and unicast queues
+reached their dynamic thresholds. The pick register holds the queue index
+alone, so the scheduler's pick never reaches a pointer multiplexer.
+
+From the pick register the pick moves to the request slot once the slot is
+free or its request is chosen in that cycle. A unicast queue has at most one
+cell requested, in flight or being dequeued. A pick of a queue with a cell
+requested or in flight waits for that cell's dequeue, and a pick of a queue
+being dequeued takes the next pointer that the dequeue reads in that cycle,
+because the queue's head moves only at the end of the cycle. Any other
+unicast pick takes its queue's head cell, and a multicast pick takes the open
+segment's next cell or the first cell of its class's head entry.
+
+Each output counts, per class, the unicast picks it has taken and not yet
+dequeued, and shows a unicast queue ready to the scheduler only while the
+queue holds more cells than that count, so a cell is never picked twice. The
+count and the queue's length are both registers, so the ready is one compare
+deep.
+
+The output requests a read while the cells in use and the reads chosen and
+not yet granted leave one of its two prefetch cells free. Cells fill and
+leave in turn, so that cell is the one the read will fill. The reads chosen
+and not yet granted wait in a record of two entries, which gives the dequeue
+its queue and group and the read its copies at the grant. A cell is free
+from the cycle after it starts to leave, so the link's ready never reaches
+the read choice. Slice ``b`` of the read lands in the prefetch
 cell two cycles after the read start plus ``b``, which is never before beat
 ``b`` of the cell it replaces has left. A cell starts leaving once its beat 0
 has landed and the link shows ``tx_cell_ready``, and leaves as eight beats on
@@ -563,11 +605,14 @@ queues.
      - Pick of the cell
    * - ``t + 10``
      -
-     - Read chosen by its lane
+     - Cell of the pick found, from the queue's head
    * - ``t + 11``
      -
+     - Read chosen by its lane
+   * - ``t + 12``
+     -
      - Read starts, next pointer and reference count read, head moved
-   * - ``t + 13``
+   * - ``t + 14``
      -
      - Beat 0 in the prefetch and on its way to the link
 
@@ -856,6 +901,15 @@ The bound checkers hold these properties as concurrent assertions:
   another lane took.
 * Writes start only in the input's phase slot and name an existing output.
 * A dequeue is from a queue with cells, and a pick names a queue with cells.
+* Every unicast queue is modelled from the commits, cell by cell in the order
+  they were linked. Each dequeue names the model's head cell, which is also the
+  cell its read took the cycle before, no cell is dequeued twice, every queue
+  count equals the model's, and a unicast pick is taken only while its queue
+  holds a cell that no earlier pick holds.
+* An output holds one pick that waits for its cell at a time, takes no pick
+  while a multicast cell is held, takes a multicast pick only while it holds
+  no other cell before its read, and moves a waiting pick to its free request
+  slot unless a cell of its unicast queue is requested or in flight.
 * A prefetch beat is loaded before it leaves and is not overwritten before it
   has left, a cell leaves as eight consecutive beats, and it starts only while
   the link is UP and has room.
@@ -907,8 +961,7 @@ Tests
        classes and the frames of the inputs offset at random. Every input
        sends a cell in every phase slot of its own frame, every output link
        takes a cell only on its ready cycle, and the idle rule is checked in
-       every phase slot from the arrival of each cell's beat 0. At 64 links
-       this is a known failure (known issues).
+       every phase slot from the arrival of each cell's beat 0.
    * - ``pe_buffer_4``, ``pe_buffer_16`` (multicast)
      - Multicast segments from every input to groups of one, two and every
        output, to no output and to an FI beyond the links, mixed with

@@ -242,12 +242,11 @@ summed alongside the decision, the unit meets the clock by 20.6 ps.
        choice to a cell buffer bank's row register
    * - ``ats_pe_top``, units kept
      - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 1,424,707
-     - 330,218
-     - 435,805.2
-     - -28.3
-     - Inside every link, the link state register through the receive
-       control to its entry queue
+     - 1,431,562
+     - 331,209
+     - 436,731.2
+     - -27.5
+     - Inside the CSR block, a class counter's flush add into its write word
    * - ``ats_pe_top``, units kept
      - ``NUM_LINKS=64 PE_CELLS=4096``
      - 7,211,037
@@ -363,13 +362,13 @@ logic.
      - Worst slack
      - Layout estimate
    * - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 365 s
-     - not recorded
-     - 1,424,707
-     - 330,218
-     - 435,805.2
-     - -28.3
-     - meets by 33 ps
+     - 123 s
+     - 1,227 MB
+     - 1,431,562
+     - 331,209
+     - 436,731.2
+     - -27.5
+     - meets by 35 ps
    * - ``NUM_LINKS=64 PE_CELLS=4096``
      - 2,562 s
      - not recorded
@@ -387,9 +386,11 @@ logic.
      - -127.1
      - meets by 30 ps
 
-All three rows are runs of the present RTL with ``NPROC=4``, on a machine
-with a load average of 20 to 27, and their times are those that ``make
-synth`` reported.
+The 32 and 64-link rows are runs with ``NPROC=4`` of the RTL before a PE
+buffer output could request a read while another was in flight, on a
+machine with a load average of 20 to 27. The 16-link row is a run of the
+present RTL with ``NPROC=2`` at a load average of about 30. The times are
+those that ``make synth`` reported.
 
 The runs before the present RTL missed by 537.2 ps at 16 links and by
 1,085.8 ps at 64 links, on the next-pointer write. The select between a
@@ -403,17 +404,20 @@ counter's fan-out into every link (-268.8 ps), the allocator's free counts
 (-144.3 ps) and the multicast allowance's settle amount and pool
 (-139.6 ps), each fixed in the RTL as listed there.
 
-At 16 links the present RTL misses by 28.3 ps, inside every link
-(``ats_link``), from the link state register through the receive control
-to its entry queue, and by 0.9 ps inside the CSR block, in a counter's
-flush add. No path across a kept border misses. The worst of those is the
-write unit's lane input into the queue counts, with 16.4 ps to spare. The
-link's RTL was not changed, and the same link path had 72.8 ps to spare in
-the run before the last change, which touched only the multicast
-allowance. The link is built once for all its places, and its inner paths
-move by about 100 ps from run to run, so the link needs a margin of its own
-before the top can meet reliably. The CSR path missed by the same 0.9 ps in
-each of the last four runs.
+At 16 links the present RTL misses by 27.5 ps, inside the CSR block, in a
+class counter's flush add into its write word. Every link meets, the worst
+by 5.9 ps. No path across a kept border misses. The worst of those is the
+registered next-pointer write through a row group's forward into a buffer
+output's request pointer, with 32.6 ps to spare, which a pick of a queue
+being dequeued takes. The write unit's lane input into the queue counts
+follows with 38.5 ps. The loop from an output's unicast ready through the
+output scheduler's pick into the output's pick register and pick counts has
+more than 200 ps to spare, because no path in the report (every endpoint
+under 200 ps) passes through the scheduler. The CSR block and the link were
+not changed by the last runs, and their inner paths move by about 100 ps
+from run to run (the CSR path from -92.5 to -0.9 ps and the link path from
+-28.3 to 72.8 ps in recent runs), so each needs a margin of its own before
+the top can meet reliably.
 
 At 64 links the present RTL misses by 878.6 ps. Every failing pair crosses
 a kept border, and each is a net of high fan-out timed unbuffered:
