@@ -107,9 +107,9 @@ Features not built
        link-down tests, and ``pe_top_permutation_64``, in the four-state
        simulator instead (``pe_top_unicast_all_64_sim``,
        ``pe_top_link_down_64_sim``), which builds the 64-link PE top in
-       seconds and ran each of the three in about a minute. All three are
-       known failures of the idle rule (below), and the multicast test at
-       64 links has no four-state line in CI.
+       seconds and ran each of the three in about a minute. All three
+       pass, and the multicast test at 64 links has no four-state line in
+       CI.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -156,30 +156,15 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
-   * - ``pe_buffer_perm_64``, ``pe_top_permutation_64``,
-       ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
-       ``_sim`` lines
-     - Each breaks the idle rule of the PE chapter (Cells) at 64 links.
-       ``pe_buffer_perm_64`` left 42 phase slots idle, the first at output
-       28 with a cell 54 cycles old and the longest hold 766 cycles.
-       ``pe_top_permutation_64`` at seed 35 left 27 phase slots of output 8
-       idle, the first at phase slot 24 with a cell 46 cycles old (13 of
-       seeds 1 to 40 fail). ``pe_top_unicast_all_64`` and
-       ``pe_top_link_down_64`` hold a cell up to 82 and 68 cycles, the
-       same in both simulators. Nothing is lost or reordered. The cause is
-       traced: the read choice at 64 links runs in four stages, an output
-       asks for its next read only after the grant, the dequeue and the
-       next pick of the one before, and its lane's pointer runs free of the
-       links' turns, so an output that lost one turn to a group conflict is
-       served no faster than its link drains and its two-cell prefetch never
-       fills again. A mend in which an output asks for its next read while
-       one is in flight passed every one of these tests, every PE buffer,
-       core and 4 and 16-link PE top test, but lost four unicast packets
-       and left six multicast copies outstanding in
-       ``fabric_mcast_cap_plane_fail`` after a plane came back, and took
-       the PE top at 16 links from a miss of 28.3 ps to 411.7 ps on the
-       loop from an output through the scheduler's pick. It was withdrawn
-       and the fix is open.
+   * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64``
+     - Not run in Verilator since PE buffer outputs request a read while
+       another is in flight, because their build takes 11 to 53 minutes
+       (above). Before that change both broke the idle rule of the PE
+       chapter (Cells), holding a cell up to 82 and 68 cycles, the same in
+       both simulators. Their ``_sim`` lines, the same tests at the same
+       seeds in the four-state simulator, pass, as do
+       ``pe_top_permutation_64`` at seeds 1 to 40 and ``pe_buffer_perm_64``
+       (Verification, PE top).
    * - ``pe_top_mcast_64``
      - Run with ``run_tests.py --filter '^pe_top_mcast_64$' --sim
        verilator -j 2 --build-timeout 5400``, every link trains (UP at both
@@ -194,9 +179,10 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        closure note (Hierarchical synthesis). The four-state simulator
        (through ``pe_top64_sim.f``) gave the same figures on the RTL before
        a PE buffer output could ask for a read while one was in flight,
-       and 24,074 multicast cells delivered against 3,954 refused with
-       that change, which was withdrawn.
-       It has not been run again in Verilator.
+       and 24,074 multicast cells delivered against 3,954 refused with an
+       earlier form of that change, whose multicast picks did not wait for
+       the output's unicast reads. Neither simulator has run it on the
+       present RTL.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
@@ -334,10 +320,13 @@ Weaknesses
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
-       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 28.3 ps at 16
-       links, inside every link (``ats_link``, whose inner paths move by
-       about 100 ps from run to run), and by 0.9 ps inside the CSR block;
-       its layout estimate meets by 33 ps. The next-pointer write, the
+       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 27.5 ps at 16
+       links, inside the CSR block, in a class counter's flush add (run
+       with ``NPROC=2``). The inner paths of the CSR block and the link
+       move by about 100 ps from run to run, and the link meets by 5.9 ps
+       in that run. Its layout estimate meets by 35 ps. The 32 and 64-link
+       figures below are from runs before a PE buffer output could request
+       a read while another was in flight. The next-pointer write, the
        release of bad rows, the frame counter's fan-out, the allocator's
        free counts and the multicast allowance, which missed by up to
        537.2 ps before, now meet. At 64 links it misses by 878.6 ps

@@ -1175,20 +1175,18 @@ simulator.
        worst slot that broke the rule, and the test fails if none was
        checked. It runs in the four-state simulator alone, which compiles
        the 64-link build in about 2 s and runs the test in about 12 s.
-     - Known issue. At seed 35 output 8 left 27 phase slots idle, the first
-       at phase slot 24 at cycle 6,564 with a cell 46 cycles old and the
-       worst with a cell 500 cycles old, and 13 of seeds 1 to 40 fail. A
-       withdrawn change in which a PE buffer output could ask for a read
-       while one was in flight passed seeds 1 to 40, with 72,584 phase
-       slots checked at seed 35 and 35 cycles at most.
+     - Passes. At seed 35 it checks 72,584 phase slots, and the oldest
+       cell held at any of them is 35 cycles old. Seeds 1 to 40, run from a
+       test list of their own, pass with 33 to 36 cycles.
    * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
        ``_sim`` lines
      - The unicast and link-down tests above at 64 links (link 62 held
        down). The plain lines build ``pe_top64.f`` in Verilator and run in
        ``make regress``. The ``_sim`` lines run the same tests at the same
        seeds in the four-state simulator through ``pe_top64_sim.f``, in CI.
-     - Known issue, the idle rule in both simulators (known issues). About
-       a minute each in the four-state simulator.
+     - The ``_sim`` lines pass, about a minute each. The Verilator lines
+       have not been run since PE buffer outputs request a read while
+       another is in flight (known issues).
    * - ``pe_top_entries_4``, ``_16``
      - Cells at the link rate and one addressed entry per frame from every
        FI, to every destination in turn, with 5% of entries to a destination

@@ -192,8 +192,9 @@ are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
-the PE breaks the idle rule at 64 links and its multicast test at 64 links
-breaks its refusal bound, `make pnr` does not
+the Verilator builds of the PE top's unicast and link-down tests at 64 links
+have not been run since the idle rule was mended, the PE multicast test at
+64 links broke its refusal bound when last run, `make pnr` does not
 pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, which took 22 minutes on
 eight cores in the latest clean-clone `.ci/run`, has not been run on two
