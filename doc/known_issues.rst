@@ -317,6 +317,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Unicast refusals at a PE at its multicast cap
+     - In ``fabric_mcast_cap_plane_fail`` the unicast packets all arrive only
+       while the PE outputs refuse enough multicast copies. When a PE buffer
+       output could take a multicast pick while its unicast reads were still
+       requested or in flight, PE 0 refused about half as many copies toward
+       FIs 0 and 1, held more of them, and refused 14 class-3 (seed 1) and 22
+       class-1 (seed 4) unicast cells at its dynamic thresholds, so packets
+       to FIs 0 and 1 were lost. Multicast picks now wait for the output's
+       unicast reads, and seeds 1 to 5 pass. How far the test is from that
+       loss has not been measured.
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
