@@ -737,15 +737,12 @@ check every packet through the scoreboard as the other fabric tests do.
        outstanding, which also counts against the cap, is not seen at the
        ports.
      - unicast at the pool with a plane failed and multicast at its cap
-     - Passes in Verilator at seed 1. No unicast cell was refused or
-       dropped. The PEs refused 975 multicast cells toward FI 0 and 858
-       toward FI 1, and 71 copies were lost as allowed, 8 of them only by
-       the refusals: copies of packets whose hosts finished 3,800 to 5,700
-       cycles after plane 1 came back, of which FIs 0 and 1 discarded five
-       class 2 packets each at reassembly. Before the refusals were counted
-       the test failed on those 8 copies. The four unicast packets it lost
-       while the PE input put its close marker into an elastic slot were
-       lost in no run of the present RTL.
+     - Passes in Verilator at seed 1, and at seeds 2 to 5 run from a test
+       list of their own. At seed 1 the PEs refused 1,092 multicast cells
+       toward FI 0 and 1,209 toward FI 1, and 76 copies were lost as
+       allowed. A copy of the test that read ``OUT_REFUSED`` of every class
+       found no unicast cell refused at seeds 1 and 4. The unicast delivery
+       depends on these refusals (known issues, weaknesses).
    * - ``fabric_mcast_stall_control_loss``
      - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
        beat in three corrupted on every link in both directions, from the
