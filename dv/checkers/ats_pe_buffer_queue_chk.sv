@@ -45,15 +45,15 @@ module ats_pe_buffer_queue_chk
   logic [NUM_LINKS-1:0] read_seen_q;
   logic [NUM_LINKS-1:0][PTR_WIDTH-1:0] read_cell_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int queue = 0; queue < UC_QUEUES; queue++) begin
         cells_q[queue].delete();
-        picks_q[queue] = 0;
+        picks_q[queue] <= 0;
       end
-      queued_q = '0;
-      read_seen_q = '0;
-      read_cell_q = '0;
+      queued_q <= '0;
+      read_seen_q <= '0;
+      read_cell_q <= '0;
     end else begin
       // Compare the counts that the scheduler sees
       for (int out = 0; out < NUM_LINKS; out++) begin
@@ -106,26 +106,32 @@ module ats_pe_buffer_queue_chk
                      out, class_index, queue_head[out][class_index], head);
             assert (queued_q[head])
             else $error("pe_buffer_queue: output %0d dequeued cell %0d twice", out, head);
-            queued_q[head] = 1'b0;
+            queued_q[head] <= 1'b0;
           end
           assert (picks_q[queue] > 0)
           else $error("pe_buffer_queue: output %0d dequeued class %0d with no pick", out, class_index);
-          if (picks_q[queue] > 0) picks_q[queue]--;
         end
       end
 
       // Record the picks and the reads of this cycle
       for (int out = 0; out < NUM_LINKS; out++) begin
-        if (pick_valid[out] && pick_ready[out] && !pick[out].mcast) begin
-          picks_q[out*NUM_CLASSES+int'(pick[out].traffic_class)]++;
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          logic add;
+          logic sub;
+          add = pick_valid[out] && pick_ready[out] && !pick[out].mcast &&
+              int'(pick[out].traffic_class) == class_index;
+          sub = deq_valid[out] && deq_index[out] == QUEUE_INDEX_WIDTH'(class_index) &&
+              picks_q[out*NUM_CLASSES+class_index] > 0;
+          picks_q[out*NUM_CLASSES+class_index] <= picks_q[out*NUM_CLASSES+class_index] + int'(add) -
+              int'(sub);
         end
-        read_seen_q[out] = grant[out];
+        read_seen_q[out] <= grant[out];
         if (grant[out]) begin
           logic [GROUP_INDEX_WIDTH-1:0] group;
           group = lane_read_group[out/PER_LANE];
           assert (lane_read_valid[out/PER_LANE])
           else $error("pe_buffer_queue: output %0d granted with no read in its lane", out);
-          read_cell_q[out] = {group, read_row[group]};
+          read_cell_q[out] <= {group, read_row[group]};
         end
       end
 
@@ -137,7 +143,7 @@ module ats_pe_buffer_queue_chk
               int'(commit_desc[lane].traffic_class);
           assert (!queued_q[commit_ptr[lane]])
           else $error("pe_buffer_queue: cell %0d linked while still queued", commit_ptr[lane]);
-          queued_q[commit_ptr[lane]] = 1'b1;
+          queued_q[commit_ptr[lane]] <= 1'b1;
           cells_q[queue].push_back(int'(commit_ptr[lane]));
         end
       end
