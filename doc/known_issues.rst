@@ -164,7 +164,7 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        both simulators. Their ``_sim`` lines, the same tests at the same
        seeds in the four-state simulator, pass, as do
        ``pe_top_permutation_64`` at seeds 1 to 40 and ``pe_buffer_perm_64``
-       (Verification, PE top).
+       (Verification, PE top testbench).
    * - ``pe_top_mcast_64``
      - Run with ``run_tests.py --filter '^pe_top_mcast_64$' --sim
        verilator -j 2 --build-timeout 5400``, every link trains (UP at both
