@@ -181,8 +181,11 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        a PE buffer output could ask for a read while one was in flight,
        and 24,074 multicast cells delivered against 3,954 refused with an
        earlier form of that change, whose multicast picks did not wait for
-       the output's unicast reads. Neither simulator has run it on the
-       present RTL.
+       the output's unicast reads. On the present RTL, run in the
+       four-state simulator from a test list of its own, it delivered
+       12,286 unicast and 23,855 multicast cells with a clean scoreboard,
+       and 4,173 cells of copies were refused. It has not been run in
+       Verilator on the present RTL.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
