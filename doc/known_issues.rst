@@ -107,9 +107,9 @@ Features not built
        link-down tests, and ``pe_top_permutation_64``, in the four-state
        simulator instead (``pe_top_unicast_all_64_sim``,
        ``pe_top_link_down_64_sim``), which builds the 64-link PE top in
-       seconds and ran each of the three in about a minute. All three are
-       known failures of the idle rule (below), and the multicast test at
-       64 links has no four-state line in CI.
+       seconds and ran each of the three in about a minute. All three
+       pass, and the multicast test at 64 links has no four-state line in
+       CI.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -156,30 +156,15 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
-   * - ``pe_buffer_perm_64``, ``pe_top_permutation_64``,
-       ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
-       ``_sim`` lines
-     - Each breaks the idle rule of the PE chapter (Cells) at 64 links.
-       ``pe_buffer_perm_64`` left 42 phase slots idle, the first at output
-       28 with a cell 54 cycles old and the longest hold 766 cycles.
-       ``pe_top_permutation_64`` at seed 35 left 27 phase slots of output 8
-       idle, the first at phase slot 24 with a cell 46 cycles old (13 of
-       seeds 1 to 40 fail). ``pe_top_unicast_all_64`` and
-       ``pe_top_link_down_64`` hold a cell up to 82 and 68 cycles, the
-       same in both simulators. Nothing is lost or reordered. The cause is
-       traced: the read choice at 64 links runs in four stages, an output
-       asks for its next read only after the grant, the dequeue and the
-       next pick of the one before, and its lane's pointer runs free of the
-       links' turns, so an output that lost one turn to a group conflict is
-       served no faster than its link drains and its two-cell prefetch never
-       fills again. A mend in which an output asks for its next read while
-       one is in flight passed every one of these tests, every PE buffer,
-       core and 4 and 16-link PE top test, but lost four unicast packets
-       and left six multicast copies outstanding in
-       ``fabric_mcast_cap_plane_fail`` after a plane came back, and took
-       the PE top at 16 links from a miss of 28.3 ps to 411.7 ps on the
-       loop from an output through the scheduler's pick. It was withdrawn
-       and the fix is open.
+   * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64``
+     - Not run in Verilator since PE buffer outputs request a read while
+       another is in flight, because their build takes 11 to 53 minutes
+       (above). Before that change both broke the idle rule of the PE
+       chapter (Cells), holding a cell up to 82 and 68 cycles, the same in
+       both simulators. Their ``_sim`` lines, the same tests at the same
+       seeds in the four-state simulator, pass, as do
+       ``pe_top_permutation_64`` at seeds 1 to 40 and ``pe_buffer_perm_64``
+       (Verification, PE top testbench).
    * - ``pe_top_plane_down_16``, ``pe_top_output_flaps_16``,
        ``pe_top_plane_down_64_sim``, ``pe_top_output_flaps_64_sim``
      - After an outage shorter than the time an output needs to discard what
@@ -222,9 +207,13 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        closure note (Hierarchical synthesis). The four-state simulator
        (through ``pe_top64_sim.f``) gave the same figures on the RTL before
        a PE buffer output could ask for a read while one was in flight,
-       and 24,074 multicast cells delivered against 3,954 refused with
-       that change, which was withdrawn.
-       It has not been run again in Verilator.
+       and 24,074 multicast cells delivered against 3,954 refused with an
+       earlier form of that change, whose multicast picks did not wait for
+       the output's unicast reads. On the present RTL, run in the
+       four-state simulator from a test list of its own, it delivered
+       12,286 unicast and 23,855 multicast cells with a clean scoreboard,
+       and 4,173 cells of copies were refused. It has not been run in
+       Verilator on the present RTL.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
@@ -359,13 +348,28 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Unicast refusals at a PE at its multicast cap
+     - In ``fabric_mcast_cap_plane_fail`` the unicast packets all arrive only
+       while the PE outputs refuse enough multicast copies. When a PE buffer
+       output could take a multicast pick while its unicast reads were still
+       requested or in flight, PE 0 refused about half as many copies toward
+       FIs 0 and 1, held more of them, and refused 14 class-3 (seed 1) and 22
+       class-1 (seed 4) unicast cells at its dynamic thresholds, so packets
+       to FIs 0 and 1 were lost. Multicast picks now wait for the output's
+       unicast reads, and seeds 1 to 5 pass. How far the test is from that
+       loss has not been measured, and no PE top test reproduces it: the
+       outage and flap tests gave the same results with and without the
+       multicast picks taken early.
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
-       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 28.3 ps at 16
-       links, inside every link (``ats_link``, whose inner paths move by
-       about 100 ps from run to run), and by 0.9 ps inside the CSR block;
-       its layout estimate meets by 33 ps. The next-pointer write, the
+       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 27.5 ps at 16
+       links, inside the CSR block, in a class counter's flush add (run
+       with ``NPROC=2``). The inner paths of the CSR block and the link
+       move by about 100 ps from run to run, and the link meets by 5.9 ps
+       in that run. Its layout estimate meets by 35 ps. The 32 and 64-link
+       figures below are from runs before a PE buffer output could request
+       a read while another was in flight. The next-pointer write, the
        release of bad rows, the frame counter's fan-out, the allocator's
        free counts and the multicast allowance, which missed by up to
        537.2 ps before, now meet. At 64 links it misses by 878.6 ps
@@ -412,27 +416,6 @@ Weaknesses
        packer's column writes into the cell buffer macros miss by
        514.8 ps. That path between the units has no boundary register
        yet, and no other pair of units was reached in that run's report.
-   * - PE top tests and the withdrawn read-request mend
-     - The mend of the 64-link idle rule that was withdrawn for
-       ``fabric_mcast_cap_plane_fail`` gives the same results as the
-       release in every 4 and 16-link PE top test and in the 64-link outage
-       and flap lines, in the four-state simulator: the same tests pass and
-       the same known failures fail. So do 30 seeds (60 to 89) of the plane
-       outage test at 4 links with outages of 15,000 cycles, and, in an
-       earlier form of the test without its checks after the outage, 20
-       seeds (80 to 99) with four such outages. Of 20 seeds of the output
-       flap test at 4 links with ten flaps, the same six fail on the mend
-       and on the release, with the same first error. One run of the plane
-       outage test at seed 61, before the test counted refusals apart
-       around each outage, read one cell in ``OUT_FULL_DROP`` on that mend,
-       where the release read none at seeds 60 to 79, but the run's timing
-       changed with the test and it has not been seen again. No PE level
-       test yet reproduces that fault. Run in the four-state simulator on
-       that mend, ``fabric_mcast_cap_plane_fail`` fails as in Verilator, and
-       ``OUT_REFUSED`` read after its drain shows 14 class 3 unicast cells
-       refused on output 0 of PE 0, a plane that never went down, and no
-       other unicast refusal on any PE, which matches the four class 3
-       packets to FI 0 that it lost.
    * - PE top scoreboard across outages
      - A cell or copy queued for an output when its link leaves UP is
        accepted whether it is discarded or sent after the return, and a copy

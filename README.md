@@ -145,9 +145,10 @@ check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
 misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
 manager, both measured before the egress and credit scheduler changes
-above. The PE top, synthesized with its units kept, misses by 28.3 ps at
-16 links, inside the link and the CSR block, by 127.1 ps at 32 links and
-by 878.6 ps at 64 links, on nets of high fan-out between its units.
+above. The PE top, synthesized with its units kept, misses by 27.5 ps at
+16 links, inside the CSR block, and missed by 127.1 ps at 32 links and by
+878.6 ps at 64 links, on nets of high fan-out between its units, before a
+PE buffer output could request a read while another was in flight.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
@@ -192,10 +193,11 @@ are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
-the PE breaks the idle rule at 64 links and its multicast test at 64 links
-breaks its refusal bound, a PE output that leaves UP can send part of a
-multicast copy, or a paused copy, that was queued before the outage once it
-is back, `make pnr` does not
+the Verilator builds of the PE top's unicast and link-down tests at 64 links
+have not been run since the idle rule was mended, the PE multicast test at
+64 links broke its refusal bound when last run, a PE output that leaves UP
+can send part of a multicast copy, or a paused copy, that was queued before
+the outage once it is back, `make pnr` does not
 pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, which took 22 minutes on
 eight cores in the latest clean-clone `.ci/run`, has not been run on two
