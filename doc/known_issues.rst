@@ -395,13 +395,21 @@ Weaknesses
        buffer's plane pair select through a column's bank arbitration into
        the row decode of a bank, which at 4,096 rows spans sixteen macros.
        Its layout estimate meets by 8 ps. ``ats_fi_top`` at 1,024 cells
-       with its link states registered at the top, the present RTL, missed
-       by 114.5 ps in ``make synth-fi``, with the path from the VOQ
-       scheduler's dequeue request into the buffer manager at -81.0 ps. A
-       register on that request meets that path but stays out of the RTL
-       while two fabric tests fail with it (see Packet lost in a plane flap
-       with the dequeue register). With both registers on the present units
-       ``make synth-fi`` misses by 240.4 ps inside the credit scheduler,
+       with its link states registered at the top, the present RTL (commit
+       ``f819968``), misses by 212.7 ps in ``make synth-fi`` (layout
+       estimate meets by 29 ps), inside the credit scheduler, from the
+       stage 3 class register to a flow's live flag in the report. Inside
+       units the egress misses by 149.2 ps, the packer by 76.7 ps (a lane's
+       idle time compare) and the CSR by 46.7 ps. Between units the VOQ
+       scheduler's dequeue request into the buffer manager misses by
+       94.0 ps, and the VOQ scheduler's pick class and the top's link state
+       registers into the spray's multicast report by 30.1 ps and 25.8 ps.
+       No path under 200 ps touches the session unit or the entry
+       receiver. A register on the dequeue request meets that path but
+       stays out of the RTL while two fabric tests fail with it (see Packet
+       lost in a plane flap with the dequeue register). With both registers
+       on the units before the session unit's last change, ``make
+       synth-fi`` missed by 240.4 ps inside the credit scheduler,
        with the egress at -132.1 ps, the CSR at -91.6 ps and the packer's
        writes into the cell buffer macros at -37.2 ps, the worst path
        between units. An earlier run with both registers missed by 169.7 ps

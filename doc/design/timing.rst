@@ -226,12 +226,12 @@ summed alongside the decision, the unit meets the clock by 20.6 ps.
        row decode of a bank
    * - ``ats_fi_top`` (``make synth-fi``)
      - ``VOQ_CELLS=1024``
-     - 1,849,584
-     - 382,752
-     - 1,168,335.3
-     - -169.7
-     - A CSR VOQ statistics bank's valid flag through its sum to the sum
-       register
+     - 1,863,374
+     - 383,070
+     - 1,178,058.9
+     - -212.7
+     - The credit scheduler's stage 3 class register to a flow's live flag
+       in its report
    * - ``ats_fi_top`` (``make synth-fi``)
      - ``VOQ_CELLS=32768``
      - 1,939,147
@@ -701,11 +701,16 @@ worst slack and the endpoint count of each pair in
 ``unit_paths.txt`` beside it. The name ``top`` stands for the chip's ports
 and the top's own registers. An endpoint is filed by its worst path only, so
 a path between units into an endpoint with a worse path inside its unit is
-not seen there. The figures below were measured before the egress,
-resequencer and credit scheduler changes made at the same time were
-merged, each run with four threads in 1,400 to 1,620 s. The first run went
+not seen there. The first three rows and the row at 32,768 cells were
+measured before the egress, resequencer and credit scheduler changes made
+at the same time were merged, and the fourth row after them. Each of those
+five runs took 1,400 to 1,620 s with four threads. The first run went
 through ``make synth`` with the same units kept and the same parameters,
-before the target existed.
+before the target existed. The last row is the present RTL (main at commit
+``f819968``), after the session unit took the UP flag of its session and
+answered every session entry from it, which also gave the entry receiver
+one more output. That run took 230 s with four threads (``NPROC=4``), on a
+machine with a load average of 8 to 29.
 
 .. list-table:: ``make synth-fi`` (area in um2, slack in ps)
    :header-rows: 1
@@ -746,7 +751,7 @@ before the target existed.
      - -1,633.4
      - missed by 32
      - 2.8 GB
-   * - Dequeue request registered too, present units
+   * - Dequeue request registered too, later units
      - 1,024
      - 1,859,818
      - 383,023
@@ -764,6 +769,15 @@ before the target existed.
      - -113,632,910.7
      - met by 14
      - 4.4 GB
+   * - Link state registered, present RTL
+     - 1,024
+     - 1,863,374
+     - 383,070
+     - 1,178,058.9
+     - -212.7
+     - -64,344.5
+     - met by 29
+     - 2.9 GB
 
 The first run missed by 263.8 ps inside the links, from the link state
 register to the receive control's queue. The state register drove the
@@ -784,52 +798,85 @@ issues). No fault was found in the scheduler, the buffer manager or the
 spray, and the scheduler now takes a registered request (see VOQ
 scheduler in the unit interfaces chapter). The present RTL still holds the
 link state register only, as in the second run, until those tests pass
-with the dequeue register, so the dequeue path of -81.0 ps is open.
+with the dequeue register, so the dequeue path is open (-94.0 ps in the
+run of the present RTL).
 
-The fourth run holds both registers on the units as they are now, after
-the egress, resequencer and credit scheduler changes. It took 1,525 s with
-four threads. The dequeue path meets there (the top's registers into the
-buffer manager by 71.4 ps), and the worst path between units runs from
-the packer's write placement through the column steering to a cell buffer
-macro's chip enable (-37.2 ps, 4,520 endpoints). Inside units the credit
+The fourth run holds both registers on the units after the egress,
+resequencer and credit scheduler changes, before the session unit's last
+change. It took 1,525 s with four threads. The dequeue path meets there
+(the top's registers into the buffer manager by 71.4 ps), and the worst
+path between units runs from the packer's write placement through the
+column steering to a cell buffer macro's chip enable (-37.2 ps, 4,520
+endpoints). Inside units the credit
 scheduler misses by 240.4 ps (stage 3 class to the changed set's count),
 the egress by 132.1 ps and the CSR by 91.6 ps.
 
-In the third run at 1,024 cells the paths under 0 ps are these. Every
-other pair of units, and every path from one unit to another, has more
-than 0 ps. The worst path from one unit to another is from the packer to
-the buffer manager (37.3 ps).
+The run of the present RTL misses by 212.7 ps inside the credit
+scheduler, and its layout estimate meets by 29 ps. Its paths under 0 ps are
+these. Every other pair of units has more than 0 ps. No path with less than
+200 ps of slack starts in, ends in or passes through the session unit or
+the entry receiver (all 5,718 endpoints of the report were searched), so
+neither the session unit's UP flag and answer logic nor the entry
+receiver's new output is on a failing path.
 
-.. list-table:: Paths under 0 ps in ``make synth-fi`` at 1,024 cells
+.. list-table:: Paths under 0 ps in ``make synth-fi`` at 1,024 cells, present RTL
    :header-rows: 1
 
    * - From
      - To
-     - Endpoints
+     - Endpoints under 200 ps
      - Worst slack
      - Worst path
-   * - CSR
-     - CSR
-     - 450 under 200 ps
-     - -169.7
-     - A VOQ statistics bank's valid flag through its sum to the sum register
-   * - Chip port
-     - Packer
-     - 8 under 200 ps
-     - -39.5
-     - ``host_fi_tkeep`` through the contiguous keep check, built as a
-       carry chain, to a lane's input slice
    * - Credit scheduler
      - Credit scheduler
-     - 464 under 200 ps
-     - -26.9
-     - Stage 3 class to the grant's class output register
+     - 773
+     - -212.7
+     - The stage 3 class register to a flow's live flag in the report, on
+       nets of fan-out up to 129
    * - Egress
      - Egress
-     - 603 under 200 ps
-     - -1.4
-     - A node RAM bank's read flag through the row choice to another bank's
-       row register
+     - 494
+     - -149.2
+     - The resequencer sweep's checked flow through the sequence compares
+       to its cleaned discard entry
+   * - VOQ scheduler
+     - Buffer manager
+     - 3
+     - -94.0
+     - The pick's member register through the dequeue request to the queue
+       unit's d1 turn flag
+   * - Packer
+     - Packer
+     - 76
+     - -76.7
+     - A lane's stage B close flag through the idle time's subtract and
+       compare to its expiry register
+   * - CSR
+     - CSR
+     - 522
+     - -46.7
+     - A VOQ statistics bank's forward flag through its sum to the sum
+       register
+   * - VOQ scheduler
+     - Spray
+     - 63
+     - -30.1
+     - The pick's class register (fan-out 49) through the multicast
+       allocation to a plane's reported count
+   * - Top
+     - Spray
+     - 824
+     - -25.8
+     - A link state register (fan-out 70) through the spray and the VOQ
+       scheduler back into a plane's reported count
+
+The worst path from one unit to another that meets is from the packer to
+the buffer manager (65.7 ps). In the third run the paths under 0 ps were
+inside the CSR (-169.7 ps, a VOQ statistics bank's valid flag through its
+sum), from ``host_fi_tkeep`` through the packer's keep check, then built as
+a carry chain (-39.5 ps), inside the credit scheduler (-26.9 ps, stage 3
+class to the grant's class output) and inside the egress (-1.4 ps, a node
+RAM bank's read flag through the row choice).
 
 The figures inside a unit move from run to run, because each kept unit is
 built against estimated times at its borders, and these change when the
@@ -841,8 +888,9 @@ to -169.7 ps, the spray from -108.2 to 52.5 ps and the egress from -114.5 to
 
 The contiguous keep check of the packer is now written as a compare of the
 keep with itself shifted by one bit, with no carry chain. That change was
-made after the third run at 1,024 cells, and in the fourth no path from
-the chip's ports into the packer had less than 200 ps of slack.
+made after the third run at 1,024 cells, and in the fourth and in the run
+of the present RTL no path from the chip's ports into the packer had less
+than 200 ps of slack.
 
 At 32,768 cells the run took 1,620 s. The worst path lies inside the buffer
 manager, from a column's write queue head through the bank choice to a

@@ -143,12 +143,13 @@ PE read arbiter at 64 links meet 450 MHz, each measured on the branch of
 its last change (the CSR before its newest reset values and segment length
 check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
-misses by 114.5 ps, and at 32,768 cells by 858.5 ps, inside the buffer
-manager, both measured before the egress and credit scheduler changes
-above. The PE top, synthesized with its units kept, misses by 27.5 ps at
-16 links, inside the CSR block, and missed by 127.1 ps at 32 links and by
-878.6 ps at 64 links, on nets of high fan-out between its units, before a
-PE buffer output could request a read while another was in flight.
+misses by 212.7 ps inside the credit scheduler. At 32,768 cells, measured
+before the egress and credit scheduler changes above, it missed by
+858.5 ps inside the buffer manager. The PE top, synthesized with its units
+kept, misses by 27.5 ps at 16 links, inside the CSR block, and missed by
+127.1 ps at 32 links and by 878.6 ps at 64 links, on nets of high fan-out
+between its units, before a PE buffer output could request a read while
+another was in flight.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
