@@ -363,9 +363,10 @@ Weaknesses
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
+       SYNTH_PARAMETERS="NUM_LINKS=16 PE_CELLS=1024"
        SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 27.5 ps at 16
-       links, inside the CSR block, in a class counter's flush add (run
-       with ``NPROC=2``). The inner paths of the CSR block and the link
+       links, inside the CSR block, in a link counter's flush add (runs
+       with ``NPROC=2`` and ``NPROC=4`` gave the same figures). The inner paths of the CSR block and the link
        move by about 100 ps from run to run, and the link meets by 5.9 ps
        in that run. Its layout estimate meets by 35 ps. The 32 and 64-link
        figures below are from runs before a PE buffer output could request

@@ -389,8 +389,10 @@ logic.
 The 32 and 64-link rows are runs with ``NPROC=4`` of the RTL before a PE
 buffer output could request a read while another was in flight, on a
 machine with a load average of 20 to 27. The 16-link row is a run of the
-present RTL with ``NPROC=2`` at a load average of about 30. The times are
-those that ``make synth`` reported.
+present RTL with ``NPROC=2`` at a load average of about 30. A run with
+``NPROC=4`` at a load average of 12 to 14 gave the same cells, area and
+slacks in 55 s, with a peak of 1,392 MB. The times are those that ``make
+synth`` reported.
 
 The runs before the present RTL missed by 537.2 ps at 16 links and by
 1,085.8 ps at 64 links, on the next-pointer write. The select between a
@@ -405,7 +407,7 @@ counter's fan-out into every link (-268.8 ps), the allocator's free counts
 (-139.6 ps), each fixed in the RTL as listed there.
 
 At 16 links the present RTL misses by 27.5 ps, inside the CSR block, in a
-class counter's flush add into its write word. Every link meets, the worst
+link counter's flush add into its write word. Every link meets, the worst
 by 5.9 ps. No path across a kept border misses. The worst of those is the
 registered next-pointer write through a row group's forward into a buffer
 output's request pointer, with 32.6 ps to spare, which a pick of a queue
