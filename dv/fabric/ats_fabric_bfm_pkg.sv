@@ -844,6 +844,11 @@ package ats_fabric_bfm_pkg;
     int logged_flow[$];
     int logged_seq[$];
 
+    // Link ends, and the receiver of the cells that enter and leave the PE
+    int fi;
+    int plane;
+    ats_fab_cell_listener cell_listener;
+
     local pcs_beat_t line_beat[$];
     local int line_tag[$];
     local longint line_cycle[$];
@@ -881,6 +886,13 @@ package ats_fabric_bfm_pkg;
     function void set_down(longint from, longint to_cycle);
       lock_low_from  = from;
       lock_low_until = to_cycle;
+    endfunction
+
+    // Lock low at some cycle of [from, to_cycle]
+    function bit lock_lost_between(longint from, longint to_cycle);
+      if (lock_low_from >= 0 && lock_low_from <= to_cycle && lock_low_until > from) return 1'b1;
+      foreach (down_from[i]) if (down_from[i] <= to_cycle && down_until[i] > from) return 1'b1;
+      return 1'b0;
     endfunction
 
     // Add a lock window, keeping the others
@@ -1224,6 +1236,7 @@ package ats_fabric_bfm_pkg;
         if (beat.sop) begin
           header_fields_t h;
           h = decode_header(beat.data[127:0]);
+          if (!is_up && cell_listener != null) cell_listener.cell_sent(fi, plane, beat.data[127:0], cycle);
           current = new();
           current.tag = next_tag++;
           current.cycle = cycle;
@@ -1345,7 +1358,11 @@ package ats_fabric_bfm_pkg;
       if (out_tag >= 0 && inflight.exists(out_tag)) begin
         inflight[out_tag].beats_out++;
         if (inflight[out_tag].beats_out == 8) begin
-          if (inflight[out_tag].fault == "") count_passed(inflight[out_tag]);
+          if (inflight[out_tag].fault == "") begin
+            count_passed(inflight[out_tag]);
+            if (is_up && cell_listener != null)
+              cell_listener.cell_arrived(fi, plane, inflight[out_tag], cycle);
+          end
           inflight.delete(out_tag);
         end
       end

@@ -69,6 +69,9 @@ package ats_fabric_env_pkg;
     // Link faults applied, for the scoreboard
     bit faults_active;
 
+    // Cells into and out of every PE, when a test asks for them
+    ats_fab_pe_trace pe_trace;
+
     function new(int num_fi, int num_planes, int seed, virtual ats_fabric_ctrl_if ctrl);
       this.num_fi = num_fi;
       this.num_planes = num_planes;
@@ -117,6 +120,10 @@ package ats_fabric_env_pkg;
       up[index] = new($sformatf("fi%0d plane %0d up", fi, plane), up_vif, ctrl);
       up[index].is_up = 1'b1;
       down[index] = new($sformatf("fi%0d plane %0d down", fi, plane), down_vif, ctrl);
+      up[index].fi = fi;
+      up[index].plane = plane;
+      down[index].fi = fi;
+      down[index].plane = plane;
     endfunction
 
     function int link_index(int fi, int plane);
@@ -451,6 +458,104 @@ package ats_fabric_env_pkg;
       for (int i = 0; i < links; i++) begin
         read_counter(is_pe, index, base + 16'(16 * i), value);
         total += value;
+      end
+    endtask
+
+    // ---------------------------------------------------------------------
+    // PE cell trace
+    // ---------------------------------------------------------------------
+    function void trace_pe_cells();
+      pe_trace = new(model);
+      for (int i = 0; i < num_fi * num_planes; i++) begin
+        up[i].cell_listener = pe_trace;
+        down[i].cell_listener = pe_trace;
+      end
+    endfunction
+
+    // A copy is exposed when either link it used lost lock from before_fault
+    // cycles after it entered the PE, or came back from a fault less than
+    // after_fault cycles before
+    function bit trace_exposed(pe_cell_t item, longint before_fault, longint after_fault);
+      int links[2];
+      links[0] = link_index(item.src_fi, item.plane);
+      links[1] = link_index(item.out_link, item.plane);
+      foreach (links[k]) begin
+        if (up[links[k]].lock_lost_between(item.cycle_in - after_fault, item.cycle_in + before_fault)) return 1'b1;
+        if (down[links[k]].lock_lost_between(item.cycle_in - after_fault, item.cycle_in + before_fault))
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Every copy a PE did not send, outside the link faults, must be one that
+    // the PE counted as refused or dropped for a full buffer at its output
+    // and class (PE chapter, Cells and Multicast)
+    task check_pe_trace(longint before_fault, longint after_fault);
+      pe_cell_t cells[$];
+      int unexposed[int];
+      int exposed_count[8];
+      int unexposed_count[8];
+      int shown;
+      bit listed[int];
+      if (pe_trace == null) begin
+        fail("the PE cell trace was not started");
+        return;
+      end
+      pe_trace.not_sent(cells);
+      foreach (cells[i]) begin
+        int key;
+        if (trace_exposed(cells[i], before_fault, after_fault)) begin
+          exposed_count[cells[i].plane]++;
+          continue;
+        end
+        unexposed_count[cells[i].plane]++;
+        key = 64 * 8 * cells[i].plane + 8 * cells[i].out_link + cells[i].traffic_class;
+        if (!unexposed.exists(key)) unexposed[key] = 0;
+        unexposed[key]++;
+      end
+      for (int p = 0; p < num_planes; p++)
+        note($sformatf(
+             "pe%0d trace: %0d cells in, %0d copies out, %0d copies out with no cell in, %0d copies not sent near a link fault, %0d elsewhere",
+             p, pe_trace.cells_arrived[p], pe_trace.copies_sent[p], pe_trace.copies_unmatched[p],
+             exposed_count[p], unexposed_count[p]));
+      foreach (unexposed[key]) begin
+        int plane;
+        int link;
+        int traffic_class;
+        longint refused;
+        longint full_drop;
+        plane = key / 512;
+        link = (key / 8) % 64;
+        traffic_class = key % 8;
+        read_counter64(1'b1, plane, 16'(REG_PE_OUT_REFUSED + 64 * link + 8 * traffic_class), refused);
+        read_counter64(1'b1, plane, 16'(REG_PE_OUT_FULL_DROP + 64 * link + 8 * traffic_class),
+                       full_drop);
+        note($sformatf("pe%0d output link %0d class %0d: %0d copies not sent, OUT_REFUSED %0d, OUT_FULL_DROP %0d",
+                       plane, link, traffic_class, unexposed[key], refused, full_drop));
+        if (unexposed[key] > refused + full_drop) begin
+          fail($sformatf(
+               "pe%0d output link %0d class %0d: %0d copies not sent outside the link faults, %0d counted by the PE",
+               plane, link, traffic_class, unexposed[key], refused + full_drop));
+          listed[key] = 1'b1;
+        end
+      end
+
+      // List the earliest copies of the failing outputs
+      shown = 0;
+      while (shown < 12) begin
+        int best;
+        best = -1;
+        foreach (cells[i]) begin
+          int key;
+          key = 64 * 8 * cells[i].plane + 8 * cells[i].out_link + cells[i].traffic_class;
+          if (!listed.exists(key) || cells[i].cycle_in < 0) continue;
+          if (trace_exposed(cells[i], before_fault, after_fault)) continue;
+          if (best < 0 || cells[i].cycle_in < cells[best].cycle_in) best = i;
+        end
+        if (best < 0) break;
+        note($sformatf("not sent: %s", ats_fab_pe_trace::describe(cells[best])));
+        cells[best].cycle_in = -1;
+        shown++;
       end
     endtask
 

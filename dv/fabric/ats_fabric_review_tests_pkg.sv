@@ -119,6 +119,7 @@ package ats_fabric_review_tests_pkg;
       env.faults_active = 1'b1;
       env.sb.window_lead = 12000;
       env.bring_up();
+      if (plusarg_int("trace", 0) != 0) env.trace_pe_cells();
 
       // Keep multicast to a quarter of each VOQ buffer, so unicast keeps its ports
       for (int fi = 0; fi < env.num_fi; fi++)
@@ -179,6 +180,7 @@ package ats_fabric_review_tests_pkg;
         env.note($sformatf("fi%0d: the PEs refused %0d multicast cells toward it", fi, refused));
         env.sb.allow_refused(fi, traffic.mcast_class, refused);
       end
+      if (env.pe_trace != null) env.check_pe_trace(4000, 3000);
     endtask
 
     // -------------------------------------------------------------------

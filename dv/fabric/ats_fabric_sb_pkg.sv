@@ -91,6 +91,115 @@ package ats_fabric_sb_pkg;
     endfunction
   endclass
 
+  // A cell that entered a PE intact, waiting for the copy its output sends
+  typedef struct {
+    int plane;
+    int out_link;
+    int src_fi;
+    int traffic_class;
+    bit mcast;
+    int dest;
+    int seq;
+    longint cycle_in;
+    longint cycle_passed;
+  } pe_cell_t;
+
+  // Black-box trace of every PE: each intact cell that a link model passes
+  // into a PE is expected on the output link of its destination (unicast) or
+  // of every member of its group (multicast). Cells of one input flow leave
+  // an output in order, so a copy whose later flow mates leave first has
+  // vanished inside the PE; a copy still waiting at the end never left.
+  class ats_fab_pe_trace extends ats_fab_cell_listener;
+    ats_fab_model model;
+    pe_cell_t waiting[string][$];
+    pe_cell_t vanished[$];
+    int cells_arrived[8];
+    int copies_sent[8];
+    int copies_unmatched[8];
+
+    function new(ats_fab_model model);
+      this.model = model;
+    endfunction
+
+    static function string key_of(int plane, int out_link, int src_fi, int traffic_class,
+                                  bit mcast);
+      return $sformatf("%0d/%0d/%0d/%0d/%0d", plane, out_link, src_fi, traffic_class, mcast);
+    endfunction
+
+    virtual function void cell_arrived(int fi, int plane, ats_fab_cell_record record,
+                                       longint cycle);
+      header_fields_t h;
+      pe_cell_t item;
+      h = record.header();
+      if (h.cell_type != 1 && h.cell_type != 2) return;
+      cells_arrived[plane]++;
+      item.plane = plane;
+      item.src_fi = h.src_fi;
+      item.traffic_class = h.traffic_class;
+      item.mcast = (h.cell_type == 2);
+      item.dest = h.dest;
+      item.seq = h.seq;
+      item.cycle_in = cycle;
+      item.cycle_passed = -1;
+      if (!item.mcast) begin
+        item.out_link = h.dest;
+        waiting[key_of(plane, h.dest, h.src_fi, h.traffic_class, 1'b0)].push_back(item);
+      end else if (model.group_members.exists(h.dest)) begin
+        for (int m = 0; m < model.num_fi; m++) begin
+          if (!model.group_members[h.dest][m]) continue;
+          item.out_link = m;
+          waiting[key_of(plane, m, h.src_fi, h.traffic_class, 1'b1)].push_back(item);
+        end
+      end
+    endfunction
+
+    virtual function void cell_sent(int fi, int plane, logic [127:0] header, longint cycle);
+      header_fields_t h;
+      string key;
+      int index;
+      h = decode_header(header);
+      if (h.cell_type != 1 && h.cell_type != 2) return;
+      copies_sent[plane]++;
+      key = key_of(plane, fi, h.src_fi, h.traffic_class, h.cell_type == 2);
+      index = -1;
+      if (waiting.exists(key)) begin
+        foreach (waiting[key][i]) begin
+          if (waiting[key][i].seq == h.seq && (h.cell_type == 1 || waiting[key][i].dest == h.dest)) begin
+            index = i;
+            break;
+          end
+        end
+      end
+      if (index < 0) begin
+        copies_unmatched[plane]++;
+        return;
+      end
+      for (int i = 0; i < index; i++) begin
+        pe_cell_t item;
+        item = waiting[key][0];
+        item.cycle_passed = cycle;
+        vanished.push_back(item);
+        void'(waiting[key].pop_front());
+      end
+      void'(waiting[key].pop_front());
+    endfunction
+
+    // Every copy not sent: the vanished ones, then those still waiting
+    function void not_sent(ref pe_cell_t cells[$]);
+      cells = vanished;
+      foreach (waiting[key]) foreach (waiting[key][i]) cells.push_back(waiting[key][i]);
+    endfunction
+
+    static function string describe(pe_cell_t item);
+      return $sformatf(
+          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on output link %0d",
+          item.plane, item.mcast ? "multicast" : "unicast", item.src_fi, item.traffic_class,
+          item.mcast ? "group " : "to fi", item.dest, item.seq, item.cycle_in,
+          item.cycle_passed >= 0 ? $sformatf("passed over at cycle %0d", item.cycle_passed) :
+          "never sent", item.out_link);
+    endfunction
+  endclass
+
   class ats_fab_scoreboard extends ats_fab_egress_listener;
     ats_fab_model model;
     ats_fab_sb_ingress ingress;
