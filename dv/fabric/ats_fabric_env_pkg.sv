@@ -540,6 +540,14 @@ package ats_fabric_env_pkg;
         end
       end
 
+      // List the unicast copies not sent outside the link faults
+      shown = 0;
+      foreach (cells[i]) begin
+        if (cells[i].mcast || trace_exposed(cells[i], before_fault, after_fault)) continue;
+        if (shown++ < 20) note($sformatf("unicast not sent: %s", ats_fab_pe_trace::describe(cells[i])));
+      end
+      check_idle_slots(before_fault, after_fault);
+
       // List the earliest copies of the failing outputs
       shown = 0;
       while (shown < 12) begin
@@ -557,6 +565,39 @@ package ats_fabric_env_pkg;
         cells[best].cycle_in = -1;
         shown++;
       end
+    endtask
+
+    // An output left a phase slot idle while it held a unicast cell 50 or
+    // more cycles old (PE chapter, Cells), away from faults on its own link
+    task check_idle_slots(longint before_fault, longint after_fault);
+      int idle_count[8];
+      int shown;
+      shown = 0;
+      foreach (pe_trace.gaps[g]) begin
+        pe_gap_t gap;
+        int index;
+        int link;
+        int witness;
+        gap = pe_trace.gaps[g];
+        link = link_index(gap.out_link, gap.plane);
+        if (up[link].lock_lost_between(gap.from - after_fault, gap.to_cycle + before_fault) ||
+            down[link].lock_lost_between(gap.from - after_fault, gap.to_cycle + before_fault))
+          continue;
+        witness = pe_trace.idle_witness(gap);
+        if (witness < 0) continue;
+        idle_count[gap.plane]++;
+        index = ats_fab_pe_trace::output_of(gap.plane, gap.out_link);
+        if (shown++ < 10)
+          note($sformatf(
+               "pe%0d output link %0d started no cell from cycle %0d to %0d while it held a unicast cell that entered at cycle %0d and left at %0d",
+               gap.plane, gap.out_link, gap.from, gap.to_cycle,
+               pe_trace.unicast_sent[index][witness].cycle_in,
+               pe_trace.unicast_sent[index][witness].cycle_out));
+      end
+      for (int p = 0; p < num_planes; p++)
+        check(idle_count[p] == 0, $sformatf(
+              "pe%0d: %0d gaps between cell starts with a unicast cell 50 cycles old waiting", p,
+              idle_count[p]));
     endtask
 
     // ---------------------------------------------------------------------

@@ -91,7 +91,9 @@ package ats_fabric_sb_pkg;
     endfunction
   endclass
 
-  // A cell that entered a PE intact, waiting for the copy its output sends
+  // A cell that entered a PE intact, waiting for the copy its output sends.
+  // The copies its output still held at its arrival, and the cells that
+  // output started in the 1,000 cycles before, are kept for the report.
   typedef struct {
     int plane;
     int out_link;
@@ -102,7 +104,24 @@ package ats_fabric_sb_pkg;
     int seq;
     longint cycle_in;
     longint cycle_passed;
+    int held_class;
+    int held_output;
+    int sent_recent;
   } pe_cell_t;
+
+  // Output starts more than one phase slot apart while a unicast copy that
+  // arrived 50 or more cycles before the missed slot was waiting
+  typedef struct {
+    int plane;
+    int out_link;
+    longint from;
+    longint to_cycle;
+  } pe_gap_t;
+
+  typedef struct {
+    longint cycle_in;
+    longint cycle_out;
+  } pe_sent_t;
 
   // Black-box trace of every PE: each intact cell that a link model passes
   // into a PE is expected on the output link of its destination (unicast) or
@@ -113,9 +132,15 @@ package ats_fabric_sb_pkg;
     ats_fab_model model;
     pe_cell_t waiting[string][$];
     pe_cell_t vanished[$];
+    pe_gap_t gaps[$];
+    pe_sent_t unicast_sent[int][$];
     int cells_arrived[8];
     int copies_sent[8];
     int copies_unmatched[8];
+    local string unicast_keys[int][$];
+    local int held_output[int];
+    local int held_class[int];
+    local longint starts[int][$];
 
     function new(ats_fab_model model);
       this.model = model;
@@ -124,6 +149,33 @@ package ats_fabric_sb_pkg;
     static function string key_of(int plane, int out_link, int src_fi, int traffic_class,
                                   bit mcast);
       return $sformatf("%0d/%0d/%0d/%0d/%0d", plane, out_link, src_fi, traffic_class, mcast);
+    endfunction
+
+    static function int output_of(int plane, int out_link);
+      return 64 * plane + out_link;
+    endfunction
+
+    local function void hold(pe_cell_t item, int step);
+      int out_index;
+      out_index = output_of(item.plane, item.out_link);
+      if (!held_output.exists(out_index)) held_output[out_index] = 0;
+      if (!held_class.exists(8 * out_index + item.traffic_class)) held_class[8*out_index+item.traffic_class] = 0;
+      held_output[out_index] += step;
+      held_class[8*out_index+item.traffic_class] += step;
+    endfunction
+
+    local function void queue_copy(pe_cell_t item);
+      string key;
+      int out_index;
+      out_index = output_of(item.plane, item.out_link);
+      key = key_of(item.plane, item.out_link, item.src_fi, item.traffic_class, item.mcast);
+      if (!waiting.exists(key) && !item.mcast) unicast_keys[out_index].push_back(key);
+      item.held_output = held_output.exists(out_index) ? held_output[out_index] : 0;
+      item.held_class = held_class.exists(8 * out_index + item.traffic_class) ?
+          held_class[8*out_index+item.traffic_class] : 0;
+      item.sent_recent = starts.exists(out_index) ? starts[out_index].size() : 0;
+      waiting[key].push_back(item);
+      hold(item, 1);
     endfunction
 
     virtual function void cell_arrived(int fi, int plane, ats_fab_cell_record record,
@@ -143,23 +195,59 @@ package ats_fabric_sb_pkg;
       item.cycle_passed = -1;
       if (!item.mcast) begin
         item.out_link = h.dest;
-        waiting[key_of(plane, h.dest, h.src_fi, h.traffic_class, 1'b0)].push_back(item);
+        queue_copy(item);
       end else if (model.group_members.exists(h.dest)) begin
         for (int m = 0; m < model.num_fi; m++) begin
           if (!model.group_members[h.dest][m]) continue;
           item.out_link = m;
-          waiting[key_of(plane, m, h.src_fi, h.traffic_class, 1'b1)].push_back(item);
+          queue_copy(item);
         end
       end
+    endfunction
+
+    // Oldest unicast copy still waiting for an output
+    local function longint oldest_unicast(int out_index);
+      longint oldest;
+      oldest = -1;
+      if (!unicast_keys.exists(out_index)) return oldest;
+      foreach (unicast_keys[out_index][k]) begin
+        string key;
+        key = unicast_keys[out_index][k];
+        if (waiting[key].size() == 0) continue;
+        if (oldest < 0 || waiting[key][0].cycle_in < oldest) oldest = waiting[key][0].cycle_in;
+      end
+      return oldest;
+    endfunction
+
+    local function void note_start(int out_index, int plane, int out_link, longint cycle);
+      longint oldest;
+      if (starts.exists(out_index) && starts[out_index].size() > 0) begin
+        longint last;
+        last = starts[out_index][$];
+        oldest = oldest_unicast(out_index);
+        if (cycle - last > 9 && oldest >= 0 && oldest + 50 <= last + 9) begin
+          pe_gap_t gap;
+          gap.plane = plane;
+          gap.out_link = out_link;
+          gap.from = last;
+          gap.to_cycle = cycle;
+          gaps.push_back(gap);
+        end
+      end
+      starts[out_index].push_back(cycle);
+      while (starts[out_index][0] < cycle - 1000) void'(starts[out_index].pop_front());
     endfunction
 
     virtual function void cell_sent(int fi, int plane, logic [127:0] header, longint cycle);
       header_fields_t h;
       string key;
       int index;
+      int out_index;
       h = decode_header(header);
       if (h.cell_type != 1 && h.cell_type != 2) return;
       copies_sent[plane]++;
+      out_index = output_of(plane, fi);
+      note_start(out_index, plane, fi, cycle);
       key = key_of(plane, fi, h.src_fi, h.traffic_class, h.cell_type == 2);
       index = -1;
       if (waiting.exists(key)) begin
@@ -176,12 +264,22 @@ package ats_fabric_sb_pkg;
       end
       for (int i = 0; i < index; i++) begin
         pe_cell_t item;
-        item = waiting[key][0];
+        item = waiting[key].pop_front();
         item.cycle_passed = cycle;
         vanished.push_back(item);
-        void'(waiting[key].pop_front());
+        hold(item, -1);
       end
-      void'(waiting[key].pop_front());
+      begin
+        pe_cell_t item;
+        pe_sent_t sent;
+        item = waiting[key].pop_front();
+        hold(item, -1);
+        if (!item.mcast) begin
+          sent.cycle_in = item.cycle_in;
+          sent.cycle_out = cycle;
+          unicast_sent[out_index].push_back(sent);
+        end
+      end
     endfunction
 
     // Every copy not sent: the vanished ones, then those still waiting
@@ -190,13 +288,25 @@ package ats_fabric_sb_pkg;
       foreach (waiting[key]) foreach (waiting[key][i]) cells.push_back(waiting[key][i]);
     endfunction
 
+    // A sent unicast copy that had waited 50 cycles at the missed slot of a
+    // gap and was still waiting at its end, or -1
+    function int idle_witness(pe_gap_t gap);
+      int out_index;
+      out_index = output_of(gap.plane, gap.out_link);
+      foreach (unicast_sent[out_index][i])
+        if (unicast_sent[out_index][i].cycle_in + 50 <= gap.from + 9 &&
+            unicast_sent[out_index][i].cycle_out >= gap.to_cycle)
+          return i;
+      return -1;
+    endfunction
+
     static function string describe(pe_cell_t item);
       return $sformatf(
-          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on output link %0d",
+          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on out_index link %0d, which then held %0d copies (%0d of the class) and had started %0d cells in the 1,000 cycles before",
           item.plane, item.mcast ? "multicast" : "unicast", item.src_fi, item.traffic_class,
           item.mcast ? "group " : "to fi", item.dest, item.seq, item.cycle_in,
           item.cycle_passed >= 0 ? $sformatf("passed over at cycle %0d", item.cycle_passed) :
-          "never sent", item.out_link);
+          "never sent", item.out_link, item.held_output, item.held_class, item.sent_recent);
     endfunction
   endclass
 
