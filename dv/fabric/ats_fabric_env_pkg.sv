@@ -502,6 +502,7 @@ package ats_fabric_env_pkg;
         return;
       end
       pe_trace.not_sent(cells);
+      if ($test$plusargs("timeline")) foreach (pe_trace.timeline[i]) note(pe_trace.timeline[i]);
       foreach (cells[i]) begin
         int key;
         if (trace_exposed(cells[i], before_fault, after_fault)) begin

@@ -142,6 +142,12 @@ package ats_fabric_sb_pkg;
     local int held_class[int];
     local longint starts[int][$];
 
+    // Copies held by each output, the most in the current 1,000 cycles, and
+    // one line per plane for each 1,000 cycles
+    local int held_most[int];
+    local longint sample_due;
+    string timeline[$];
+
     function new(ats_fab_model model);
       this.model = model;
     endfunction
@@ -162,6 +168,28 @@ package ats_fabric_sb_pkg;
       if (!held_class.exists(8 * out_index + item.traffic_class)) held_class[8*out_index+item.traffic_class] = 0;
       held_output[out_index] += step;
       held_class[8*out_index+item.traffic_class] += step;
+      if (!held_most.exists(out_index) || held_output[out_index] > held_most[out_index])
+        held_most[out_index] = held_output[out_index];
+    endfunction
+
+    // Write the copies each output holds now and held at most since the
+    // last sample
+    local function void sample(longint cycle);
+      if (cycle < sample_due) return;
+      sample_due = cycle - cycle % 1000 + 1000;
+      for (int plane = 0; plane < model.num_planes; plane++) begin
+        string line;
+        line = $sformatf("pe%0d at cycle %0d, copies held by output (most in the last 1,000 cycles):",
+                         plane, cycle);
+        for (int link = 0; link < model.num_fi; link++) begin
+          int index;
+          index = output_of(plane, link);
+          line = {line, $sformatf(" %0d (%0d)", held_output.exists(index) ? held_output[index] : 0,
+                                  held_most.exists(index) ? held_most[index] : 0)};
+          if (held_output.exists(index)) held_most[index] = held_output[index];
+        end
+        timeline.push_back(line);
+      end
     endfunction
 
     local function void queue_copy(pe_cell_t item);
@@ -185,6 +213,7 @@ package ats_fabric_sb_pkg;
       h = record.header();
       if (h.cell_type != 1 && h.cell_type != 2) return;
       cells_arrived[plane]++;
+      sample(cycle);
       item.plane = plane;
       item.src_fi = h.src_fi;
       item.traffic_class = h.traffic_class;
@@ -302,7 +331,7 @@ package ats_fabric_sb_pkg;
 
     static function string describe(pe_cell_t item);
       return $sformatf(
-          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on out_index link %0d, which then held %0d copies (%0d of the class) and had started %0d cells in the 1,000 cycles before",
+          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on output link %0d, which then held %0d copies (%0d of the class) and had started %0d cells in the 1,000 cycles before",
           item.plane, item.mcast ? "multicast" : "unicast", item.src_fi, item.traffic_class,
           item.mcast ? "group " : "to fi", item.dest, item.seq, item.cycle_in,
           item.cycle_passed >= 0 ? $sformatf("passed over at cycle %0d", item.cycle_passed) :
