@@ -21,6 +21,7 @@ package ats_fabric_review_tests_pkg;
     int unicast_dests[$];
     int groups[$];
     int mcast_class;
+    bit every_class;
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -34,8 +35,11 @@ package ats_fabric_review_tests_pkg;
         pkt = new(fi, port, mcast_class, 1'b1, groups[rng.range(0, groups.size() - 1)], 9216);
         return pkt;
       end
-      traffic_class = rng.range(0, 4);
-      if (traffic_class >= mcast_class) traffic_class++;
+      if (every_class) traffic_class = rng.range(0, 7);
+      else begin
+        traffic_class = rng.range(0, 4);
+        if (traffic_class >= mcast_class) traffic_class++;
+      end
       pkt = new(fi, port, traffic_class, 1'b0, unicast_dests[rng.range(0, unicast_dests.size() - 1)],
                 rng.range(64, 9216));
       return pkt;
@@ -51,6 +55,7 @@ package ats_fabric_review_tests_pkg;
     virtual task run(string name);
       case (name)
         "mcast_cap_plane_fail": mcast_cap_plane_fail();
+        "plane_fail_classes": plane_fail_classes();
         "mcast_session": mcast_session();
         "mcast_stall_control_loss": mcast_stall_control_loss();
         default: super.run(name);
@@ -181,6 +186,110 @@ package ats_fabric_review_tests_pkg;
         env.sb.allow_refused(fi, traffic.mcast_class, refused);
       end
       if (env.pe_trace != null) env.check_pe_trace(4000, 3000);
+    endtask
+
+    // Unicast copies of one class delivered whose packets were done after a cycle
+    function int delivered_unicast_after(int traffic_class, longint from);
+      int count;
+      count = 0;
+      foreach (env.sb.delivered_log[k])
+        if (!env.sb.delivered_log[k].pkt.mcast && env.sb.delivered_log[k].pkt.traffic_class == traffic_class &&
+            env.sb.delivered_log[k].pkt.done_cycle > from)
+          count++;
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------
+    // Plane 1 fails and comes back twice while ports 0 to 2 of every FI send
+    // unicast of all eight classes at full rate to FIs 0 and 1 and port 3
+    // sends 9,216-byte multicast to groups of every FI. Every PE's cells
+    // are traced, so a copy that a PE did not send outside the link faults
+    // must be one it counted, and no output may idle with an old cell.
+    // -------------------------------------------------------------------
+    task plane_fail_classes();
+      ats_fab_cap_traffic traffic;
+      longint from;
+      longint to_cycle;
+      longint recovered;
+      int plane;
+      int downs;
+      int down_cycles;
+      bit ok;
+
+      plane = plusarg_int("plane", 1);
+      downs = plusarg_int("downs", 2);
+      down_cycles = plusarg_int("down", 3000);
+      traffic = new(env.seed);
+      traffic.every_class = 1'b1;
+      traffic.unicast_dests = '{0, 1};
+      for (int g = 0; g < 4; g++) begin
+        env.model.group_members[80+g] = 64'hF;
+        traffic.groups.push_back(80 + g);
+      end
+      random_hosts(1000, 1000, 0, 1000);
+      env.faults_active = 1'b1;
+      env.sb.window_lead = 12000;
+      env.bring_up();
+      env.trace_pe_cells();
+
+      // Keep multicast to a quarter of each VOQ buffer, as the cap test does
+      for (int fi = 0; fi < env.num_fi; fi++)
+        env.fi_apb[fi].write(16'(REG_CLASS_THRESHOLD0 + 4 * traffic.mcast_class), 256);
+      env.note("full unicast of every class to fi0 and fi1, full multicast to four groups of every FI");
+      env.set_traffic(traffic);
+      env.cycles(plusarg_int("warmup", 4000));
+
+      // Take the plane down and wait for it to come back, each time
+      recovered = 0;
+      for (int n = 0; n < downs; n++) begin
+        from = env.ctrl.cycle + 1;
+        to_cycle = from + down_cycles;
+        for (int fi = 0; fi < env.num_fi; fi++) begin
+          env.up[env.link_index(fi, plane)].add_down(from, to_cycle);
+          env.down[env.link_index(fi, plane)].add_down(from, to_cycle);
+        end
+        env.sb.expose_link(-1, from, from + 100);
+        env.sb.expose_link(-1, to_cycle, to_cycle + 100);
+        env.note($sformatf("plane %0d down from cycle %0d to %0d", plane, from, to_cycle));
+        env.cycles(int'(to_cycle - env.ctrl.cycle) + 10);
+        env.wait_chip_up(1'b1, plane, 5000, ok);
+        env.check(ok, $sformatf("pe%0d links did not come back UP", plane));
+        recovered = env.ctrl.cycle;
+        env.note($sformatf("plane %0d UP again", plane));
+        env.cycles(plusarg_int("after", 5000));
+      end
+      env.stop_traffic();
+      env.drain(20000);
+      check_no_full_drop();
+
+      // Copies refused at a member's multicast threshold may be lost. The
+      // counter also holds unicast cells of the class refused, but each of
+      // those loses a unicast packet, which the scoreboard never allows.
+      for (int fi = 0; fi < env.num_fi; fi++) begin
+        longint refused;
+        refused = 0;
+        for (int p = 0; p < env.num_planes; p++) begin
+          longint value;
+          env.read_counter64(1'b1, p,
+                             16'(REG_PE_OUT_REFUSED + 64 * fi + 8 * traffic.mcast_class), value);
+          refused += value;
+        end
+        env.note($sformatf("fi%0d: the PEs refused %0d cells of class %0d toward it", fi, refused,
+                           traffic.mcast_class));
+        env.sb.allow_refused(fi, traffic.mcast_class, refused);
+      end
+      env.check_pe_trace(4000, 3000);
+
+      // Traffic of every class kept flowing after the last recovery
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int count;
+        count = delivered_unicast_after(c, recovered + env.sb.window_margin);
+        env.note($sformatf("class %0d: %0d unicast copies done after cycle %0d delivered", c, count,
+                           recovered + env.sb.window_margin));
+        env.check(count > 0, $sformatf("no unicast packet of class %0d sent after the last recovery arrived", c));
+      end
+      env.check(delivered_mcast_after(recovered + env.sb.window_margin) > 0,
+                "no multicast packet sent after the last recovery arrived");
     endtask
 
     // -------------------------------------------------------------------
