@@ -502,7 +502,21 @@ package ats_fabric_env_pkg;
         return;
       end
       pe_trace.not_sent(cells);
-      if ($test$plusargs("timeline")) foreach (pe_trace.timeline[i]) note(pe_trace.timeline[i]);
+      if ($test$plusargs("timeline")) begin
+        foreach (pe_trace.timeline[i]) note(pe_trace.timeline[i]);
+        for (int p = 0; p < num_planes; p++) begin
+          for (int link = 0; link < num_fi; link++) begin
+            string line;
+            line = $sformatf("pe%0d output link %0d, most unicast cells held by class:", p, link);
+            for (int c = 0; c < NUM_CLASSES; c++) begin
+              int key;
+              key = 8 * ats_fab_pe_trace::output_of(p, link) + c;
+              line = {line, $sformatf(" %0d", pe_trace.class_most.exists(key) ? pe_trace.class_most[key] : 0)};
+            end
+            note(line);
+          end
+        end
+      end
       foreach (cells[i]) begin
         int key;
         if (trace_exposed(cells[i], before_fault, after_fault)) begin

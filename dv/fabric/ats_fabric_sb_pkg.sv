@@ -92,8 +92,10 @@ package ats_fabric_sb_pkg;
   endclass
 
   // A cell that entered a PE intact, waiting for the copy its output sends.
-  // The copies its output still held at its arrival, and the cells that
-  // output started in the 1,000 cycles before, are kept for the report.
+  // The unicast cells its output still held at its arrival, and the cells
+  // that output started in the 1,000 cycles before, are kept for the report.
+  // Multicast copies are not counted there, because a refused copy is known
+  // only once a later copy of its flow leaves.
   typedef struct {
     int plane;
     int out_link;
@@ -142,9 +144,11 @@ package ats_fabric_sb_pkg;
     local int held_class[int];
     local longint starts[int][$];
 
-    // Copies held by each output, the most in the current 1,000 cycles, and
-    // one line per plane for each 1,000 cycles
+    // Unicast cells held by each output, the most in the current 1,000
+    // cycles and in the whole run by class, and one line per plane for each
+    // 1,000 cycles
     local int held_most[int];
+    int class_most[int];
     local longint sample_due;
     string timeline[$];
 
@@ -164,12 +168,16 @@ package ats_fabric_sb_pkg;
     local function void hold(pe_cell_t item, int step);
       int out_index;
       out_index = output_of(item.plane, item.out_link);
+      if (item.mcast) return;
       if (!held_output.exists(out_index)) held_output[out_index] = 0;
       if (!held_class.exists(8 * out_index + item.traffic_class)) held_class[8*out_index+item.traffic_class] = 0;
       held_output[out_index] += step;
       held_class[8*out_index+item.traffic_class] += step;
       if (!held_most.exists(out_index) || held_output[out_index] > held_most[out_index])
         held_most[out_index] = held_output[out_index];
+      if (!class_most.exists(8 * out_index + item.traffic_class) ||
+          held_class[8*out_index+item.traffic_class] > class_most[8*out_index+item.traffic_class])
+        class_most[8*out_index+item.traffic_class] = held_class[8*out_index+item.traffic_class];
     endfunction
 
     // Write the copies each output holds now and held at most since the
@@ -179,7 +187,7 @@ package ats_fabric_sb_pkg;
       sample_due = cycle - cycle % 1000 + 1000;
       for (int plane = 0; plane < model.num_planes; plane++) begin
         string line;
-        line = $sformatf("pe%0d at cycle %0d, copies held by output (most in the last 1,000 cycles):",
+        line = $sformatf("pe%0d at cycle %0d, unicast cells held by output (most in the last 1,000 cycles):",
                          plane, cycle);
         for (int link = 0; link < model.num_fi; link++) begin
           int index;
@@ -331,7 +339,7 @@ package ats_fabric_sb_pkg;
 
     static function string describe(pe_cell_t item);
       return $sformatf(
-          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on output link %0d, which then held %0d copies (%0d of the class) and had started %0d cells in the 1,000 cycles before",
+          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on output link %0d, which then held %0d unicast cells (%0d of the class) and had started %0d cells in the 1,000 cycles before",
           item.plane, item.mcast ? "multicast" : "unicast", item.src_fi, item.traffic_class,
           item.mcast ? "group " : "to fi", item.dest, item.seq, item.cycle_in,
           item.cycle_passed >= 0 ? $sformatf("passed over at cycle %0d", item.cycle_passed) :
