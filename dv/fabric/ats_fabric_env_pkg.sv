@@ -507,12 +507,30 @@ package ats_fabric_env_pkg;
         for (int p = 0; p < num_planes; p++) begin
           for (int link = 0; link < num_fi; link++) begin
             string line;
+            longint waited[8];
+            longint waited_at[8];
+            int index;
+            index = ats_fab_pe_trace::output_of(p, link);
             line = $sformatf("pe%0d output link %0d, most unicast cells held by class:", p, link);
             for (int c = 0; c < NUM_CLASSES; c++) begin
               int key;
-              key = 8 * ats_fab_pe_trace::output_of(p, link) + c;
+              key = 8 * index + c;
               line = {line, $sformatf(" %0d", pe_trace.class_most.exists(key) ? pe_trace.class_most[key] : 0)};
             end
+            note(line);
+
+            // Longest wait in the PE by class, and when that cell left
+            if (pe_trace.unicast_sent.exists(index))
+              foreach (pe_trace.unicast_sent[index][i]) begin
+                pe_sent_t sent;
+                sent = pe_trace.unicast_sent[index][i];
+                if (sent.cycle_out - sent.cycle_in > waited[sent.traffic_class]) begin
+                  waited[sent.traffic_class] = sent.cycle_out - sent.cycle_in;
+                  waited_at[sent.traffic_class] = sent.cycle_out;
+                end
+              end
+            line = $sformatf("pe%0d output link %0d, longest unicast wait by class (cycle it left):", p, link);
+            for (int c = 0; c < NUM_CLASSES; c++) line = {line, $sformatf(" %0d (%0d)", waited[c], waited_at[c])};
             note(line);
           end
         end

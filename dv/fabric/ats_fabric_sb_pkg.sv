@@ -123,6 +123,7 @@ package ats_fabric_sb_pkg;
   typedef struct {
     longint cycle_in;
     longint cycle_out;
+    int traffic_class;
   } pe_sent_t;
 
   // Black-box trace of every PE: each intact cell that a link model passes
@@ -314,6 +315,7 @@ package ats_fabric_sb_pkg;
         if (!item.mcast) begin
           sent.cycle_in = item.cycle_in;
           sent.cycle_out = cycle;
+          sent.traffic_class = item.traffic_class;
           unicast_sent[out_index].push_back(sent);
         end
       end
