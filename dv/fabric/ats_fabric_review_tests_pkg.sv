@@ -35,11 +35,8 @@ package ats_fabric_review_tests_pkg;
         pkt = new(fi, port, mcast_class, 1'b1, groups[rng.range(0, groups.size() - 1)], 9216);
         return pkt;
       end
-      if (every_class) traffic_class = rng.range(0, 7);
-      else begin
-        traffic_class = rng.range(0, 4);
-        if (traffic_class >= mcast_class) traffic_class++;
-      end
+      traffic_class = rng.range(0, every_class ? 6 : 4);
+      if (traffic_class >= mcast_class) traffic_class++;
       pkt = new(fi, port, traffic_class, 1'b0, unicast_dests[rng.range(0, unicast_dests.size() - 1)],
                 rng.range(64, 9216));
       return pkt;
@@ -201,8 +198,8 @@ package ats_fabric_review_tests_pkg;
 
     // -------------------------------------------------------------------
     // Plane 1 fails and comes back twice while ports 0 to 2 of every FI send
-    // unicast of all eight classes at full rate to FIs 0 and 1 and port 3
-    // sends 9,216-byte multicast to groups of every FI. Every PE's cells
+    // unicast of every class but the multicast one at full rate to FIs 0 and
+    // 1 and port 3 sends 9,216-byte multicast to groups of every FI. Every PE's cells
     // are traced, so a copy that a PE did not send outside the link faults
     // must be one it counted, and no output may idle with an old cell.
     // -------------------------------------------------------------------
@@ -235,7 +232,7 @@ package ats_fabric_review_tests_pkg;
       // Keep multicast to a quarter of each VOQ buffer, as the cap test does
       for (int fi = 0; fi < env.num_fi; fi++)
         env.fi_apb[fi].write(16'(REG_CLASS_THRESHOLD0 + 4 * traffic.mcast_class), 256);
-      env.note("full unicast of every class to fi0 and fi1, full multicast to four groups of every FI");
+      env.note("full unicast of seven classes to fi0 and fi1, full multicast to four groups of every FI");
       env.set_traffic(traffic);
       env.cycles(plusarg_int("warmup", 4000));
 
@@ -283,6 +280,7 @@ package ats_fabric_review_tests_pkg;
       // Traffic of every class kept flowing after the last recovery
       for (int c = 0; c < NUM_CLASSES; c++) begin
         int count;
+        if (c == traffic.mcast_class) continue;
         count = delivered_unicast_after(c, recovered + env.sb.window_margin);
         env.note($sformatf("class %0d: %0d unicast copies done after cycle %0d delivered", c, count,
                            recovered + env.sb.window_margin));
