@@ -92,6 +92,10 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        the cells that the PEs counted as refused toward that FI and class
        and the copy's cells still fit in them. It also runs an ideal
        output-queued switch, which gives every packet a baseline latency.
+   * - PE cell trace
+     - ``ats_fabric_sb_pkg.sv``, ``ats_fabric_env_pkg.sv``
+     - Follows every cell through every PE from the link models, for the
+       tests that start it (see PE cell trace below).
    * - Port checkers
      - ``dv/checkers/ats_top_*.sv``
      - Bound to both tops in every fabric run (see below).
@@ -120,6 +124,39 @@ finished sending between ``a`` minus 4,000 cycles and ``b`` plus 2,000 cycles
 may be lost. A whole-fabric
 reset forgets every packet in flight. The scoreboard prints how many packets
 were lost under each rule.
+
+PE cell trace
+~~~~~~~~~~~~~
+
+A test can start a trace of every PE's cells at their ports. Each cell that
+a link model passes intact into a PE is expected on the output link of its
+destination FI (unicast) or of every member of its group (multicast), and
+each cell that a PE sends is matched to the cell it copies by source FI,
+class and sequence number, and group for multicast. Cells of one input flow
+leave an output in order (PE chapter, Cells), so a copy whose later flow
+mates leave first is taken as not sent, and a copy still waiting after the
+drain was never sent. The trace runs two checks at the end:
+
+* Every copy not sent, apart from those whose input or output link lost
+  lock between 3,000 cycles before the cell entered the PE and 4,000 cycles
+  after, must be counted by that PE in ``OUT_REFUSED`` or ``OUT_FULL_DROP``
+  of its output and class. The copies not sent outside the faults are
+  listed with the unicast cells their output held when they entered and
+  the cells it had started in the 1,000 cycles before.
+* An output must not start two cells more than 9 cycles apart (one phase
+  slot and the control slot) while it holds a unicast cell that entered 50
+  or more cycles before the missed phase slot and left after the gap (the
+  idle rule of the PE chapter, Cells). Gaps near a lock loss of the
+  output's own link are not judged.
+
+A cell counts as entered in the cycle its last beat reaches the PE, seven
+or eight cycles after beat 0, so the idle check is that much looser than
+the rule. A refused multicast copy is known only once a later copy of its
+flow leaves the same output, so the figures of what an output held count
+unicast cells alone. With ``+timeline`` the test also prints the unicast
+cells every output held in each 1,000 cycles, the most it held in each
+class and the longest time a unicast cell of each class waited in it. The
+trace assumes that no chip is reset while it runs.
 
 Port checkers
 ~~~~~~~~~~~~~

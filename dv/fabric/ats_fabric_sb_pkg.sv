@@ -150,6 +150,7 @@ package ats_fabric_sb_pkg;
     // 1,000 cycles
     local int held_most[int];
     int class_most[int];
+    local int started_by_class[int];
     local longint sample_due;
     string timeline[$];
 
@@ -198,6 +199,23 @@ package ats_fabric_sb_pkg;
           if (held_output.exists(index)) held_most[index] = held_output[index];
         end
         timeline.push_back(line);
+
+        // Cells each output started since the last sample, by cast and class
+        for (int link = 0; link < model.num_fi; link++) begin
+          int index;
+          int total;
+          index = output_of(plane, link);
+          line = $sformatf("pe%0d output link %0d started by class, unicast then multicast:", plane, link);
+          total = 0;
+          for (int k = 0; k < 16; k++) begin
+            int count;
+            count = started_by_class.exists(16 * index + k) ? started_by_class[16*index+k] : 0;
+            total += count;
+            line = {line, $sformatf("%s %0d", k == 8 ? " |" : "", count)};
+            started_by_class[16*index+k] = 0;
+          end
+          if (total > 0) timeline.push_back(line);
+        end
       end
     endfunction
 
@@ -286,6 +304,12 @@ package ats_fabric_sb_pkg;
       copies_sent[plane]++;
       out_index = output_of(plane, fi);
       note_start(out_index, plane, fi, cycle);
+      begin
+        int key;
+        key = 16 * out_index + 8 * (h.cell_type == 2) + h.traffic_class;
+        if (!started_by_class.exists(key)) started_by_class[key] = 0;
+        started_by_class[key]++;
+      end
       key = key_of(plane, fi, h.src_fi, h.traffic_class, h.cell_type == 2);
       index = -1;
       if (waiting.exists(key)) begin
