@@ -772,7 +772,8 @@ check every packet through the scoreboard as the other fabric tests do.
        PE took in less a quarter of the copies it sent are printed, which
        is the multicast it holds while no copy is refused. The allowance
        outstanding, which also counts against the cap, is not seen at the
-       ports.
+       ports. The line in ``tests.txt`` also runs the PE cell trace
+       (``+trace=1``).
      - unicast at the pool with a plane failed and multicast at its cap
      - Passes in Verilator at seed 1. No unicast cell was refused or
        dropped. The PEs refused 975 multicast cells toward FI 0 and 858
@@ -782,7 +783,30 @@ check every packet through the scoreboard as the other fabric tests do.
        class 2 packets each at reassembly. Before the refusals were counted
        the test failed on those 8 copies. The four unicast packets it lost
        while the PE input put its close marker into an elastic slot were
-       lost in no run of the present RTL.
+       lost in no run of the present RTL. With the trace it passes at seeds
+       1 and 4, and every copy a PE did not send outside the fault was
+       counted in ``OUT_REFUSED`` of class 2.
+   * - ``fabric_plane_fail_classes``
+     - The traffic of ``fabric_mcast_cap_plane_fail`` with unicast in every
+       class but the multicast class 2, class 7 included, and the PE cell
+       trace. After 4,000 cycles both directions of every link of plane 1
+       lose lock for 3,000 cycles, and once PE 1 reads every link UP the
+       traffic runs 5,000 cycles more. This happens twice, then the
+       traffic stops and the fabric drains. The checks are those of
+       ``fabric_mcast_cap_plane_fail`` (``OUT_FULL_DROP``, link field 10
+       and error bit 4 at zero, losses only around the edges of each
+       outage or within the refused class 2 cells), the two checks of the
+       trace, and unicast of every class and multicast done more than
+       2,000 cycles after the last recovery must have arrived. ``+downs``,
+       ``+down``, ``+after`` and ``+warmup`` change the outages.
+     - unicast of seven classes and multicast at the cap through repeated
+       plane failures
+     - Passes in Verilator at seeds 1 to 4 (``tests.txt`` runs seed 1), in
+       58 to 79 s each. At seed 1, 1,107 of 1,163 copies arrived and 56
+       were lost as allowed, no copy stayed outstanding, and every copy
+       the PEs did not send outside the outages was counted in
+       ``OUT_REFUSED`` of class 2. It does not find the unicast loss of
+       the withdrawn overlapped read requests (known issues, Weaknesses).
    * - ``fabric_mcast_stall_control_loss``
      - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
        beat in three corrupted on every link in both directions, from the
