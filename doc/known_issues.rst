@@ -331,6 +331,21 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Plane failure tests and the PE's multicast share
+     - The withdrawn PE mend in which an output asks for its next read
+       while one is in flight lost unicast packets in
+       ``fabric_mcast_cap_plane_fail`` at seeds 1 and 4, and passed at
+       seeds 2 and 3. The PE cell trace showed PE 0 refusing 14 class 3
+       (seed 1) and 13 class 1 (seed 4) unicast cells for its output link
+       0 at the dynamic threshold, all counted in ``OUT_REFUSED``, while
+       that output sent at its full rate with a fair share per class, and
+       the PEs refused about half as many multicast cells as without the
+       mend. ``fabric_plane_fail_classes`` did not find this loss at seeds
+       1 to 4, nor with one outage of 12,000 cycles (seeds 1 to 3) or
+       15,000 cycles (seeds 1 to 4). No fabric test checks the PE's
+       multicast share or its free rows, which the ports do not show, so
+       a PE change of this kind is found by one test at half the seeds
+       tried.
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
