@@ -114,7 +114,9 @@ packets are sprayed, sequence wrap, a weight change with credit outstanding,
 the host stop honoured by the host, one host port using more than a quarter
 of the VOQ buffer, granted cells held behind strict traffic, a destination
 with every link down past the loss timeout, control beats corrupted under
-full load, multicast with and without a failed plane, multicast to groups
+full load, multicast with and without a failed plane, a plane that fails
+twice under unicast of seven classes and multicast at the cap with every
+PE's cells traced and checked against its counters, multicast to groups
 of every size, with one FI held in reset, with every egress port stalled
 under 39-cell and 54-cell segments, with one slow member and with control
 beats corrupted, an FI reset alone, reset twice and powered off, a PE reset
