@@ -126,11 +126,11 @@ package ats_fabric_sb_pkg;
     int traffic_class;
   } pe_sent_t;
 
-  // Black-box trace of every PE: each intact cell that a link model passes
+  // Black-box trace of every PE. Each intact cell that a link model passes
   // into a PE is expected on the output link of its destination (unicast) or
   // of every member of its group (multicast). Cells of one input flow leave
   // an output in order, so a copy whose later flow mates leave first has
-  // vanished inside the PE; a copy still waiting at the end never left.
+  // vanished inside the PE, and a copy still waiting at the end never left.
   class ats_fab_pe_trace extends ats_fab_cell_listener;
     ats_fab_model model;
     pe_cell_t waiting[string][$];
@@ -305,10 +305,10 @@ package ats_fabric_sb_pkg;
       out_index = output_of(plane, fi);
       note_start(out_index, plane, fi, cycle);
       begin
-        int key;
-        key = 16 * out_index + 8 * (h.cell_type == 2) + h.traffic_class;
-        if (!started_by_class.exists(key)) started_by_class[key] = 0;
-        started_by_class[key]++;
+        int class_key;
+        class_key = 16 * out_index + 8 * (h.cell_type == 2) + h.traffic_class;
+        if (!started_by_class.exists(class_key)) started_by_class[class_key] = 0;
+        started_by_class[class_key]++;
       end
       key = key_of(plane, fi, h.src_fi, h.traffic_class, h.cell_type == 2);
       index = -1;
