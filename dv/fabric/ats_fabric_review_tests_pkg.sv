@@ -198,10 +198,11 @@ package ats_fabric_review_tests_pkg;
 
     // -------------------------------------------------------------------
     // Plane 1 fails and comes back twice while ports 0 to 2 of every FI send
-    // unicast of every class but the multicast one at full rate to FIs 0 and
-    // 1 and port 3 sends 9,216-byte multicast to groups of every FI. Every PE's cells
-    // are traced, so a copy that a PE did not send outside the link faults
-    // must be one it counted, and no output may idle with an old cell.
+    // unicast of every class but the multicast one at full rate to FIs 0
+    // and 1, and port 3 sends 9,216-byte multicast to groups of every FI.
+    // Every PE's cells are traced, so a copy that a PE did not send outside
+    // the link faults must be one it counted, and no output may idle with
+    // an old cell.
     // -------------------------------------------------------------------
     task plane_fail_classes();
       ats_fab_cap_traffic traffic;
