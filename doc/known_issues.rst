@@ -107,9 +107,9 @@ Features not built
        link-down tests, and ``pe_top_permutation_64``, in the four-state
        simulator instead (``pe_top_unicast_all_64_sim``,
        ``pe_top_link_down_64_sim``), which builds the 64-link PE top in
-       seconds and ran each of the three in about a minute. All three are
-       known failures of the idle rule (below), and the multicast test at
-       64 links has no four-state line in CI.
+       seconds and ran each of the three in about a minute. All three
+       pass, and the multicast test at 64 links has no four-state line in
+       CI.
 
 Failing tests kept as known issues
 ----------------------------------
@@ -156,30 +156,43 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
-   * - ``pe_buffer_perm_64``, ``pe_top_permutation_64``,
-       ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
-       ``_sim`` lines
-     - Each breaks the idle rule of the PE chapter (Cells) at 64 links.
-       ``pe_buffer_perm_64`` left 42 phase slots idle, the first at output
-       28 with a cell 54 cycles old and the longest hold 766 cycles.
-       ``pe_top_permutation_64`` at seed 35 left 27 phase slots of output 8
-       idle, the first at phase slot 24 with a cell 46 cycles old (13 of
-       seeds 1 to 40 fail). ``pe_top_unicast_all_64`` and
-       ``pe_top_link_down_64`` hold a cell up to 82 and 68 cycles, the
-       same in both simulators. Nothing is lost or reordered. The cause is
-       traced: the read choice at 64 links runs in four stages, an output
-       asks for its next read only after the grant, the dequeue and the
-       next pick of the one before, and its lane's pointer runs free of the
-       links' turns, so an output that lost one turn to a group conflict is
-       served no faster than its link drains and its two-cell prefetch never
-       fills again. A mend in which an output asks for its next read while
-       one is in flight passed every one of these tests, every PE buffer,
-       core and 4 and 16-link PE top test, but lost four unicast packets
-       and left six multicast copies outstanding in
-       ``fabric_mcast_cap_plane_fail`` after a plane came back, and took
-       the PE top at 16 links from a miss of 28.3 ps to 411.7 ps on the
-       loop from an output through the scheduler's pick. It was withdrawn
-       and the fix is open.
+   * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64``
+     - Not run in Verilator since PE buffer outputs request a read while
+       another is in flight, because their build takes 11 to 53 minutes
+       (above). Before that change both broke the idle rule of the PE
+       chapter (Cells), holding a cell up to 82 and 68 cycles, the same in
+       both simulators. Their ``_sim`` lines, the same tests at the same
+       seeds in the four-state simulator, pass, as do
+       ``pe_top_permutation_64`` at seeds 1 to 40 and ``pe_buffer_perm_64``
+       (Verification, PE top testbench).
+   * - ``pe_top_plane_down_16``, ``pe_top_output_flaps_16``,
+       ``pe_top_plane_down_64_sim``, ``pe_top_output_flaps_64_sim``
+     - After an outage shorter than the time an output needs to discard what
+       it holds at its link rate, the output sends the rest of a multicast
+       copy that was queued before the outage, without the copy's first
+       cells. The PE chapter discards every cell queued when an output link
+       leaves UP (Cells) and sends a multicast entry whole (Multicast). In
+       ``pe_top_output_flaps_16`` a 9-cell copy queued on output 13 44
+       cycles before a 580-cycle outage left from cell 2 on after the
+       return, and in ``pe_top_plane_down_16`` output 1 sent cells of a copy
+       after a 1,500-cycle outage of every link without the 16 cells before
+       them. At 64
+       links the four-state lines fail the same way, output 63 sending a
+       copy from its seventh cell on 3 cycles after every link was UP
+       again. The same
+       tests with outages of 3,000 cycles or more
+       (``pe_top_output_flaps_long_16``, ``pe_top_plane_down_long_16``) and
+       the 4-link lines pass, and at 4 links 6 of 20 seeds (60 to 79) of the
+       flap test with ten flaps fail the same way. Not yet traced.
+   * - ``pe_top_plane_down_pause_4``
+     - A multicast copy whose class is paused by its destination FI when
+       the output link leaves UP is kept through the outage and sent after
+       the link is back, once the pause is released. At seed 49 a 32-cell
+       copy to output 1, made 5,400 cycles before and paused from 1,000
+       cycles before a 1,500-cycle outage of every link, left output 1 from
+       cycle 12,018, 645 cycles after the return. The PE chapter (Cells)
+       discards every cell queued when an output link leaves UP. Not yet
+       traced.
    * - ``pe_top_mcast_64``
      - Run with ``run_tests.py --filter '^pe_top_mcast_64$' --sim
        verilator -j 2 --build-timeout 5400``, every link trains (UP at both
@@ -194,9 +207,13 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        closure note (Hierarchical synthesis). The four-state simulator
        (through ``pe_top64_sim.f``) gave the same figures on the RTL before
        a PE buffer output could ask for a read while one was in flight,
-       and 24,074 multicast cells delivered against 3,954 refused with
-       that change, which was withdrawn.
-       It has not been run again in Verilator.
+       and 24,074 multicast cells delivered against 3,954 refused with an
+       earlier form of that change, whose multicast picks did not wait for
+       the output's unicast reads. On the present RTL, run in the
+       four-state simulator from a test list of its own, it delivered
+       12,286 unicast and 23,855 multicast cells with a clean scoreboard,
+       and 4,173 cells of copies were refused. It has not been run in
+       Verilator on the present RTL.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
@@ -331,28 +348,43 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Unicast refusals at a PE at its multicast cap
+     - In ``fabric_mcast_cap_plane_fail`` the unicast packets all arrive only
+       while the PE outputs refuse enough multicast copies. When a PE buffer
+       output could take a multicast pick while its unicast reads were still
+       requested or in flight, PE 0 refused about half as many copies toward
+       FIs 0 and 1, held more of them, and refused 14 class-3 (seed 1) and 22
+       class-1 (seed 4) unicast cells at its dynamic thresholds, so packets
+       to FIs 0 and 1 were lost. Multicast picks now wait for the output's
+       unicast reads, and seeds 1 to 5 pass. How far the test is from that
+       loss has not been measured, and no PE top test reproduces it: the
+       outage and flap tests gave the same results with and without the
+       multicast picks taken early.
    * - Plane failure tests and the PE's multicast share
-     - The withdrawn PE mend in which an output asks for its next read
-       while one is in flight lost unicast packets in
-       ``fabric_mcast_cap_plane_fail`` at seeds 1 and 4, and passed at
-       seeds 2 and 3. The PE cell trace showed PE 0 refusing 14 class 3
-       (seed 1) and 13 class 1 (seed 4) unicast cells for its output link
-       0 at the dynamic threshold, all counted in ``OUT_REFUSED``, while
-       that output sent at its full rate with a fair share per class, and
-       the PEs refused about half as many multicast cells as without the
-       mend. ``fabric_plane_fail_classes`` did not find this loss at seeds
-       1 to 4, nor with one outage of 12,000 cycles (seeds 1 to 3) or
-       15,000 cycles (seeds 1 to 4). No fabric test checks the PE's
-       multicast share or its free rows, which the ports do not show, so
-       a PE change of this kind is found by one test at half the seeds
-       tried.
+     - The first form of the overlapped read requests, in which a PE output
+       could take a multicast pick while its unicast reads were in flight
+       (see the item above), lost unicast packets in
+       ``fabric_mcast_cap_plane_fail`` at seeds 1 and 4 and passed at seeds
+       2 and 3. The PE cell trace showed PE 0 refusing 14 class 3 (seed 1)
+       and 13 class 1 (seed 4) unicast cells for its output link 0 at the
+       dynamic threshold, all counted in ``OUT_REFUSED``, while that output
+       sent at its full rate with a fair share per class. That form was
+       measured on a scratch copy of the RTL before its merge.
+       ``fabric_plane_fail_classes`` did not find the loss at seeds 1 to 4,
+       nor with one outage of 12,000 cycles (seeds 1 to 3) or 15,000
+       cycles (seeds 1 to 4). No fabric test checks the PE's multicast
+       share or its free rows, which the ports do not show, so a PE change
+       of this kind is found by one test at half the seeds tried.
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
-       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 28.3 ps at 16
-       links, inside every link (``ats_link``, whose inner paths move by
-       about 100 ps from run to run), and by 0.9 ps inside the CSR block;
-       its layout estimate meets by 33 ps. The next-pointer write, the
+       SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 27.5 ps at 16
+       links, inside the CSR block, in a class counter's flush add (run
+       with ``NPROC=2``). The inner paths of the CSR block and the link
+       move by about 100 ps from run to run, and the link meets by 5.9 ps
+       in that run. Its layout estimate meets by 35 ps. The 32 and 64-link
+       figures below are from runs before a PE buffer output could request
+       a read while another was in flight. The next-pointer write, the
        release of bad rows, the frame counter's fan-out, the allocator's
        free counts and the multicast allowance, which missed by up to
        537.2 ps before, now meet. At 64 links it misses by 878.6 ps
@@ -399,6 +431,15 @@ Weaknesses
        packer's column writes into the cell buffer macros miss by
        514.8 ps. That path between the units has no boundary register
        yet, and no other pair of units was reached in that run's report.
+   * - PE top scoreboard across outages
+     - A cell or copy queued for an output when its link leaves UP is
+       accepted whether it is discarded or sent after the return, and a copy
+       whose members were looked up near an outage may be cut short, so the
+       scoreboard finds a copy resumed after an outage only when it lacks
+       its first cell. ``OUT_REFUSED`` is bounded above by the cells lost
+       with a link, which loosens its check for the classes and outputs of
+       those cells, except in the plane outage test's last flood, which is
+       counted apart.
    * - FI top past the split size
      - ``ats_fi_top.sv`` holds about 710 lines of logic, nearly all of
        them the ports of its units, past the split size of about 600. It
@@ -487,14 +528,21 @@ Weaknesses
      - A flush marks a VOQ that never carried traffic as used, so it joins
        the refresh.
    * - Session answers in the message model
-     - The credit protocol's message model has no answers. An UP end ignores
-       every session entry with ``ACK``, and the runs with session restarts
-       (``restart``, ``dst_reset``, ``reclaim``) let the destination refresh
-       its grant entry at any time, which brings a source in SYNC UP as any
-       other entry does. The answer rule and its bound are checked by the
-       session unit tests only (``fi_session_answer``,
-       ``fi_session_pair_lost_answer``, ``fi_session_pair_slow_refresh``,
-       ``fi_session_pair_random_loss``).
+     - The credit protocol's message model sends an answer in the step that
+       takes the entry it answers, and loses it when both session entry
+       slots toward the peer are taken. An answer that waits for its entry
+       slot, or one answer for several entries, is not modelled. The model's
+       ends in SYNC send session entries at any time rather than every
+       ``REFRESH``, and its liveness checks show only that both sessions
+       can come UP again. The bound on the time to come UP and the silence
+       of two UP sessions are checked by the session unit tests only
+       (``fi_session_answer``, ``fi_session_pair_lost_answer``,
+       ``fi_session_pair_slow_refresh``, ``fi_session_pair_random_loss``).
+       Because an answer also brings a session in SYNC UP, the model no
+       longer needs the second way into UP (any other entry after a session
+       entry) for its liveness, so the deliberate bug ``bug_no_entry_up``
+       removes the answers as well. With the answers the ``restart`` run
+       took 183 s of its 300 s limit on a loaded machine.
    * - Egress flush end
      - A flush ends only when no multicast segment of the source is open,
        which waits for a cycle without a multicast cell. A discard number

@@ -775,17 +775,14 @@ check every packet through the scoreboard as the other fabric tests do.
        ports. The line in ``tests.txt`` also runs the PE cell trace
        (``+trace=1``).
      - unicast at the pool with a plane failed and multicast at its cap
-     - Passes in Verilator at seed 1. No unicast cell was refused or
-       dropped. The PEs refused 975 multicast cells toward FI 0 and 858
-       toward FI 1, and 71 copies were lost as allowed, 8 of them only by
-       the refusals: copies of packets whose hosts finished 3,800 to 5,700
-       cycles after plane 1 came back, of which FIs 0 and 1 discarded five
-       class 2 packets each at reassembly. Before the refusals were counted
-       the test failed on those 8 copies. The four unicast packets it lost
-       while the PE input put its close marker into an elastic slot were
-       lost in no run of the present RTL. With the trace it passes at seeds
-       1 and 4, and every copy a PE did not send outside the fault was
-       counted in ``OUT_REFUSED`` of class 2.
+     - Passes in Verilator at seed 1, and at seeds 2 to 5 run from a test
+       list of their own. At seed 1 the PEs refused 1,092 multicast cells
+       toward FI 0 and 1,209 toward FI 1, and 76 copies were lost as
+       allowed. A copy of the test that read ``OUT_REFUSED`` of every class
+       found no unicast cell refused at seeds 1 and 4. The unicast delivery
+       depends on these refusals (known issues, weaknesses). With the PE
+       cell trace it passes at seeds 1 to 4, and every copy a PE did not
+       send outside the fault was counted in ``OUT_REFUSED`` of class 2.
    * - ``fabric_plane_fail_classes``
      - The traffic of ``fabric_mcast_cap_plane_fail`` with unicast in every
        class but the multicast class 2, class 7 included, and the PE cell
@@ -801,12 +798,14 @@ check every packet through the scoreboard as the other fabric tests do.
        ``+down``, ``+after`` and ``+warmup`` change the outages.
      - unicast of seven classes and multicast at the cap through repeated
        plane failures
-     - Passes in Verilator at seeds 1 to 4 (``tests.txt`` runs seed 1), in
-       58 to 79 s each. At seed 1, 1,107 of 1,163 copies arrived and 56
-       were lost as allowed, no copy stayed outstanding, and every copy
-       the PEs did not send outside the outages was counted in
-       ``OUT_REFUSED`` of class 2. It does not find the unicast loss of
-       the withdrawn overlapped read requests (known issues, Weaknesses).
+     - Passes in Verilator at seed 1 (the line in ``tests.txt``) and seed
+       2, in 68 to 80 s each, and at seeds 1 to 4 on the RTL before the
+       present overlapped read requests. At seed 1 on that RTL, 1,107 of
+       1,163 copies arrived and 56 were lost as allowed, no copy stayed
+       outstanding, and every copy the PEs did not send outside the
+       outages was counted in ``OUT_REFUSED`` of class 2. It does not find
+       the unicast loss of the first form of the overlapped read requests
+       (known issues, weaknesses).
    * - ``fabric_mcast_stall_control_loss``
      - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
        beat in three corrupted on every link in both directions, from the
@@ -858,7 +857,10 @@ is UP one transit after the answer, and the answering FI must come UP within
 ``REFRESH`` and two transits of that (Sessions in the credit protocol
 chapter). A request that changed while the session was in SYNC was dropped,
 and the refresh sends it again within ``REFRESH``. The request, the grant
-and the cells take one transit each.
+and the cells take one transit each. The message model of the credit
+protocol checks the answer rule with entries lost and overtaken (run
+``answer`` of ``make model``, Model checks in the credit protocol chapter),
+but not this bound.
 
 .. list-table::
    :header-rows: 1
@@ -1236,20 +1238,18 @@ simulator.
        worst slot that broke the rule, and the test fails if none was
        checked. It runs in the four-state simulator alone, which compiles
        the 64-link build in about 2 s and runs the test in about 12 s.
-     - Known issue. At seed 35 output 8 left 27 phase slots idle, the first
-       at phase slot 24 at cycle 6,564 with a cell 46 cycles old and the
-       worst with a cell 500 cycles old, and 13 of seeds 1 to 40 fail. A
-       withdrawn change in which a PE buffer output could ask for a read
-       while one was in flight passed seeds 1 to 40, with 72,584 phase
-       slots checked at seed 35 and 35 cycles at most.
+     - Passes. At seed 35 it checks 72,584 phase slots, and the oldest
+       cell held at any of them is 35 cycles old. Seeds 1 to 40, run from a
+       test list of their own, pass with 33 to 36 cycles.
    * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64`` and their
        ``_sim`` lines
      - The unicast and link-down tests above at 64 links (link 62 held
        down). The plain lines build ``pe_top64.f`` in Verilator and run in
        ``make regress``. The ``_sim`` lines run the same tests at the same
        seeds in the four-state simulator through ``pe_top64_sim.f``, in CI.
-     - Known issue, the idle rule in both simulators (known issues). About
-       a minute each in the four-state simulator.
+     - The ``_sim`` lines pass, about a minute each. The Verilator lines
+       have not been run since PE buffer outputs request a read while
+       another is in flight (known issues).
    * - ``pe_top_entries_4``, ``_16``
      - Cells at the link rate and one addressed entry per frame from every
        FI, to every destination in turn, with 5% of entries to a destination
@@ -1319,6 +1319,68 @@ simulator.
        yet show, and the rows being written or read.
      - Passes.
 
+   * - ``pe_top_one_permutation_4``, ``_16``
+     - The test of ``pe_top_permutation_64`` at 4 and 16 links, with the FI
+       frames offset at random by the seed, so that the idle rule is judged
+       in every phase slot where the links' turns do not line up.
+     - Passes.
+   * - ``pe_top_plane_down_4``, ``_16``, ``pe_top_plane_down_long_16``,
+       ``pe_top_plane_down_pause_4``, ``pe_top_plane_down_64_sim``
+     - Every input floods outputs 0 and 1 with unicast in classes 0 to 5,
+       and every FI sends segments of 1 to 40 cells in classes 2 and 3 to
+       groups of every FI, of FIs 0 and 1 and of FI 1 and the last FI, which
+       holds the multicast pool at its cap. Refusals are allowed. Twice, the
+       inputs are stopped between cells and segments, every link goes down
+       at once while output 0 holds at least 16 unicast cells in three or
+       more classes, for 1,500 cycles (10,000 in the long line), and the
+       flood resumes as soon as the links are UP again. ``OUT_REFUSED`` of
+       every output and class is read after the second return. Its rise
+       over the last flood must be at least the cells that the model found
+       refused, which counts every unicast cell and copy that never left, and
+       at most that plus the cells that may have been lost in the first 40
+       cycles after the return. After the
+       drain, only the threshold phase and the pool check's copies may be
+       refused. The tail
+       of the test checks the multicast pool (every FI must be granted its
+       share when ``MCAST_CAP`` equals the sum of the shares, and again when
+       the shares add up to every row of the buffer and the cap lies above
+       it), sends unicast at 60% load in classes 0 to 5 beside class 2
+       multicast at the cap, in which every unicast refusal must find its
+       queue no more than ``8 + NUM_LINKS`` cells below the lowest
+       threshold it can have had (free rows counted as the rows no unicast
+       cell held, less the multicast cap), repeats the checks of
+       ``pe_top_thresholds``, checks the class shares of output 0 (next row),
+       runs a random
+       permutation at the link rate with the idle rule judged in every phase
+       slot, and ends with random unicast at 45% load and multicast in every
+       class, with one segment queued on every FI, which every FI must send.
+       In the pause line, one FI changes its pause of classes 2 and 3 every
+       250 cycles of the flood.
+     - Passes at 4 links and in the long line. Known issue at 16 and 64
+       links and in the pause line (known issues). The 64-link line runs in
+       the four-state simulator alone, in about 70 s.
+   * - ``pe_top_output_flaps_4``, ``_16``, ``pe_top_output_flaps_long_16``,
+       ``pe_top_output_flaps_64_sim``
+     - Random unicast at 45% load in every class and multicast to every FI.
+       Six times, a random output is flooded for 250 cycles (120 above 8
+       links) by every other input with unicast and with segments of up to
+       16 cells to a group of that FI alone, and its link then goes down for
+       200 to 1,500 cycles (3,000 to 5,000 in the long line) while the others
+       keep sending to it. Each flap must find at least 8 unicast cells in
+       three or more classes queued on the output, and one flap at least a
+       multicast copy. Outside the flooded output and the outage, nothing
+       may be refused, lost or reordered, and cells sent to the output while
+       it is down count in field 9. The multicast pool, mixed traffic,
+       threshold, class share and permutation checks of the plane outage
+       test follow the flaps. For the class shares, ``OUT_WEIGHT0`` to ``5``
+       are set to 1, 2, 3, 4, 1 and 2, every input but input 0 floods output
+       0 in classes 0 to 5, and over 4,000 cycles (2,000 above 8 links) each
+       class must send its weight's share of output 0's cells within 17
+       cells.
+     - Passes at 4 links and in the long line. Known issue at 16 and 64
+       links (known issues). The 64-link line runs in the four-state
+       simulator alone, in about 80 s.
+
 The PE top testbench takes these readings where the specification leaves
 room:
 
@@ -1358,6 +1420,17 @@ room:
   lowered ALLOW total may have been dropped for lack of allowance. Such a
   segment may be sent by no output and count in field 11, or be sent to
   every member.
+* A segment's members are looked up soon after its first cell arrives. An
+  output that is not UP in the test's view, or came back less than 40
+  cycles before, when the first cell arrives or when the segment closes
+  may or may not take a copy. Such a copy may be missing or cut short, but
+  it starts with the segment's first cell and skips no cell.
+* A copy being sent when its output leaves UP is never resumed, so the next
+  multicast cell on that output after the outage must start a segment.
+* A cell or copy queued for an output that leaves UP may have been refused
+  before, so ``OUT_REFUSED`` may read up to those cells above the model.
+  Cells queued before an outage that leave after the link is back are
+  accepted as cells that may be lost.
 
 Run them with::
 
@@ -1960,6 +2033,10 @@ in ``make regress``.
    * - ``pe_top_link_down_4``, ``pe_top_header_drops_4``
      - A PE link held down at both ends, and cells that fail the header
        check or carry bad CRCs.
+   * - ``pe_top_plane_down_4``, ``pe_top_plane_down_pause_4``,
+       ``pe_top_output_flaps_4``, ``pe_top_one_permutation_4``
+     - Outputs that leave UP with unicast and multicast queued, and the
+       idle rule with the FI frames offset at random.
    * - ``fabric_reset_mid_traffic_sim``
      - Every chip reset at once in mid-traffic, with accesses in the first
        cycle after reset.
