@@ -360,6 +360,21 @@ Weaknesses
        loss has not been measured, and no PE top test reproduces it: the
        outage and flap tests gave the same results with and without the
        multicast picks taken early.
+   * - Plane failure tests and the PE's multicast share
+     - The first form of the overlapped read requests, in which a PE output
+       could take a multicast pick while its unicast reads were in flight
+       (see the item above), lost unicast packets in
+       ``fabric_mcast_cap_plane_fail`` at seeds 1 and 4 and passed at seeds
+       2 and 3. The PE cell trace showed PE 0 refusing 14 class 3 (seed 1)
+       and 13 class 1 (seed 4) unicast cells for its output link 0 at the
+       dynamic threshold, all counted in ``OUT_REFUSED``, while that output
+       sent at its full rate with a fair share per class. That form was
+       measured on a scratch copy of the RTL before its merge.
+       ``fabric_plane_fail_classes`` did not find the loss at seeds 1 to 4,
+       nor with one outage of 12,000 cycles (seeds 1 to 3) or 15,000
+       cycles (seeds 1 to 4). No fabric test checks the PE's multicast
+       share or its free rows, which the ports do not show, so a PE change
+       of this kind is found by one test at half the seeds tried.
    * - Timing
      - ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top

@@ -92,6 +92,10 @@ in Verilator (``--binary --timing --assert``) and in the simulator.
        the cells that the PEs counted as refused toward that FI and class
        and the copy's cells still fit in them. It also runs an ideal
        output-queued switch, which gives every packet a baseline latency.
+   * - PE cell trace
+     - ``ats_fabric_sb_pkg.sv``, ``ats_fabric_env_pkg.sv``
+     - Follows every cell through every PE from the link models, for the
+       tests that start it (see PE cell trace below).
    * - Port checkers
      - ``dv/checkers/ats_top_*.sv``
      - Bound to both tops in every fabric run (see below).
@@ -120,6 +124,39 @@ finished sending between ``a`` minus 4,000 cycles and ``b`` plus 2,000 cycles
 may be lost. A whole-fabric
 reset forgets every packet in flight. The scoreboard prints how many packets
 were lost under each rule.
+
+PE cell trace
+~~~~~~~~~~~~~
+
+A test can start a trace of every PE's cells at their ports. Each cell that
+a link model passes intact into a PE is expected on the output link of its
+destination FI (unicast) or of every member of its group (multicast), and
+each cell that a PE sends is matched to the cell it copies by source FI,
+class and sequence number, and group for multicast. Cells of one input flow
+leave an output in order (PE chapter, Cells), so a copy whose later flow
+mates leave first is taken as not sent, and a copy still waiting after the
+drain was never sent. The trace runs two checks at the end:
+
+* Every copy not sent, apart from those whose input or output link lost
+  lock between 3,000 cycles before the cell entered the PE and 4,000 cycles
+  after, must be counted by that PE in ``OUT_REFUSED`` or ``OUT_FULL_DROP``
+  of its output and class. The copies not sent outside the faults are
+  listed with the unicast cells their output held when they entered and
+  the cells it had started in the 1,000 cycles before.
+* An output must not start two cells more than 9 cycles apart (one phase
+  slot and the control slot) while it holds a unicast cell that entered 50
+  or more cycles before the missed phase slot and left after the gap (the
+  idle rule of the PE chapter, Cells). Gaps near a lock loss of the
+  output's own link are not judged.
+
+A cell counts as entered in the cycle its last beat reaches the PE, seven
+or eight cycles after beat 0, so the idle check is that much looser than
+the rule. A refused multicast copy is known only once a later copy of its
+flow leaves the same output, so the figures of what an output held count
+unicast cells alone. With ``+timeline`` the test also prints the unicast
+cells every output held in each 1,000 cycles, the most it held in each
+class and the longest time a unicast cell of each class waited in it. The
+trace assumes that no chip is reset while it runs.
 
 Port checkers
 ~~~~~~~~~~~~~
@@ -735,14 +772,40 @@ check every packet through the scoreboard as the other fabric tests do.
        PE took in less a quarter of the copies it sent are printed, which
        is the multicast it holds while no copy is refused. The allowance
        outstanding, which also counts against the cap, is not seen at the
-       ports.
+       ports. The line in ``tests.txt`` also runs the PE cell trace
+       (``+trace=1``).
      - unicast at the pool with a plane failed and multicast at its cap
      - Passes in Verilator at seed 1, and at seeds 2 to 5 run from a test
        list of their own. At seed 1 the PEs refused 1,092 multicast cells
        toward FI 0 and 1,209 toward FI 1, and 76 copies were lost as
        allowed. A copy of the test that read ``OUT_REFUSED`` of every class
        found no unicast cell refused at seeds 1 and 4. The unicast delivery
-       depends on these refusals (known issues, weaknesses).
+       depends on these refusals (known issues, weaknesses). With the PE
+       cell trace it passes at seeds 1 to 4, and every copy a PE did not
+       send outside the fault was counted in ``OUT_REFUSED`` of class 2.
+   * - ``fabric_plane_fail_classes``
+     - The traffic of ``fabric_mcast_cap_plane_fail`` with unicast in every
+       class but the multicast class 2, class 7 included, and the PE cell
+       trace. After 4,000 cycles both directions of every link of plane 1
+       lose lock for 3,000 cycles, and once PE 1 reads every link UP the
+       traffic runs 5,000 cycles more. This happens twice, then the
+       traffic stops and the fabric drains. The checks are those of
+       ``fabric_mcast_cap_plane_fail`` (``OUT_FULL_DROP``, link field 10
+       and error bit 4 at zero, losses only around the edges of each
+       outage or within the refused class 2 cells), the two checks of the
+       trace, and unicast of every class and multicast done more than
+       2,000 cycles after the last recovery must have arrived. ``+downs``,
+       ``+down``, ``+after`` and ``+warmup`` change the outages.
+     - unicast of seven classes and multicast at the cap through repeated
+       plane failures
+     - Passes in Verilator at seed 1 (the line in ``tests.txt``) and seed
+       2, in 68 to 80 s each, and at seeds 1 to 4 on the RTL before the
+       present overlapped read requests. At seed 1 on that RTL, 1,107 of
+       1,163 copies arrived and 56 were lost as allowed, no copy stayed
+       outstanding, and every copy the PEs did not send outside the
+       outages was counted in ``OUT_REFUSED`` of class 2. It does not find
+       the unicast loss of the first form of the overlapped read requests
+       (known issues, weaknesses).
    * - ``fabric_mcast_stall_control_loss``
      - Review case L3-10. ``fabric_mcast_egress_stall`` with one control
        beat in three corrupted on every link in both directions, from the

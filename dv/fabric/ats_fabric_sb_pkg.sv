@@ -91,6 +91,288 @@ package ats_fabric_sb_pkg;
     endfunction
   endclass
 
+  // A cell that entered a PE intact, waiting for the copy its output sends.
+  // The unicast cells its output still held at its arrival, and the cells
+  // that output started in the 1,000 cycles before, are kept for the report.
+  // Multicast copies are not counted there, because a refused copy is known
+  // only once a later copy of its flow leaves.
+  typedef struct {
+    int plane;
+    int out_link;
+    int src_fi;
+    int traffic_class;
+    bit mcast;
+    int dest;
+    int seq;
+    longint cycle_in;
+    longint cycle_passed;
+    int held_class;
+    int held_output;
+    int sent_recent;
+  } pe_cell_t;
+
+  // Output starts more than one phase slot apart while a unicast copy that
+  // arrived 50 or more cycles before the missed slot was waiting
+  typedef struct {
+    int plane;
+    int out_link;
+    longint from;
+    longint to_cycle;
+  } pe_gap_t;
+
+  typedef struct {
+    longint cycle_in;
+    longint cycle_out;
+    int traffic_class;
+  } pe_sent_t;
+
+  // Black-box trace of every PE. Each intact cell that a link model passes
+  // into a PE is expected on the output link of its destination (unicast) or
+  // of every member of its group (multicast). Cells of one input flow leave
+  // an output in order, so a copy whose later flow mates leave first has
+  // vanished inside the PE, and a copy still waiting at the end never left.
+  class ats_fab_pe_trace extends ats_fab_cell_listener;
+    ats_fab_model model;
+    pe_cell_t waiting[string][$];
+    pe_cell_t vanished[$];
+    pe_gap_t gaps[$];
+    pe_sent_t unicast_sent[int][$];
+    int cells_arrived[8];
+    int copies_sent[8];
+    int copies_unmatched[8];
+    local string unicast_keys[int][$];
+    local int held_output[int];
+    local int held_class[int];
+    local longint starts[int][$];
+
+    // Unicast cells held by each output, the most in the current 1,000
+    // cycles and in the whole run by class, and one line per plane for each
+    // 1,000 cycles
+    local int held_most[int];
+    int class_most[int];
+    local int started_by_class[int];
+    local longint sample_due;
+    string timeline[$];
+
+    function new(ats_fab_model model);
+      this.model = model;
+    endfunction
+
+    static function string key_of(int plane, int out_link, int src_fi, int traffic_class,
+                                  bit mcast);
+      return $sformatf("%0d/%0d/%0d/%0d/%0d", plane, out_link, src_fi, traffic_class, mcast);
+    endfunction
+
+    static function int output_of(int plane, int out_link);
+      return 64 * plane + out_link;
+    endfunction
+
+    local function void hold(pe_cell_t item, int step);
+      int out_index;
+      out_index = output_of(item.plane, item.out_link);
+      if (item.mcast) return;
+      if (!held_output.exists(out_index)) held_output[out_index] = 0;
+      if (!held_class.exists(8 * out_index + item.traffic_class)) held_class[8*out_index+item.traffic_class] = 0;
+      held_output[out_index] += step;
+      held_class[8*out_index+item.traffic_class] += step;
+      if (!held_most.exists(out_index) || held_output[out_index] > held_most[out_index])
+        held_most[out_index] = held_output[out_index];
+      if (!class_most.exists(8 * out_index + item.traffic_class) ||
+          held_class[8*out_index+item.traffic_class] > class_most[8*out_index+item.traffic_class])
+        class_most[8*out_index+item.traffic_class] = held_class[8*out_index+item.traffic_class];
+    endfunction
+
+    // Write the copies each output holds now and held at most since the
+    // last sample
+    local function void sample(longint cycle);
+      if (cycle < sample_due) return;
+      sample_due = cycle - cycle % 1000 + 1000;
+      for (int plane = 0; plane < model.num_planes; plane++) begin
+        string line;
+        line = $sformatf("pe%0d at cycle %0d, unicast cells held by output (most in the last 1,000 cycles):",
+                         plane, cycle);
+        for (int link = 0; link < model.num_fi; link++) begin
+          int index;
+          index = output_of(plane, link);
+          line = {line, $sformatf(" %0d (%0d)", held_output.exists(index) ? held_output[index] : 0,
+                                  held_most.exists(index) ? held_most[index] : 0)};
+          if (held_output.exists(index)) held_most[index] = held_output[index];
+        end
+        timeline.push_back(line);
+
+        // Cells each output started since the last sample, by cast and class
+        for (int link = 0; link < model.num_fi; link++) begin
+          int index;
+          int total;
+          index = output_of(plane, link);
+          line = $sformatf("pe%0d output link %0d started by class, unicast then multicast:", plane, link);
+          total = 0;
+          for (int k = 0; k < 16; k++) begin
+            int count;
+            count = started_by_class.exists(16 * index + k) ? started_by_class[16*index+k] : 0;
+            total += count;
+            line = {line, $sformatf("%s %0d", k == 8 ? " |" : "", count)};
+            started_by_class[16*index+k] = 0;
+          end
+          if (total > 0) timeline.push_back(line);
+        end
+      end
+    endfunction
+
+    local function void queue_copy(pe_cell_t item);
+      string key;
+      int out_index;
+      out_index = output_of(item.plane, item.out_link);
+      key = key_of(item.plane, item.out_link, item.src_fi, item.traffic_class, item.mcast);
+      if (!waiting.exists(key) && !item.mcast) unicast_keys[out_index].push_back(key);
+      item.held_output = held_output.exists(out_index) ? held_output[out_index] : 0;
+      item.held_class = held_class.exists(8 * out_index + item.traffic_class) ?
+          held_class[8*out_index+item.traffic_class] : 0;
+      item.sent_recent = starts.exists(out_index) ? starts[out_index].size() : 0;
+      waiting[key].push_back(item);
+      hold(item, 1);
+    endfunction
+
+    virtual function void cell_arrived(int fi, int plane, ats_fab_cell_record record,
+                                       longint cycle);
+      header_fields_t h;
+      pe_cell_t item;
+      h = record.header();
+      if (h.cell_type != 1 && h.cell_type != 2) return;
+      cells_arrived[plane]++;
+      sample(cycle);
+      item.plane = plane;
+      item.src_fi = h.src_fi;
+      item.traffic_class = h.traffic_class;
+      item.mcast = (h.cell_type == 2);
+      item.dest = h.dest;
+      item.seq = h.seq;
+      item.cycle_in = cycle;
+      item.cycle_passed = -1;
+      if (!item.mcast) begin
+        item.out_link = h.dest;
+        queue_copy(item);
+      end else if (model.group_members.exists(h.dest)) begin
+        for (int m = 0; m < model.num_fi; m++) begin
+          if (!model.group_members[h.dest][m]) continue;
+          item.out_link = m;
+          queue_copy(item);
+        end
+      end
+    endfunction
+
+    // Oldest unicast copy still waiting for an output
+    local function longint oldest_unicast(int out_index);
+      longint oldest;
+      oldest = -1;
+      if (!unicast_keys.exists(out_index)) return oldest;
+      foreach (unicast_keys[out_index][k]) begin
+        string key;
+        key = unicast_keys[out_index][k];
+        if (waiting[key].size() == 0) continue;
+        if (oldest < 0 || waiting[key][0].cycle_in < oldest) oldest = waiting[key][0].cycle_in;
+      end
+      return oldest;
+    endfunction
+
+    local function void note_start(int out_index, int plane, int out_link, longint cycle);
+      longint oldest;
+      if (starts.exists(out_index) && starts[out_index].size() > 0) begin
+        longint last;
+        last = starts[out_index][$];
+        oldest = oldest_unicast(out_index);
+        if (cycle - last > 9 && oldest >= 0 && oldest + 50 <= last + 9) begin
+          pe_gap_t gap;
+          gap.plane = plane;
+          gap.out_link = out_link;
+          gap.from = last;
+          gap.to_cycle = cycle;
+          gaps.push_back(gap);
+        end
+      end
+      starts[out_index].push_back(cycle);
+      while (starts[out_index][0] < cycle - 1000) void'(starts[out_index].pop_front());
+    endfunction
+
+    virtual function void cell_sent(int fi, int plane, logic [127:0] header, longint cycle);
+      header_fields_t h;
+      string key;
+      int index;
+      int out_index;
+      h = decode_header(header);
+      if (h.cell_type != 1 && h.cell_type != 2) return;
+      copies_sent[plane]++;
+      out_index = output_of(plane, fi);
+      note_start(out_index, plane, fi, cycle);
+      begin
+        int class_key;
+        class_key = 16 * out_index + 8 * (h.cell_type == 2) + h.traffic_class;
+        if (!started_by_class.exists(class_key)) started_by_class[class_key] = 0;
+        started_by_class[class_key]++;
+      end
+      key = key_of(plane, fi, h.src_fi, h.traffic_class, h.cell_type == 2);
+      index = -1;
+      if (waiting.exists(key)) begin
+        foreach (waiting[key][i]) begin
+          if (waiting[key][i].seq == h.seq && (h.cell_type == 1 || waiting[key][i].dest == h.dest)) begin
+            index = i;
+            break;
+          end
+        end
+      end
+      if (index < 0) begin
+        copies_unmatched[plane]++;
+        return;
+      end
+      for (int i = 0; i < index; i++) begin
+        pe_cell_t item;
+        item = waiting[key].pop_front();
+        item.cycle_passed = cycle;
+        vanished.push_back(item);
+        hold(item, -1);
+      end
+      begin
+        pe_cell_t item;
+        pe_sent_t sent;
+        item = waiting[key].pop_front();
+        hold(item, -1);
+        if (!item.mcast) begin
+          sent.cycle_in = item.cycle_in;
+          sent.cycle_out = cycle;
+          sent.traffic_class = item.traffic_class;
+          unicast_sent[out_index].push_back(sent);
+        end
+      end
+    endfunction
+
+    // Every copy not sent: the vanished ones, then those still waiting
+    function void not_sent(ref pe_cell_t cells[$]);
+      cells = vanished;
+      foreach (waiting[key]) foreach (waiting[key][i]) cells.push_back(waiting[key][i]);
+    endfunction
+
+    // A sent unicast copy that had waited 50 cycles at the missed slot of a
+    // gap and was still waiting at its end, or -1
+    function int idle_witness(pe_gap_t gap);
+      int out_index;
+      out_index = output_of(gap.plane, gap.out_link);
+      foreach (unicast_sent[out_index][i])
+        if (unicast_sent[out_index][i].cycle_in + 50 <= gap.from + 9 &&
+            unicast_sent[out_index][i].cycle_out >= gap.to_cycle)
+          return i;
+      return -1;
+    endfunction
+
+    static function string describe(pe_cell_t item);
+      return $sformatf(
+          "pe%0d %s cell fi%0d c%0d %s%0d seq %0d into the PE at cycle %0d, %s on output link %0d, which then held %0d unicast cells (%0d of the class) and had started %0d cells in the 1,000 cycles before",
+          item.plane, item.mcast ? "multicast" : "unicast", item.src_fi, item.traffic_class,
+          item.mcast ? "group " : "to fi", item.dest, item.seq, item.cycle_in,
+          item.cycle_passed >= 0 ? $sformatf("passed over at cycle %0d", item.cycle_passed) :
+          "never sent", item.out_link, item.held_output, item.held_class, item.sent_recent);
+    endfunction
+  endclass
+
   class ats_fab_scoreboard extends ats_fab_egress_listener;
     ats_fab_model model;
     ats_fab_sb_ingress ingress;
