@@ -25,8 +25,9 @@ Results
 Every figure below was measured by ``make synth`` with the filelist and the
 parameters given. Area is in um2 and slack in ps. Units other than the tops
 are read through ``rtl/fi.f`` or one of ``syn/synth_*.f`` with the top named.
-The PE top at 16 links and the spray were measured on the merged RTL, and
-the VOQ scheduler on the merged scheduler. Every other unit
+The PE top at 16 links, the PE buffer's read arbiter and output and the
+spray were measured on the merged RTL, and the VOQ scheduler on the merged
+scheduler. Every other unit
 was measured on its own branch of the work just before it was merged.
 
 .. list-table:: Units that meet 450 MHz
@@ -150,11 +151,19 @@ was measured on its own branch of the work just before it was merged.
 
    * - ``ats_pe_buffer_read_arb``
      - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6 STAGES=4``
-     - 21,418
-     - 593
-     - 2,400.7
-     - 26.5
-     - A port's group to a lane's row register
+     - 21,344
+     - 664
+     - 2,405.1
+     - 40.5
+     - A port's group through a stage's compares to a boundary's valid
+       register
+   * - ``ats_pe_buffer_output``
+     - ``CELL_GROUPS=64 ROW_WIDTH=6 COUNT_WIDTH=13``
+     - 15,438
+     - 4,256
+     - 2,284.6
+     - 890.1
+     - A multicast head entry through the segment count to the pop port
    * - ``ats_pe_buffer_alloc``
      - ``CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1``
      - 136,211
@@ -172,8 +181,15 @@ was measured on its own branch of the work just before it was merged.
      - 115.4
      - Table ready port to a lookup queue's count
 
-The read arbiter at 64 links gained the claims and the held write groups
-and still meets the clock, by 2 ps in the layout estimate. The allocator at
+The read arbiter at 64 links meets the clock by 3 ps in the layout
+estimate. The row that each lane took travels through the stage boundaries
+beside its group, and an output's wait count restarts when its request
+stops, not at the choice, which keeps the count off the choice path. The
+read arbiter and the output were measured on the present RTL with ``make
+synth NPROC=2 SYNTH_BUILDS=rtl/pe.f:UNIT`` and the parameters in the
+table. In the output, a class's unicast ready is a compare of two
+registers (1,043.6 ps to spare at the port), because the pick is taken
+into a register of its own and its cell is found a cycle later. The allocator at
 64 links is measured with
 ``make synth SYNTH_BUILDS=rtl/pe.f:ats_pe_buffer_alloc SYNTH_PARAMETERS="CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1"``,
 and its layout estimate meets the clock by 17 ps. It missed by 102.5 ps in
