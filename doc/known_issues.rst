@@ -54,18 +54,20 @@ Features not built
    * - CI run time
      - Not measured on two cores. The latest clean-clone ``.ci/run`` (CI
        set, an empty home folder and a cold compiler cache, eight cores
-       shared with one other build for part of the run) passed in 1,348 s:
-       lint 108 s, the test step 1,072 s (321 passed, 0 failed, 6 known),
-       elab 5 s, the proofs beside the tests, and the mutant step 163 s on
-       eight jobs (41 rows, 37 killed, 4 proved, 0 waived, 0 known
-       survivors, 0 failed). That is 22 minutes on eight cores, inside the
-       aim of 30. The test step took 7,524 s of processor time, the mutant
-       step 1,094 s, and the proofs about 430 s of one core, so with lint
-       (at most 860 s) the run needs about 9,900 s of processor time, about
-       83 minutes on two cores if they stay busy, inside the 120-minute
-       limit. It has not been run on two cores. The larger processor times
-       below were measured on a machine under heavy load. The run before it, on the same machine,
-       passed in 3,236 s with eight cores shared with one layout run. An earlier
+       shared with one Verilator build at the lowest priority for most of
+       the run) passed in 1,614 s: lint 107 s, the test step 1,276 s (335
+       passed, 0 failed, 8 known), elab 6 s, the proofs beside the tests
+       (432 s), and the mutant step 225 s on eight jobs (41 rows, 37
+       killed, 4 proved, 0 waived, 0 known survivors, 0 failed). That is 27
+       minutes on eight cores, inside the aim of 30 only just. The test
+       step took 8,778 s of processor time, the mutant step 1,322 s, and
+       the proofs about 430 s of one core, so with lint (at most 860 s) the
+       run needs about 11,400 s of processor time, about 95 minutes on two
+       cores if they stay busy, inside the 120-minute limit. It has not
+       been run on two cores. The larger processor times
+       below were measured on a machine under heavy load. The run before it passed in 1,348 s
+       with 321 tests, and an older one in 3,236 s with eight cores shared
+       with one layout run. An earlier
        clean-clone ``.ci/run`` with an empty home
        folder, on eight cores, ran lint in 199 s and the test step in
        3,137 s (293 passed, one failed), ended elab and the proofs by
@@ -156,15 +158,6 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        FIs other than FI 1, the FI that is reset, and 26 copies stayed
        outstanding from cycle 71,150 to the end of both drains. Not yet
        traced.
-   * - ``pe_top_unicast_all_64``, ``pe_top_link_down_64``
-     - Not run in Verilator since PE buffer outputs request a read while
-       another is in flight, because their build takes 11 to 53 minutes
-       (above). Before that change both broke the idle rule of the PE
-       chapter (Cells), holding a cell up to 82 and 68 cycles, the same in
-       both simulators. Their ``_sim`` lines, the same tests at the same
-       seeds in the four-state simulator, pass, as do
-       ``pe_top_permutation_64`` at seeds 1 to 40 and ``pe_buffer_perm_64``
-       (Verification, PE top testbench).
    * - ``pe_top_plane_down_16``, ``pe_top_output_flaps_16``,
        ``pe_top_plane_down_64_sim``, ``pe_top_output_flaps_64_sim``
      - After an outage shorter than the time an output needs to discard what

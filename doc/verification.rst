@@ -1247,9 +1247,9 @@ simulator.
        down). The plain lines build ``pe_top64.f`` in Verilator and run in
        ``make regress``. The ``_sim`` lines run the same tests at the same
        seeds in the four-state simulator through ``pe_top64_sim.f``, in CI.
-     - The ``_sim`` lines pass, about a minute each. The Verilator lines
-       have not been run since PE buffer outputs request a read while
-       another is in flight (known issues).
+     - Pass. The ``_sim`` lines take about a minute each. The Verilator
+       lines took about three minutes each after a build of 1,092 s, run
+       at the lowest priority beside a CI run.
    * - ``pe_top_entries_4``, ``_16``
      - Cells at the link rate and one addressed entry per frame from every
        FI, to every destination in turn, with 5% of entries to a destination

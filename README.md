@@ -196,12 +196,11 @@ are in `doc/known_issues.rst`.
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
 VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
-the Verilator builds of the PE top's unicast and link-down tests at 64 links
-have not been run since the idle rule was mended, the PE multicast test at
-64 links broke its refusal bound when last run, a PE output that leaves UP
+the PE multicast test at 64 links broke its refusal bound when last run,
+a PE output that leaves UP
 can send part of a multicast copy, or a paused copy, that was queued before
 the outage once it is back, `make pnr` does not
 pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
-measured over the whole suite, and `make ci`, which took 22 minutes on
+measured over the whole suite, and `make ci`, which took 27 minutes on
 eight cores in the latest clean-clone `.ci/run`, has not been run on two
-cores (about 83 minutes computed from its processor time).
+cores (about 95 minutes computed from its processor time).
