@@ -82,8 +82,10 @@ sender toward the receiver.
      - Meaning
    * - 0
      - ``SYNC``
-     - The sender has no session with the receiver and is asking for one.
-       The payload is zero and is ignored.
+     - The entry is a session entry. Without ``UP`` the sender has no session
+       with the receiver and is asking for one; with ``ACK`` and ``UP`` it is
+       an answer from a session that is UP (see `Sessions`_). The payload is
+       zero and is ignored.
    * - 1
      - ``ACK``
      - With ``SYNC`` only: the sender has received a ``SYNC`` entry from the
