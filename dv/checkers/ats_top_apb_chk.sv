@@ -109,6 +109,13 @@ module ats_top_apb_chk
   )))
   else $error("apb: unknown response");
 
+  // A read is refused only at an unmapped address, which reads as zero
+  a_error_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && !pwrite && pslverr |-> prdata == '0)
+  else $error("apb: refused read of 0x%04h returned 0x%08h, not zero", $sampled(paddr),
+              $sampled(prdata));
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else $error("apb: irq unknown");

@@ -570,6 +570,7 @@ module ats_csr_tb;
     end
     apb_read(16'h400 + 16'(16 * PORTS), data, err);
     expect_eq("short counter beyond last link pslverr", 32'(err), 1);
+    expect_eq("short counter beyond last link data", data, 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -834,17 +835,21 @@ module ats_csr_tb;
     // Unmapped, read-only and counter writes
     apb_read(16'h0F0, data, err);
     expect_eq("unmapped read pslverr", 32'(err), 1);
+    expect_eq("unmapped read data", data, 0);
     apb_write(16'h000, 32'h1234, err);
     expect_eq("read-only write pslverr", 32'(err), 1);
     apb_write(LINK_BASE, 32'h1234, err);
     expect_eq("counter write pslverr", 32'(err), 1);
     apb_read(LINK_BASE + 16'(128 * PORTS), data, err);
     expect_eq("counter beyond the last link pslverr", 32'(err), 1);
+    expect_eq("counter beyond the last link data", data, 0);
     apb_read(LINK_BASE + 16'(8 * LINK_FIELDS), data, err);
     expect_eq("link field beyond the last pslverr", 32'(err), 1);
+    expect_eq("link field beyond the last data", data, 0);
     if (!IS_PE) begin
       apb_read(VOQ_ENQ_BASE + 16'(8 * QUEUES), data, err);
       expect_eq("queue beyond the last pslverr", 32'(err), 1);
+      expect_eq("queue beyond the last data", data, 0);
     end
     read_expect("ID unchanged", 16'h000, {16'h4154, IS_PE ? 8'd2 : 8'd1, 8'd1});
 
