@@ -172,6 +172,7 @@ package ats_fabric_feature_tests_pkg;
         "pe_reset_in_restart": pe_reset_in_restart();
         "plane_flap": plane_flap();
         "statistics": statistics();
+        "registers_unmapped": registers_unmapped();
         default: super.run(name);
       endcase
     endtask
@@ -1059,6 +1060,92 @@ package ats_fabric_feature_tests_pkg;
       env.read_counter(1'b1, plane, REG_LINK_DOWN + pe_base, value);
       env.check(value == 0, $sformatf("pe%0d link %0d: LINK_DOWN %0d, model 0", plane, fi,
                                       value));
+    endtask
+
+    // ---------------------------------------------------------------------
+    // Reads of unmapped addresses. The Registers chapter of the
+    // specification: a read of an unmapped address returns zero with
+    // pslverr high. Every chip is read at addresses between registers, past
+    // the last link, link field, class, host port and queue of its counter
+    // arrays, and at the registers and arrays of the other chip. Each read
+    // is followed by a read of ID, which must give the chip's value. The
+    // reads are made once the fabric is up, while traffic flows, and after
+    // it has drained, when the counters next to these addresses hold
+    // counts.
+    // ---------------------------------------------------------------------
+    function void unmapped_addresses(bit is_pe, ref logic [15:0] list[$]);
+      int links;
+      int fields;
+      links  = is_pe ? TB_PE_LINKS : FABRIC_PLANES;
+      fields = is_pe ? 13 : 7;
+      list   = '{16'h018, 16'h01C, 16'h034, 16'h03C, 16'h050, 16'h0FC, 16'h1FC, 16'h21C, 16'h2FC,
+                 16'h30C, 16'h0FFC, 16'hFFFC};
+      list.push_back(16'(16'h400 + 16 * links));
+      list.push_back(16'(REG_LINK_COUNTERS + 128 * links));
+      list.push_back(16'(REG_LINK_COUNTERS + 8 * fields));
+      if (is_pe) begin
+        list.push_back(16'h120);
+        list.push_back(REG_PKT_DROP);
+        list.push_back(16'h3000);
+        list.push_back(REG_VOQ_ENQ);
+        list.push_back(16'(16'h4000 + 64 * links));
+        list.push_back(16'(16'h5000 + 64 * links));
+        list.push_back(16'(16'h6000 + 64 * links));
+        list.push_back(16'h7000);
+      end else begin
+        list.push_back(16'h10C);
+        list.push_back(16'h1C8);
+        list.push_back(REG_HDR_DROP);
+        list.push_back(16'(16'h3000 + 8 * 6));
+        list.push_back(16'(REG_HOST_COUNTERS + 64 * NUM_HOST_PORTS));
+        list.push_back(16'(REG_VOQ_ENQ + 8 * 520));
+        list.push_back(16'(REG_VOQ_DEQ + 8 * 520));
+        list.push_back(16'(16'hC000 + 8 * 520));
+        list.push_back(16'h4000);
+      end
+    endfunction
+
+    task read_unmapped(bit is_pe, int index, string when);
+      logic [15:0] list[$];
+      logic [31:0] data;
+      bit slverr;
+      string chip;
+
+      unmapped_addresses(is_pe, list);
+      chip = $sformatf("%s%0d", is_pe ? "pe" : "fi", index);
+      foreach (list[k]) begin
+        if (is_pe) env.pe_apb[index].access(1'b0, list[k], 0, data, slverr);
+        else env.fi_apb[index].access(1'b0, list[k], 0, data, slverr);
+        env.check(data === 32'h0 && slverr, $sformatf(
+                  "%s %s: read of unmapped 0x%04h gave 0x%08h with pslverr %0d, expected zero with pslverr 1",
+                  chip, when, list[k], data, slverr));
+        if (is_pe) env.pe_apb[index].expect_read(REG_ID, ID_PE);
+        else env.fi_apb[index].expect_read(REG_ID, ID_FI);
+      end
+    endtask
+
+    task read_unmapped_all(string when);
+      for (int fi = 0; fi < env.num_fi; fi++) read_unmapped(1'b0, fi, when);
+      for (int plane = 0; plane < env.num_planes; plane++) read_unmapped(1'b1, plane, when);
+    endtask
+
+    task registers_unmapped();
+      ats_fab_random_traffic traffic;
+      logic [31:0] value;
+
+      random_hosts(600, 1000, 20, 700);
+      env.bring_up();
+      read_unmapped_all("once up");
+      traffic = new(env.seed, env.num_fi, 6);
+      env.set_traffic(traffic);
+      env.cycles(1500);
+      read_unmapped_all("in traffic");
+      env.drain(30000);
+      expect_all_delivered();
+      env.read_counter(1'b0, 0, REG_LINK_COUNTERS, value);
+      env.check(value != 0, "fi0 link 0 sent no cells, so the counters hold no counts");
+      read_unmapped_all("after traffic");
+      env.note("reads of unmapped addresses made at every chip in three phases");
     endtask
   endclass
 
