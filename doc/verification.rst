@@ -175,8 +175,10 @@ Port checkers
        64 to 9,216 bytes. At the ingress: no ``tready`` while in reset.
    * - ``ats_top_apb_chk``
      - Setup then access phase, stable access until ``pready``, ``pstrb``
-       all ones on writes, ``pready`` high in every access phase, and known
-       ``pslverr``, ``prdata`` and ``irq``.
+       all ones on writes, ``pready`` high in every access phase, known
+       ``pslverr``, ``prdata`` and ``irq``, and zero ``prdata`` on a read
+       completed with ``pslverr``, which the register map gives only at an
+       unmapped address (Registers).
    * - ``ats_top_pcs_chk``
      - On every transmit port: ``sop`` on control beats and with ``valid``
        only, no beat in reset, only control beats in the control slot, cells
@@ -624,6 +626,16 @@ repeated with assertion failures counted but not stopping the run.
      - counter read after faults
      - Known issue. The link fields match. ``OUT_CELLS`` reads 0 for every
        output and class, 123 of the 128 compared counters.
+   * - ``fabric_registers_unmapped``
+     - Reads of unmapped addresses at every FI and PE (Registers: zero with
+       ``pslverr``): gaps between registers, the address past the last link,
+       link field, short link counter, class, host port and queue of each
+       counter array, the other chip's registers and arrays, and the top
+       word. Each is followed by a read of ``ID``. The reads are made once
+       the fabric is up, 1,500 cycles into random unicast and multicast
+       traffic, and after it has drained with every copy delivered.
+     - unmapped read, refused read next to counters holding counts
+     - Passes in both simulators (seed 1).
    * - ``fabric_strict_hold``
      - Review case DR-4. Ports 1 to 3 of FI 1 send 9,216-byte packets in
        classes 6 and 7 to FIs 2 and 3 at full rate, and 1,500 cycles later
@@ -1644,6 +1656,13 @@ of the specification that the row breaks, and passes in both simulators.
        is urgent, or in the control beat right after one that held it, also
        when it went in an extra control beat (Plane link
        behaviour, Control beat contents).
+   * - ``fabric_registers_unmapped``, and the data checks of ``csr_fi``
+       and ``csr_pe``
+     - A read of an unmapped address returns zero with ``pslverr`` high
+       (Registers), at the ports of every FI and PE top and of the CSR
+       block. Row 45 returns all ones there. The APB checker's
+       ``a_error_read_zero`` checks the same rule on every refused read of
+       a top or the CSR block.
 
 Every mutant that its tests do not kill is listed in
 ``dv/mutants/survivors.tsv`` with its state and reason.
@@ -1875,6 +1894,18 @@ are the ones to compare.
        By the estimates of ``dv/run_times.tsv`` the tests that rows 13,
        16, 17 and 26 ran as survivors took about 1,850 s of processor time,
        which their proofs now replace.
+   * - Row 45
+     - ``scripts/mutants.py run --id 45 --no-baseline -j 8``, the row's
+       filter narrowed to one test for each run
+     - Killed by ``csr_fi`` in 30 s of processor time, and by
+       ``fabric_registers_unmapped`` in 410 s, 389 s of it the fabric
+       build. In both the APB checker's ``a_error_read_zero`` failed first;
+       with that assertion held true in a trial copy of the checker, the
+       tests' own data checks killed the row too. ``csr_fi`` is recorded as
+       its killer. A one-off run of ``fabric_registers_unmapped`` on the
+       fabric built with ``ATS_ASAP7_MACROS`` and the macro models of
+       ``rtl/sim`` passed on the RTL and failed on a copy with row 45,
+       at the first unmapped read of FI 0, in the checker and in the test.
    * - Whole mutant step
      - ``make mutants MUTANT_ARGS="--no-baseline --record -j 2"``
      - 41 rows in 2,484 s on two jobs of a loaded machine: 3,782 s of
