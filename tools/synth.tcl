@@ -90,12 +90,14 @@ report_checks -path_count 5 > $out_dir/timing.txt
 report_cell_usage > $out_dir/cells.txt
 report_results
 
-# Worst path between each pair of kept units
+# Failing endpoints, and the worst path between each pair of units
+# endpoints.txt lists every endpoint with negative slack, one line each.
 # Every endpoint with less than unit_margin of slack is reported with its
-# worst path, and each path is filed under the kept instances of its start and
-# end, the part of a cell's name before its first slash ("top" for the top's
-# own cells and ports). units.txt holds one line for each pair and unit_paths.txt the worst
-# path of each.
+# worst path, and each path is filed under the units of its start and end,
+# the part of a cell's name before its first slash, or before its first dot
+# where the units were flattened ("top" for the top's own cells and ports).
+# units.txt holds one line for each pair and unit_paths.txt the worst path of
+# each.
 set unit_margin 200
 proc unit_of {name} {
   set cell [file dirname $name]
@@ -104,59 +106,61 @@ proc unit_of {name} {
   }
   set cut [string first / $cell]
   if {$cut < 0} {
+    set cut [string first . $cell]
+  }
+  if {$cut < 0} {
     return top
   }
   return [string range $cell 0 [expr {$cut - 1}]]
 }
-if {$keep ne ""} {
-  report_checks -slack_max $unit_margin -path_count 50000 > $out_dir/paths.txt
-  set handle [open $out_dir/paths.txt r]
-  set text [read $handle]
-  close $handle
-  array set worst {}
-  array set count {}
-  array set worst_path {}
-  set path ""
-  set endpoint ""
-  foreach line [split $text "\n"] {
-    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> endpoint slack]} {
-      set path $line\n
-      continue
-    }
-    append path $line\n
-    if {[regexp {^Startpoint (\S+),} $line -> startpoint]} {
-      set pair "[unit_of $startpoint] [unit_of $endpoint]"
-      if {![info exists worst($pair)] || $slack < $worst($pair)} {
-        set worst($pair) $slack
-      }
-      incr count($pair)
-    }
-    if {[regexp {slack \((violated|met)\)} $line] && [info exists pair]} {
-      if {$worst($pair) == $slack && ![info exists worst_path($pair)]} {
-        set worst_path($pair) $path
-      }
-      unset pair
-    }
+report_checks -slack_max 0 -path_count 10000000 -format end > $out_dir/endpoints.txt
+report_checks -slack_max $unit_margin -path_count 50000 > $out_dir/paths.txt
+set handle [open $out_dir/paths.txt r]
+set text [read $handle]
+close $handle
+array set worst {}
+array set count {}
+array set worst_path {}
+set path ""
+set endpoint ""
+foreach line [split $text "\n"] {
+  if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> endpoint slack]} {
+    set path $line\n
+    continue
   }
-  set rows {}
-  foreach pair [array names worst] {
-    lappend rows [list $worst($pair) {*}$pair $count($pair)]
-  }
-  set handle [open $out_dir/units.txt w]
-  puts $handle "# slack start end endpoints, slack under $unit_margin ps"
-  foreach row [lsort -real -index 0 $rows] {
-    puts $handle [join $row " "]
-  }
-  close $handle
-  set handle [open $out_dir/unit_paths.txt w]
-  foreach row [lsort -real -index 0 $rows] {
-    set pair [lrange $row 1 2]
-    if {[info exists worst_path($pair)]} {
-      puts $handle $worst_path($pair)
+  append path $line\n
+  if {[regexp {^Startpoint (\S+),} $line -> startpoint]} {
+    set pair "[unit_of $startpoint] [unit_of $endpoint]"
+    if {![info exists worst($pair)] || $slack < $worst($pair)} {
+      set worst($pair) $slack
     }
+    incr count($pair)
   }
-  close $handle
+  if {[regexp {slack \((violated|met)\)} $line] && [info exists pair]} {
+    if {$worst($pair) == $slack && ![info exists worst_path($pair)]} {
+      set worst_path($pair) $path
+    }
+    unset pair
+  }
 }
+set rows {}
+foreach pair [array names worst] {
+  lappend rows [list $worst($pair) {*}$pair $count($pair)]
+}
+set handle [open $out_dir/units.txt w]
+puts $handle "# slack start end endpoints, slack under $unit_margin ps"
+foreach row [lsort -real -index 0 $rows] {
+  puts $handle [join $row " "]
+}
+close $handle
+set handle [open $out_dir/unit_paths.txt w]
+foreach row [lsort -real -index 0 $rows] {
+  set pair [lrange $row 1 2]
+  if {[info exists worst_path($pair)]} {
+    puts $handle $worst_path($pair)
+  }
+}
+close $handle
 
 # Write the summary read by make synth
 set handle [open $out_dir/results.txt r]
