@@ -8,6 +8,7 @@ bind ats_fi_voq_bm ats_fi_voq_bm_chk #(
     .rst_n(rst_n),
     .data_slot(frame.data_slot),
     .data_slot_local(data_slot_q),
+    .data_slot_next(data_slot_next_q),
     .slot_phase(frame.data_slot_index[2:0]),
     .init_done(init_done),
     .write(packer_bm_write),
@@ -62,10 +63,12 @@ bind ats_fi_voq_bm_column ats_fi_voq_bm_column_chk #(
     .pop        (pop),
     .issue      (issue),
     .count      (queue_count_q),
-    .read_valid (read_valid),
-    .bank_read  (bank_read),
+    .read_valid (read_valid_q),
+    .bank_read  (ram_en_q & ~ram_we_q),
     .bank_write (bank_write),
-    .issue_bank (candidate_bank)
+    .issue_bank (head_bank),
+    .stage_load (stage_load),
+    .bank_open  (bank_open_q)
 );
 
 bind ats_fi_voq_bm_queues ats_fi_voq_bm_queues_chk #(

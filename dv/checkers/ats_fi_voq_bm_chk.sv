@@ -9,6 +9,7 @@ module ats_fi_voq_bm_chk #(
     input logic rst_n,
     input logic data_slot,
     input logic data_slot_local,
+    input logic data_slot_next,
     input logic [2:0] slot_phase,
     input logic init_done,
     // The chunk data is checked by the testbench, not here
@@ -201,5 +202,9 @@ module ats_fi_voq_bm_chk #(
   a_data_slot_local :
   assert property (@(posedge clk) disable iff (!rst_n) data_slot_local == data_slot)
   else $error("voq_bm: own data slot flag %0b, frame %0b", data_slot_local, data_slot);
+
+  a_data_slot_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> data_slot == $past(data_slot_next))
+  else $error("voq_bm: next data slot flag %0b, frame %0b", $past(data_slot_next), data_slot);
 
 endmodule

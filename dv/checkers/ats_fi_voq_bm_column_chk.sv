@@ -16,7 +16,9 @@ module ats_fi_voq_bm_column_chk #(
     input logic                               read_valid,
     input logic [                  BANKS-1:0] bank_read,
     input logic [                  BANKS-1:0] bank_write,
-    input logic [          $clog2(BANKS)-1:0] issue_bank [ats_pkg::NUM_HOST_PORTS]
+    input logic [          $clog2(BANKS)-1:0] issue_bank [ats_pkg::NUM_HOST_PORTS],
+    input logic [                  BANKS-1:0] stage_load,
+    input logic [                  BANKS-1:0] bank_open
 );
 
   import ats_pkg::*;
@@ -62,6 +64,11 @@ module ats_fi_voq_bm_column_chk #(
   a_bank_single :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == '0)
   else $error("voq_bm column: bank read and written in one cycle");
+
+  // A write parks only in a bank whose parked write is gone or leaving
+  a_stage_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (stage_load & ~bank_open) == '0)
+  else $error("voq_bm column: parked write overwritten");
 
   a_read_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_read))

@@ -195,16 +195,21 @@ module ats_fi_voq_bm #(
   // Set the data slot flag in a register of its own, the way the frame timer
   // sets its control slot flag from the frame cycle. The flag gates every
   // bank read, and taken from the frame input it missed the clock at 32,768
-  // cells, where each bank decodes sixteen macro rows.
+  // cells, where each bank decodes sixteen macro rows. The cell buffer also
+  // takes the flag of the next cycle, because it registers each read a cycle
+  // ahead of its bank.
   localparam logic [5:0] LAST_DATA_CYCLE = 6'd31;
 
   logic data_slot_q;
+  logic data_slot_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_slot_q <= 1'b1;
+      data_slot_q      <= 1'b1;
+      data_slot_next_q <= 1'b1;
     end else begin
-      data_slot_q <= (frame.frame_cycle != LAST_DATA_CYCLE);
+      data_slot_q      <= (frame.frame_cycle != LAST_DATA_CYCLE);
+      data_slot_next_q <= (frame.frame_cycle != LAST_DATA_CYCLE - 6'd1);
     end
   end
 
@@ -214,17 +219,18 @@ module ats_fi_voq_bm #(
       .BANKS            (BANKS),
       .WRITE_QUEUE_DEPTH(WRITE_QUEUE_DEPTH)
   ) u_cellbuf (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .data_slot  (data_slot_q),
-      .write      (packer_bm_write),
-      .write_ready(bm_packer_write_ready),
-      .read_valid (spray_bm_read_valid),
-      .read       (spray_bm_read),
-      .beat_valid (bm_spray_beat_valid),
-      .beat       (bm_spray_beat),
-      .free_valid (spray_bm_free_valid),
-      .free_cell  (spray_bm_free.cell_ptr[PTR_WIDTH-1:0])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .data_slot      (data_slot_q),
+      .data_slot_next (data_slot_next_q),
+      .write          (packer_bm_write),
+      .write_ready    (bm_packer_write_ready),
+      .read_valid     (spray_bm_read_valid),
+      .read           (spray_bm_read),
+      .beat_valid     (bm_spray_beat_valid),
+      .beat           (bm_spray_beat),
+      .free_valid     (spray_bm_free_valid),
+      .free_cell      (spray_bm_free.cell_ptr[PTR_WIDTH-1:0])
   );
 
   // ---------------------------------------------------------------------------

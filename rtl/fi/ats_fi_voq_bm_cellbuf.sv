@@ -10,6 +10,7 @@ module ats_fi_voq_bm_cellbuf #(
     input logic clk,
     input logic rst_n,
     input logic data_slot,
+    input logic data_slot_next,
     input ats_pkg::packer_bm_write_t [ats_pkg::NUM_HOST_PORTS-1:0] write,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CELL_COLUMNS-1:0] write_ready,
     input logic [NUM_PLANES-1:0] read_valid,
@@ -35,27 +36,46 @@ module ats_fi_voq_bm_cellbuf #(
   logic [BEAT_INDEX_WIDTH-1:0] beat_q[NUM_PLANES];
   logic [NUM_PLANES-1:0][PAIRS-1:0] pair_select_q;
 
+  logic [NUM_PLANES-1:0][PAIRS-1:0] pair_select_ahead;
+  logic [NUM_PLANES-1:0][PAIRS-1:0] pair_select_next;
+  logic [PTR_WIDTH-1:0] cell_next[NUM_PLANES];
+
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : gen_plane_state
     logic start;
-    assign start = data_slot && read_valid[plane];
+    logic advance;
+    logic active_next;
+    logic [BEAT_INDEX_WIDTH-1:0] beat_next;
+
+    assign start   = data_slot && read_valid[plane];
+    assign advance = data_slot && active_q[plane];
 
     // Keep the pair being read as a one-hot copy of the beat, because a
     // decoded beat put the column forward compare past the clock
+    assign pair_select_ahead[plane] = advance ? pair_select_q[plane] << 1 : pair_select_q[plane];
+    assign pair_select_next[plane] = start ? PAIRS'(1) : pair_select_ahead[plane];
+    assign cell_next[plane] = start ? read[plane].cell_ptr[PTR_WIDTH-1:0] : cell_q[plane];
+
+    always_comb begin
+      active_next = active_q[plane];
+      beat_next = beat_q[plane];
+      if (start) begin
+        active_next = 1'b1;
+        beat_next = '0;
+      end else if (advance) begin
+        active_next = (beat_q[plane] != BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1));
+        beat_next = beat_q[plane] + 1'b1;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         active_q[plane]      <= 1'b0;
         beat_q[plane]        <= '0;
         pair_select_q[plane] <= '0;
-      end else if (data_slot) begin
-        if (start) begin
-          active_q[plane]      <= 1'b1;
-          beat_q[plane]        <= '0;
-          pair_select_q[plane] <= PAIRS'(1);
-        end else if (active_q[plane]) begin
-          active_q[plane]      <= (beat_q[plane] != BEAT_INDEX_WIDTH'(BEATS_PER_CELL - 1));
-          beat_q[plane]        <= beat_q[plane] + 1'b1;
-          pair_select_q[plane] <= pair_select_q[plane] << 1;
-        end
+      end else begin
+        active_q[plane]      <= active_next;
+        beat_q[plane]        <= beat_next;
+        pair_select_q[plane] <= pair_select_next[plane];
       end
     end
 
@@ -64,7 +84,11 @@ module ats_fi_voq_bm_cellbuf #(
     end
   end
 
-  // Column pair j is read by the plane at beat j, at most one by the phase rule
+  // Hand each column pair the read of the next cycle, taken from the next
+  // plane state. Column pair j is read by the plane at beat j, at most one by
+  // the phase rule, and only in data slots. The phase rule also keeps a start
+  // off a plane that is inside a cell, so the reads of pairs 1 to 7 are
+  // formed without the starts, which come late from the spray.
   logic [PAIRS-1:0] pair_read;
   logic [PTR_WIDTH-1:0] pair_cell[PAIRS];
 
@@ -73,8 +97,12 @@ module ats_fi_voq_bm_cellbuf #(
       pair_read[pair] = 1'b0;
       pair_cell[pair] = '0;
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
-        if (pair_select_q[plane][pair]) begin
-          pair_read[pair] = data_slot;
+        if (pair == 0 && pair_select_next[plane][0]) begin
+          pair_read[pair] = data_slot_next;
+          pair_cell[pair] = pair_cell[pair] | cell_next[plane];
+        end
+        if (pair != 0 && pair_select_ahead[plane][pair]) begin
+          pair_read[pair] = data_slot_next;
           pair_cell[pair] = pair_cell[pair] | cell_q[plane];
         end
       end
@@ -119,17 +147,17 @@ module ats_fi_voq_bm_cellbuf #(
         .BANKS            (BANKS),
         .WRITE_QUEUE_DEPTH(WRITE_QUEUE_DEPTH)
     ) u_column (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .write_valid(lane_valid),
-        .write_cell (lane_cell),
-        .write_data (lane_data),
-        .write_ready(lane_ready),
-        .read_valid (pair_read[column/2]),
-        .read_cell  (pair_cell[column/2]),
-        .read_data  (column_data[column]),
-        .void_valid (void_valid_q),
-        .void_cell  (void_cell_q)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .write_valid     (lane_valid),
+        .write_cell      (lane_cell),
+        .write_data      (lane_data),
+        .write_ready     (lane_ready),
+        .next_read_valid (pair_read[column/2]),
+        .next_read_cell  (pair_cell[column/2]),
+        .read_data       (column_data[column]),
+        .void_valid      (void_valid_q),
+        .void_cell       (void_cell_q)
     );
   end
 

@@ -12,8 +12,8 @@ module ats_fi_voq_bm_column #(
     input  logic [ats_pkg::NUM_HOST_PORTS-1:0][           PTR_WIDTH-1:0] write_cell,
     input  logic [ats_pkg::NUM_HOST_PORTS-1:0][ats_pkg::CHUNK_WIDTH-1:0] write_data,
     output logic [ats_pkg::NUM_HOST_PORTS-1:0]                           write_ready,
-    input  logic                                                         read_valid,
-    input  logic [              PTR_WIDTH-1:0]                           read_cell,
+    input  logic                                                         next_read_valid,
+    input  logic [              PTR_WIDTH-1:0]                           next_read_cell,
     output logic [   ats_pkg::CHUNK_WIDTH-1:0]                           read_data,
     input  logic                                                         void_valid,
     input  logic [              PTR_WIDTH-1:0]                           void_cell
@@ -43,11 +43,46 @@ module ats_fi_voq_bm_column #(
   logic [SLOT_WIDTH-1:0] queue_tail_q[LANES];
   logic [COUNT_WIDTH-1:0] queue_count_q[LANES];
 
+  // Take the read a cycle ahead
+  logic read_valid_q;
+  logic [PTR_WIDTH-1:0] read_cell_q;
+  logic [BANKS-1:0] bank_read_next;
   logic [BANK_BITS-1:0] read_bank;
   logic [ROW_WIDTH-1:0] read_row;
 
-  assign read_bank = read_cell[BANK_BITS-1:0];
-  assign read_row  = read_cell[PTR_WIDTH-1:BANK_BITS];
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_read_bank
+    assign bank_read_next[bank] = next_read_valid &&
+        (next_read_cell[BANK_BITS-1:0] == BANK_BITS'(bank));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= next_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_read_valid) read_cell_q <= next_read_cell;
+  end
+
+  assign read_bank = read_cell_q[BANK_BITS-1:0];
+  assign read_row  = read_cell_q[PTR_WIDTH-1:BANK_BITS];
+
+  // A parked write leaves its bank's stage unless the bank is read, so a
+  // bank is open to a new write whenever its parked one is gone or leaving
+  logic [BANKS-1:0] stage_valid_q;
+  logic [BANKS-1:0] stage_valid_next;
+  logic [BANKS-1:0] bank_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_open_q <= '1;
+    end else begin
+      bank_open_q <= ~(stage_valid_next & bank_read_next);
+    end
+  end
 
   // Rotate the port priority every cycle
   logic [LANE_BITS-1:0] turn_q;
@@ -60,39 +95,26 @@ module ats_fi_voq_bm_column #(
     end
   end
 
-  // Each port offers its queue head, or the new write when nothing waits. A
-  // head voided by a free leaves without a bank.
+  // Every write enters its port's queue, and each port offers its queue head,
+  // so the bank arbitration starts from flops. A head voided by a free leaves
+  // without a bank.
   logic [LANES-1:0] queued;
   logic [LANES-1:0] head_live;
   logic [PTR_WIDTH-1:0] head_cell[LANES];
+  logic [CHUNK_WIDTH-1:0] head_data[LANES];
   logic [BANK_BITS-1:0] head_bank[LANES];
-  logic [BANK_BITS-1:0] write_bank[LANES];
   logic [LANES-1:0] head_free;
-  logic [LANES-1:0] write_free;
-  logic [PTR_WIDTH-1:0] candidate_cell[LANES];
-  logic [CHUNK_WIDTH-1:0] candidate_data[LANES];
-  logic [BANK_BITS-1:0] candidate_bank[LANES];
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_candidate
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_head
     assign queued[lane] = (queue_count_q[lane] != '0);
     assign head_live[lane] = queue_live_q[lane][queue_head_q[lane]];
     assign head_cell[lane] = queue_cell_q[lane][queue_head_q[lane]];
+    assign head_data[lane] = queue_data_q[lane][queue_head_q[lane]];
     assign head_bank[lane] = head_cell[lane][BANK_BITS-1:0];
-    assign write_bank[lane] = write_cell[lane][BANK_BITS-1:0];
-    assign head_free[lane] = queued[lane] && head_live[lane] &&
-        !(read_valid && head_bank[lane] == read_bank);
-    assign write_free[lane] = !queued[lane] && write_valid[lane] &&
-        !(read_valid && write_bank[lane] == read_bank);
-    assign candidate_cell[lane] = queued[lane] ? head_cell[lane] : write_cell[lane];
-    assign candidate_data[lane] = queued[lane] ? queue_data_q[lane][queue_head_q[lane]] :
-        write_data[lane];
-    assign candidate_bank[lane] = candidate_cell[lane][BANK_BITS-1:0];
+    assign head_free[lane] = queued[lane] && head_live[lane] && bank_open_q[head_bank[lane]];
   end
 
-  // Give each bank to one port: the read first, then queued heads before new
-  // writes, then the rotating order. The heads are arbitrated from registered
-  // state and the read alone, so a port's ready has no path from another
-  // port's write.
+  // Give each open bank to one head, in an order that rotates every cycle
   function automatic logic ahead(logic [LANE_BITS-1:0] first, logic [LANE_BITS-1:0] second,
                                  logic [LANE_BITS-1:0] turn);
     logic [LANE_BITS-1:0] rank_first;
@@ -102,48 +124,28 @@ module ats_fi_voq_bm_column #(
     return rank_first < rank_second;
   endfunction
 
-  logic [LANES-1:0] head_issue;
-  logic [LANES-1:0] write_issue;
   logic [LANES-1:0] issue;
   logic [LANES-1:0] pop;
   logic [LANES-1:0] push;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      head_issue[lane] = head_free[lane];
+      issue[lane] = head_free[lane];
       for (int other = 0; other < LANES; other++) begin
         if (other != lane && head_free[other] && head_bank[other] == head_bank[lane] &&
             ahead(LANE_BITS'(other), LANE_BITS'(lane), turn_q)) begin
-          head_issue[lane] = 1'b0;
+          issue[lane] = 1'b0;
         end
       end
     end
   end
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      write_issue[lane] = write_free[lane];
-      for (int other = 0; other < LANES; other++) begin
-        if (other != lane) begin
-          if (head_free[other] && head_bank[other] == write_bank[lane]) write_issue[lane] = 1'b0;
-          if (write_free[other] && write_bank[other] == write_bank[lane] &&
-              ahead(LANE_BITS'(other), LANE_BITS'(lane), turn_q)) begin
-            write_issue[lane] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  assign issue = head_issue | write_issue;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     assign pop[lane] = queued[lane] && (issue[lane] || !head_live[lane]);
-    assign push[lane] = write_valid[lane] && (queued[lane] || !issue[lane]);
+    assign push[lane] = write_valid[lane];
 
     // Room for one more, counting a head that leaves this cycle
-    assign write_ready[lane] = (queue_count_q[lane] != FULL) || head_issue[lane] ||
-        !head_live[lane];
+    assign write_ready[lane] = (queue_count_q[lane] != FULL) || issue[lane] || !head_live[lane];
 
     // Move the queue pointers
     always_ff @(posedge clk or negedge rst_n) begin
@@ -190,61 +192,117 @@ module ats_fi_voq_bm_column #(
     end
   end
 
-  // Bank RAMs
-  logic [CHUNK_WIDTH-1:0] bank_rdata[BANKS];
-  logic [BANKS-1:0] bank_read;
+  // Park each winning write in its bank's stage, and void a parked write to a
+  // freed cell as the queues do
+  logic [ROW_WIDTH-1:0] stage_row_q[BANKS];
+  logic [CHUNK_WIDTH-1:0] stage_data_q[BANKS];
+  logic [BANKS-1:0] stage_load;
+  logic [BANKS-1:0] ram_en_q;
+  logic [BANKS-1:0] ram_we_q;
   logic [BANKS-1:0] bank_write;
+  logic [CHUNK_WIDTH-1:0] bank_rdata[BANKS];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    logic [ROW_WIDTH-1:0] bank_addr;
-    logic [ROW_WIDTH-1:0] write_row;
-    logic [CHUNK_WIDTH-1:0] bank_wdata;
-
-    assign bank_read[bank] = read_valid && (read_bank == BANK_BITS'(bank));
+    logic [ROW_WIDTH-1:0] load_row;
+    logic [CHUNK_WIDTH-1:0] load_data;
+    logic [ROW_WIDTH-1:0] stage_row_next;
+    logic [ROW_WIDTH-1:0] ram_addr_q;
 
     // Select the one port that won the bank
     always_comb begin
-      bank_write[bank] = 1'b0;
-      write_row = '0;
-      bank_wdata = '0;
+      stage_load[bank] = 1'b0;
+      load_row = '0;
+      load_data = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (issue[lane] && candidate_bank[lane] == BANK_BITS'(bank)) begin
-          bank_write[bank] = 1'b1;
-          write_row = write_row | candidate_cell[lane][PTR_WIDTH-1:BANK_BITS];
-          bank_wdata = bank_wdata | candidate_data[lane];
+        if (issue[lane] && head_bank[lane] == BANK_BITS'(bank)) begin
+          stage_load[bank] = 1'b1;
+          load_row = load_row | head_cell[lane][PTR_WIDTH-1:BANK_BITS];
+          load_data = load_data | head_data[lane];
         end
       end
     end
 
-    assign bank_addr = bank_read[bank] ? read_row : write_row;
+    assign bank_write[bank] = ram_en_q[bank] && ram_we_q[bank];
+
+    always_comb begin
+      stage_valid_next[bank] = stage_valid_q[bank];
+      if (stage_load[bank]) begin
+        stage_valid_next[bank] = 1'b1;
+      end else if (bank_write[bank] || (void_valid &&
+                                        void_cell[BANK_BITS-1:0] == BANK_BITS'(bank) &&
+                                        void_cell[PTR_WIDTH-1:BANK_BITS] == stage_row_q[bank])) begin
+        stage_valid_next[bank] = 1'b0;
+      end
+    end
+
+    assign stage_row_next = stage_load[bank] ? load_row : stage_row_q[bank];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid_q[bank] <= 1'b0;
+      end else begin
+        stage_valid_q[bank] <= stage_valid_next[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_load[bank]) begin
+        stage_row_q[bank]  <= load_row;
+        stage_data_q[bank] <= load_data;
+      end
+    end
+
+    // Register the bank's enable, write enable and row for the next cycle, so
+    // that each pin net of the sixteen macros starts at a flop. The write
+    // enable is set only for a parked write, which keeps the flops of the two
+    // columns of a pair apart: as copies of the read they would be joined,
+    // and one flop would drive both columns' macros.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_en_q[bank] <= 1'b0;
+        ram_we_q[bank] <= 1'b0;
+      end else begin
+        ram_en_q[bank] <= bank_read_next[bank] || stage_valid_next[bank];
+        ram_we_q[bank] <= !bank_read_next[bank] && stage_valid_next[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      ram_addr_q <= bank_read_next[bank] ? next_read_cell[PTR_WIDTH-1:BANK_BITS] : stage_row_next;
+    end
 
     ats_ram_1rw #(
         .DATA_WIDTH(CHUNK_WIDTH),
         .DEPTH     (ROWS)
     ) u_ram (
         .clk  (clk),
-        .en   (bank_read[bank] || bank_write[bank]),
-        .we   (bank_write[bank]),
-        .addr (bank_addr),
-        .wdata(bank_wdata),
+        .en   (ram_en_q[bank]),
+        .we   (ram_we_q[bank]),
+        .addr (ram_addr_q),
+        .wdata(stage_data_q[bank]),
         .rdata(bank_rdata[bank])
     );
   end
 
-  // Forward a write still queued for the cell being read. Only the port that
-  // holds the cell can have one, and within it the newest wins.
+  // Forward a write still parked or queued for the cell being read. Only the
+  // port that holds the cell can have queued one, and the newest wins: a
+  // queued write is younger than the parked one of its bank.
   logic forward_hit;
   logic [CHUNK_WIDTH-1:0] forward_data;
 
   always_comb begin
     forward_hit  = 1'b0;
     forward_data = '0;
+    if (stage_valid_q[read_bank] && stage_row_q[read_bank] == read_row) begin
+      forward_hit  = 1'b1;
+      forward_data = stage_data_q[read_bank];
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       logic [SLOT_WIDTH-1:0] slot;
       slot = queue_head_q[lane];
       for (int age = 0; age < WRITE_QUEUE_DEPTH; age++) begin
         if (COUNT_WIDTH'(age) < queue_count_q[lane] && queue_live_q[lane][slot] &&
-            queue_cell_q[lane][slot] == read_cell) begin
+            queue_cell_q[lane][slot] == read_cell_q) begin
           forward_hit  = 1'b1;
           forward_data = queue_data_q[lane][slot];
         end
@@ -262,14 +320,14 @@ module ats_fi_voq_bm_column #(
     if (!rst_n) begin
       forward_hit_q <= 1'b0;
       read_bank_q   <= '0;
-    end else if (read_valid) begin
+    end else if (read_valid_q) begin
       forward_hit_q <= forward_hit;
       read_bank_q   <= read_bank;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) forward_data_q <= forward_data;
+    if (read_valid_q) forward_data_q <= forward_data;
   end
 
   assign read_data = forward_hit_q ? forward_data_q : bank_rdata[read_bank_q];

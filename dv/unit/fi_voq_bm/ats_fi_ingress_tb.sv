@@ -955,8 +955,8 @@ module ats_fi_ingress_tb #(
     $display(
         "[%0d] cells read %0d, back-to-back dequeues of one queue %0d, splice and dequeue of one queue in a cycle %0d",
         cycle, cells_read, deq_same_back_to_back, splice_deq_same_cycle);
-    $display("[%0d] chunk writes parked by a read %0d, deepest column queue %0d", cycle, conflicts,
-             deepest);
+    $display("[%0d] cycles of chunk writes held by a read of their bank %0d, deepest column queue %0d",
+             cycle, conflicts, deepest);
     if (deq_same_back_to_back == 0) begin
       $display("ERROR no back-to-back dequeue of one queue happened");
       errors++;
@@ -966,12 +966,17 @@ module ats_fi_ingress_tb #(
     $finish;
   end
 
-  // Bank conflicts: chunk writes parked in a column queue, and the deepest queue
+  // Bank conflicts: cycles in which a live queue head found its bank read with
+  // a write parked, and the deepest queue
   for (genvar column = 0; column < CELL_COLUMNS; column++) begin : gen_conflicts
     always @(posedge clk) begin
       if (rst_n) begin
         for (int lane = 0; lane < PORTS; lane++) begin
-          if (u_bm.u_cellbuf.gen_column[column].u_column.push[lane]) conflicts++;
+          if (u_bm.u_cellbuf.gen_column[column].u_column.queued[lane] &&
+              u_bm.u_cellbuf.gen_column[column].u_column.head_live[lane] &&
+              !u_bm.u_cellbuf.gen_column[column].u_column.head_free[lane]) begin
+            conflicts++;
+          end
           if (int'(u_bm.u_cellbuf.gen_column[column].u_column.queue_count_q[lane]) > deepest) begin
             deepest = int'(u_bm.u_cellbuf.gen_column[column].u_column.queue_count_q[lane]);
           end

@@ -543,13 +543,19 @@ module ats_fi_voq_bm_tb #(
     end
   end
 
-  logic [CELL_COLUMNS-1:0] port0_waiting;
+  logic [CELL_COLUMNS-1:0] port0_queued;
+  logic [CELL_COLUMNS-1:0] bank0_parked;
 
   for (genvar column = 0; column < CELL_COLUMNS; column++) begin : gen_conflicts
     always @(posedge clk) begin
-      if (rst_n) conflicts += $countones(u_bm.u_cellbuf.gen_column[column].u_column.push);
+      if (rst_n) begin
+        conflicts += $countones(u_bm.u_cellbuf.gen_column[column].u_column.queued &
+                                u_bm.u_cellbuf.gen_column[column].u_column.head_live &
+                                ~u_bm.u_cellbuf.gen_column[column].u_column.head_free);
+      end
     end
-    assign port0_waiting[column] = (u_bm.u_cellbuf.gen_column[column].u_column.queue_count_q[0] != 0);
+    assign port0_queued[column] = (u_bm.u_cellbuf.gen_column[column].u_column.queue_count_q[0] != 0);
+    assign bank0_parked[column] = u_bm.u_cellbuf.gen_column[column].u_column.stage_valid_q[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -671,7 +677,7 @@ module ats_fi_voq_bm_tb #(
       end
     end
     $display(
-        "[%0d] %s: %0d segments, %0d cells checked, back-to-back %0d, splice with dequeue %0d and %0d, links forwarded %0d, parked writes %0d",
+        "[%0d] %s: %0d segments, %0d cells checked, back-to-back %0d, splice with dequeue %0d and %0d, links forwarded %0d, held write cycles %0d",
         cycle, phase, segments_spliced, cells_checked, deq_back_to_back, splice_deq_same,
         splice_read_same, link_forwards, conflicts);
   endtask
@@ -731,27 +737,38 @@ module ats_fi_voq_bm_tb #(
   endtask
 
   // A read of a cell whose chunks all wait behind reads of the same bank must
-  // see them. Every plane reads cell 0 while port 0 writes cell 8, both in
-  // bank 0, then plane 0 reads cell 8 in the same frame. The cells stay in
+  // see them. Every plane reads cell 0 while port 0 writes cell 16 and then
+  // cell 8, all in bank 0, so cell 16's chunks park in each column's bank
+  // stage and cell 8's wait behind them in the port's queues. Plane 0 then
+  // reads cell 8 and plane 1 cell 16 in the same frame. The cells stay in
   // their pool, which no one draws from during this test.
-  logic [CELL_BYTES*8-1:0] forward_cell;
-  int forward_beats;
+  logic [CELL_BYTES*8-1:0] forward_cell[2];
+  int forward_beats[2];
+  int forward_queued;
   int forward_parked;
 
-  always @(posedge clk) begin
-    if (manual_reads && beat_valid[0] && forward_beats >= 0 && forward_beats < BEATS_PER_CELL) begin
-      forward_cell[BEAT_WIDTH*forward_beats+:BEAT_WIDTH] = beat[0].data;
-      forward_beats++;
+  for (genvar plane = 0; plane < 2; plane++) begin : gen_forward_capture
+    always @(posedge clk) begin
+      if (manual_reads && beat_valid[plane] && forward_beats[plane] >= 0 &&
+          forward_beats[plane] < BEATS_PER_CELL) begin
+        forward_cell[plane][BEAT_WIDTH*forward_beats[plane]+:BEAT_WIDTH] = beat[plane].data;
+        forward_beats[plane]++;
+      end
     end
   end
 
   task automatic test_forward();
-    logic [CELL_BYTES*8-1:0] data;
-    for (int i = 0; i < CELL_BYTES / 4; i++) data[32*i+:32] = $urandom;
-    data = with_chunk_count(data, PAYLOAD_CHUNKS);
+    logic [CELL_BYTES*8-1:0] data[2];
+    int forward_ptr[2];
+    forward_ptr = '{8, 16};
+    for (int index = 0; index < 2; index++) begin
+      for (int i = 0; i < CELL_BYTES / 4; i++) data[index][32*i+:32] = $urandom;
+      data[index] = with_chunk_count(data[index], PAYLOAD_CHUNKS);
+      forward_beats[index] = -1;
+    end
     read_percent = 0;
     manual_reads = 1'b1;
-    forward_beats = -1;
+    forward_queued = 0;
     forward_parked = 0;
     // Start of a frame
     @(negedge clk);
@@ -763,35 +780,42 @@ module ats_fi_voq_bm_tb #(
       read = '0;
       if (slot < 24) begin
         read_valid[slot%BEATS_PER_CELL] = 1'b1;
-        read[slot%BEATS_PER_CELL].cell_ptr = (slot == 16) ? CELL_PTR_WIDTH'(8) : '0;
+        if (slot == 16) read[0].cell_ptr = CELL_PTR_WIDTH'(forward_ptr[0]);
+        if (slot == 17) read[1].cell_ptr = CELL_PTR_WIDTH'(forward_ptr[1]);
       end
       write[0] = '0;
-      if (slot == 10) begin
+      if (slot == 9 || slot == 10) begin
         write[0].valid = '1;
         for (int column = 0; column < CELL_COLUMNS; column++) begin
-          write[0].cell_ptr[column] = CELL_PTR_WIDTH'(8);
-          write[0].data[column] = data[CHUNK_WIDTH*column+:CHUNK_WIDTH];
+          write[0].cell_ptr[column] = CELL_PTR_WIDTH'(forward_ptr[10-slot]);
+          write[0].data[column] = data[10-slot][CHUNK_WIDTH*column+:CHUNK_WIDTH];
         end
       end
-      if (slot == 17) forward_parked = $countones(port0_waiting);
-      if (slot == 19) forward_beats = 0;
+      if (slot == 17) begin
+        forward_queued = $countones(port0_queued);
+        forward_parked = $countones(bank0_parked);
+      end
+      if (slot == 19) forward_beats[0] = 0;
+      if (slot == 20) forward_beats[1] = 0;
     end
     @(negedge clk);
     #1;
     read_valid = '0;
     write[0]   = '0;
     repeat (20) @(posedge clk);
-    $display("[%0d] forward: %0d of cell 8's chunks waiting when its read began, %0d beats read",
-             cycle, forward_parked, forward_beats);
-    if (forward_parked == 0) begin
-      $display("ERROR forward: no chunk was waiting, so the read never needed one");
+    $display("[%0d] forward: %0d columns with a queued chunk and %0d with a parked one when the reads began, %0d and %0d beats read",
+             cycle, forward_queued, forward_parked, forward_beats[0], forward_beats[1]);
+    if (forward_queued == 0 || forward_parked == 0) begin
+      $display("ERROR forward: no chunk was queued or parked, so the reads never needed one");
       errors++;
     end
-    if (forward_beats != BEATS_PER_CELL || forward_cell != data) begin
-      $display("ERROR forward: cell 8 read back wrong");
-      errors++;
+    for (int index = 0; index < 2; index++) begin
+      if (forward_beats[index] != BEATS_PER_CELL || forward_cell[index] != data[index]) begin
+        $display("ERROR forward: cell %0d read back wrong", forward_ptr[index]);
+        errors++;
+      end
+      cells_checked++;
     end
-    cells_checked++;
     manual_reads = 1'b0;
     read_percent = 100;
   endtask
