@@ -400,10 +400,19 @@ Weaknesses
        COUNT_WIDTH=13"``) misses by 266.0 ps, from a lane's input through
        the queue choice to a queue count.
        ``ats_fi_voq_bm`` at 32,768
-       cells misses by 509.3 ps (best of three runs), from the cell
-       buffer's plane pair select through a column's bank arbitration into
-       the row decode of a bank, which at 4,096 rows spans sixteen macros.
-       Its layout estimate meets by 8 ps. ``ats_fi_top`` at 1,024 cells
+       cells misses by 186.1 ps, inside the free pool and the queue
+       unit, and no path of its cell buffer has less than 200 ps of
+       slack. At 1,024 cells it misses by 25.3 ps inside the queue unit,
+       from ``s1_turn`` to ``last_tails_q``, where the RTL before the cell
+       buffer's bank stages had 196.6 ps (timing closure note). The cause
+       has not been found. The flat FI at 32,768
+       cells (``make synth NPROC=3 SYNTH_BUILDS=rtl/fi.f:ats_fi_top``)
+       misses by 424.5 ps, from the VOQ scheduler's select into the
+       spray's multicast unit, and its layout estimate meets by 21 ps. Its
+       only path into the cell buffer under 0 ps is a packer lane's header
+       write through the header's CRC close into a column 0 write queue
+       (-37.5 ps, 2 endpoints), which had more than 200 ps in the run
+       before on the same column RTL. ``ats_fi_top`` at 1,024 cells
        with its link states registered at the top, the present RTL (commit
        ``f819968``), misses by 212.7 ps in ``make synth-fi`` (layout
        estimate meets by 29 ps), inside the credit scheduler, from the
@@ -428,11 +437,11 @@ Weaknesses
        scheduler (-26.9 ps) and inside the egress (-1.4 ps). The packer's
        keep check, since rewritten without a carry chain, had more than
        200 ps of slack in the later run. The figures inside kept units move
-       by up to 160 ps from run to run. At 32,768 cells the
-       whole FI misses by 858.5 ps inside the buffer manager, and the
-       packer's column writes into the cell buffer macros miss by
-       514.8 ps. That path between the units has no boundary register
-       yet, and no other pair of units was reached in that run's report.
+       by up to 160 ps from run to run. At 32,768 cells, before the cell
+       buffer's bank stages, ``make synth-fi`` missed by 858.5 ps inside
+       the buffer manager, with the packer's column writes into the cell
+       buffer macros at -514.8 ps, and no other pair of units was reached
+       in that run's report.
    * - PE top scoreboard across outages
      - A cell or copy queued for an output when its link leaves UP is
        accepted whether it is discarded or sent after the return, and a copy

@@ -165,7 +165,9 @@ Cell buffer
 
 A cell row is sixteen 128-bit columns. Each column is ``BANKS`` (default 8)
 ``ats_ram_1rw`` banks of ``VOQ_CELLS / BANKS`` rows, and the bank of a cell is
-its low three bits.
+its low three bits. The enable, write enable, row and write data of every
+bank come straight from flops of the column, because at 4,096 rows a bank
+spans sixteen macros and each of these nets drives all of them.
 
 A plane's read keeps ``num_chunks`` from the header in beat 0 and clears every
 later column past it, so the chunks a cell never wrote read as zero without
@@ -174,33 +176,42 @@ any write at close.
 In a data slot each plane reads one beat of its cell, two columns, and the
 phase rule makes the eight beats different, so each column has at most one
 read per cycle. Each plane keeps the column pair it reads as a one-hot copy of
-its beat count, so the read address reaches the columns through one AND-OR
-level over the planes and no beat decode.
+its beat count. The cell buffer forms each pair's read from the planes' next
+state and a data slot flag of the next cycle, which the manager registers
+from the frame cycle, and the column registers it a cycle before the bank is
+read. The bank is read in the same cycle as a read formed from the present
+plane state would be, so beat 0 still leaves the manager three data slots
+after its read starts.
 
 Every port writes at most one chunk per column per cycle, and any port may
-write any bank. In a column, each port offers the head of its write queue, or
-its new write when the queue is empty. Each bank goes to the read first, then
-to a queue head, then to a new write, and among equals to the port first in
-an order that rotates every cycle. A write that loses waits in its port's
-queue for the column (``WRITE_QUEUE_DEPTH``, default 2), and the port's later
-writes to that column go behind it to keep their order. The heads are
-arbitrated from registered state and the read alone, so a port's ready has
-no path from another port's write. A port is held only when one of its column
-queues is full and its head loses again.
+write any bank. Every write enters its port's queue for the column
+(``WRITE_QUEUE_DEPTH``, default 2), and each port offers the head of that
+queue. Each bank has a stage that holds one parked write. A head may move
+into the stage when the stage is empty or its write leaves in that cycle,
+and among heads for one bank the port first in an order that rotates every
+cycle wins. The parked write goes into the bank in the first cycle that
+does not read the bank, so each bank still serves the read first. The
+arbitration starts from flops only, so a port's ready has no path from any
+write of the same cycle. A port is held only when one of its column queues
+is full and its head cannot move. A write reaches its bank two cycles after
+the port offers it, or later when the bank is read.
 
-A read of a cell whose chunk is still queued takes the queued data. Only the
-port that holds the cell can have such a write, and the newest one wins. When
-a cell is freed, every queued write to it is voided in the next cycle and
-leaves its queue without writing. The new owner's first write reaches a
-column at least four cycles after the free, so a stale write of the old owner
-never lands on top of the new data.
+A read of a cell whose chunk is still parked or queued takes that data. Only
+the port that holds the cell can have queued such a write. The newest one
+wins, and a queued write is newer than the parked one of its bank. When a
+cell is freed, every parked or queued write to it is voided in the next
+cycle and leaves without writing. The new owner's first write reaches a
+column at least four cycles after the free, and a bank's writes land in the
+order they are parked, so a stale write of the old owner never lands on top
+of the new data.
 
-A run of reads on one bank of a column holds the queued writes to that bank
-for the length of the run. The run is bounded only by the traffic, not by
-construction: a port whose queue fills is slowed and loses nothing. At full
-rate on every port with every plane reading (test ``fi_ingress_fullrate``),
-the ports took 2,991 to 3,000 beats in 3,000 cycles, 6,490 chunk writes were
-parked and no column queue held more than two.
+A run of reads on one bank of a column holds the parked write and the
+queued writes to that bank for the length of the run. The run is bounded
+only by the traffic, not by construction: a port whose queue fills is
+slowed and loses nothing. At full rate on every port with every plane
+reading (test ``fi_ingress_fullrate``), the ports took 2,993 to 2,997
+beats in 3,000 cycles, queue heads were held for 473 cycles by a read of
+their bank with a write parked, and no column queue held more than two.
 
 .. list-table:: RAMs of the manager (per instance, operations per cycle)
    :header-rows: 1
@@ -212,7 +223,7 @@ parked and no column queue held more than two.
    * - Column bank (16 x ``BANKS``)
      - ``VOQ_CELLS / BANKS`` x 128
      - one plane read
-     - one chunk of the port that won it, never with the read
+     - one parked chunk, never with the read
    * - Free lane (4, in ``ats_fifo_ram``)
      - ``VOQ_CELLS / 4`` x index
      - one allocation, by the port of the lane's turn
@@ -535,8 +546,9 @@ against a Verilator optimization that had dropped the monitor's stores.
        contents and order per queue, queue and class occupancy counted from
        the cells taken, limit bits and every stop bit against a model,
        back-to-back dequeues of one queue, a dequeue chasing every splice onto
-       its queue, full-rate writes and reads, a read of a cell whose sixteen
-       chunks all wait behind reads of their bank (``fi_voq_bm_forward``),
+       its queue, full-rate writes and reads, reads of two cells whose
+       sixteen chunks all wait behind reads of their bank, one cell's in the
+       bank stages and the other's in the queues (``fi_voq_bm_forward``),
        reset in mid-traffic, one queue filled and dequeued at one cell per
        cycle (``fi_voq_bm_stream``), every queue dequeued in turn at one cell
        per cycle (``fi_voq_bm_interleave``), the free list emptied and filled
@@ -559,7 +571,7 @@ against a Verilator optimization that had dropped the monitor's stores.
        class count at zero.
 
 The full-rate test (``fi_ingress_fullrate``, ``NUM_FI`` = 4,
-``VOQ_CELLS`` = 8,192, eight planes) measured 2,991 to 3,000 beats in 3,000
+``VOQ_CELLS`` = 8,192, eight planes) measured 2,993 to 2,997 beats in 3,000
 cycles on the four ports with the buffer shared. In ``fi_ingress_small``,
 64-byte packets to random queues filled cells with up to four packets each.
 In ``fi_ingress_shared``, port 0 alone held 851 of 1,024 cells, stopping at
@@ -575,7 +587,9 @@ simulator (``fabric_stop_honoured_sim``, ``fabric_voq_port_share_sim``).
 Hand-planted faults, each applied to a copy of one file and never to the
 product, were run against the listed test. These are deliberate test bugs.
 The faults of the manager's lists were run on the single-list design that
-the sub-lists replaced, and have not been run again on the sub-lists.
+the sub-lists replaced, and have not been run again on the sub-lists. The
+faults of the columns were run before the bank stages and the registered
+reads, and have not been run again on them.
 
 .. list-table::
    :header-rows: 1
@@ -641,13 +655,11 @@ Limits and what is not built
   to the pool.
 * An idle close can take one cycle from a port sending only one- and
   two-transfer packets.
-* The manager meets 450 MHz in ``make synth`` at ``NUM_FI`` = 64 and
-  ``VOQ_CELLS`` = 1,024 (439,324 cells, 428,658 um2, 113 ps of slack from
-  the dequeue request into the stale flags, layout estimate 5 ps), with
-  196.6 ps on the two-cycle loop through the next-cell table. At 32,768
-  cells it misses the clock by 509.3 ps in the cell buffer's bank
-  arbitration, where a bank of 4,096 rows decodes sixteen macros. The
-  figures are in the timing design note.
+* In ``make synth`` at ``NUM_FI`` = 64 the manager misses 450 MHz by
+  25.3 ps at ``VOQ_CELLS`` = 1,024, inside the queue unit, and by
+  186.1 ps at 32,768 cells, inside the free pool and the queue unit. No
+  path of the cell buffer has less than 200 ps of slack at either size.
+  The figures are in the timing design note.
 * The packer meets 450 MHz in ``make synth`` at ``NUM_FI`` = 64 (155,987
   cells, 44,544 um2) with 103.5 ps from stage B's close bit into stage C's
   idle flag, and its layout estimate meets by 7 ps.

@@ -54,13 +54,6 @@ was measured on its own branch of the work just before it was merged.
      - 44,544.2
      - 103.5
      - ``b_close_q`` to ``c_idle_expired_q``
-   * - ``ats_fi_voq_bm``
-     - ``NUM_FI=64 VOQ_CELLS=1024``
-     - 439,324
-     - 85,944
-     - 428,657.9
-     - 113.3
-     - The dequeue request's queue number into the stale flags read at d0
    * - ``ats_fi_voq_sched``
      - ``NUM_FI=64 VOQ_CELLS=1024``
      - 123,789
@@ -233,13 +226,21 @@ summed alongside the decision, the unit meets the clock by 20.6 ps.
      - Worst slack
      - Worst path
    * - ``ats_fi_voq_bm``
+     - ``NUM_FI=64 VOQ_CELLS=1024``
+     - 483,460
+     - 104,809
+     - 436,316.2
+     - -25.3
+     - Inside the queue unit, ``s1_turn`` through the splice's sub-list
+       choice to ``last_tails_q``
+   * - ``ats_fi_voq_bm``
      - ``NUM_FI=64 VOQ_CELLS=32768``
-     - 534,797
-     - 72,298
-     - 6,001,949.7
-     - -509.3
-     - A plane's pair select through a column's bank arbitration to the
-       row decode of a bank
+     - 569,628
+     - 92,395
+     - 6,009,522.3
+     - -186.1
+     - Inside the free pool, a lane's write address register into its
+       macros' address pins
    * - ``ats_fi_top`` (``make synth-fi``)
      - ``VOQ_CELLS=1024``
      - 1,863,374
@@ -327,8 +328,31 @@ table is now banked by 2,048 cells with its pins driven from registers of
 the bank, and the next run missed by 756.1 ps from the frame input through
 the cell buffer's bank reads. The data slot flag then came from a register
 of the manager, which left -509.3 ps in the same bank arbitration, where a
-bank of 4,096 rows decodes sixteen macros. The list logic is not among the
-worst paths, but it has not been timed alone at that size.
+bank of 4,096 rows decodes sixteen macros.
+
+The cell buffer now parks each write in a stage of its bank and drives
+every bank pin from flops (see Fixes). Measured with::
+
+   make synth NPROC=3 SYNTH_BUILDS=rtl/fi.f:ats_fi_voq_bm SYNTH_PARAMETERS="NUM_FI=64 NUM_PLANES=8 VOQ_CELLS=32768"
+
+the manager misses by 186.1 ps, and no endpoint of the cell buffer has
+less than 200 ps of slack. The paths under 0 ps lie inside the free pool
+(-186.1 ps, a lane's address register into its macros' address pins, 704
+endpoints) and the queue unit (-131.6 ps), and the layout estimate meets
+by 6 ps. The run took
+215 s with a peak memory of 4,339 MB. The ports of this build have
+444 ps of input and output delay, so the packer's part of its write paths
+is only approximated here.
+
+At 1,024 cells the same command with ``VOQ_CELLS=1024`` misses by 25.3 ps
+(peak memory 1,781 MB), inside the queue unit, from ``s1_turn`` through the
+splice's sub-list choice to ``last_tails_q``, on nets of fan-out 30 and 34
+driven by single-strength cells. The cell buffer has no endpoint under
+200 ps there either. The same command on the RTL before the bank stages met
+by 113.3 ps (439,324 cells, 85,944 registers, 428,657.9 um2, layout estimate
+5 ps, peak memory 1,554 MB), with 196.6 ps inside the queue unit, whose RTL
+the change does not touch. The stages add about 19,000 flops. Why the
+queue unit's path lost 222 ps has not been found, and the path is open.
 
 
 The flat 32-link figure was taken with the multicast datapath and the staged read
@@ -920,6 +944,69 @@ the buffer manager or on this path into it, so no other pair of units was
 reached at this size. The run was started 21 s before the packer's keep
 check change was saved, so it may hold either form of that check.
 
+Whole FI chip, flat
+~~~~~~~~~~~~~~~~~~~
+
+Plain ``make synth`` builds ``ats_fi_top`` flat at its full size
+(``NUM_FI=64``, ``NUM_PLANES=8``, ``VOQ_CELLS=32768``). You run it alone,
+because it needs more than 8 GB::
+
+   make synth NPROC=3 SYNTH_BUILDS=rtl/fi.f:ats_fi_top
+
+The run of the RTL before the bank stages missed by 688.2 ps. Its three
+worst groups of endpoints all ended in the pins of the cell buffer's
+macros: from the packer's column write (-688.2 ps, 38,128 endpoints), from
+the frame timer through the data slot flag (-667.4 ps, 94,959 endpoints)
+and from a plane's pair select (-618.7 ps, 143,937 endpoints). Two runs
+followed with the bank stages.
+
+.. list-table:: ``make synth`` of the flat FI at 32,768 cells (area in um2, slack in ps)
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Registers
+     - Area
+     - Worst slack
+     - Layout estimate
+     - Peak memory
+     - Time
+   * - Bank stages, every pair's read formed with the starts
+     - 1,973,559
+     - 385,095
+     - 6,891,981.5
+     - -197.8
+     - met by 77
+     - 8,229 MB
+     - 871 s
+   * - Bank stages, present RTL
+     - 1,973,669
+     - 385,095
+     - 6,891,573.7
+     - -424.5
+     - met by 21
+     - 8,172 MB
+     - 1,158 s
+
+In the first run the only paths into the cell buffer under 0 ps came from
+the spray's read start through the next read of column pairs 1 to 7
+(-50.9 ps, 76 endpoints). The present RTL forms those reads without the
+starts. In the second run the cell buffer's worst endpoint is a column 0
+queue register of a packer lane's header write (-37.5 ps, 2 endpoints under
+0 ps and 60 under 200 ps). That path spends 2,150 ps inside the packer,
+from the close queue's head pointer through the header's CRC close, and
+80 ps in the column. In the first run, on the same column RTL, no endpoint
+of the cell buffer's write queues had less than 200 ps, so the path is
+near the clock and open. No other path into the cell buffer is under 0 ps.
+
+The other paths under 0 ps of the second run lie outside the cell buffer,
+in units whose RTL is the same in both runs. The worst run from the VOQ
+scheduler's select into the spray's multicast unit (-424.5 ps, where the
+first run's worst path into that unit missed by 158.2 ps) and into the
+queue unit (-252.7 ps), and lie inside the free pool (-201.9 ps), the CSR's
+statistics (-172.4 ps), the VOQ scheduler, the egress, the resequencer,
+the queue unit and the credit scheduler (-91.5 to -14.9 ps).
+
 Fixes
 -----
 
@@ -1062,6 +1149,23 @@ tests of each unit were run after its fixes and all pass.
        input slice (-39.5 ps in the whole chip)
      - The check compares the keep with itself shifted by one bit instead
        of adding one to it, so it has no carry chain.
+   * - Buffer manager, ``ats_fi_voq_bm_column.sv``,
+       ``ats_fi_voq_bm_cellbuf.sv`` and ``ats_fi_voq_bm.sv``
+     - At 32,768 cells, where a bank spans sixteen macros, the packer's
+       column write, the data slot flag and a plane's pair select through a
+       column's bank arbitration to the enable, row and data pins of the
+       bank macros (-688.2, -667.4 and -618.7 ps in the flat FI)
+     - Every write enters its port's column queue, and the winning head
+       parks in a stage of one write per bank, so the arbitration starts
+       from flops. Each bank's enable, write enable and row are registered
+       a cycle ahead from the next plane state, the stage and a data slot
+       flag of the next cycle, and its data comes from the stage. A read
+       takes a parked or queued write of its cell, and a free voids a
+       parked write as it voids a queued one. The banks are read in the
+       same cycles as before, so the beats keep their timing. A write
+       reaches its bank two cycles later than before, which the forward
+       hides from the reads, and a port's column ready counts every write
+       it has queued, so it can fall in other cycles than before.
 
 ``make formal`` proves the compare tree equal to the package functions
 ``count_ahead`` and ``seq_after``, and the prefix adder equal to the plain

@@ -137,17 +137,19 @@ an UP FI and shows that a session in SYNC comes UP when its peer sends it
 nothing else, but not the bound on the time it takes.
 
 Synthesis at the slow corner (`make synth`, results in
-`doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
-cells, the VOQ scheduler, the spray, the credit scheduler (by 20.6 ps), the
-resequencer, the egress at 4,096 cells (by 25.6 ps), the link, the CSR,
+`doc/design/timing.rst`): the packer, the VOQ scheduler, the spray, the
+credit scheduler (by 20.6 ps), the resequencer, the egress at 4,096 cells
+(by 25.6 ps), the link, the CSR,
 the PE allowance and replication units, the PE write allocator and the
 PE read arbiter at 64 links meet 450 MHz, each measured on the branch of
 its last change (the CSR before its newest reset values and segment length
-check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
-whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
-misses by 212.7 ps inside the credit scheduler. At 32,768 cells, measured
-before the egress and credit scheduler changes above, it missed by
-858.5 ps inside the buffer manager. The PE top, synthesized with its units
+check). The VOQ buffer manager misses by 186.1 ps at 32,768 cells and by
+25.3 ps at 1,024 cells, outside its cell buffer, which meets with more than
+200 ps to spare at both sizes. The whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
+misses by 212.7 ps inside the credit scheduler. Synthesized flat at
+32,768 cells (`make synth`), it misses by 424.5 ps from the VOQ scheduler
+into the spray, and by 37.5 ps on a packer header write into the cell
+buffer. The PE top, synthesized with its units
 kept, misses by 27.5 ps at 16 links, inside the CSR block, and missed by
 127.1 ps at 32 links and by 878.6 ps at 64 links, on nets of high fan-out
 between its units, before a PE buffer output could request a read while
@@ -195,7 +197,7 @@ are in `doc/known_issues.rst`.
 ## Known issues
 
 Every known issue is listed with its reason in `doc/known_issues.rst`. The
-VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
+VOQ buffer manager and both whole chips miss the clock,
 the PE multicast test at 64 links broke its refusal bound when last run,
 a PE output that leaves UP
 can send part of a multicast copy, or a paused copy, that was queued before
