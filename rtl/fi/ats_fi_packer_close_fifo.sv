@@ -24,6 +24,7 @@ module ats_fi_packer_close_fifo #(
   end
 
   packer_close_t mem_q[DEPTH];
+  packer_close_t head_data_q;
   logic [INDEX_WIDTH-1:0] head_q;
   logic [INDEX_WIDTH-1:0] tail_q;
   logic [COUNT_WIDTH-1:0] count_q;
@@ -51,7 +52,7 @@ module ats_fi_packer_close_fifo #(
   assign push_count = 2'(pending_q[0]) + 2'(pending_q[1]);
   assign do_pop = pop && out_valid;
   assign out_valid = (count_q != '0);
-  assign out_data = mem_q[head_q];
+  assign out_data = head_data_q;
   assign room = (count_q + COUNT_WIDTH'(push_count) <= COUNT_WIDTH'(DEPTH - 2));
 
   // Move the pointers and count
@@ -71,6 +72,36 @@ module ats_fi_packer_close_fifo #(
   always_ff @(posedge clk) begin
     if (pending_q[0]) mem_q[tail_q] <= pending_data_q[0];
     if (pending_q[1]) mem_q[tail_q+INDEX_WIDTH'(pending_q[0])] <= pending_data_q[1];
+  end
+
+  // Keep the head entry in a register of its own, because the head pointer
+  // fed the close sums through a multiplexer as wide as the entry. The entry
+  // after the head, with this cycle's pushes written in, is chosen late by
+  // the pop alone.
+  logic [INDEX_WIDTH-1:0] second_slot;
+  logic [INDEX_WIDTH-1:0] push_slot[2];
+  packer_close_t stay_data;
+  packer_close_t move_data;
+
+  assign second_slot = head_q + 1'b1;
+  assign push_slot[0] = tail_q;
+  assign push_slot[1] = tail_q + INDEX_WIDTH'(pending_q[0]);
+
+  always_comb begin
+    stay_data = head_data_q;
+    move_data = mem_q[second_slot];
+    for (int index = 0; index < 2; index++) begin
+      if (pending_q[index] && push_slot[index] == head_q && count_q == '0) begin
+        stay_data = pending_data_q[index];
+      end
+      if (pending_q[index] && push_slot[index] == second_slot) begin
+        move_data = pending_data_q[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_data_q <= do_pop ? move_data : stay_data;
   end
 
 endmodule
