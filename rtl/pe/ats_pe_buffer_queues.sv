@@ -33,6 +33,8 @@ module ats_pe_buffer_queues
   localparam int NUM_QUEUES = NUM_OUTPUTS * QUEUES_PER_OUTPUT;
   localparam int OUTPUT_INDEX_WIDTH = (NUM_OUTPUTS > 1) ? $clog2(NUM_OUTPUTS) : 1;
   localparam int QUEUE_ID_WIDTH = $clog2(NUM_QUEUES);
+  localparam int ENQ_WIDTH = $clog2(LANES + 1);
+  localparam int DELTA_WIDTH = ENQ_WIDTH + 1;
 
   if ((1 << QUEUE_ID_WIDTH) != NUM_QUEUES || (1 << QUEUE_INDEX_WIDTH) != QUEUES_PER_OUTPUT)
   begin : gen_size_check
@@ -41,7 +43,12 @@ module ats_pe_buffer_queues
 
   logic [PTR_WIDTH-1:0] head_q[NUM_QUEUES];
   logic [PTR_WIDTH-1:0] tail_q[NUM_QUEUES];
-  logic [COUNT_WIDTH-1:0] count_q[NUM_QUEUES];
+  // A count is held as the count of the cycle before and the change made
+  // in that cycle, so that the lanes reach a small sum only and the long
+  // carry runs between registers
+  logic [COUNT_WIDTH-1:0] base_q[NUM_QUEUES];
+  logic [DELTA_WIDTH-1:0] delta_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] queue_empty;
 
   logic [QUEUE_ID_WIDTH-1:0] lane_queue[LANES];
   logic [LANES-1:0] lane_first;
@@ -70,7 +77,7 @@ module ats_pe_buffer_queues
         end
       end
       queue_link_valid[lane] = lane_queue_valid[lane] &&
-          (!lane_first[lane] || count_q[lane_queue[lane]] != '0);
+          (!lane_first[lane] || !queue_empty[lane_queue[lane]]);
       queue_link_ptr[lane] = lane_pred[lane];
       queue_link_next[lane] = lane_queue_ptr[lane];
     end
@@ -82,40 +89,59 @@ module ats_pe_buffer_queues
     localparam int INDEX = queue % QUEUES_PER_OUTPUT;
 
     logic deq;
-    logic [COUNT_WIDTH-1:0] enq_count;
+    logic enq;
+    logic [ENQ_WIDTH-1:0] enq_count;
     logic [PTR_WIDTH-1:0] enq_first;
     logic [PTR_WIDTH-1:0] enq_last;
-    logic [COUNT_WIDTH-1:0] remaining;
+    logic [COUNT_WIDTH-1:0] count;
+    logic single;
+    logic drained;
 
     assign deq = output_queue_deq_valid[OUT] && int'(output_queue_deq_index[OUT]) == INDEX;
 
+    // The flag of any cell linked is an OR beside the count, so the head and
+    // tail never wait for the sum
     always_comb begin
-      logic seen;
-      seen = 1'b0;
+      enq = 1'b0;
       enq_count = '0;
       enq_first = '0;
       enq_last = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_queue_valid[lane] && int'(lane_queue[lane]) == queue) begin
           enq_count = enq_count + 1'b1;
-          if (!seen) enq_first = lane_queue_ptr[lane];
+          if (!enq) enq_first = lane_queue_ptr[lane];
           enq_last = lane_queue_ptr[lane];
-          seen = 1'b1;
+          enq = 1'b1;
         end
       end
     end
 
-    assign remaining = count_q[queue] - COUNT_WIDTH'(deq);
+    // Count now, and whether it is zero or one, told from the small change
+    // without the sum
+    assign count = base_q[queue] +
+        {{(COUNT_WIDTH - DELTA_WIDTH){delta_q[queue][DELTA_WIDTH-1]}}, delta_q[queue]};
+    assign queue_empty[queue] =
+        (base_q[queue] == '0 && delta_q[queue] == '0) ||
+        (base_q[queue] == COUNT_WIDTH'(1) && delta_q[queue] == '1);
+    assign single =
+        (base_q[queue] == '0 && delta_q[queue] == DELTA_WIDTH'(1)) ||
+        (base_q[queue] == COUNT_WIDTH'(1) && delta_q[queue] == '0) ||
+        (base_q[queue] == COUNT_WIDTH'(2) && delta_q[queue] == '1);
+    assign drained = deq ? single : queue_empty[queue];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_q[queue]  <= '0;
         tail_q[queue]  <= '0;
-        count_q[queue] <= '0;
+        base_q[queue]  <= '0;
+        delta_q[queue] <= '0;
       end else begin
-        if (deq || enq_count != '0) count_q[queue] <= remaining + enq_count;
-        if (enq_count != '0) tail_q[queue] <= enq_last;
-        if (remaining == '0 && enq_count != '0) begin
+        if (delta_q[queue] != '0) base_q[queue] <= count;
+        if (deq || enq || delta_q[queue] != '0) begin
+          delta_q[queue] <= DELTA_WIDTH'(enq_count) - DELTA_WIDTH'(deq);
+        end
+        if (enq) tail_q[queue] <= enq_last;
+        if (drained && enq) begin
           head_q[queue] <= enq_first;
         end else if (deq) begin
           head_q[queue] <= group_queue_deq_next[OUT];
@@ -123,9 +149,9 @@ module ats_pe_buffer_queues
       end
     end
 
-    assign queue_nonempty[OUT][INDEX] = (count_q[queue] != '0);
+    assign queue_nonempty[OUT][INDEX] = !queue_empty[queue];
     assign queue_head[OUT][INDEX] = head_q[queue];
-    assign queue_count[OUT][INDEX] = count_q[queue];
+    assign queue_count[OUT][INDEX] = count;
   end
 
 endmodule
