@@ -570,8 +570,11 @@ segment's next cell or the first cell of its class's head entry.
 Each output counts, per class, the unicast picks it has taken and not yet
 dequeued, and shows a unicast queue ready to the scheduler only while the
 queue holds more cells than that count, so a cell is never picked twice. The
-count and the queue's length are both registers, so the ready is one compare
-deep.
+ready is registered, so the queue's count never reaches the scheduler's
+round robin. A ready a cycle old is still safe: no pick is taken in the cycle
+after a pick, a dequeue takes one cell off the queue and one pick off the
+count in the same cycle, and a cell linked in the meantime only shows a
+cycle late.
 
 The output requests a read while the cells in use and the reads chosen and
 not yet granted leave one of its two prefetch cells free. Cells fill and
@@ -602,17 +605,20 @@ queues.
      -
    * - ``t + 9``
      -
-     - Pick of the cell
+     - Queue shown ready to the scheduler
    * - ``t + 10``
      -
-     - Cell of the pick found, from the queue's head
+     - Pick of the cell
    * - ``t + 11``
      -
-     - Read chosen by its lane
+     - Cell of the pick found, from the queue's head
    * - ``t + 12``
      -
+     - Read chosen by its lane
+   * - ``t + 13``
+     -
      - Read starts, next pointer and reference count read, head moved
-   * - ``t + 14``
+   * - ``t + 15``
      -
      - Beat 0 in the prefetch and on its way to the link
 

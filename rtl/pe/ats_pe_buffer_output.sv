@@ -183,12 +183,25 @@ module ats_pe_buffer_output
     end
   end
 
-  always_comb begin
-    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      output_sched_uc_ready[class_index] =
-          queue_output_uc_count[class_index] > COUNT_WIDTH'(held_q[class_index]);
+  // Register the ready flags, which keeps the queue counts off the
+  // scheduler's path. A flag a cycle old is safe: no pick is taken in the
+  // cycle after a pick, a dequeue takes a cell off the queue and its pick
+  // off the held count in the same cycle, and a cell linked meanwhile only
+  // shows a cycle late.
+  logic [NUM_CLASSES-1:0] uc_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_ready_q <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        uc_ready_q[class_index] <=
+            queue_output_uc_count[class_index] > COUNT_WIDTH'(held_q[class_index]);
+      end
     end
   end
+
+  assign output_sched_uc_ready = uc_ready_q;
 
   // A multicast pick is held from its pick to its dequeue
   always_ff @(posedge clk or negedge rst_n) begin
