@@ -531,13 +531,20 @@ Queues
 
 Every output has sixteen queues, unicast and multicast for each class, kept
 as linked lists. A queue has head, tail and count registers, and every row has
-a next pointer held beside its group. Cells linked in one cycle are linked in
+a next pointer held beside its group. The count is held as two registers, the
+count of the cycle before and the change made in that cycle (the cells linked
+less the one dequeued), and the count is their sum. The lanes then reach a
+small sum only, and the carry through the whole count runs between registers.
+Whether a queue is empty or holds one cell is told from the change and the
+first three values of the older count, without the sum. Cells linked in one cycle are linked in
 lane order, so a lane whose queue also takes an earlier lane's cell in the same
 cycle links behind that cell. One flow always uses one lane and every write
 takes the same eight cycles, so every flow stays in order. The next pointer
 write is registered once before it reaches the groups, so it lands a cycle
-after the link. A group forwards a write in its landing cycle to a read or a
-walk of the same row, so no read sees the old pointer.
+after the link. The group of each write is decoded ahead of that register,
+so every group reads a flag of its own per lane, in two copies: one for the
+row writes and one for the forwards. A group forwards a write in its landing
+cycle to a read or a walk of the same row, so no read sees the old pointer.
 
 Each row also has a count of the reads it has had (see Multicast segments).
 A write and a release clear it. The row returns to its group's free ring two

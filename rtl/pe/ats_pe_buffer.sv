@@ -196,8 +196,9 @@ module ats_pe_buffer
   logic [LANES-1:0] link_valid;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_ptr;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_next;
-  logic [LANES-1:0] link_valid_q;
-  logic [LANES-1:0][PTR_WIDTH-1:0] link_ptr_q;
+  logic [CELL_GROUPS-1:0][LANES-1:0] link_write_q;
+  (* keep *) logic [CELL_GROUPS-1:0][LANES-1:0] link_forward_q;
+  logic [LANES-1:0][ROW_WIDTH-1:0] link_row_q;
   logic [LANES-1:0][PTR_WIDTH-1:0] link_next_q;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_head;
 
@@ -278,17 +279,27 @@ module ats_pe_buffer
 
   // Register the next pointer writes before they fan out to every group.
   // A write lands a cycle late, so the group forwards it to a read or walk
-  // of its row in that cycle.
+  // of its row in that cycle. Each write's group is decoded ahead of the
+  // register, so that every group reads flags of its own, and the forwards
+  // read a copy of those flags kept apart from the row write enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_valid_q <= '0;
-      link_ptr_q   <= '0;
-      link_next_q  <= '0;
+      link_write_q   <= '0;
+      link_forward_q <= '0;
+      link_row_q     <= '0;
+      link_next_q    <= '0;
     end else begin
-      if (link_valid != '0 || link_valid_q != '0) link_valid_q <= link_valid;
+      for (int group = 0; group < CELL_GROUPS; group++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          link_write_q[group][lane] <= link_valid[lane] &&
+              link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == GROUP_INDEX_WIDTH'(group);
+          link_forward_q[group][lane] <= link_valid[lane] &&
+              link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == GROUP_INDEX_WIDTH'(group);
+        end
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         if (link_valid[lane]) begin
-          link_ptr_q[lane]  <= link_ptr[lane];
+          link_row_q[lane]  <= link_ptr[lane][ROW_WIDTH-1:0];
           link_next_q[lane] <= link_next[lane];
         end
       end
@@ -374,29 +385,29 @@ module ats_pe_buffer
         .ROW_WIDTH        (ROW_WIDTH),
         .PTR_WIDTH        (PTR_WIDTH)
     ) u_group (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .group_index      (GROUP_INDEX_WIDTH'(group)),
-        .start_valid      (group_start_valid[group]),
-        .start_write      (group_start_write[group]),
-        .start_row        (group_start_row[group]),
-        .start_port       (group_start_port[group]),
-        .start_copies     (group_start_copies[group]),
-        .start_mcast      (group_start_mcast[group]),
-        .lane_group_beat  (lane_beat),
-        .release_valid    (group_release_valid[group]),
-        .release_row      (group_release_row[group]),
-        .queue_link_valid (link_valid_q),
-        .queue_link_ptr   (link_ptr_q),
-        .queue_link_next  (link_next_q),
-        .group_slice_rdata(group_rdata[group]),
-        .group_read_valid (group_read_valid[group]),
-        .group_read_next  (group_read_next[group]),
-        .group_free_valid (group_free_valid[group]),
-        .group_free_mcast (group_free_mcast[group]),
-        .group_free_row   (group_free_row[group]),
-        .walk_row         (walk_ptr[ROW_WIDTH-1:0]),
-        .walk_next        (group_walk_next[group])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .start_valid       (group_start_valid[group]),
+        .start_write       (group_start_write[group]),
+        .start_row         (group_start_row[group]),
+        .start_port        (group_start_port[group]),
+        .start_copies      (group_start_copies[group]),
+        .start_mcast       (group_start_mcast[group]),
+        .lane_group_beat   (lane_beat),
+        .release_valid     (group_release_valid[group]),
+        .release_row       (group_release_row[group]),
+        .queue_link_write  (link_write_q[group]),
+        .queue_link_forward(link_forward_q[group]),
+        .queue_link_row    (link_row_q),
+        .queue_link_next   (link_next_q),
+        .group_slice_rdata (group_rdata[group]),
+        .group_read_valid  (group_read_valid[group]),
+        .group_read_next   (group_read_next[group]),
+        .group_free_valid  (group_free_valid[group]),
+        .group_free_mcast  (group_free_mcast[group]),
+        .group_free_row    (group_free_row[group]),
+        .walk_row          (walk_ptr[ROW_WIDTH-1:0]),
+        .walk_next         (group_walk_next[group])
     );
   end
 

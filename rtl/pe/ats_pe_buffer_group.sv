@@ -13,9 +13,6 @@ module ats_pe_buffer_group
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
-    // Tied to a constant. A port rather than a parameter, so that every
-    // group is the same module and simulators build it once.
-    input  logic [GROUP_INDEX_WIDTH-1:0]                                 group_index,
     // access start, slice 0 runs next cycle
     input  logic                                                         start_valid,
     input  logic                                                         start_write,
@@ -29,9 +26,11 @@ module ats_pe_buffer_group
     // row of a cell that failed its CRC, released after its write
     input  logic                                                         release_valid,
     input  logic [        ROW_WIDTH-1:0]                                 release_row,
-    // link writes from the queues
-    input  logic [            LANES-1:0]                                 queue_link_valid,
-    input  logic [            LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_ptr,
+    // link writes from the queues that land in this group, the flags twice:
+    // once for the row writes and once for the forwards
+    input  logic [            LANES-1:0]                                 queue_link_write,
+    input  logic [            LANES-1:0]                                 queue_link_forward,
+    input  logic [            LANES-1:0][ ROW_WIDTH-1:0]                 queue_link_row,
     input  logic [            LANES-1:0][ PTR_WIDTH-1:0]                 queue_link_next,
     // slice read data, one cycle after each slice access
     output logic [   BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0]                 group_slice_rdata,
@@ -168,10 +167,7 @@ module ats_pe_buffer_group
   // Next pointers, one write port per lane; lanes never name the same row
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (queue_link_valid[lane] &&
-          (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == group_index)) begin
-        link_q[queue_link_ptr[lane][ROW_WIDTH-1:0]] <= queue_link_next[lane];
-      end
+      if (queue_link_write[lane]) link_q[queue_link_row[lane]] <= queue_link_next[lane];
     end
   end
 
@@ -180,12 +176,9 @@ module ats_pe_buffer_group
     group_read_next = link_q[stage_row_q[0]];
     walk_next = link_q[walk_row];
     for (int lane = 0; lane < LANES; lane++) begin
-      if (queue_link_valid[lane] &&
-          (queue_link_ptr[lane][PTR_WIDTH-1:ROW_WIDTH] == group_index)) begin
-        if (queue_link_ptr[lane][ROW_WIDTH-1:0] == stage_row_q[0]) begin
-          group_read_next = queue_link_next[lane];
-        end
-        if (queue_link_ptr[lane][ROW_WIDTH-1:0] == walk_row) walk_next = queue_link_next[lane];
+      if (queue_link_forward[lane]) begin
+        if (queue_link_row[lane] == stage_row_q[0]) group_read_next = queue_link_next[lane];
+        if (queue_link_row[lane] == walk_row) walk_next = queue_link_next[lane];
       end
     end
   end
