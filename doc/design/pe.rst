@@ -394,7 +394,11 @@ Each stage compares the groups of its outputs with the group that each lane of
 the earlier stages took, with the held write groups and with the claims of
 later stages, and with each other's groups. All of these arrive as registers,
 one group and a valid bit per lane, so a stage at 64 links makes at most 21
-compares per output and never looks a group up in a set of all groups. Both
+compares per output and never looks a group up in a set of all groups. Each
+output gives its request's group in two registered copies, one for the
+compares with other lanes, writes and claims, and one for the compares within
+the stage and the selection of the cell a lane takes. The cell each lane
+takes is found beside its choice, from the cell of every candidate choice. Both
 lane orders are chosen in parallel and the order of the cycle is kept, so a
 stage is two lane choices deep. Each stage boundary also carries the row
 that each earlier lane took, and the complete choice is registered as a

@@ -206,6 +206,7 @@ module ats_pe_buffer
   logic [NUM_LINKS-1:0] arb_req;
   logic [NUM_LINKS-1:0] arb_urgent;
   logic [NUM_LINKS-1:0][GROUP_INDEX_WIDTH-1:0] arb_group;
+  logic [NUM_LINKS-1:0][GROUP_INDEX_WIDTH-1:0] arb_peer_group;
   logic [NUM_LINKS-1:0][ROW_WIDTH-1:0] arb_row;
   logic [NUM_LINKS-1:0] arb_chosen;
   logic [NUM_LINKS-1:0] arb_grant;
@@ -628,6 +629,7 @@ module ats_pe_buffer
       .output_arb_req       (arb_req),
       .output_arb_urgent    (arb_urgent),
       .output_arb_group     (arb_group),
+      .output_arb_peer_group(arb_peer_group),
       .output_arb_row       (arb_row),
       .arb_output_chosen    (arb_chosen),
       .arb_output_grant     (arb_grant),
@@ -693,6 +695,7 @@ module ats_pe_buffer
         .output_arb_req         (arb_req[out]),
         .output_arb_urgent      (arb_urgent[out]),
         .output_arb_group       (arb_group[out]),
+        .output_arb_peer_group  (arb_peer_group[out]),
         .output_arb_row         (arb_row[out]),
         .output_arb_copies      (arb_copies[out]),
         .output_arb_mcast       (arb_mcast[out]),

@@ -28,6 +28,7 @@ module ats_pe_buffer_output
     output logic output_arb_req,
     output logic output_arb_urgent,
     output logic [GROUP_INDEX_WIDTH-1:0] output_arb_group,
+    output logic [GROUP_INDEX_WIDTH-1:0] output_arb_peer_group,
     output logic [ROW_WIDTH-1:0] output_arb_row,
     output logic [PE_COPIES_WIDTH-1:0] output_arb_copies,
     output logic output_arb_mcast,
@@ -69,6 +70,13 @@ module ats_pe_buffer_output
   logic [PTR_WIDTH-1:0] req_ptr_q;
   logic [PE_COPIES_WIDTH-1:0] req_copies_q;
   logic req_mcast_q;
+
+  // Copies of the request's group for the read choice, which compares it
+  // with some thirty others. Kept apart in synthesis, each drives about
+  // half of those compares.
+  (* keep *) logic [GROUP_INDEX_WIDTH-1:0] req_group_q;
+  (* keep *) logic [GROUP_INDEX_WIDTH-1:0] req_peer_group_q;
+  logic [GROUP_INDEX_WIDTH-1:0] req_group;
 
   // Requests chosen and not yet granted, oldest first. With a read choice of
   // several stages the output offers its next request meanwhile.
@@ -224,7 +232,9 @@ module ats_pe_buffer_output
   assign reserved = 2'(used_q[0]) + 2'(used_q[1]) + flight_count_q;
   assign output_arb_req = req_valid_q && (reserved < 2'(CELLS));
   assign output_arb_urgent = (reserved == '0);
-  assign output_arb_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
+  assign req_group = req_ptr_q[PTR_WIDTH-1:ROW_WIDTH];
+  assign output_arb_group = req_group_q;
+  assign output_arb_peer_group = req_peer_group_q;
   assign output_arb_row = req_ptr_q[ROW_WIDTH-1:0];
 
   // A request chosen for a read one cycle later is granted as it is chosen
@@ -240,7 +250,7 @@ module ats_pe_buffer_output
       output_arb_mcast = flight_mcast_q[0];
     end else begin
       grant_index = req_index_q;
-      grant_group = output_arb_group;
+      grant_group = req_group;
       output_arb_copies = req_copies_q;
       output_arb_mcast = req_mcast_q;
     end
@@ -266,7 +276,7 @@ module ats_pe_buffer_output
         load  = flight_push && (flight_count_q - 2'(flight_pop)) == 2'(entry);
         if (load) begin
           flight_index_q[entry]  <= req_index_q;
-          flight_group_q[entry]  <= output_arb_group;
+          flight_group_q[entry]  <= req_group;
           flight_copies_q[entry] <= req_copies_q;
           flight_mcast_q[entry]  <= req_mcast_q;
         end else if (shift) begin
@@ -314,18 +324,22 @@ module ats_pe_buffer_output
   // Request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q  <= 1'b0;
-      req_index_q  <= '0;
-      req_ptr_q    <= '0;
-      req_copies_q <= '0;
-      req_mcast_q  <= 1'b0;
+      req_valid_q      <= 1'b0;
+      req_index_q      <= '0;
+      req_ptr_q        <= '0;
+      req_group_q      <= '0;
+      req_peer_group_q <= '0;
+      req_copies_q     <= '0;
+      req_mcast_q      <= 1'b0;
     end else begin
       if (move || arb_output_chosen) req_valid_q <= move;
       if (move) begin
-        req_index_q  <= pick_index_q;
-        req_ptr_q    <= move_ptr;
-        req_copies_q <= move_copies;
-        req_mcast_q  <= pick_mcast;
+        req_index_q      <= pick_index_q;
+        req_ptr_q        <= move_ptr;
+        req_group_q      <= move_ptr[PTR_WIDTH-1:ROW_WIDTH];
+        req_peer_group_q <= move_ptr[PTR_WIDTH-1:ROW_WIDTH];
+        req_copies_q     <= move_copies;
+        req_mcast_q      <= pick_mcast;
       end
     end
   end

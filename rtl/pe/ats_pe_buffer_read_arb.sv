@@ -17,6 +17,8 @@ module ats_pe_buffer_read_arb #(
     input logic [NUM_OUTPUTS-1:0] output_arb_req,
     input logic [NUM_OUTPUTS-1:0] output_arb_urgent,
     input logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0] output_arb_group,
+    // a registered copy of the same group, for the compares within a stage
+    input logic [NUM_OUTPUTS-1:0][GROUP_INDEX_WIDTH-1:0] output_arb_peer_group,
     input logic [NUM_OUTPUTS-1:0][ROW_WIDTH-1:0] output_arb_row,
     output logic [NUM_OUTPUTS-1:0] arb_output_chosen,
     output logic [NUM_OUTPUTS-1:0] arb_output_grant,
@@ -98,8 +100,12 @@ module ats_pe_buffer_read_arb #(
   logic [BOUNDARIES-1:0][LANES-1:0][ROW_WIDTH-1:0] taken_row_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Choice of the last stage, complete for the next read cycle
+  // Choice of the last stage, complete for the next read cycle, and the
+  // cell that each of its lanes takes
   logic [NUM_OUTPUTS-1:0] final_pick;
+  logic [ORDER_LANES-1:0] last_valid;
+  logic [ORDER_LANES-1:0][GROUP_INDEX_WIDTH-1:0] last_group;
+  logic [ORDER_LANES-1:0][ROW_WIDTH-1:0] last_row;
 
   // Claims. An output that keeps finding its group taken by another lane
   // claims it: the lanes that choose ahead of its own lane for a read cycle
@@ -150,6 +156,9 @@ module ats_pe_buffer_read_arb #(
     logic [ORDER_LANES-1:0][PER_LANE-1:0] alone_pick;
     logic [ORDER_LANES-1:0][PER_LANE-1:0][PER_LANE-1:0] after_pick;
     logic [STAGE_OUTPUTS-1:0] stage_pick;
+    logic [ORDER_LANES-1:0] stage_valid;
+    logic [ORDER_LANES-1:0][GROUP_INDEX_WIDTH-1:0] stage_group;
+    logic [ORDER_LANES-1:0][ROW_WIDTH-1:0] stage_row;
 
     if (stage == 0) begin : gen_first
       assign earlier_valid = '0;
@@ -185,7 +194,8 @@ module ats_pe_buffer_read_arb #(
           end
         end
         for (int other = 0; other < STAGE_OUTPUTS; other++) begin
-          same_group[out][other] = (output_arb_group[FIRST+out] == output_arb_group[FIRST+other]);
+          same_group[out][other] =
+              (output_arb_peer_group[FIRST+out] == output_arb_peer_group[FIRST+other]);
         end
       end
     end
@@ -234,6 +244,63 @@ module ats_pe_buffer_read_arb #(
       end
     end
 
+    // Find the cell that each lane takes beside its choice, from the cells of
+    // every candidate choice, which keeps a selection off the end of the stage
+    always_comb begin
+      for (int lane = 0; lane < ORDER_LANES; lane++) begin
+        int other;
+        logic [GROUP_INDEX_WIDTH-1:0] alone_group;
+        logic [ROW_WIDTH-1:0] alone_row;
+        logic second_valid;
+        logic [GROUP_INDEX_WIDTH-1:0] second_group;
+        logic [ROW_WIDTH-1:0] second_row;
+        other = ORDER_LANES - 1 - lane;
+        alone_group = '0;
+        alone_row = '0;
+        for (int step = 0; step < PER_LANE; step++) begin
+          if (alone_pick[lane][step]) begin
+            alone_group = alone_group | output_arb_peer_group[FIRST+lane*PER_LANE+step];
+            alone_row   = alone_row | output_arb_row[FIRST+lane*PER_LANE+step];
+          end
+        end
+        if (alone_pick[other] == '0) begin
+          second_valid = (alone_pick[lane] != '0);
+          second_group = alone_group;
+          second_row   = alone_row;
+        end else begin
+          second_valid = 1'b0;
+          second_group = '0;
+          second_row   = '0;
+        end
+        for (int taken = 0; taken < PER_LANE; taken++) begin
+          logic [GROUP_INDEX_WIDTH-1:0] after_group;
+          logic [ROW_WIDTH-1:0] after_row;
+          after_group = '0;
+          after_row   = '0;
+          for (int step = 0; step < PER_LANE; step++) begin
+            if (after_pick[lane][taken][step]) begin
+              after_group = after_group | output_arb_peer_group[FIRST+lane*PER_LANE+step];
+              after_row   = after_row | output_arb_row[FIRST+lane*PER_LANE+step];
+            end
+          end
+          if (alone_pick[other][taken]) begin
+            second_valid = second_valid || (after_pick[lane][taken] != '0);
+            second_group = second_group | after_group;
+            second_row   = second_row | after_row;
+          end
+        end
+        if (ORDER_LANES == 1 || order_first_q == ORDER_WIDTH'(lane)) begin
+          stage_valid[lane] = (alone_pick[lane] != '0);
+          stage_group[lane] = alone_group;
+          stage_row[lane]   = alone_row;
+        end else begin
+          stage_valid[lane] = second_valid;
+          stage_group[lane] = second_group;
+          stage_row[lane]   = second_row;
+        end
+      end
+    end
+
     assign blocked_all[FIRST+:STAGE_OUTPUTS] = blocked;
 
     if (stage < STAGES - 1) begin : gen_boundary
@@ -250,18 +317,9 @@ module ats_pe_buffer_read_arb #(
         taken_group = earlier_group;
         taken_row = earlier_row;
         for (int lane = 0; lane < ORDER_LANES; lane++) begin
-          taken_valid[FIRST_LANE+lane] = 1'b0;
-          taken_group[FIRST_LANE+lane] = '0;
-          taken_row[FIRST_LANE+lane]   = '0;
-          for (int step = 0; step < PER_LANE; step++) begin
-            if (stage_pick[lane*PER_LANE+step]) begin
-              taken_valid[FIRST_LANE+lane] = 1'b1;
-              taken_group[FIRST_LANE+lane] = taken_group[FIRST_LANE+lane] |
-                  output_arb_group[FIRST+lane*PER_LANE+step];
-              taken_row[FIRST_LANE+lane] = taken_row[FIRST_LANE+lane] |
-                  output_arb_row[FIRST+lane*PER_LANE+step];
-            end
-          end
+          taken_valid[FIRST_LANE+lane] = stage_valid[lane];
+          taken_group[FIRST_LANE+lane] = stage_group[lane];
+          taken_row[FIRST_LANE+lane]   = stage_row[lane];
         end
       end
 
@@ -288,6 +346,10 @@ module ats_pe_buffer_read_arb #(
         final_pick = pick_in;
         final_pick[FIRST+:STAGE_OUTPUTS] = stage_pick;
       end
+
+      assign last_valid = stage_valid;
+      assign last_group = stage_group;
+      assign last_row   = stage_row;
     end
   end
 
@@ -321,13 +383,9 @@ module ats_pe_buffer_read_arb #(
         lane_group[lane] = taken_group_q[BOUNDARIES-1][lane];
         lane_row[lane]   = taken_row_q[BOUNDARIES-1][lane];
       end else begin
-        for (int step = 0; step < PER_LANE; step++) begin
-          if (final_pick[lane*PER_LANE+step]) begin
-            lane_valid[lane] = 1'b1;
-            lane_group[lane] = lane_group[lane] | output_arb_group[lane*PER_LANE+step];
-            lane_row[lane]   = lane_row[lane] | output_arb_row[lane*PER_LANE+step];
-          end
-        end
+        lane_valid[lane] = last_valid[lane%ORDER_LANES];
+        lane_group[lane] = last_group[lane%ORDER_LANES];
+        lane_row[lane]   = last_row[lane%ORDER_LANES];
       end
     end
   end
