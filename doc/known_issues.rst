@@ -397,8 +397,16 @@ Weaknesses
        unit alone at 64 links (``make synth
        SYNTH_BUILDS=rtl/pe.f:ats_pe_buffer_queues
        SYNTH_PARAMETERS="NUM_OUTPUTS=64 LANES=8 PTR_WIDTH=12
-       COUNT_WIDTH=13"``) misses by 266.0 ps, from a lane's input through
-       the queue choice to a queue count.
+       COUNT_WIDTH=13"``) meets by 22.7 ps, with its count held as the
+       count before and the last change. The flat PE top at 64 links
+       (``make synth``) missed by 297.5 ps, and its five groups of failing
+       paths in the buffer and the output scheduler are cut in the RTL
+       (timing closure note, Results), but it has not been synthesized
+       again since. The buffer alone at 32 links
+       (``SYNTH_PARAMETERS="NUM_LINKS=32 PE_CELLS=2048"``) still misses, by
+       152.9 ps (layout estimate meets by 75 ps), from the route table's
+       port into replication, and by 33.4 ps from the allocator's held write
+       groups into the read choice.
        ``ats_fi_voq_bm`` at 32,768
        cells misses by 509.3 ps (best of three runs), from the cell
        buffer's plane pair select through a column's bank arbitration into

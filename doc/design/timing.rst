@@ -151,19 +151,27 @@ was measured on its own branch of the work just before it was merged.
 
    * - ``ats_pe_buffer_read_arb``
      - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6 STAGES=4``
-     - 21,344
+     - 25,730
      - 664
-     - 2,405.1
-     - 40.5
-     - A port's group through a stage's compares to a boundary's valid
-       register
+     - 2,948.8
+     - 11.6
+     - A port's group through a stage's compares and lane choices to a
+       boundary's valid register
    * - ``ats_pe_buffer_output``
      - ``CELL_GROUPS=64 ROW_WIDTH=6 COUNT_WIDTH=13``
-     - 15,438
-     - 4,256
-     - 2,284.6
-     - 890.1
+     - 15,479
+     - 4,276
+     - 2,294.0
+     - 870.2
      - A multicast head entry through the segment count to the pop port
+   * - ``ats_pe_buffer_queues``
+     - ``NUM_OUTPUTS=64 LANES=8 PTR_WIDTH=12 COUNT_WIDTH=13``
+     - 409,478
+     - 43,008
+     - 56,780.6
+     - 22.7
+     - A lane's queue through the queue match and the first cell's select
+       to a queue head
    * - ``ats_pe_buffer_alloc``
      - ``CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1``
      - 136,211
@@ -181,15 +189,50 @@ was measured on its own branch of the work just before it was merged.
      - 115.4
      - Table ready port to a lookup queue's count
 
-The read arbiter at 64 links meets the clock by 3 ps in the layout
+The read arbiter at 64 links meets the clock by 10 ps in the layout
 estimate. The row that each lane took travels through the stage boundaries
 beside its group, and an output's wait count restarts when its request
 stops, not at the choice, which keeps the count off the choice path. The
-read arbiter and the output were measured on the present RTL with ``make
-synth NPROC=2 SYNTH_BUILDS=rtl/pe.f:UNIT`` and the parameters in the
-table. In the output, a class's unicast ready is a compare of two
-registers (1,043.6 ps to spare at the port), because the pick is taken
-into a register of its own and its cell is found a cycle later. The allocator at
+read arbiter, the output and the queue unit were measured on the present
+RTL with ``make synth NPROC=2 SYNTH_BUILDS=rtl/pe.f:UNIT`` and the
+parameters in the table. In the output, a class's unicast ready is a
+register, because the pick is taken into a register of its own and its
+cell is found a cycle later.
+
+The flat PE top at 64 links (``make synth``) missed by 297.5 ps, and five
+groups of its failing paths lay in the buffer and the output scheduler.
+Each is now cut in the RTL (see the PE design note, Queues and Prefetch
+and unload):
+
+* A queue count reached every output scheduler's round robin through the
+  ready compare (-297.5 ps). The ready of each class is now registered in
+  the buffer output.
+* A lane's input reached a queue count through the queue choice and the
+  count sum (-228.4 ps). A count is now held as the count before and the
+  last change, so the lanes reach a small sum only.
+* The registered next-pointer write reached an output's request
+  (-117.9 ps) and a queue head (-72.7 ps) through every group's compare and
+  forward. Each write's group is now decoded before the register.
+* A request's group reached a stage boundary of the read choice through
+  some thirty loads (-96.3 ps). Each output now keeps two registered copies
+  of the group.
+
+The flat PE top has not been synthesized again with these changes. The
+queue unit alone went from -266.0 ps to 22.7 ps, with its lanes' inputs
+timed at the ports, and the read arbiter alone from 40.5 ps to 11.6 ps,
+because its ports carry 444 ps of input delay where the flat build has the
+output's registers with a third of the loads. The buffer with its units
+flattened went from -294.3 ps to 64.8 ps at 16 links
+(``SYNTH_PARAMETERS="NUM_LINKS=16 PE_CELLS=1024"``, layout estimate from
+59 ps to 133 ps). At 32 links (``NUM_LINKS=32 PE_CELLS=2048``, 4.5 GB and
+10 minutes with ``NPROC=2``) the next-pointer write into the queues, which
+missed by 121.3 ps, now meets, and the buffer misses by 152.9 ps (layout
+estimate from 8 ps to 75 ps). Its worst paths there come from its ports: the
+route table's entries through one gate of fan-out 40 into the replication
+unit's member macros (-85.4 ps before) and a cell start into a group's
+write start (-65.3 ps). The allocator's held write groups into the read
+choice miss by 33.4 ps, a path that met by more than 40 ps before the read
+choice was changed. The buffer was not synthesized at 64 links. The allocator at
 64 links is measured with
 ``make synth SYNTH_BUILDS=rtl/pe.f:ats_pe_buffer_alloc SYNTH_PARAMETERS="CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1"``,
 and its layout estimate meets the clock by 17 ps. It missed by 102.5 ps in
