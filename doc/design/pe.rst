@@ -394,7 +394,11 @@ Each stage compares the groups of its outputs with the group that each lane of
 the earlier stages took, with the held write groups and with the claims of
 later stages, and with each other's groups. All of these arrive as registers,
 one group and a valid bit per lane, so a stage at 64 links makes at most 21
-compares per output and never looks a group up in a set of all groups. Both
+compares per output and never looks a group up in a set of all groups. Each
+output gives its request's group in two registered copies, one for the
+compares with other lanes, writes and claims, and one for the compares within
+the stage and the selection of the cell a lane takes. The cell each lane
+takes is found beside its choice, from the cell of every candidate choice. Both
 lane orders are chosen in parallel and the order of the cycle is kept, so a
 stage is two lane choices deep. Each stage boundary also carries the row
 that each earlier lane took, and the complete choice is registered as a
@@ -531,13 +535,20 @@ Queues
 
 Every output has sixteen queues, unicast and multicast for each class, kept
 as linked lists. A queue has head, tail and count registers, and every row has
-a next pointer held beside its group. Cells linked in one cycle are linked in
+a next pointer held beside its group. The count is held as two registers, the
+count of the cycle before and the change made in that cycle (the cells linked
+less the one dequeued), and the count is their sum. The lanes then reach a
+small sum only, and the carry through the whole count runs between registers.
+Whether a queue is empty or holds one cell is told from the change and the
+first three values of the older count, without the sum. Cells linked in one cycle are linked in
 lane order, so a lane whose queue also takes an earlier lane's cell in the same
 cycle links behind that cell. One flow always uses one lane and every write
 takes the same eight cycles, so every flow stays in order. The next pointer
 write is registered once before it reaches the groups, so it lands a cycle
-after the link. A group forwards a write in its landing cycle to a read or a
-walk of the same row, so no read sees the old pointer.
+after the link. The group of each write is decoded ahead of that register,
+so every group reads a flag of its own per lane, in two copies: one for the
+row writes and one for the forwards. A group forwards a write in its landing
+cycle to a read or a walk of the same row, so no read sees the old pointer.
 
 Each row also has a count of the reads it has had (see Multicast segments).
 A write and a release clear it. The row returns to its group's free ring two
@@ -570,8 +581,11 @@ segment's next cell or the first cell of its class's head entry.
 Each output counts, per class, the unicast picks it has taken and not yet
 dequeued, and shows a unicast queue ready to the scheduler only while the
 queue holds more cells than that count, so a cell is never picked twice. The
-count and the queue's length are both registers, so the ready is one compare
-deep.
+ready is registered, so the queue's count never reaches the scheduler's
+round robin. A ready a cycle old is still safe: no pick is taken in the cycle
+after a pick, a dequeue takes one cell off the queue and one pick off the
+count in the same cycle, and a cell linked in the meantime only shows a
+cycle late.
 
 The output requests a read while the cells in use and the reads chosen and
 not yet granted leave one of its two prefetch cells free. Cells fill and
@@ -602,17 +616,20 @@ queues.
      -
    * - ``t + 9``
      -
-     - Pick of the cell
+     - Queue shown ready to the scheduler
    * - ``t + 10``
      -
-     - Cell of the pick found, from the queue's head
+     - Pick of the cell
    * - ``t + 11``
      -
-     - Read chosen by its lane
+     - Cell of the pick found, from the queue's head
    * - ``t + 12``
      -
+     - Read chosen by its lane
+   * - ``t + 13``
+     -
      - Read starts, next pointer and reference count read, head moved
-   * - ``t + 14``
+   * - ``t + 15``
      -
      - Beat 0 in the prefetch and on its way to the link
 
