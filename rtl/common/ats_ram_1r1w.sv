@@ -4,6 +4,8 @@ module ats_ram_1r1w #(
     parameter int DATA_WIDTH = 32,
     parameter int DEPTH = 64,
     parameter int ADDR_WIDTH = $clog2(DEPTH),
+    // Zero when the word is used only in the cycle after its read
+    parameter bit HOLD_READ = 1'b1,
 `ifdef ATS_ASAP7_MACROS
     parameter bit USE_MACROS = 1'b1
 `else
@@ -29,7 +31,8 @@ module ats_ram_1r1w #(
     ats_ram_1r1w_asap7 #(
         .DATA_WIDTH(DATA_WIDTH),
         .DEPTH     (DEPTH),
-        .ADDR_WIDTH(ADDR_WIDTH)
+        .ADDR_WIDTH(ADDR_WIDTH),
+        .HOLD_READ (HOLD_READ)
     ) u_asap7 (
         .clk    (clk),
         .rd_en  (rd_en),

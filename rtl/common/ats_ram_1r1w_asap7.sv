@@ -3,7 +3,8 @@
 module ats_ram_1r1w_asap7 #(
     parameter int DATA_WIDTH = 64,
     parameter int DEPTH = 128,
-    parameter int ADDR_WIDTH = $clog2(DEPTH)
+    parameter int ADDR_WIDTH = $clog2(DEPTH),
+    parameter bit HOLD_READ = 1'b1
 ) (
     input  logic                  clk,
     input  logic                  rd_en,
@@ -49,8 +50,6 @@ module ats_ram_1r1w_asap7 #(
   logic [PADDED_WIDTH-1:0] row_rdata[ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DATA_WIDTH-1:0] macro_rdata;
-  logic read_valid_q;
-  logic [DATA_WIDTH-1:0] hold_q;
 
   // Split the addresses
   assign rd_addr_full = FULL_ADDR_WIDTH'(rd_addr);
@@ -114,34 +113,62 @@ module ats_ram_1r1w_asap7 #(
     end
   end
 
-  // Track reads
-  always_ff @(posedge clk) begin
-    if (rd_en || read_valid_q) read_valid_q <= rd_en;
-  end
+  // A RAM whose word is used only in the cycle after its read drops the
+  // hold, so the data pins see only a one-hot row select from flops
+  if (HOLD_READ) begin : gen_hold
+    logic read_valid_q;
+    logic [DATA_WIDTH-1:0] hold_q;
 
-  // Select the row read last
-  if (ROWS > 1) begin : gen_row_mux
-    logic [ROW_WIDTH-1:0] read_row_q;
-
+    // Track reads
     always_ff @(posedge clk) begin
-      if (rd_en) read_row_q <= rd_row;
+      if (rd_en || read_valid_q) read_valid_q <= rd_en;
     end
 
-    always_comb begin
-      macro_rdata = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        if (read_row_q == ROW_WIDTH'(row)) macro_rdata = row_rdata[row][DATA_WIDTH-1:0];
+    // Select the row read last
+    if (ROWS > 1) begin : gen_row_mux
+      logic [ROW_WIDTH-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (rd_en) read_row_q <= rd_row;
       end
+
+      always_comb begin
+        macro_rdata = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          if (read_row_q == ROW_WIDTH'(row)) macro_rdata = row_rdata[row][DATA_WIDTH-1:0];
+        end
+      end
+    end else begin : gen_one_row
+      assign macro_rdata = row_rdata[0][DATA_WIDTH-1:0];
     end
-  end else begin : gen_one_row
-    assign macro_rdata = row_rdata[0][DATA_WIDTH-1:0];
-  end
 
-  // Hold the last read, because the macro output is not kept across idle cycles
-  always_ff @(posedge clk) begin
-    if (read_valid_q) hold_q <= macro_rdata;
-  end
+    // Hold the last read, because the macro output is not kept across idle cycles
+    always_ff @(posedge clk) begin
+      if (read_valid_q) hold_q <= macro_rdata;
+    end
 
-  assign rd_data = read_valid_q ? macro_rdata : hold_q;
+    assign rd_data = read_valid_q ? macro_rdata : hold_q;
+  end else begin : gen_direct
+    if (ROWS > 1) begin : gen_row_mux
+      logic [ROWS-1:0] read_rows_q;
+
+      // Keep the row read last one-hot
+      always_ff @(posedge clk) begin
+        if (rd_en) read_rows_q <= ROWS'(1) << rd_row;
+      end
+
+      always_comb begin
+        macro_rdata = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          macro_rdata = macro_rdata |
+              ({DATA_WIDTH{read_rows_q[row]}} & row_rdata[row][DATA_WIDTH-1:0]);
+        end
+      end
+    end else begin : gen_one_row
+      assign macro_rdata = row_rdata[0][DATA_WIDTH-1:0];
+    end
+
+    assign rd_data = macro_rdata;
+  end
 
 endmodule

@@ -4,6 +4,7 @@ module ats_ram_harness
   import ats_common_tb_pkg::*;
 #(
     parameter bit TWO_PORT = 1'b0,
+    parameter bit HOLD_READ = 1'b1,
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
     parameter int CYCLES = 3000,
@@ -53,6 +54,7 @@ module ats_ram_harness
     ats_ram_1r1w #(
         .DATA_WIDTH(WIDTH),
         .DEPTH     (DEPTH),
+        .HOLD_READ (HOLD_READ),
         .USE_MACROS(1'b1)
     ) u_macros (
         .clk    (clk),
@@ -95,6 +97,7 @@ module ats_ram_harness
   logic [WIDTH-1:0] model[DEPTH];
   logic [WIDTH-1:0] expected;
   bit expected_known;
+  bit read_last;
   tb_random rng;
 
   task automatic fail(string message);
@@ -112,12 +115,13 @@ module ats_ram_harness
     return word;
   endfunction
 
-  // Compare both outputs with the reference after every edge
+  // Compare both outputs with the reference after every edge. A macro
+  // branch without the hold is checked only in the cycle after a read.
   task automatic check_outputs();
     if (!expected_known) return;
     if (flop_rdata !== expected)
       fail($sformatf("flop branch read %h, expected %h", flop_rdata, expected));
-    if (macro_rdata !== expected)
+    if ((HOLD_READ || read_last) && macro_rdata !== expected)
       fail($sformatf("macro branch read %h, expected %h", macro_rdata, expected));
   endtask
 
@@ -138,6 +142,7 @@ module ats_ram_harness
     read_value = model[read_address];
     @(negedge clk);
     if (do_write) model[write_address] = data;
+    read_last = do_read;
     if (do_read) begin
       expected = read_value;
       expected_known = 1;
@@ -152,6 +157,7 @@ module ats_ram_harness
     reads = 0;
     done = 0;
     expected_known = 0;
+    read_last = 0;
     last_write = 0;
     en = 0;
     we = 0;

@@ -2,7 +2,7 @@
 
 module ats_ram_tb;
 
-  localparam int NUM_HARNESSES = 10;
+  localparam int NUM_HARNESSES = 12;
   localparam int MAX_CYCLES = 50000;
 
   logic clk;
@@ -158,6 +158,37 @@ module ats_ram_tb;
       .done  (done[9]),
       .errors(errors[9]),
       .reads (reads[9])
+  );
+
+  // Reads used only in the next cycle, over two and eight rows of macros
+  ats_ram_harness #(
+      .TWO_PORT(1'b1),
+      .HOLD_READ(1'b0),
+      .WIDTH(64),
+      .DEPTH(256),
+      .SEED_OFFSET(11),
+      .NAME("1r1w_64x256_direct")
+  ) u_1r1w_64x256_direct (
+      .clk   (clk),
+      .start (start),
+      .done  (done[10]),
+      .errors(errors[10]),
+      .reads (reads[10])
+  );
+
+  ats_ram_harness #(
+      .TWO_PORT(1'b1),
+      .HOLD_READ(1'b0),
+      .WIDTH(40),
+      .DEPTH(1024),
+      .SEED_OFFSET(12),
+      .NAME("1r1w_40x1024_direct")
+  ) u_1r1w_40x1024_direct (
+      .clk   (clk),
+      .start (start),
+      .done  (done[11]),
+      .errors(errors[11]),
+      .reads (reads[11])
   );
 
   initial begin
