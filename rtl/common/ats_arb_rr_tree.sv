@@ -3,6 +3,9 @@
 module ats_arb_rr_tree #(
     parameter int N = 64,
     parameter int GROUP = 16,
+    // Grant only while the chosen request still stands, which spares the
+    // user a read of the request by the winner's index
+    parameter bit CHECK_HELD = 1'b0,
     parameter int INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic                   clk,
@@ -24,6 +27,11 @@ module ats_arb_rr_tree #(
   logic [INDEX_WIDTH-1:0] group_index_q[NUM_GROUPS];
 
   logic [NUM_GROUPS-1:0] root_gnt;
+  // Read only with CHECK_HELD
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_GROUPS-1:0] group_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic root_valid;
   // The winner is taken from the one-hot grant
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ROOT_INDEX_WIDTH-1:0] root_index;
@@ -57,6 +65,7 @@ module ats_arb_rr_tree #(
         if (group_local_q[group] == LOCAL_WIDTH'(i)) held_req = leaf_req[i];
       end
     end
+    assign group_held[group] = held_req;
     assign reload = !stall && (!group_valid_q[group] || (root_take && root_gnt[group]) || !held_req);
 
     ats_arb_rr #(
@@ -96,8 +105,14 @@ module ats_arb_rr_tree #(
       .advance  (root_take),
       .gnt      (root_gnt),
       .gnt_index(root_index),
-      .gnt_valid(gnt_valid)
+      .gnt_valid(root_valid)
   );
+
+  if (CHECK_HELD) begin : gen_check_held
+    assign gnt_valid = root_valid && ((root_gnt & group_held) != '0);
+  end else begin : gen_no_check
+    assign gnt_valid = root_valid;
+  end
 
   // Winner index from the granted group
   always_comb begin
