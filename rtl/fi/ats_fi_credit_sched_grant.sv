@@ -181,9 +181,11 @@ module ats_fi_credit_sched_grant
   // the eligible vector and a killed check never uses the weight
   assign weight_rd_en = p1_op_q != OP_NONE;
 
+  // Stage 2 takes the word only in the cycle after its read
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(credit_grant_state_t)),
-      .DEPTH     (NUM_FLOWS)
+      .DEPTH     (NUM_FLOWS),
+      .HOLD_READ (1'b0)
   ) u_grant_state (
       .clk    (clk),
       .rd_en  (p1_live && !p1_grant_collides),
