@@ -82,9 +82,11 @@ module ats_fi_egress_pack
   logic          [        POSITIONS-1:0][CHUNK_WIDTH-1:0] positions;
   logic                                                   header_ready;
   logic          [CHUNK_INDEX_WIDTH-1:0]                  pos;
+  logic          [  CHUNK_INDEX_WIDTH:0]                  arrived_end;
   logic          [  CHUNK_INDEX_WIDTH:0]                  available_end;
+  logic          [  CHUNK_INDEX_WIDTH:0]                  span;
   logic          [                  3:0]                  take;
-  logic          [  CHUNK_INDEX_WIDTH:0]                  take_last;
+  logic          [CHUNK_INDEX_WIDTH-1:0]                  take_last;
   logic                                                   slot_done;
   chunk_t        [      TAKE_CHUNKS-1:0]                  window;
   logic          [                  2:0]                  emit_chunks;
@@ -218,11 +220,11 @@ module ats_fi_egress_pack
   // Last chunk whose beat has arrived, within the visit. Beats arrive in
   // order, and beat b holds chunks 2b - 1 and 2b.
   always_comb begin
-    available_end = '0;
+    arrived_end = '0;
     for (int beat = 0; beat < BEATS_PER_CELL; beat++) begin
-      if (arrived_q[rd_slot_q][beat]) available_end = (CHUNK_INDEX_WIDTH + 1)'(2 * beat);
+      if (arrived_q[rd_slot_q][beat]) arrived_end = (CHUNK_INDEX_WIDTH + 1)'(2 * beat);
     end
-    if (available_end > {1'b0, visit.hi}) available_end = {1'b0, visit.hi};
+    available_end = (arrived_end > {1'b0, visit.hi}) ? {1'b0, visit.hi} : arrived_end;
   end
 
   // Output word: up to four chunks, up to and including a packet end
@@ -275,8 +277,14 @@ module ats_fi_egress_pack
     end
   end
 
-  assign take_last = {1'b0, pos} + (CHUNK_INDEX_WIDTH + 1)'(take) - 1'b1;
-  assign slot_done = take != '0 && take_last == {1'b0, visit.hi};
+  assign take_last = pos + CHUNK_INDEX_WIDTH'(take) - 1'b1;
+
+  // The take ends the visit exactly when the chunks left in it have arrived
+  // and fit both the take and the room. This is found from the span left,
+  // in parallel with the take, so the slot's step does not wait for the take.
+  assign span = {1'b0, visit.hi} - {1'b0, pos} + 1'b1;
+  assign slot_done = header_ready && arrived_end >= {1'b0, visit.hi} && visit.hi >= pos &&
+      span <= (CHUNK_INDEX_WIDTH + 1)'(TAKE_CHUNKS) && span <= (CHUNK_INDEX_WIDTH + 1)'(room);
 
   // Each chunk of the window, with its packet boundaries from the header. The
   // run's first packet has its length in the visit, every other packet lies
@@ -312,7 +320,7 @@ module ats_fi_egress_pack
     end else begin
       if (emit || take != '0) queue_count_q <= kept + QUEUE_COUNT_WIDTH'(take);
       if (take != '0) begin
-        pos_q   <= take_last[CHUNK_INDEX_WIDTH-1:0] + 1'b1;
+        pos_q   <= take_last + 1'b1;
         fresh_q <= slot_done;
       end
     end

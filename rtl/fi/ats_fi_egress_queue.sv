@@ -70,6 +70,7 @@ module ats_fi_egress_queue
   logic            [DESC_INDEX_WIDTH-1:0] rd_index;
   logic            [  BANK_SEL_WIDTH-1:0] rd_bank;
   logic            [  BANK_SEL_WIDTH-1:0] rd_bank_q;
+  logic            [           BANKS-1:0] rd_banks_q;
   logic            [           BANKS-1:0][$bits(egress_desc_t)-1:0] desc_bank_rd;
   logic            [           BANKS-1:0][$bits(desc_id_t)-1:0] link_bank_rd;
   desc_id_t                               enqueue_tail;
@@ -149,9 +150,11 @@ module ats_fi_egress_queue
     assign rd_sel = rd_bank == BANK_SEL_WIDTH'(bank);
     assign rd_row = rd_sel ? ROW_WIDTH'(rd_index) : '0;
 
+    // The walks take the descriptor only in the cycle of the response
     ats_ram_1r1w #(
         .DATA_WIDTH($bits(egress_desc_t)),
-        .DEPTH     (BANK_ROWS)
+        .DEPTH     (BANK_ROWS),
+        .HOLD_READ (1'b0)
     ) u_desc_ram (
         .clk    (clk),
         .rd_en  (pop && rd_sel),
@@ -178,13 +181,24 @@ module ats_fi_egress_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_bank_q <= '0;
+      rd_bank_q  <= '0;
+      rd_banks_q <= '0;
     end else begin
-      if (pop) rd_bank_q <= rd_bank;
+      if (pop) begin
+        rd_bank_q  <= rd_bank;
+        rd_banks_q <= BANKS'(1) << rd_bank;
+      end
     end
   end
 
-  assign response_desc = desc_bank_rd[rd_bank_q];
+  // Select the descriptor bank one-hot
+  always_comb begin
+    response_desc = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      response_desc = response_desc |
+          ({$bits(egress_desc_t){rd_banks_q[bank]}} & desc_bank_rd[bank]);
+    end
+  end
   assign link_rd = link_bank_rd[rd_bank_q];
 
   // Queue heads and tails. After a pop the next head comes from the link RAM

@@ -66,6 +66,7 @@ module ats_fi_egress_walk
   logic         [CELL_ID_WIDTH-1:0] look_tail;
   logic signed  [DEFICIT_WIDTH-1:0] current_deficit;
   logic                             chain_asked_q;
+  logic                             charge_q;
   logic                             last;
   logic                             load_walk;
   logic                             pop;
@@ -83,8 +84,8 @@ module ats_fi_egress_walk
     return DEFICIT_WIDTH'({scaled, DRR_QUANTUM_SHIFT'(0)});
   endfunction
 
-  // Add in a prefix network, because the chunk count of a response comes
-  // late from the descriptor RAM and a ripple carry does not meet the clock
+  // Add in a prefix network, because a ripple carry through the deficit
+  // after the class match does not meet the clock
   function automatic logic [DEFICIT_WIDTH-1:0] prefix_sum(input logic [DEFICIT_WIDTH-1:0] a,
                                                           input logic [DEFICIT_WIDTH-1:0] b,
                                                           input logic carry_in);
@@ -158,13 +159,19 @@ module ats_fi_egress_walk
   assign dequeue_valid = want && dequeue_slot && choose_valid;
   assign dequeue_class = choose_class;
 
+  // Charge a response's chunks a cycle late, from the registered
+  // descriptor, to keep the descriptor RAM and its fan-out to every walk off
+  // the deficit. The walk asks for nothing while the descriptor waits in
+  // next_desc_q, so no choice sees the deficit before its charge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_q <= '0;
       asked_q   <= 1'b0;
+      charge_q  <= 1'b0;
       for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) deficit_q[index] <= '0;
     end else begin
       if (dequeue_valid || response_valid) asked_q <= dequeue_valid;
+      charge_q <= response_valid;
       for (int index = 0; index < NUM_WEIGHTED_CLASSES; index++) begin
         if (want && !choose_valid && advance) begin
           if (!nonempty[current_q] && current_q == CLASS_WIDTH'(index)) deficit_q[index] <= '0;
@@ -173,9 +180,9 @@ module ats_fi_egress_walk
             deficit_q[index] <= deficit_q[index] + quantum(egress_weight[index]);
           end
         end
-        if (response_valid && !response_desc.discard &&
-            response_desc.user.traffic_class == CLASS_WIDTH'(index)) begin
-          deficit_q[index] <= prefix_sum(deficit_q[index], ~DEFICIT_WIDTH'(response_desc.chunks),
+        if (charge_q && !next_desc_q.discard &&
+            next_desc_q.user.traffic_class == CLASS_WIDTH'(index)) begin
+          deficit_q[index] <= prefix_sum(deficit_q[index], ~DEFICIT_WIDTH'(next_desc_q.chunks),
                                          1'b1);
         end
       end
