@@ -284,9 +284,11 @@ module ats_fi_reseq_sweep
   assign discard_hit = entry_wr && discard_flow_q == visit_q;
   assign clean_hit = clean_q && clean_flow_q == visit_q;
 
+  // Both sweep RAMs are read for the check in the next cycle only
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(discards_t)),
-      .DEPTH     (NUM_FLOWS)
+      .DEPTH     (NUM_FLOWS),
+      .HOLD_READ (1'b0)
   ) u_discard_ram (
       .clk    (clk),
       .rd_en  (!init_active && !discard_hit && !clean_hit),
@@ -371,7 +373,8 @@ module ats_fi_reseq_sweep
   // Block state of the visited flow
   ats_ram_1r1w #(
       .DATA_WIDTH($bits(block_t)),
-      .DEPTH     (NUM_FLOWS)
+      .DEPTH     (NUM_FLOWS),
+      .HOLD_READ (1'b0)
   ) u_block_ram (
       .clk    (clk),
       .rd_en  (!init_active),
