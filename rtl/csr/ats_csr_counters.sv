@@ -27,6 +27,8 @@ module ats_csr_counters #(
   localparam int unsigned BANK_FIELDS = (FIELDS + BANKS - 1) / BANKS;
   localparam logic [INDEX_WIDTH-1:0] LAST_ENTRY = INDEX_WIDTH'(ENTRIES - 1);
   localparam int unsigned HALF_WIDTH = COUNTER_WIDTH / 2;
+  localparam int unsigned SPLIT_WIDTH = PRE_WIDTH + 1;
+  localparam int unsigned MID_WIDTH = HALF_WIDTH - SPLIT_WIDTH;
 
   if (COUNTER_WIDTH % 2 != 0 || PRE_WIDTH + 2 > HALF_WIDTH) begin : gen_width_check
     $error("ats_csr_counters needs an even COUNTER_WIDTH and pre-counts below half of it");
@@ -39,6 +41,7 @@ module ats_csr_counters #(
   typedef logic [FIELDS-1:0][PRE_WIDTH-1:0] pre_word_t;
   typedef logic [FIELDS-1:0][COUNTER_WIDTH-1:0] counter_word_t;
   typedef logic [FIELDS-1:0][HALF_WIDTH-1:0] half_word_t;
+  typedef logic [FIELDS-1:0][MID_WIDTH-1:0] mid_word_t;
 
   logic                            sweep_active_q;
   logic          [INDEX_WIDTH-1:0] sweep_index_q;
@@ -54,6 +57,8 @@ module ats_csr_counters #(
   logic          [INDEX_WIDTH-1:0] flush_index_f2_q;
   pre_word_t                       flush_amount_f2_q;
   counter_word_t                   flush_data_f2_q;
+  mid_word_t                       flush_mid_carry_f2_q;
+  logic          [     FIELDS-1:0] flush_mid_ones_f2_q;
   half_word_t                      flush_high_carry_f2_q;
   logic                            write_valid_q;
   logic                            write_clear_q;
@@ -147,6 +152,8 @@ module ats_csr_counters #(
       flush_index_f2_q <= '0;
       flush_amount_f2_q <= '0;
       flush_data_f2_q <= '0;
+      flush_mid_carry_f2_q <= '0;
+      flush_mid_ones_f2_q <= '0;
       flush_high_carry_f2_q <= '0;
     end else begin
       flush_valid_f2_q <= flush_valid_f1_q;
@@ -155,6 +162,9 @@ module ats_csr_counters #(
         flush_amount_f2_q <= flush_amount_f1_q;
         flush_data_f2_q   <= ram_rd_data;
         for (int field = 0; field < FIELDS; field++) begin
+          flush_mid_carry_f2_q[field] <=
+              ram_rd_data[field][HALF_WIDTH-1:SPLIT_WIDTH] + 1'b1;
+          flush_mid_ones_f2_q[field] <= &ram_rd_data[field][HALF_WIDTH-1:SPLIT_WIDTH];
           flush_high_carry_f2_q[field] <= ram_rd_data[field][COUNTER_WIDTH-1:HALF_WIDTH] + 1'b1;
         end
       end
@@ -162,7 +172,9 @@ module ats_csr_counters #(
   end
 
   // Flush stage 3: add into the write register, which also takes the
-  // clearing writes, so the RAM write port is driven from flops alone
+  // clearing writes, so the RAM write port is driven from flops alone. The
+  // amount is added to the low bits only, and the carry out of them selects
+  // the registered increments of the middle and upper parts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
@@ -178,13 +190,17 @@ module ats_csr_counters #(
       end else if (flush_valid_f2_q) begin
         write_index_q <= flush_index_f2_q;
         for (int field = 0; field < FIELDS; field++) begin
-          logic [HALF_WIDTH:0] low;
-          low = {1'b0, flush_data_f2_q[field][HALF_WIDTH-1:0]}
-              + (HALF_WIDTH + 1)'(flush_amount_f2_q[field]);
+          logic [SPLIT_WIDTH:0] low;
+          logic high_carry;
+          low = {1'b0, flush_data_f2_q[field][SPLIT_WIDTH-1:0]}
+              + (SPLIT_WIDTH + 1)'(flush_amount_f2_q[field]);
+          high_carry = low[SPLIT_WIDTH] && flush_mid_ones_f2_q[field];
           write_word_q[field] <= {
-            low[HALF_WIDTH] ? flush_high_carry_f2_q[field]
-                            : flush_data_f2_q[field][COUNTER_WIDTH-1:HALF_WIDTH],
-            low[HALF_WIDTH-1:0]
+            high_carry ? flush_high_carry_f2_q[field]
+                       : flush_data_f2_q[field][COUNTER_WIDTH-1:HALF_WIDTH],
+            low[SPLIT_WIDTH] ? flush_mid_carry_f2_q[field]
+                             : flush_data_f2_q[field][HALF_WIDTH-1:SPLIT_WIDTH],
+            low[SPLIT_WIDTH-1:0]
           };
         end
       end
@@ -247,8 +263,11 @@ module ats_csr_counters #(
   logic                     read_r2_q;
   logic [COUNTER_WIDTH-1:0] read_ram_r2_q;
   logic [COUNTER_WIDTH-1:0] read_word;
+  logic [    MID_WIDTH-1:0] read_mid_carry_r2_q;
+  logic                     read_mid_ones_r2_q;
   logic [   HALF_WIDTH-1:0] read_high_carry_r2_q;
-  logic [     HALF_WIDTH:0] read_low;
+  logic [    SPLIT_WIDTH:0] read_low;
+  logic                     read_high_carry;
   logic [    PRE_WIDTH-1:0] read_pre_r2_q;
   logic [    PRE_WIDTH-1:0] in_flight_r2_q;
   logic [COUNTER_WIDTH-1:0] read_value_q;
@@ -290,12 +309,14 @@ module ats_csr_counters #(
     end
   end
 
-  // Split the sums at the half word, with the upper half and its increment
-  // both registered, so that no stage carries across all 64 bits. The three
-  // parts of a read carry at most one into the upper half.
+  // Split the sums above the pre-count bits and at the half word, with each
+  // upper part and its increment registered, so that the add carries only
+  // across the low bits. The three parts of a read carry at most one out of
+  // them.
   assign read_word = bypass_r1_q ? bypass_word_r1_q : read_ram;
-  assign read_low = (HALF_WIDTH + 1)'(read_ram_r2_q[HALF_WIDTH-1:0])
-                  + (HALF_WIDTH + 1)'(read_pre_r2_q) + (HALF_WIDTH + 1)'(in_flight_r2_q);
+  assign read_low = (SPLIT_WIDTH + 1)'(read_ram_r2_q[SPLIT_WIDTH-1:0])
+                  + (SPLIT_WIDTH + 1)'(read_pre_r2_q) + (SPLIT_WIDTH + 1)'(in_flight_r2_q);
+  assign read_high_carry = read_low[SPLIT_WIDTH] && read_mid_ones_r2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,6 +328,8 @@ module ats_csr_counters #(
       in_flight_r1_q       <= '0;
       read_r2_q            <= 1'b0;
       read_ram_r2_q        <= '0;
+      read_mid_carry_r2_q  <= '0;
+      read_mid_ones_r2_q   <= 1'b0;
       read_high_carry_r2_q <= '0;
       read_pre_r2_q        <= '0;
       in_flight_r2_q       <= '0;
@@ -327,6 +350,8 @@ module ats_csr_counters #(
       // Capture the RAM word and the pre-count together
       if (read_r1_q) begin
         read_ram_r2_q <= read_word;
+        read_mid_carry_r2_q <= read_word[HALF_WIDTH-1:SPLIT_WIDTH] + 1'b1;
+        read_mid_ones_r2_q <= &read_word[HALF_WIDTH-1:SPLIT_WIDTH];
         read_high_carry_r2_q <= read_word[COUNTER_WIDTH-1:HALF_WIDTH] + 1'b1;
         read_pre_r2_q <= read_pre;
         in_flight_r2_q <= in_flight_r1_q;
@@ -335,8 +360,9 @@ module ats_csr_counters #(
       // Sum the three parts
       if (read_r2_q) begin
         read_value_q <= {
-          read_low[HALF_WIDTH] ? read_high_carry_r2_q : read_ram_r2_q[COUNTER_WIDTH-1:HALF_WIDTH],
-          read_low[HALF_WIDTH-1:0]
+          read_high_carry ? read_high_carry_r2_q : read_ram_r2_q[COUNTER_WIDTH-1:HALF_WIDTH],
+          read_low[SPLIT_WIDTH] ? read_mid_carry_r2_q : read_ram_r2_q[HALF_WIDTH-1:SPLIT_WIDTH],
+          read_low[SPLIT_WIDTH-1:0]
         };
       end
     end
