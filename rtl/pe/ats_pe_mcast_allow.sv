@@ -40,6 +40,7 @@ module ats_pe_mcast_allow
 
   logic [CREDIT_COUNT_WIDTH-1:0] granted_q[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] received_q[NUM_LINKS];
+  logic [CREDIT_COUNT_WIDTH-1:0] outstanding_q[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] orphan_q[NUM_LINKS];
   logic [NUM_LINKS-1:0] settle_valid_q;
   logic [CREDIT_COUNT_WIDTH-1:0] settle_value_q[NUM_LINKS];
@@ -60,6 +61,7 @@ module ats_pe_mcast_allow
 
   logic [CREDIT_COUNT_WIDTH-1:0] outstanding[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] dec[NUM_LINKS];
+  logic [CREDIT_COUNT_WIDTH-1:0] left[NUM_LINKS];
   logic [PE_MCAST_WINDOW_WIDTH:0] dropped[NUM_LINKS];
   logic [PE_MCAST_WINDOW_WIDTH:0] dropped_link_q[NUM_LINKS];
   logic [CREDIT_COUNT_WIDTH-1:0] ask;
@@ -108,15 +110,41 @@ module ats_pe_mcast_allow
     end
   end
 
+  // Add in a prefix network, because the link counts are updated from
+  // the charge compare in the same cycle and a ripple carry does not meet
+  // the clock at 64 links
+  function automatic logic [CREDIT_COUNT_WIDTH-1:0] prefix_sum(
+      input logic [CREDIT_COUNT_WIDTH-1:0] a, input logic [CREDIT_COUNT_WIDTH-1:0] b,
+      input logic carry_in);
+    logic [CREDIT_COUNT_WIDTH-1:0] carry_generate;
+    logic [CREDIT_COUNT_WIDTH-1:0] carry_propagate;
+    carry_generate    = a & b;
+    carry_propagate   = a ^ b;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int step = 1; step < CREDIT_COUNT_WIDTH; step *= 2) begin
+      for (int index = CREDIT_COUNT_WIDTH - 1; index >= step; index--) begin
+        carry_generate[index] = carry_generate[index] |
+            (carry_propagate[index] & carry_generate[index-step]);
+        carry_propagate[index] = carry_propagate[index] & carry_propagate[index-step];
+      end
+    end
+    return (a ^ b) ^ {carry_generate[CREDIT_COUNT_WIDTH-2:0], carry_in};
+  endfunction
+
   // A first cell takes its segment from what the link holds, up to what it
   // holds. The charge of an admitted segment stays in the pool until the
   // segment gives back what its kept cells did not use. Any other charge
-  // leaves the pool at once.
+  // leaves the pool at once. What the link holds, its grants less what it
+  // received, is kept in a register of its own, so the charge compare
+  // starts from flops.
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      outstanding[link] = granted_q[link] - received_q[link];
-      dec[link] = (CREDIT_COUNT_WIDTH'(charge_q[link]) < outstanding[link]) ?
-          CREDIT_COUNT_WIDTH'(charge_q[link]) : outstanding[link];
+      logic charge_below;
+      outstanding[link] = outstanding_q[link];
+      charge_below = CREDIT_COUNT_WIDTH'(charge_q[link]) < outstanding_q[link];
+      dec[link] = charge_below ? CREDIT_COUNT_WIDTH'(charge_q[link]) : outstanding_q[link];
+      left[link] = charge_below ?
+          prefix_sum(outstanding_q[link], ~CREDIT_COUNT_WIDTH'(charge_q[link]), 1'b1) : '0;
       dropped[link] = (reserve_q[link] ? '0 : (PE_MCAST_WINDOW_WIDTH + 1)'(dec[link])) +
           (PE_MCAST_WINDOW_WIDTH + 1)'(release_q[link]);
     end
@@ -197,6 +225,7 @@ module ats_pe_mcast_allow
       for (int link = 0; link < NUM_LINKS; link++) begin
         granted_q[link] <= '0;
         received_q[link] <= '0;
+        outstanding_q[link] <= '0;
         orphan_q[link] <= '0;
         settle_value_q[link] <= '0;
         settle_timer_q[link] <= '0;
@@ -206,16 +235,26 @@ module ats_pe_mcast_allow
       for (int link = 0; link < NUM_LINKS; link++) begin
         logic visited;
         logic [CREDIT_COUNT_WIDTH-1:0] orphan_left;
+        logic [CREDIT_COUNT_WIDTH-1:0] settled;
+        logic [CREDIT_COUNT_WIDTH-1:0] kept;
+        logic [CREDIT_COUNT_WIDTH-1:0] kept_granted;
         visited = (int'(decide_q) == link);
-        orphan_left = orphan_q[link] - (visited ? orphan_amount_q : '0);
+        settled = visited ? settle_amount_q : '0;
+        kept = prefix_sum(left[link], ~settled, 1'b1);
+        kept_granted = prefix_sum(kept, want_q, 1'b0);
+        orphan_left = prefix_sum(orphan_q[link], ~(visited ? orphan_amount_q : '0), 1'b1);
         if (!link_allow_session[link]) begin
           granted_q[link] <= '0;
           received_q[link] <= '0;
+          outstanding_q[link] <= '0;
           settle_valid_q[link] <= 1'b0;
-          orphan_q[link] <= orphan_left + outstanding[link] - dec[link];
+          orphan_q[link] <= prefix_sum(orphan_left, left[link], 1'b0);
         end else begin
           if (visited && grant) granted_q[link] <= granted_q[link] + want_q;
-          received_q[link] <= received_q[link] + dec[link] + (visited ? settle_amount_q : '0);
+          received_q[link] <= received_q[link] + dec[link] + settled;
+          // Sum with and without the grant, which only selects
+          outstanding_q[link] <= ({CREDIT_COUNT_WIDTH{visited && grant}} & kept_granted) |
+              ({CREDIT_COUNT_WIDTH{!(visited && grant)}} & kept);
           orphan_q[link]   <= orphan_left;
           if (visited && settle_hit_q) begin
             settle_valid_q[link] <= 1'b0;
