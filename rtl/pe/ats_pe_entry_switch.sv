@@ -37,7 +37,6 @@ module ats_pe_entry_switch
     ctrl_entry_t                 entry;
   } routed_entry_t;
 
-  logic [NUM_LINKS-1:0] in_valid;
   logic [NUM_LINKS-1:0] in_pop;
   ctrl_entry_t [NUM_LINKS-1:0] in_head;
   logic [NUM_LINKS-1:0][NUM_LINKS-1:0] in_request;
@@ -63,26 +62,61 @@ module ats_pe_entry_switch
     logic to_head;
     logic body_valid;
     routed_entry_t body_data;
-    logic head_load;
-    routed_entry_t head_next;
+    logic head_free;
+    ctrl_entry_t pop_entry;
+    logic [NUM_LINKS-1:0] push_request;
+    logic [NUM_LINKS-1:0] accept_request;
+    logic [NUM_LINKS-1:0] body_request;
+    logic [NUM_LINKS-1:0] pop_request;
     ctrl_entry_t head_q;
     logic [NUM_LINKS-1:0] head_request_q;
     routed_entry_t body_q[BODY_DEPTH];
     logic [BODY_INDEX_WIDTH-1:0] body_write_q;
     logic [BODY_INDEX_WIDTH-1:0] body_read_q;
+    logic entry_valid_q;
+    ctrl_entry_t entry_q;
+    pe_route_t route_q;
 
+    // Look up the route of each received entry and register both, because
+    // the lookup and the queue control behind it are too long for one cycle.
+    // A route changed in that cycle may still steer the entry.
     assign body = addr_entry_t'(link_switch_entry[in].body);
     assign route = route_switch_table[body.dst_fi];
-    assign routable = link_switch_entry[in].entry_type[3] && route.valid &&
-        (int'(route.out_link) < NUM_LINKS) && up_all[route.out_link];
-    assign push = link_switch_entry_valid[in] && routable;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_q <= 1'b0;
+      end else begin
+        entry_valid_q <= link_switch_entry_valid[in];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (link_switch_entry_valid[in]) begin
+        entry_q <= link_switch_entry[in];
+        route_q <= route;
+      end
+    end
+
+    assign routable = entry_q.entry_type[3] && route_q.valid &&
+        (int'(route_q.out_link) < NUM_LINKS) && up_all[route_q.out_link];
+    assign push = entry_valid_q && routable;
     assign push_data = '{
-            out_link: LINK_INDEX_WIDTH'(route.out_link),
-            entry: link_switch_entry[in]
+            out_link: LINK_INDEX_WIDTH'(route_q.out_link),
+            entry: entry_q
         };
 
-    assign switch_route_drop[in] = link_switch_entry_valid[in] && !routable;
-    assign switch_overflow_drop[in] = push && !push_ready;
+    // Register the drop flags, which only count, to keep the route lookup
+    // off the statistics inputs
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        switch_route_drop[in]    <= 1'b0;
+        switch_overflow_drop[in] <= 1'b0;
+      end else begin
+        switch_route_drop[in]    <= entry_valid_q && !routable;
+        switch_overflow_drop[in] <= push && !push_ready;
+      end
+    end
 
     // Keep the queue head in its own register with its output decoded, so
     // the arbiters start from flops. The rest of the queue sits behind it,
@@ -100,13 +134,14 @@ module ats_pe_entry_switch
       end
     end
 
-    // Rest of the queue. An accepted entry is written behind the head
-    // whenever the head is taken, also when it moves straight to the head in
-    // this cycle, so that the write does not wait for the arbiters. The write
-    // pointer moves only for an entry that stays behind the head.
+    // Rest of the queue. The input is written into the free slot behind a
+    // taken head in every cycle that the queue has room, accepted or not,
+    // also when it moves straight to the head, so that the write waits
+    // neither for the route lookup nor for the arbiters. The write pointer
+    // moves only for an entry that stays behind the head.
     always_ff @(posedge clk) begin
       for (int slot = 0; slot < BODY_DEPTH; slot++) begin
-        if (accept && count_q != '0 && body_write_q == BODY_INDEX_WIDTH'(slot)) begin
+        if (push_ready && count_q != '0 && body_write_q == BODY_INDEX_WIDTH'(slot)) begin
           body_q[slot] <= push_data;
         end
       end
@@ -135,27 +170,44 @@ module ats_pe_entry_switch
       end
     end
 
-    // Refill the head from the rest of the queue, or straight from the input
-    assign head_load = (in_pop[in] && body_valid) || (accept && to_head);
-    assign head_next = (in_pop[in] && body_valid) ? body_data : push_data;
+    // Refill the head from the rest of the queue, or straight from the
+    // input. An empty head takes the input in every cycle, because it is
+    // not read until the count says it holds an entry. The outputs of both
+    // sources are decoded ahead, so the pop from the arbiters only selects.
+    // The request flags are zero while the queue is empty, so the arbiters
+    // need no valid flag, which would load every output.
+    assign head_free = (count_q == '0);
+    assign pop_entry = body_valid ? body_data.entry : push_data.entry;
+
+    always_comb begin
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        push_request[out] = (int'(push_data.out_link) == out);
+        body_request[out] = (int'(body_data.out_link) == out);
+      end
+    end
+    assign accept_request = accept ? push_request : '0;
+    assign pop_request = body_valid ? body_request : accept_request;
 
     always_ff @(posedge clk) begin
-      if (head_load) head_q <= head_next.entry;
+      if (in_pop[in]) begin
+        head_q <= pop_entry;
+      end else if (head_free) begin
+        head_q <= push_data.entry;
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_request_q <= '0;
       end else begin
-        if (head_load) begin
-          for (int out = 0; out < NUM_LINKS; out++) begin
-            head_request_q[out] <= (int'(head_next.out_link) == out);
-          end
+        if (in_pop[in]) begin
+          head_request_q <= pop_request;
+        end else if (head_free) begin
+          head_request_q <= accept_request;
         end
       end
     end
 
-    assign in_valid[in] = (count_q != '0);
     assign in_head[in] = head_q;
     assign in_request[in] = head_request_q;
 
@@ -180,7 +232,7 @@ module ats_pe_entry_switch
 
     always_comb begin
       for (int in = 0; in < NUM_LINKS; in++) begin
-        req[in] = in_valid[in] && in_request[in][out];
+        req[in] = in_request[in][out];
       end
     end
 
@@ -208,13 +260,15 @@ module ats_pe_entry_switch
       assign grant_to_input[out] = gnt;
     end else begin : gen_tree
       // The registered winner may have been served since it was chosen, so
-      // it is taken only while it still requests this output
+      // it is taken only while it still requests this output, which the
+      // tree checks in its group
       logic gnt_valid;
       logic [LINK_INDEX_WIDTH-1:0] take_index;
 
       ats_arb_rr_tree #(
-          .N    (NUM_LINKS),
-          .GROUP(ARB_GROUP)
+          .N         (NUM_LINKS),
+          .GROUP     (ARB_GROUP),
+          .CHECK_HELD(1'b1)
       ) u_arb (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -225,10 +279,11 @@ module ats_pe_entry_switch
           .gnt_index(take_index)
       );
 
-      assign take = gnt_valid && req[take_index];
+      assign take = gnt_valid;
       always_comb begin
-        grant_to_input[out] = '0;
-        grant_to_input[out][take_index] = take;
+        for (int in = 0; in < NUM_LINKS; in++) begin
+          grant_to_input[out][in] = take && (int'(take_index) == in);
+        end
       end
     end
 
