@@ -4,7 +4,8 @@ module ats_csr_count_bank #(
     parameter  int unsigned DEPTH         = 520,
     parameter  int unsigned AMOUNT_WIDTH  = 7,
     parameter  int unsigned COUNTER_WIDTH = 64,
-    localparam int unsigned INDEX_WIDTH   = $clog2(DEPTH)
+    localparam int unsigned INDEX_WIDTH   = $clog2(DEPTH),
+    localparam int unsigned UPPER_WIDTH   = COUNTER_WIDTH - AMOUNT_WIDTH
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -31,6 +32,8 @@ module ats_csr_count_bank #(
   logic                     from_e_c_q;
   logic                     from_f_c_q;
   logic [COUNTER_WIDTH-1:0] base_c;
+  logic [  UPPER_WIDTH-1:0] base_ones_c;
+  logic [ AMOUNT_WIDTH:0]   low_c;
   logic                     valid_d_q;
   logic [  INDEX_WIDTH-1:0] index_d_q;
   logic [COUNTER_WIDTH-1:0] sum_d_q;
@@ -97,13 +100,38 @@ module ats_csr_count_bank #(
     end
   end
 
-  // Take the newest value of the counter
+  // Flags that every upper bit below each one is set, in a prefix network,
+  // so that a carry out of the low bits flips the upper bits in one step
+  function automatic logic [UPPER_WIDTH-1:0] ones_below(input logic [UPPER_WIDTH-2:0] bits);
+    logic [UPPER_WIDTH-1:0] flags;
+    flags = {bits, 1'b1};
+    for (int step = 1; step < UPPER_WIDTH; step *= 2) begin
+      for (int index = UPPER_WIDTH - 1; index >= step; index--) begin
+        flags[index] = flags[index] & flags[index-step];
+      end
+    end
+    return flags;
+  endfunction
+
+  // Take the newest value of the counter, with its flags found beside each
+  // source, so the add carries across the amount's bits only
   always_comb begin
-    if (from_d_c_q) base_c = sum_d_q;
-    else if (from_e_c_q) base_c = sum_e_q;
-    else if (from_f_c_q) base_c = sum_f_q;
-    else base_c = data_c_q;
+    if (from_d_c_q) begin
+      base_c      = sum_d_q;
+      base_ones_c = ones_below(sum_d_q[COUNTER_WIDTH-2:AMOUNT_WIDTH]);
+    end else if (from_e_c_q) begin
+      base_c      = sum_e_q;
+      base_ones_c = ones_below(sum_e_q[COUNTER_WIDTH-2:AMOUNT_WIDTH]);
+    end else if (from_f_c_q) begin
+      base_c      = sum_f_q;
+      base_ones_c = ones_below(sum_f_q[COUNTER_WIDTH-2:AMOUNT_WIDTH]);
+    end else begin
+      base_c      = data_c_q;
+      base_ones_c = ones_below(data_c_q[COUNTER_WIDTH-2:AMOUNT_WIDTH]);
+    end
   end
+
+  assign low_c = {1'b0, base_c[AMOUNT_WIDTH-1:0]} + (AMOUNT_WIDTH + 1)'(amount_c_q);
 
   // Stage D: add and write; stages E and F keep the last two writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,7 +148,10 @@ module ats_csr_count_bank #(
       valid_e_q <= valid_d_q;
       if (valid_c_q) begin
         index_d_q <= index_c_q;
-        sum_d_q   <= base_c + COUNTER_WIDTH'(amount_c_q);
+        sum_d_q   <= {
+          base_c[COUNTER_WIDTH-1:AMOUNT_WIDTH] ^ ({UPPER_WIDTH{low_c[AMOUNT_WIDTH]}} & base_ones_c),
+          low_c[AMOUNT_WIDTH-1:0]
+        };
       end
       if (valid_d_q) begin
         index_e_q <= index_d_q;
