@@ -37,6 +37,10 @@ module ats_pe_entry_switch
     ctrl_entry_t                 entry;
   } routed_entry_t;
 
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0] in_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LINKS-1:0] in_pop;
   ctrl_entry_t [NUM_LINKS-1:0] in_head;
   logic [NUM_LINKS-1:0][NUM_LINKS-1:0] in_request;
@@ -208,6 +212,7 @@ module ats_pe_entry_switch
       end
     end
 
+    assign in_valid[in] = (count_q != '0);
     assign in_head[in] = head_q;
     assign in_request[in] = head_request_q;
 
