@@ -113,7 +113,8 @@ bind ats_arb_rr_tree ats_common_arb_tree_chk #(
     .req      (req),
     .advance  (advance),
     .stall    (stall),
-    .gnt_valid(gnt_valid),
+    // The root's own valid, which CHECK_HELD narrows to a standing request
+    .gnt_valid(root_valid),
     .gnt_index(gnt_index)
 );
 
