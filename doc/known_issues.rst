@@ -459,6 +459,29 @@ Weaknesses
        worst slack, but two runs of the egress sources before its last fixes
        gave -126.0 ps and -24.7 ps, for a reason not found, so a change
        elsewhere can take it past the clock again.
+   * - Inner paths of the flat chips
+     - The inner paths of the credit scheduler, the egress, the multicast
+       allowance, the CSR counters and the entry switch that missed in the
+       flat ``make synth`` of both tops at full size were fixed and measured
+       in their units alone (timing closure note, Inner paths of the flat
+       chips). Neither top has been synthesized flat again since. In the
+       egress alone the resequencer paths in that list were not changed:
+       the active flow into the loaded flow queue (118.9 ps) and a loaded
+       head's link lookup into a node RAM's row select (31.3 ps). The
+       egress's worst path, the resequencer's load request through the wake
+       arbiter's advance (21.4 ps), gave 115.6 ps before and -159.2 ps in a
+       run between the fixes on the same resequencer source, and the
+       egress's layout estimate now meets by 2 ps, against 7 ps before.
+       The RAM reads without the hold exist only in the macro form, which
+       the listed tests do not build. They are simulated in the RAM
+       wrapper's test (``common_ram``) and in copies of the credit
+       scheduler, egress, resequencer and CSR unit tests built with the
+       macro models, which no test list holds. The FI CSR alone at 1,024
+       cells meets by 26.7 ps only, in a VOQ counter bank's forward flag
+       into its sum. The fabric tests were run on the final RTL only in
+       part (ten, among them the statistics and control loss tests), after
+       a run of twenty on the RTL before the last entry switch and counter
+       bank changes.
    * - Packet lost in a plane flap with the dequeue register
      - With the VOQ scheduler's dequeue request registered in the FI top
        beside the link state register, ``fabric_plane_flap`` fails at

@@ -179,23 +179,26 @@ Control entry switch
 --------------------
 
 Every link's receiver gives at most one addressed entry per cycle. The switch
-looks up the entry's destination FI in the route table and queues it with its
-output link in a four-entry queue of its input. An entry without a valid route,
-or whose output is not UP, is dropped with ``entry_route_drop``, and one that
-finds the input queue full with ``entry_overflow_drop``.
+looks up the entry's destination FI in the route table, registers the entry
+with its route, and in the next cycle queues it with its output link in a
+four-entry queue of its input. An entry without a valid route, or whose output
+is not UP, is dropped with ``entry_route_drop``, and one that finds the input
+queue full with ``entry_overflow_drop``. Both drop flags are registered.
 
 The head of each input queue sits in its own register with its output link
 decoded one-hot, so the arbiters start from flops, and three entries wait
-behind it in the switch. An accepted entry is written into the next free slot
-behind the head whenever the head is taken, even when it moves straight to the
-head in that cycle, so the slot write does not wait for the grants. Only the
-slot pointer depends on the grant.
+behind it in the switch. The one-hot flags are zero while the queue is empty,
+so they are the requests. The input is written into the next free slot behind
+the head in every cycle that the queue has room, even when it moves straight
+to the head in that cycle, so the slot write waits neither for the route
+check nor for the grants. Only the slot pointer depends on them.
 
 Each output has an arbiter over the inputs whose queue head names it. Up to
 16 links it is a one-cycle round-robin arbiter (``ats_arb_rr``). Beyond 16 it
 is the registered two-level arbiter ``ats_arb_rr_tree``, and its winner is
 taken only while that input still requests the output, because the winner was
-chosen a cycle earlier. The winner moves into the output's eight-entry queue,
+chosen a cycle earlier. The tree makes this check in the winner's group
+(``CHECK_HELD``). The winner moves into the output's eight-entry queue,
 or is dropped with ``entry_drop`` when that queue is full. The queue offers its
 head to the link's ``tx_entry`` port only while the link is UP, and is flushed
 without a count while the link is not UP.

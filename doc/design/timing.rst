@@ -343,6 +343,176 @@ not a figure of the present RTL. A flat run at 32 links was stopped after
 when the machine ran short of memory. The rows with units kept, at 16, 32
 and 64 links, are described below.
 
+Inner paths of the flat chips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Plain ``make synth`` of both tops, flat at full size, missed on several
+short paths inside smaller units, besides the large groups of the buffers.
+The table gives those paths and the worst slack that the flat run reported
+for them.
+
+.. list-table:: Inner paths of the flat chips at full size
+   :header-rows: 1
+
+   * - Chip and unit
+     - Path
+     - Flat slack
+   * - FI, credit scheduler
+     - The grant state RAM's read flag through the hold select to stage 3's
+       deficit less the request
+     - -80.0
+   * - FI, egress
+     - A descriptor RAM's read flag through the hold select and the bank
+       select to a walk's deficit
+     - -76.8
+   * - FI, egress
+     - A repacker's read slot through the take to its own slot step and
+       drained flags
+     - -70.0
+   * - FI, egress
+     - The resequencer's active flow through the take to the loaded flow
+       queue, and a loaded head's link lookup to a node RAM read enable
+     - -14.1
+   * - PE, multicast allowance
+     - A link's received count through the outstanding subtract and the
+       charge to its orphan count
+     - -61.8
+   * - PE, CSR
+     - A link counter's flush amount through the carry over the low half
+       to its write word
+     - -33.7
+   * - PE, entry switch
+     - An output's root arbiter through the winner's request read and the
+       pop to an input's head request
+     - -13.7
+
+Each unit was then synthesized alone with ``make synth NPROC=2`` and the
+parameters of its place in the chip, before and after the fixes below. The
+flat figures move by up to about 100 ps from run to run, and the unit
+figures move as much when unrelated logic of the unit changes, so a fix
+aims at a margin well above the miss.
+
+.. list-table:: The units alone before and after (slack and layout estimate in ps)
+   :header-rows: 1
+
+   * - Unit and parameters
+     - Before, worst slack
+     - Before, estimate
+     - After, worst slack
+     - After, estimate
+     - The listed path after
+   * - ``ats_fi_credit_sched``, ``NUM_FI=64 NUM_PLANES=8``
+     - 37.4
+     - met by 2
+     - 61.6
+     - met by 11
+     - over 200 (191.9 before)
+   * - ``ats_fi_egress``, ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
+     - 25.6
+     - met by 7
+     - 21.4
+     - met by 2
+     - descriptor to deficit over 200 (145.4 before), repacker slot step
+       over 200 (105.2 before), sweep RAM reads over 200 (25.6 and 114.1
+       before)
+   * - ``ats_pe_mcast_allow``, ``NUM_LINKS=64 PE_CELLS=4096``
+     - 58.0
+     - met by 2
+     - 61.6
+     - met by 6
+     - over 200 (58.0 before)
+   * - ``ats_csr``, ``IS_PE=1 NUM_FI=64 NUM_LINKS=64 PE_CELLS=4096``
+     - 69.8
+     - met by 76
+     - 180.4
+     - met by 32
+     - over 200 (121.0 before)
+   * - ``ats_pe_entry_switch``, ``NUM_LINKS=64``
+     - -121.6
+     - met by 4
+     - 81.5
+     - met by 50
+     - 81.5 (-62.9 before)
+   * - ``ats_csr``, ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 NUM_LINKS=8
+       VOQ_CELLS=32768``
+     - 5.1
+     - met by 1
+     - 75.0
+     - met by 87
+     - a VOQ counter bank's forward flag through its sum, 75.0 (5.1 before)
+   * - ``ats_csr``, ``IS_PE=0 NUM_FI=64 NUM_PLANES=8 NUM_LINKS=8
+       VOQ_CELLS=1024``
+     - not run
+     - not run
+     - 26.7
+     - met by 97
+     - the same, 26.7
+   * - ``ats_csr``, ``IS_PE=1 NUM_FI=16 NUM_LINKS=16 PE_CELLS=1024``
+     - not run
+     - not run
+     - 264.6
+     - met by 241
+     - over 200
+   * - ``ats_pe_mcast_allow``, ``NUM_LINKS=16 PE_CELLS=1024``
+     - not run
+     - not run
+     - 108.9
+     - met by 50
+     - over 200
+   * - ``ats_pe_entry_switch``, ``NUM_LINKS=16``
+     - not run
+     - not run
+     - 250.2
+     - met by 46
+     - over 200
+
+"Over 200" means that the path is not among the endpoints with less than
+200 ps of slack, which the report lists. The egress's worst path after the
+fixes, from the resequencer's load request through the wake arbiter's
+advance to a leaf mask (21.4 ps), and its next, a loaded head's link lookup
+into a node RAM's row select (31.3 ps), were not changed. The first had
+115.6 ps before and -159.2 ps in a run between the fixes, on the same
+resequencer source, and the active flow into the loaded flow queue, also
+unchanged, went from 147.9 to 118.9 ps. The entry switch alone missed
+before on its ports, whose 444 ps of input delay leave little time for the
+route lookup.
+
+The fixes, also listed in the table of paths fixed in the RTL below, are
+these:
+
+* The one-read one-write RAM wrapper has an option, ``HOLD_READ``, that
+  drops the register which holds the last word across idle cycles. The
+  macro output then reaches the user through a one-hot row select from
+  flops, with no select by the read flag. The grant state RAM of the credit
+  scheduler, the descriptor RAMs of the egress queue and the discard and
+  block RAMs of the resequencer sweep set it to zero, because each takes
+  its word only in the cycle after the read or from a bypass. The egress
+  queue selects the descriptor bank by a one-hot register too.
+* The egress walk charges a response's chunks to its deficit a cycle after
+  the response, from the descriptor it registers anyway. The walk asks for
+  nothing in that cycle, so no class choice sees the deficit before its
+  charge.
+* The repacker finds that a take ends the visit from the chunks left in
+  the visit, their arrival and the room, in parallel with the take.
+* The multicast allowance keeps each link's outstanding count in a
+  register, equal to its grants less what it received, so the charge
+  compare starts from flops. The link counts are added in prefix adders, and
+  the grant only selects between the sums with and without it.
+* The CSR counters add a flush or a read only to the bits of the
+  pre-counts and one more. The middle part of the low half and the upper
+  half are incremented a stage early, and the carry selects them.
+  The FI's VOQ counter banks, which the split took from 5.1 to -34.9 ps on
+  an unchanged path, add an event only to the amount's bits, and the carry
+  flips the upper bits through flags, found in a prefix network beside each
+  forwarded source, that every bit below is set.
+* The entry switch registers each received entry with its route, decodes
+  the output of both head sources ahead of the pop, and keeps the request
+  flags zero while an input is empty. Its tree arbiters grant only while
+  the chosen request stands (the arbiter's ``CHECK_HELD`` option), which
+  replaces a read of the requests by the winner's index. The drop flags are
+  registered. An entry thus reaches its output queue a cycle later, and
+  its drop is counted a cycle later.
+
 Hierarchical synthesis
 ----------------------
 
@@ -924,7 +1094,9 @@ Fixes
 -----
 
 Every fix keeps the function at the unit's ports and its latency, except
-the two boundary registers of the FI top, which add a cycle between units. The unit
+the two boundary registers of the FI top, which add a cycle between units,
+and the entry switch's input and drop registers, which add a cycle to an
+entry's way through the PE and to its drop count. The unit
 tests of each unit were run after its fixes and all pass.
 
 .. list-table:: Paths fixed in the RTL
@@ -1062,6 +1234,49 @@ tests of each unit were run after its fixes and all pass.
        input slice (-39.5 ps in the whole chip)
      - The check compares the keep with itself shifted by one bit instead
        of adding one to it, so it has no carry chain.
+   * - Credit scheduler, ``ats_fi_credit_sched_grant.sv``, and the RAM
+       wrapper, ``ats_ram_1r1w_asap7.sv``
+     - The grant state RAM's read flag through the hold select to stage 3's
+       deficit less the request (-80.0 ps in the flat FI)
+     - The RAM is read without the hold (``HOLD_READ`` zero), and its rows
+       are selected one-hot from flops.
+   * - Egress, ``ats_fi_egress_queue.sv`` and ``ats_fi_egress_walk.sv``
+     - A descriptor RAM's read flag through the hold and bank selects to a
+       walk's deficit (-76.8 ps in the flat FI)
+     - The descriptor RAMs are read without the hold and their bank is
+       selected one-hot. The walk charges the chunks a cycle later from its
+       registered descriptor.
+   * - Egress, ``ats_fi_egress_pack.sv``
+     - A repacker's read slot through the take to its slot step and drained
+       flags (-70.0 ps in the flat FI)
+     - The end of a visit is found from the span left, beside the take.
+   * - Resequencer, ``ats_fi_reseq_sweep.sv``
+     - The sweep's discard RAM read flag through the note update to the
+       cleaning write (25.6 ps in the egress alone)
+     - The discard and block RAMs are read without the hold.
+   * - PE, ``ats_pe_mcast_allow.sv``
+     - A link's received count through the outstanding subtract and the
+       charge to its orphan count (-61.8 ps in the flat PE)
+     - The outstanding count is a register, and the counts are summed in
+       prefix adders.
+   * - CSR, ``ats_csr_counters.sv``
+     - A link counter's flush amount through the carry over the low half
+       to its write word (-33.7 ps in the flat PE)
+     - The sums carry only across the pre-count bits and one more, and the
+       registered increments of the parts above are selected.
+   * - CSR, ``ats_csr_count_bank.sv``
+     - A VOQ counter bank's forward flag through the select and the 64-bit
+       sum to the sum register (-34.9 ps in the FI CSR alone after the
+       counter split)
+     - The event is added to the amount's bits only, and the carry flips
+       the upper bits through prefix flags of each source.
+   * - PE, ``ats_pe_entry_switch.sv`` and ``ats_arb_rr_tree.sv``
+     - An output's root arbiter through the winner's request read and the
+       pop to an input's head request (-13.7 ps in the flat PE)
+     - The tree grants only while its chosen request stands, both head
+       sources are decoded ahead, the request flags are zero while an input
+       is empty, and the entries and their routes are registered at the
+       input.
 
 ``make formal`` proves the compare tree equal to the package functions
 ``count_ahead`` and ``seq_after``, and the prefix adder equal to the plain

@@ -138,12 +138,11 @@ nothing else, but not the bound on the time it takes.
 
 Synthesis at the slow corner (`make synth`, results in
 `doc/design/timing.rst`): the packer, the VOQ buffer manager at 1,024
-cells, the VOQ scheduler, the spray, the credit scheduler (by 20.6 ps), the
-resequencer, the egress at 4,096 cells (by 25.6 ps), the link, the CSR,
-the PE allowance and replication units, the PE write allocator and the
-PE read arbiter at 64 links meet 450 MHz, each measured on the branch of
-its last change (the CSR before its newest reset values and segment length
-check). The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
+cells, the VOQ scheduler, the spray, the credit scheduler (by 61.6 ps), the
+resequencer, the egress at 4,096 cells (by 21.4 ps), the link, the CSR,
+the PE allowance and replication units, the PE entry switch, the PE write
+allocator and the PE read arbiter at 64 links meet 450 MHz, each measured
+on the branch of its last change. The VOQ buffer manager at 32,768 cells misses by 509.3 ps. The
 whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
 misses by 212.7 ps inside the credit scheduler. At 32,768 cells, measured
 before the egress and credit scheduler changes above, it missed by
