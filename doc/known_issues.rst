@@ -475,8 +475,10 @@ Weaknesses
        The RAM reads without the hold exist only in the macro form, which
        the listed tests do not build. They are simulated in the RAM
        wrapper's test (``common_ram``) and in copies of the credit
-       scheduler, egress, resequencer and CSR unit tests built with the
-       macro models, which no test list holds. The FI CSR alone at 1,024
+       scheduler, egress, resequencer and PE CSR unit tests built with the
+       macro models, which no test list holds. The FI CSR testbench does
+       not build with the macros, because it reads a flop array of the RAM
+       by name. The FI CSR alone at 1,024
        cells meets by 26.7 ps only, in a VOQ counter bank's forward flag
        into its sum. The fabric tests were run on the final RTL only in
        part (ten, among them the statistics and control loss tests), after
