@@ -99,6 +99,7 @@ module ats_formal_bm #(
       .count_event     ('0),
       .deq_valid       (deq_valid),
       .deq             (deq),
+      .deq_read_voq    (deq.voq),
       .rsp_valid       (rsp_valid),
       .rsp             (rsp),
       .seg_valid       (seg_valid),

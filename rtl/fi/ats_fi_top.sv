@@ -172,6 +172,7 @@ module ats_fi_top
   seg_enqueue_t                                          bm_sched_seg;
   logic                                                  sched_bm_deq_valid;
   dequeue_req_t                                          sched_bm_deq;
+  voq_id_t                                               sched_bm_deq_read_voq;
   logic                                                  sched_deq_valid;
   dequeue_req_t                                          sched_deq;
   logic                                                  bm_sched_deq_valid;
@@ -264,6 +265,7 @@ module ats_fi_top
       .bm_sched_seg          (bm_sched_seg),
       .sched_bm_deq_valid    (sched_bm_deq_valid),
       .sched_bm_deq          (sched_bm_deq),
+      .sched_bm_deq_read_voq (sched_bm_deq_read_voq),
       .bm_sched_deq_valid    (bm_sched_deq_valid),
       .bm_sched_deq          (bm_sched_deq),
       .spray_bm_read_valid   (spray_bm_read_valid),
@@ -330,6 +332,7 @@ module ats_fi_top
       .bm_sched_seg             (bm_sched_seg),
       .sched_bm_deq_valid       (sched_deq_valid),
       .sched_bm_deq             (sched_deq),
+      .sched_bm_deq_read_voq    (sched_bm_deq_read_voq),
       .bm_sched_deq_valid       (bm_sched_deq_valid),
       .bm_sched_deq             (bm_sched_deq),
       .sched_spray_alloc_valid  (sched_spray_alloc_valid),

@@ -39,6 +39,8 @@ module ats_fi_voq_bm #(
     output ats_pkg::seg_enqueue_t bm_sched_seg,
     input logic sched_bm_deq_valid,
     input ats_pkg::dequeue_req_t sched_bm_deq,
+    // The request's queue from a register of its own, for the head reads
+    input ats_pkg::voq_id_t sched_bm_deq_read_voq,
     output logic bm_sched_deq_valid,
     output ats_pkg::dequeue_rsp_t bm_sched_deq,
     // Spray
@@ -172,6 +174,7 @@ module ats_fi_voq_bm #(
       .count_event     (packer_bm_count),
       .deq_valid       (sched_bm_deq_valid),
       .deq             (sched_bm_deq),
+      .deq_read_voq    (sched_bm_deq_read_voq),
       .rsp_valid       (bm_sched_deq_valid),
       .rsp             (bm_sched_deq),
       .seg_valid       (bm_sched_seg_valid),

@@ -18,6 +18,7 @@ module ats_fi_voq_bm_queues #(
     input ats_pkg::packer_bm_count_t [ats_pkg::NUM_HOST_PORTS-1:0] count_event,
     input logic deq_valid,
     input ats_pkg::dequeue_req_t deq,
+    input ats_pkg::voq_id_t deq_read_voq,
     output logic rsp_valid,
     output ats_pkg::dequeue_rsp_t rsp,
     output logic seg_valid,
@@ -239,6 +240,7 @@ module ats_fi_voq_bm_queues #(
   // one queue alternate sub-lists, so a sub-list's next dequeue comes two
   // cycles later at the earliest and takes the new head straight from d3.
   logic [QUEUE_WIDTH-1:0] d0_queue;
+  logic [QUEUE_WIDTH-1:0] d0_read_queue;
   logic d1_valid_q;
   voq_id_t d1_voq_q;
   logic [QUEUE_WIDTH-1:0] d1_queue_q;
@@ -266,7 +268,11 @@ module ats_fi_voq_bm_queues #(
   head_state_t splice_link_q;
   head_state_t write_link_q;
 
+  // The head reads take the queue from a copy of the request, because the
+  // address pins of their macros loaded the request's net more than all the
+  // lookups together
   assign d0_queue = queue_index(deq.voq);
+  assign d0_read_queue = queue_index(deq_read_voq);
 
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,14 +289,15 @@ module ats_fi_voq_bm_queues #(
     end
   end
 
+  // Load d1 in every cycle, as only d1_valid_q marks a dequeue there. The
+  // request's valid comes late from the scheduler's commit, and as the enable
+  // of these registers it passed a gate of high fan-out.
   always_ff @(posedge clk) begin
-    if (deq_valid) begin
-      d1_voq_q         <= deq.voq;
-      d1_queue_q       <= d0_queue;
-      d1_follow_q      <= d1_valid_q && d1_queue_q == d0_queue;
-      d1_turn_flag_q   <= deq_turn_slots[d0_queue];
-      d1_stale_flags_q <= stale_slots[d0_queue];
-    end
+    d1_voq_q         <= deq.voq;
+    d1_queue_q       <= d0_queue;
+    d1_follow_q      <= d1_valid_q && d1_queue_q == d0_queue;
+    d1_turn_flag_q   <= deq_turn_slots[d0_queue];
+    d1_stale_flags_q <= stale_slots[d0_queue];
   end
 
   // The turn of a dequeue right behind one of the same queue follows that
@@ -320,7 +327,7 @@ module ats_fi_voq_bm_queues #(
     ) u_head_ram (
         .clk    (clk),
         .rd_en  (head_read),
-        .rd_addr(d0_queue),
+        .rd_addr(d0_read_queue),
         .rd_data(head_rdata[sub]),
         .wr_en  (head_write),
         .wr_addr(d3_queue_q),
@@ -333,7 +340,7 @@ module ats_fi_voq_bm_queues #(
     ) u_restart_ram (
         .clk    (clk),
         .rd_en  (restart_read),
-        .rd_addr(d0_queue),
+        .rd_addr(d0_read_queue),
         .rd_data(restart_rdata[sub]),
         .wr_en  (restart_write[sub]),
         .wr_addr(s1_queue_q),

@@ -25,6 +25,7 @@ module ats_fi_voq_sched
     input  seg_enqueue_t                     bm_sched_seg,
     output logic                             sched_bm_deq_valid,
     output dequeue_req_t                     sched_bm_deq,
+    output voq_id_t                          sched_bm_deq_read_voq,
     input  logic                             bm_sched_deq_valid,
     input  dequeue_rsp_t                     bm_sched_deq,
     // Spray
@@ -427,9 +428,12 @@ module ats_fi_voq_sched
   // ---------------------------------------------------------------------------
   // Selection and issue
   // ---------------------------------------------------------------------------
-  logic                     pick_valid;
-  logic [  CLASS_WIDTH-1:0] pick_class;
-  logic [ MEMBER_WIDTH-1:0] pick_member;
+  localparam int PICK_COPIES = 6;
+
+  logic                                      pick_valid;
+  logic [PICK_COPIES-1:0][  CLASS_WIDTH-1:0] pick_class;
+  logic [PICK_COPIES-1:0][ MEMBER_WIDTH-1:0] pick_member;
+  logic [PICK_COPIES-1:0]                    pick_mcast;
   logic                     refund;
   logic [  NUM_CLASSES-1:0] mcast_ready;
   logic                     seq_write_valid;
@@ -438,7 +442,8 @@ module ats_fi_voq_sched
   logic [  NUM_UNICAST-1:0] seq_valid;
 
   ats_fi_voq_sched_select #(
-      .NUM_FI(NUM_FI)
+      .NUM_FI     (NUM_FI),
+      .PICK_COPIES(PICK_COPIES)
   ) u_select (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -451,12 +456,14 @@ module ats_fi_voq_sched
       .refund     (refund),
       .pick_valid (pick_valid),
       .pick_class (pick_class),
-      .pick_member(pick_member)
+      .pick_member(pick_member),
+      .pick_mcast (pick_mcast)
   );
 
   ats_fi_voq_sched_issue #(
       .NUM_FI     (NUM_FI),
-      .DEQ_LATENCY(DEQ_LATENCY)
+      .DEQ_LATENCY(DEQ_LATENCY),
+      .PICK_COPIES(PICK_COPIES)
   ) u_issue (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -464,6 +471,7 @@ module ats_fi_voq_sched
       .pick_valid     (pick_valid),
       .pick_class     (pick_class),
       .pick_member    (pick_member),
+      .pick_mcast     (pick_mcast),
       .refund         (refund),
       .check_voq      (check_voq),
       .check_nonzero  (check_nonzero),
@@ -488,6 +496,7 @@ module ats_fi_voq_sched
       .head_done_voq  (head_done_voq),
       .deq_valid      (sched_bm_deq_valid),
       .deq            (sched_bm_deq),
+      .deq_read_voq   (sched_bm_deq_read_voq),
       .rsp_valid      (bm_sched_deq_valid),
       .rsp            (bm_sched_deq),
       .used_set_valid (issue_used_valid),

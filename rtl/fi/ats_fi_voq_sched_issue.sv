@@ -11,7 +11,8 @@ module ats_fi_voq_sched_issue
     parameter int NUM_QUEUES = NUM_UNICAST + NUM_CLASSES,
     parameter int QUEUE_WIDTH = $clog2(NUM_QUEUES),
     parameter int UNICAST_WIDTH = $clog2(NUM_UNICAST),
-    parameter int MEMBER_WIDTH = $clog2(NUM_FI + 1)
+    parameter int MEMBER_WIDTH = $clog2(NUM_FI + 1),
+    parameter int PICK_COPIES = 6
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -21,8 +22,12 @@ module ats_fi_voq_sched_issue
     /* verilator lint_on UNUSEDSIGNAL */
     // Selection
     input  logic                                                pick_valid,
-    input  logic         [  CLASS_WIDTH-1:0]                    pick_class,
-    input  logic         [ MEMBER_WIDTH-1:0]                    pick_member,
+    input  logic         [  PICK_COPIES-1:0][  CLASS_WIDTH-1:0] pick_class,
+    // The multicast member is known by its flag, so a unicast width suffices
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [  PICK_COPIES-1:0][ MEMBER_WIDTH-1:0] pick_member,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [  PICK_COPIES-1:0]                    pick_mcast,
     output logic                                                refund,
     // Credit balances
     output logic         [UNICAST_WIDTH-1:0]                    check_voq,
@@ -51,6 +56,7 @@ module ats_fi_voq_sched_issue
     // Buffer manager
     output logic                                                deq_valid,
     output dequeue_req_t                                        deq,
+    output voq_id_t                                             deq_read_voq,
     input  logic                                                rsp_valid,
     // The response's queue is only compared by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
@@ -81,6 +87,18 @@ module ats_fi_voq_sched_issue
   localparam int INFO_WIDTH = $bits(info_t);
   localparam int DESC_WIDTH = $bits(cell_desc_t);
 
+  // Copies of the pick by reader
+  localparam int COPY_HEAD = 0;
+  localparam int COPY_CHECK = 1;
+  localparam int COPY_SEQ = 2;
+  localparam int COPY_DEQUEUE = 3;
+  localparam int COPY_ALLOC = 4;
+  localparam int COPY_READ = 5;
+
+  if (PICK_COPIES != 6) begin : gen_copy_check
+    $error("ats_fi_voq_sched_issue needs six copies of the pick");
+  end
+
   // A stamp waits in the info FIFO from S4 until its answer. With a commit in
   // every cycle, a latency of L finds L - 1 stamps there when the next one
   // comes, and the FIFO takes none while full, even as one leaves.
@@ -93,7 +111,14 @@ module ats_fi_voq_sched_issue
   logic [   NUM_CLASSES-1:0][SEG_LEN_WIDTH-1:0] head_left_q;
   logic [   NUM_CLASSES-1:0][  GROUP_WIDTH-1:0] head_group_q;
 
+  logic [   CLASS_WIDTH-1:0]                    head_class;
   logic                                         mcast_pick;
+  logic [   CLASS_WIDTH-1:0]                    seq_class;
+  logic                                         seq_mcast;
+  logic [   CLASS_WIDTH-1:0]                    deq_class;
+  logic                                         deq_mcast;
+  logic [   CLASS_WIDTH-1:0]                    alloc_class;
+  logic                                         alloc_mcast;
   logic [$clog2(NUM_FI)-1:0]                    dst_index;
   logic [   QUEUE_WIDTH-1:0]                    queue_index;
   logic                                         held;
@@ -103,10 +128,17 @@ module ats_fi_voq_sched_issue
   // ---------------------------------------------------------------------------
   // Commit: the state check after selection
   // ---------------------------------------------------------------------------
-  assign mcast_pick = (pick_member == MEMBER_WIDTH'(NUM_FI));
-  assign check_voq = UNICAST_WIDTH'({pick_member, pick_class});
-  assign queue_index = mcast_pick ? QUEUE_WIDTH'(NUM_UNICAST + int'(pick_class))
-                            : QUEUE_WIDTH'({pick_member, pick_class});
+  assign head_class = pick_class[COPY_HEAD];
+  assign mcast_pick = pick_mcast[COPY_HEAD];
+  assign check_voq = UNICAST_WIDTH'({pick_member[COPY_CHECK], pick_class[COPY_CHECK]});
+  assign seq_class = pick_class[COPY_SEQ];
+  assign seq_mcast = pick_mcast[COPY_SEQ];
+  assign queue_index = seq_mcast ? QUEUE_WIDTH'(NUM_UNICAST + int'(seq_class))
+                           : QUEUE_WIDTH'({pick_member[COPY_SEQ], seq_class});
+  assign deq_class = pick_class[COPY_DEQUEUE];
+  assign deq_mcast = pick_mcast[COPY_DEQUEUE];
+  assign alloc_class = pick_class[COPY_ALLOC];
+  assign alloc_mcast = pick_mcast[COPY_ALLOC];
 
   always_comb begin
     held = 1'b0;
@@ -115,24 +147,29 @@ module ats_fi_voq_sched_issue
 
   // A unicast pick needs credit and room on its plane, a multicast pick the
   // spray's consent for its segment
-  assign dst_index = $clog2(NUM_FI)'(pick_member);
+  assign dst_index = $clog2(NUM_FI)'(pick_member[COPY_HEAD]);
   assign take_valid = pick_valid && !mcast_pick && room[dst_index] && !held;
-  assign first_cell = (head_left_q[pick_class] == head_cells_q[pick_class]);
-  assign commit = mcast_pick ? (pick_valid && head_valid_q[pick_class] && mcast_ok[pick_class])
+  assign first_cell = (head_left_q[head_class] == head_cells_q[head_class]);
+  assign commit = mcast_pick ? (pick_valid && head_valid_q[head_class] && mcast_ok[head_class])
                              : (take_valid && check_nonzero);
   assign refund = pick_valid && !commit;
 
   assign alloc_valid = commit;
-  assign alloc.mcast = mcast_pick;
-  assign alloc.dst_fi = mcast_pick ? '0 : FI_ID_WIDTH'(pick_member);
-  assign alloc.traffic_class = pick_class;
+  assign alloc.mcast = alloc_mcast;
+  assign alloc.dst_fi = alloc_mcast ? '0 : FI_ID_WIDTH'(pick_member[COPY_ALLOC]);
+  assign alloc.traffic_class = alloc_class;
   assign alloc.seg_start = mcast_pick && first_cell;
-  assign alloc.seg_cells = head_cells_q[pick_class];
+  assign alloc.seg_cells = head_cells_q[head_class];
 
   assign deq_valid = commit;
-  assign deq.voq.mcast = mcast_pick;
-  assign deq.voq.dst_fi = mcast_pick ? '0 : FI_ID_WIDTH'(pick_member);
-  assign deq.voq.traffic_class = pick_class;
+  assign deq.voq.mcast = deq_mcast;
+  assign deq.voq.dst_fi = deq_mcast ? '0 : FI_ID_WIDTH'(pick_member[COPY_DEQUEUE]);
+  assign deq.voq.traffic_class = deq_class;
+
+  // The same queue for the buffer manager's head reads
+  assign deq_read_voq.mcast = pick_mcast[COPY_READ];
+  assign deq_read_voq.dst_fi = pick_mcast[COPY_READ] ? '0 : FI_ID_WIDTH'(pick_member[COPY_READ]);
+  assign deq_read_voq.traffic_class = pick_class[COPY_READ];
 
   assign used_set_valid = commit && !mcast_pick;
   assign exhaust_valid = commit && !mcast_pick && check_one;
@@ -147,8 +184,8 @@ module ats_fi_voq_sched_issue
       head_group_q <= '0;
     end else begin
       if (commit && mcast_pick) begin
-        head_left_q[pick_class] <= head_left_q[pick_class] - 1'b1;
-        if (head_left_q[pick_class] == SEG_LEN_WIDTH'(1)) head_valid_q[pick_class] <= 1'b0;
+        head_left_q[head_class] <= head_left_q[head_class] - 1'b1;
+        if (head_left_q[head_class] == SEG_LEN_WIDTH'(1)) head_valid_q[head_class] <= 1'b0;
       end
       if (head_load_valid) begin
         head_valid_q[head_load_class] <= 1'b1;
@@ -159,7 +196,7 @@ module ats_fi_voq_sched_issue
     end
   end
 
-  assign head_done_valid = commit && mcast_pick && (head_left_q[pick_class] == SEG_LEN_WIDTH'(1));
+  assign head_done_valid = commit && mcast_pick && (head_left_q[head_class] == SEG_LEN_WIDTH'(1));
   assign head_done_voq = queue_index;
   assign head_valid = head_valid_q;
 
@@ -219,12 +256,12 @@ module ats_fi_voq_sched_issue
   always_ff @(posedge clk) begin
     if (commit) begin
       stamp_q.queue_index   <= queue_index;
-      stamp_q.mcast         <= mcast_pick;
-      stamp_q.dst_fi        <= alloc.dst_fi;
-      stamp_q.traffic_class <= pick_class;
-      stamp_q.group         <= head_group_q[pick_class];
+      stamp_q.mcast         <= seq_mcast;
+      stamp_q.dst_fi        <= seq_mcast ? '0 : FI_ID_WIDTH'(pick_member[COPY_SEQ]);
+      stamp_q.traffic_class <= seq_class;
+      stamp_q.group         <= head_group_q[head_class];
       stamp_q.seq           <= '0;
-      stamp_q.seg_len       <= (mcast_pick && first_cell) ? head_cells_q[pick_class] : '0;
+      stamp_q.seg_len       <= (mcast_pick && first_cell) ? head_cells_q[head_class] : '0;
       stamp_forward_seq_q   <= seq + 1'b1;
     end
   end

@@ -5,7 +5,8 @@ module ats_fi_voq_sched_select
 #(
     parameter int NUM_FI = 64,
     parameter int NUM_UNICAST = NUM_FI * NUM_CLASSES,
-    parameter int MEMBER_WIDTH = $clog2(NUM_FI + 1)
+    parameter int MEMBER_WIDTH = $clog2(NUM_FI + 1),
+    parameter int PICK_COPIES = 6
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -20,8 +21,9 @@ module ats_fi_voq_sched_select
     input  logic   [         NUM_CLASSES-1:0]                   mcast_ready,
     input  logic                                                refund,
     output logic                                                pick_valid,
-    output logic   [         CLASS_WIDTH-1:0]                   pick_class,
-    output logic   [        MEMBER_WIDTH-1:0]                   pick_member
+    output logic   [         PICK_COPIES-1:0][ CLASS_WIDTH-1:0] pick_class,
+    output logic   [         PICK_COPIES-1:0][MEMBER_WIDTH-1:0] pick_member,
+    output logic   [         PICK_COPIES-1:0]                   pick_mcast
 );
 
   // Members of a class: one per destination, then its multicast queue
@@ -188,18 +190,39 @@ module ats_fi_voq_sched_select
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q   <= '0;
-      pick_valid  <= 1'b0;
-      pick_class  <= '0;
-      pick_member <= '0;
+      pointer_q  <= '0;
+      pick_valid <= 1'b0;
     end else begin
       pick_valid <= fire;
-      if (fire) begin
-        pick_class <= chosen;
-        pick_member <= class_pick[chosen];
-        pointer_q[chosen] <= class_pick[chosen];
+      if (fire) pointer_q[chosen] <= class_pick[chosen];
+    end
+  end
+
+  // Register the pick once for each group of its readers. The copies are
+  // kept apart in synthesis, because one register drove the credit check,
+  // the multicast heads, the sequence read, the dequeue request, the buffer
+  // manager's head macros and the spray's allocation, and that net alone
+  // took a quarter of the period.
+  for (genvar copy = 0; copy < PICK_COPIES; copy++) begin : gen_copy
+    (* keep *) logic [CLASS_WIDTH-1:0] class_q;
+    (* keep *) logic [MEMBER_WIDTH-1:0] member_q;
+    (* keep *) logic mcast_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_q  <= '0;
+        member_q <= '0;
+        mcast_q  <= 1'b0;
+      end else if (fire) begin
+        class_q  <= chosen;
+        member_q <= class_pick[chosen];
+        mcast_q  <= (class_pick[chosen] == MEMBER_WIDTH'(NUM_FI));
       end
     end
+
+    assign pick_class[copy]  = class_q;
+    assign pick_member[copy] = member_q;
+    assign pick_mcast[copy]  = mcast_q;
   end
 
 endmodule

@@ -111,6 +111,7 @@ module ats_fi_voq_bm_tb #(
       .bm_sched_seg          (seg),
       .sched_bm_deq_valid    (deq_valid),
       .sched_bm_deq          (deq),
+      .sched_bm_deq_read_voq (deq.voq),
       .bm_sched_deq_valid    (rsp_valid),
       .bm_sched_deq          (rsp),
       .spray_bm_read_valid   (read_valid),

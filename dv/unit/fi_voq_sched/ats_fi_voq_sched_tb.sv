@@ -61,6 +61,7 @@ module ats_fi_voq_sched_tb
   seg_enqueue_t                     bm_sched_seg;
   logic                             sched_bm_deq_valid;
   dequeue_req_t                     sched_bm_deq;
+  voq_id_t                          sched_bm_deq_read_voq;
   logic                             bm_sched_deq_valid;
   dequeue_rsp_t                     bm_sched_deq;
   logic                             sched_spray_alloc_valid;
@@ -99,6 +100,7 @@ module ats_fi_voq_sched_tb
       .bm_sched_seg             (bm_sched_seg),
       .sched_bm_deq_valid       (sched_bm_deq_valid),
       .sched_bm_deq             (sched_bm_deq),
+      .sched_bm_deq_read_voq    (sched_bm_deq_read_voq),
       .bm_sched_deq_valid       (bm_sched_deq_valid),
       .bm_sched_deq             (bm_sched_deq),
       .sched_spray_alloc_valid  (sched_spray_alloc_valid),
@@ -251,6 +253,10 @@ module ats_fi_voq_sched_tb
       if (sched_bm_deq_valid) begin
         int queue;
         queue = queue_of(sched_bm_deq.voq);
+        if (sched_bm_deq_read_voq != sched_bm_deq.voq) begin
+          fail($sformatf("dequeue of queue %0d with read copy of queue %0d", queue,
+                         queue_of(sched_bm_deq_read_voq)));
+        end
         if (bm_cells[queue].size() == 0) begin
           fail($sformatf("dequeue from empty queue %0d", queue));
         end else begin
