@@ -210,9 +210,10 @@ module ats_fi_voq_sched_engine
 
   // The reads take a copy of the queue number of their own, because the
   // macro address pins and the flag lookup loaded the copy that the pipeline
-  // compares against the next choice, and that compare missed the clock
-  logic                          read_valid_q;
-  logic   [     QUEUE_WIDTH-1:0] read_voq_q;
+  // compares against the next choice, and that compare missed the clock. The
+  // copy equals op0_q from reset on, so it is kept apart in synthesis.
+  (* keep *) logic                          read_valid_q;
+  (* keep *) logic   [     QUEUE_WIDTH-1:0] read_voq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
