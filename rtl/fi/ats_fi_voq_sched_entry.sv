@@ -235,6 +235,14 @@ module ats_fi_voq_sched_entry
   logic                                     room;
   pick_e                                    pick;
   logic           [      UNICAST_WIDTH-1:0] pick_voq;
+  logic                                     sweep_report_hit;
+  logic                                     sweep_seq_hit;
+  logic                                     request_report_hit;
+  logic                                     request_seq_hit;
+  logic                                     status_report_hit;
+  logic                                     status_seq_hit;
+  logic                                     pick_report_hit;
+  logic                                     pick_seq_hit;
   logic                                     build_valid_q;
   pick_e                                    build_pick_q;
   logic           [      UNICAST_WIDTH-1:0] build_voq_q;
@@ -254,12 +262,24 @@ module ats_fi_voq_sched_entry
 
   assign room = (int'(out_count) + int'(build_valid_q)) < OUT_DEPTH;
 
+  // Compare this cycle's writes with every candidate before the choice, so
+  // that the read enables do not wait for the chosen VOQ, whose net drives
+  // the address pins of both tables
+  assign sweep_report_hit = report_write_valid && report_write_voq == sweep_voq_q;
+  assign sweep_seq_hit = seq_write_valid && seq_write_voq == sweep_voq_q;
+  assign request_report_hit = report_write_valid && report_write_voq == request_pick_voq;
+  assign request_seq_hit = seq_write_valid && seq_write_voq == request_pick_voq;
+  assign status_report_hit = report_write_valid && report_write_voq == status_pick_voq;
+  assign status_seq_hit = seq_write_valid && seq_write_voq == status_pick_voq;
+
   // Discards first, then changed entries, with the sweep taking every other
   // slot while a step is due and every slot while it lags its pace
   always_comb begin
-    pick          = PICK_NONE;
-    pick_voq      = sweep_voq_q;
-    discard_pop   = 1'b0;
+    pick            = PICK_NONE;
+    pick_voq        = sweep_voq_q;
+    pick_report_hit = sweep_report_hit;
+    pick_seq_hit    = sweep_seq_hit;
+    discard_pop     = 1'b0;
     request_take  = 1'b0;
     status_take   = 1'b0;
     sweep_advance = 1'b0;
@@ -272,13 +292,17 @@ module ats_fi_voq_sched_entry
         sweep_advance = 1'b1;
         if (sweep_used) pick = sweep_status_q ? PICK_STATUS : PICK_REQUEST;
       end else if (request_pick_valid) begin
-        pick         = PICK_REQUEST;
-        pick_voq     = request_pick_voq;
-        request_take = 1'b1;
+        pick            = PICK_REQUEST;
+        pick_voq        = request_pick_voq;
+        pick_report_hit = request_report_hit;
+        pick_seq_hit    = request_seq_hit;
+        request_take    = 1'b1;
       end else if (status_pick_valid) begin
-        pick        = PICK_STATUS;
-        pick_voq    = status_pick_voq;
-        status_take = 1'b1;
+        pick            = PICK_STATUS;
+        pick_voq        = status_pick_voq;
+        pick_report_hit = status_report_hit;
+        pick_seq_hit    = status_seq_hit;
+        status_take     = 1'b1;
       end
     end
   end
@@ -305,7 +329,7 @@ module ats_fi_voq_sched_entry
       .DEPTH     (NUM_UNICAST)
   ) u_report (
       .clk    (clk),
-      .rd_en  (pick != PICK_NONE && !(report_write_valid && report_write_voq == pick_voq)),
+      .rd_en  (pick != PICK_NONE && !pick_report_hit),
       .rd_addr(pick_voq),
       .rd_data(report_rdata),
       .wr_en  (report_write_valid),
@@ -318,7 +342,7 @@ module ats_fi_voq_sched_entry
       .DEPTH     (NUM_UNICAST)
   ) u_next_seq (
       .clk    (clk),
-      .rd_en  (pick != PICK_NONE && !(seq_write_valid && seq_write_voq == pick_voq)),
+      .rd_en  (pick != PICK_NONE && !pick_seq_hit),
       .rd_addr(pick_voq),
       .rd_data(seq_rdata),
       .wr_en  (seq_write_valid),
@@ -339,9 +363,9 @@ module ats_fi_voq_sched_entry
       build_pick_q <= pick;
       build_voq_q <= pick_voq;
       build_discard_q <= discard_head;
-      report_bypass_q <= report_write_valid && report_write_voq == pick_voq;
+      report_bypass_q <= pick_report_hit;
       report_bypass_data_q <= {report_req_total, report_seg_end, report_ret_total};
-      seq_bypass_q <= seq_write_valid && seq_write_voq == pick_voq;
+      seq_bypass_q <= pick_seq_hit;
       seq_bypass_data_q <= seq_write_next;
     end
   end
