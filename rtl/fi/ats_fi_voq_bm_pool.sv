@@ -23,6 +23,11 @@ module ats_fi_voq_bm_pool #(
   localparam int LANE_CELLS = VOQ_CELLS / LANES;
   localparam int INDEX_WIDTH = PTR_WIDTH - LANE_BITS;
   localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(LANE_CELLS - 1);
+  // A large lane is split into banks of 1,024 cells, eight macros each, whose
+  // address registers are their own, because one pointer across all of a
+  // lane's macros missed the clock on fan-out alone
+  localparam int BANK_CELLS = 1024;
+  localparam int LANE_BANKS = (LANE_CELLS > BANK_CELLS) ? LANE_CELLS / BANK_CELLS : 1;
 
   // Build every lane from its own cells in order
   logic sweep_active_q;
@@ -88,7 +93,8 @@ module ats_fi_voq_bm_pool #(
     ats_fifo_ram #(
         .WIDTH      (INDEX_WIDTH),
         .DEPTH      (LANE_CELLS),
-        .COUNT_WIDTH(COUNT_WIDTH)
+        .COUNT_WIDTH(COUNT_WIDTH),
+        .BANKS      (LANE_BANKS)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
