@@ -18,6 +18,7 @@ module ats_fi_voq_bm_table #(
 
   // A request is registered in the bank it names, so every macro pin is
   // driven from a register of its own bank, and the bank acts a cycle later.
+  // Every bank takes the read address, and only the bank named marks a read.
   // Read data leaves two cycles after the request. A read that meets the
   // bank's write of the same word reads nothing, and the caller forwards.
   localparam int BANKS = (DEPTH > BANK_DEPTH) ? DEPTH / BANK_DEPTH : 1;
@@ -64,7 +65,7 @@ module ats_fi_voq_bm_table #(
     logic [INDEX_WIDTH-1:0] write_index_q;
     logic [DATA_WIDTH-1:0] write_data_q;
     logic read_q;
-    logic [INDEX_WIDTH-1:0] read_index_q;
+    (* keep *) logic [INDEX_WIDTH-1:0] read_index_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -81,7 +82,13 @@ module ats_fi_voq_bm_table #(
         write_index_q <= wr_addr[INDEX_WIDTH-1:0];
         write_data_q  <= wr_data;
       end
-      if (rd_en && rd_bank == BANK_BITS'(bank)) read_index_q <= rd_addr[INDEX_WIDTH-1:0];
+    end
+
+    // Load the read index in every cycle, because the late address would
+    // otherwise pass the bank decode of the enable. The copies of the banks
+    // are equal, so they are kept apart in synthesis.
+    always_ff @(posedge clk) begin
+      read_index_q <= rd_addr[INDEX_WIDTH-1:0];
     end
 
     ats_ram_1r1w #(
