@@ -154,8 +154,11 @@ module ats_fi_voq_sched_issue
                              : (take_valid && check_nonzero);
   assign refund = pick_valid && !commit;
 
+  // The allocation's multicast flag is the commit's own, so that the spray's
+  // multicast valid reduces to the multicast commit in synthesis and leaves
+  // the unicast room and credit checks out of its cone
   assign alloc_valid = commit;
-  assign alloc.mcast = alloc_mcast;
+  assign alloc.mcast = mcast_pick;
   assign alloc.dst_fi = alloc_mcast ? '0 : FI_ID_WIDTH'(pick_member[COPY_ALLOC]);
   assign alloc.traffic_class = alloc_class;
   assign alloc.seg_start = mcast_pick && first_cell;
