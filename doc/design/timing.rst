@@ -1062,6 +1062,51 @@ tests of each unit were run after its fixes and all pass.
        input slice (-39.5 ps in the whole chip)
      - The check compares the keep with itself shifted by one bit instead
        of adding one to it, so it has no carry chain.
+   * - VOQ scheduler, ``ats_fi_voq_sched_select.sv`` and
+       ``ats_fi_voq_sched_issue.sv``
+     - In the flat FI at 32,768 cells, the pick's class register, one net
+       of fan-out 33 and 143 fF, through the commit and the multicast
+       allocation to a plane's reported count in the spray (-342.3 ps), and
+       through the dequeue request to the queue unit's d1 stale flags
+       (-234.0 ps)
+     - The pick is registered six times, with its multicast flag decoded
+       ahead, one copy each for the commit and the multicast heads, the
+       credit check, the sequence read, the dequeue request, the spray's
+       allocation and the buffer manager's head and restart reads, which
+       take their copy on a port of their own because their macro address
+       pins were most of the request's load. The copies carry the ``keep``
+       attribute, because synthesis joins equal registers.
+   * - VOQ scheduler, ``ats_fi_voq_sched_engine.sv``
+     - The choice register ``op0_q`` through the flag set of the engine
+       (-126.0 ps in the scheduler alone at 32,768 cells), on a net of
+       fan-out 30 that also drove the state and tail macros
+     - The read copy of the choice, which synthesis had joined with
+       ``op0_q``, carries the ``keep`` attribute.
+   * - VOQ scheduler, ``ats_fi_voq_sched_entry.sv``
+     - A changed set's word register through the entry choice and the
+       compare of the chosen VOQ with the write of the same cycle to the
+       read enable of a next-sequence macro (-48.6 ps in the flat FI)
+     - Each candidate is compared with the writes before the choice, which
+       then selects the compare, so the read enables do not wait for the
+       chosen VOQ's net to the address pins of both tables.
+   * - Buffer manager, ``ats_fi_voq_bm_queues.sv``
+     - The dequeue request's valid, as the enable of the d1 registers
+       behind a gate of fan-out 127 (part of the -234.0 ps path above)
+     - The d1 registers load in every cycle, since only ``d1_valid_q``
+       marks a dequeue there.
+   * - Buffer manager, ``ats_fi_voq_bm_pool.sv`` and ``ats_fifo_ram.sv``
+     - A pool FIFO's write and read address registers straight into the
+       address pins of the lane's 64 macros (-195.6 ps, 896 endpoints)
+     - At 32,768 cells a lane's FIFO is split into eight banks of 1,024
+       cells, filled and read in turn, each with address registers of its
+       own (the FIFO's ``BANKS`` option, which only the pool sets).
+   * - Buffer manager, ``ats_fi_voq_bm_table.sv``
+     - A segment link table's read data through the next head to another
+       bank's read index, whose enable decodes the bank from that late
+       address (-63.0 ps in the flat FI, -170.3 ps in the manager alone)
+     - Every bank loads the read address in every cycle, and only its
+       registered read flag marks a read. The copies of the banks carry
+       the ``keep`` attribute.
 
 ``make formal`` proves the compare tree equal to the package functions
 ``count_ahead`` and ``seq_after``, and the prefix adder equal to the plain
