@@ -40,3 +40,4 @@ export PLACE_DENSITY = 0.60
 # A unit laid out alone has all of its ports on its edge, and some units have
 # more ports than the die edge holds at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PRE_IO_PLACEMENT_TCL = $(ATS_ROOT)/syn/pin_layers.tcl
