@@ -41,3 +41,6 @@ export PLACE_DENSITY = 0.60
 # more ports than the die edge holds at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PRE_IO_PLACEMENT_TCL = $(ATS_ROOT)/syn/pin_layers.tcl
+
+# Hold repair
+export POST_CTS_TCL = $(ATS_ROOT)/syn/hold_repair.tcl
