@@ -368,27 +368,57 @@ mutants:
 # with syn/config.mk and syn/constraints.sdc, judged at both corners, and its
 # routed netlist is proved equal to its RTL. The unit PNR_GATE_UNIT also runs
 # one of its tests on its synthesized netlist, started from unknown values.
+# The VOQ buffer manager, egress, PE buffer and PE ingress are laid out by
+# their submodules, each at the parameters its parent gives it at the layout
+# size. A submodule with one copy per link, output, port or cell column is
+# laid out once, and the cell buffer by one of its sixteen columns.
 PNR_UNITS ?= \
-  fi_entry_tx:syn/synth_fi_entry.f:ats_fi_entry_tx:NUM_FI=64,NUM_PLANES=8 \
-  pe_out_sched:rtl/pe.f:ats_pe_out_sched:NUM_LINKS=16 \
-  fi_session:syn/synth_fi_session.f:ats_fi_session:NUM_FI=64,NUM_PLANES=8 \
-  fi_entry_rx:syn/synth_fi_entry.f:ats_fi_entry_rx:NUM_FI=64,NUM_PLANES=8 \
-  link:syn/synth_link.f:ats_link: \
+  fi_reseq:syn/synth_fi_reseq.f:ats_fi_reseq:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096 \
+  fi_packer:rtl/fi.f:ats_fi_packer:NUM_FI=64 \
+  fi_voq_sched:rtl/fi.f:ats_fi_voq_sched:NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
+  fi_voq_bm_queues:rtl/fi.f:ats_fi_voq_bm_queues:NUM_FI=64,VOQ_CELLS=1024,NUM_QUEUES=520 \
+  fi_spray:rtl/fi.f:ats_fi_spray:NUM_FI=64 \
+  pe_buffer_mcast_queues:rtl/pe.f:ats_pe_buffer_mcast_queues:NUM_OUTPUTS=16,DEPTH=8,COUNT_WIDTH=11 \
+  fi_egress_write:rtl/fi.f:ats_fi_egress_write:NUM_FI=64,NUM_PLANES=8 \
+  fi_egress_pack:rtl/fi.f:ats_fi_egress_pack:PORT=0 \
+  csr_fi:syn/synth_csr.f:ats_csr:IS_PE=0,NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
+  csr_pe:syn/synth_csr.f:ats_csr:IS_PE=1,NUM_LINKS=16,PE_CELLS=1024 \
   fi_credit_sched:syn/synth_fi_credit_sched.f:ats_fi_credit_sched:NUM_FI=64 \
   pe_entry_switch:rtl/pe.f:ats_pe_entry_switch:NUM_LINKS=16 \
-  csr_pe:syn/synth_csr.f:ats_csr:IS_PE=1,NUM_LINKS=16,PE_CELLS=1024 \
-  csr_fi:syn/synth_csr.f:ats_csr:IS_PE=0,NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
-  fi_spray:rtl/fi.f:ats_fi_spray:NUM_FI=64 \
-  fi_voq_sched:rtl/fi.f:ats_fi_voq_sched:NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
-  fi_reseq:syn/synth_fi_reseq.f:ats_fi_reseq:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096 \
-  fi_packer:rtl/fi.f:ats_fi_packer:NUM_FI=64
+  fi_egress_alloc:rtl/fi.f:ats_fi_egress_alloc:EGRESS_CELLS=4096 \
+  fi_egress_queue:rtl/fi.f:ats_fi_egress_queue:EGRESS_CELLS=4096 \
+  pe_buffer_queues:rtl/pe.f:ats_pe_buffer_queues:NUM_OUTPUTS=16,LANES=2,PTR_WIDTH=10,COUNT_WIDTH=11,QUEUES_PER_OUTPUT=16,QUEUE_INDEX_WIDTH=4 \
+  fi_egress_reasm:rtl/fi.f:ats_fi_egress_reasm:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096 \
+  pe_buffer_group:rtl/pe.f:ats_pe_buffer_group:LANES=2,PORT_WIDTH=1,GROUP_INDEX_WIDTH=4,ROWS=64,ROW_WIDTH=6,PTR_WIDTH=10 \
+  fi_voq_bm_pool:rtl/fi.f:ats_fi_voq_bm_pool:VOQ_CELLS=1024,COUNT_WIDTH=9 \
+  pe_buffer_alloc:rtl/pe.f:ats_pe_buffer_alloc:CELL_GROUPS=16,LANES=2,ROWS=64,GROUP_INDEX_WIDTH=4,ROW_WIDTH=6,FREE_COUNT_WIDTH=7,STAGES=1,AHEAD=0,PORT_WIDTH=1 \
+  pe_buffer_write:rtl/pe.f:ats_pe_buffer_write:NUM_LINKS=16,LANES=2,CELL_GROUPS=16,GROUP_INDEX_WIDTH=4,ROW_WIDTH=6,PTR_WIDTH=10,OPENS_WIDTH=4,PHASE_WIDTH=3,OUTPUT_INDEX_WIDTH=4 \
+  fi_voq_bm_column:rtl/fi.f:ats_fi_voq_bm_column:VOQ_CELLS=1024,BANKS=8,WRITE_QUEUE_DEPTH=2 \
+  pe_class_stat:rtl/pe.f:ats_pe_class_stat:NUM_LINKS=16 \
+  pe_buffer_output:rtl/pe.f:ats_pe_buffer_output:CELL_GROUPS=16,GROUP_INDEX_WIDTH=4,ROW_WIDTH=6,PTR_WIDTH=10,QUEUES_PER_OUTPUT=16,QUEUE_INDEX_WIDTH=4,COUNT_WIDTH=11 \
+  link:syn/synth_link.f:ats_link: \
+  pe_buffer_replicate:rtl/pe.f:ats_pe_buffer_replicate:NUM_LINKS=16,LANES=2,PTR_WIDTH=10,QUEUE_DEPTH=8,LANE_SEGMENTS=528,OPENS_WIDTH=4 \
+  fi_entry_rx:syn/synth_fi_entry.f:ats_fi_entry_rx:NUM_FI=64,NUM_PLANES=8 \
+  pe_input:rtl/pe.f:ats_pe_input:NUM_LINKS=16,LINK_INDEX=0 \
+  pe_mcast_allow:rtl/pe.f:ats_pe_mcast_allow:NUM_LINKS=16,PE_CELLS=1024 \
+  fi_session:syn/synth_fi_session.f:ats_fi_session:NUM_FI=64,NUM_PLANES=8 \
+  pe_group_table:rtl/pe.f:ats_pe_group_table: \
+  pe_out_sched:rtl/pe.f:ats_pe_out_sched:NUM_LINKS=16 \
+  fi_entry_tx:syn/synth_fi_entry.f:ats_fi_entry_tx:NUM_FI=64,NUM_PLANES=8 \
+  pe_buffer_read_arb:rtl/pe.f:ats_pe_buffer_read_arb:NUM_OUTPUTS=16,LANES=2,CELL_GROUPS=16,ROW_WIDTH=6,GROUP_INDEX_WIDTH=4,STAGES=1,PHASE_WIDTH=3 \
+  fi_egress_account:rtl/fi.f:ats_fi_egress_account:EGRESS_CELLS=4096 \
+  fi_egress_walk:rtl/fi.f:ats_fi_egress_walk: \
+  pe_route_table:rtl/pe.f:ats_pe_route_table:NUM_LINKS=16 \
+  fi_egress_read_arb:rtl/fi.f:ats_fi_egress_read_arb:
 
-# Units not yet laid out, run with make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'
+# Units that do not pass, run with make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'
+# The whole cell buffer and the egress cell buffer each hold 128 SRAM macros,
+# and their clock trees reach the registers and macros 700 to 1,100 ps after
+# the ports, so hold from the inputs and setup to the outputs are missed
+# (timing closure note, section Units not laid out).
 PNR_OPEN_UNITS := \
-  fi_voq_bm:rtl/fi.f:ats_fi_voq_bm:NUM_FI=64,NUM_PLANES=8,VOQ_CELLS=1024 \
-  fi_egress:rtl/fi.f:ats_fi_egress:NUM_FI=64,NUM_PLANES=8,EGRESS_CELLS=4096 \
-  pe_buffer:rtl/pe.f:ats_pe_buffer:NUM_LINKS=16,PE_CELLS=1024 \
-  pe_ingress:rtl/pe.f:ats_pe_ingress:NUM_LINKS=16,PE_CELLS=1024
+  fi_voq_bm_cellbuf:rtl/fi.f:ats_fi_voq_bm_cellbuf:VOQ_CELLS=1024,NUM_PLANES=8,BANKS=8,WRITE_QUEUE_DEPTH=2 \
+  fi_egress_buffer:rtl/fi.f:ats_fi_egress_buffer:EGRESS_CELLS=4096
 PNR_CORES ?= $(NPROC)
 PNR_CORNERS := WC BC
 PNR_GATE_UNIT ?= link
