@@ -17,23 +17,24 @@ Features not built
      - Reason or state
    * - ``make pnr``
      - Wired unit by unit at the layout size set. Its default list lays
-       out, times at both corners and proves equal to their RTL thirteen
-       units: the FI entry transmitter and receiver, session, spray, credit
-       scheduler, VOQ scheduler, resequencer, packer and CSR, the link, and
-       the PE output scheduler, entry switch and CSR (timing closure note,
-       section Layout). The run ends with a table of every unit's figures and fails
-       when one is missing. The credit scheduler and the FI CSR route since
-       M5 is blocked along the pin edges of the SRAM macros, and the VOQ
-       scheduler, resequencer and packer route with it. The PE ingress, VOQ
-       buffer manager, PE buffer and egress, and both whole chips, have not
-       been laid out. These four units stay in ``PNR_OPEN_UNITS``, outside
-       the default list, and every FI unit among them holds
-       ``fakeregfile_128x64`` macros. The VOQ scheduler was laid out before
-       its dequeue latency became a parameter, and has not been laid out
-       again since. The gate-level step of ``make pnr`` runs a unit test of
-       the link on the link's synthesized netlist. The top-level tests on
-       the synthesized netlist of each chip, at its testbench's size, run
-       in ``make gate`` (Verification, Gate-level runs) and not on a routed
+       out, times at both corners and proves equal to their RTL every unit
+       of both chips but the egress cell buffer, the VOQ buffer manager,
+       egress, PE buffer and PE ingress by their submodules (timing closure note, section Layout).
+       The egress cell buffer and the whole VOQ cell buffer, 128 SRAM
+       macros each, miss hold from their inputs and setup to their outputs
+       at a clock latency of 700 to 1,100 ps, and stay in
+       ``PNR_OPEN_UNITS``. The cell buffer is laid out by one of its
+       columns, but the egress cell buffer has no entry that passes. The
+       logic that the four large units hold outside their submodules (about
+       54,000 cells, most in the PE buffer), the paths between submodules
+       and the whole chips are not laid out. Ten of the thirteen units laid
+       out before the pin layer and hold hooks were added have not been
+       laid out again with them, and the whole default list has not been
+       run in one ``make pnr``.
+       The gate-level step of ``make pnr`` runs a unit test of the link on
+       the link's synthesized netlist. The top-level tests on the
+       synthesized netlist of each chip, at its testbench's size, run in
+       ``make gate`` (Verification, Gate-level runs) and not on a routed
        netlist.
    * - Coverage figures
      - ``make ci`` leaves coverage out by default, because coverage adds
@@ -652,10 +653,12 @@ Weaknesses
        change only as a whole (see Timing), and ``ats_pe_top`` only with its units
        kept (see Timing).
    * - PE ingress timing
-     - The synthesis command of ``make pnr`` gives ``ats_pe_ingress`` at 16
-       links a worst slack of -64.1 ps, from the multicast allowance's
-       wanted set to its committed set, while its layout estimate meets by
-       13 ps. It has not been laid out.
+     - Flat, the synthesis command of ``make pnr`` gave ``ats_pe_ingress``
+       at 16 links a worst slack of -64.1 ps, from the multicast
+       allowance's wanted set to its committed set. With its units kept,
+       ``make synth`` now gives it 56.3 ps, and ``ats_pe_mcast_allow`` is
+       laid out alone with a WC setup slack of 336.4 ps. The flat synthesis
+       has not been run again.
    * - Allowance change not fully run
      - With multicast allowance on demand, the 16-link PE top and PE core
        tests (``pe_top_*_16``, ``pe_core_16``) have not been run, the 4-link

@@ -1088,6 +1088,17 @@ threads with ``PNR_CORES``, for example::
 
    make pnr PNR_UNITS=link:syn/synth_link.f:ats_link: PNR_CORES=2
 
+The units of the FI and PE tops are laid out whole, except four that are too
+large for one layout (the VOQ buffer manager with 439,000 cells, the egress
+with 721,000, and the PE buffer and ingress at 16 links). These are laid out
+by their submodules, each with the parameters that its parent passes at the
+layout size. A submodule repeated per link, output, host port or cell column
+(``ats_pe_input``, ``ats_pe_buffer_group``, ``ats_pe_buffer_output``,
+``ats_fi_egress_walk``, ``ats_fi_egress_pack`` and
+``ats_fi_voq_bm_column``) is laid out once, and its copies differ at most in
+a constant index. The link and the PE entry switch inside the PE ingress,
+and the resequencer inside the egress, are entries of their own.
+
 A unit passes when its flow ends with a GDS, the router reports no DRC
 violation, every signal net has a wire, and setup and hold slack are not
 negative at the WC and BC corners. ``syn/signoff.tcl`` times these with
@@ -1099,7 +1110,11 @@ because every unit takes it from its chip's reset synchronizer. After macro
 placement, each SRAM macro is moved by less than one track so that its pins
 lie on the M4 tracks, and M5 is blocked over a strip of 120 nm centred on its
 pin edge, so that the router enters every macro pin on M4 from outside the
-macro (see Macro pin access below). The link also runs
+macro (see Macro pin access below). Two hooks act only on the units that need
+them. Before pin placement, ``syn/pin_layers.tcl`` adds M6 and M7 to the
+pin layers when the ports outnumber the tracks of M4 and M5 along the die
+edge. After the clock tree, ``syn/hold_repair.tcl`` repairs hold again,
+without the cap of 20 percent on new buffers, when hold is still missed. The link also runs
 ``link_cells`` on its synthesized netlist from X in the four-state simulator,
 and every control output must be known after reset. At the fast corner the
 flow drops one unconditional A-to-Y arc of the XOR2 and XNOR2 cells, which
@@ -1278,8 +1293,380 @@ slack is 0 at both corners, for setup and for hold. The flow's peak memory
 was 3.8 GB. The routed netlist was proved equal to its RTL in 4 minutes,
 with the 80 macros compared at their pins, and the whole run took 2,063 s.
 
-The other units have not passed (see Units not laid out below), so the
-default list of ``make pnr`` holds only the units in the table.
+The submodules of the four large units were laid out on the RTL of commit
+``6455060``, each with its own ``make pnr PNR_CORES=2`` on a machine shared
+with other runs, at most two layouts at a time. Their total negative slack
+is 0 at both corners, for setup and for hold, and every routed netlist was
+proved equal to its RTL. The time in the table is that of the layout flow.
+
+.. list-table:: Submodules through ``make pnr`` (slack in ps, area in um2)
+   :header-rows: 1
+
+   * - Unit
+     - Parent
+     - Parameters
+     - Cells
+     - Core area
+     - Utilization
+     - Time
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+   * - ``ats_fi_voq_bm_queues`` (41 macros)
+     - VOQ buffer manager
+     - ``NUM_FI=64 VOQ_CELLS=1024 NUM_QUEUES=520``
+     - 250,605
+     - 106,609
+     - 43.3%
+     - 820 s
+     - 189.6 / 57.1
+     - 1,059.0 / 18.1
+     - 0
+   * - ``ats_fi_voq_bm_pool``
+     - VOQ buffer manager
+     - ``VOQ_CELLS=1024 COUNT_WIDTH=9``
+     - 36,097
+     - 11,810
+     - 42.0%
+     - 104 s
+     - 1,135.8 / 75.5
+     - 1,468.7 / 34.2
+     - 0
+   * - ``ats_fi_voq_bm_column`` (8 macros)
+     - VOQ buffer manager
+     - ``VOQ_CELLS=1024 BANKS=8 WRITE_QUEUE_DEPTH=2``
+     - 28,159
+     - 60,037
+     - 41.5%
+     - 118 s
+     - 819.3 / 62.9
+     - 1,108.8 / 41.0
+     - 0
+   * - ``ats_fi_egress_write``
+     - Egress
+     - ``NUM_FI=64 NUM_PLANES=8``
+     - 127,400
+     - 36,470
+     - 45.8%
+     - 271 s
+     - 522.5 / 62.5
+     - 1,132.8 / 27.4
+     - 0
+   * - ``ats_fi_egress_pack`` (12 macros)
+     - Egress
+     - ``PORT=0``
+     - 104,956
+     - 26,975
+     - 50.8%
+     - 1,137 s
+     - 512.5 / 52.2
+     - 1,134.1 / 17.8
+     - 0
+   * - ``ats_fi_egress_alloc``
+     - Egress
+     - ``EGRESS_CELLS=4096``
+     - 65,617
+     - 22,406
+     - 42.6%
+     - 212 s
+     - 457.7 / 78.4
+     - 907.8 / 31.4
+     - 0
+   * - ``ats_fi_egress_queue`` (128 macros)
+     - Egress
+     - ``EGRESS_CELLS=4096``
+     - 61,425
+     - 94,127
+     - 42.5%
+     - 257 s
+     - 271.4 / 95.0
+     - 1,038.6 / 24.3
+     - 0
+   * - ``ats_fi_egress_reasm`` (106 macros)
+     - Egress
+     - ``NUM_FI=64 NUM_PLANES=8 EGRESS_CELLS=4096``
+     - 51,149
+     - 77,250
+     - 42.6%
+     - 190 s
+     - 548.2 / 78.7
+     - 1,088.2 / 36.6
+     - 0
+   * - ``ats_fi_egress_walk``
+     - Egress
+     - ``none``
+     - 1,867
+     - 517
+     - 45.6%
+     - 61 s
+     - 962.1 / 59.6
+     - 1,177.1 / 43.6
+     - 0
+   * - ``ats_fi_egress_account``
+     - Egress
+     - ``EGRESS_CELLS=4096``
+     - 3,170
+     - 988
+     - 44.6%
+     - 47 s
+     - 516.4 / 44.4
+     - 1,289.1 / 28.0
+     - 0
+   * - ``ats_fi_egress_read_arb``
+     - Egress
+     - ``none``
+     - 985
+     - 214
+     - 54.5%
+     - 55 s
+     - 1,137.8 / 56.6
+     - 1,468.9 / 46.3
+     - 0
+   * - ``ats_pe_buffer_mcast_queues``
+     - PE buffer
+     - ``NUM_OUTPUTS=16 DEPTH=8 COUNT_WIDTH=11``
+     - 136,614
+     - 46,109
+     - 44.5%
+     - 308 s
+     - 800.1 / 65.2
+     - 1,326.1 / 36.4
+     - 0
+   * - ``ats_pe_buffer_queues``
+     - PE buffer
+     - ``NUM_OUTPUTS=16 LANES=2 PTR_WIDTH=10 COUNT_WIDTH=11 QUEUES_PER_OUTPUT=16 QUEUE_INDEX_WIDTH=4``
+     - 57,058
+     - 16,964
+     - 45.5%
+     - 173 s
+     - 407.1 / 51.7
+     - 887.2 / 43.9
+     - 0
+   * - ``ats_pe_buffer_group`` (8 macros)
+     - PE buffer
+     - ``LANES=2 PORT_WIDTH=1 GROUP_INDEX_WIDTH=4 ROWS=64 ROW_WIDTH=6 PTR_WIDTH=10``
+     - 39,448
+     - 36,079
+     - 45.0%
+     - 364 s
+     - 287.2 / 40.1
+     - 838.1 / 30.8
+     - 0
+   * - ``ats_pe_buffer_alloc``
+     - PE buffer
+     - ``CELL_GROUPS=16 LANES=2 ROWS=64 GROUP_INDEX_WIDTH=4 ROW_WIDTH=6 FREE_COUNT_WIDTH=7 STAGES=1 AHEAD=0 PORT_WIDTH=1``
+     - 35,260
+     - 12,034
+     - 42.8%
+     - 158 s
+     - 293.5 / 28.8
+     - 839.5 / 44.2
+     - 0
+   * - ``ats_pe_buffer_write``
+     - PE buffer
+     - ``NUM_LINKS=16 LANES=2 CELL_GROUPS=16 GROUP_INDEX_WIDTH=4 ROW_WIDTH=6 PTR_WIDTH=10 OPENS_WIDTH=4 PHASE_WIDTH=3 OUTPUT_INDEX_WIDTH=4``
+     - 33,099
+     - 7,211
+     - 52.4%
+     - 418 s
+     - 871.1 / 73.7
+     - 1,111.6 / 34.9
+     - 0
+   * - ``ats_pe_buffer_output``
+     - PE buffer
+     - ``CELL_GROUPS=16 GROUP_INDEX_WIDTH=4 ROW_WIDTH=6 PTR_WIDTH=10 QUEUES_PER_OUTPUT=16 QUEUE_INDEX_WIDTH=4 COUNT_WIDTH=11``
+     - 24,286
+     - 5,679
+     - 51.3%
+     - 96 s
+     - 755.8 / 34.0
+     - 1,059.1 / 35.6
+     - 0
+   * - ``ats_pe_buffer_replicate`` (34 macros)
+     - PE buffer
+     - ``NUM_LINKS=16 LANES=2 PTR_WIDTH=10 QUEUE_DEPTH=8 LANE_SEGMENTS=528 OPENS_WIDTH=4``
+     - 22,014
+     - 25,748
+     - 43.2%
+     - 152 s
+     - 698.2 / 38.1
+     - 1,242.6 / 34.9
+     - 0
+   * - ``ats_pe_buffer_read_arb``
+     - PE buffer
+     - ``NUM_OUTPUTS=16 LANES=2 CELL_GROUPS=16 ROW_WIDTH=6 GROUP_INDEX_WIDTH=4 STAGES=1 PHASE_WIDTH=3``
+     - 3,515
+     - 722
+     - 46.4%
+     - 49 s
+     - 505.7 / 43.3
+     - 1,161.6 / 39.7
+     - 0
+   * - ``ats_pe_input``
+     - PE ingress
+     - ``NUM_LINKS=16 LINK_INDEX=0``
+     - 19,389
+     - 5,930
+     - 44.1%
+     - 81 s
+     - 472.1 / 25.1
+     - 912.3 / 39.1
+     - 0
+   * - ``ats_pe_mcast_allow``
+     - PE ingress
+     - ``NUM_LINKS=16 PE_CELLS=1024``
+     - 12,959
+     - 3,733
+     - 45.4%
+     - 90 s
+     - 336.4 / 23.2
+     - 953.1 / 34.0
+     - 0
+   * - ``ats_pe_group_table`` (4 macros)
+     - PE ingress
+     - ``none``
+     - 7,461
+     - 34,047
+     - 40.9%
+     - 72 s
+     - 1,007.8 / 62.8
+     - 1,188.2 / 43.1
+     - 0
+   * - ``ats_pe_route_table``
+     - PE ingress
+     - ``NUM_LINKS=16``
+     - 1,152
+     - 257
+     - 43.2%
+     - 57 s
+     - 1,341.7 / 66.9
+     - 1,581.2 / 38.2
+     - 0
+   * - ``ats_pe_class_stat``
+     - PE core
+     - ``NUM_LINKS=16``
+     - 25,514
+     - 8,255
+     - 42.5%
+     - 84 s
+     - 995.0 / 69.2
+     - 1,565.3 / 37.5
+     - 0
+The whole run of each entry, synthesis and the equivalence proof included,
+took from 54 s (``ats_fi_egress_account``) to 1,532 s
+(``ats_fi_egress_pack``), and 6,839 s for the 24 entries together. The
+egress packer's second run, with the hold hook, had a load of about 17 on
+the eight cores and took 1,532 s, where its first run had taken 333 s. The largest peak memory of the flow was 3.7 GB
+(``ats_fi_voq_bm_queues``). The pin layer hook added M6 and M7 for the PE
+buffer's write unit alone (9,157 ports against 7,256 edge tracks). The hold
+hook acted on the PE buffer's group and on the egress packer, whose hold
+repair after the clock tree had stopped at the buffer cap. The group had
+failed without it at -10.8 ps of WC hold. The other submodules were laid
+out before the hooks were added, and their logs show that neither hook
+would have acted on them.
+
+The resequencer, packer and VOQ scheduler of the first table were laid out
+again with both hooks, on the same RTL, in one ``make pnr`` with eight
+threads that was stopped by hand in the fourth entry. All three passed,
+with their equivalence proofs, and no pin layer was added. The hold hook
+acted on the packer alone (from -81.0 ps to 21.2 ps after the clock tree).
+The VOQ scheduler was thereby laid out with its dequeue latency as a
+parameter.
+
+.. list-table:: Units laid out again with the hooks (slack in ps, area in um2)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Core area
+     - Time
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+   * - ``ats_fi_reseq`` (217 macros)
+     - 239,061
+     - 198,302
+     - 1,732 s
+     - 54.0 / 65.0
+     - 816.6 / 11.5
+     - 0
+   * - ``ats_fi_packer`` (80 macros)
+     - 263,910
+     - 112,362
+     - 496 s
+     - 168.3 / 32.4
+     - 952.3 / 24.2
+     - 0
+   * - ``ats_fi_voq_sched`` (69 macros)
+     - 173,355
+     - 95,124
+     - 302 s
+     - 165.6 / 59.4
+     - 776.3 / 20.0
+     - 0
+
+The other ten units of the first table have not been laid out again with
+the hooks.
+
+The plain ``make pnr`` took 38 minutes on eight cores for the thirteen units
+of the first table. The 24 entries of the second table took 114 minutes on
+two cores of a loaded machine, about 95 minutes with the packer's first
+time. From these figures, the whole default list of 37 entries should take
+about 80 minutes on eight cores and about 6 hours on two. The whole list has
+not been run in one ``make pnr``.
+
+Logic outside the submodules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The logic that each large unit holds outside its submodules is not laid out
+by any entry. Its cells below were counted in the netlist of ``make synth``
+of the parent at the layout size, with its submodules kept whole
+(``SYNTH_KEEP``).
+
+.. list-table:: Logic of the parents outside their submodules
+   :header-rows: 1
+
+   * - Parent
+     - Cells
+     - Registers
+     - Logic
+   * - ``ats_pe_buffer``
+     - 36,071
+     - 566
+     - Access starts and read kinds per lane, next pointer and release
+       registers, next pointer per dequeue, free row total, dynamic
+       thresholds, multicast row returns, drop registers, read lane history
+       and the slice data mux from the 16 groups to the lanes
+   * - ``ats_fi_voq_bm_cellbuf``
+     - 14,395
+     - 2,331
+     - Plane read state, column pair select and cell mux, freed cell
+       register, beat output mux (the column entry stands for the 16
+       columns)
+   * - ``ats_pe_ingress``
+     - 1,802, and 32 in each of 16 frame timers
+     - 192, and 6 in each frame timer
+     - Table request steering, reachability, pause change registers,
+       per-link frame timers
+   * - ``ats_fi_voq_bm``
+     - 1,025
+     - 197
+     - Free total and queue limit, splice arbiter and register, data slot
+       flag, held and in-read counters
+   * - ``ats_fi_egress``
+     - 548
+     - 48
+     - Host port phase, dequeue register, read grant steering, credit end
+       block, class event registers
+
+The copies that are laid out once differ from the entry only in a constant:
+``LINK_INDEX`` of ``ats_pe_input`` and ``PORT`` of ``ats_fi_egress_pack``.
+Paths between submodules are timed only by that synthesis with the units
+kept, with ideal clocks. Of the five parents, the VOQ buffer manager misses
+by 359.7 ps there, from its data slot register ``data_slot_q`` into the
+write queues of every cell buffer column (34,170 endpoints), and the
+egress by 201.1 ps inside the resequencer and by 1.0 ps from its queue to
+the walk units. The PE buffer (27.2 ps) and the PE ingress (56.3 ps) meet.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
@@ -1320,40 +1707,59 @@ edges from the start.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The units below have entries in ``PNR_OPEN_UNITS`` and have not been laid
-out. You run them with ``make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'``, or one
-entry at a time. The figures were measured by the synthesis command of
-``make pnr`` on the RTL of main at commit ``40227c5``. Every FI unit here
-holds ``fakeregfile_128x64`` macros, so each relies on the blocked pin
-edges described above.
+The two units below have entries in ``PNR_OPEN_UNITS``, because they do
+not pass. You run them with ``make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'``, or
+one entry at a time. Each holds 128 ``fakeram7_256x256`` macros, and the
+figures come from the logs of their runs on the RTL of commit ``6455060``.
 
-.. list-table:: Synthesis of the units not laid out (area in um2, slack in ps)
+.. list-table:: Units that miss in layout (slack in ps)
    :header-rows: 1
 
    * - Unit
-     - Parameters
-     - Cells
-     - Registers
-     - Area
-     - Worst slack
-     - Macros
-   * - ``ats_pe_ingress``
-     - ``NUM_LINKS=16 PE_CELLS=1024``
-     - 597,788
-     - 144,553
-     - 103,115.1
-     - -64.1
-     - 4 ``fakeram7_2048x39``
+     - Cells in synthesis
+     - Core area
+     - Clock latency
+     - Hold repair after the clock tree
+     - Worst setup after its repair
+   * - ``ats_fi_voq_bm_cellbuf``
+     - 213,663
+     - 967,595 um2
+     - 690 to 986 ps
+     - Stopped at its cap of 81,869 buffers, 42,093 ends missed before
+     - -573.4, from ``pair_select_q`` to ``write_ready``
+   * - ``ats_fi_egress_buffer``
+     - 133,833
+     - 943,262 um2
+     - 756 to 1,081 ps
+     - Stopped at its cap of 63,390 buffers, 29,483 ends missed before
+     - -216.8, from ``done_q`` to ``ret_data``
 
-The layout estimate of synthesis meets the clock in the PE ingress by
-13 ps, but its worst slack misses, from the multicast allowance's wanted
-set to its committed set (``u_mcast_allow``). The VOQ buffer manager, the egress and the PE buffer
-were not synthesized at these sizes in this round.
+Both runs were stopped by hand in global routing, after about 20 minutes,
+once the repair after the clock tree had given up. Every input has a minimum delay of
+111 ps, and the clock tree reaches the registers and macro pins behind the
+inputs 600 ps or more later, so hold from the inputs needs more buffers
+than the repair may add. The same latency comes off the output budget of
+1,778 ps. A second run of the egress buffer, with the core at 65 percent
+utilization and a macro halo of 2 um (580,306 um2), gave a latency of 760 to
+1,037 ps, so the size of the core is not what sets it. A third run with both hooks was still
+in its clock tree step when these figures were written, and its result is
+not known.
 
-The PE ingress, VOQ buffer manager, PE buffer and egress were not started
-in this round. On the loaded machine the VOQ scheduler took 45 minutes to lay
-out and 51 more to prove, and the VOQ buffer manager (439,324 cells) and the
-egress (720,758 cells) are 3.5 and 5.8 times its size in ``make synth``.
+The paths that miss are port paths of the RTL, which other designers own:
+
+* ``ats_fi_egress_buffer``: from the read trackers ``done_q`` and the macro
+  read data through the bank mux of 16 to the output ``ret_data``, which is
+  not registered, and from the inputs ``slice_wr_data`` and
+  ``slice_wr_cell`` straight to the macro pins of all 16 banks.
+* ``ats_fi_voq_bm_cellbuf``: from the plane read state ``pair_select_q``
+  through the column pair select and each column's bank conflict check to
+  the output ``write_ready``, and from the write inputs straight to the
+  write queues and macro pins of the 16 columns.
+
+The cell buffer is laid out by one of its columns instead
+(``ats_fi_voq_bm_column``), which passes. Its own logic outside the columns
+is listed under Logic outside the submodules above. The egress buffer has
+no submodule but its RAM wrapper, so it is not laid out.
 
 Before ``make pnr`` was wired, the flow was started by hand on the whole PE
 netlist at 16 links with ``NUM_CORES=4`` and a limit of 20 minutes.

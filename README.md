@@ -156,12 +156,16 @@ another was in flight.
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
 spray, credit scheduler, VOQ scheduler, resequencer, packer and CSR, the
-link, and the PE output scheduler, entry switch and CSR are placed and
-routed with no DRC violation, meet setup and hold at both corners and are
-proved equal to their RTL, the VOQ scheduler as it was before its dequeue
-latency became a parameter. The VOQ buffer manager, egress, PE buffer and
-PE ingress, and the whole chips, are not laid out and are left out of the
-default list.
+link, and the PE output scheduler, class statistics, entry switch and CSR
+are placed and routed whole. The VOQ buffer manager, egress, PE buffer and PE ingress are
+laid out by their submodules, with one copy of each submodule that is
+repeated per link, output, host port or cell column. Every entry of the
+default list routes with no DRC violation, meets setup and hold at both corners and is
+proved equal to its RTL. The whole VOQ cell buffer and the egress cell
+buffer, 128 SRAM macros each, miss setup and hold and stay out of the
+default list, the cell buffer being covered by one of its columns. The
+logic that the four parents hold outside their submodules, and the whole
+chips, are not laid out.
 
 Gate-level runs (`make gate`, outside CI, results in
 `doc/verification.rst`): from unknown values, the PE netlist at four links
@@ -199,8 +203,8 @@ VOQ buffer manager at 32,768 cells and both whole chips miss the clock,
 the PE multicast test at 64 links broke its refusal bound when last run,
 a PE output that leaves UP
 can send part of a multicast copy, or a paused copy, that was queued before
-the outage once it is back, `make pnr` does not
-pass on every unit, the fairness, throughput and isolation targets are not met, coverage has not been
+the outage once it is back, the egress cell buffer and the whole VOQ cell
+buffer do not pass `make pnr`, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, which took 27 minutes on
 eight cores in the latest clean-clone `.ci/run`, has not been run on two
 cores (about 95 minutes computed from its processor time).
