@@ -1552,12 +1552,13 @@ proved equal to its RTL. The time in the table is that of the layout flow.
      - 995.0 / 69.2
      - 1,565.3 / 37.5
      - 0
+
 The whole run of each entry, synthesis and the equivalence proof included,
 took from 54 s (``ats_fi_egress_account``) to 1,532 s
 (``ats_fi_egress_pack``), and 6,839 s for the 24 entries together. The
 egress packer's second run, with the hold hook, had a load of about 17 on
-the eight cores and took 1,532 s, where its first run had taken 333 s. The largest peak memory of the flow was 3.7 GB
-(``ats_fi_voq_bm_queues``). The pin layer hook added M6 and M7 for the PE
+the eight cores and took 1,532 s, where its first run had taken 333 s. The
+largest peak memory of the flow was 3.7 GB (``ats_fi_voq_bm_queues``). The pin layer hook added M6 and M7 for the PE
 buffer's write unit alone (9,157 ports against 7,256 edge tracks). The hold
 hook acted on the PE buffer's group and on the egress packer, whose hold
 repair after the clock tree had stopped at the buffer cap. The group had
