@@ -1742,9 +1742,10 @@ inputs 600 ps or more later, so hold from the inputs needs more buffers
 than the repair may add. The same latency comes off the output budget of
 1,778 ps. A second run of the egress buffer, with the core at 65 percent
 utilization and a macro halo of 2 um (580,306 um2), gave a latency of 760 to
-1,037 ps, so the size of the core is not what sets it. A third run with both hooks was still
-in its clock tree step when these figures were written, and its result is
-not known.
+1,037 ps, so the size of the core is not what sets it. In a third run with both hooks, the hold
+hook took the worst hold slack after the clock tree from -875.0 ps only to
+-724.1 ps in 1,350 s, with the same worst setup of -216.8 ps, and the run was
+stopped by hand in global routing.
 
 The paths that miss are port paths of the RTL, which other designers own:
 
