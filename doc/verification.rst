@@ -1739,7 +1739,8 @@ checker's own time budget.
 The rows below left the table or were changed in the past. Rows 1, 2, 15
 and the first row 30 were dropped when their lines were gone, with no
 result recorded for any of them. Rows 1, 2 and 15 have come back as rows
-42 to 44, and the fault of the first row 30 is row 33 today.
+42 to 44, and the fault of the first row 30 is row 33 today. Row 28 was
+dropped when its line was gone and its fault is row 46.
 
 .. list-table::
    :header-rows: 1
@@ -1785,11 +1786,15 @@ result recorded for any of them. Rows 1, 2 and 15 have come back as rows
      - The old text follows its line, which a length check split, with the
        same fault.
    * - 28, 29 (PE buffer)
-     - As today
+     - ``queue_link_valid[lane] &&`` made ``||`` where a row group wrote a
+       next pointer (28), and as today (29)
      - The test filter was narrowed from ``^pe_buffer`` to
        ``^pe_buffer_(4|16)$`` while ``pe_buffer_64`` failed, and row 29
-       followed its line into ``ats_pe_buffer_write.sv``. Both are killed
-       by ``pe_buffer_4``.
+       followed its line into ``ats_pe_buffer_write.sv``. Row 28 was
+       dropped when the buffer took over the choice of the group that a
+       next-pointer write goes to, and came back as row 46 on the buffer's
+       registered write flag of each group (``link_valid[lane] &&`` made
+       ``||``). Rows 29 and 46 are killed by ``pe_buffer_4``.
    * - 7, 19, 27
      - A reset made active-high (``!rst_n`` made ``rst_n``)
      - The text is a bare reset line, so the runner takes the nearest
