@@ -320,7 +320,9 @@ module ats_fi_spray_mcast
   // the started count whenever no started segment is left to leave, so a
   // registration given up is reported only behind the segments started
   // before it. The PE settles its count from the sent count, so a segment
-  // still queued here must not be in it.
+  // still queued here must not be in it. The allocation's valid comes late
+  // from the scheduler's commit, so both outcomes of a start are formed
+  // ahead and the valid only selects between them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= '0;
@@ -331,26 +333,36 @@ module ats_fi_spray_mcast
       for (int p = 0; p < NUM_PLANES; p++) begin
         logic start;
         logic given_up;
-        logic [QUEUED_WIDTH-1:0] queued_next;
-        logic [CREDIT_COUNT_WIDTH-1:0] started_next;
+        logic [QUEUED_WIDTH-1:0] queued_idle;
+        logic [QUEUED_WIDTH-1:0] queued_start;
+        logic [CREDIT_COUNT_WIDTH-1:0] started_idle;
+        logic [CREDIT_COUNT_WIDTH-1:0] started_start;
+        logic [CREDIT_COUNT_WIDTH-1:0] report_sent;
+        logic [CREDIT_COUNT_WIDTH-1:0] report_idle;
+        logic [CREDIT_COUNT_WIDTH-1:0] report_start;
         start = alloc_valid && alloc_start && start_plane == PLANE_WIDTH'(p);
         given_up = drop_valid_q && drop_plane_q == PLANE_WIDTH'(p);
-        queued_next = queued_q[p] + QUEUED_WIDTH'(start) - QUEUED_WIDTH'(plane_first_sent[p]);
-        started_next = started_q[p] + (start ? CREDIT_COUNT_WIDTH'(alloc_cells) : '0) +
-            (given_up ? CREDIT_COUNT_WIDTH'(drop_cells_q) : '0);
+
+        // Form both outcomes
+        queued_idle = queued_q[p] - QUEUED_WIDTH'(plane_first_sent[p]);
+        queued_start = queued_q[p] + 1'b1 - QUEUED_WIDTH'(plane_first_sent[p]);
+        started_idle = started_q[p] + (given_up ? CREDIT_COUNT_WIDTH'(drop_cells_q) : '0);
+        started_start = started_idle + CREDIT_COUNT_WIDTH'(alloc_cells);
+        report_sent = plane_first_sent[p] ?
+            report_q[p] + CREDIT_COUNT_WIDTH'(plane_first_cells[p]) : report_q[p];
+        report_idle = (queued_idle == '0) ? started_idle : report_sent;
+        report_start = (queued_start == '0) ? started_start : report_sent;
+
+        // Select by the start
         if (!session_q[p]) begin
           started_q[p] <= '0;
           report_q[p]  <= '0;
           queued_q[p]  <= '0;
           wanted_q[p]  <= '0;
         end else begin
-          started_q[p] <= started_next;
-          queued_q[p]  <= queued_next;
-          if (queued_next == '0) begin
-            report_q[p] <= started_next;
-          end else if (plane_first_sent[p]) begin
-            report_q[p] <= report_q[p] + CREDIT_COUNT_WIDTH'(plane_first_cells[p]);
-          end
+          started_q[p] <= start ? started_start : started_idle;
+          queued_q[p]  <= start ? queued_start : queued_idle;
+          report_q[p]  <= start ? report_start : report_idle;
           if (plane_take_q[p]) begin
             wanted_q[p] <= wanted_q[p] + CREDIT_COUNT_WIDTH'(plane_take_cells_q[p]);
           end
