@@ -1438,6 +1438,16 @@ tests of each unit were run after its fixes and all pass.
        take their copy on a port of their own because their macro address
        pins were most of the request's load. The copies carry the ``keep``
        attribute, because synthesis joins equal registers.
+   * - Spray, ``ats_fi_spray_mcast.sv``
+     - In the flat FI at 32,768 cells, a unicast allocator pointer through
+       the plane room, the scheduler's commit and the multicast start to a
+       plane's started and reported counts (-179.9 ps, 91 endpoints in
+       ``make synth``)
+     - The started, queued and reported counts are formed for a start and
+       for no start from registers and the allocation's cells, and the
+       start only selects one. In the spray alone (``make synth`` with
+       ``NUM_FI=64``) the worst slack went from 41.8 ps to 182.5 ps and
+       the layout estimate from met by 10 ps to met by 60 ps.
    * - VOQ scheduler, ``ats_fi_voq_sched_engine.sv``
      - The choice register ``op0_q`` through the flag set of the engine
        (-126.0 ps in the scheduler alone at 32,768 cells), on a net of
