@@ -103,6 +103,7 @@ module ats_pe_buffer
   logic [READ_STAGES-1:0][LANES-1:0] held_write_valid;
   logic [READ_STAGES-1:0][LANES-1:0][GROUP_INDEX_WIDTH-1:0] held_write_group;
   logic [CELL_GROUPS-1:0] write_mask;
+  logic [CELL_GROUPS-1:0] write_held;
   logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] write_port;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] write_row;
   // Read flags are only watched by the bound checker, and the outputs show
@@ -136,6 +137,7 @@ module ats_pe_buffer
   // Groups
   logic [CELL_GROUPS-1:0] group_start_valid;
   logic [CELL_GROUPS-1:0] group_start_write;
+  logic [CELL_GROUPS-1:0] group_start_load;
   logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] group_start_row;
   logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] group_start_port;
   logic [CELL_GROUPS-1:0][BEATS_PER_CELL-1:0][BEAT_WIDTH-1:0] group_rdata;
@@ -326,6 +328,7 @@ module ats_pe_buffer
       .alloc_lane_row            (lane_row),
       .alloc_lane_drop           (lane_drop),
       .alloc_write_mask          (write_mask),
+      .alloc_write_held          (write_held),
       .alloc_group_lane          (write_port),
       .alloc_group_row           (write_row),
       .arb_alloc_read_valid      (lane_read_valid),
@@ -353,13 +356,16 @@ module ats_pe_buffer
     end
   end
 
-  // Access starts; a read and a write never start in one group
+  // Access starts; a read and a write never start in one group. Reads keep
+  // off a group held for a write, so its row and lane are chosen by the
+  // hold, which is known before the lanes' requests.
   always_comb begin
     for (int group = 0; group < CELL_GROUPS; group++) begin
       group_start_valid[group] = read_valid[group];
       group_start_write[group] = 1'b0;
-      group_start_row[group] = read_row[group];
-      group_start_port[group] = '0;
+      group_start_load[group] = read_valid[group] || write_held[group];
+      group_start_row[group] = write_held[group] ? write_row[group] : read_row[group];
+      group_start_port[group] = write_held[group] ? write_port[group] : '0;
       group_start_copies[group] = '0;
       group_start_mcast[group] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -371,8 +377,6 @@ module ats_pe_buffer
       if (write_mask[group]) begin
         group_start_valid[group] = 1'b1;
         group_start_write[group] = 1'b1;
-        group_start_row[group]   = write_row[group];
-        group_start_port[group]  = write_port[group];
       end
     end
   end
@@ -390,6 +394,7 @@ module ats_pe_buffer
         .rst_n             (rst_n),
         .start_valid       (group_start_valid[group]),
         .start_write       (group_start_write[group]),
+        .start_load        (group_start_load[group]),
         .start_row         (group_start_row[group]),
         .start_port        (group_start_port[group]),
         .start_copies      (group_start_copies[group]),

@@ -20,6 +20,8 @@ module ats_pe_buffer_alloc #(
     output logic [LANES-1:0][ROW_WIDTH-1:0] alloc_lane_row,
     output logic [LANES-1:0] alloc_lane_drop,
     output logic [CELL_GROUPS-1:0] alloc_write_mask,
+    // groups that may take a write this cycle, known before the requests
+    output logic [CELL_GROUPS-1:0] alloc_write_held,
     // write starts decoded by group
     output logic [CELL_GROUPS-1:0][PORT_WIDTH-1:0] alloc_group_lane,
     output logic [CELL_GROUPS-1:0][ROW_WIDTH-1:0] alloc_group_row,
@@ -286,8 +288,10 @@ module ats_pe_buffer_alloc #(
     always_comb begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
         alloc_write_mask[group] = 1'b0;
+        alloc_write_held[group] = 1'b0;
         alloc_group_lane[group] = '0;
         for (int rank = 0; rank < LANES; rank++) begin
+          if (hold_onehot_q[rank][group]) alloc_write_held[group] = 1'b1;
           if (hold_onehot_q[rank][group] && rank_taken[rank]) begin
             alloc_write_mask[group] = 1'b1;
             alloc_group_lane[group] = rank_lane[rank];
@@ -416,6 +420,7 @@ module ats_pe_buffer_alloc #(
       end
     end
 
+    assign alloc_write_held = alloc_write_mask;
     assign alloc_arb_write_valid = '0;
     assign alloc_arb_write_group = '0;
     assign hold_valid = '0;
@@ -497,7 +502,10 @@ module ats_pe_buffer_alloc #(
 
   // Ring pointers and counts; a group can take a read free and a release in
   // one cycle. The pop comes late from the lane choice, so it only selects
-  // between counts and flags summed ahead of it.
+  // between flags summed ahead of it. Chosen ahead, the counts take each
+  // pop a cycle late from a register, and the count shown subtracts it.
+  logic [CELL_GROUPS-1:0] pop_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int group = 0; group < CELL_GROUPS; group++) begin
@@ -506,7 +514,9 @@ module ats_pe_buffer_alloc #(
         count_q[group] <= FULL_COUNT;
       end
       avail_q <= '1;
+      pop_q <= '0;
     end else begin
+      pop_q <= AHEAD ? group_pop : '0;
       for (int group = 0; group < CELL_GROUPS; group++) begin
         logic [1:0] pushes;
         logic [FREE_COUNT_WIDTH-1:0] pushed;
@@ -516,7 +526,11 @@ module ats_pe_buffer_alloc #(
         popped = pushed - 1'b1;
         if (group_pop[group]) ring_head_q[group] <= ring_head_q[group] + 1'b1;
         if (pushes != '0) ring_tail_q[group] <= ring_tail_q[group] + ROW_WIDTH'(pushes);
-        if (group_pop[group] || pushes != '0) begin
+        if (AHEAD) begin
+          if (pop_q[group] || pushes != '0) begin
+            count_q[group] <= pop_q[group] ? popped : pushed;
+          end
+        end else if (group_pop[group] || pushes != '0) begin
           count_q[group] <= group_pop[group] ? popped : pushed;
           avail_q[group] <= group_pop[group] ? (popped != '0) : (pushed != '0);
         end
@@ -544,7 +558,9 @@ module ats_pe_buffer_alloc #(
   end
 
   always_comb begin
-    for (int group = 0; group < CELL_GROUPS; group++) alloc_free_count[group] = count_q[group];
+    for (int group = 0; group < CELL_GROUPS; group++) begin
+      alloc_free_count[group] = count_q[group] - FREE_COUNT_WIDTH'(pop_q[group]);
+    end
   end
 
 endmodule

@@ -16,6 +16,8 @@ module ats_pe_buffer_group
     // access start, slice 0 runs next cycle
     input  logic                                                         start_valid,
     input  logic                                                         start_write,
+    // a start may come this cycle, raised before the write choice
+    input  logic                                                         start_load,
     input  logic [        ROW_WIDTH-1:0]                                 start_row,
     input  logic [       PORT_WIDTH-1:0]                                 start_port,
     // copies a read belongs to, and whether its row holds a multicast cell
@@ -65,7 +67,9 @@ module ats_pe_buffer_group
   logic read_start;
   logic write_start;
 
-  // Shift the access pipeline
+  // Shift the access pipeline. A write start comes late from the lane
+  // choice, so the flags shift and the read's copies load every cycle,
+  // leaving the start off their enables. Only a read start looks at them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
@@ -77,16 +81,14 @@ module ats_pe_buffer_group
       stage_last_q  <= '0;
       stage_mcast_q <= 1'b0;
     end else begin
-      if (start_valid || stage_valid_q != '0) begin
-        stage_valid_q <= {stage_valid_q[BEATS_PER_CELL-2:0], start_valid};
-        stage_write_q <= {stage_write_q[BEATS_PER_CELL-2:0], start_write};
-      end
-      if (start_valid) begin
+      stage_valid_q <= {stage_valid_q[BEATS_PER_CELL-2:0], start_valid};
+      stage_write_q <= {stage_write_q[BEATS_PER_CELL-2:0], start_write};
+      if (start_load) begin
         stage_row_q[0]  <= start_row;
         stage_port_q[0] <= start_port;
-        stage_last_q    <= start_copies - 1'b1;
-        stage_mcast_q   <= start_mcast;
       end
+      stage_last_q  <= start_copies - 1'b1;
+      stage_mcast_q <= start_mcast;
       for (int beat = 1; beat < BEATS_PER_CELL; beat++) begin
         if (stage_valid_q[beat-1]) begin
           stage_row_q[beat]  <= stage_row_q[beat-1];
