@@ -30,10 +30,10 @@ module ats_pe_class_stat
 
   logic [LANES-1:0] lane_refused;
   pe_cell_desc_t [LANES-1:0] lane_refused_desc;
-  logic [LANES-1:0] lane_refused_q;
-  pe_cell_desc_t [LANES-1:0] lane_refused_desc_q;
-  logic [LANES-1:0] full_drop_q;
-  pe_cell_desc_t [LANES-1:0] full_desc_q;
+  logic [LANES-1:0][NUM_LINKS-1:0] refused_out_q;
+  logic [LANES-1:0][NUM_CLASSES-1:0] refused_class_q;
+  logic [LANES-1:0][NUM_LINKS-1:0] full_out_q;
+  logic [LANES-1:0][NUM_CLASSES-1:0] full_class_q;
   logic [NUM_LINKS-1:0] mcast_refused_q;
   logic [CLASS_WIDTH-1:0] mcast_refused_class_q;
   logic [SEG_LEN_WIDTH-1:0] mcast_refused_cells_q;
@@ -54,23 +54,34 @@ module ats_pe_class_stat
     end
   end
 
-  // Register the events, which keeps the lane choice off the count adders
+  // Register the events, which keeps the lane choice off the count adders.
+  // Each unicast event is decoded by output and class ahead of the register,
+  // because every output's adders read every lane.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_refused_q        <= '0;
-      lane_refused_desc_q   <= '0;
-      full_drop_q           <= '0;
-      full_desc_q           <= '0;
+      refused_out_q         <= '0;
+      refused_class_q       <= '0;
+      full_out_q            <= '0;
+      full_class_q          <= '0;
       mcast_refused_q       <= '0;
       mcast_refused_class_q <= '0;
       mcast_refused_cells_q <= '0;
     end else begin
-      lane_refused_q  <= lane_refused;
-      full_drop_q     <= buffer_stat_full_drop;
       mcast_refused_q <= buffer_stat_refused;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_refused[lane]) lane_refused_desc_q[lane] <= lane_refused_desc[lane];
-        if (buffer_stat_full_drop[lane]) full_desc_q[lane] <= buffer_stat_full_desc[lane];
+        for (int out = 0; out < NUM_LINKS; out++) begin
+          refused_out_q[lane][out] <= lane_refused[lane] && !lane_refused_desc[lane].mcast &&
+              int'(lane_refused_desc[lane].out_link) == out;
+          full_out_q[lane][out] <= buffer_stat_full_drop[lane] &&
+              !buffer_stat_full_desc[lane].mcast &&
+              int'(buffer_stat_full_desc[lane].out_link) == out;
+        end
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          refused_class_q[lane][class_index] <=
+              int'(lane_refused_desc[lane].traffic_class) == class_index;
+          full_class_q[lane][class_index] <=
+              int'(buffer_stat_full_desc[lane].traffic_class) == class_index;
+        end
       end
       if (buffer_stat_refused != '0) begin
         mcast_refused_class_q <= buffer_stat_refused_class;
@@ -196,14 +207,10 @@ module ats_pe_class_stat
         refused_add = '0;
         full_add = '0;
         for (int lane = 0; lane < LANES; lane++) begin
-          if (lane_refused_q[lane] && !lane_refused_desc_q[lane].mcast &&
-              int'(lane_refused_desc_q[lane].out_link) == out &&
-              int'(lane_refused_desc_q[lane].traffic_class) == class_index) begin
+          if (refused_out_q[lane][out] && refused_class_q[lane][class_index]) begin
             refused_add = refused_add + 1'b1;
           end
-          if (full_drop_q[lane] && !full_desc_q[lane].mcast &&
-              int'(full_desc_q[lane].out_link) == out &&
-              int'(full_desc_q[lane].traffic_class) == class_index) begin
+          if (full_out_q[lane][out] && full_class_q[lane][class_index]) begin
             full_add = full_add + 1'b1;
           end
         end
