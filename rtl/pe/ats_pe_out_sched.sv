@@ -37,7 +37,7 @@ module ats_pe_out_sched
     logic [2:0] tokens_sum;
     logic [1:0] tokens_added;
     logic seg_active_q;
-    logic [CLASS_WIDTH-1:0] seg_class_q;
+    logic [NUM_CLASSES-1:0] seg_member_q;
     logic [NUM_CLASSES-1:0] last_mc_q;
 
     logic [NUM_CLASSES-1:0] uc_eligible;
@@ -66,13 +66,14 @@ module ats_pe_out_sched
 
     // Multicast waits for a segment boundary: while a segment is open only
     // its own class may send multicast, and pause is looked at only between
-    // segments
+    // segments. The open segment's class is kept one-hot to keep a compare
+    // off the pick.
     always_comb begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         uc_eligible[class_index] = buffer_sched_uc_ready[out][class_index];
         if (seg_active_q) begin
           mc_eligible[class_index] = buffer_sched_mc_ready[out][class_index] &&
-              (seg_class_q == CLASS_WIDTH'(class_index));
+              seg_member_q[class_index];
         end else begin
           mc_eligible[class_index] = buffer_sched_mc_ready[out][class_index] &&
               !link_sched_paused[out][class_index];
@@ -122,13 +123,13 @@ module ats_pe_out_sched
       if (!rst_n) begin
         tokens_q <= '0;
         seg_active_q <= 1'b0;
-        seg_class_q <= '0;
+        seg_member_q <= '0;
         last_mc_q <= '0;
       end else begin
         if (take || phase_slot) tokens_q <= tokens_added - 2'(take);
         if (take && pick_mc) begin
           seg_active_q <= !buffer_sched_mc_seg_end[out][pick_class];
-          seg_class_q  <= pick_class;
+          seg_member_q <= NUM_CLASSES'(1) << pick_class;
         end
         if (take && (uc_eligible[pick_class] && mc_eligible[pick_class])) begin
           last_mc_q[pick_class] <= pick_mc;
