@@ -1469,6 +1469,39 @@ tests of each unit were run after its fixes and all pass.
      - Every bank loads the read address in every cycle, and only its
        registered read flag marks a read. The copies of the banks carry
        the ``keep`` attribute.
+   * - PE, ``ats_pe_buffer_alloc.sv``
+     - In the flat PE at 64 links, a link's cell start through the lane
+       ranks and the group decode to a free count (-302.3 ps)
+     - Where groups are chosen ahead, a group's pop is registered and taken
+       off its free count a cycle later. The count shown to the buffer
+       subtracts the registered pop, so it is exact in every cycle.
+   * - PE, ``ats_pe_buffer_group.sv`` and ``ats_pe_buffer.sv``
+     - In the flat PE at 64 links, the same start to a row group's stage
+       flags, row and copies (-132.4 ps)
+     - The stage flags shift and the read's copies load in every cycle.
+       The row and lane load while a read starts or the group is held for
+       a write, and the hold selects them, because reads keep off held
+       groups.
+   * - PE, ``ats_pe_class_stat.sv``
+     - In the flat PE at 64 links, a lane's refused cell through every
+       output's compare to a pending count (-84.0 ps)
+     - Each lane's events are decoded by output and by class before their
+       register.
+   * - PE, ``ats_pe_out_sched.sv``
+     - In the flat PE at 64 links, the open segment flag through the class
+       compare and the round robin to its turn registers (-160.3 ps)
+     - The open segment's class is kept one-hot.
+
+The output scheduler alone
+(``make synth NPROC=2 SYNTH_BUILDS=rtl/pe.f:ats_pe_out_sched SYNTH_PARAMETERS="NUM_LINKS=64"``)
+went from 183.1 ps to 272.7 ps with the one-hot class (layout estimate
+from 216 ps to 241 ps), and the class statistics alone, with the same
+parameters, from 387.4 ps to 422.5 ps (layout estimate from 227 ps to
+367 ps). The worst paths of both start at their ports. The buffer at 32
+links missed by 152.9 ps before the buffer changes above, in the route
+table's path into the replication unit, and its run after them stopped
+when the disk ran full, so it has no figure yet. The flat PE top has not
+been synthesized again with these four changes.
 
 ``make formal`` proves the compare tree equal to the package functions
 ``count_ahead`` and ``seq_after``, and the prefix adder equal to the plain
