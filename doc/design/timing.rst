@@ -1497,7 +1497,11 @@ The output scheduler alone
 went from 183.1 ps to 272.7 ps with the one-hot class (layout estimate
 from 216 ps to 241 ps), and the class statistics alone, with the same
 parameters, from 387.4 ps to 422.5 ps (layout estimate from 227 ps to
-367 ps). The worst paths of both start at their ports. The buffer at 32
+367 ps). The worst paths of both start at their ports. The allocator alone at 64
+links (``SYNTH_PARAMETERS="CELL_GROUPS=64 LANES=8 STAGES=4 AHEAD=1"``) went
+from 22.7 ps to 79.9 ps, with no free count among its endpoints under
+200 ps, but its layout estimate fell from 17 ps to 4 ps on the write
+requests' path from its ports to the group lane outputs. The buffer at 32
 links missed by 152.9 ps before the buffer changes above, in the route
 table's path into the replication unit, and its run after them stopped
 when the disk ran full, so it has no figure yet. The flat PE top has not
