@@ -503,42 +503,39 @@ Weaknesses
        a run of twenty on the RTL before the last entry switch and counter
        bank changes.
    * - Packet lost in a plane flap with the dequeue register
-     - With the VOQ scheduler's dequeue request registered in the FI top
-       beside the link state register, ``fabric_plane_flap`` fails at
-       seed 1 in Verilator on one packet (FI 0 port 3, class 1, to FI 0,
-       1,381 bytes). The loss is caused by the plane failure, but falls
-       outside the scoreboard's loss window. The packet enters FI 0 by
-       cycle 28,620 and its six cells (numbers 217 to 222 of the VOQ) wait
-       behind about 100 cells of that VOQ, which is served at the rate of
-       its credit, until cycles 35,206 to 35,261. Cell 222 is sprayed to
-       plane 2 and enters PE 2 at cycle 35,281, where it waits in the class
-       1 queue toward FI 0 behind two cells. The whole of plane 2 goes down
-       at cycle 35,376, PE 2 drops that queue, and FI 0's resequencer
-       declares the cell lost and discards the packet. Every cell of the
-       VOQ was dequeued once, in order and numbered without a gap, and
-       left on its plane, so no fault was found in the scheduler, the
-       buffer manager or the spray. The scoreboard allows a loss in a
-       plane's window only for a packet whose host transfer ended at most
-       4,000 cycles before the window opened (cycle 31,376 here), while in
-       this test cells wait up to 6,481 cycles in that VOQ and up to 11,353
-       cycles in the VOQ from FI 0 to FI 1 of class 4. The register delays
-       every descriptor by a cycle, which changes the cells that cross plane
-       2 when it fails. It stays out of the RTL until
-       the scoreboard allows the loss of a cell that a PE holds when its
-       plane goes down. With the register, ``fabric_plane_flap``,
-       ``fabric_plane_down``, ``fabric_plane_drop_mid_packet``,
-       ``fabric_random_unicast`` and ``fabric_reset_fi_alone`` pass at
-       seed 2 in Verilator. With the register
-       ``fabric_mcast_session_fi_reset`` also fails at seed 1, on three
-       class 5 packets from FI 2 and FI 3 to FI 1 sent from cycle 58,426 to
-       61,521, long after FI 1's reset window. In a run with debug prints,
-       every cell of the class 5 flows from FI 2 and FI 3 to FI 1 sent up
-       to cycle 64,000 arrived at FI 1's links, and FI 1 declared no loss
-       and dropped no cell from cycle 46,000 to 66,000. 33 copies stayed
-       outstanding through both drains, so these packets are held in FI 1's
-       egress. That stall has
-       not been traced further, and it may be the one behind the known
-       failure of this test at seed 2 without the register.
+     - A cell can wait thousands of cycles in its VOQ before it is sprayed
+       (in ``fabric_plane_flap`` up to 6,481 cycles in the VOQ from FI 0 to
+       FI 0 of class 1 and up to 11,353 cycles in the VOQ from FI 0 to FI 1
+       of class 4). When such a cell waits in a PE's queue as its plane or
+       its output link goes down, the PE drops it and the egress declares
+       its packet lost, as the specification allows for cells in a failed
+       plane. The host transfer of that packet can end long before the
+       4,000 cycles by which a loss window reaches back, so the window rule
+       alone refused this loss at seed 1, first with the VOQ scheduler's
+       dequeue request registered in the FI top and again after the
+       pipelining of both chips. The scoreboard therefore also allows the
+       loss of the cells that a PE holds when a link goes down. In every
+       test with link faults the PE trace notes, at the first cycle that
+       either link model of an FI's link to a plane loses lock, every cell
+       that the PE holds for that FI's output link. A whole plane loses
+       lock on every link in the same cycle, so every cell its PE holds is
+       noted. A noted cell exposes its packets and their stream neighbours,
+       as a faulted cell does, when its cycle lies inside a loss window of
+       that FI or of every FI. At the end of the test the scoreboard prints
+       one line for each window with the number of cells it exposed. The
+       window rule itself is unchanged. A cell that enters the PE for that
+       output after the lock loss, before the PE's link leaves UP, is not
+       noted, so its loss is still refused outside the window rule.
+       With the dequeue register ``fabric_mcast_session_fi_reset`` also
+       fails at seed 1, on three class 5 packets from FI 2 and FI 3 to FI 1
+       sent from cycle 58,426 to 61,521, long after FI 1's reset window. In
+       a run with debug prints, every cell of the class 5 flows from FI 2
+       and FI 3 to FI 1 sent up to cycle 64,000 arrived at FI 1's links,
+       and FI 1 declared no loss and dropped no cell from cycle 46,000 to
+       66,000. 33 copies stayed outstanding through both drains, so these
+       packets are held in FI 1's egress. That stall has not been traced
+       further, and it may be the one behind the known failure of this test
+       at seed 2 without the register.
    * - Close marker behind a full-rate link
      - The PE input sends a segment's close marker only in a phase slot
        that no stored cell takes, and drops a first cell as a cut while

@@ -856,6 +856,7 @@ package ats_fabric_bfm_pkg;
     local ats_fab_cell_record current;
     local cell_action_e action;
     local int next_tag;
+    local bit was_locked = 1'b1;
     virtual ats_fabric_ctrl_if ctrl;
 
     function new(string name, virtual ats_pcs_if vif, virtual ats_fabric_ctrl_if ctrl,
@@ -1349,6 +1350,8 @@ package ats_fabric_bfm_pkg;
 
       // Lock window, judged at the cycle the far end samples
       lock = locked_at(cycle + 1);
+      if (was_locked && !lock && cell_listener != null) cell_listener.link_lost(fi, plane, cycle + 1);
+      was_locked = lock;
       if (!lock && out.valid) begin
         beats_blanked++;
         out = '0;

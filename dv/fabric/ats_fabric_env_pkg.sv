@@ -69,7 +69,8 @@ package ats_fabric_env_pkg;
     // Link faults applied, for the scoreboard
     bit faults_active;
 
-    // Cells into and out of every PE, when a test asks for them
+    // Cells into and out of every PE, in a test with link faults or one
+    // that asks for them
     ats_fab_pe_trace pe_trace;
 
     function new(int num_fi, int num_planes, int seed, virtual ats_fabric_ctrl_if ctrl);
@@ -334,6 +335,7 @@ package ats_fabric_env_pkg;
     // and its sessions come UP a few refresh intervals after its links
     task bring_up(int fi_off = -1);
       longint released;
+      if (faults_active && pe_trace == null) trace_pe_cells();
       start();
       if (fi_off >= 0) power_off(fi_off);
       reset_all(8, fi_off);
@@ -466,6 +468,7 @@ package ats_fabric_env_pkg;
     // ---------------------------------------------------------------------
     function void trace_pe_cells();
       pe_trace = new(model);
+      sb.pe_trace = pe_trace;
       for (int i = 0; i < num_fi * num_planes; i++) begin
         up[i].cell_listener = pe_trace;
         down[i].cell_listener = pe_trace;

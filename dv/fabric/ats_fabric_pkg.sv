@@ -490,13 +490,15 @@ package ats_fabric_pkg;
     pure virtual function void packet_received(ats_fab_rx_packet rx);
   endclass
 
-  // Receiver of the cells a link model passes into a PE and takes from it
+  // Receiver of the cells a link model passes into a PE and takes from it,
+  // and of the cycle its link loses lock
   typedef class ats_fab_cell_record;
 
   virtual class ats_fab_cell_listener;
     pure virtual function void cell_arrived(int fi, int plane, ats_fab_cell_record record,
                                             longint cycle);
     pure virtual function void cell_sent(int fi, int plane, logic [127:0] header, longint cycle);
+    pure virtual function void link_lost(int fi, int plane, longint cycle);
   endclass
 
   // Traffic pattern: the next packet a host port sends, or null

@@ -182,7 +182,7 @@ package ats_fabric_review_tests_pkg;
         env.note($sformatf("fi%0d: the PEs refused %0d multicast cells toward it", fi, refused));
         env.sb.allow_refused(fi, traffic.mcast_class, refused);
       end
-      if (env.pe_trace != null) env.check_pe_trace(4000, 3000);
+      if (plusarg_int("trace", 0) != 0) env.check_pe_trace(4000, 3000);
     endtask
 
     // Unicast copies of one class delivered whose packets were done after a cycle

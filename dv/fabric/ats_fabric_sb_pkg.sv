@@ -109,7 +109,17 @@ package ats_fabric_sb_pkg;
     int held_class;
     int held_output;
     int sent_recent;
+    ats_fab_cell_record record;
   } pe_cell_t;
+
+  // A cell that a PE held toward an output link when that link lost lock
+  typedef struct {
+    int plane;
+    int out_link;
+    longint cycle;
+    ats_fab_cell_record record;
+    bit exposed;
+  } pe_held_t;
 
   // Output starts more than one phase slot apart while a unicast copy that
   // arrived 50 or more cycles before the missed slot was waiting
@@ -136,6 +146,7 @@ package ats_fabric_sb_pkg;
     pe_cell_t waiting[string][$];
     pe_cell_t vanished[$];
     pe_gap_t gaps[$];
+    pe_held_t held_at_loss[$];
     pe_sent_t unicast_sent[int][$];
     int cells_arrived[8];
     int copies_sent[8];
@@ -249,6 +260,7 @@ package ats_fabric_sb_pkg;
       item.seq = h.seq;
       item.cycle_in = cycle;
       item.cycle_passed = -1;
+      item.record = record;
       if (!item.mcast) begin
         item.out_link = h.dest;
         queue_copy(item);
@@ -345,6 +357,29 @@ package ats_fabric_sb_pkg;
       end
     endfunction
 
+    // Note the cells waiting for the output of a link that loses lock. The
+    // up and down lanes of a link lose lock in the same cycle, and a
+    // multicast cell waits once for each member, so each cell is noted once.
+    virtual function void link_lost(int fi, int plane, longint cycle);
+      foreach (waiting[key]) begin
+        foreach (waiting[key][i]) begin
+          pe_held_t held;
+          bit known;
+          if (waiting[key][i].plane != plane || waiting[key][i].out_link != fi) continue;
+          known = 1'b0;
+          for (int k = held_at_loss.size() - 1; k >= 0 && held_at_loss[k].cycle == cycle; k--)
+            if (held_at_loss[k].record == waiting[key][i].record) known = 1'b1;
+          if (known) continue;
+          held.plane = plane;
+          held.out_link = fi;
+          held.cycle = cycle;
+          held.record = waiting[key][i].record;
+          held.exposed = 1'b0;
+          held_at_loss.push_back(held);
+        end
+      end
+    endfunction
+
     // Every copy not sent: the vanished ones, then those still waiting
     function void not_sent(ref pe_cell_t cells[$]);
       cells = vanished;
@@ -390,6 +425,7 @@ package ats_fabric_sb_pkg;
     longint window_margin;
     longint window_lead;
     longint oq_free[int];
+    ats_fab_pe_trace pe_trace;
 
     int packets_sent;
     int packets_accepted;
@@ -638,7 +674,7 @@ package ats_fabric_sb_pkg;
     // A faulted cell allows the loss of the packets its chunks belong to and
     // of their neighbours in the segment stream, which may hold chunks that
     // name no packet
-    function void expose_cell(ats_fab_cell_record record, string where);
+    function void expose_cell(ats_fab_cell_record record, string where, string fault = "");
       int unsigned ids[$];
       header_fields_t h;
       int found;
@@ -655,7 +691,8 @@ package ats_fabric_sb_pkg;
         for (int j = pkt.stream_index - 1; j <= pkt.stream_index + 1; j++) begin
           if (j >= 0 && j < streams[skey].size()) begin
             streams[skey][j].exposed = 1'b1;
-            streams[skey][j].exposed_by = $sformatf("cell %s on %s", record.fault, where);
+            streams[skey][j].exposed_by = $sformatf("cell %s on %s", fault == "" ? record.fault : fault,
+                                                    where);
           end
         end
       end
@@ -701,6 +738,31 @@ package ats_fabric_sb_pkg;
       window.from = from;
       window.to_cycle = to_cycle;
       windows.push_back(window);
+    endfunction
+
+    // A PE drops the cells it holds for an output whose link goes down, so
+    // every cell the trace saw waiting for such an output when its link lost
+    // lock inside a window is exposed, whatever its host transfer time
+    local function void expose_held();
+      if (pe_trace == null) return;
+      foreach (windows[w]) begin
+        int count;
+        count = 0;
+        foreach (pe_trace.held_at_loss[k]) begin
+          pe_held_t held;
+          held = pe_trace.held_at_loss[k];
+          if (held.cycle < windows[w].from || held.cycle > windows[w].to_cycle) continue;
+          if (windows[w].fi >= 0 && held.out_link != windows[w].fi) continue;
+          count++;
+          if (held.exposed) continue;
+          expose_cell(held.record, $sformatf("pe%0d output link %0d at cycle %0d", held.plane,
+                                             held.out_link, held.cycle), "held");
+          pe_trace.held_at_loss[k].exposed = 1'b1;
+        end
+        $display("SB %s: %s down from cycle %0d to %0d, %0d cells held in a PE for it exposed",
+                 name, windows[w].fi < 0 ? "every link" : $sformatf("link of fi%0d", windows[w].fi),
+                 windows[w].from, windows[w].to_cycle, count);
+      end
     endfunction
 
     local function bit loss_allowed(ats_fab_expect copy, output string why);
@@ -767,6 +829,7 @@ package ats_fabric_sb_pkg;
     function int final_check();
       ats_fab_expect lost[$];
       string why;
+      expose_held();
       lost = missing;
       foreach (flows[key])
       for (int i = 0; i < flows[key].size(); i++) lost.push_back(flows[key][i]);
