@@ -409,14 +409,16 @@ PNR_UNITS ?= \
   fi_egress_account:rtl/fi.f:ats_fi_egress_account:EGRESS_CELLS=4096 \
   fi_egress_walk:rtl/fi.f:ats_fi_egress_walk: \
   pe_route_table:rtl/pe.f:ats_pe_route_table:NUM_LINKS=16 \
-  fi_egress_read_arb:rtl/fi.f:ats_fi_egress_read_arb:
+  fi_egress_read_arb:rtl/fi.f:ats_fi_egress_read_arb: \
+  $(PNR_FAILING_UNITS)
 
-# Units that do not pass, run with make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'
+# Units that do not yet pass, last in the list so that the others run first.
 # The whole cell buffer and the egress cell buffer each hold 128 SRAM macros,
 # and their clock trees reach the registers and macros 700 to 1,100 ps after
 # the ports, so hold from the inputs and setup to the outputs are missed
-# (timing closure note, section Units not laid out).
-PNR_OPEN_UNITS := \
+# (timing closure note, section Units not laid out). Until they pass, make
+# pnr fails on them.
+PNR_FAILING_UNITS := \
   fi_voq_bm_cellbuf:rtl/fi.f:ats_fi_voq_bm_cellbuf:VOQ_CELLS=1024,NUM_PLANES=8,BANKS=8,WRITE_QUEUE_DEPTH=2 \
   fi_egress_buffer:rtl/fi.f:ats_fi_egress_buffer:EGRESS_CELLS=4096
 PNR_CORES ?= $(NPROC)

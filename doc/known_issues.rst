@@ -22,8 +22,8 @@ Features not built
        egress, PE buffer and PE ingress by their submodules (timing closure note, section Layout).
        The egress cell buffer and the whole VOQ cell buffer, 128 SRAM
        macros each, miss hold from their inputs and setup to their outputs
-       at a clock latency of 700 to 1,100 ps, and stay in
-       ``PNR_OPEN_UNITS``. The cell buffer is laid out by one of its
+       at a clock latency of 700 to 1,100 ps. They stand last in the
+       default list, so plain ``make pnr`` fails on them. The cell buffer is laid out by one of its
        columns, but the egress cell buffer has no entry that passes. The
        logic that the four large units hold outside their submodules (about
        54,000 cells, most in the PE buffer), the paths between submodules
@@ -370,7 +370,27 @@ Weaknesses
        share or its free rows, which the ports do not show, so a PE change
        of this kind is found by one test at half the seeds tried.
    * - Timing
-     - ``ats_pe_top``, synthesized with its units kept (``make synth
+     - Plain ``make synth`` fails on both chips, synthesized flat at full
+       size. The FI at 32,768 cells misses by 179.9 ps (layout estimate met
+       by 6 ps), on 203 endpoints: the spray's multicast counts behind the
+       late allocation valid (-179.9 ps, fixed since in the spray but not
+       measured in the flat FI), a packer lane into the free pool
+       (-114.0 ps), the CSR's FI statistics (-76.4 ps), the VOQ scheduler's
+       wanted sets (-68.1 ps), the resequencer's release (-66.9 ps), a link
+       receiver and the credit scheduler (-20.5 and -16.1 ps). It missed by
+       688.2 ps before the fixes of the timing closure note. The PE at 64
+       links misses by 302.3 ps (layout estimate met by 9 ps), on 568
+       endpoints: a link's cell start into the allocator's free counts
+       (-302.3 ps) and a row group's write stage (-132.4 ps), an output
+       scheduler's round robin (-160.3 ps) and the class statistics
+       (-84.0 ps). Fixes of these four are in the RTL, but the flat PE run
+       with them ran out of memory beside other jobs and has no figure.
+       Inner paths of both chips move by 100 to 400 ps from run to run, so
+       each fix in a flat run has shown new misses elsewhere. A design-rule
+       limit on fan-out and transition in the constraints was tried on the
+       FI and made it worse (-694.5 ps), so it is not used. The figures
+       below are older.
+       ``ats_pe_top``, synthesized with its units kept (``make synth
        NPROC=4 SYNTH_BUILDS=rtl/pe.f:ats_pe_top
        SYNTH_PARAMETERS="NUM_LINKS=16 PE_CELLS=1024"
        SYNTH_KEEP='$(PE_SYNTH_UNITS)'``), misses 450 MHz by 27.5 ps at 16

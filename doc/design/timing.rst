@@ -2162,9 +2162,10 @@ edges from the start.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The two units below have entries in ``PNR_OPEN_UNITS``, because they do
-not pass. You run them with ``make pnr 'PNR_UNITS=$(PNR_OPEN_UNITS)'``, or
-one entry at a time. Each holds 128 ``fakeram7_256x256`` macros, and the
+The two units below do not pass. They stand last in the default list of
+``make pnr`` (``PNR_FAILING_UNITS``), so ``make pnr`` fails on them until
+they pass. You run them alone with ``make pnr
+'PNR_UNITS=$(PNR_FAILING_UNITS)'``, or one entry at a time. Each holds 128 ``fakeram7_256x256`` macros, and the
 figures come from the logs of their runs on the RTL of commit ``6455060``.
 
 .. list-table:: Units that miss in layout (slack in ps)

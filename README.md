@@ -137,23 +137,18 @@ an UP FI and shows that a session in SYNC comes UP when its peer sends it
 nothing else, but not the bound on the time it takes.
 
 Synthesis at the slow corner (`make synth`, results in
-`doc/design/timing.rst`): the packer, the VOQ scheduler, the spray, the
-credit scheduler (by 20.6 ps), the resequencer, the egress at 4,096 cells
-(by 25.6 ps), the link, the CSR,
-the PE allowance and replication units, the PE write allocator and the
-PE read arbiter at 64 links meet 450 MHz, each measured on the branch of
-its last change (the CSR before its newest reset values and segment length
-check). The VOQ buffer manager misses by 186.1 ps at 32,768 cells and by
-25.3 ps at 1,024 cells, outside its cell buffer, which meets with more than
-200 ps to spare at both sizes. The whole FI at 1,024 cells, synthesized with its units kept (`make synth-fi`),
-misses by 212.7 ps inside the credit scheduler. Synthesized flat at
-32,768 cells (`make synth`), it misses by 424.5 ps from the VOQ scheduler
-into the spray, and by 37.5 ps on a packer header write into the cell
-buffer. The PE top, synthesized with its units
-kept, misses by 27.5 ps at 16 links, inside the CSR block, and missed by
-127.1 ps at 32 links and by 878.6 ps at 64 links, on nets of high fan-out
-between its units, before a PE buffer output could request a read while
-another was in flight.
+`doc/design/timing.rst`): plain `make synth` builds both chips flat at full
+size, and both still miss 450 MHz, so it fails. The FI at 32,768 cells
+missed by 688.2 ps before the cell buffer's bank stages and the fixes of the
+scheduler, spray, pool, egress, credit scheduler and CSR paths, and by
+179.9 ps after them (the spray's multicast counts, the packer into the
+free pool, the CSR statistics, the VOQ scheduler and the resequencer), with
+the layout estimate met. The PE at 64 links missed by 297.5 ps before the
+buffer and scheduler fixes and by 302.3 ps after them, on other paths (a
+link's cell start into the allocator and the row groups, an output
+scheduler and the class statistics). The fixes made for those paths have
+not been measured in the flat PE, whose last run ran out of memory. The
+unit figures are in the timing closure note.
 
 Layout (`make pnr`, unit by unit at the layout size set, results in
 `doc/design/timing.rst`): the FI entry transmitter and receiver, session,
@@ -161,11 +156,13 @@ spray, credit scheduler, VOQ scheduler, resequencer, packer and CSR, the
 link, and the PE output scheduler, class statistics, entry switch and CSR
 are placed and routed whole. The VOQ buffer manager, egress, PE buffer and PE ingress are
 laid out by their submodules, with one copy of each submodule that is
-repeated per link, output, host port or cell column. Every entry of the
-default list routes with no DRC violation, meets setup and hold at both corners and is
-proved equal to its RTL. The whole VOQ cell buffer and the egress cell
-buffer, 128 SRAM macros each, miss setup and hold and stay out of the
-default list, the cell buffer being covered by one of its columns. The
+repeated per link, output, host port or cell column. Every other entry of the
+default list routed with no DRC violation, met setup and hold at both
+corners and was proved equal to its RTL in its last layout, most of them on
+RTL older than the latest timing fixes, which were not all laid out again
+(timing closure note, section Layout). The whole VOQ cell buffer and the egress cell
+buffer, 128 SRAM macros each, miss setup and hold and stand last in the
+default list, so `make pnr` fails on them. The
 logic that the four parents hold outside their submodules, and the whole
 chips, are not laid out.
 
