@@ -2063,6 +2063,62 @@ parameter.
 The other ten units of the first table have not been laid out again with
 the hooks.
 
+Nine entries whose RTL changed in the timing fixes of the flat chips
+were laid out again with ``make pnr PNR_CORES=2``, on the RTL with the
+fixes of the cell buffer, the PE buffer's queues, ready flags, next-pointer
+groups and read choice, the allowance, the CSR counters, the entry switch,
+the egress and the VOQ scheduler and queue unit, but before the second
+round of fixes in the PE allocator, row groups, output scheduler and class
+statistics and in the spray. Eight passed with no DRC violation, every net
+routed, setup and hold met at both corners and the equivalence proof
+passed.
+
+.. list-table:: Entries laid out again after the first fixes (slack in ps)
+   :header-rows: 1
+
+   * - Entry
+     - Cells
+     - WC setup / hold
+     - BC setup / hold
+   * - ``fi_voq_bm_column``
+     - 30,180
+     - 932.4 / 60.8
+     - 1,273.1 / 10.7
+   * - ``pe_buffer_output``
+     - 23,993
+     - 771.3 / 30.0
+     - 1,071.6 / 37.4
+   * - ``pe_buffer_read_arb``
+     - 4,380
+     - 553.5 / 62.6
+     - 1,186.4 / 41.1
+   * - ``pe_entry_switch``
+     - 70,850
+     - 807.7 / 36.5
+     - 1,247.1 / 33.9
+   * - ``pe_mcast_allow``
+     - 15,758
+     - 491.1 / 26.3
+     - 986.8 / 35.9
+   * - ``fi_egress_queue``
+     - 61,047
+     - 379.9 / 95.3
+     - 1,074.5 / 29.2
+   * - ``fi_egress_walk``
+     - 1,880
+     - 1,007.3 / 59.8
+     - 1,176.5 / 42.5
+   * - ``fi_voq_bm_queues``
+     - 246,491
+     - 114.5 / 29.7
+     - 1,024.4 / 6.3
+
+The ninth, ``pe_buffer_queues``, stopped in the last step, the GDS merge,
+because the disk of the machine was full. Its netlist was proved equal to
+its RTL, and it has not been laid out again. No other entry has been laid
+out since its RTL last changed, and the entries changed in the second round
+have not been laid out with those changes.
+
 The plain ``make pnr`` took 38 minutes on eight cores for the thirteen units
 of the first table. The 24 entries of the second table took 114 minutes on
 two cores of a loaded machine, about 95 minutes with the packer's first
