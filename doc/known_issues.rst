@@ -783,7 +783,7 @@ Weaknesses
        resequencer proof is bounded at 24 cycles at one FI: it reaches a
        release, a loss and a wait, but not the 34-cycle progress bound,
        which is checked in simulation only (``fi_reseq_harness_random``).
-       The PE buffer proof is bounded at 17 cycles, covers unicast cells
+       The PE buffer proof is bounded at 22 cycles, covers unicast cells
        only, and does not reach a second read of one queue or the reuse
        of a freed row. Its extension to multicast reference counts and
        the replication store is open. The reference counts and the rows

@@ -204,13 +204,16 @@ to the free ring one cycle after that. A unicast read holds the last
 reference, so its row is freed exactly two cycles after the grant.
 
 A cell is linked eight cycles after its write starts and granted its read
-four cycles after that, one of them for the output to find the cell of its
-pick, so the first grant comes at step 14 and the first release at step 16.
-An assertion in a clocked block is reported one step after the cycle it
-checks. The proof runs ``abc bmc3`` to a depth of 18 cycles. Since the
-buffer registers its unicast ready flags, the release of a watched row
-comes a cycle later (``reach_release``, frame 18), so that reach task runs
-to a depth of 22. The order assertion is
+five cycles after that, one of them for the output to find the cell of its
+pick and one for its registered ready flag, so the first grant comes at
+step 15 and the first release at step 17. An assertion in a clocked block
+is reported one step after the cycle it checks, so the release of a watched
+row shows in frame 18 (``reach_release``). Both tasks run ``abc bmc3`` to a
+depth of 22 cycles, frames 0 to 21, so the release assertions are checked
+on that release and on the frames after it. ``formal/run.sh`` fails before
+any proof runs when a reach task's depth differs from its ``bmc`` task's,
+and a change that moves a reach target past the depth fails its reach task.
+The order assertion is
 not exercised, because the second read of one queue lies beyond the depth,
 and row reuse (a freed row goes to the end of its group's free ring, behind
 63 others) lies far beyond it. Both are checked in simulation only.
@@ -405,15 +408,15 @@ that run and vary by a factor of two or more with the load.
    * - ``pe_buffer``
      - ``bmc``
      - bmc, abc bmc3
-     - 18
+     - 22
      - pass
-     - 36 s
+     - 59 s
    * - ``pe_buffer``
      - ``reach_release``
      - bmc, abc bmc3
-     - 18
-     - reached, frame 17
-     - 44 s
+     - 22
+     - reached, frame 18
+     - 42 s
    * - ``credit``
      - ``bmc``
      - bmc, abc bmc3
@@ -466,7 +469,8 @@ that run and vary by a factor of two or more with the load.
      - 252 s
 
 The ``pe_buffer`` rows are from a later run of that folder alone, at a
-depth of 18, by ``formal/pe_buffer/run.sh`` at a load of about 30. In the
+depth of 22, by ``formal/pe_buffer/run.sh`` on a machine running four other
+simulation jobs. In the
 run of every folder, at a depth of 17, the folders took 379 s
 (``spray``), 918 s (``bm``), 340 s (``pe_buffer``), 284 s (``credit``) and
 686 s (``reseq``), 2,607 s in all on one core at a time, so at this load the proofs take over the 30 minutes

@@ -4,8 +4,7 @@ reach_release
 
 [options]
 mode bmc
-bmc: depth 18
-~bmc: depth 22
+depth 22
 ~bmc: aigsmt none
 
 [engines]

@@ -178,7 +178,7 @@ so are the credit scheduler's compare tree and prefix adder against the
 plain compare and sum. The
 buffer managers (the VOQ buffer manager at 14 cycles with its sub-lists),
 the credit pool, the resequencer (at one FI, 24 cycles deep) and the PE
-buffer (17 cycles, unicast cells only) have bounded proofs that pass, and a
+buffer (22 cycles, unicast cells only) have bounded proofs that pass, and a
 planted early splice in a copy of the buffer manager's harness is caught.
 Depths and gaps are in `doc/design/formal.rst`.
 
