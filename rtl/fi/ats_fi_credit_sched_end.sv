@@ -26,7 +26,7 @@ module ats_fi_credit_sched_end
     // the write of the next cycle, already known
     output logic                                 ended_next_valid,
     output logic        [        FLOW_WIDTH-1:0] ended_next_flow,
-    // credit released to the limits, late enough to meet the egress occupancy
+    // credit released to the limits, in step with the egress occupancy
     output logic                                 release_valid,
     output logic        [       CLASS_WIDTH-1:0] release_class,
     output logic        [        FLOW_WIDTH-1:0] release_flow
@@ -40,11 +40,9 @@ module ats_fi_credit_sched_end
   logic [CLASS_WIDTH-1:0] s0_class_q;
   logic                   s1_valid_q;
   logic                   s1_clear_q;
+  logic                   s1_release_q;
   logic [ FLOW_WIDTH-1:0] s1_flow_q;
   logic [CLASS_WIDTH-1:0] s1_class_q;
-  logic                   s2_valid_q;
-  logic [ FLOW_WIDTH-1:0] s2_flow_q;
-  logic [CLASS_WIDTH-1:0] s2_class_q;
 
   logic                   last_valid_q;
   logic [ FLOW_WIDTH-1:0] last_flow_q;
@@ -64,13 +62,13 @@ module ats_fi_credit_sched_end
       s0_clear_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s1_clear_q <= 1'b0;
-      s2_valid_q <= 1'b0;
+      s1_release_q <= 1'b0;
     end else begin
       s0_valid_q <= end_take || clear_valid;
       s0_clear_q <= clear_valid;
       s1_valid_q <= s0_valid_q;
       s1_clear_q <= s0_clear_q;
-      s2_valid_q <= s1_valid_q && !s1_clear_q;
+      s1_release_q <= s0_valid_q && !s0_clear_q;
     end
   end
 
@@ -83,10 +81,6 @@ module ats_fi_credit_sched_end
     if (s0_valid_q) begin
       s1_flow_q  <= s0_flow_q;
       s1_class_q <= s0_class_q;
-    end
-    if (s1_valid_q) begin
-      s2_flow_q  <= s1_flow_q;
-      s2_class_q <= s1_class_q;
     end
   end
 
@@ -141,9 +135,10 @@ module ats_fi_credit_sched_end
   assign ended_next_valid = s0_valid_q;
   assign ended_next_flow = s0_flow_q;
 
-  // Release two cycles after the end, after the egress count has risen
-  assign release_valid = s2_valid_q;
-  assign release_class = s2_class_q;
-  assign release_flow = s2_flow_q;
+  // Release with the count's write. The release reaches the total room in
+  // the cycle in which the egress occupancy shows the cell, never before it.
+  assign release_valid = s1_release_q;
+  assign release_class = s1_class_q;
+  assign release_flow = s1_flow_q;
 
 endmodule
