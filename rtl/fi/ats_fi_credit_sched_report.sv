@@ -45,9 +45,15 @@ module ats_fi_credit_sched_report
   logic                                  changed_pop;
   logic                                  changed_push;
   logic                                  changed_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [CHANGED_COUNT_WIDTH-1:0] changed_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  direct_valid_q;
+  logic        [         FLOW_WIDTH-1:0] direct_flow_q;
+  logic                                  direct_load;
+  logic                                  direct_pop;
+  logic                                  fifo_push;
+  logic                                  fifo_valid;
+  logic        [         FLOW_WIDTH-1:0] fifo_flow;
+  logic                                  fifo_pop;
 
   logic        [        SWEEP_WIDTH-1:0] sweep_q;
   logic        [        SWEEP_WIDTH-1:0] sweep_next;
@@ -112,20 +118,43 @@ module ats_fi_credit_sched_report
 
   assign changed_push = grant_wr_valid && !decide_queued_q;
 
+  // Hold a changed flow in a register of its own while the FIFO is empty, so
+  // that it can be sent in the next cycle. The FIFO takes three cycles to
+  // pass a flow. The register is always older than the FIFO's contents.
+  assign direct_pop = changed_pop && direct_valid_q;
+  assign direct_load = changed_push && changed_count == '0 && (!direct_valid_q || direct_pop);
+  assign fifo_push = changed_push && !direct_load;
+  assign fifo_pop = changed_pop && !direct_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_valid_q <= 1'b0;
+    end else begin
+      if (direct_load || direct_pop) direct_valid_q <= direct_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct_load) direct_flow_q <= grant_wr_flow;
+  end
+
   ats_fifo_ram #(
       .WIDTH(FLOW_WIDTH),
       .DEPTH(NUM_FLOWS)
   ) u_changed (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (changed_push),
+      .in_valid (fifo_push),
       .in_ready (changed_in_ready),
       .in_data  (grant_wr_flow),
-      .out_valid(changed_valid),
-      .out_ready(changed_pop),
-      .out_data (changed_flow),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_flow),
       .count    (changed_count)
   );
+
+  assign changed_valid = direct_valid_q || fifo_valid;
+  assign changed_flow = direct_valid_q ? direct_flow_q : fifo_flow;
 
   // The sweep visits every flow at the paced rate, sources in the low bits
   // and counted from the next node, so that the sweeps of all FIs address
