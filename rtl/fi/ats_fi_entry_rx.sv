@@ -41,14 +41,21 @@ module ats_fi_entry_rx
   logic [NUM_PLANES-1:0] to_cut;
   logic [NUM_PLANES-1:0] sched_in_ready;
   logic [NUM_PLANES-1:0] credit_in_ready;
+  logic [NUM_PLANES-1:0] sched_fifo_valid;
+  logic [NUM_PLANES-1:0] credit_fifo_valid;
+  ctrl_entry_t [NUM_PLANES-1:0] sched_fifo_entry;
+  ctrl_entry_t [NUM_PLANES-1:0] credit_fifo_entry;
   logic [NUM_PLANES-1:0] sched_out_valid;
   logic [NUM_PLANES-1:0] credit_out_valid;
   ctrl_entry_t [NUM_PLANES-1:0] sched_out_entry;
   ctrl_entry_t [NUM_PLANES-1:0] credit_out_entry;
   logic [NUM_PLANES-1:0] sched_gnt;
   logic [NUM_PLANES-1:0] credit_gnt;
+  // The one-hot grants choose the heads, so these indexes are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [INDEX_WIDTH-1:0] sched_gnt_index;
   logic [INDEX_WIDTH-1:0] credit_gnt_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sched_gnt_valid;
   logic credit_gnt_valid;
   logic [NUM_PLANES-1:0] cut_in_ready;
@@ -73,35 +80,46 @@ module ats_fi_entry_rx
   end
 
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
+    // An entry that finds its FIFO empty is offered to the merge at once,
+    // and enters the FIFO only when the merge passes it over. The FIFO
+    // writes its free entry in every cycle, so that the merge is off the
+    // write enable of its words.
+    assign sched_out_valid[p] = sched_fifo_valid[p] || to_sched[p];
+    assign sched_out_entry[p] = sched_fifo_valid[p] ? sched_fifo_entry[p] : rx_entry[p];
+    assign credit_out_valid[p] = credit_fifo_valid[p] || to_credit[p];
+    assign credit_out_entry[p] = credit_fifo_valid[p] ? credit_fifo_entry[p] : rx_entry[p];
+
     /* verilator lint_off PINCONNECTEMPTY */
     // The FIFO fill levels are not needed
     ats_fifo_flop #(
-        .WIDTH($bits(ctrl_entry_t)),
-        .DEPTH(FIFO_DEPTH)
+        .WIDTH           ($bits(ctrl_entry_t)),
+        .DEPTH           (FIFO_DEPTH),
+        .WRITE_WHILE_ROOM(1'b1)
     ) u_sched_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (to_sched[p]),
+        .in_valid (to_sched[p] && (sched_fifo_valid[p] || !sched_gnt[p])),
         .in_ready (sched_in_ready[p]),
         .in_data  (rx_entry[p]),
-        .out_valid(sched_out_valid[p]),
-        .out_ready(sched_gnt[p]),
-        .out_data (sched_out_entry[p]),
+        .out_valid(sched_fifo_valid[p]),
+        .out_ready(sched_gnt[p] && sched_fifo_valid[p]),
+        .out_data (sched_fifo_entry[p]),
         .count    ()
     );
 
     ats_fifo_flop #(
-        .WIDTH($bits(ctrl_entry_t)),
-        .DEPTH(FIFO_DEPTH)
+        .WIDTH           ($bits(ctrl_entry_t)),
+        .DEPTH           (FIFO_DEPTH),
+        .WRITE_WHILE_ROOM(1'b1)
     ) u_credit_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (to_credit[p]),
+        .in_valid (to_credit[p] && (credit_fifo_valid[p] || !credit_gnt[p])),
         .in_ready (credit_in_ready[p]),
         .in_data  (rx_entry[p]),
-        .out_valid(credit_out_valid[p]),
-        .out_ready(credit_gnt[p]),
-        .out_data (credit_out_entry[p]),
+        .out_valid(credit_fifo_valid[p]),
+        .out_ready(credit_gnt[p] && credit_fifo_valid[p]),
+        .out_data (credit_fifo_entry[p]),
         .count    ()
     );
 
@@ -165,16 +183,52 @@ module ats_fi_entry_rx
   ctrl_entry_t credit_entry_q;
   logic [NUM_PLANES-1:0] foreign_q;
   logic [NUM_PLANES-1:0] overflow_q;
+  logic [MAX_FI-1:0] open_padded;
+  logic [NUM_PLANES-1:0] sched_head_pass;
+  logic [NUM_PLANES-1:0] credit_head_pass;
+  logic sched_pass_q;
+  logic credit_pass_q;
+
+  // Session filter: an entry other than a session entry passes only from a
+  // peer whose session is UP. It is applied to each FIFO head beside the
+  // merge, so that a passed entry leaves with the merge's register.
+  assign open_padded = MAX_FI'(session_open);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      sched_head_pass[p] = sched_out_entry[p].body[ENTRY_FLAGS_LSB+:2] == '0 &&
+          open_padded[sched_out_entry[p].body[SRC_FI_LSB+:FI_ID_WIDTH]];
+      credit_head_pass[p] = credit_out_entry[p].body[ENTRY_FLAGS_LSB+:2] == '0 &&
+          open_padded[credit_out_entry[p].body[SRC_FI_LSB+:FI_ID_WIDTH]];
+    end
+  end
+
+  // Take the chosen heads by the one-hot grants
+  ctrl_entry_t sched_chosen;
+  ctrl_entry_t credit_chosen;
+
+  always_comb begin
+    sched_chosen  = '0;
+    credit_chosen = '0;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      sched_chosen  = sched_chosen | ({$bits(ctrl_entry_t){sched_gnt[p]}} & sched_out_entry[p]);
+      credit_chosen = credit_chosen | ({$bits(ctrl_entry_t){credit_gnt[p]}} & credit_out_entry[p]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
+      sched_pass_q <= 1'b0;
+      credit_pass_q <= 1'b0;
       foreign_q <= '0;
       overflow_q <= '0;
     end else begin
       sched_valid_q <= sched_gnt_valid;
       credit_valid_q <= credit_gnt_valid;
+      sched_pass_q <= (sched_gnt & sched_head_pass) != '0;
+      credit_pass_q <= (credit_gnt & credit_head_pass) != '0;
       foreign_q <= rx_entry_valid & ~to_sched & ~to_credit & ~to_cut;
       overflow_q <= (to_sched & ~sched_in_ready) | (to_credit & ~credit_in_ready) |
           (to_cut & ~cut_in_ready);
@@ -182,13 +236,12 @@ module ats_fi_entry_rx
   end
 
   always_ff @(posedge clk) begin
-    if (sched_gnt_valid) sched_entry_q <= sched_out_entry[sched_gnt_index];
-    if (credit_gnt_valid) credit_entry_q <= credit_out_entry[credit_gnt_index];
+    if (sched_gnt_valid) sched_entry_q <= sched_chosen;
+    if (credit_gnt_valid) credit_entry_q <= credit_chosen;
   end
 
-  // Session filter: session entries go to the session unit, and any other
-  // entry passes only from a peer whose session is UP
-  logic [MAX_FI-1:0] open_padded;
+  // Session entries go to the session unit, and the other entries are
+  // reported to it by source
   logic [FI_ID_WIDTH-1:0] sched_source;
   logic [FI_ID_WIDTH-1:0] credit_source;
   logic credit_session;
@@ -196,38 +249,29 @@ module ats_fi_entry_rx
   logic sched_flagged;
   logic sched_pass;
   logic credit_pass;
-  logic sched_out_q;
-  logic credit_out_q;
   logic session_valid_q;
   logic session_ack_q;
   logic session_up_q;
   logic [1:0] other_valid_q;
   logic [1:0] session_drop_q;
-  ctrl_entry_t sched_out_entry_q;
-  ctrl_entry_t credit_out_entry_q;
   logic [FI_ID_WIDTH-1:0] session_source_q;
   logic [1:0][FI_ID_WIDTH-1:0] other_source_q;
 
-  assign open_padded = MAX_FI'(session_open);
   assign sched_source = sched_entry_q.body[SRC_FI_LSB+:FI_ID_WIDTH];
   assign credit_source = credit_entry_q.body[SRC_FI_LSB+:FI_ID_WIDTH];
   assign credit_session = session_entry(credit_entry_q);
   // Flag bits on any other entry make it malformed
   assign credit_flagged = credit_entry_q.body[ENTRY_FLAGS_LSB+:2] != '0;
   assign sched_flagged = sched_entry_q.body[ENTRY_FLAGS_LSB+:2] != '0;
-  assign sched_pass = sched_valid_q && !sched_flagged && open_padded[sched_source];
-  assign credit_pass = credit_valid_q && !credit_flagged && open_padded[credit_source];
+  assign sched_pass = sched_valid_q && sched_pass_q;
+  assign credit_pass = credit_valid_q && credit_pass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_out_q     <= 1'b0;
-      credit_out_q    <= 1'b0;
       session_valid_q <= 1'b0;
       other_valid_q   <= '0;
       session_drop_q  <= '0;
     end else begin
-      sched_out_q <= sched_pass;
-      credit_out_q <= credit_pass;
       session_valid_q <= credit_valid_q && credit_session;
       other_valid_q <= {sched_valid_q && !sched_flagged, credit_valid_q && !credit_flagged};
       session_drop_q <= {
@@ -237,9 +281,7 @@ module ats_fi_entry_rx
   end
 
   always_ff @(posedge clk) begin
-    if (sched_valid_q) sched_out_entry_q <= sched_entry_q;
     if (credit_valid_q) begin
-      credit_out_entry_q <= credit_entry_q;
       session_source_q   <= credit_source;
       session_ack_q      <= credit_entry_q.body[ENTRY_FLAGS_LSB+1];
       session_up_q       <= credit_entry_q.body[ENTRY_FLAGS_LSB+2];
@@ -247,10 +289,10 @@ module ats_fi_entry_rx
     other_source_q <= {sched_source, credit_source};
   end
 
-  assign hub_sched_entry_valid = sched_out_q;
-  assign hub_sched_entry = sched_out_entry_q;
-  assign hub_credit_entry_valid = credit_out_q;
-  assign hub_credit_entry = credit_out_entry_q;
+  assign hub_sched_entry_valid = sched_pass;
+  assign hub_sched_entry = sched_entry_q;
+  assign hub_credit_entry_valid = credit_pass;
+  assign hub_credit_entry = credit_entry_q;
   assign hub_session_entry_valid = session_valid_q;
   assign hub_session_entry_source = session_source_q;
   assign hub_session_entry_ack = session_ack_q;
