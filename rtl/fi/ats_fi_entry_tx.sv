@@ -38,16 +38,27 @@ module ats_fi_entry_tx
   localparam int unsigned DST_FI_LSB = ENTRY_BODY_WIDTH - FI_ID_WIDTH;
   localparam int unsigned FI_INDEX_WIDTH = $clog2(NUM_FI);
 
-  // Input registers, so the sources see a registered ready
+  // Input FIFOs, so the sources see a registered ready
   logic sched_valid;
   logic credit_valid;
   logic session_valid;
   logic sched_take;
   logic credit_take;
   logic session_take;
+  logic sched_fifo_valid;
+  logic credit_fifo_valid;
+  ctrl_entry_t sched_fifo_entry;
+  ctrl_entry_t credit_fifo_entry;
   ctrl_entry_t sched_entry;
   ctrl_entry_t credit_entry;
   ctrl_entry_t session_entry_in;
+
+  // A scheduler entry that finds its FIFO empty is offered to the route stage
+  // at once, and enters the FIFO only when the route stage does not take it
+  assign sched_valid = sched_fifo_valid || (sched_hub_entry_valid && hub_sched_entry_ready);
+  assign sched_entry = sched_fifo_valid ? sched_fifo_entry : sched_hub_entry;
+  assign credit_valid = credit_fifo_valid || (credit_hub_entry_valid && hub_credit_entry_ready);
+  assign credit_entry = credit_fifo_valid ? credit_fifo_entry : credit_hub_entry;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The FIFO fill levels are not needed
@@ -57,12 +68,12 @@ module ats_fi_entry_tx
   ) u_sched_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sched_hub_entry_valid),
+      .in_valid (sched_hub_entry_valid && (sched_fifo_valid || !sched_take)),
       .in_ready (hub_sched_entry_ready),
       .in_data  (sched_hub_entry),
-      .out_valid(sched_valid),
-      .out_ready(sched_take),
-      .out_data (sched_entry),
+      .out_valid(sched_fifo_valid),
+      .out_ready(sched_take && sched_fifo_valid),
+      .out_data (sched_fifo_entry),
       .count    ()
   );
 
@@ -72,12 +83,12 @@ module ats_fi_entry_tx
   ) u_credit_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (credit_hub_entry_valid),
+      .in_valid (credit_hub_entry_valid && (credit_fifo_valid || !credit_take)),
       .in_ready (hub_credit_entry_ready),
       .in_data  (credit_hub_entry),
-      .out_valid(credit_valid),
-      .out_ready(credit_take),
-      .out_data (credit_entry),
+      .out_valid(credit_fifo_valid),
+      .out_ready(credit_take && credit_fifo_valid),
+      .out_data (credit_fifo_entry),
       .count    ()
   );
 
