@@ -46,10 +46,10 @@ SYNTH_MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: help lint elab test regress long ci model formal mutants coverage synth pnr versions clean
+.PHONY: help lint elab test regress long latency ci model formal mutants coverage synth pnr versions clean
 
 help:
-	@echo "Targets: lint elab test regress long ci synth synth-fi model formal mutants coverage pnr gate versions clean"
+	@echo "Targets: lint elab test regress long latency ci synth synth-fi model formal mutants coverage pnr gate versions clean"
 
 # Shell helpers
 # modules_of FILELIST lists the modules of the files that a filelist names
@@ -210,6 +210,14 @@ LONG_TESTS := dv/fabric/long_tests.list
 long:
 	@cd $(ROOT)
 	python3 scripts/run_tests.py --tests $(LONG_TESTS) --out $(BUILD)/long -j $(NPROC) --build-timeout 7200 $(LONG_ARGS)
+
+# FI credit loop latencies at light load, from the probe bound into each FI
+# of the eight-plane fabric
+LATENCY_TESTS := dv/fabric/latency_tests.list
+latency:
+	@cd $(ROOT)
+	python3 scripts/run_tests.py --tests $(LATENCY_TESTS) --sim verilator --out $(BUILD)/latency -j $(NPROC)
+	python3 scripts/loop_latency.py $(BUILD)/latency/verilator/fabric_latency_*/run.log
 
 # Line and branch coverage of the RTL over the unit and fabric tests in
 # Verilator, merged and summed by unit. A unit under the target fails make
