@@ -208,6 +208,16 @@ Each is listed in its ``tests.txt``, or for the gate-level tests in
        12,286 unicast and 23,855 multicast cells with a clean scoreboard,
        and 4,173 cells of copies were refused. It has not been run in
        Verilator on the present RTL.
+   * - ``fabric_statistics``
+     - At seed 1 PE 1 counts ``HDR_DROP`` 2 against a model of 0. The cell
+       that the test drops on FI 0's plane 1 up link is the first cell of a
+       multicast segment, and the segment's two later cells reach PE 1 with
+       no open segment, which the PE drops and counts in ``HDR_DROP`` as the
+       specification says. The test expects ``HDR_DROP`` 0 whatever cell its
+       faults hit, so it fails whenever a fault lands on a multicast first
+       cell or last cell. It passed before the credit loop changes, which
+       moved the fault onto that segment. The model of the test has not been
+       extended to these drops.
    * - ``fabric_shared_room``
      - A class-0 flow from FI 1 port 0 to FI 0 kept every byte it offered,
        but its p99 latency from offer rose from 690 to 1,003 cycles (1.45
