@@ -224,10 +224,11 @@ Credit ends and limits
 ----------------------
 
 A credit end is counted in the end RAM two cycles after it arrives and
-released to the pool and the rooms two cycles later, after the egress
-occupancy has shown the cell. The sum of credits outstanding and occupancy
-therefore never dips below its true value, and the limits hold. A STATUS entry
-with a returned total ahead releases the difference at once.
+released to the pool and the rooms in the same cycle. The release reaches the
+total room in the cycle in which the egress occupancy first shows the cell,
+never before it, so the sum of credits outstanding and occupancy never dips
+below its true value, and the limits hold. A STATUS entry with a returned
+total ahead releases the difference at once.
 
 GRANT entries
 -------------
@@ -235,7 +236,11 @@ GRANT entries
 Every grant writes its flow into a changed set: a FIFO of flow numbers with one
 bit per flow, so a flow is queued once however often it changes. The bit of
 the flow that reaches the decision next is looked up a cycle early, as it
-will stand after that cycle, so the decision only gates the write. A refresh
+will stand after that cycle, so the decision only gates the write. A changed
+flow that finds the FIFO empty is held in a register instead, because the
+FIFO's prefetch takes three cycles to pass a flow. The register is read
+before the FIFO and is always older than its contents, so the set keeps its
+order. A refresh
 sweep visits every flow at a paced rate, one pass in seven eighths of
 ``REFRESH``, and sends an entry for every flow that has been granted since its
 last flush. It steps through the sources fastest, starting after this FI's own
@@ -267,29 +272,82 @@ slot full it takes 32 GRANT entries in 99 cycles, of which the sweep needs 15.
      - 32 entries in 99 cycles
      - 1 cell
      - 3,595 cycles
-     - 337 cycles
+     - 342 cycles
    * - ``fi_credit_refresh_full_4096_three``
      - 4,096
      - 24 entries in 99 cycles
      - up to 16 cells
      - 3,622 cycles
-     - 395 cycles
+     - 401 cycles
    * - ``fi_credit_refresh_full_1024``
      - 1,024
      - every cycle
      - 1 cell
      - 902 cycles
-     - 85 cycles
+     - 78 cycles
    * - ``fi_credit_refresh_full_seg16``
      - 1,024
      - every cycle
      - up to 16 cells
-     - 899 cycles
-     - 23 cycles
+     - 898 cycles
+     - 24 cycles
 
 In these runs every one of the 512 flows has been granted once and one
 weighted flow of every source keeps changing. Each figure is the larger of
 the two simulators.
+
+Credit loop latency
+-------------------
+
+At the throughput target the fabric is bound by credit, so every cycle that a
+REQUEST, a GRANT or a cell spends in an FI on its way round the credit loop
+costs throughput. ``make latency`` runs the eight-plane fabric at light load
+with a probe bound into every FI, which logs each entry and cell at the PCS
+ports and at the unit ports, and gives the cycles of each FI's part of the
+loop. The table gives ``fabric_latency_unicast`` (four packets on each host
+port, seed 2) as minimum, median and maximum.
+
+.. list-table:: The FI's parts of the credit loop (``make latency``)
+   :header-rows: 1
+
+   * - FI
+     - From
+     - To
+     - Cycles
+   * - Destination
+     - REQUEST on the PCS input
+     - its GRANT on the PCS output
+     - 20, 20, 50
+   * - Destination
+     - REQUEST on the PCS input
+     - the credit scheduler's entry port
+     - 6, 6, 9
+   * - Destination
+     - REQUEST on the PCS input
+     - its GRANT out of the credit scheduler
+     - 16, 16, 32
+   * - Source
+     - GRANT on the PCS input
+     - the VOQ scheduler's entry port
+     - 6, 6, 8
+   * - Source
+     - REQUEST taken from the VOQ scheduler
+     - the PCS output
+     - 4, 4, 33
+   * - Destination
+     - beat 0 of a unicast cell on the PCS input
+     - its credit end at the credit scheduler
+     - 14, 17, 21
+   * - Destination
+     - beat 0 of a unicast cell on the PCS input
+     - the pool room with its credit
+     - 18, 21, 25
+
+Five of the cycles from a REQUEST to the credit scheduler are the link's,
+which the plane link chapter of the specification fixes. At light load an
+entry leaves in an extra control beat of an idle link. Under load it waits
+for the next control slot, up to a frame. The spread of the cell's figures
+comes from the egress write slots, which each plane takes in turn.
 
 Ports
 -----
@@ -480,20 +538,18 @@ The shares follow the weights over the 20,000 cells of the fairness target.
      - 80,000 cells
    * - ``fi_credit_dwrr_backlog``
      - 352
-     - 0.1248, 0.1248, 0.2495, 0.5010
-     - 0.1252, 0.1252, 0.2495, 0.5000
+     - 0.1262, 0.1243, 0.2485, 0.5010
+     - 0.1246, 0.1251, 0.2502, 0.5000
    * - ``fi_credit_dwrr_backlog_cap``
      - 264
-     - 0.1248, 0.1248, 0.2495, 0.5010
-     - 0.1252, 0.1252, 0.2500, 0.4995
+     - 0.1262, 0.1243, 0.2485, 0.5010
+     - 0.1246, 0.1251, 0.2502, 0.5000
 
-The figures are Verilator's. The four-state simulator gives the same, except
-0.2495 and 0.5000 for the last two sources of ``fi_credit_dwrr_backlog_cap``
-over 80,000 cells. The weight-4 source needs 176 credits of the pool for its
-half, and with one 39-cell segment more this fits under the reset cap.
-In ``fi_credit_cap_hold`` the weight-4 source holds 234 credits unsent at the
-cap of 264, and the three sources that send are granted one cell a cycle,
-with shares of 0.2495, 0.2495 and 0.5010 in both simulators.
+Both simulators give these figures. The weight-4 source needs 176 credits of
+the pool for its half, and with one 39-cell segment more this fits under the
+reset cap. In ``fi_credit_cap_hold`` the weight-4 source holds 234 credits
+unsent at the cap of 264, and the three sources that send are granted 0.995
+cells a cycle, with shares of 0.2505, 0.2505 and 0.4990 in both simulators.
 
 The bound checker ``ats_fi_credit_sched_chk`` asserts that the pool count
 equals the sum of credits outstanding (from its own per-flow model), that the

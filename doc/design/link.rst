@@ -178,11 +178,17 @@ FI entry hub
 ``ats_fi_entry_rx`` sorts each plane's received entry by its destination and
 type into a grant FIFO or a credit FIFO of that plane, and counts other
 entries as foreign. A full FIFO drops the entry and counts it. Two
-``ats_arb_rr`` arbiters pick one grant and one credit entry per cycle, and the
-picks are registered.
+``ats_arb_rr`` arbiters pick one grant and one credit entry per cycle from
+the FIFO heads, and the picks are registered and go straight to the two
+schedulers. An entry whose FIFO is empty is a head in its arrival cycle, and
+it is stored only when its arbiter passes it over. The session filter is
+applied to every head beside the arbiters, from the session state of that
+cycle, so an entry that meets no other reaches its scheduler in the cycle
+after it leaves the link.
 
-``ats_fi_entry_tx`` registers the two sources through two-entry FIFOs, so
-their ready signals are flops. When both have an entry, the source arbiter
+``ats_fi_entry_tx`` takes the two schedulers' entries through two-entry FIFOs,
+so their ready signals are flops. An entry whose FIFO is empty is offered to
+the route stage in its arrival cycle. When both have an entry, the source arbiter
 gives the VOQ scheduler two turns and the credit scheduler the third, counted
 by a two-bit run of scheduler turns. The route stage holds one entry, finds the planes that are UP and
 reach its destination, and offers it to the round-robin arbiter over those

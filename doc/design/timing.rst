@@ -93,11 +93,11 @@ was measured on its own branch of the work just before it was merged.
        registered cleaning write
    * - ``ats_fi_credit_sched``
      - ``NUM_FI=64``
-     - 56,978
-     - 10,785
-     - 15,850.5
-     - 20.6
-     - Stage 3 class through the decision to the total room
+     - 57,074
+     - 10,749
+     - 15,843.9
+     - 35.3
+     - Stage 3 end amount through the decision to a grant's live flag
    * - ``ats_fi_session``
      - ``NUM_FI=64 NUM_PLANES=8``
      - 7,566
@@ -129,18 +129,19 @@ was measured on its own branch of the work just before it was merged.
      - not recorded
    * - ``ats_fi_entry_rx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 16,746
-     - 4,697
-     - 2,487.1
-     - 323.8
-     - ``node_id`` to a plane FIFO
+     - 18,394
+     - 4,593
+     - 2,638.7
+     - 187.2
+     - ``node_id`` through the merge to a merge register
    * - ``ats_fi_entry_tx``
      - ``NUM_FI=64 NUM_PLANES=8``
-     - 3,701
+     - 3,896
      - 769
-     - 519.4
-     - 390.9
-     - Route register to the route register
+     - 534.5
+     - 116.3
+     - Route register through the plane choice and the source turn to the
+       route register
 
    * - ``ats_pe_buffer_read_arb``
      - ``NUM_OUTPUTS=64 LANES=8 CELL_GROUPS=64 ROW_WIDTH=6 STAGES=4``
@@ -579,6 +580,56 @@ these:
   replaces a read of the requests by the winner's index. The drop flags are
   registered. An entry thus reaches its output queue a cycle later, and
   its drop is counted a cycle later.
+
+Credit loop in the FI
+~~~~~~~~~~~~~~~~~~~~~
+
+At the throughput target every cycle of the credit loop costs throughput, so
+the FI's entry hub and credit scheduler were shortened by five cycles from a
+REQUEST to its GRANT, two from a GRANT to the VOQ scheduler, one from a
+REQUEST to the link and one from a credit end to the pool room (the credit
+scheduler design note gives the latencies). These parts of the loop took
+the same cycles before the timing fixes above as after them. Each unit was synthesized with
+``make synth NPROC=1`` and the parameters of its place in the chip, before
+and after.
+
+.. list-table:: The credit loop units before and after (slack and layout estimate in ps)
+   :header-rows: 1
+
+   * - Unit and parameters
+     - Before, worst slack
+     - Before, estimate
+     - After, worst slack
+     - After, estimate
+   * - ``ats_fi_entry_rx``, ``NUM_FI=64 NUM_PLANES=8``
+     - 323.8
+     - met by 432
+     - 187.2
+     - met by 239
+   * - ``ats_fi_entry_tx``, ``NUM_FI=64 NUM_PLANES=8``
+     - 390.9
+     - met by 323
+     - 116.3
+     - met by 113
+   * - ``ats_fi_credit_sched``, ``NUM_FI=64``
+     - 61.6
+     - met by 11
+     - 35.3
+     - met by 20
+
+* The receive hub offers an entry whose plane FIFO is empty to its merge in
+  its arrival cycle, and applies the session filter to every FIFO head beside
+  the merge, so the merge register feeds the schedulers. The FIFOs write their
+  free word in every cycle and the merge takes the heads by its one-hot
+  grant. With the indexed choice and the plain FIFO write the unit missed by
+  17.0 ps from ``node_id`` through the merge to the FIFO words.
+* The transmit hub offers a scheduler's entry whose input FIFO is empty to
+  the route stage in its arrival cycle.
+* The credit scheduler holds a changed flow in a register while the changed
+  set's FIFO is empty, and releases a credit end to the pool with the write
+  of its count, from a flag registered for it. With the release taken as the
+  AND of the stage flags the unit missed by 165.2 ps on the decision's path
+  to the pool room, a path that these changes do not lengthen.
 
 Hierarchical synthesis
 ----------------------
@@ -2118,6 +2169,37 @@ because the disk of the machine was full. Its netlist was proved equal to
 its RTL, and it has not been laid out again. No other entry has been laid
 out since its RTL last changed, and the entries changed in the second round
 have not been laid out with those changes.
+
+The FI entry transmitter and receiver and the credit scheduler were laid out
+again after the credit loop changes, in one ``make pnr NPROC=1 PNR_CORES=1``
+with their three entries of the default list, on a machine shared with other
+runs. All three passed with no DRC violation, every net routed, a total
+negative slack of 0 for setup and hold at both corners and the equivalence
+proof.
+
+.. list-table:: Entries laid out again after the credit loop changes (slack in ps)
+   :header-rows: 1
+
+   * - Entry
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+   * - ``fi_entry_tx``
+     - 5,315
+     - 47.3%
+     - 528.5 / 57.4
+     - 950.3 / 36.1
+   * - ``fi_entry_rx``
+     - 21,585
+     - 43.5%
+     - 701.2 / 17.3
+     - 1,273.5 / 33.9
+   * - ``fi_credit_sched`` (28 macros)
+     - 80,139
+     - 43.6%
+     - 312.7 / 22.2
+     - 1,110.8 / 15.8
 
 The plain ``make pnr`` took 38 minutes on eight cores for the thirteen units
 of the first table. The 24 entries of the second table took 114 minutes on

@@ -221,7 +221,7 @@ no class ever waits on another class's limit. A long segment is not starved
 by short ones, because no other grant can take the room it waits for.
 
 A parked flow is back in the pick within two cycles after the event that
-wakes it reaches the scheduler, and a credit end reaches it four cycles after
+wakes it reaches the scheduler, and a credit end reaches it three cycles after
 it arrives. When nothing else is waiting and the GRANT entries are taken as
 they come, the GRANT entry of a flow that a raised limit or a link that comes
 UP lets through leaves within 24 cycles of the change.

@@ -50,7 +50,7 @@ bounded proofs, each with a time limit) and `make mutants` (every row of
 RTL, and the equivalence proofs of the rows that no test can kill). `make regress` runs every test in both simulators and then `make gate`
 (each chip's synthesized netlist at its testbench's size, run from unknown
 values in the four-state simulator), and `make coverage` (line and branch
-coverage per unit), `make model`, `make long` and `make synth` run outside
+coverage per unit), `make model`, `make long`, `make latency` and `make synth` run outside
 CI. `make ci CI_COVERAGE=1` takes the
 coverage figures from its own test build, which makes the run longer than
 the CI limit allows. The steps, their run times and
@@ -182,6 +182,12 @@ buffer (17 cycles, unicast cells only) have bounded proofs that pass, and a
 planted early splice in a copy of the buffer manager's harness is caught.
 Depths and gaps are in `doc/design/formal.rst`.
 
+Credit loop latency (`make latency`, in Verilator, at light load): each FI
+passes a REQUEST on to the credit scheduler in 6 cycles and sends its GRANT
+20 cycles after the REQUEST arrived, passes a GRANT to the VOQ scheduler in 6
+cycles and shows a unicast cell's credit in the pool room 21 cycles after its
+first beat (medians). The figures are in the credit scheduler design note.
+
 Targets (`make long`, seed 1, in Verilator): fairness is missed. Over
 20,000 cells counted from the end of the 5,000-cycle warm-up,
 `fabric_fairness_near_share`, in which FI 0's own source offers its full
@@ -193,7 +199,9 @@ source at full rate (`fabric_fairness_full_rate`) the shares were 0.1266,
 0.1247, 0.1265, 0.2513 and 0.4975, both within the target. Throughput is missed at
 0.9456 (`fabric_throughput`), and isolation is missed in both cases
 (`fabric_isolation` and `fabric_isolation_mixed`). Their figures and causes
-are in `doc/known_issues.rst`.
+are in `doc/known_issues.rst`. These runs were made on earlier RTL, and none
+of the targets has been run again since the credit loop changes of the FI's
+entry hub and credit scheduler.
 
 ## Known issues
 
@@ -203,7 +211,7 @@ the PE multicast test at 64 links broke its refusal bound when last run,
 a PE output that leaves UP
 can send part of a multicast copy, or a paused copy, that was queued before
 the outage once it is back, the egress cell buffer and the whole VOQ cell
-buffer do not pass `make pnr`, the fairness, throughput and isolation targets are not met, coverage has not been
+buffer do not pass `make pnr`, the statistics test's model counts no header drop for a multicast segment whose first cell a fault removes, the fairness, throughput and isolation targets are not met, coverage has not been
 measured over the whole suite, and `make ci`, which took 27 minutes on
 eight cores in the latest clean-clone `.ci/run`, has not been run on two
 cores (about 95 minutes computed from its processor time).
