@@ -71,7 +71,8 @@ bind ats_pe_buffer ats_pe_buffer_queue_chk #(
 );
 
 bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
-    .HISTORY(HISTORY)
+    .HISTORY    (HISTORY),
+    .COUNT_WIDTH(COUNT_WIDTH)
 ) u_output_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -102,7 +103,10 @@ bind ats_pe_buffer_output ats_pe_buffer_output_chk #(
     .deq_valid  (deq_valid_q),
     .deq_mcast  (deq_index_q[QUEUE_INDEX_WIDTH-1]),
     .flight_mcast((flight_count_q > 2'd0 && flight_mcast_q[0]) ||
-                  (flight_count_q > 2'd1 && flight_mcast_q[1]))
+                  (flight_count_q > 2'd1 && flight_mcast_q[1])),
+    .uc_count   (queue_output_uc_count),
+    .uc_held    (held_q),
+    .uc_ready   (output_sched_uc_ready)
 );
 
 bind ats_pe_buffer_group ats_pe_buffer_group_chk #(

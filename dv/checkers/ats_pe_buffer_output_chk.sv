@@ -3,7 +3,8 @@
 module ats_pe_buffer_output_chk
   import ats_pkg::*;
 #(
-    parameter int HISTORY = BEATS_PER_CELL + 1
+    parameter int HISTORY = BEATS_PER_CELL + 1,
+    parameter int COUNT_WIDTH = 11
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -39,7 +40,10 @@ module ats_pe_buffer_output_chk
     input logic                                               held_ahead,
     input logic                                               deq_valid,
     input logic                                               deq_mcast,
-    input logic                                               flight_mcast
+    input logic                                               flight_mcast,
+    input logic       [   NUM_CLASSES-1:0][   COUNT_WIDTH-1:0] uc_count,
+    input logic       [               2:0]                     uc_held     [NUM_CLASSES],
+    input logic       [   NUM_CLASSES-1:0]                     uc_ready
 );
 
   // Each beat is in the prefetch before it leaves
@@ -111,5 +115,15 @@ module ats_pe_buffer_output_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       held_valid && (held_mcast || !held_ahead) && !req_valid |=> req_valid)
   else $error("pe_buffer_output: pick left waiting");
+
+  // A class is shown ready exactly while its queue holds a cell that no
+  // pick holds, with no cycle of delay
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : gen_class
+    a_uc_ready_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        uc_ready[class_index] == (uc_count[class_index] > COUNT_WIDTH'(uc_held[class_index])))
+    else $error("pe_buffer_output: class %0d ready is %b with %0d cells and %0d picks held",
+                class_index, uc_ready[class_index], uc_count[class_index], uc_held[class_index]);
+  end
 
 endmodule

@@ -112,6 +112,7 @@ module ats_pe_buffer
   logic [CELL_GROUPS-1:0][FREE_COUNT_WIDTH-1:0] free_count;
   logic [CELL_GROUPS-1:0] group_read_valid;
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] queue_uc_linked;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LINKS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count;
 
@@ -474,6 +475,7 @@ module ats_pe_buffer
       .queue_link_ptr        (queue_link_ptr),
       .queue_link_next       (queue_link_next),
       .queue_nonempty        (queue_nonempty),
+      .queue_uc_linked       (queue_uc_linked),
       .queue_head            (queue_head),
       .queue_count           (queue_count)
   );
@@ -694,6 +696,7 @@ module ats_pe_buffer
         .output_sched_pick_ready(buffer_sched_pick_ready[out]),
         .queue_output_head      (queue_head[out]),
         .queue_output_uc_count  (queue_count[out][NUM_CLASSES-1:0]),
+        .queue_output_uc_linked (queue_uc_linked[out]),
         .output_sched_uc_ready  (buffer_sched_uc_ready[out]),
         .queue_output_mc_head   (mc_head[out]),
         .output_sched_mc_seg_end(buffer_sched_mc_seg_end[out]),

@@ -20,6 +20,8 @@ module ats_pe_buffer_output
     input logic [QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_output_head,
     // unicast queues with a cell that no pick holds yet
     input logic [NUM_CLASSES-1:0][COUNT_WIDTH-1:0] queue_output_uc_count,
+    // a cell linked into the queue in the cycle before
+    input logic [NUM_CLASSES-1:0] queue_output_uc_linked,
     output logic [NUM_CLASSES-1:0] output_sched_uc_ready,
     // multicast segment entries at the head of each class
     input pe_mcast_entry_t [NUM_CLASSES-1:0] queue_output_mc_head,
@@ -191,11 +193,12 @@ module ats_pe_buffer_output
     end
   end
 
-  // Register the ready flags, which keeps the queue counts off the
-  // scheduler's path. A flag a cycle old is safe: no pick is taken in the
-  // cycle after a pick, a dequeue takes a cell off the queue and its pick
-  // off the held count in the same cycle, and a cell linked meanwhile only
-  // shows a cycle late.
+  // Keep the ready flags off the queue counts' path into the scheduler,
+  // with no cycle of delay. The register holds the count compare as it will
+  // stand in the next cycle: a dequeue takes a cell off the queue and its
+  // pick off the held count together, so it drops out, and a pick now takes
+  // a free cell, so the class stays ready only with a second one. A cell
+  // linked meanwhile comes in from the queue's own flag.
   logic [NUM_CLASSES-1:0] uc_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,13 +206,17 @@ module ats_pe_buffer_output
       uc_ready_q <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        uc_ready_q[class_index] <=
-            queue_output_uc_count[class_index] > COUNT_WIDTH'(held_q[class_index]);
+        logic [COUNT_WIDTH-1:0] held;
+        logic picked;
+        held = COUNT_WIDTH'(held_q[class_index]);
+        picked = pick_take && pick_index == QUEUE_INDEX_WIDTH'(class_index);
+        uc_ready_q[class_index] <= picked ? queue_output_uc_count[class_index] > held + 1'b1 :
+                                            queue_output_uc_count[class_index] > held;
       end
     end
   end
 
-  assign output_sched_uc_ready = uc_ready_q;
+  assign output_sched_uc_ready = uc_ready_q | queue_output_uc_linked;
 
   // A multicast pick is held from its pick to its dequeue
   always_ff @(posedge clk or negedge rst_n) begin

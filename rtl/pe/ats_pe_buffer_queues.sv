@@ -26,6 +26,8 @@ module ats_pe_buffer_queues
     output logic [LANES-1:0][PTR_WIDTH-1:0] queue_link_next,
     // queue state per output (index: multicast flag, then class)
     output logic [NUM_OUTPUTS-1:0][QUEUES_PER_OUTPUT-1:0] queue_nonempty,
+    // unicast queues that had a cell linked in the cycle before
+    output logic [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0] queue_uc_linked,
     output logic [NUM_OUTPUTS-1:0][QUEUES_PER_OUTPUT-1:0][PTR_WIDTH-1:0] queue_head,
     output logic [NUM_OUTPUTS-1:0][QUEUES_PER_OUTPUT-1:0][COUNT_WIDTH-1:0] queue_count
 );
@@ -150,6 +152,19 @@ module ats_pe_buffer_queues
     end
 
     assign queue_nonempty[OUT][INDEX] = !queue_empty[queue];
+
+    // Register the link of a unicast cell in a flop of its own, so that the
+    // output's ready flag puts no load on the head and tail enables
+    if (INDEX < NUM_CLASSES) begin : gen_linked
+      logic linked_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) linked_q <= 1'b0;
+        else linked_q <= enq;
+      end
+
+      assign queue_uc_linked[OUT][INDEX] = linked_q;
+    end
     assign queue_head[OUT][INDEX] = head_q[queue];
     assign queue_count[OUT][INDEX] = count;
   end
