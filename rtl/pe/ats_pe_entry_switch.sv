@@ -51,12 +51,23 @@ module ats_pe_entry_switch
 
   assign up_all = MAX_LINKS'(link_switch_up);
 
+  // Check the route of every FI once, beside the lookups of the inputs
+  logic [MAX_FI-1:0] route_ok;
+
+  always_comb begin
+    for (int fi = 0; fi < MAX_FI; fi++) begin
+      route_ok[fi] = route_switch_table[fi].valid &&
+          (int'(route_switch_table[fi].out_link) < NUM_LINKS) &&
+          up_all[route_switch_table[fi].out_link];
+    end
+  end
+
   for (genvar in = 0; in < NUM_LINKS; in++) begin : gen_input
     // Only the destination is read here
     /* verilator lint_off UNUSEDSIGNAL */
     addr_entry_t body;
     /* verilator lint_on UNUSEDSIGNAL */
-    pe_route_t route;
+    logic [LINK_ID_WIDTH-1:0] route_link;
     logic routable;
     logic push;
     logic push_ready;
@@ -78,35 +89,41 @@ module ats_pe_entry_switch
     logic [BODY_INDEX_WIDTH-1:0] body_write_q;
     logic [BODY_INDEX_WIDTH-1:0] body_read_q;
     logic entry_valid_q;
+    logic push_q;
     ctrl_entry_t entry_q;
-    pe_route_t route_q;
+    logic [LINK_INDEX_WIDTH-1:0] out_link_q;
+    logic [NUM_LINKS-1:0] route_request;
+    logic emptied;
+    logic [NUM_LINKS-1:0] pass_request_q;
 
-    // Look up the route of each received entry and register both, because
-    // the lookup and the queue control behind it are too long for one cycle.
-    // A route changed in that cycle may still steer the entry.
+    // Look up the route of each received entry, check it, and register the
+    // entry with its route, because the lookup and the queue control behind
+    // it are too long for one cycle. A route changed in that cycle may still
+    // steer the entry.
     assign body = addr_entry_t'(link_switch_entry[in].body);
-    assign route = route_switch_table[body.dst_fi];
+    assign route_link = route_switch_table[body.dst_fi].out_link;
+    assign routable = link_switch_entry[in].entry_type[3] && route_ok[body.dst_fi];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q <= 1'b0;
+        push_q        <= 1'b0;
       end else begin
         entry_valid_q <= link_switch_entry_valid[in];
+        push_q        <= link_switch_entry_valid[in] && routable;
       end
     end
 
     always_ff @(posedge clk) begin
       if (link_switch_entry_valid[in]) begin
         entry_q <= link_switch_entry[in];
-        route_q <= route;
+        out_link_q <= LINK_INDEX_WIDTH'(route_link);
       end
     end
 
-    assign routable = entry_q.entry_type[3] && route_q.valid &&
-        (int'(route_q.out_link) < NUM_LINKS) && up_all[route_q.out_link];
-    assign push = entry_valid_q && routable;
+    assign push = push_q;
     assign push_data = '{
-            out_link: LINK_INDEX_WIDTH'(route_q.out_link),
+            out_link: out_link_q,
             entry: entry_q
         };
 
@@ -117,7 +134,7 @@ module ats_pe_entry_switch
         switch_route_drop[in]    <= 1'b0;
         switch_overflow_drop[in] <= 1'b0;
       end else begin
-        switch_route_drop[in]    <= entry_valid_q && !routable;
+        switch_route_drop[in]    <= entry_valid_q && !push_q;
         switch_overflow_drop[in] <= push && !push_ready;
       end
     end
@@ -190,7 +207,40 @@ module ats_pe_entry_switch
       end
     end
     assign accept_request = accept ? push_request : '0;
-    assign pop_request = body_valid ? body_request : accept_request;
+
+    // A pop of an empty queue takes the entry passing by, which leaves the
+    // head empty
+    assign pop_request = body_valid ? body_request : (head_free ? '0 : accept_request);
+
+    // An entry that finds the queue empty requests its output straight from
+    // the input register, so the head adds no cycle. Its request is decoded
+    // from the lookup and registered, so the arbiters still start from
+    // flops. Taken there, it counts in and out at once and never reaches the
+    // head.
+    always_comb begin
+      for (int out = 0; out < NUM_LINKS; out++) begin
+        route_request[out] = link_switch_entry_valid[in] && routable &&
+            (int'(route_link) == out);
+      end
+    end
+
+    // Check that the queue will be empty. With the arbiter trees the pop is
+    // left out, because its load here misses the clock at 64 links, so an
+    // entry that arrives as the last one leaves goes through the head.
+    if (NUM_LINKS <= ARB_GROUP) begin : gen_pass_on_pop
+      assign emptied = in_pop[in] ? (head_free || (count_q == INPUT_COUNT_WIDTH'(1) && !push)) :
+                                    (head_free && !push);
+    end else begin : gen_pass_when_empty
+      assign emptied = head_free && !push;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_request_q <= '0;
+      end else begin
+        pass_request_q <= emptied ? route_request : '0;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (in_pop[in]) begin
@@ -212,9 +262,9 @@ module ats_pe_entry_switch
       end
     end
 
-    assign in_valid[in] = (count_q != '0);
-    assign in_head[in] = head_q;
-    assign in_request[in] = head_request_q;
+    assign in_valid[in] = (count_q != '0) || push;
+    assign in_head[in] = head_free ? entry_q : head_q;
+    assign in_request[in] = head_request_q | pass_request_q;
 
     always_comb begin
       in_pop[in] = 1'b0;
