@@ -610,6 +610,7 @@ package ats_pe_top_pkg;
     ats_pe_segment open_in[TB_LINKS];
     int pending_q[TB_LINKS][$];
     logic [55:0] entry_q[64][TB_LINKS][$];
+    longint entry_arrival_q[64][TB_LINKS][$];
 
     // Port monitors
     logic [255:0] in_beats[TB_LINKS][BEATS];
@@ -650,6 +651,17 @@ package ats_pe_top_pkg;
     bit log_deliveries;
     ats_pe_cell delivered_log[$];
     ats_pe_cell refused_log[$];
+
+    // Latency at the PCS ports, from beat 0 in to beat 0 out for unicast
+    // cells and from control beat to control beat for each entry type
+    int cell_latency_count;
+    longint cell_latency_min;
+    longint cell_latency_max;
+    longint cell_latency_sum;
+    int entry_latency_count[16];
+    longint entry_latency_min[16];
+    longint entry_latency_max[16];
+    longint entry_latency_sum[16];
 
     function new(int num_links, int pe_cells, virtual ats_pe_top_if top_vif);
       this.num_links = num_links;
@@ -905,6 +917,7 @@ package ats_pe_top_pkg;
         return;
       end
       entry_q[dest][link].push_back(entry);
+      entry_arrival_q[dest][link].push_back(now());
       entries_switched++;
     endfunction
 
@@ -921,9 +934,12 @@ package ats_pe_top_pkg;
       found = 1'b0;
       while (entry_q[dest][source].size() > 0) begin
         logic [55:0] expected;
+        longint arrival;
         expected = entry_q[dest][source].pop_front();
+        arrival  = entry_arrival_q[dest][source].pop_front();
         if (expected == entry) begin
           found = 1'b1;
+          count_entry_latency(int'(entry[55:52]), now() - arrival);
           break;
         end
         if (!(lossy(source) || lossy(link))) begin
@@ -941,6 +957,31 @@ package ats_pe_top_pkg;
       else begin
         entries_delivered++;
         entry_pairs[source][link]++;
+      end
+    endfunction
+
+    local function void count_cell_latency(longint latency);
+      if (cell_latency_count == 0 || latency < cell_latency_min) cell_latency_min = latency;
+      if (cell_latency_count == 0 || latency > cell_latency_max) cell_latency_max = latency;
+      cell_latency_sum += latency;
+      cell_latency_count++;
+    endfunction
+
+    local function void count_entry_latency(int entry_type, longint latency);
+      if (entry_latency_count[entry_type] == 0 || latency < entry_latency_min[entry_type])
+        entry_latency_min[entry_type] = latency;
+      if (entry_latency_count[entry_type] == 0 || latency > entry_latency_max[entry_type])
+        entry_latency_max[entry_type] = latency;
+      entry_latency_sum[entry_type] += latency;
+      entry_latency_count[entry_type]++;
+    endfunction
+
+    function void clear_latency();
+      cell_latency_count = 0;
+      cell_latency_sum = 0;
+      for (int t = 0; t < 16; t++) begin
+        entry_latency_count[t] = 0;
+        entry_latency_sum[t] = 0;
       end
     endfunction
 
@@ -989,6 +1030,7 @@ package ats_pe_top_pkg;
         end
         if (found) begin
           unicast_delivered++;
+          count_cell_latency(item.departure - item.arrival);
           if (log_deliveries) delivered_log.push_back(item);
         end
       end else begin
@@ -1262,6 +1304,7 @@ package ats_pe_top_pkg;
           fail($sformatf("%0d entries from %0d to FI %0d never arrived", entry_q[d][i].size(), i, d
                ));
         entry_q[d][i].delete();
+        entry_arrival_q[d][i].delete();
       end
     endfunction
   endclass

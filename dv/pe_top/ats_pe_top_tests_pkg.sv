@@ -1183,6 +1183,131 @@ package ats_pe_top_tests_pkg;
       env.finish();
     endtask
 
+    // Wait for every FI model and the scoreboard to fall idle
+    local task wait_idle(string when, int limit);
+      longint start;
+      start = env.now();
+      while (env.now() - start < limit && !(env.all_idle() && env.sb.outstanding() == 0))
+        env.run(1);
+      if (!(env.all_idle() && env.sb.outstanding() == 0))
+        env.fail($sformatf("%s: not delivered after %0d cycles", when, limit));
+    endtask
+
+    // Print the entry latency of each addressed type, and compare the
+    // shortest with the figure expected unless it is negative
+    local function void report_entry_latency(string what, int expected, bit ok);
+      for (int t = ENTRY_FIRST_ADDRESSED; t < ENTRY_FIRST_ADDRESSED + 4; t++) begin
+        if (env.sb.entry_latency_count[t] == 0) begin
+          env.fail($sformatf("no latency measured for %ss of type %0d", what, t));
+          continue;
+        end
+        $display("[%0d] %s type %0d latency over %0d entries: shortest %0d, mean %0.2f, longest %0d cycles",
+                 env.now(), what, t, env.sb.entry_latency_count[t], env.sb.entry_latency_min[t],
+                 real'(env.sb.entry_latency_sum[t]) / real'(env.sb.entry_latency_count[t]),
+                 env.sb.entry_latency_max[t]);
+        if (ok && expected >= 0 && env.sb.entry_latency_min[t] != expected)
+          env.fail($sformatf("shortest latency of %s type %0d is %0d cycles, expected %0d", what, t,
+                             env.sb.entry_latency_min[t], expected));
+      end
+    endfunction
+
+    // Latency at light load, one unicast cell at a time and entries on
+    // distinct outputs, over every alignment of the frames. The shortest
+    // cell and entry latency must equal the figures given by plusargs.
+    task latency();
+      int cell_expected;
+      int entry_expected;
+      int sources;
+      int dests;
+      int base_offset[TB_LINKS];
+      bit ok;
+      ok = 1'b1;
+      if (!$value$plusargs("cell_latency=%d", cell_expected)) begin
+        env.fail("no +cell_latency given");
+        ok = 1'b0;
+      end
+      if (!$value$plusargs("entry_latency=%d", entry_expected)) begin
+        env.fail("no +entry_latency given");
+        ok = 1'b0;
+      end
+      env.start();
+      env.sb.clear_latency();
+
+      // Step every FI frame back through all 33 offsets, and send one cell
+      // at a time from each of the first eight inputs to outputs of eight
+      // phases. A step forward could skip a control slot, and the PE link
+      // would count the silence.
+      sources = env.num_links < 8 ? env.num_links : 8;
+      dests = env.num_links < 8 ? env.num_links : 8;
+      for (int link = 0; link < env.num_links; link++) base_offset[link] = env.fi[link].frame_offset;
+      for (int shift = 0; shift < FRAME; shift++) begin
+        for (int link = 0; link < env.num_links; link++)
+          env.fi[link].frame_offset = wrap(base_offset[link] - shift, FRAME);
+        for (int source = 0; source < sources; source++) begin
+          for (int step = 0; step < dests; step++) begin
+            ats_pe_cell item;
+            int dest;
+            dest = (source + step) % env.num_links;
+            item = env.unicast_cell(source, dest, step % CLASSES);
+            env.fi[source].unicast_q.push_back(item);
+            wait_idle($sformatf("cell from %0d to %0d", source, dest), 500);
+          end
+        end
+        if (shift % 8 == 7)
+          $display("[%0d] %0d of %0d frame offsets: %0d cells, shortest latency %0d cycles",
+                   env.now(), shift + 1, FRAME, env.sb.cell_latency_count,
+                   env.sb.cell_latency_min);
+      end
+
+      // Judge the cells
+      if (env.sb.cell_latency_count == 0) env.fail("no cell latency measured");
+      else
+        $display("[%0d] cell latency over %0d cells: shortest %0d, mean %0.2f, longest %0d cycles",
+                 env.now(), env.sb.cell_latency_count, env.sb.cell_latency_min,
+                 real'(env.sb.cell_latency_sum) / real'(env.sb.cell_latency_count),
+                 env.sb.cell_latency_max);
+      if (ok && env.sb.cell_latency_count > 0 && env.sb.cell_latency_min != cell_expected)
+        env.fail($sformatf("shortest cell latency is %0d cycles, expected %0d",
+                           env.sb.cell_latency_min, cell_expected));
+
+      // Entries of each addressed type from every input at once, each to an
+      // output of its own, sent 37 cycles apart to meet every frame cycle
+      for (int round = 0; round < 4 * FRAME; round++) begin
+        int entry_type;
+        entry_type = ENTRY_FIRST_ADDRESSED + round % 4;
+        for (int source = 0; source < env.num_links; source++) begin
+          int dest;
+          dest = (source + 1 + round / 4) % env.num_links;
+          env.fi[source].entry_q.push_back(addressed_entry(
+                                           entry_type, dest, source, round % CLASSES, 0,
+                                           {2'(round), 32'(env.rng.next())}));
+        end
+        env.run(37);
+      end
+      wait_idle("entries", 2000);
+      report_entry_latency("entry", entry_expected, ok);
+
+      // Bursts of four entries in one control beat from one input, which
+      // the link hands on in consecutive cycles, each to an output of its own
+      env.sb.clear_latency();
+      for (int round = 0; round < 4 * FRAME; round++) begin
+        int source;
+        source = round % env.num_links;
+        for (int k = 0; k < 4; k++) begin
+          env.fi[source].entry_q.push_back(addressed_entry(
+                                           ENTRY_FIRST_ADDRESSED + k,
+                                           (source + 1 + k) % env.num_links, source, k, 0,
+                                           {2'(round), 32'(env.rng.next())}));
+        end
+        env.run(37);
+      end
+      wait_idle("entry bursts", 2000);
+      report_entry_latency("burst entry", -1, ok);
+
+      env.drain("latency");
+      env.finish();
+    endtask
+
     task run_test(string name);
       case (name)
         "unicast_all": unicast_all();
@@ -1198,6 +1323,7 @@ package ats_pe_top_tests_pkg;
         "counters": counters();
         "plane_down": plane_down();
         "output_flaps": output_flaps();
+        "latency": latency();
         default: begin
           $error("unknown test %s", name);
           $fatal(1, "TEST FAILED");
