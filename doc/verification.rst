@@ -1271,6 +1271,17 @@ simulator.
        the unrouted entries count in ``ENTRY_DROP`` and field 6, and the
        REACH entries follow the route.
      - Passes.
+   * - ``pe_top_latency_4``, ``_16``, ``_64_sim``
+     - One unicast cell at a time from each of the first eight inputs to
+       outputs of eight phases, with every FI frame stepped back through
+       all 33 offsets, then entries of the four addressed types from every
+       input to outputs of their own, 37 cycles apart, and bursts of four
+       entries from one input. The shortest cell and entry latency at the
+       PCS ports must equal the figures of the PE design note (Latency),
+       given by ``+cell_latency`` and ``+entry_latency``. The 64-link line
+       runs in the four-state simulator.
+     - Passes, the 4- and 16-link lines in Verilator and the 64-link line
+       in the four-state simulator.
    * - ``pe_top_header_drops_4``, ``_16``
      - Random unicast at 70% load with 8% of cells of type 0 or 3, a
        destination with bits 11:6 set, a destination without a route entry,

@@ -207,10 +207,9 @@ A cell is linked eight cycles after its write starts and granted its read
 four cycles after that, one of them for the output to find the cell of its
 pick, so the first grant comes at step 14 and the first release at step 16.
 An assertion in a clocked block is reported one step after the cycle it
-checks. The proof runs ``abc bmc3`` to a depth of 18 cycles. Since the
-buffer registers its unicast ready flags, the release of a watched row
-comes a cycle later (``reach_release``, frame 18), so that reach task runs
-to a depth of 22. The order assertion is
+checks. The proof runs ``abc bmc3`` to a depth of 18 cycles. The release
+of a watched row is reached in frame 17 (``reach_release``), and that reach
+task runs to a depth of 22. The order assertion is
 not exercised, because the second read of one queue lies beyond the depth,
 and row reuse (a freed row goes to the end of its group's free ring, behind
 63 others) lies far beyond it. Both are checked in simulation only.

@@ -179,11 +179,15 @@ Control entry switch
 --------------------
 
 Every link's receiver gives at most one addressed entry per cycle. The switch
-looks up the entry's destination FI in the route table, registers the entry
-with its route, and in the next cycle queues it with its output link in a
-four-entry queue of its input. An entry without a valid route, or whose output
-is not UP, is dropped with ``entry_route_drop``, and one that finds the input
-queue full with ``entry_overflow_drop``. Both drop flags are registered.
+looks up the entry's destination FI in the route table and checks the route
+in the cycle the entry arrives. The route of every FI is checked once (valid,
+below ``NUM_LINKS``, output UP) beside the lookups, so each input only
+selects the result. The entry is registered with its output link, the
+result of the check and its output decoded one-hot, and in the next cycle it
+is queued in a four-entry queue of its input. An entry without a valid
+route, or whose output is not UP, is dropped with ``entry_route_drop``, and
+one that finds the input queue full with ``entry_overflow_drop``. Both drop
+flags are registered.
 
 The head of each input queue sits in its own register with its output link
 decoded one-hot, so the arbiters start from flops, and three entries wait
@@ -192,6 +196,17 @@ so they are the requests. The input is written into the next free slot behind
 the head in every cycle that the queue has room, even when it moves straight
 to the head in that cycle, so the slot write waits neither for the route
 check nor for the grants. Only the slot pointer depends on them.
+
+An entry that finds its input queue empty requests its output from the input
+register, beside the head's flags, so the head adds no cycle. Its one-hot
+request is registered with the entry only when the queue will be empty in
+the next cycle, which keeps the arbiters starting from flops. An entry taken
+there counts in and out of the queue at once and never reaches the head. One
+that is not taken moves to the head as usual. With the one-cycle arbiters the
+queue also counts as empty when its last entry is taken in the cycle the new
+entry arrives. With the arbiter trees it does not, because the pop's load on
+that term missed the clock at 64 links, and such an entry goes through the
+head.
 
 Each output has an arbiter over the inputs whose queue head names it. Up to
 16 links it is a one-cycle round-robin arbiter (``ats_arb_rr``). Beyond 16 it
@@ -584,11 +599,16 @@ segment's next cell or the first cell of its class's head entry.
 Each output counts, per class, the unicast picks it has taken and not yet
 dequeued, and shows a unicast queue ready to the scheduler only while the
 queue holds more cells than that count, so a cell is never picked twice. The
-ready is registered, so the queue's count never reaches the scheduler's
-round robin. A ready a cycle old is still safe: no pick is taken in the cycle
-after a pick, a dequeue takes one cell off the queue and one pick off the
-count in the same cycle, and a cell linked in the meantime only shows a
-cycle late.
+compare is registered, so the queue's count never reaches the scheduler's
+round robin, and it is computed as it will stand in the next cycle, so the
+ready is never a cycle old. A dequeue takes one cell off the queue and one
+pick off the count in the same cycle, so it leaves the compare unchanged. A
+pick taken in the cycle needs a second free cell, so the register then
+compares the queue with the count plus one. A cell linked in the cycle comes
+from a flag of the queue unit, registered there on its own
+(``queue_uc_linked``), which is ORed after the register. The ready therefore
+equals the compare of the queue's present count with the picks held in every
+cycle, and an assertion holds this.
 
 The output requests a read while the cells in use and the reads chosen and
 not yet granted leave one of its two prefetch cells free. Cells fill and
@@ -619,20 +639,17 @@ queues.
      -
    * - ``t + 9``
      -
-     - Queue shown ready to the scheduler
+     - Queue shown ready to the scheduler, pick of the cell
    * - ``t + 10``
      -
-     - Pick of the cell
+     - Cell of the pick found, from the queue's head
    * - ``t + 11``
      -
-     - Cell of the pick found, from the queue's head
+     - Read chosen by its lane
    * - ``t + 12``
      -
-     - Read chosen by its lane
-   * - ``t + 13``
-     -
      - Read starts, next pointer and reference count read, head moved
-   * - ``t + 15``
+   * - ``t + 14``
      -
      - Beat 0 in the prefetch and on its way to the link
 
@@ -902,6 +919,43 @@ driven by zero in the top.
      - A cell was discarded because its output link was not UP
    * - ``entry_drop``
      - An entry found the output entry queue full
+
+Latency
+-------
+
+The time that a cell or an entry spends in the PE adds to the credit loop of
+the fabric, because every request and grant crosses a PE and every granted
+cell does. The figures below are measured at the PCS ports at light load,
+from beat 0 of a unicast cell arriving to beat 0 leaving, and from the
+control beat that carries an addressed entry to the control beat that
+carries it on. A cell also waits for its input's phase slot and for its
+output's, so the test meets every alignment of the frames and the table
+gives the shortest latency and the mean over them. Every addressed type
+takes the same path and has the same latency.
+
+.. list-table:: Latency at light load in cycles (``pe_top_latency_*``)
+   :header-rows: 1
+
+   * - Links
+     - Cell, shortest
+     - Cell, mean
+     - Entry, shortest
+   * - 4
+     - 23
+     - 31.68
+     - 10
+   * - 16
+     - 23
+     - 30.47
+     - 10
+   * - 64
+     - 26
+     - 33.54
+     - 11
+
+At 64 links the read choice takes three cycles more, and the arbiter trees
+of the entry switch one more. The tests fail when a shortest latency
+differs from the table.
 
 Assertions
 ----------

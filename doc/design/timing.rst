@@ -152,17 +152,17 @@ was measured on its own branch of the work just before it was merged.
        boundary's valid register
    * - ``ats_pe_buffer_output``
      - ``CELL_GROUPS=64 ROW_WIDTH=6 COUNT_WIDTH=13``
-     - 15,479
+     - 15,535
      - 4,276
-     - 2,294.0
-     - 870.2
+     - 2,300.0
+     - 794.0
      - A multicast head entry through the segment count to the pop port
    * - ``ats_pe_buffer_queues``
      - ``NUM_OUTPUTS=64 LANES=8 PTR_WIDTH=12 COUNT_WIDTH=13``
-     - 409,478
-     - 43,008
-     - 56,780.6
-     - 22.7
+     - 407,895
+     - 43,520
+     - 56,842.4
+     - 17.4
      - A lane's queue through the queue match and the first cell's select
        to a queue head
    * - ``ats_pe_buffer_alloc``
@@ -189,8 +189,12 @@ stops, not at the choice, which keeps the count off the choice path. The
 read arbiter, the output and the queue unit were measured on the present
 RTL with ``make synth NPROC=2 SYNTH_BUILDS=rtl/pe.f:UNIT`` and the
 parameters in the table. In the output, a class's unicast ready is a
-register, because the pick is taken into a register of its own and its
-cell is found a cycle later.
+register loaded with the compare as it will stand in the next cycle, and
+the queue unit's registered flag of a cell linked is ORed after it, so the
+ready adds no cycle. Taken straight from the queue's enqueue flag, that
+flag loaded the head and tail enables, and the queue unit missed by
+128.0 ps. The layout estimate meets the clock by 7 ps in the queue unit
+and by 520 ps in the output.
 
 The flat PE top at 64 links (``make synth``) missed by 297.5 ps, and five
 groups of its failing paths lay in the buffer and the output scheduler.
@@ -199,7 +203,7 @@ and unload):
 
 * A queue count reached every output scheduler's round robin through the
   ready compare (-297.5 ps). The ready of each class is now registered in
-  the buffer output.
+  the buffer output, computed a cycle ahead.
 * A lane's input reached a queue count through the queue choice and the
   count sum (-228.4 ps). A count is now held as the count before and the
   last change, so the lanes reach a small sum only.
@@ -577,8 +581,16 @@ these:
   flags zero while an input is empty. Its tree arbiters grant only while
   the chosen request stands (the arbiter's ``CHECK_HELD`` option), which
   replaces a read of the requests by the winner's index. The drop flags are
-  registered. An entry thus reaches its output queue a cycle later, and
-  its drop is counted a cycle later.
+  registered, so a drop is counted a cycle later.
+* The entry switch checks the route of every FI once beside the lookups,
+  and an entry that finds its input queue empty requests its output from
+  the input register, so the input register adds no cycle to an entry's
+  way through the PE. The unit now meets the clock by 51.4 ps at 64 links
+  (layout estimate by 32 ps, 59,276.9 um2 and 63,488 registers) and by
+  554.6 ps at 16 links (estimate by 390 ps). With the pop of the last
+  entry in that request's condition, as at 16 links, it missed by 1.1 ps
+  at 64 links, and a bypass of the output queue met the layout estimate by
+  3 ps only.
 
 Hierarchical synthesis
 ----------------------
@@ -1225,8 +1237,7 @@ Fixes
 
 Every fix keeps the function at the unit's ports and its latency, except
 the two boundary registers of the FI top, which add a cycle between units,
-and the entry switch's input and drop registers, which add a cycle to an
-entry's way through the PE and to its drop count. The unit
+and the entry switch's drop registers, which add a cycle to its drop count. The unit
 tests of each unit were run after its fixes and all pass.
 
 .. list-table:: Paths fixed in the RTL
