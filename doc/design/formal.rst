@@ -204,15 +204,15 @@ to the free ring one cycle after that. A unicast read holds the last
 reference, so its row is freed exactly two cycles after the grant.
 
 A cell is linked eight cycles after its write starts and granted its read
-five cycles after that, one of them for the output to find the cell of its
-pick and one for its registered ready flag, so the first grant comes at
-step 15 and the first release at step 17. An assertion in a clocked block
-is reported one step after the cycle it checks, so the release of a watched
-row shows in frame 18 (``reach_release``). Both tasks run ``abc bmc3`` to a
-depth of 22 cycles, frames 0 to 21, so the release assertions are checked
-on that release and on the frames after it. ``formal/run.sh`` fails before
-any proof runs when a reach task's depth differs from its ``bmc`` task's,
-and a change that moves a reach target past the depth fails its reach task.
+four cycles after that, one of them for the output to find the cell of its
+pick, so the first grant comes at step 14 and the first release at step 16.
+An assertion in a clocked block is reported one step after the cycle it
+checks, so the release of a watched row shows in frame 17
+(``reach_release``). Both tasks run ``abc bmc3`` to a depth of 22 cycles,
+frames 0 to 21, so the release assertions are checked on that release and
+on the frames after it. ``formal/run.sh`` fails before any proof runs when
+a reach task's depth differs from its ``bmc`` task's, and a change that
+moves a reach target past the depth fails its reach task.
 The order assertion is
 not exercised, because the second read of one queue lies beyond the depth,
 and row reuse (a freed row goes to the end of its group's free ring, behind
