@@ -410,13 +410,13 @@ that run and vary by a factor of two or more with the load.
      - bmc, abc bmc3
      - 22
      - pass
-     - 59 s
+     - 73 s
    * - ``pe_buffer``
      - ``reach_release``
      - bmc, abc bmc3
      - 22
-     - reached, frame 18
-     - 42 s
+     - reached, frame 17
+     - 49 s
    * - ``credit``
      - ``bmc``
      - bmc, abc bmc3
