@@ -1535,6 +1535,12 @@ then takes these optional keys:
      - none
      - The reason the test fails. Its failure is reported as a known issue
        and does not fail the run.
+   * - ``fails``
+     - none
+     - With ``known``, a regular expression (Python syntax) that gives the
+       listed failure. The failure is then known only if the run has at
+       least one error line and every error line matches the expression.
+       Any other error line, a run without one and a time-out fail the test.
    * - ``timeout``
      - 300
      - Wall-clock limit of one run in seconds. A four-state run has 120 s
@@ -1549,6 +1555,14 @@ then takes these optional keys:
      - 1 for a test whose filelist holds a synthesized netlist, which the
        four-state simulator then runs with the cell models' timing blocks
        off (see `Gate-level runs`_).
+
+An error line is one that starts with ``ERROR`` or ``FATAL`` (after the
+cycle number in brackets, if any) or that the simulator's failure pattern
+matches. The lines that only close a failed run are left out: those holding
+``TEST FAILED`` and those that give the number of errors (``failed with N
+errors``). A ``known`` line without ``fails`` takes any failure as the listed
+one. ``python3 scripts/run_tests.py --self-test`` checks these verdicts on
+made-up logs and exits non-zero on a wrong one.
 
 Without ``ci_sims``, CI runs a test in Verilator when ``sims`` allows it. A
 test listed for the four-state simulator alone runs there in CI, unless a

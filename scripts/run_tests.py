@@ -21,7 +21,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TOOLS_MAKEFILE = REPO / "tools" / "tools.mk"
 SIMULATORS = ("verilator", "sim")
-TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "timeout", "opt", "netlist"}
+TEST_KEYS = {"sims", "ci_sims", "plusargs", "known", "fails", "timeout", "opt", "netlist"}
 DEFAULT_TIMEOUT = 300
 DEFAULT_BUILD_TIMEOUT = 1800
 SIM_COMPILE_ALLOWANCE = 120
@@ -29,6 +29,9 @@ PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 BAD_PCH = re.compile(r"PCH files were found, but they were invalid")
 VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 NO_SPACE = re.compile(r"No space left on device")
+# Error lines of a run, and the closing lines that only repeat that it failed
+ERROR_LINE = re.compile(r"^\s*(\[\d+\]\s*)?(ERROR|FATAL)\b")
+VERDICT_LINE = re.compile(r"TEST FAILED|\bfailed with \d+ errors?\b")
 HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
 HIER_OUTPUT_GROUPS = 8
 ESTIMATES = REPO / "dv" / "run_times.tsv"
@@ -115,6 +118,7 @@ class Test:
     sims: tuple = SIMULATORS
     plusargs: list = field(default_factory=list)
     known: str = ""
+    fails: object = None
     timeout: int = DEFAULT_TIMEOUT
     ci_sims: tuple = ()
     regress_only: bool = False
@@ -172,12 +176,22 @@ def parse_test_line(words, source):
             if not value.strip():
                 raise ListError(f"{source}: known= needs a reason")
             test.known = value.strip()
+        elif key == "fails":
+            # Pattern that every error line of the listed failure matches
+            if not value:
+                raise ListError(f"{source}: fails= needs a pattern")
+            try:
+                test.fails = re.compile(value)
+            except re.error as error:
+                raise ListError(f"{source}: bad fails pattern: {error}")
         elif key == "timeout":
             if not value.isdigit() or int(value) == 0:
                 raise ListError(f"{source}: bad timeout '{value}'")
             test.timeout = int(value)
     if not set(test.ci_sims) <= set(test.sims):
         raise ListError(f"{source}: ci_sims names a simulator that sims leaves out")
+    if test.fails is not None and not test.known:
+        raise ListError(f"{source}: fails= needs known=")
     return test
 
 
@@ -465,6 +479,77 @@ def judge(exit_code, timed_out, timeout, log_path, fail_pattern):
     return ""
 
 
+def unlisted_failure(text, listed, fail_pattern):
+    """Return the first error line of a log that the listed failure does not explain, if any.
+
+    The lines that only close a failed run are left out. A log with no
+    error line left has not failed in the listed way either.
+    """
+    errors = [line.strip() for line in text.splitlines()
+              if (ERROR_LINE.search(line) or fail_pattern.search(line)) and not VERDICT_LINE.search(line)]
+    if not errors:
+        return "no error line of the listed failure"
+    for line in errors:
+        if not listed.search(line):
+            return line
+    return ""
+
+
+def classify(test, reason, log_text, fail_pattern, timed_out=False):
+    """Return the status of a run and its reason."""
+    if not reason:
+        return "PASS", ""
+    if not test.known:
+        return "FAIL", reason
+    if test.fails is None:
+        return "KNOWN", reason
+    if timed_out:
+        return "FAIL", f"{reason}, not the listed failure"
+    other = unlisted_failure(log_text or "", test.fails, fail_pattern)
+    if other:
+        return "FAIL", f"failed otherwise than listed: {other}"
+    return "KNOWN", reason
+
+
+def self_test():
+    """Classify made-up logs of a listed failure; return the number of wrong verdicts."""
+    line = ('demo tb tb.f plusargs="+test=demo" known="misses its target" '
+            'fails="throughput [0-9.]+, target 0\\.97$"')
+    test = parse_test_line(shlex.split(line), "self-test")
+    closing = ("ERROR: fabric test demo failed with 1 errors\n"
+               "[9] %Fatal: tb.sv:9: Assertion failed in TOP.tb: TEST FAILED\n")
+    target = "[5] ERROR: [5] throughput 0.9391, target 0.97\n"
+    floor = "ERROR: [5] throughput 0.9391 is below the floor of 0.9456\n"
+    failed = "exit code 1"
+    cases = [
+        ("the listed failure alone", target + closing, failed, False, "KNOWN"),
+        ("the listed failure and the floor", target + floor + closing, failed, False, "FAIL"),
+        ("the floor alone", floor + closing, failed, False, "FAIL"),
+        ("a watchdog", "ERROR: cycle watchdog at 400000 cycles in demo\n" + closing, failed, False, "FAIL"),
+        ("no error line", "", failed, False, "FAIL"),
+        ("a time-out", target, "timed out after 14400 s", True, "FAIL"),
+        ("a pass", "TEST PASSED\n", "", False, "PASS"),
+    ]
+    wrong = 0
+    for name, text, reason, timed_out, expected in cases:
+        status, why = classify(test, reason, text, VERILATOR_FAIL, timed_out)
+        verdict = "ok" if status == expected else "WRONG"
+        wrong += status != expected
+        print(f"  {verdict:5} {name}: {status} (expected {expected}){': ' + why if why else ''}", flush=True)
+    bare = parse_test_line(shlex.split('demo tb tb.f known="misses its target"'), "self-test")
+    status, _ = classify(bare, "exit code 1", floor, VERILATOR_FAIL)
+    print(f"  {'ok' if status == 'KNOWN' else 'WRONG':5} a listed failure without a pattern: {status} (expected KNOWN)")
+    wrong += status != "KNOWN"
+    for bad in ('demo tb tb.f fails="x"', 'demo tb tb.f known="k" fails="("', 'demo tb tb.f known="k" fails='):
+        try:
+            parse_test_line(shlex.split(bad), "self-test")
+            print(f"  WRONG accepted the line {bad}")
+            wrong += 1
+        except ListError as error:
+            print(f"  ok    refused the line {bad}: {error}")
+    return wrong
+
+
 # Runner
 
 class Runner:
@@ -646,7 +731,7 @@ class Runner:
     def run_verilator(self, test, directory):
         binary, error, build_log = self.verilator_build(test)
         if error:
-            return error, build_log, 0.0, 0.0
+            return error, build_log, 0.0, 0.0, False
         log_path = directory / "run.log"
         command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
         if self.covered(test):
@@ -654,7 +739,8 @@ class Runner:
         command += test.plusargs
         with self.slot():
             exit_code, timed_out, cpu, seconds = run_logged(command, self.root, log_path, test.timeout)
-        return judge(exit_code, timed_out, test.timeout, log_path, VERILATOR_FAIL), log_path, cpu, seconds
+        reason = judge(exit_code, timed_out, test.timeout, log_path, VERILATOR_FAIL)
+        return reason, log_path, cpu, seconds, timed_out
 
     def run_simulator(self, test, directory):
         # Every run of a testbench names the same filelist, which is part of
@@ -665,7 +751,7 @@ class Runner:
             with self.lock:
                 filelist = write_filelist(test, self.root, build, "sim")
         except ListError as error:
-            return str(error), None, 0.0, 0.0
+            return str(error), None, 0.0, 0.0, False
         cache.mkdir(parents=True, exist_ok=True)
         log_path = directory / "run.log"
         command = [
@@ -697,7 +783,8 @@ class Runner:
             finally:
                 self.compile_done(compiled, key)
                 self.free_cache(test, key, cache)
-        return judge(exit_code, timed_out, limit, log_path, self.sim_fail_pattern), log_path, cpu, seconds
+        reason = judge(exit_code, timed_out, limit, log_path, self.sim_fail_pattern)
+        return reason, log_path, cpu, seconds, timed_out
 
     def compile_done(self, compiled, key):
         with self.lock:
@@ -736,18 +823,22 @@ class Runner:
             shutil.rmtree(directory)
         directory.mkdir(parents=True)
         cpu = running = 0.0
+        timed_out = False
         try:
             if sim == "verilator":
-                reason, log_path, cpu, running = self.run_verilator(test, directory)
+                reason, log_path, cpu, running, timed_out = self.run_verilator(test, directory)
             else:
-                reason, log_path, cpu, running = self.run_simulator(test, directory)
+                reason, log_path, cpu, running, timed_out = self.run_simulator(test, directory)
         except Exception as error:  # a crash of the runner fails the test
             reason, log_path = f"runner error: {error!r}", None
         seconds = time.monotonic() - start
-        if reason:
-            status = "KNOWN" if test.known else "FAIL"
-        else:
-            status = "PASS"
+
+        # A listed failure with a pattern is known only while its log fails that way
+        text = ""
+        if reason and test.fails is not None and log_path and Path(log_path).is_file():
+            text = Path(log_path).read_text(errors="replace")
+        fail_pattern = VERILATOR_FAIL if sim == "verilator" else self.sim_fail_pattern
+        status, reason = classify(test, reason, text, fail_pattern, timed_out)
         self.record("run", sim, test.name, test.filelist, running, cpu, status)
         log = str(Path(log_path).relative_to(REPO)) if log_path and Path(log_path).is_relative_to(REPO) else str(log_path or "")
         return Result(test, sim, status, seconds, reason, log)
@@ -989,11 +1080,18 @@ def main():
                         help="run these tests, comma-separated, in this order (in place of --filter)")
     parser.add_argument("--estimates", default=str(ESTIMATES), metavar="TIMES",
                         help="times.tsv of an earlier run, which orders the builds and runs longest first")
+    parser.add_argument("--self-test", action="store_true",
+                        help="check the verdicts on listed failures against made-up logs, and exit")
     parser.add_argument("--plan", action="store_true",
                         help="run nothing, and give the processor and wall time of the run from --estimates")
     args = parser.parse_args()
     signal.signal(signal.SIGINT, stop_all)
     signal.signal(signal.SIGTERM, stop_all)
+    if args.self_test:
+        print("Runner self-test of listed failures", flush=True)
+        wrong = self_test()
+        print(f"self-test {'passed' if not wrong else f'failed with {wrong} wrong verdicts'}")
+        return 1 if wrong else 0
 
     # Keep the settings of a calling make away from the builds' own make
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
@@ -1028,6 +1126,8 @@ def main():
     if args.list:
         for test in tests:
             notes = f" known: {test.known}" if test.known else ""
+            if test.fails is not None:
+                notes += f" (fails: {test.fails.pattern})"
             ci = ",".join(ci_simulators(test, tests)) or "none"
             print(f"{test.name:32} {test.top:28} {test.filelist} [{','.join(test.sims)}] ci:{ci}{notes}")
         for error in list_errors:
