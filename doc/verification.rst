@@ -951,7 +951,10 @@ port in ``tuser``.
        in the same window. ``+min_length`` and ``+max_length`` set other
        packet sizes. A host leaves one idle cycle after every packet unless
        ``+back_to_back=1`` is given, which the 64-byte run needs because its
-       packets are one transfer long.
+       packets are one transfer long. ``+floor`` gives the figure that the
+       known issues list for a missed target, and the run also fails below
+       it. Only ``fabric_throughput`` is given one, on its list line, because
+       the 64-byte and 1,500-byte runs have no figure on the present design.
    * - Fairness: each source within 2% of its weight
      - ``fabric_fairness``, ``fabric_fairness_full_rate``,
        ``fabric_fairness_near_share``

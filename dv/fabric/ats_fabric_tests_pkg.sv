@@ -1997,6 +1997,8 @@ package ats_fabric_tests_pkg;
       longint offered;
       longint delivered;
       real ratio;
+      real floor;
+      string floor_text;
       traffic = new(env.seed, env.num_fi);
 
       // Only the ports of the first sending_fi FIs offer, so that +sending_fi=1
@@ -2039,6 +2041,13 @@ package ats_fabric_tests_pkg;
                ratio
                ));
       env.check(ratio >= 0.97, $sformatf("throughput %.4f, target 0.97", ratio));
+
+      // Hold the figure that the known issues give for a missed target
+      if ($value$plusargs("floor=%s", floor_text)) begin
+        floor = floor_text.atoreal();
+        if (floor <= 0.0) env.fail($sformatf("+floor=%s is no throughput figure", floor_text));
+        env.check(ratio >= floor, $sformatf("throughput %.4f is below the floor of %.4f", ratio, floor));
+      end
       env.cycles(3000);
       env.stop_traffic();
       env.drain(30000);
