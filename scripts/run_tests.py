@@ -31,7 +31,7 @@ VERILATOR_FAIL = re.compile(r"%(Error|Fatal)\b|Assertion failed")
 NO_SPACE = re.compile(r"No space left on device")
 # Error lines of a run, and the closing lines that only repeat that it failed
 ERROR_LINE = re.compile(r"^\s*(\[\d+\]\s*)?(ERROR|FATAL)\b")
-VERDICT_LINE = re.compile(r"TEST FAILED|\bfailed with \d+ errors?\b")
+VERDICT_LINE = re.compile(r"TEST FAILED|\bfailed with \d+ errors?\b|Verilog \$stop$")
 HIER_BLOCK = re.compile(r"^\s*hier_block\b", re.MULTILINE)
 HIER_OUTPUT_GROUPS = 8
 ESTIMATES = REPO / "dv" / "run_times.tsv"
@@ -517,7 +517,8 @@ def self_test():
             'fails="throughput [0-9.]+, target 0\\.97$"')
     test = parse_test_line(shlex.split(line), "self-test")
     closing = ("ERROR: fabric test demo failed with 1 errors\n"
-               "[9] %Fatal: tb.sv:9: Assertion failed in TOP.tb: TEST FAILED\n")
+               "[9] %Fatal: tb.sv:9: Assertion failed in TOP.tb: TEST FAILED\n"
+               "%Error: tb.sv:9: Verilog $stop\n")
     target = "[5] ERROR: [5] throughput 0.9391, target 0.97\n"
     floor = "ERROR: [5] throughput 0.9391 is below the floor of 0.9456\n"
     failed = "exit code 1"
