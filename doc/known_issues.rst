@@ -267,6 +267,15 @@ cycles. Both now happen outside the window, which has not been run yet.
        points to the VOQ scheduler and the spray (how they choose among the
        destinations that hold credit) or to the pool size. The 1,500-byte
        and 64-byte runs have not been repeated on the present RTL.
+       The figures above were measured before the timing fixes. On the
+       present RTL ``fabric_throughput`` delivers 82,910,395 of the
+       88,288,310 offered bytes (0.9391), below the 0.9456 floor on its
+       list line, so ``make long`` fails it. The run is bound by credit, and
+       the fixes added a cycle to the request, grant and cell legs of the
+       credit loop in the PE (``fabric_loop_latency``). In the window its
+       credit loop, from a grant leaving the destination to the arrival of
+       its first cell there, took 133 cycles at the least and 210 on
+       average.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
      - Missed in both cases. In the second case (``fabric_isolation``, four

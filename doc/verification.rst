@@ -636,6 +636,22 @@ repeated with assertion failures counted but not stopping the run.
        traffic, and after it has drained with every copy delivered.
      - unmapped read, refused read next to counters holding counts
      - Passes in both simulators (seed 1).
+   * - ``fabric_loop_latency``
+     - Every host port offers 30 transfers per thousand cycles of class-0
+       packets of 64 to 1,500 bytes to random destinations for 20,000
+       cycles, and the fabric drains. The legs of the credit loop are timed
+       at the FIs' ports from the first packet to the end of the drain (see
+       `Credit loop legs`_). Every packet must arrive, every leg must have
+       been timed, every request must have been answered by a grant of its
+       total, no source may send a cell beyond the grants it received, and
+       the round trip and the credit loop must each stay within the 382
+       cycles of credit lifetime that the pool covers at the destination's
+       full drain rate (credit protocol chapter, Grants).
+     - credit loop at light load
+     - Passes in Verilator (seed 1). The shortest legs were 43 cycles for
+       a request, 43 for a grant, 29 from a grant to its first cell, 56 for
+       a cell, 50 from the last cell to its packet, 111 for the round trip
+       and 129 for the credit loop, whose longest was 175.
    * - ``fabric_strict_hold``
      - Review case DR-4. Ports 1 to 3 of FI 1 send 9,216-byte packets in
        classes 6 and 7 to FIs 2 and 3 at full rate, and 1,500 cycles later
@@ -1046,6 +1062,55 @@ gives the addressed entries per control-slot beat (at most three), the share
 of slot beats with all three addressed positions used, the extra control
 beats per link and frame with their addressed entries, and the entries the
 PEs dropped (``ENTRY_DROP``).
+
+Credit loop legs
+~~~~~~~~~~~~~~~~
+
+The throughput run and ``fabric_loop_latency`` time the legs of the credit
+loop at the FIs' plane links and host ports, and print the samples, minimum,
+mean, 99th percentile and maximum of each leg in cycles. The throughput run
+keeps the legs that end inside its window. A cycle is the one in which the
+receiving chip or host samples the beat. Entries and cells are decoded from
+the link format, and only entries with no flag set are timed. A REQUEST or
+GRANT is timed by the first time its total is seen, so a refresh of the same
+total is not timed again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leg
+     - From
+     - To
+   * - Request
+     - A new ``req_total`` on an up link of the source FI
+     - The same total on a down link of the destination FI
+   * - Grant
+     - A new ``grant_total`` on an up link of the destination FI
+     - The same total on a down link of the source FI
+   * - Grant to cell
+     - The grant's arrival at the source FI
+     - Beat 0 of the first cell that the grant covers on an up link
+   * - Cell
+     - Beat 0 of a unicast cell on an up link of the source FI
+     - Its beat 0 on a down link of the destination FI
+   * - Egress
+     - Beat 0 of the last cell that holds a chunk of a packet, on a down
+       link of the destination FI
+     - The packet's first transfer at its host port
+   * - Round trip
+     - A new ``req_total`` on an up link of the source FI
+     - The first grant at the source FI whose total reaches it
+   * - Credit loop
+     - A new ``grant_total`` on an up link of the destination FI
+     - Beat 0 of the first cell that the grant covers, on a down link of
+       the destination FI
+
+The cells a source sends are charged to its grants in the order the grants
+arrived, and the cells it returns (``ret_total`` of its STATUS entries) to
+the oldest grant. The grant-to-cell leg and the credit loop are therefore
+exact only while no credit is returned, which holds at light load. The
+report also gives the requests not yet answered and the cells sent beyond
+the grants seen.
 
 Assumptions
 -----------
@@ -1562,8 +1627,9 @@ then takes these optional keys:
 An error line is one that starts with ``ERROR`` or ``FATAL`` (after the
 cycle number in brackets, if any) or that the simulator's failure pattern
 matches. The lines that only close a failed run are left out: those holding
-``TEST FAILED`` and those that give the number of errors (``failed with N
-errors``). A ``known`` line without ``fails`` takes any failure as the listed
+``TEST FAILED``, those that give the number of errors (``failed with N
+errors``) and Verilator's ``Verilog $stop`` that follows them. A ``known``
+line without ``fails`` takes any failure as the listed
 one. ``python3 scripts/run_tests.py --self-test`` checks these verdicts on
 made-up logs and exits non-zero on a wrong one.
 

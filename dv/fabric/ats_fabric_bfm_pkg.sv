@@ -319,6 +319,306 @@ package ats_fabric_bfm_pkg;
     READY_NEVER
   } ready_mode_e;
 
+  // Legs of the credit loop, timed at the FIs' plane link and host ports.
+  // A cycle is the one in which the receiving chip or host samples the beat.
+  // Flows are keyed 512 x destination + 8 x source + class, as in the lanes.
+  // The cells a source sends are charged to its grants in order, and the
+  // cells it returns (STATUS ret_total) to the oldest grant, so the wait at
+  // the source is exact only while no credit is returned.
+  class ats_fab_loop_probe;
+    static ats_fab_loop_probe probe;
+
+    // Samples, kept while measuring
+    bit measuring;
+    longint request_leg[$];
+    longint grant_leg[$];
+    longint source_leg[$];
+    longint cell_leg[$];
+    longint egress_leg[$];
+    longint round_trip[$];
+    longint credit_loop[$];
+    longint unmatched_cells;
+
+    // Newest totals seen leaving and arriving, by flow
+    local int request_out[int];
+    local int request_in[int];
+    local int grant_out[int];
+    local int grant_in[int];
+    local int returned[int];
+
+    // Requests and grants on their way, and requests waiting for an answer
+    local int request_total[int][$];
+    local longint request_left[int][$];
+    local int grant_total[int][$];
+    local longint grant_left[int][$];
+    local int answer_target[int][$];
+    local longint answer_left[int][$];
+
+    // Grants at the source with cells still to send
+    local int grant_cells[int][$];
+    local longint grant_arrival[int][$];
+    local longint grant_issue[int][$];
+    local bit grant_started[int][$];
+
+    // Cells in flight by flow and sequence number, and the latest cell
+    // arrival of every packet not yet delivered
+    local longint cell_sent_at[longint];
+    local longint cell_issue[longint];
+    local longint packet_arrival[int unsigned];
+
+    static function bit ahead(int value, int base);
+      return ((value - base) & 16'h3FFF) inside {[1 : 8191]};
+    endfunction
+
+    local function void keep(ref longint samples[$], input longint value);
+      if (measuring) samples.push_back(value);
+    endfunction
+
+    // A control beat that an FI sends on an up link
+    function void control_sent(int fi, logic [255:0] data, longint cycle);
+      for (int k = 0; k < 4; k++) begin
+        ctrl_entry_t entry;
+        addr_entry_t addressed;
+        entry = data[56*k+:56];
+        addressed = entry.body;
+        if (int'(entry.entry_type) < 8 || addressed.flags != '0) continue;
+        case (int'(entry.entry_type))
+          8: request_sent(addressed, cycle);
+          9: status_sent(addressed);
+          10: grant_sent(addressed, cycle);
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // A control beat that an FI receives on a down link
+    function void control_arrived(int fi, logic [255:0] data, longint cycle);
+      for (int k = 0; k < 4; k++) begin
+        ctrl_entry_t entry;
+        addr_entry_t addressed;
+        entry = data[56*k+:56];
+        addressed = entry.body;
+        if (int'(entry.entry_type) < 8 || addressed.flags != '0) continue;
+        if (int'(entry.entry_type) == 8) request_arrived(addressed, cycle);
+        else if (int'(entry.entry_type) == 10) grant_arrived(addressed, cycle);
+      end
+    endfunction
+
+    local function void request_sent(addr_entry_t addressed, longint cycle);
+      request_payload_t request;
+      int flow;
+      int total;
+      request = addressed.payload;
+      flow = 512 * int'(addressed.dst_fi) + 8 * int'(addressed.src_fi) + int'(addressed.traffic_class);
+      total = int'(request.req_total);
+      if (request_out.exists(flow) && !ahead(total, request_out[flow])) return;
+      request_out[flow] = total;
+      request_total[flow].push_back(total);
+      request_left[flow].push_back(cycle);
+
+      answer_target[flow].push_back(total);
+      answer_left[flow].push_back(cycle);
+    endfunction
+
+    local function void request_arrived(addr_entry_t addressed, longint cycle);
+      request_payload_t request;
+      int flow;
+      int total;
+      request = addressed.payload;
+      flow = 512 * int'(addressed.dst_fi) + 8 * int'(addressed.src_fi) + int'(addressed.traffic_class);
+      total = int'(request.req_total);
+      if (request_in.exists(flow) && !ahead(total, request_in[flow])) return;
+      request_in[flow] = total;
+      while (request_total[flow].size() > 0 && !ahead(request_total[flow][0], total)) begin
+        if (request_total[flow][0] == total) keep(request_leg, cycle - request_left[flow][0]);
+        void'(request_total[flow].pop_front());
+        void'(request_left[flow].pop_front());
+      end
+    endfunction
+
+    // The sender of a grant is the destination, and dst_fi its source
+    local function void grant_sent(addr_entry_t addressed, longint cycle);
+      grant_payload_t grant;
+      int flow;
+      int total;
+      grant = addressed.payload;
+      flow = 512 * int'(addressed.src_fi) + 8 * int'(addressed.dst_fi) + int'(addressed.traffic_class);
+      total = int'(grant.grant_total);
+      if (grant_out.exists(flow) ? !ahead(total, grant_out[flow]) : total == 0) return;
+      grant_out[flow] = total;
+      grant_total[flow].push_back(total);
+      grant_left[flow].push_back(cycle);
+    endfunction
+
+    local function void grant_arrived(addr_entry_t addressed, longint cycle);
+      grant_payload_t grant;
+      int flow;
+      int total;
+      int previous;
+      longint issue;
+      grant = addressed.payload;
+      flow = 512 * int'(addressed.src_fi) + 8 * int'(addressed.dst_fi) + int'(addressed.traffic_class);
+      total = int'(grant.grant_total);
+      previous = grant_in.exists(flow) ? grant_in[flow] : 0;
+      if (!ahead(total, previous)) return;
+      grant_in[flow] = total;
+
+      // Leg from the destination
+      issue = -1;
+      while (grant_total[flow].size() > 0 && !ahead(grant_total[flow][0], total)) begin
+        if (grant_total[flow][0] == total) begin
+          issue = grant_left[flow][0];
+          keep(grant_leg, cycle - issue);
+        end
+        void'(grant_total[flow].pop_front());
+        void'(grant_left[flow].pop_front());
+      end
+
+      // Requests whose total it reaches
+      while (answer_target[flow].size() > 0 && !ahead(answer_target[flow][0], total)) begin
+        keep(round_trip, cycle - answer_left[flow][0]);
+        void'(answer_target[flow].pop_front());
+        void'(answer_left[flow].pop_front());
+      end
+
+      // Cells it gives the source
+      grant_cells[flow].push_back((total - previous) & 16'h3FFF);
+      grant_arrival[flow].push_back(cycle);
+      grant_issue[flow].push_back(issue);
+      grant_started[flow].push_back(1'b0);
+    endfunction
+
+    // Cells a source gives back, charged to its oldest grants
+    local function void status_sent(addr_entry_t addressed);
+      status_payload_t status;
+      int flow;
+      int total;
+      int count;
+      status = addressed.payload;
+      flow = 512 * int'(addressed.dst_fi) + 8 * int'(addressed.src_fi) + int'(addressed.traffic_class);
+      total = int'(status.ret_total);
+      if (!returned.exists(flow)) begin
+        returned[flow] = total;
+        return;
+      end
+      if (!ahead(total, returned[flow])) return;
+      count = (total - returned[flow]) & 16'h3FFF;
+      returned[flow] = total;
+      while (count > 0 && grant_cells[flow].size() > 0) begin
+        int taken;
+        taken = count < grant_cells[flow][0] ? count : grant_cells[flow][0];
+        grant_cells[flow][0] -= taken;
+        count -= taken;
+        if (grant_cells[flow][0] == 0) drop_grant(flow);
+      end
+    endfunction
+
+    local function void drop_grant(int flow);
+      void'(grant_cells[flow].pop_front());
+      void'(grant_arrival[flow].pop_front());
+      void'(grant_issue[flow].pop_front());
+      void'(grant_started[flow].pop_front());
+    endfunction
+
+    static function longint cell_key(header_fields_t h);
+      return 4096 * longint'(512 * h.dest + 8 * h.src_fi + h.traffic_class) + h.seq;
+    endfunction
+
+    // Beat 0 of a unicast cell that an FI sends on an up link
+    function void cell_sent(int fi, logic [127:0] header, longint cycle);
+      header_fields_t h;
+      int flow;
+      longint key;
+      h = decode_header(header);
+      if (h.cell_type != 1) return;
+      flow = 512 * h.dest + 8 * h.src_fi + h.traffic_class;
+      key = cell_key(h);
+      cell_sent_at[key] = cycle;
+      cell_issue.delete(key);
+      if (grant_cells[flow].size() == 0) begin
+        unmatched_cells++;
+        return;
+      end
+      if (!grant_started[flow][0]) begin
+        grant_started[flow][0] = 1'b1;
+        keep(source_leg, cycle - grant_arrival[flow][0]);
+        if (grant_issue[flow][0] >= 0) cell_issue[key] = grant_issue[flow][0];
+      end
+      grant_cells[flow][0]--;
+      if (grant_cells[flow][0] == 0) drop_grant(flow);
+    endfunction
+
+    // A whole unicast cell that an FI receives on a down link, by the cycle of its beat 0
+    function void cell_arrived(int fi, ats_fab_cell_record record, longint cycle);
+      header_fields_t h;
+      int unsigned ids[$];
+      longint key;
+      h = record.header();
+      if (h.cell_type != 1) return;
+      key = cell_key(h);
+      if (cell_sent_at.exists(key)) begin
+        keep(cell_leg, cycle - cell_sent_at[key]);
+        cell_sent_at.delete(key);
+      end
+      if (cell_issue.exists(key)) begin
+        keep(credit_loop, cycle - cell_issue[key]);
+        cell_issue.delete(key);
+      end
+      record.chunk_ids(ids);
+      foreach (ids[i]) packet_arrival[ids[i]] = cycle;
+    endfunction
+
+    // First transfer of a packet at a host port
+    function void packet_left(ats_fab_rx_packet rx);
+      int unsigned id;
+      id = rx.id();
+      if (!packet_arrival.exists(id)) return;
+      keep(egress_leg, rx.first_cycle - packet_arrival[id]);
+      packet_arrival.delete(id);
+    endfunction
+
+    // Requests sent that no grant has answered yet
+    function int unanswered();
+      int count;
+      count = 0;
+      foreach (answer_target[flow]) count += answer_target[flow].size();
+      return count;
+    endfunction
+
+    static function longint mean(longint samples[$]);
+      longint sum;
+      if (samples.size() == 0) return 0;
+      sum = 0;
+      foreach (samples[i]) sum += samples[i];
+      return (sum + samples.size() / 2) / samples.size();
+    endfunction
+
+    static function longint smallest(longint samples[$]);
+      longint low[$];
+      low = samples.min();
+      return low.size() > 0 ? low[0] : 0;
+    endfunction
+
+    static function string leg_line(string leg, longint samples[$]);
+      return $sformatf(
+          "loop: %s: %0d samples, min %0d, mean %0d, p99 %0d, max %0d", leg, samples.size(),
+          smallest(samples), mean(samples), percentile(samples, 99), percentile(samples, 100));
+    endfunction
+
+    function void report(string title);
+      $display("[%s] loop legs in cycles", title);
+      $display(leg_line("request, source up link to destination down", request_leg));
+      $display(leg_line("grant, destination up link to source down", grant_leg));
+      $display(leg_line("grant arrival to its first cell sent", source_leg));
+      $display(leg_line("cell, source up link to destination down", cell_leg));
+      $display(leg_line("last cell arrival to the packet at its port", egress_leg));
+      $display(leg_line("round trip, request sent to the grant of its total", round_trip));
+      $display(leg_line("credit loop, grant sent to its first cell in", credit_loop));
+      $display($sformatf("loop: %0d requests unanswered, %0d cells sent beyond the grants seen",
+                         unanswered(), unmatched_cells));
+    endfunction
+  endclass
+
   // AXI4-Stream host that takes packets from an FI port
   class ats_fab_host_sink;
     string name;
@@ -406,6 +706,7 @@ package ats_fabric_bfm_pkg;
             packets_received++;
             bytes_received += current.length;
             if (listener != null) listener.packet_received(current);
+            if (ats_fab_loop_probe::probe != null) ats_fab_loop_probe::probe.packet_left(current);
             current = null;
           end
         end
@@ -1238,6 +1539,8 @@ package ats_fabric_bfm_pkg;
           header_fields_t h;
           h = decode_header(beat.data[127:0]);
           if (!is_up && cell_listener != null) cell_listener.cell_sent(fi, plane, beat.data[127:0], cycle);
+          if (is_up && ats_fab_loop_probe::probe != null)
+            ats_fab_loop_probe::probe.cell_sent(fi, beat.data[127:0], cycle);
           current = new();
           current.tag = next_tag++;
           current.cycle = cycle;
@@ -1303,6 +1606,8 @@ package ats_fabric_bfm_pkg;
       end else if (beat.valid && beat.control) begin
         controls_in++;
         count_entries(beat.data, cycle);
+        if (is_up && ats_fab_loop_probe::probe != null)
+          ats_fab_loop_probe::probe.control_sent(fi, beat.data, cycle);
         if (entry_rules.size() > 0) beat.data = drop_entries(beat.data, cycle);
         if (delay_session_src >= 0 || delayed_entry.size() > 0)
           beat.data = delay_entries(beat.data, cycle);
@@ -1358,13 +1663,20 @@ package ats_fabric_bfm_pkg;
         if (out_tag >= 0 && inflight.exists(out_tag)) cut(inflight[out_tag], "cut by lock loss");
       end
       if (out.valid) beats_out++;
+
+      // Time what reaches an FI by the cycle it samples the beat, one after this
+      if (!is_up && out.valid && out.control && ats_fab_loop_probe::probe != null)
+        ats_fab_loop_probe::probe.control_arrived(fi, out.data, cycle + 1);
       if (out_tag >= 0 && inflight.exists(out_tag)) begin
+        if (inflight[out_tag].beats_out == 0) inflight[out_tag].first_out = cycle + 1;
         inflight[out_tag].beats_out++;
         if (inflight[out_tag].beats_out == 8) begin
           if (inflight[out_tag].fault == "") begin
             count_passed(inflight[out_tag]);
             if (is_up && cell_listener != null)
               cell_listener.cell_arrived(fi, plane, inflight[out_tag], cycle);
+            if (!is_up && ats_fab_loop_probe::probe != null)
+              ats_fab_loop_probe::probe.cell_arrived(fi, inflight[out_tag], inflight[out_tag].first_out);
           end
           inflight.delete(out_tag);
         end

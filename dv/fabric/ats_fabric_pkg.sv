@@ -510,6 +510,9 @@ package ats_fabric_pkg;
   class ats_fab_cell_record;
     int tag;
     longint cycle;
+
+    // Cycle in which the far end sees beat 0
+    longint first_out;
     logic [255:0] beats[8];
     int beats_in;
     int beats_out;

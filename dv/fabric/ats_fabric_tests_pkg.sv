@@ -206,6 +206,9 @@ package ats_fabric_tests_pkg;
   // Class field 0 of class 0, the cells delivered to the host ports
   localparam logic [15:0] REG_CLASS_CELLS_DELIVERED = 16'h3000;
 
+  // Credit lifetime that the reset pool covers at the destination's full drain rate
+  localparam int CREDIT_LIFETIME_CYCLES = 382;
+
   class ats_fabric_tests;
     ats_fabric_env env;
     ats_fab_random rng;
@@ -247,6 +250,7 @@ package ats_fabric_tests_pkg;
         "isolation_mixed": isolation_mixed();
         "shared_room": shared_room();
         "throughput": throughput();
+        "loop_latency": loop_latency();
         default: env.fail($sformatf("unknown test %s", name));
       endcase
     endtask
@@ -1999,6 +2003,7 @@ package ats_fabric_tests_pkg;
       real ratio;
       real floor;
       string floor_text;
+      ats_fab_loop_probe loop;
       traffic = new(env.seed, env.num_fi);
 
       // Only the ports of the first sending_fi FIs offer, so that +sending_fi=1
@@ -2012,6 +2017,8 @@ package ats_fabric_tests_pkg;
         env.sources[i].log_offers = 1'b1;
         env.sinks[i].set_ready(READY_ALWAYS);
       end
+      loop = new();
+      ats_fab_loop_probe::probe = loop;
       env.bring_up();
       limit_overrides();
       env.set_traffic(traffic);
@@ -2021,12 +2028,15 @@ package ats_fabric_tests_pkg;
       egress_bytes(base);
       start_control_use();
       link_use_start();
+      loop.measuring = 1'b1;
       env.note("measuring throughput");
       credit_use(plusarg_int("window", 100000));
       stop = env.ctrl.cycle;
+      loop.measuring = 1'b0;
       egress_bytes(now);
       report_control_use();
       link_use_report(stop - start);
+      loop.report("throughput");
       offered = 0;
       for (int i = 0; i < env.num_fi * PORTS; i++)
         offered += env.sources[i].offered_between(start, stop);
@@ -2051,6 +2061,57 @@ package ats_fabric_tests_pkg;
       env.cycles(3000);
       env.stop_traffic();
       env.drain(30000);
+    endtask
+
+    // Light unicast load to random destinations, with the legs of the credit
+    // loop timed at the FIs' ports from the first packet to the drain
+    task loop_latency();
+      ats_fab_stream_traffic traffic;
+      ats_fab_loop_probe loop;
+      traffic = new(env.seed, env.num_fi);
+      for (int i = 0; i < env.num_fi * PORTS; i++) begin
+        traffic.set(i / PORTS, i % PORTS, -1, 0, plusarg_int("min_length", 64),
+                    plusarg_int("max_length", 1500));
+        env.sources[i].rate_permille = plusarg_int("rate", 30);
+        env.sinks[i].set_ready(READY_ALWAYS);
+      end
+      loop = new();
+      ats_fab_loop_probe::probe = loop;
+      env.bring_up();
+      env.note($sformatf("every host port offers %0d transfers per thousand cycles for %0d cycles",
+                         plusarg_int("rate", 30), plusarg_int("window", 20000)));
+      loop.measuring = 1'b1;
+      env.set_traffic(traffic);
+      env.cycles(plusarg_int("window", 20000));
+      env.stop_traffic();
+      env.drain(20000);
+      loop.measuring = 1'b0;
+      loop.report("loop_latency");
+      expect_all_delivered();
+
+      // Check that every leg was timed
+      env.check(loop.request_leg.size() > 0, "no request was timed");
+      env.check(loop.grant_leg.size() > 0, "no grant was timed");
+      env.check(loop.source_leg.size() > 0, "no grant was timed to its first cell");
+      env.check(loop.cell_leg.size() > 0, "no cell was timed");
+      env.check(loop.egress_leg.size() > 0, "no packet was timed from its last cell");
+      env.check(loop.round_trip.size() > 0, "no request was timed to its grant");
+      env.check(loop.credit_loop.size() > 0, "no grant was timed to its first cell's arrival");
+
+      // Check the credit protocol as the links carry it
+      env.check(loop.unanswered() == 0, $sformatf("%0d requests were never answered",
+                                                  loop.unanswered()));
+      env.check(loop.unmatched_cells == 0, $sformatf(
+                "%0d cells were sent beyond the grants their source received", loop.unmatched_cells));
+
+      // Check the loop against the lifetime that the pool is sized for
+      env.check(percentile(loop.round_trip, 100) <= CREDIT_LIFETIME_CYCLES, $sformatf(
+                "a request waited %0d cycles for its grant, above %0d",
+                percentile(loop.round_trip, 100), CREDIT_LIFETIME_CYCLES));
+      env.check(percentile(loop.credit_loop, 100) <= CREDIT_LIFETIME_CYCLES, $sformatf(
+                "a grant's first cell arrived %0d cycles after the grant left, above %0d",
+                percentile(loop.credit_loop, 100), CREDIT_LIFETIME_CYCLES));
+      ats_fab_loop_probe::probe = null;
     endtask
   endclass
 
