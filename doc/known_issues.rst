@@ -254,38 +254,33 @@ cycles. Both now happen outside the window, which has not been run yet.
      - at least 97% of offered traffic
      - Missed: ``fabric_throughput`` at eight planes, every port at 86.8%
        of its rate with packets of 64 to 9,216 bytes to random
-       destinations, delivered 83,486,616 of 88,288,310 offered bytes
-       (0.9456). Every packet arrived in the end. The up links carried
-       0.9025 to 0.9236 of their cell slots, and 97% of the offered bytes
-       needs about 0.942 at the 0.983 of chunks that the cells fill. The
+       destinations, delivered 83,677,448 of 88,288,310 offered bytes
+       (0.9478) at seed 1 on the present RTL. Every packet arrived in the
+       end. The up links carried 0.9104 to 0.9265 of their cell slots, and
+       97% of the offered bytes needs about 0.942 at the 0.983 of chunks
+       that the cells fill. Seeds 2 to 6 of the same line gave 0.9576,
+       0.9510, 0.9602, 0.9621 and 0.9594. The list line holds 0.9478 as a
+       floor, so ``make long`` fails the run below it. The run is bound by
+       credit, and every cycle on the credit loop costs throughput. The
+       loop is as short as it was before the timing fixes in the PE (cell
+       and entry latency, ``pe_top_latency_*``) and several cycles shorter
+       in the FI's entry hubs and credit scheduler (``make latency``). The
        shortfall shows at the sources' sending. In a shorter run of the
-       same load (a window of 20,008 cycles, 0.9533) every FI held 54 or
-       more granted cells that it had not sent in 94% to 99% of the
-       100-cycle intervals, and its up links then carried only 0.905 to
-       0.966 of their cell slots. No destination limit held grants back.
-       The pool had less than 54 cells of room in at most 2.5% of samples,
-       the egress held at most 456 unicast cells (720 with the credits
-       outstanding, against a ``TOTAL_LIMIT`` of 2,048), and every PE held
-       about 5 cells per output. More credit still lifts the sending. With
-       ``CREDIT_POOL`` at 88 (704 cells) a 10,008-cycle window after 15,000
-       cycles of warm-up passed 1.0113 of its offered bytes, warm-up
-       backlog included, with the up links at 0.9380 to 0.9824. With FI 0
-       sending alone (``fabric_throughput_one_source``, 20,008 cycles) at
-       the reset pool its up links carried 0.9685 and it delivered all it
-       offered. An FI therefore keeps its links full only with more granted
-       cells than a pool of 352 shared by four sources leaves it. This
-       points to the VOQ scheduler and the spray (how they choose among the
-       destinations that hold credit) or to the pool size. The 1,500-byte
-       and 64-byte runs have not been repeated on the present RTL.
-       The figures above were measured before the timing fixes. On the
-       present RTL ``fabric_throughput`` delivers 82,910,395 of the
-       88,288,310 offered bytes (0.9391), below the 0.9456 floor on its
-       list line, so ``make long`` fails it. The run is bound by credit, and
-       the fixes added a cycle to the request, grant and cell legs of the
-       credit loop in the PE (``fabric_loop_latency``). In the window its
-       credit loop, from a grant leaving the destination to the arrival of
-       its first cell there, took 133 cycles at the least and 210 on
-       average.
+       same load on earlier RTL (a window of 20,008 cycles, 0.9533) every
+       FI held 54 or more granted cells that it had not sent in 94% to 99%
+       of the 100-cycle intervals, and its up links then carried only 0.905
+       to 0.966 of their cell slots. No destination limit held grants back.
+       More credit still lifts the sending. With ``CREDIT_POOL`` at 88 (704
+       cells) a 10,008-cycle window after 15,000 cycles of warm-up passed
+       1.0113 of its offered bytes on earlier RTL. With FI 0 sending alone
+       (``fabric_throughput_one_source``) at the reset pool its up links
+       carried 0.9685 and it delivered all it offered. An FI therefore
+       keeps its links full only with more granted cells than a pool of
+       352 shared by four sources leaves it. This points to the VOQ
+       scheduler and the spray (how they choose among the destinations
+       that hold credit, and the picks lost to eligibility three cycles
+       old) or to the pool size. These shorter runs and the 1,500-byte and
+       64-byte runs have not been repeated on the present RTL.
    * - Isolation
      - 99% of throughput and 1.2 times the latency
      - Missed in both cases. In the second case (``fabric_isolation``, four

@@ -197,12 +197,12 @@ a start-up backlog granted in proportion to the offered load. With every
 source at full rate (`fabric_fairness_full_rate`) the shares were 0.1266,
 0.1255, 0.2494 and 0.4985, and at 868 per thousand (`fabric_fairness`)
 0.1247, 0.1265, 0.2513 and 0.4975, both within the target. Throughput is missed at
-0.9391 (`fabric_throughput`), below the 0.9456 measured before the timing
-fixes, so `make long` fails that run on its floor. Isolation is missed in both cases
+0.9478 (`fabric_throughput`, on the present RTL), and `make long` also fails
+that run if it falls below this figure. Isolation is missed in both cases
 (`fabric_isolation` and `fabric_isolation_mixed`). Their figures and causes
-are in `doc/known_issues.rst`. These runs were made on earlier RTL, and none
-of the targets has been run again since the credit loop changes of the FI's
-entry hub and credit scheduler.
+are in `doc/known_issues.rst`. The fairness and isolation runs were made on
+earlier RTL and have not been run again since the credit loop changes of
+both chips.
 
 ## Known issues
 
