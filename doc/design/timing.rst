@@ -2176,9 +2176,8 @@ passed.
      - 1,024.4 / 6.3
 
 The ninth, ``pe_buffer_queues``, stopped in the last step, the GDS merge,
-because the disk of the machine was full. Its netlist was proved equal to
-its RTL, and it has not been laid out again. No other entry has been laid
-out since its RTL last changed, and the entries changed in the second round
+because the disk of the machine was full. It passed in the later run below.
+Apart from the six entries below, the entries changed in the second round
 have not been laid out with those changes.
 
 The FI entry transmitter and receiver and the credit scheduler were laid out
@@ -2211,6 +2210,36 @@ proof.
      - 43.6%
      - 312.7 / 22.2
      - 1,110.8 / 15.8
+
+The PE entry switch, queue unit and buffer output were laid out after their
+credit loop changes, in one ``make pnr PNR_CORES=3`` with their three entries
+of the default list, on a machine shared with five simulation runs. All three
+passed with no DRC violation, every net routed, a total negative slack of 0
+for setup and hold at both corners and the equivalence proof.
+
+.. list-table:: PE entries laid out after the credit loop changes (slack in ps)
+   :header-rows: 1
+
+   * - Entry
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+   * - ``pe_entry_switch``
+     - 74,573
+     - 44.8%
+     - 929.7 / 58.0
+     - 1,180.1 / 30.8
+   * - ``pe_buffer_queues``
+     - 54,573
+     - 44.7%
+     - 542.5 / 48.2
+     - 950.3 / 42.2
+   * - ``pe_buffer_output``
+     - 22,514
+     - 48.9%
+     - 783.3 / 25.6
+     - 1,071.7 / 33.7
 
 The plain ``make pnr`` took 38 minutes on eight cores for the thirteen units
 of the first table. The 24 entries of the second table took 114 minutes on
